@@ -1,0 +1,84 @@
+# ============================================================================
+# Makefile : lint, test, elab and model targets
+# ============================================================================
+
+VARIANT  ?= quote
+VARIANTS := quote spread
+BUILD    := build/$(VARIANT)
+SEED     ?= 1
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+
+UNITS := wrap rxmac parse arb dec book trg risk sched txb time host
+
+# waivers: the shared include files define more records than one module uses
+LINT_WAIVERS := -Wno-UNUSEDPARAM
+
+VFLAGS := --binary --assert --timing -j 2 --x-assign unique --x-initial unique \
+          -Wno-fatal -Wno-UNUSEDPARAM -Wno-DECLFILENAME
+
+.PHONY: all lint test elab model clean $(addprefix test-,$(UNITS)) \
+        $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
+
+all: lint test elab
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+lint: $(addprefix lint-,$(VARIANTS))
+
+lint-%:
+	@mkdir -p build/$*
+	@$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f rtl/$*.f --top-module ut_top \
+	  > build/$*/lint.log 2>&1 \
+	  && echo "PASS lint-verilator-$*" || { cat build/$*/lint.log; echo "FAIL lint-verilator-$*"; exit 1; }
+	@$(SLANG) -q -f rtl/$*.f --top ut_top > build/$*/slang.log 2>&1 \
+	  && echo "PASS lint-slang-$*" || { cat build/$*/slang.log; echo "FAIL lint-slang-$*"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Elaboration: no latch, loop, undriven or multiply driven net
+# ----------------------------------------------------------------------------
+elab: $(addprefix elab-,$(VARIANTS))
+
+ELAB_SCRIPT = read_slang -f rtl/$*.f --top ut_top; hierarchy -check -top ut_top; proc; \
+  opt_clean; check -assert; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
+
+elab-%:
+	@mkdir -p build/$*
+	@TMPDIR=/tmp $(YOSYS) -q -l build/$*/elab.log -p '$(ELAB_SCRIPT)' > /dev/null 2>&1 \
+	  && echo "PASS elab-$*" || { grep -iE "error|warning|problem" build/$*/elab.log | head -20; echo "FAIL elab-$*"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+test: $(addprefix test-,$(UNITS)) test-top
+
+define unit_rule
+build/unit/$(1)/Vtb_$(1): $$(wildcard rtl/*.v rtl/include/*.vh rtl/include/quote/*.vh dv/unit/$(1)/* dv/checkers/*.sv)
+	@mkdir -p build/unit/$(1)
+	@$$(VERILATOR) $$(VFLAGS) -f rtl/quote.f $$(wildcard dv/checkers/*.sv) \
+	  $$(if $$(wildcard dv/unit/$(1)/files.f),-f dv/unit/$(1)/files.f) dv/unit/$(1)/tb_$(1).sv \
+	  --top-module tb_$(1) -Mdir build/unit/$(1) > build/unit/$(1)/build.log 2>&1 \
+	  || { tail -40 build/unit/$(1)/build.log; echo "FAIL test-$(1): build"; exit 1; }
+
+test-$(1): build/unit/$(1)/Vtb_$(1)
+	@timeout 600 build/unit/$(1)/Vtb_$(1) +verilator+rand+reset+2 +verilator+seed+$$(SEED) \
+	  > build/unit/$(1)/run.log 2>&1 \
+	  && grep -q "^PASS tb_$(1)" build/unit/$(1)/run.log \
+	  && echo "PASS test-$(1)" || { tail -20 build/unit/$(1)/run.log; echo "FAIL test-$(1)"; exit 1; }
+endef
+
+$(foreach unit,$(UNITS),$(eval $(call unit_rule,$(unit))))
+
+-include dv/sim.mk
+
+# ----------------------------------------------------------------------------
+# Murphi models, outside CI
+# ----------------------------------------------------------------------------
+model:
+	@dv/murphi/run.sh
+
+clean:
+	rm -rf build

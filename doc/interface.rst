@@ -1,0 +1,789 @@
+.. ===========================================================================
+.. interface.rst : ports, registers, tables and behaviour at the edges
+.. ===========================================================================
+
+==================================
+ussuri-t2t Interface Specification
+==================================
+
+.. sectnum::
+
+.. contents::
+   :local:
+   :depth: 1
+
+Design
+======
+
+ussuri-t2t receives market data on 10GBASE-R feed lines, keeps the top of
+book of every instrument, evaluates armed triggers on each message and sends
+TCP order frames on order ports while the feed packet is still arriving.
+Every port and the host interfaces run on one clock of 322.265625 MHz, the
+32-bit rate of 10GBASE-R. The host runs the TCP stack of every order session,
+while the block owns each session's send sequence number.
+
+Two builds come from one source. Their counts are listed below.
+
+============================== ========= ==========
+Count                          quote     spread
+============================== ========= ==========
+Feeds (A/B line pairs)         1         2
+Line ports (feed lines)        2         4
+Order ports                    2         4
+Line ports in total (P)        4         8
+Strategies (S)                 8         16
+Sessions                       8         16
+Instruments per feed           16,384    16,384
+Trigger slots per feed         4,096     4,096
+Risk slots in total            1,024     1,024
+Templates per order port       128       128
+============================== ========= ==========
+
+Line ports are numbered from 0. Feed f uses port 2f for its line A and port
+2f+1 for its line B. Order port o is line port 2F+o, where F is the number of
+feeds. Session k is carried by order port k/(sessions per order port), so
+sessions 0 to 3 use order port 0 in the quote build. Feed ports transmit
+nothing in this release. Order ports receive exchange traffic, which belongs to
+the host.
+
+Ports
+=====
+
+Every signal is synchronous to ``clk``. Vectors of per-port signals hold port
+p at bits ``[p*W +: W]``. The top-level ports are listed below.
+
+=================== ===== ============ ==========================================
+Signal              Dir   Width        Description
+=================== ===== ============ ==========================================
+clk                 in    1            322.265625 MHz clock
+rst_n               in    1            asynchronous reset, active low
+xgmii_rxd           in    32 P         receive data, lane 0 in bits 7:0
+xgmii_rxc           in    4 P          receive control flag per lane
+xgmii_rx_valid      in    P            PCS valid, low in a gap cycle
+xgmii_txd           out   32 P         transmit data
+xgmii_txc           out   4 P          transmit control flag per lane
+xgmii_tx_ready      in    P            PCS ready, low in a gap cycle
+s_axil_aw*          in    see below    AXI4-Lite write address with AWUSER
+s_axil_w*           in    32 / 4       AXI4-Lite write data and strobes
+s_axil_b*           out   2            AXI4-Lite write response
+s_axil_ar*          in    see below    AXI4-Lite read address with ARUSER
+s_axil_r*           out   32 / 2       AXI4-Lite read data and response
+m_axi_aw*, w*, b*   mixed 128 data     AXI4 write master, event rings
+m_axis_t*           out   64 data      AXI4-Stream, frames to the host
+s_axis_t*           in    64 data      AXI4-Stream, frames from the host
+=================== ===== ============ ==========================================
+
+The AXI4-Lite slave uses ``awaddr`` and ``araddr`` of 21 bits and ``awuser``
+and ``aruser`` of 5 bits. The AXI4 master has ``awid`` and ``bid`` of 4 bits,
+``awaddr`` of 64 bits, ``awlen``, ``awsize``, ``awburst``, ``wdata`` of 128
+bits, ``wstrb`` of 16 bits and ``wlast``. The host receive stream has
+``m_axis_tdata`` of 64 bits, ``m_axis_tkeep`` of 8 bits, ``m_axis_tlast`` and
+``m_axis_tuser`` of 8 bits. The host transmit stream has ``s_axis_tuser`` of 16
+bits. In this release the event master and both streams are idle
+(``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axis_tvalid`` and ``s_axis_tready``
+are held low, and ``m_axi_bready`` is high).
+
+XGMII-32 conventions
+--------------------
+
+Lane 0 (bits 7:0) is the first byte on the wire. A set control flag marks the
+lane as a control character: Idle 0x07, Start 0xFB, Terminate 0xFD and Error
+0xFE. The Start character is always in lane 0 and is followed by six 0x55
+bytes and the SFD 0xD5, so byte 0 of the frame (the destination MAC address)
+is in lane 0 of the second word after the Start word. On receive, a cycle
+with ``xgmii_rx_valid`` low carries nothing and is ignored. On transmit, a word
+is taken by the PCS in a cycle with ``xgmii_tx_ready`` high. When it is low the
+block presents the same word again in the next cycle, so a frame pauses but is
+never broken. A 10GBASE-R PCS at this width gives one gap cycle in 33 in each
+direction.
+
+Clock and reset
+===============
+
+``rst_n`` is asserted asynchronously. Its release is synchronized inside the
+block by two flip-flops, so the block leaves reset at the second rising edge
+of ``clk`` at which ``rst_n`` is high. From that edge on every port accepts
+transfers: an AXI4-Lite address presented in the cycle that follows it is
+accepted in that cycle. While reset is active no port accepts a transfer.
+AXI ready outputs are low, ``s_axis_tready`` is low and XGMII receive data is
+ignored. Transmit lanes carry Idle.
+
+Reset clears every control register and every queue. Table memories (book,
+arm lists, slots, templates, risk slots) are not cleared and must be loaded by
+the host before use. The registers return to the reset values of
+the register map.
+
+Each line port has a soft reset bit in ``PORT_RESET``. While the bit is set,
+the port's receive side ignores its input and its transmit side sends Idle.
+A received frame in progress is ended with a bad verdict. A transmitted frame
+in progress is ended at once with an Error character, the session's sequence
+number and client order ID are rolled back, the session transmit record is
+marked aborted and the order's exposure is released. The bit takes effect in
+the cycle after its write is accepted. After the bit is cleared the port
+accepts a Start character in any later cycle, and the scheduler may grant the
+port again. A soft reset changes no register, table or other port.
+
+Receive path
+============
+
+Frame checks
+------------
+
+Every received frame gets one verdict after its last byte. A frame is bad
+when it is shorter than 64 bytes (destination MAC address to FCS), longer
+than the port's ``MAX_LEN``, contains an Error character, has a wrong FCS, or
+is cut off by a Start or Idle before its Terminate. The FCS is the Ethernet
+CRC-32. A frame is also bad when its UDP checksum is non-zero and wrong, or its
+IPv4 total length or UDP length does not fit the received bytes.
+
+IPv4 and UDP
+------------
+
+The Ethernet type must be 0x0800, optionally after one 802.1Q tag (0x8100).
+An IPv4 header must have version 4, IHL 5, the MF flag clear, a fragment
+offset of 0 and a correct header checksum. A frame that fails these checks is
+dropped before its payload and counted. It goes neither to a feed nor to the
+host.
+
+A frame on a feed line port is a feed frame when the port's match is enabled,
+its IPv4 destination equals the port's ``GROUP`` and its UDP destination port
+equals the port's ``UDP`` port. Matching uses header fields only, so it adds no
+cycle to the payload. Every other frame, and every frame on an order port,
+belongs to the host path, which is not built in this release. The UDP payload
+of a feed frame (UDP length minus 8 bytes, without padding or FCS) is the
+feed packet.
+
+Feed packets and layouts
+------------------------
+
+A feed packet is a header followed by messages back to back. The header holds
+the sequence number S of the packet's first message and the message count C.
+Message i of the packet has sequence number S+i. Each message holds its own
+length in bytes and a one-byte type code. The layout of the header and of each
+message type is programmed into the decoder of each feed (section 8).
+
+Two test layouts are defined by the project and used by the testbench. Layout
+A is little-endian and Layout B big-endian. Their packet headers are listed
+below.
+
+======== ============ =================================== ==================
+Layout   Header bytes Sequence / count                    Message framing
+======== ============ =================================== ==================
+A        16           u32 at 4 / u16 at 8                 length u8 at 0, type at 1
+B        10           u32 at 0 / u16 at 4 (channel at 6)  length u16 at 0, type at 2
+======== ============ =================================== ==================
+
+The message types of Layout A are listed below. Offsets are from the first
+byte of the message; i is signed and u unsigned.
+
+====== ======== ======= ==================================================================
+Type   Name     Length  Fields (offset, width, role)
+====== ======== ======= ==================================================================
+0x51   quote    16      instrument u16 at 2, bid price i32 at 4, bid size u16 at 8,
+                        ask price i32 at 10, ask size u16 at 14
+0x54   trade    16      instrument u16 at 2, price i32 at 4 (trade price), size u32 at 8
+                        (trade size), trade ID u32 at 12 (no role)
+0x44   depth    40      instrument u32 at 4, bid price i64 at 8, ask price i64 at 16,
+                        bid size u32 at 24, ask size u32 at 28, exchange time u64 at 32
+                        (no role)
+0x48   beat     4       none
+====== ======== ======= ==================================================================
+
+The message types of Layout B are listed below.
+
+====== ======== ======= ==================================================================
+Type   Name     Length  Fields (offset, width, role)
+====== ======== ======= ==================================================================
+0x10   quote    16      instrument u24 at 3, bid price i32 at 6, ask price i32 at 10,
+                        bid size u8 at 14, ask size u8 at 15
+0x20   trade    16      instrument u24 at 3, price i32 at 6, size u32 at 10,
+                        flags u16 at 14 (no role)
+0x30   summary  36      instrument u24 at 3, bid price i64 at 6, bid size u32 at 14,
+                        ask price i64 at 18, ask size u32 at 26, last price i32 at 30,
+                        last size u16 at 34
+0x01   beat     4       none
+====== ======== ======= ==================================================================
+
+In every UDP payload the first byte is at frame offset 42 (46 with a VLAN
+tag), which is lane 2 of a 32-bit word. Layout A messages therefore start in
+lane 2 and Layout B messages in lane 0.
+
+A/B arbitration
+===============
+
+Each feed keeps its next expected sequence number H (register ``NEXT_SEQ``,
+reset 0, written by the host before traffic). Messages reach the decoder
+strictly in sequence order and exactly once. The rules are listed below.
+
+* A packet whose range S to S+C-1 holds H is decoded from message H-S on,
+  and the messages below H are skipped. H becomes S+C as soon as the packet's
+  count field has arrived, so the copy on the other line, arriving later, is a
+  duplicate. The first line to present a packet wins.
+* A packet wholly below H (S+C <= H), or with C = 0, is a duplicate and is
+  dropped.
+* A packet with S > H is held in its line's elastic buffer until the other
+  line delivers H. It is then decoded from its first new message, or dropped
+  if it has become a duplicate.
+
+Each line has an elastic buffer of 8 KiB. A packet that can be decoded at
+once bypasses it with no added delay. A packet that does not fit the buffer
+is dropped.
+
+The hole timeout, gaps, the stale state and its generation count, dead lines
+and the commit of arbiter state on the frame verdict are not built in this
+release. Until they are, a packet ahead of H waits until the other line
+delivers H, and an order is sent whatever the later verdict of its deciding
+frame.
+
+Decoder
+=======
+
+The decoder frames messages with its feed's programmed layout. A message is
+delivered with its type, sequence number, the port and tag of the frame its
+bytes came from, and each of its fields. A field is complete in the cycle its
+last byte reaches the decoder, also when a PCS gap cycle falls inside it.
+
+Up to 32 message types can be programmed per feed. Each type has a code and
+up to 12 fields, each with an offset, a width of 1 to 8 bytes, a byte order, a
+sign flag and a role. Field values are sign- or zero-extended to 64 bits. The
+roles are listed below.
+
+==== =========== =========================================
+Role Name        Use
+==== =========== =========================================
+0    none        trigger terms and price source only
+1    instrument  book and arm-list index (0 to 16,383)
+2    bid price   book best bid price
+3    bid size    book best bid size
+4    ask price   book best ask price
+5    ask size    book best ask size
+6    trade price book last trade price
+7    trade size  book last trade size
+==== =========== =========================================
+
+Fields of one type must not overlap. When two enabled type entries have the
+same code, the lower entry is used.
+
+Unusual messages are handled as listed below.
+
+=========================================== ======================================
+Case                                        Action
+=========================================== ======================================
+Message index below the arbiter's skip      framed, not delivered
+Type code not programmed                    skipped by its length, counted
+Length below 4 or past the packet end       rest of the packet skipped, counted
+More bytes after C messages                 ignored
+Instrument 16,384 or above                  no book update, no trigger, counted
+Message bytes older than ``AGE_LIMIT``      book updated, no trigger fires
+=========================================== ======================================
+
+A message cut short by the packet end may already have updated the book or
+fired a trigger from its earlier fields. Those actions stand.
+
+Book
+====
+
+Each feed keeps, per instrument, the best bid price and size, best ask price
+and size, last trade price and size, and the sequence number of the entry's
+last update, 32 bits each. Fields with a book role replace the entry's value
+with their low 32 bits once the last book-role field of the message has
+arrived, and the update sequence takes the message's sequence number. A type
+with no book-role field changes nothing.
+
+Every message sees the entry as left by every earlier message, whatever the
+spacing of the messages. This holds at one message per cycle and across
+layouts.
+
+The host reads and writes entries through the ``BOOK`` table. A host write
+carries the sequence number of the snapshot it was taken from in the entry's
+update sequence. It is refused, and changes nothing, when the stored entry is
+newer, that is when (stored minus written) taken as a signed 32-bit number is
+positive. Setting the write's ``FORCE`` bit skips this check. Host writes are
+ordered with messages in the order they reach the book.
+
+In the spread build each feed also keeps a leg mirror of every instrument's
+bid and ask price, which the other feed's triggers read.
+
+Triggers
+========
+
+Arm lists and slots
+-------------------
+
+Each feed has 4,096 trigger slots, as 8 ways of 512 rows, and an arm list of 8
+ways per instrument. Way k of an instrument's arm list names a row of way k's
+slots. A slot row holds two copies, one per bank. Rows are owned by
+strategies in ranges set by the admin (``ROW_BASE`` and ``ROW_COUNT``), the
+same rows in every way. The arm list of each instrument also holds a pair
+instrument on the other feed, which only the admin writes.
+
+The fields of a slot copy are listed below. Bit positions are those of the
+``SLOT`` table (section 14).
+
+============ ======= ===========================================================
+Field        Bits    Meaning
+============ ======= ===========================================================
+ARMED        0       slot armed
+OWNER        4:1     owner strategy
+TYPE         9:5     message type entry the slot fires on
+INSTR        23:10   instrument the slot fires on
+LEG          37:24   expected pair instrument for leg terms
+SIDE         38      0 buy, 1 sell
+TERM0..3     199:40  four terms of 40 bits at 40+40t
+TEMPLATE     206:200 order template on the strategy's order port
+PSRC         211:207 price source operand
+POFF         243:212 signed price offset
+QTY          275:244 order quantity
+RSLOT        285:276 risk slot, relative to the strategy's share
+============ ======= ===========================================================
+
+A term holds an operand (bits 4:0), a comparison (bits 7:5) and a signed
+32-bit threshold (bits 39:8). The operands are listed below.
+
+======= ================================================================
+Operand Value
+======= ================================================================
+0..11   message field of that index, as decoded (64 bits)
+16      bid price after the message
+17      bid size after the message
+18      ask price after the message
+19      ask size after the message
+20      last trade price after the message
+21      last trade size after the message
+22      ask price minus bid price after the message
+24      leg bid price (spread build)
+25      leg ask price (spread build)
+26      leg bid price minus own ask price after the message
+27      own bid price after the message minus leg ask price
+31      zero
+======= ================================================================
+
+Book values are 32-bit and sign-extended. The comparisons are 0 always true,
+1 equal, 2 not equal, 3 less, 4 less or equal, 5 greater, 6 greater or equal
+and 7 never, all signed on 64 bits against the sign-extended threshold. A term
+with any other operand code is false.
+
+Evaluation
+----------
+
+A way hits when the arm-list way is valid and the slot copy of the owner's
+bank is armed and names the message's type entry and instrument. The bank is
+the one the owner had active on this feed when the message's packet started.
+A way fires when all four terms are true. A field that the way reads must
+have arrived before the message ended, otherwise the way does not fire. A
+leg term is false in the quote build, when the pair is not set, when the pair
+differs from the slot's ``LEG`` (counted as a leg miss for the owner), and
+while the other feed is stale.
+
+Each way is evaluated once per message, as soon as every input it reads is
+complete. Book values count as complete when the message's last book-role
+field has arrived. A trigger on early fields therefore fires before a long
+message ends.
+
+Each strategy sends at most one order per message. The first of its ways to
+fire sends the order, and among ways firing in the same cycle the lowest way.
+Every later firing way of that strategy for that message is counted in
+``EXTRA``. No trigger of a feed fires while the feed is stale, for a message
+that is too old, or for an instrument out of range.
+
+An order takes the template, side, quantity and risk slot of the slot. Its
+price is the low 32 bits of the price source operand plus the signed offset
+(operands 0 to 21 and 31 are valid price sources).
+
+Banks
+-----
+
+A strategy writes slot copies into its shadow bank, which is the bank it has
+not requested, and then requests a switch through ``SWITCH``. Each feed
+switches the strategy at its next packet start, or at once when the feed has
+no packet in progress. ``STATUS.PENDING`` is set from the request until every
+feed has switched. Slot writes of that strategy are refused while the switch
+is pending, and a new switch request is ignored.
+
+Risk
+====
+
+Every order passes the risk gate of its strategy, which decides in exactly 3
+cycles. The checks are made in the order listed below, and a rejected order
+reports the first failing check.
+
+====== ============ ===============================================================
+Reason Name         Rejected when
+====== ============ ===============================================================
+7      kill         ``KILL`` is set
+1      quantity     quantity is 0 or above ``MAX_QTY``
+2      notional     abs(price) times quantity is above ``NOTIONAL`` (64 bits)
+3      band         abs(price minus mid) is above ``BAND``
+4      exposure     slot exposure plus quantity is above ``MAX_EXPOSURE``
+5      position     abs(position plus quantity) for a buy, abs(position minus
+                    quantity) for a sell, is above ``MAX_POSITION``
+6      bucket       the order token bucket holds less than one order
+====== ============ ===============================================================
+
+The mid is (bid price + ask price)/2, rounded towards minus infinity, of the
+trigger instrument as the book held it before the deciding message, with
+every earlier message applied. Every limit resets to 0, so an unprogrammed
+strategy rejects every order.
+
+The risk slots of strategy s are s*(1024/S) to s*(1024/S)+1024/S-1. A slot
+number in a trigger or in a strategy's command is taken modulo 1024/S within
+the strategy's own share. Each slot holds the outstanding exposure (unsigned
+quantity) and the net position (signed quantity). A passing order adds its
+quantity to the exposure. The host applies fills (exposure minus quantity,
+position plus or minus quantity by side) and cancels (exposure minus
+quantity) through the ``RISK_SLOT`` table. Exposure never goes below 0. Orders
+that are dropped or aborted after passing release their exposure.
+
+The order token bucket of a strategy holds a level in 1/65536 orders. Each
+cycle it adds ``BUCKET_RATE`` up to ``BUCKET_DEPTH`` orders. A passing order
+takes one order. The level resets to 0.
+
+Scheduling
+==========
+
+A passing order enters its strategy's queue of 4 orders, with the session the
+strategy maps to at that time (``SESSION``). An order that finds the queue full
+is rejected with reason 8 and its exposure is released. Each order port grants
+one frame at a time among the strategies whose next order is for one of its
+sessions, round robin with a rotating pointer that also breaks ties among
+orders arriving in the same cycle. An order that finds its port idle and no
+other order waiting for the port is granted in the cycle it arrives.
+
+Weights, deficit accounting, session throttles, share buckets, host frames
+and time-to-live are not built in this release.
+
+Order frames
+============
+
+Templates
+---------
+
+Each order port holds 128 templates of 128 bytes. A template holds the frame
+without FCS in bytes 0 to 123 and four descriptor bytes, as listed below.
+
+========== ===================================================================
+Byte       Content
+========== ===================================================================
+0..123     Ethernet, IPv4 and TCP headers and payload, no VLAN tag
+124        frame length without FCS, 60 to 124
+125        offset of the price (32-bit big-endian)
+126        offset of the quantity (32-bit big-endian)
+127        offset of the client order ID (32-bit big-endian)
+========== ===================================================================
+
+The IPv4 header checksum in the template is final. The three offsets are even
+and at or after byte 54. The TCP checksum field (bytes 50 and 51) holds the
+template's partial sum: the ones-complement sum, not inverted, of the TCP
+pseudo header, TCP header and payload, with the sequence, acknowledgement,
+window, price, quantity, client order ID and checksum fields taken as zero.
+
+Patching
+--------
+
+When the frame's Start character is sent, the session's send sequence number
+is reserved. The fields patched into the frame are listed below.
+
+================== ======== ===============================================
+Field              Offset   Value
+================== ======== ===============================================
+TCP sequence       38       session ``SND_NXT``, which then advances by the
+                            TCP payload length (frame length minus 54)
+TCP acknowledgment 42       session ``ACK``
+TCP window         48       session ``WINDOW`` (16 bits)
+TCP checksum       50       ones complement of the partial sum plus every
+                            patched 16-bit word
+price              byte 125 order price
+quantity           byte 126 order quantity
+client order ID    byte 127 session ``CLORD``, which then advances by 1
+================== ======== ===============================================
+
+The FCS is appended, and at least 12 bytes of Terminate and Idle separate the
+frame from the next Start. Every frame sent on a session produces a session
+transmit record (session, sequence number, payload length, strategy, price,
+quantity, client order ID, aborted flag). In this release the records are
+produced but not yet written to the session rings.
+
+Register map
+============
+
+Windows and firewall
+--------------------
+
+The AXI4-Lite address space is divided into windows of 64 KiB. Window 0
+(addresses 0x00000 to 0x0FFFF) is the global window, and window 1+s is the
+window of strategy s. ``AxUSER[3:0]`` carries the requesting strategy's ID and
+``AxUSER[4]`` the admin bit. The rules are listed below.
+
+================================ ========================================
+Access                           Outcome
+================================ ========================================
+global window, admin bit set     performed
+global window, admin bit clear   refused
+strategy window s, ID = s        performed (the admin bit is not needed)
+strategy window s, ID not s      refused (also with the admin bit set)
+window beyond the last strategy  refused
+================================ ========================================
+
+A refused access gets the SLVERR response, changes nothing, returns 0 on a
+read and increments ``FW_COUNT``. A performed access to an offset without a
+register gets OKAY, reads 0 and writes nothing. Writes honour ``wstrb``.
+
+Global window
+-------------
+
+The registers of the global window are listed below. Counters are 32-bit and
+wrap, except ``FW_COUNT``, which saturates.
+
+============ ======================== ===== ============ ==============================================
+Offset       Name                     Type  Reset        Fields
+============ ======================== ===== ============ ==============================================
+0x0000       ID                       RO    0x55540001   block identifier
+0x0004       BUILD                    RO    build        3:0 feeds, 7:4 order ports, 12:8 strategies,
+                                                         17:13 sessions, 18 spread
+0x0008       PORT_RESET               RW    0            bit p soft reset of line port p
+0x000C       FW_COUNT                 RO    0            refused accesses
+0x0100+4i    DATA0..DATA9             RW    0            staging data, DATA0 holds bits 31:0
+0x0140       INDEX                    RW    0            15:0 table index
+0x0144       CMD                      WO    0            3:0 table, 8:4 unit, 12 write
+0x0148       CMD_STATUS               RO    0            0 busy, 1 error, 2 done
+0x0400+32p   port p MAX_LEN           RW    1522         15:0 maximum frame length
+0x0404+32p   port p GROUP             RW    0            IPv4 multicast group of the feed line
+0x0408+32p   port p UDP               RW    0            15:0 UDP port, 16 match enable
+0x040C+32p   port p RX_FRAMES         RO    0            frames received
+0x0410+32p   port p RX_BAD            RO    0            frames with a bad verdict
+0x0414+32p   port p TX_FRAMES         RO    0            frames sent
+0x0800+64f   feed f STATUS            RO    0            0 stale, 15:8 stale generation, 16 line A
+                                                         dead, 17 line B dead (all 0 in this release)
+0x0804+64f   feed f CLEAR             WO    0            7:0 generation to clear (no effect yet)
+0x0808+64f   feed f NEXT_SEQ          RW    0            next expected sequence number H
+0x080C+64f   feed f HOLE_TIMEOUT      RW    0            cycles (used by a later release)
+0x0810+64f   feed f AGE_LIMIT         RW    0            15:0 cycles, 0 disables
+0x0814+64f   feed f OOR_COUNT         RO    0            instruments out of range
+0x0818+64f   feed f MSG_COUNT         RO    0            messages delivered
+0x081C+64f   feed f DUP_COUNT         RO    0            duplicate packets dropped
+0x1000+64s   strat s SESSION          RW    s            3:0 session
+0x1004+64s   strat s WEIGHT           RW    1            2:0 weight (used by a later release)
+0x1008+64s   strat s ROW_BASE         RW    s*512/S      8:0 first slot row owned
+0x100C+64s   strat s ROW_COUNT        RW    512/S        9:0 number of slot rows owned
+0x1010+64s   strat s MAX_QTY          RW    0            maximum quantity
+0x1014+64s   strat s NOTIONAL_LO      RW    0            maximum notional, bits 31:0
+0x1018+64s   strat s NOTIONAL_HI      RW    0            maximum notional, bits 63:32
+0x101C+64s   strat s BAND             RW    0            price band around the mid
+0x1020+64s   strat s MAX_EXPOSURE     RW    0            maximum exposure per risk slot
+0x1024+64s   strat s MAX_POSITION     RW    0            maximum absolute position per slot
+0x1028+64s   strat s BUCKET_RATE      RW    0            1/65536 orders per cycle
+0x102C+64s   strat s BUCKET_DEPTH     RW    0            15:0 orders
+0x1030+64s   strat s KILL             RW    0            0 kill switch
+0x3000       TIME_NOW_LO              RO    0            nanoseconds, bits 31:0; latches bits 63:32
+0x3004       TIME_NOW_HI              RO    0            latched bits 63:32
+0x3008       TIME_INCR                RW    0x031A6032   nanoseconds per cycle, 8.24 fixed point
+0x300C       TIME_ADJUST_LO           RW    0            signed adjustment, bits 31:0
+0x3010       TIME_ADJUST_HI           RW    0            bits 63:32, a write applies the adjustment
+0x3014       TIME_CYCLE               RO    0            15:0 free-running cycle count
+============ ======================== ===== ============ ==============================================
+
+Strategy window
+---------------
+
+The registers of strategy window s are listed below. Only strategy s reaches
+them.
+
+============ ============== ===== ====== ==========================================
+Offset       Name           Type  Reset  Fields
+============ ============== ===== ====== ==========================================
+0x0000       STATUS         RO    0      0 requested bank, 1 switch pending, 2 killed
+0x0004       SWITCH         WO    0      0 write 1 to request a bank switch
+0x0100+4i    DATA0..DATA9   RW    0      staging data
+0x0140       INDEX          RW    0      15:0 table index
+0x0144       CMD            WO    0      3:0 table, 8:4 unit, 12 write
+0x0148       CMD_STATUS     RO    0      0 busy, 1 error, 2 done
+0x0200       ORDERS         RO    0      orders sent
+0x0204       REJECTS        RO    0      orders rejected
+0x0208       EXTRA          RO    0      firing ways beyond the first per message
+0x020C       LEG_MISS       RO    0      leg terms false for a pair mismatch
+============ ============== ===== ====== ==========================================
+
+Tables
+======
+
+Command protocol
+----------------
+
+Tables are read and written through the staging registers of a window, so
+that no window uses another's staging state. The host writes ``DATA0`` to
+``DATA9`` (320 bits) and ``INDEX``, then writes ``CMD`` with the table, the
+unit and the write bit. The command copies the staging registers when it
+starts, sets ``BUSY`` and clears ``DONE`` and ``ERROR``. When it ends, ``BUSY``
+clears, ``DONE`` is set and ``ERROR`` tells whether it was refused. A refused
+command changes nothing. After a read, ``DATA0`` to ``DATA9`` hold the result.
+A write to ``CMD`` while the window's command is busy gets SLVERR and changes
+nothing. Commands of several windows are served one at a time in round-robin
+order.
+
+The units and their numbers are listed below, where f is a feed and p a line
+port.
+
+======= ============= ===============================================
+Unit    Number        Tables
+======= ============= ===============================================
+DEC     0+f           0 FRAME, 1 TYPE
+BOOK    2+f           0 BOOK
+TRG     4+f           0 SLOT, 1 ARM, 2 PAIR
+RISK    8             0 RISK_SLOT
+TXB     16+p          0 TEMPLATE, 1 SESSION (order ports only)
+======= ============= ===============================================
+
+A strategy window may use only ``SLOT`` and ``ARM`` of each feed and
+``RISK_SLOT``. Every other table, a unit that does not exist in the build, an
+index out of range or a table the unit does not have ends the command with
+``ERROR``. A strategy's ``SLOT`` write also ends with ``ERROR`` while its bank
+switch is pending.
+
+Decoder tables
+--------------
+
+The ``FRAME`` table (index 0) holds the packet layout of the feed, as listed
+below. Widths are given minus one.
+
+======= ==================================================
+Bits    Field
+======= ==================================================
+7:0     header length in bytes
+15:8    sequence field offset
+18:16   sequence field width minus one
+19      sequence field big-endian
+27:20   count field offset
+30:28   count field width minus one (0 or 1)
+31      count field big-endian
+39:32   message length field offset
+42:40   message length field width minus one (0 or 1)
+43      message length field big-endian
+51:44   message type field offset (one byte)
+======= ==================================================
+
+The ``TYPE`` table (index 0 to 31) holds one message type. Bits 7:0 are the
+type code and bit 8 enables the entry. Field k (0 to 11) is described by
+bits 16+16k to 31+16k, as listed below.
+
+======= ==================================================
+Bits    Field
+======= ==================================================
+6:0     offset within the message
+9:7     width in bytes minus one
+10      big-endian
+11      signed
+14:12   role
+15      enable
+======= ==================================================
+
+Both tables are admin only.
+
+Book table
+----------
+
+The ``BOOK`` table (index = instrument, admin only) holds the entry in bits
+223:0: bid price 31:0, bid size 63:32, ask price 95:64, ask size 127:96,
+last trade price 159:128, last trade size 191:160 and update sequence 223:192.
+On a write, bit 224 is ``FORCE``. A refused write ends with ``ERROR``.
+
+Trigger tables
+--------------
+
+The ``SLOT`` table index holds the row in bits 8:0, the way in bits 11:9 and,
+for a read, the bank in bit 12. A write stores bits 285:0 (section 10) into the
+shadow bank of the row's owner. A strategy may write and read only rows in
+its own range, and the owner field of its writes is forced to its own ID. The
+admin may write any row and gives the owner in the data.
+
+The ``ARM`` table index is the instrument. A write sets one way: bit 0 valid,
+bits 3:1 way, bits 12:4 row. A strategy may write a way that is free or names
+a row in its own range, and may set it only to a row in its own range. A read
+returns way k in bits 10k+9 to 10k (bit 10k+9 valid, bits 10k+8 to 10k the
+row) and the pair in bits 94:80 (bit 94 valid, bits 93:80 instrument). For a
+strategy, ways naming rows outside its range and the pair read as 0.
+
+The ``PAIR`` table (index = instrument, admin only) holds the pair instrument
+in bits 13:0 and its valid bit in bit 14.
+
+Risk table
+----------
+
+The ``RISK_SLOT`` table index is the slot, relative to the share for a
+strategy and global for the admin. Bits 33:32 give the operation, as listed
+below. The quantity is in bits 31:0 and the side in bit 34.
+
+== ======== ============================================================
+Op Name     Action
+== ======== ============================================================
+0  read     returns exposure in bits 31:0 and position in bits 95:64
+1  fill     exposure minus quantity, position plus (buy) or minus (sell)
+2  cancel   exposure minus quantity
+3  set      admin only, exposure from bits 31:0, position from 95:64
+== ======== ============================================================
+
+Transmit tables
+---------------
+
+The ``TEMPLATE`` table index is template*4+chunk, and bits 255:0 hold template
+bytes 32*chunk to 32*chunk+31, byte 0 in bits 7:0. The ``SESSION`` table index
+is the session number. It holds ``SND_NXT`` in bits 31:0, ``ACK`` in 63:32,
+``WINDOW`` in 79:64 and ``CLORD`` in 127:96. On a write, bits 131:128 select
+which of the four fields are written. Both tables are admin only and must be
+addressed to the order port that carries the session.
+
+Requests that meet
+==================
+
+The outcome wherever two requests can meet on one resource is listed below.
+
+====================================================== ==============================================
+Requests                                               Outcome
+====================================================== ==============================================
+Two messages update one instrument, at any spacing     applied in message order, each sees all earlier
+Host book write and a message on one instrument        applied in the order they reach the book; the
+                                                       host write waits for a cycle with no message
+                                                       and is refused if the entry is newer
+Order and host fill, cancel or release on one risk     applied one after the other, orders first in a
+slot                                                   cycle; each sees the other's result
+Two strategies on one session                          one frame at a time, round robin; sequence
+                                                       numbers follow the order of the frames
+Two ways of one strategy fire on one message           first in time, then lowest way; the rest counted
+Bank switch and a firing trigger                       the message uses the banks sampled at its
+                                                       packet's start
+Two feeds fire one strategy in one cycle (spread)      feed 0's order first, feed 1's a cycle later;
+                                                       a third order finding the wait register full
+                                                       is rejected as queue full
+Two strategies write one arm-list way                  the first command served wins, the second finds
+                                                       the way taken and is refused
+Commands of two windows                                one at a time, round robin; the order is free
+Configuration write and a message reading the entry    the message sees the entry wholly before or
+                                                       wholly after the write; the order is free
+====================================================== ==============================================
+
+Reaction
+========
+
+Reaction is counted from the receive cycle carrying the last byte that the
+firing trigger depends on at the XGMII pins to the transmit cycle carrying
+the order's Start character, on an idle session and port. The target is at
+most 16 cycles, also when the instrument field is the deciding field.
+
+Errors
+======
+
+Every error case of this release has one action, as listed below.
+
+=============================================== ======================================
+Case                                            Action
+=============================================== ======================================
+Runt, oversize, Error character, bad FCS, bad   bad verdict, counted (``RX_BAD``)
+UDP checksum or length
+IPv4 checksum, options or fragment              frame dropped before the payload
+Duplicate packet                                dropped, counted (``DUP_COUNT``)
+Unknown type, bad length                        message or rest of packet skipped
+Instrument out of range                         no update, no trigger (``OOR_COUNT``)
+Risk limit, bucket, kill                        order rejected (``REJECTS``)
+Queue full                                      order rejected, exposure released
+Firewall violation                              SLVERR, no change (``FW_COUNT``)
+Port soft reset during an order                 Error character, sequence rolled back
+=============================================== ======================================
