@@ -1,0 +1,136 @@
+// ============================================================================
+// ut_time.v : nanosecond clock and cycle stamp
+// ============================================================================
+
+module ut_time (
+    clk,
+    rst_n,
+    incr_i,
+    adjust_valid_i,
+    adjust_i,
+    now_o,
+    stamp_o
+);
+
+  `include "ut_build.vh"
+  `include "ut_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [31:0] incr_i;
+  input wire adjust_valid_i;
+  input wire [63:0] adjust_i;
+  output wire [63:0] now_o;
+  output reg [STAMP_W-1:0] stamp_o;
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  // Nanoseconds per cycle at 322.265625 MHz in 8.24 fixed point, rounded:
+  // 2^24 * 1e9 / 322265625 = 52060209.648. The host loads it into TIME_INCR
+  // at reset, and the residual error is under 0.02 ppm.
+  localparam [31:0] TIME_INCR_RESET = 32'h031A_6032;
+
+  localparam FRAC_W = 24;
+  localparam LOW_W = 32;
+  localparam HIGH_W = 64 + FRAC_W - LOW_W;
+
+  // ==========================================================================
+  // Free-running accumulator
+  // ==========================================================================
+  // The 88-bit count is split after bit 31. The upper 56 bits keep their
+  // successor ready, so a carry out of the low word only selects it and no
+  // adder is longer than 33 bits.
+  reg [LOW_W-1:0] time_low_q;
+  reg [HIGH_W-1:0] time_high_q;
+  reg [HIGH_W-1:0] time_high_inc_q;
+
+  wire [LOW_W:0] time_low_sum = {1'b0, time_low_q} + {1'b0, incr_i};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_low_q      <= {LOW_W{1'b0}};
+      time_high_q     <= {HIGH_W{1'b0}};
+      time_high_inc_q <= {{(HIGH_W - 1) {1'b0}}, 1'b1};
+    end else begin
+      time_low_q <= time_low_sum[LOW_W-1:0];
+      if (time_low_sum[LOW_W]) begin
+        time_high_q     <= time_high_inc_q;
+        time_high_inc_q <= time_high_inc_q + 1'b1;
+      end
+    end
+  end
+
+  wire [63:0] time_base = {time_high_q, time_low_q[LOW_W-1:FRAC_W]};
+
+  // ==========================================================================
+  // Offset from host adjustments
+  // ==========================================================================
+  // Both halves of the offset change in one cycle so that the sum below never
+  // sees half an adjustment. A second adjustment right behind the first takes
+  // the low half from the stage register instead of the stale offset.
+  reg [31:0] time_offset_lo_q;
+  reg [31:0] time_offset_hi_q;
+  reg time_adjust_s1;
+  reg [32:0] time_adjust_lo_s1;
+  reg [31:0] time_adjust_hi_s1;
+
+  wire [31:0] time_offset_lo_eff = time_adjust_s1 ? time_adjust_lo_s1[31:0] : time_offset_lo_q;
+  wire [32:0] time_adjust_lo = {1'b0, time_offset_lo_eff} + {1'b0, adjust_i[31:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_adjust_s1    <= 1'b0;
+      time_adjust_lo_s1 <= 33'd0;
+      time_adjust_hi_s1 <= 32'd0;
+      time_offset_lo_q  <= 32'd0;
+      time_offset_hi_q  <= 32'd0;
+    end else begin
+      time_adjust_s1 <= adjust_valid_i;
+      if (adjust_valid_i) begin
+        time_adjust_lo_s1 <= time_adjust_lo;
+        time_adjust_hi_s1 <= adjust_i[63:32];
+      end
+      if (time_adjust_s1) begin
+        time_offset_lo_q <= time_adjust_lo_s1[31:0];
+        time_offset_hi_q <= time_offset_hi_q + time_adjust_hi_s1 + {31'd0, time_adjust_lo_s1[32]};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Output sum
+  // ==========================================================================
+  reg [32:0] time_now_lo_s1;
+  reg [31:0] time_now_hi_s1;
+  reg [31:0] time_now_lo_s2;
+  reg [31:0] time_now_hi_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_now_lo_s1 <= 33'd0;
+      time_now_hi_s1 <= 32'd0;
+      time_now_lo_s2 <= 32'd0;
+      time_now_hi_s2 <= 32'd0;
+    end else begin
+      time_now_lo_s1 <= {1'b0, time_base[31:0]} + {1'b0, time_offset_lo_q};
+      time_now_hi_s1 <= time_base[63:32] + time_offset_hi_q;
+      time_now_lo_s2 <= time_now_lo_s1[31:0];
+      time_now_hi_s2 <= time_now_hi_s1 + {31'd0, time_now_lo_s1[32]};
+    end
+  end
+
+  assign now_o = {time_now_hi_s2, time_now_lo_s2};
+
+  // ==========================================================================
+  // Cycle stamp
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_o <= {STAMP_W{1'b0}};
+    end else begin
+      stamp_o <= stamp_o + 1'b1;
+    end
+  end
+
+endmodule
