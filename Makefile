@@ -29,7 +29,7 @@ all: lint test elab
 # ----------------------------------------------------------------------------
 lint: $(addprefix lint-,$(VARIANTS))
 
-lint-%:
+$(addprefix lint-,$(VARIANTS)): lint-%:
 	@mkdir -p build/$*
 	@$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f rtl/$*.f --top-module ut_top \
 	  > build/$*/lint.log 2>&1 \
@@ -45,7 +45,7 @@ elab: $(addprefix elab-,$(VARIANTS))
 ELAB_SCRIPT = read_slang -f rtl/$*.f --top ut_top; hierarchy -check -top ut_top; proc; \
   opt_clean; check -assert; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 
-elab-%:
+$(addprefix elab-,$(VARIANTS)): elab-%:
 	@mkdir -p build/$*
 	@TMPDIR=/tmp $(YOSYS) -q -l build/$*/elab.log -p '$(ELAB_SCRIPT)' > /dev/null 2>&1 \
 	  && echo "PASS elab-$*" || { grep -iE "error|warning|problem" build/$*/elab.log | head -20; echo "FAIL elab-$*"; exit 1; }

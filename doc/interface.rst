@@ -235,6 +235,15 @@ release. Until they are, a packet ahead of H waits until the other line
 delivers H, and an order is sent whatever the later verdict of its deciding
 frame.
 
+When the verdict handling is built, an order keeps the verdict of its
+deciding frame in its own record as soon as the verdict is known, and stops
+looking it up by port and tag from then on. A frame tag is reused after 256
+frames, so an order that waits longer than that in a queue must not take the
+verdict of a later frame. An order whose trigger read a leg also carries the
+frame being decoded on the leg's feed at that time, and a bad verdict of
+either frame drops or aborts it. While a feed is stale, every leg term that
+reads it is false.
+
 Decoder
 =======
 
@@ -450,7 +459,13 @@ orders arriving in the same cycle. An order that finds its port idle and no
 other order waiting for the port is granted in the cycle it arrives.
 
 Weights, deficit accounting, session throttles, share buckets, host frames
-and time-to-live are not built in this release.
+and time-to-live are not built in this release. When they are, the following
+rules apply. Each strategy's credit grows by its quantum (``WEIGHT`` times a
+quarter of a maximum order frame) at each visit of the port's pointer, also
+while its queue is empty, and never beyond one maximum frame while the queue
+is empty. A strategy sends when its credit covers its next frame. An emptied
+queue therefore never regains a full frame of credit at once, and two equal
+strategies share a port equally whatever their firing pattern.
 
 Order frames
 ============

@@ -8,7 +8,11 @@ module ut_rst_sync (
     output wire rst_n_o
 );
 
+  // The flops are reset asynchronously and their output is used as a reset
+  // downstream, which is the purpose of the block.
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n_i) begin
     if (!rst_n_i) begin

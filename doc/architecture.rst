@@ -1,0 +1,162 @@
+.. ===========================================================================
+.. architecture.rst : units, records, memories and reaction stages
+.. ===========================================================================
+
+===============================
+ussuri-t2t Architecture
+===============================
+
+.. sectnum::
+
+Design
+======
+
+Eleven units form one pipeline on one clock. Every feed byte moves through
+the receive units in the cycle after it arrives, the decision path is a fixed
+pipeline, and only the scheduler's order queues can hold an order back. The
+build (quote or spread) is selected by the include directory named in the
+file list (``rtl/quote.f`` or ``rtl/spread.f``), which holds ``ut_build.vh``
+with every count. The records between units, the table layouts and the
+register map are localparams of ``rtl/include/ut_defs.vh``.
+
+Units
+=====
+
+The units and their instances are listed below.
+
+========= =============================== ====================================================
+Unit      Instances                       Job
+========= =============================== ====================================================
+ut_rxmac  one per line port               XGMII-32 receive, preamble strip, CRC-32, verdict
+ut_parse  one per line port               VLAN, IPv4, UDP, feed match, host diversion
+ut_arb    one per feed                    A/B arbitration, elastic buffers with bypass
+ut_dec    one per feed                    message framing and field extraction
+ut_book   one per feed                    top of book with forwarding, leg mirror (spread)
+ut_trg    one per feed                    arm lists, 8-way evaluation, banked slots
+ut_risk   one, a gate per strategy        fixed 3-cycle limit checks, risk slots, bucket
+ut_sched  one, an arbiter per order port  strategy queues, round robin per port
+ut_txb    one per line port               template frames, sequence reservation, FCS
+ut_host   one                             AXI4-Lite, firewall, staging, configuration bus
+ut_time   one                             nanosecond clock and cycle stamp
+========= =============================== ====================================================
+
+The shared blocks are ``ut_ram_1p``, ``ut_ram_1r1w``, ``ut_fifo``,
+``ut_rst_sync``, ``ut_crc32`` (four bytes a cycle) and ``ut_csum``
+(ones-complement sum of two 16-bit words).
+
+Records between units
+=====================
+
+Every record is a packed vector with its fields at the ``_LSB`` positions of
+``ut_defs.vh``. Its valid signal, and a ready signal where there is one,
+travel beside it. The records are listed below.
+
+============================ ========== ====================================== ==============
+From, to                     Record     Content                                Flow control
+============================ ========== ====================================== ==============
+rxmac to parse               BT         4 bytes, lane enables, start, end, tag none
+parse to arb                 BT         payload bytes of a feed frame          none
+rxmac to parse, parse out    VD         frame tag and verdict                  none
+arb to dec                   AD         payload beat, packet start and end,    valid, ready
+                                        skip count, deciding port and tag,
+                                        arrival stamp
+dec to book, trg             MH         message ID, type, sequence, frame,     none
+                                        age flag, packet start, stamp
+dec to book, trg             IS         instrument strobe                      none
+dec to book, trg             FL x 4     completed field with message ID,       none
+                                        index, role, value, stamp, book-last
+dec to book, trg             ME         message end and its status             none
+book to trg                  BE         entry before (BR) and after (BM) the   none
+                                        message
+trg to risk                  ORD        order request                          one per
+                                                                               strategy
+risk to sched                ORD        passed order                           none
+risk, sched to host          RJ         reject with reason                     none
+sched to txb                 GR         one frame to send                      txb ready
+txb, sched to risk           REL        exposure release                       queued
+txb to host                  STX        session transmit record                none
+host to units                CFG        table operation                        request,
+                                                                               acknowledge
+============================ ========== ====================================== ==============
+
+The decoder hands each message over in records of its own, tagged with a
+3-bit message ID. Up to four fields complete in one cycle, and fields of two
+messages never share a lane. A message ID is reused only after the message's
+end record, so the book and the triggers keep per-message state indexed by
+it.
+
+The configuration bus carries one request at a time from the host. The host
+holds the request until the addressed unit acknowledges it for one cycle with
+its error flag and read data. Every unit serves the bus only in cycles where
+its datapath leaves the RAM port free.
+
+Memories
+========
+
+A memory is 1R1W only where a read and a write must happen in one cycle. The
+memories per feed or port are listed below.
+
+==================== =============================== ==============================
+Memory               Geometry (full size)            Type
+==================== =============================== ==============================
+Elastic buffer       2 per feed, 1,024 x 64 bits     1P, alternate write and read
+Decoder type table   32 types x 12 fields per feed   registers
+Book                 16,384 x 224 bits per feed      1R1W
+Leg mirror (spread)  16,384 x 64 bits per feed       1R1W
+Arm list             16,384 x 95 bits per feed       1P, datapath read priority
+Trigger slots        8 ways x 512 x 572 bits         1P each, datapath read priority
+Risk slots           1,024/S x 64 bits per strategy  1R1W
+Templates            16 KiB per order port           1P, transmit read priority
+==================== =============================== ==============================
+
+Reaction stages
+===============
+
+Reaction is counted from the receive cycle carrying the deciding byte at the
+XGMII pins to the transmit cycle carrying the Start character. The stages of
+the worst path, where the instrument field is the deciding field, are listed
+below. The column gives the cycle in which the result is visible at the next
+unit.
+
+===== ========= ===================================================== =======
+Stage Unit      Work                                                  Cycle
+===== ========= ===================================================== =======
+0     pins      deciding byte on ``xgmii_rxd``                        0
+1     rxmac     input register, control decode                        1
+2     parse     offset tracking, match tag                            2
+3     arb       bypass register                                       3
+4     dec       field completed and registered                        4
+5     book, trg book and arm-list reads                               5
+6     book, trg slot and leg reads, entry before the message          6
+7     book, trg merge, entry after the message, condition terms       7
+8     trg       way select per strategy, price add                    8
+9     trg       order request registered                              9
+10-12 risk      notional multiply, limit checks, verdict              12
+13    sched     grant                                                 13
+14    txb       Start character in the output register                14
+===== ========= ===================================================== =======
+
+That is 14 cycles against the target of 16, leaving 2 for a transmit PCS gap.
+A way whose last field completes after the slot read is evaluated in the
+cycle the field is visible at ``ut_trg``, so its path is stages 1 to 4 and
+then two trigger stages, risk, scheduler and transmit, 11 cycles in all. The
+figures measured by ``make test-top`` are in the README.
+
+Decisions taken on the plan
+===========================
+
+The points below settle behaviour that the plan left open or that the second
+review of the plan found wrong.
+
+* The price band uses the mid of the trigger instrument as the book held it
+  before the deciding message, with every earlier message forwarded. The mid
+  after the message needs every book field of the message, which for a long
+  message arrives after the reaction target has passed.
+* A host book write carries the sequence number of its snapshot and is
+  refused when the stored entry is newer. A refresh of a stale feed can
+  otherwise overwrite a newer market update.
+* Each strategy sends the order of the first of its ways to fire on a
+  message. Ways evaluate as soon as their own inputs complete, so waiting for
+  a lower way that reads later fields would cost the early way its reaction.
+* A pending bank switch completes at once on a feed with no packet in
+  progress, so a quiet feed never locks a strategy's tables.
