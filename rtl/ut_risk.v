@@ -1,0 +1,221 @@
+// ============================================================================
+// ut_risk.v : per-strategy risk gates
+// ============================================================================
+
+module ut_risk (
+    clk,
+    rst_n,
+    ord_valid_i,
+    ord_i,
+    max_qty_i,
+    max_notional_i,
+    band_i,
+    max_exposure_i,
+    max_position_i,
+    bucket_rate_i,
+    bucket_depth_i,
+    kill_i,
+    rel_valid_i,
+    rel_i,
+    cfg_req_i,
+    cfg_i,
+    cfg_ack_o,
+    cfg_err_o,
+    cfg_rdata_o,
+    pass_valid_o,
+    pass_o,
+    rj_valid_o,
+    rj_o
+);
+
+  `include "ut_build.vh"
+  `include "ut_defs.vh"
+
+  // --------------------------------------------------------------------------
+  // Constants
+  // --------------------------------------------------------------------------
+  localparam LANES_ORD = UT_FEEDS * UT_WAYS;
+  localparam LANES_REL = UT_ORDER_PORTS + 1;
+  localparam SHARE = UT_RISK_SLOTS / UT_STRATS;
+  localparam SLOT_W = $clog2(SHARE);
+  localparam INDEX_W = CFG_STRAT_LSB - CFG_INDEX_LSB;
+  localparam SLOT_DATA_W = 64;
+  localparam [INDEX_W-1:0] INDEX_LIMIT = UT_RISK_SLOTS;
+  localparam [STRAT_W:0] STRAT_LIMIT = UT_STRATS;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [LANES_ORD-1:0] ord_valid_i;
+  input wire [LANES_ORD*ORD_W-1:0] ord_i;
+  input wire [UT_STRATS*32-1:0] max_qty_i;
+  input wire [UT_STRATS*64-1:0] max_notional_i;
+  input wire [UT_STRATS*32-1:0] band_i;
+  input wire [UT_STRATS*32-1:0] max_exposure_i;
+  input wire [UT_STRATS*32-1:0] max_position_i;
+  input wire [UT_STRATS*32-1:0] bucket_rate_i;
+  input wire [UT_STRATS*16-1:0] bucket_depth_i;
+  input wire [UT_STRATS-1:0] kill_i;
+  input wire [LANES_REL-1:0] rel_valid_i;
+  input wire [LANES_REL*REL_W-1:0] rel_i;
+  input wire cfg_req_i;
+  input wire [CFG_W-1:0] cfg_i;
+  output reg cfg_ack_o;
+  output reg cfg_err_o;
+  output reg [CFG_DATA_W-1:0] cfg_rdata_o;
+  output wire [UT_STRATS-1:0] pass_valid_o;
+  output wire [UT_STRATS*ORD_W-1:0] pass_o;
+  output wire [UT_STRATS-1:0] rj_valid_o;
+  output wire [UT_STRATS*RJ_W-1:0] rj_o;
+
+  // ==========================================================================
+  // Configuration requests
+  // ==========================================================================
+  wire [4:0] rk_cfg_unit = cfg_i[CFG_UNIT_LSB+:5];
+  wire [3:0] rk_cfg_table = cfg_i[CFG_TABLE_LSB+:4];
+  wire [INDEX_W-1:0] rk_cfg_index = cfg_i[CFG_INDEX_LSB+:INDEX_W];
+  wire [STRAT_W-1:0] rk_cfg_strat = cfg_i[CFG_STRAT_LSB+:STRAT_W];
+  wire rk_cfg_admin = cfg_i[CFG_ADMIN];
+  wire [CFG_DATA_W-1:0] rk_cfg_data = cfg_i[CFG_DATA_LSB+:CFG_DATA_W];
+  wire [1:0] rk_cfg_op = cfg_i[CFG_WRITE] ? rk_cfg_data[RS_OP_LSB+:2] : RS_OP_READ;
+
+  wire [STRAT_W-1:0] rk_cfg_gate = rk_cfg_admin ? rk_cfg_index[SLOT_W+:STRAT_W] : rk_cfg_strat;
+
+  reg rk_cfg_busy_q;
+  wire rk_cfg_take = cfg_req_i && (rk_cfg_unit == CFG_UNIT_RISK) && !rk_cfg_busy_q && !cfg_ack_o;
+
+  // A strategy's index is relative and wraps within its own slots.
+  wire rk_cfg_refuse = (rk_cfg_table != TBL_RISK_SLOT) ||
+      (rk_cfg_admin && (rk_cfg_index >= INDEX_LIMIT)) ||
+      (!rk_cfg_admin && ({1'b0, rk_cfg_strat} >= STRAT_LIMIT)) ||
+      (!rk_cfg_admin && (rk_cfg_op == RS_OP_SET));
+
+  reg [STRAT_W-1:0] rk_host_gate_q;
+  reg [1:0] rk_host_op_q;
+  reg [SLOT_W-1:0] rk_host_slot_q;
+  reg [QTY_W-1:0] rk_host_qty_q;
+  reg rk_host_side_q;
+  reg [31:0] rk_host_pos_q;
+
+  wire [UT_STRATS-1:0] rk_host_done;
+  wire [UT_STRATS*SLOT_DATA_W-1:0] rk_host_rdata;
+  reg [SLOT_DATA_W-1:0] rk_done_rdata;
+  integer strat;
+
+  always @(*) begin
+    rk_done_rdata = {SLOT_DATA_W{1'b0}};
+    for (strat = 0; strat < UT_STRATS; strat = strat + 1) begin
+      if (rk_host_done[strat]) begin
+        rk_done_rdata = rk_host_rdata[strat*SLOT_DATA_W+:SLOT_DATA_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rk_cfg_busy_q <= 1'b0;
+      cfg_ack_o     <= 1'b0;
+      cfg_err_o     <= 1'b0;
+      cfg_rdata_o   <= {CFG_DATA_W{1'b0}};
+    end else begin
+      cfg_ack_o   <= 1'b0;
+      cfg_err_o   <= 1'b0;
+      cfg_rdata_o <= {CFG_DATA_W{1'b0}};
+      if (rk_cfg_take && rk_cfg_refuse) begin
+        cfg_ack_o <= 1'b1;
+        cfg_err_o <= 1'b1;
+      end else if (rk_cfg_take) begin
+        rk_cfg_busy_q <= 1'b1;
+      end else if (rk_cfg_busy_q && |rk_host_done) begin
+        rk_cfg_busy_q <= 1'b0;
+        cfg_ack_o <= 1'b1;
+        cfg_rdata_o[RS_QTY_LSB+:QTY_W] <= rk_done_rdata[31:0];
+        cfg_rdata_o[RS_POS_LSB+:32] <= rk_done_rdata[63:32];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rk_cfg_take) begin
+      rk_host_gate_q <= rk_cfg_gate;
+      rk_host_op_q   <= rk_cfg_op;
+      rk_host_slot_q <= rk_cfg_index[SLOT_W-1:0];
+      rk_host_qty_q  <= rk_cfg_data[RS_QTY_LSB+:QTY_W];
+      rk_host_side_q <= rk_cfg_data[RS_SIDE];
+      rk_host_pos_q  <= rk_cfg_data[RS_POS_LSB+:32];
+    end
+  end
+
+  // ==========================================================================
+  // Gates
+  // ==========================================================================
+  genvar gate;
+  genvar feed;
+  genvar lane;
+  generate
+    for (gate = 0; gate < UT_STRATS; gate = gate + 1) begin : g_gate
+      localparam [STRAT_W-1:0] GATE_ID = gate;
+
+      // order lanes of this strategy, at most one per feed
+      wire [UT_FEEDS-1:0] gate_ord_valid;
+      wire [UT_FEEDS*ORD_W-1:0] gate_ord;
+
+      for (feed = 0; feed < UT_FEEDS; feed = feed + 1) begin : g_feed
+        reg feed_valid;
+        reg [ORD_W-1:0] feed_ord;
+        integer way;
+        always @(*) begin
+          feed_valid = 1'b0;
+          feed_ord   = {ORD_W{1'b0}};
+          for (way = 0; way < UT_WAYS; way = way + 1) begin
+            if (ord_valid_i[feed*UT_WAYS+way] &&
+                ord_i[(feed*UT_WAYS+way)*ORD_W+ORD_STRAT_LSB+:STRAT_W] == GATE_ID) begin
+              feed_valid = 1'b1;
+              feed_ord   = feed_ord | ord_i[(feed*UT_WAYS+way)*ORD_W+:ORD_W];
+            end
+          end
+        end
+        assign gate_ord_valid[feed] = feed_valid;
+        assign gate_ord[feed*ORD_W+:ORD_W] = feed_ord;
+      end
+
+      // release lanes of this strategy
+      wire [LANES_REL-1:0] gate_rel_valid;
+      for (lane = 0; lane < LANES_REL; lane = lane + 1) begin : g_rel
+        assign gate_rel_valid[lane] = rel_valid_i[lane] &&
+            (rel_i[lane*REL_W+REL_STRAT_LSB+:STRAT_W] == GATE_ID);
+      end
+
+      ut_risk_gate #(
+          .STRAT(gate)
+      ) u_gate (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .ord_valid_i   (gate_ord_valid),
+          .ord_i         (gate_ord),
+          .max_qty_i     (max_qty_i[gate*32+:32]),
+          .max_notional_i(max_notional_i[gate*64+:64]),
+          .band_i        (band_i[gate*32+:32]),
+          .max_exposure_i(max_exposure_i[gate*32+:32]),
+          .max_position_i(max_position_i[gate*32+:32]),
+          .bucket_rate_i (bucket_rate_i[gate*32+:32]),
+          .bucket_depth_i(bucket_depth_i[gate*16+:16]),
+          .kill_i        (kill_i[gate]),
+          .rel_valid_i   (gate_rel_valid),
+          .rel_i         (rel_i),
+          .host_req_i    (rk_cfg_busy_q && (rk_host_gate_q == GATE_ID)),
+          .host_op_i     (rk_host_op_q),
+          .host_slot_i   (rk_host_slot_q),
+          .host_qty_i    (rk_host_qty_q),
+          .host_side_i   (rk_host_side_q),
+          .host_pos_i    (rk_host_pos_q),
+          .host_done_o   (rk_host_done[gate]),
+          .host_rdata_o  (rk_host_rdata[gate*SLOT_DATA_W+:SLOT_DATA_W]),
+          .pass_valid_o  (pass_valid_o[gate]),
+          .pass_o        (pass_o[gate*ORD_W+:ORD_W]),
+          .rj_valid_o    (rj_valid_o[gate]),
+          .rj_o          (rj_o[gate*RJ_W+:RJ_W])
+      );
+    end
+  endgenerate
+
+endmodule
