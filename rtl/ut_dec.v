@@ -1,0 +1,759 @@
+// ============================================================================
+// ut_dec.v : programmable feed message decoder
+// ============================================================================
+
+module ut_dec #(
+    parameter FEED = 0
+) (
+    clk,
+    rst_n,
+    ad_valid_i,
+    ad_ready_o,
+    ad_i,
+    stamp_i,
+    age_limit_i,
+    cfg_req_i,
+    cfg_i,
+    cfg_ack_o,
+    cfg_err_o,
+    cfg_rdata_o,
+    frame_o,
+    idle_o,
+    mh_valid_o,
+    mh_o,
+    is_valid_o,
+    is_o,
+    fl_valid_o,
+    fl_o,
+    me_valid_o,
+    me_o,
+    msg_o,
+    unknown_o,
+    trunc_o
+);
+
+  `include "ut_build.vh"
+  `include "ut_defs.vh"
+
+  // --------------------------------------------------------------------------
+  // Constants
+  // --------------------------------------------------------------------------
+  localparam BYTE_W = 8;
+  localparam END_W = 8;
+  localparam OFF_W = 16;
+  localparam CNT_W = 16;
+  localparam POS_W = 3;
+  localparam WM1_W = 3;
+  localparam WINDOW_W = 64;
+  localparam EXT_W = WINDOW_W + BT_DATA_W;
+  localparam DESC_W = FIELDS * DT_FIELD_W;
+  localparam ENDS_W = FIELDS * END_W;
+
+  localparam KIND_W = 2;
+  localparam [KIND_W-1:0] KIND_IDLE = 2'd0;
+  localparam [KIND_W-1:0] KIND_HDR = 2'd1;
+  localparam [KIND_W-1:0] KIND_MSG = 2'd2;
+  localparam [KIND_W-1:0] KIND_DROP = 2'd3;
+
+  localparam MIN_LEN_BITS = 2;
+  localparam INSTR_BITS = $clog2(UT_INSTRS);
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire ad_valid_i;
+  output wire ad_ready_o;
+  input wire [AD_W-1:0] ad_i;
+  input wire [STAMP_W-1:0] stamp_i;
+  input wire [STAMP_W-1:0] age_limit_i;
+  input wire cfg_req_i;
+  input wire [CFG_W-1:0] cfg_i;
+  output wire cfg_ack_o;
+  output wire cfg_err_o;
+  output wire [CFG_DATA_W-1:0] cfg_rdata_o;
+  output wire [DF_W-1:0] frame_o;
+  output reg idle_o;
+  output reg mh_valid_o;
+  output reg [MH_W-1:0] mh_o;
+  output reg is_valid_o;
+  output reg [IS_W-1:0] is_o;
+  output reg [LANES-1:0] fl_valid_o;
+  output reg [LANES*FL_W-1:0] fl_o;
+  output reg me_valid_o;
+  output reg [ME_W-1:0] me_o;
+  output reg msg_o;
+  output reg unknown_o;
+  output reg trunc_o;
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+  reg [KIND_W-1:0] dec_kind_q;
+  reg [OFF_W-1:0] dec_hdr_off_q;
+  reg [OFF_W-1:0] dec_msg_off_q;
+  reg dec_len_known_q;
+  reg [OFF_W-1:0] dec_len_q;
+  reg dec_dlv_q;
+  reg [MSGID_W-1:0] dec_id_q;
+  reg [MSGID_W-1:0] dec_next_id_q;
+  reg [CNT_W-1:0] dec_idx_q;
+  reg [CNT_W-1:0] dec_next_idx_q;
+  reg [CNT_W-1:0] dec_count_q;
+  reg [SEQ_W-1:0] dec_seq_q;
+  reg [SEQ_W-1:0] dec_hdr_seq_q;
+  reg [STAMP_W-1:0] dec_first_stamp_q;
+  reg dec_any_q;
+  reg dec_more_q;
+  reg dec_defer_q;
+  reg [IS_W-1:0] dec_defer_is_q;
+  reg [WINDOW_W-1:0] dec_hist_q;
+  reg [DESC_W-1:0] dec_row_desc_q;
+  reg [ENDS_W-1:0] dec_row_end_q;
+  reg [FIELDS-1:0] dec_row_book_last_q;
+  reg [FIELDS-1:0] dec_row_instr_q;
+  reg dec_row_has_book_q;
+
+  // --------------------------------------------------------------------------
+  // Layout tables
+  // --------------------------------------------------------------------------
+  wire [END_W-1:0] dec_seq_end;
+  wire [END_W-1:0] dec_cnt_end;
+  wire [END_W-1:0] dec_len_end;
+  wire [LANES*BYTE_W-1:0] dec_bytes;
+  wire [LANES-1:0] dec_lane_hit;
+  wire [LANES*TYPE_W-1:0] dec_lane_slot;
+  wire [LANES*TYPES-1:0] dec_lane_lowest;
+  reg [LANES-1:0] dec_lookup_hit;
+  reg [LANES*TYPE_W-1:0] dec_lookup_slot;
+  reg [LANES*TYPES-1:0] dec_lookup_lowest;
+  reg [TYPE_W-1:0] dec_sel_slot;
+  reg [TYPES-1:0] dec_sel_onehot;
+  wire [DESC_W-1:0] dec_new_desc;
+  wire [ENDS_W-1:0] dec_new_end;
+  wire [FIELDS-1:0] dec_new_book_last;
+  wire [FIELDS-1:0] dec_new_instr;
+  wire dec_new_has_book;
+
+  ut_dec_table #(
+      .FEED(FEED)
+  ) u_table (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_req_i      (cfg_req_i),
+      .cfg_i          (cfg_i),
+      .cfg_ack_o      (cfg_ack_o),
+      .cfg_err_o      (cfg_err_o),
+      .cfg_rdata_o    (cfg_rdata_o),
+      .frame_o        (frame_o),
+      .seq_end_o      (dec_seq_end),
+      .cnt_end_o      (dec_cnt_end),
+      .len_end_o      (dec_len_end),
+      .lookup_byte_i  (ad_i[AD_DATA_LSB+:BT_DATA_W]),
+      .lookup_hit_o   (dec_lane_hit),
+      .lookup_slot_o  (dec_lane_slot),
+      .lookup_lowest_o(dec_lane_lowest),
+      .row_select_i   (dec_sel_onehot),
+      .row_desc_o     (dec_new_desc),
+      .row_end_o      (dec_new_end),
+      .row_book_last_o(dec_new_book_last),
+      .row_instr_o    (dec_new_instr),
+      .row_has_book_o (dec_new_has_book)
+  );
+
+  wire [END_W-1:0] dec_hdr_len = frame_o[DF_HDR_LEN_LSB+:END_W];
+  wire [WM1_W-1:0] dec_seq_wm1 = frame_o[DF_SEQ_WM1_LSB+:WM1_W];
+  wire dec_seq_big = frame_o[DF_SEQ_BE];
+  wire [WM1_W-1:0] dec_cnt_wm1 = frame_o[DF_CNT_WM1_LSB+:WM1_W];
+  wire dec_cnt_big = frame_o[DF_CNT_BE];
+  wire [WM1_W-1:0] dec_len_wm1 = frame_o[DF_LEN_WM1_LSB+:WM1_W];
+  wire dec_len_big = frame_o[DF_LEN_BE];
+  wire [END_W-1:0] dec_type_off = frame_o[DF_TYPE_OFF_LSB+:END_W];
+
+  // --------------------------------------------------------------------------
+  // Input beat
+  // --------------------------------------------------------------------------
+  wire dec_take = ad_valid_i && ad_ready_o;
+  wire [BT_DATA_W-1:0] dec_in_data = ad_i[AD_DATA_LSB+:BT_DATA_W];
+  wire [LANES-1:0] dec_in_be = ad_i[AD_BE_LSB+:LANES];
+  wire dec_in_sop = ad_i[AD_SOP];
+  wire dec_in_eop = ad_i[AD_EOP];
+  wire [AD_SKIP_W-1:0] dec_in_skip = ad_i[AD_SKIP_LSB+:AD_SKIP_W];
+  wire [PORT_W-1:0] dec_in_port = ad_i[AD_PORT_LSB+:PORT_W];
+  wire [TAG_W-1:0] dec_in_tag = ad_i[AD_TAG_LSB+:TAG_W];
+  wire [STAMP_W-1:0] dec_in_stamp = ad_i[AD_STAMP_LSB+:STAMP_W];
+
+  // compact the valid lanes down to position 0
+  reg [1:0] dec_first_lane;
+  always @(*) begin
+    casez (dec_in_be)
+      4'b???1: dec_first_lane = 2'd0;
+      4'b??10: dec_first_lane = 2'd1;
+      4'b?100: dec_first_lane = 2'd2;
+      default: dec_first_lane = 2'd3;
+    endcase
+  end
+
+  wire [POS_W-1:0] dec_n = {2'b00, dec_in_be[0]} + {2'b00, dec_in_be[1]} +
+      {2'b00, dec_in_be[2]} + {2'b00, dec_in_be[3]};
+  assign dec_bytes = dec_in_data >> {dec_first_lane, 3'b000};
+
+  reg [LANES-1:0] dec_pos_valid;
+  integer i;
+  always @(*) begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      dec_pos_valid[i] = (i < dec_n);
+    end
+  end
+
+  // The code match runs on the raw lanes, in parallel with the compaction, and
+  // only its result is moved to byte positions.
+  reg [1:0] dec_lane;
+  always @(*) begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      dec_lane = dec_first_lane + i[1:0];
+      dec_lookup_hit[i] = dec_lane_hit[dec_lane];
+      dec_lookup_slot[i*TYPE_W+:TYPE_W] = dec_lane_slot[dec_lane*TYPE_W+:TYPE_W];
+      dec_lookup_lowest[i*TYPES+:TYPES] = dec_lane_lowest[dec_lane*TYPES+:TYPES];
+    end
+  end
+
+  // last eight stream bytes ahead of this beat
+  wire [EXT_W-1:0] dec_ext = {dec_bytes, dec_hist_q};
+
+  // --------------------------------------------------------------------------
+  // Current item at the start of the beat
+  // --------------------------------------------------------------------------
+  wire [KIND_W-1:0] dec_a_kind = dec_in_sop ? KIND_HDR : dec_kind_q;
+  wire [OFF_W-1:0] dec_a_hoff = dec_in_sop ? {OFF_W{1'b0}} : dec_hdr_off_q;
+  wire [CNT_W-1:0] dec_a_next_idx = dec_in_sop ? {CNT_W{1'b0}} : dec_next_idx_q;
+  wire dec_a_any = !dec_in_sop && dec_any_q;
+  wire dec_a_dlv_q = !dec_in_sop && dec_dlv_q;
+  wire dec_a_hdr = (dec_a_kind == KIND_HDR);
+  wire dec_a_msg = (dec_a_kind == KIND_MSG);
+
+  // --------------------------------------------------------------------------
+  // Header and length fields
+  // --------------------------------------------------------------------------
+  reg [LANES-1:0] dec_hdr_end;
+  reg [LANES-1:0] dec_seq_done;
+  reg [LANES-1:0] dec_cnt_done;
+  reg [LANES-1:0] dec_lena_done;
+  reg [LANES-1:0] dec_a_type;
+  reg [OFF_W-1:0] dec_hoff;
+  reg [OFF_W-1:0] dec_moff[0:LANES-1];
+
+  always @(*) begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      dec_hoff = dec_a_hoff + i[OFF_W-1:0];
+      dec_moff[i] = dec_msg_off_q + i[OFF_W-1:0];
+      dec_hdr_end[i] = dec_a_hdr && dec_pos_valid[i] &&
+          ((dec_hoff + 16'd1) == {{OFF_W - END_W{1'b0}}, dec_hdr_len});
+      dec_seq_done[i] = dec_a_hdr && dec_pos_valid[i] &&
+          (dec_hoff == {{OFF_W - END_W{1'b0}}, dec_seq_end});
+      dec_cnt_done[i] = dec_a_hdr && dec_pos_valid[i] &&
+          (dec_hoff == {{OFF_W - END_W{1'b0}}, dec_cnt_end});
+      dec_lena_done[i] = dec_a_msg && dec_pos_valid[i] && !dec_len_known_q &&
+          (dec_moff[i] == {{OFF_W - END_W{1'b0}}, dec_len_end});
+      dec_a_type[i] = dec_a_msg && dec_pos_valid[i] &&
+          (dec_moff[i] == {{OFF_W - END_W{1'b0}}, dec_type_off});
+    end
+  end
+
+  // windows ending at each position
+  reg [WINDOW_W-1:0] dec_window[0:LANES-1];
+  reg [WINDOW_W-1:0] dec_seq_window;
+  reg [WINDOW_W-1:0] dec_cnt_window;
+  reg [WINDOW_W-1:0] dec_lena_window;
+
+  always @(*) begin
+    dec_seq_window  = {WINDOW_W{1'b0}};
+    dec_cnt_window  = {WINDOW_W{1'b0}};
+    dec_lena_window = {WINDOW_W{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      dec_window[i] = dec_ext[(i+1)*BYTE_W+:WINDOW_W];
+      if (dec_seq_done[i]) dec_seq_window = dec_seq_window | dec_window[i];
+      if (dec_cnt_done[i]) dec_cnt_window = dec_cnt_window | dec_window[i];
+      if (dec_lena_done[i]) dec_lena_window = dec_lena_window | dec_window[i];
+    end
+  end
+
+  wire [SEQ_W-1:0] dec_seq_value;
+  wire [CNT_W-1:0] dec_cnt_value;
+  wire [OFF_W-1:0] dec_lena;
+
+  ut_dec_value #(
+      .OUT_W(SEQ_W)
+  ) u_seq_value (
+      .window_i(dec_seq_window),
+      .wm1_i   (dec_seq_wm1),
+      .big_i   (dec_seq_big),
+      .signed_i(1'b0),
+      .value_o (dec_seq_value)
+  );
+
+  ut_dec_value #(
+      .OUT_W(CNT_W)
+  ) u_cnt_value (
+      .window_i(dec_cnt_window),
+      .wm1_i   (dec_cnt_wm1),
+      .big_i   (dec_cnt_big),
+      .signed_i(1'b0),
+      .value_o (dec_cnt_value)
+  );
+
+  ut_dec_value #(
+      .OUT_W(OFF_W)
+  ) u_lena_value (
+      .window_i(dec_lena_window),
+      .wm1_i   (dec_len_wm1),
+      .big_i   (dec_len_big),
+      .signed_i(1'b0),
+      .value_o (dec_lena)
+  );
+
+  wire dec_seq_here = |dec_seq_done;
+  wire dec_cnt_here = |dec_cnt_done;
+  wire dec_lena_here = |dec_lena_done;
+  wire [SEQ_W-1:0] dec_seq_start = dec_seq_here ? dec_seq_value : dec_hdr_seq_q;
+  wire [CNT_W-1:0] dec_count = dec_cnt_here ? dec_cnt_value : dec_count_q;
+  // lengths below four bytes cut the packet
+  wire dec_trunc_a = dec_lena_here && (dec_lena[OFF_W-1:MIN_LEN_BITS] == 0);
+  wire [OFF_W-1:0] dec_len_a = dec_len_known_q ? dec_len_q : dec_lena;
+
+  // --------------------------------------------------------------------------
+  // Message boundary
+  // --------------------------------------------------------------------------
+  reg [LANES-1:0] dec_a_end;
+  reg [LANES-1:0] dec_end_pos;
+  reg [LANES-1:0] dec_after_end;
+  reg [LANES-1:0] dec_in_a;
+  reg dec_seen_end;
+
+  always @(*) begin
+    dec_seen_end = 1'b0;
+    for (i = 0; i < LANES; i = i + 1) begin
+      dec_a_end[i] = dec_a_msg && dec_pos_valid[i] && (dec_len_known_q || dec_lena_here) &&
+          !dec_trunc_a && ((dec_moff[i] + 16'd1) == dec_len_a);
+      dec_end_pos[i] = dec_a_end[i] || dec_hdr_end[i];
+      dec_after_end[i] = dec_pos_valid[i] && dec_seen_end;
+      dec_in_a[i] = dec_pos_valid[i] && !dec_seen_end;
+      dec_seen_end = dec_seen_end || dec_end_pos[i];
+    end
+  end
+
+  wire dec_a_msg_end = |dec_a_end;
+  wire dec_a_item_end = |dec_end_pos;
+  // Whether another message follows is kept in a register, except in the
+  // header, where the count may complete in this very beat.
+  wire dec_next_ok = dec_a_hdr ? (dec_count != 0) : dec_more_q;
+
+  // --------------------------------------------------------------------------
+  // Next message within the beat
+  // --------------------------------------------------------------------------
+  reg [LANES-1:0] dec_in_b;
+  reg [LANES-1:0] dec_b_type;
+  reg [LANES-1:0] dec_lenb_done;
+  reg [OFF_W-1:0] dec_boff[0:LANES-1];
+  reg [POS_W-1:0] dec_b_count;
+  reg [WINDOW_W-1:0] dec_lenb_window;
+
+  always @(*) begin
+    dec_b_count = {POS_W{1'b0}};
+    dec_lenb_window = {WINDOW_W{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      dec_in_b[i] = dec_after_end[i] && dec_next_ok;
+      dec_boff[i] = {{OFF_W - POS_W{1'b0}}, dec_b_count};
+      dec_b_type[i] = dec_in_b[i] && (dec_boff[i] == {{OFF_W - END_W{1'b0}}, dec_type_off});
+      dec_lenb_done[i] = dec_in_b[i] && (dec_boff[i] == {{OFF_W - END_W{1'b0}}, dec_len_end});
+      if (dec_lenb_done[i]) dec_lenb_window = dec_lenb_window | dec_window[i];
+      if (dec_in_b[i]) dec_b_count = dec_b_count + 3'd1;
+    end
+  end
+
+  wire [OFF_W-1:0] dec_lenb;
+
+  ut_dec_value #(
+      .OUT_W(OFF_W)
+  ) u_lenb_value (
+      .window_i(dec_lenb_window),
+      .wm1_i   (dec_len_wm1),
+      .big_i   (dec_len_big),
+      .signed_i(1'b0),
+      .value_o (dec_lenb)
+  );
+
+  wire dec_b_exists = |dec_in_b;
+  wire dec_lenb_here = |dec_lenb_done;
+  wire dec_trunc_b = dec_lenb_here && (dec_lenb[OFF_W-1:MIN_LEN_BITS] == 0);
+
+  // --------------------------------------------------------------------------
+  // Type lookup
+  // --------------------------------------------------------------------------
+  // One lookup per beat is enough because messages are at least four bytes
+  // long and the layout keeps the type byte within the first four.
+  wire [LANES-1:0] dec_type_pos = (dec_a_type & dec_in_a) | dec_b_type;
+  wire dec_a_type_here = |(dec_a_type & dec_in_a);
+  wire dec_b_type_here = |dec_b_type;
+  wire dec_sel_hit = |(dec_type_pos & dec_lookup_hit);
+
+  always @(*) begin
+    dec_sel_slot   = {TYPE_W{1'b0}};
+    dec_sel_onehot = {TYPES{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      dec_sel_slot = dec_sel_slot | ({TYPE_W{dec_type_pos[i]}} & dec_lookup_slot[i*TYPE_W+:TYPE_W]);
+      dec_sel_onehot = dec_sel_onehot |
+          ({TYPES{dec_type_pos[i]}} & dec_lookup_lowest[i*TYPES+:TYPES]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Delivery decisions
+  // --------------------------------------------------------------------------
+  // A message cut short in the beat that holds its type byte is not delivered
+  // at all, so that one beat never ends two messages.
+  wire dec_a_cut = dec_trunc_a || (dec_in_eop && dec_a_msg && !dec_a_msg_end);
+  wire dec_a_skip = (dec_idx_q < dec_in_skip);
+  wire dec_a_mh = dec_a_type_here && dec_sel_hit && !dec_a_skip && !dec_a_cut;
+  wire dec_a_unknown = dec_a_type_here && !dec_sel_hit && !dec_a_skip && !dec_a_cut;
+  wire dec_a_dlv = dec_a_dlv_q || dec_a_mh;
+  wire [MSGID_W-1:0] dec_a_id = dec_a_dlv_q ? dec_id_q : dec_next_id_q;
+  wire dec_me_ok = dec_a_msg_end && dec_a_dlv;
+  wire dec_me_bad = dec_a_dlv_q && dec_a_cut;
+
+  wire dec_b_cut = dec_trunc_b || dec_in_eop;
+  wire dec_b_skip = (dec_a_next_idx < dec_in_skip);
+  wire dec_b_mh = dec_b_type_here && dec_sel_hit && !dec_b_skip && !dec_b_cut;
+  wire dec_b_unknown = dec_b_type_here && !dec_sel_hit && !dec_b_skip && !dec_b_cut;
+
+  wire dec_mh = dec_a_mh || dec_b_mh;
+  wire dec_trunc = (dec_a_msg && dec_trunc_a) || (dec_b_exists && dec_trunc_b) ||
+      (dec_in_eop && (dec_a_hdr || dec_a_msg) && !(dec_a_item_end && !dec_next_ok));
+
+  // --------------------------------------------------------------------------
+  // Field match per position
+  // --------------------------------------------------------------------------
+  reg [LANES-1:0] dec_cut_a;
+  reg dec_seen_cut;
+  reg [DESC_W-1:0] dec_pos_desc;
+  reg [ENDS_W-1:0] dec_pos_end;
+  reg [FIELDS-1:0] dec_pos_book_last;
+  reg [FIELDS-1:0] dec_pos_instr;
+  reg dec_pos_has_book;
+  reg [OFF_W-1:0] dec_pos_off;
+  reg [LANES-1:0] dec_fl_here;
+  reg [LANES*FIDX_W-1:0] dec_fl_idx;
+  reg [LANES*DT_FIELD_W-1:0] dec_fl_fd;
+  reg [LANES-1:0] dec_fl_book_last;
+  reg [LANES-1:0] dec_fl_instr;
+  reg [LANES-1:0] dec_fl_has_book;
+  reg [LANES*MSGID_W-1:0] dec_fl_id;
+  reg dec_fl_live;
+  reg dec_fl_match;
+  reg [DT_FIELD_W-1:0] dec_fd;
+  integer k;
+
+  always @(*) begin
+    dec_seen_cut = 1'b0;
+    dec_fl_here = {LANES{1'b0}};
+    dec_fl_idx = {LANES * FIDX_W{1'b0}};
+    dec_fl_fd = {LANES * DT_FIELD_W{1'b0}};
+    dec_fl_book_last = {LANES{1'b0}};
+    dec_fl_instr = {LANES{1'b0}};
+    dec_fl_has_book = {LANES{1'b0}};
+    dec_fl_id = {LANES * MSGID_W{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      dec_seen_cut = dec_seen_cut || (dec_trunc_a && dec_lena_done[i]);
+      dec_cut_a[i] = dec_seen_cut;
+      if (dec_in_b[i] || dec_a_type_here) begin
+        dec_pos_desc = dec_new_desc;
+        dec_pos_end = dec_new_end;
+        dec_pos_book_last = dec_new_book_last;
+        dec_pos_instr = dec_new_instr;
+        dec_pos_has_book = dec_new_has_book;
+      end else begin
+        dec_pos_desc = dec_row_desc_q;
+        dec_pos_end = dec_row_end_q;
+        dec_pos_book_last = dec_row_book_last_q;
+        dec_pos_instr = dec_row_instr_q;
+        dec_pos_has_book = dec_row_has_book_q;
+      end
+      dec_pos_off = dec_in_b[i] ? dec_boff[i] : dec_moff[i];
+      dec_fl_live = dec_in_b[i] ? dec_b_mh : (dec_in_a[i] && dec_a_msg && dec_a_dlv && !dec_cut_a[i]);
+      dec_fl_id[i*MSGID_W+:MSGID_W] = dec_in_b[i] ? dec_next_id_q : dec_a_id;
+      dec_fl_has_book[i] = dec_pos_has_book;
+      // Fields of a type never overlap, so at most one matches and the
+      // selection is a plain OR.
+      for (k = 0; k < FIELDS; k = k + 1) begin
+        dec_fd = dec_pos_desc[k*DT_FIELD_W+:DT_FIELD_W];
+        dec_fl_match = dec_fd[FD_ENABLE] &&
+            (dec_pos_off == {{OFF_W - END_W{1'b0}}, dec_pos_end[k*END_W+:END_W]}) &&
+            (dec_pos_off >= {{OFF_W - END_W{1'b0}}, dec_type_off});
+        dec_fl_here[i] = dec_fl_here[i] | (dec_fl_live && dec_fl_match);
+        dec_fl_idx[i*FIDX_W+:FIDX_W] = dec_fl_idx[i*FIDX_W+:FIDX_W] |
+            ({FIDX_W{dec_fl_match}} & k[FIDX_W-1:0]);
+        dec_fl_fd[i*DT_FIELD_W+:DT_FIELD_W] = dec_fl_fd[i*DT_FIELD_W+:DT_FIELD_W] |
+            ({DT_FIELD_W{dec_fl_match}} & dec_fd);
+        dec_fl_book_last[i] = dec_fl_book_last[i] | (dec_fl_match & dec_pos_book_last[k]);
+        dec_fl_instr[i] = dec_fl_instr[i] | (dec_fl_match & dec_pos_instr[k]);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Field values
+  // --------------------------------------------------------------------------
+  wire [LANES*VALUE_W-1:0] dec_fl_value;
+
+  genvar g;
+  generate
+    for (g = 0; g < LANES; g = g + 1) begin : g_value
+      ut_dec_value #(
+          .OUT_W(VALUE_W)
+      ) u_value (
+          .window_i(dec_ext[(g+1)*BYTE_W+:WINDOW_W]),
+          .wm1_i   (dec_fl_fd[g*DT_FIELD_W+FD_WM1_LSB+:WM1_W]),
+          .big_i   (dec_fl_fd[g*DT_FIELD_W+FD_BE]),
+          .signed_i(dec_fl_fd[g*DT_FIELD_W+FD_SIGNED]),
+          .value_o (dec_fl_value[g*VALUE_W+:VALUE_W])
+      );
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Field records and lane packing
+  // --------------------------------------------------------------------------
+  reg [FL_W-1:0] dec_rec;
+  reg [LANES*FL_W-1:0] dec_fl_lanes;
+  reg [LANES-1:0] dec_fl_lane_valid;
+  reg [POS_W-1:0] dec_rank;
+
+  always @(*) begin
+    dec_fl_lanes = {LANES * FL_W{1'b0}};
+    dec_fl_lane_valid = {LANES{1'b0}};
+    dec_rank = {POS_W{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      dec_rec = {FL_W{1'b0}};
+      dec_rec[FL_ID_LSB+:MSGID_W] = dec_fl_id[i*MSGID_W+:MSGID_W];
+      dec_rec[FL_IDX_LSB+:FIDX_W] = dec_fl_idx[i*FIDX_W+:FIDX_W];
+      dec_rec[FL_ROLE_LSB+:ROLE_W] = dec_fl_fd[i*DT_FIELD_W+FD_ROLE_LSB+:ROLE_W];
+      dec_rec[FL_VALUE_LSB+:VALUE_W] = dec_fl_value[i*VALUE_W+:VALUE_W];
+      dec_rec[FL_STAMP_LSB+:STAMP_W] = dec_in_stamp;
+      dec_rec[FL_BOOK_LAST] = dec_fl_book_last[i];
+      if (dec_fl_here[i]) begin
+        dec_fl_lanes[dec_rank*FL_W+:FL_W] = dec_rec;
+        dec_fl_lane_valid[dec_rank[1:0]] = 1'b1;
+        dec_rank = dec_rank + 3'd1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Instrument strobes
+  // --------------------------------------------------------------------------
+  reg [IS_W-1:0] dec_is_a;
+  reg [IS_W-1:0] dec_is_b;
+  reg dec_is_a_here;
+  reg dec_is_b_here;
+  reg [IS_W-1:0] dec_is_rec;
+  reg [VALUE_W-1:0] dec_is_value;
+
+  always @(*) begin
+    dec_is_a = {IS_W{1'b0}};
+    dec_is_b = {IS_W{1'b0}};
+    dec_is_a_here = 1'b0;
+    dec_is_b_here = 1'b0;
+    for (i = 0; i < LANES; i = i + 1) begin
+      dec_is_value = dec_fl_value[i*VALUE_W+:VALUE_W];
+      dec_is_rec = {IS_W{1'b0}};
+      dec_is_rec[IS_ID_LSB+:MSGID_W] = dec_fl_id[i*MSGID_W+:MSGID_W];
+      dec_is_rec[IS_INSTR_LSB+:INSTR_W] = dec_is_value[INSTR_W-1:0];
+      // the instrument count is a power of two in every build
+      dec_is_rec[IS_IN_RANGE] = (dec_is_value[VALUE_W-1:INSTR_BITS] == 0);
+      dec_is_rec[IS_BOOK_LAST] = !dec_fl_has_book[i];
+      dec_is_rec[IS_STAMP_LSB+:STAMP_W] = dec_in_stamp;
+      if (dec_fl_here[i] && dec_fl_instr[i]) begin
+        if (dec_in_b[i]) begin
+          dec_is_b = dec_is_rec;
+          dec_is_b_here = 1'b1;
+        end else begin
+          dec_is_a = dec_is_rec;
+          dec_is_a_here = 1'b1;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Message header record
+  // --------------------------------------------------------------------------
+  wire [SEQ_W-1:0] dec_b_seq = dec_a_hdr ? dec_seq_start : (dec_seq_q + 32'd1);
+  wire [STAMP_W-1:0] dec_first_stamp = (dec_a_mh && (dec_msg_off_q != 0)) ?
+      dec_first_stamp_q : dec_in_stamp;
+  wire [STAMP_W-1:0] dec_age = stamp_i - dec_first_stamp;
+  wire dec_age_ok = (age_limit_i == 0) || (dec_age <= age_limit_i);
+
+  reg [MH_W-1:0] dec_mh_rec;
+  always @(*) begin
+    dec_mh_rec = {MH_W{1'b0}};
+    dec_mh_rec[MH_ID_LSB+:MSGID_W] = dec_next_id_q;
+    dec_mh_rec[MH_TYPE_LSB+:TYPE_W] = dec_sel_slot;
+    dec_mh_rec[MH_SEQ_LSB+:SEQ_W] = dec_a_mh ? dec_seq_q : dec_b_seq;
+    dec_mh_rec[MH_PORT_LSB+:PORT_W] = dec_in_port;
+    dec_mh_rec[MH_TAG_LSB+:TAG_W] = dec_in_tag;
+    dec_mh_rec[MH_AGE_OK] = dec_age_ok;
+    dec_mh_rec[MH_PKT_FIRST] = !dec_a_any;
+    dec_mh_rec[MH_STAMP_LSB+:STAMP_W] = dec_in_stamp;
+  end
+
+  reg [ME_W-1:0] dec_me_rec;
+  always @(*) begin
+    dec_me_rec = {ME_W{1'b0}};
+    dec_me_rec[ME_ID_LSB+:MSGID_W] = dec_a_id;
+    dec_me_rec[ME_OK] = dec_me_ok;
+  end
+
+  // --------------------------------------------------------------------------
+  // Next state
+  // --------------------------------------------------------------------------
+  reg [KIND_W-1:0] dec_kind_next;
+  always @(*) begin
+    if (dec_in_eop) begin
+      dec_kind_next = KIND_IDLE;
+    end else if (!dec_a_hdr && !dec_a_msg) begin
+      dec_kind_next = dec_a_kind;
+    end else if ((dec_a_msg && dec_trunc_a) || (dec_b_exists && dec_trunc_b)) begin
+      dec_kind_next = KIND_DROP;
+    end else if (dec_a_item_end) begin
+      dec_kind_next = dec_next_ok ? KIND_MSG : KIND_DROP;
+    end else begin
+      dec_kind_next = dec_a_kind;
+    end
+  end
+
+  wire [CNT_W-1:0] dec_next_idx_upd = dec_a_item_end ? (dec_a_next_idx + 16'd1) : dec_a_next_idx;
+
+  wire dec_defer_next = dec_take && dec_is_a_here && dec_is_b_here;
+
+  // Ready is low in reset and in the cycle that sends a deferred strobe.
+  assign ad_ready_o = rst_n && !dec_defer_q;
+
+  // --------------------------------------------------------------------------
+  // Control registers
+  // --------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_kind_q <= KIND_IDLE;
+      dec_hdr_off_q <= {OFF_W{1'b0}};
+      dec_msg_off_q <= {OFF_W{1'b0}};
+      dec_len_known_q <= 1'b0;
+      dec_len_q <= {OFF_W{1'b0}};
+      dec_dlv_q <= 1'b0;
+      dec_id_q <= {MSGID_W{1'b0}};
+      dec_next_id_q <= {MSGID_W{1'b0}};
+      dec_idx_q <= {CNT_W{1'b0}};
+      dec_next_idx_q <= {CNT_W{1'b0}};
+      dec_count_q <= {CNT_W{1'b0}};
+      dec_seq_q <= {SEQ_W{1'b0}};
+      dec_hdr_seq_q <= {SEQ_W{1'b0}};
+      dec_first_stamp_q <= {STAMP_W{1'b0}};
+      dec_any_q <= 1'b0;
+      dec_more_q <= 1'b0;
+      dec_defer_q <= 1'b0;
+      idle_o <= 1'b1;
+    end else begin
+      dec_defer_q <= dec_defer_next;
+      if (dec_take) begin
+        dec_kind_q <= dec_kind_next;
+        dec_next_idx_q <= dec_next_idx_upd;
+        dec_count_q <= dec_count;
+        dec_more_q <= (dec_next_idx_upd < dec_count);
+        dec_any_q <= dec_a_any || dec_mh;
+        if (dec_mh) begin
+          dec_id_q <= dec_next_id_q;
+          dec_next_id_q <= dec_next_id_q + 3'd1;
+        end
+        if (dec_a_hdr) begin
+          dec_hdr_off_q <= dec_a_hoff + {{OFF_W - POS_W{1'b0}}, dec_n};
+          dec_hdr_seq_q <= dec_seq_start;
+        end
+        if ((dec_a_hdr || dec_a_msg) && dec_a_item_end) begin
+          dec_idx_q <= dec_a_next_idx;
+          dec_seq_q <= dec_b_seq;
+          dec_msg_off_q <= {{OFF_W - POS_W{1'b0}}, dec_b_count};
+          dec_len_known_q <= dec_lenb_here;
+          dec_len_q <= dec_lenb;
+          dec_dlv_q <= dec_b_mh;
+          dec_first_stamp_q <= dec_in_stamp;
+        end else if (dec_a_msg) begin
+          dec_msg_off_q <= dec_msg_off_q + {{OFF_W - POS_W{1'b0}}, dec_n};
+          if (dec_lena_here) begin
+            dec_len_known_q <= 1'b1;
+            dec_len_q <= dec_lena;
+          end
+          dec_dlv_q <= dec_a_dlv;
+          if ((dec_msg_off_q == 0) && (dec_n != 0)) begin
+            dec_first_stamp_q <= dec_in_stamp;
+          end
+        end
+      end
+      idle_o <= dec_take ? ((dec_kind_next == KIND_IDLE) && !dec_defer_next) :
+          ((dec_kind_q == KIND_IDLE) && !dec_defer_next);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Datapath registers
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (dec_take) begin
+      dec_hist_q <= dec_ext[{1'b0, dec_n, 3'b000}+:WINDOW_W];
+      if (dec_a_type_here || dec_b_type_here) begin
+        dec_row_desc_q <= dec_new_desc;
+        dec_row_end_q <= dec_new_end;
+        dec_row_book_last_q <= dec_new_book_last;
+        dec_row_instr_q <= dec_new_instr;
+        dec_row_has_book_q <= dec_new_has_book;
+      end
+    end
+    if (dec_defer_next) begin
+      dec_defer_is_q <= dec_is_b;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output records
+  // --------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mh_valid_o <= 1'b0;
+      is_valid_o <= 1'b0;
+      fl_valid_o <= {LANES{1'b0}};
+      me_valid_o <= 1'b0;
+      msg_o <= 1'b0;
+      unknown_o <= 1'b0;
+      trunc_o <= 1'b0;
+    end else begin
+      mh_valid_o <= dec_take && dec_mh;
+      is_valid_o <= dec_defer_q || (dec_take && (dec_is_a_here || dec_is_b_here));
+      fl_valid_o <= dec_take ? dec_fl_lane_valid : {LANES{1'b0}};
+      me_valid_o <= dec_take && (dec_me_ok || dec_me_bad);
+      msg_o <= dec_take && dec_me_ok;
+      unknown_o <= dec_take && (dec_a_unknown || dec_b_unknown);
+      trunc_o <= dec_take && dec_trunc;
+    end
+  end
+
+  always @(posedge clk) begin
+    mh_o <= dec_mh_rec;
+    fl_o <= dec_fl_lanes;
+    me_o <= dec_me_rec;
+    if (dec_defer_q) begin
+      is_o <= dec_defer_is_q;
+    end else begin
+      is_o <= dec_is_a_here ? dec_is_a : dec_is_b;
+    end
+  end
+
+endmodule
