@@ -1,0 +1,1476 @@
+// ============================================================================
+// tb_trg.sv : ut_trg unit testbench
+// ============================================================================
+
+module tb_trg;
+
+  `include "ut_build.vh"
+  `include "ut_defs.vh"
+
+  // --------------------------------------------------------------------------
+  // Settings
+  // --------------------------------------------------------------------------
+  localparam FEED = 0;
+  localparam IDS = 1 << MSGID_W;
+  localparam MAX_CYCLES = 100000;
+  localparam HOST_TIMEOUT = 200;
+  localparam NO_ANSWER_WAIT = 12;
+  localparam ROWS_PER_STRAT = 8;
+  localparam TEST_INSTRS = 12;
+  localparam BANK_INSTR = TEST_INSTRS;
+  localparam TYPE_COUNT = 5;
+  localparam [15:0] STAMP_BASE = 16'hC000;
+
+  localparam [4:0] TRG_UNIT = CFG_UNIT_TRG + FEED;
+  localparam ARM_PAIR_LSB = UT_WAYS * AR_WAY_W;
+  localparam ARM_W = ARM_PAIR_LSB + PR_VALID + 1;
+
+  // message types of the generated layout
+  localparam [TYPE_W-1:0] T_QUOTE = 5'd0;
+  localparam [TYPE_W-1:0] T_SUMMARY = 5'd1;
+  localparam [TYPE_W-1:0] T_TRADE = 5'd2;
+  localparam [TYPE_W-1:0] T_STATUS = 5'd3;
+  localparam [TYPE_W-1:0] T_HEARTBEAT = 5'd4;
+
+  // --------------------------------------------------------------------------
+  // Design under test
+  // --------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  logic mh_valid_i;
+  logic [MH_W-1:0] mh_i;
+  logic is_valid_i;
+  logic [IS_W-1:0] is_i;
+  logic [LANES-1:0] fl_valid_i;
+  logic [LANES*FL_W-1:0] fl_i;
+  logic me_valid_i;
+  logic [ME_W-1:0] me_i;
+  logic dec_idle_i;
+  logic br_valid_i;
+  logic [BE_W-1:0] br_i;
+  logic bm_valid_i;
+  logic [BE_W-1:0] bm_i;
+  logic leg_rd_valid_o;
+  logic [INSTR_W-1:0] leg_rd_instr_o;
+  logic [LEG_W-1:0] leg_rd_data_i;
+  logic leg_stale_i;
+  logic stale_i;
+  logic [UT_STRATS-1:0] bank_req_i;
+  logic [UT_STRATS-1:0] bank_o;
+  logic [UT_STRATS*ROW_W-1:0] row_base_i;
+  logic [UT_STRATS*(ROW_W+1)-1:0] row_count_i;
+  logic cfg_req_i;
+  logic [CFG_W-1:0] cfg_i;
+  logic cfg_ack_o;
+  logic cfg_err_o;
+  logic [CFG_DATA_W-1:0] cfg_rdata_o;
+  logic [UT_WAYS-1:0] ord_valid_o;
+  logic [UT_WAYS*ORD_W-1:0] ord_o;
+  logic [UT_STRATS-1:0] extra_o;
+  logic [UT_STRATS-1:0] leg_miss_o;
+
+  ut_trg #(
+      .FEED(FEED)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .mh_valid_i    (mh_valid_i),
+      .mh_i          (mh_i),
+      .is_valid_i    (is_valid_i),
+      .is_i          (is_i),
+      .fl_valid_i    (fl_valid_i),
+      .fl_i          (fl_i),
+      .me_valid_i    (me_valid_i),
+      .me_i          (me_i),
+      .dec_idle_i    (dec_idle_i),
+      .br_valid_i    (br_valid_i),
+      .br_i          (br_i),
+      .bm_valid_i    (bm_valid_i),
+      .bm_i          (bm_i),
+      .leg_rd_valid_o(leg_rd_valid_o),
+      .leg_rd_instr_o(leg_rd_instr_o),
+      .leg_rd_data_i (leg_rd_data_i),
+      .leg_stale_i   (leg_stale_i),
+      .stale_i       (stale_i),
+      .bank_req_i    (bank_req_i),
+      .bank_o        (bank_o),
+      .row_base_i    (row_base_i),
+      .row_count_i   (row_count_i),
+      .cfg_req_i     (cfg_req_i),
+      .cfg_i         (cfg_i),
+      .cfg_ack_o     (cfg_ack_o),
+      .cfg_err_o     (cfg_err_o),
+      .cfg_rdata_o   (cfg_rdata_o),
+      .ord_valid_o   (ord_valid_o),
+      .ord_o         (ord_o),
+      .extra_o       (extra_o),
+      .leg_miss_o    (leg_miss_o)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // --------------------------------------------------------------------------
+  // Schedule of inputs and expected outputs, one entry per cycle
+  // --------------------------------------------------------------------------
+  bit s_active[MAX_CYCLES];
+  bit s_mh_v[MAX_CYCLES];
+  bit [MH_W-1:0] s_mh[MAX_CYCLES];
+  bit s_is_v[MAX_CYCLES];
+  bit [IS_W-1:0] s_is[MAX_CYCLES];
+  bit [LANES-1:0] s_fl_v[MAX_CYCLES];
+  bit [LANES*FL_W-1:0] s_fl[MAX_CYCLES];
+  bit s_me_v[MAX_CYCLES];
+  bit [ME_W-1:0] s_me[MAX_CYCLES];
+  bit s_br_v[MAX_CYCLES];
+  bit [BE_W-1:0] s_br[MAX_CYCLES];
+  bit s_bm_v[MAX_CYCLES];
+  bit [BE_W-1:0] s_bm[MAX_CYCLES];
+  bit s_stale[MAX_CYCLES];
+  bit s_leg_stale[MAX_CYCLES];
+  bit [UT_STRATS-1:0] s_bank_req[MAX_CYCLES];
+  int s_lanes[MAX_CYCLES];
+
+  bit [UT_WAYS-1:0] e_ord_v[MAX_CYCLES];
+  bit [ORD_W-1:0] e_ord[longint];
+  bit [UT_STRATS-1:0] e_extra[MAX_CYCLES];
+  bit [UT_STRATS-1:0] e_leg_miss[MAX_CYCLES];
+  bit e_leg_rd_v[MAX_CYCLES];
+  bit [INSTR_W-1:0] e_leg_rd_instr[MAX_CYCLES];
+  bit e_bank_v[MAX_CYCLES];
+  bit [UT_STRATS-1:0] e_bank[MAX_CYCLES];
+
+  int now;
+  bit [UT_STRATS-1:0] bank_req_now;
+  bit [LEG_W-1:0] leg_mem[TEST_INSTRS+1];
+
+  // --------------------------------------------------------------------------
+  // Reference tables
+  // --------------------------------------------------------------------------
+  bit [SL_W-1:0] ref_slot[UT_WAYS][UT_SLOT_ROWS][2];
+  bit ref_slot_init[UT_WAYS][UT_SLOT_ROWS][2];
+  bit [ARM_W-1:0] ref_arm[int];
+  bit [ROW_W-1:0] row_base[UT_STRATS];
+  bit [ROW_W:0] row_count[UT_STRATS];
+
+  // --------------------------------------------------------------------------
+  // Coverage of the scenarios
+  // --------------------------------------------------------------------------
+  int n_orders;
+  int n_extra;
+  int n_leg_miss;
+  int n_early;
+  int n_book_wait;
+  int n_late_field;
+  int n_stale_block;
+  int n_missing;
+  int n_cfg_err;
+  int n_cfg_ok;
+  int n_bank_old;
+  int n_bank_new;
+  int n_two_copy_live;
+  int n_leg_used;
+  int n_tie;
+
+  // --------------------------------------------------------------------------
+  // Common functions
+  // --------------------------------------------------------------------------
+  function automatic bit [15:0] stamp_of(int cycle);
+    return STAMP_BASE + 16'(cycle);
+  endfunction
+
+  function automatic bit owned(int strat, int row);
+    return row >= row_base[strat] && row < int'(row_base[strat]) + int'(row_count[strat]);
+  endfunction
+
+  function automatic bit [63:0] small_value();
+    int v;
+    if ($urandom_range(0, 9) == 0) return {$urandom, $urandom};
+    v = $urandom_range(0, 8);
+    return 64'(longint'(v) - 4);
+  endfunction
+
+  function automatic bit [31:0] small_word();
+    int v;
+    if ($urandom_range(0, 7) == 0) return $urandom;
+    v = $urandom_range(0, 8);
+    return 32'(v - 4);
+  endfunction
+
+  function automatic bit [63:0] sext(bit [31:0] w);
+    return {{32{w[31]}}, w};
+  endfunction
+
+  // later of two stamps in 16-bit serial order
+  function automatic bit [15:0] latest(bit [15:0] a, bit [15:0] b);
+    bit [15:0] d;
+    d = a - b;
+    return (d != 0 && !d[15]) ? a : b;
+  endfunction
+
+  // fields of each type: present, book role, first and last offset in cycles
+  function automatic bit type_has(int t, int idx);
+    case (t)
+      T_QUOTE:   return idx <= 4;
+      T_SUMMARY: return 1'b1;
+      T_TRADE:   return idx <= 3;
+      T_STATUS:  return idx <= 2;
+      default:   return 1'b0;
+    endcase
+  endfunction
+
+  function automatic bit type_book(int t, int idx);
+    case (t)
+      T_QUOTE:   return idx >= 1 && idx <= 4;
+      T_SUMMARY: return idx >= 1 && idx <= 6;
+      T_TRADE:   return idx >= 1 && idx <= 2;
+      default:   return 1'b0;
+    endcase
+  endfunction
+
+  function automatic int type_length(int t);
+    case (t)
+      T_QUOTE:   return $urandom_range(1, 4);
+      T_SUMMARY: return $urandom_range(7, 9);
+      T_TRADE:   return $urandom_range(1, 4);
+      T_STATUS:  return $urandom_range(0, 2);
+      default:   return $urandom_range(0, 1);
+    endcase
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Slot copy contents
+  // --------------------------------------------------------------------------
+  function automatic bit [SL_W-1:0] make_copy(int owner, int t, int instr, int leg, bit armed,
+                                              int all_true);
+    bit [SL_W-1:0] c;
+    bit [TM_OPD_W-1:0] opd;
+    bit [TM_CMP_W-1:0] cmp;
+    int r;
+    c = '0;
+    for (int i = 0; i < SL_W; i += 32) c[i+:32] = $urandom;
+    c[SL_ARMED] = armed;
+    c[SL_OWNER_LSB+:STRAT_W] = STRAT_W'(owner);
+    c[SL_TYPE_LSB+:TYPE_W] = TYPE_W'(t);
+    c[SL_INSTR_LSB+:INSTR_W] = INSTR_W'(instr);
+    c[SL_LEG_LSB+:INSTR_W] = INSTR_W'(leg);
+    for (int j = 0; j < TERMS; j++) begin
+      r = $urandom_range(0, 99);
+      if (all_true != 0 || r < 50) cmp = CMP_TRUE;
+      else if (r < 52) cmp = CMP_FALSE;
+      else cmp = TM_CMP_W'($urandom_range(1, 6));
+      r = $urandom_range(0, 99);
+      if (r < 45) begin
+        do opd = TM_OPD_W'($urandom_range(0, FIELDS - 1)); while (!type_has(t, opd) && r > 2);
+      end else if (r < 72) opd = TM_OPD_W'($urandom_range(16, 22));
+      else if (r < 90) opd = TM_OPD_W'($urandom_range(24, 27));
+      else if (r < 96) opd = OPD_ZERO;
+      else opd = TM_OPD_W'($urandom_range(12, 15));
+      c[SL_TERM_LSB+j*SL_TERM_W+TM_OPD_LSB+:TM_OPD_W] = opd;
+      c[SL_TERM_LSB+j*SL_TERM_W+TM_CMP_LSB+:TM_CMP_W] = cmp;
+      c[SL_TERM_LSB+j*SL_TERM_W+TM_THR_LSB+:TM_THR_W] = small_word();
+    end
+    r = $urandom_range(0, 99);
+    if (all_true != 0) opd = OPD_ZERO;
+    else if (r < 45) begin
+      do opd = TM_OPD_W'($urandom_range(0, FIELDS - 1)); while (!type_has(t, opd));
+    end else if (r < 78) opd = TM_OPD_W'($urandom_range(16, 21));
+    else if (r < 95) opd = OPD_ZERO;
+    else opd = OPD_SPREAD;
+    c[SL_PSRC_LSB+:TM_OPD_W] = opd;
+    return c;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Configuration bus
+  // --------------------------------------------------------------------------
+  function automatic bit [CFG_W-1:0] cfg_pack(bit [4:0] unit, bit write, bit [3:0] table_id,
+                                              bit [15:0] index, bit [3:0] strat, bit admin,
+                                              bit [CFG_DATA_W-1:0] data);
+    bit [CFG_W-1:0] c;
+    c = '0;
+    c[CFG_WRITE] = write;
+    c[CFG_TABLE_LSB+:4] = table_id;
+    c[CFG_INDEX_LSB+:16] = index;
+    c[CFG_STRAT_LSB+:STRAT_W] = strat;
+    c[CFG_ADMIN] = admin;
+    c[CFG_UNIT_LSB+:5] = unit;
+    c[CFG_DATA_LSB+:CFG_DATA_W] = data;
+    return c;
+  endfunction
+
+  bit cfg_busy;
+
+  task automatic cfg_raw(input bit [CFG_W-1:0] request, output bit acked, output bit err,
+                         output bit [CFG_DATA_W-1:0] rdata);
+    int waited;
+    acked = 0;
+    err   = 0;
+    rdata = '0;
+    @(posedge clk);
+    cfg_busy  <= 1'b1;
+    cfg_req_i <= 1'b1;
+    cfg_i     <= request;
+    waited = 0;
+    while (!acked && waited < HOST_TIMEOUT) begin
+      @(negedge clk);
+      if (cfg_ack_o) begin
+        acked = 1;
+        err   = cfg_err_o;
+        rdata = cfg_rdata_o;
+      end
+      waited++;
+    end
+    @(posedge clk);
+    cfg_req_i <= 1'b0;
+    cfg_busy  <= 1'b0;
+    @(negedge clk);
+    if (cfg_ack_o) $fatal(1, "tb_trg: cfg_ack_o held longer than one cycle");
+  endtask
+
+  // reference answer of the slot, arm-list and pair tables
+  function automatic void ref_cfg(bit write, bit [3:0] table_id, bit [15:0] index, int strat,
+                                  bit admin, bit [CFG_DATA_W-1:0] data, bit [UT_STRATS-1:0] busy,
+                                  output bit err, output bit [CFG_DATA_W-1:0] rdata,
+                                  output bit known);
+    int way;
+    int row;
+    int bank;
+    int owner;
+    int shadow;
+    bit [ARM_W-1:0] arm;
+    bit [AR_WAY_W-1:0] old_way;
+    bit [AR_WAY_W-1:0] new_way;
+    bit [SL_W-1:0] copy;
+    err   = 0;
+    rdata = '0;
+    known = 1;
+    if (!admin && strat >= UT_STRATS) begin
+      err = 1;
+      return;
+    end
+    case (table_id)
+      TBL_TRG_SLOT: begin
+        way  = index[ROW_W+:WAY_W];
+        row  = index[ROW_W-1:0];
+        bank = index[ROW_W+WAY_W];
+        if (!admin && !owned(strat, row)) begin
+          err = 1;
+          return;
+        end
+        if (write) begin
+          owner = admin ? int'(data[SL_OWNER_LSB+:STRAT_W]) : strat;
+          if (owner >= UT_STRATS || busy[owner]) begin
+            err = 1;
+            return;
+          end
+          copy = data[SL_W-1:0];
+          copy[SL_OWNER_LSB+:STRAT_W] = STRAT_W'(owner);
+          shadow = !bank_req_now[owner];
+          ref_slot[way][row][shadow] = copy;
+          ref_slot_init[way][row][shadow] = 1;
+        end else begin
+          known = ref_slot_init[way][row][bank];
+          rdata[SL_W-1:0] = ref_slot[way][row][bank];
+        end
+      end
+      TBL_TRG_ARM, TBL_TRG_PAIR: begin
+        if (index >= UT_INSTRS || (table_id == TBL_TRG_PAIR && !admin)) begin
+          err = 1;
+          return;
+        end
+        known = ref_arm.exists(index);
+        arm   = known ? ref_arm[index] : '0;
+        if (table_id == TBL_TRG_PAIR) begin
+          if (write) begin
+            arm[ARM_PAIR_LSB+:INSTR_W] = data[PR_INSTR_LSB+:INSTR_W];
+            arm[ARM_PAIR_LSB+PR_VALID] = data[PR_VALID];
+          end else begin
+            rdata[PR_INSTR_LSB+:INSTR_W] = arm[ARM_PAIR_LSB+:INSTR_W];
+            rdata[PR_VALID] = arm[ARM_PAIR_LSB+PR_VALID];
+          end
+        end else if (write) begin
+          way = data[AW_WAY_LSB+:WAY_W];
+          old_way = arm[way*AR_WAY_W+:AR_WAY_W];
+          new_way = {data[AW_VALID], data[AW_ROW_LSB+:ROW_W]};
+          if (!admin) begin
+            if (old_way[AR_WAY_W-1] && !owned(strat, old_way[ROW_W-1:0])) err = 1;
+            if (new_way[AR_WAY_W-1] && !owned(strat, new_way[ROW_W-1:0])) err = 1;
+          end
+          if (err) return;
+          arm[way*AR_WAY_W+:AR_WAY_W] = new_way;
+        end else begin
+          for (int k = 0; k < UT_WAYS; k++) begin
+            if (admin || owned(strat, arm[k*AR_WAY_W+:ROW_W])) begin
+              rdata[k*AR_WAY_W+:AR_WAY_W] = arm[k*AR_WAY_W+:AR_WAY_W];
+            end
+          end
+          if (admin) rdata[ARM_PAIR_LSB+:PR_VALID+1] = arm[ARM_PAIR_LSB+:PR_VALID+1];
+        end
+        if (write) ref_arm[index] = arm;
+      end
+      default: err = 1;
+    endcase
+  endfunction
+
+  task automatic cfg_check(input bit write, input bit [3:0] table_id, input bit [15:0] index,
+                           input int strat, input bit admin, input bit [CFG_DATA_W-1:0] data,
+                           input bit [UT_STRATS-1:0] busy, input string what);
+    bit acked;
+    bit err;
+    bit [CFG_DATA_W-1:0] rdata;
+    bit exp_err;
+    bit [CFG_DATA_W-1:0] exp_rdata;
+    bit known;
+    ref_cfg(write, table_id, index, strat, admin, data, busy, exp_err, exp_rdata, known);
+    cfg_raw(cfg_pack(TRG_UNIT, write, table_id, index, STRAT_W'(strat), admin, data), acked, err,
+            rdata);
+    if (!acked) $fatal(1, "tb_trg: %s: no acknowledge", what);
+    if (err != exp_err) $fatal(1, "tb_trg: %s: cfg_err_o %0d, expected %0d", what, err, exp_err);
+    if (err && rdata != 0) $fatal(1, "tb_trg: %s: read data with a refusal", what);
+    if (!write && !err && known && rdata != exp_rdata) begin
+      $fatal(1, "tb_trg: %s: read data %h, expected %h", what, rdata, exp_rdata);
+    end
+    if (err) n_cfg_err++;
+    else n_cfg_ok++;
+  endtask
+
+  task automatic slot_write(int way, int row, int strat, bit admin, bit [SL_W-1:0] copy,
+                            bit [UT_STRATS-1:0] busy, string what);
+    cfg_check(1, TBL_TRG_SLOT, 16'({way, row[ROW_W-1:0]}), strat, admin, CFG_DATA_W'(copy), busy,
+              what);
+  endtask
+
+  task automatic arm_write(int instr, int way, bit valid, int row, int strat, bit admin,
+                           string what);
+    bit [CFG_DATA_W-1:0] d;
+    d = '0;
+    d[AW_VALID] = valid;
+    d[AW_WAY_LSB+:WAY_W] = WAY_W'(way);
+    d[AW_ROW_LSB+:ROW_W] = ROW_W'(row);
+    cfg_check(1, TBL_TRG_ARM, 16'(instr), strat, admin, d, '0, what);
+  endtask
+
+  task automatic pair_write(int instr, bit valid, int pair, int strat, bit admin, string what);
+    bit [CFG_DATA_W-1:0] d;
+    d = '0;
+    d[PR_VALID] = valid;
+    d[PR_INSTR_LSB+:INSTR_W] = INSTR_W'(pair);
+    cfg_check(1, TBL_TRG_PAIR, 16'(instr), strat, admin, d, '0, what);
+  endtask
+
+  task automatic idle_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // bank change on an idle feed, then check it took effect
+  task automatic set_banks_idle(bit [UT_STRATS-1:0] banks);
+    @(posedge clk);
+    bank_req_now = banks;
+    idle_cycles(3);
+    @(negedge clk);
+    if (bank_o !== banks) $fatal(1, "tb_trg: idle switch to %h, bank_o %h", banks, bank_o);
+    idle_cycles(8);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Player and monitor
+  // --------------------------------------------------------------------------
+  bit monitor_on;
+  bit leg_rd_seen;
+  bit [INSTR_W-1:0] leg_rd_instr_seen;
+
+  always @(posedge clk) begin
+    now = now + 1;
+    if (now >= MAX_CYCLES) $fatal(1, "tb_trg: watchdog, cycle %0d", now);
+    if (s_active[now]) begin
+      mh_valid_i  <= s_mh_v[now];
+      mh_i        <= s_mh[now];
+      is_valid_i  <= s_is_v[now];
+      is_i        <= s_is[now];
+      fl_valid_i  <= s_fl_v[now];
+      fl_i        <= s_fl[now];
+      me_valid_i  <= s_me_v[now];
+      me_i        <= s_me[now];
+      br_valid_i  <= s_br_v[now];
+      br_i        <= s_br[now];
+      bm_valid_i  <= s_bm_v[now];
+      bm_i        <= s_bm[now];
+      stale_i     <= s_stale[now];
+      leg_stale_i <= s_leg_stale[now];
+      bank_req_i  <= s_bank_req[now];
+      dec_idle_i  <= 1'b0;
+    end else begin
+      mh_valid_i  <= 1'b0;
+      is_valid_i  <= 1'b0;
+      fl_valid_i  <= '0;
+      me_valid_i  <= 1'b0;
+      br_valid_i  <= 1'b0;
+      bm_valid_i  <= 1'b0;
+      stale_i     <= 1'b0;
+      leg_stale_i <= 1'b0;
+      bank_req_i  <= bank_req_now;
+      dec_idle_i  <= 1'b1;
+    end
+    leg_rd_data_i <= leg_rd_seen && leg_rd_instr_seen <= TEST_INSTRS ?
+        leg_mem[leg_rd_instr_seen] : {$urandom, $urandom};
+  end
+
+  always @(negedge clk) begin
+    leg_rd_seen       = leg_rd_valid_o;
+    leg_rd_instr_seen = leg_rd_instr_o;
+    if (monitor_on) begin
+      if (ord_valid_o !== e_ord_v[now]) begin
+        $fatal(1, "tb_trg: cycle %0d ord_valid_o %b, expected %b", now, ord_valid_o, e_ord_v[now]);
+      end
+      for (int k = 0; k < UT_WAYS; k++) begin
+        if (ord_valid_o[k] && ord_o[k*ORD_W+:ORD_W] !== e_ord[longint'(now)*UT_WAYS+k]) begin
+          $fatal(1, "tb_trg: cycle %0d lane %0d order\n  got      %h\n  expected %h", now, k,
+                 ord_o[k*ORD_W+:ORD_W], e_ord[longint'(now)*UT_WAYS+k]);
+        end
+      end
+      if (extra_o !== e_extra[now]) begin
+        $fatal(1, "tb_trg: cycle %0d extra_o %b, expected %b", now, extra_o, e_extra[now]);
+      end
+      if (leg_miss_o !== e_leg_miss[now]) begin
+        $fatal(1, "tb_trg: cycle %0d leg_miss_o %b, expected %b", now, leg_miss_o, e_leg_miss[now]);
+      end
+      if (leg_rd_valid_o !== e_leg_rd_v[now] ||
+          (leg_rd_valid_o && leg_rd_instr_o !== e_leg_rd_instr[now])) begin
+        $fatal(1, "tb_trg: cycle %0d leg read %b %0d, expected %b %0d", now, leg_rd_valid_o,
+               leg_rd_instr_o, e_leg_rd_v[now], e_leg_rd_instr[now]);
+      end
+      if (e_bank_v[now] && bank_o !== e_bank[now]) begin
+        $fatal(1, "tb_trg: cycle %0d bank_o %h, expected %h", now, bank_o, e_bank[now]);
+      end
+    end
+    if (cfg_ack_o && !cfg_busy) $fatal(1, "tb_trg: cycle %0d acknowledge without request", now);
+  end
+
+  // --------------------------------------------------------------------------
+  // Message generator
+  // --------------------------------------------------------------------------
+  typedef struct {
+    int mh_c;
+    int is_c;
+    int me_c;
+    int bm_c;
+    int bl_c;
+    bit [MSGID_W-1:0] id;
+    int t;
+    bit [SEQ_W-1:0] seq;
+    bit [PORT_W-1:0] port;
+    bit [TAG_W-1:0] tag;
+    bit age_ok;
+    bit pkt_first;
+    bit in_range;
+    bit [INSTR_W-1:0] instr;
+    bit is_bl;
+    bit fld_v[FIELDS];
+    bit [63:0] fld_val[FIELDS];
+    int fld_c[FIELDS];
+    bit [BK_W-1:0] br;
+    bit [BK_W-1:0] bm;
+    bit [UT_STRATS-1:0] bank;
+  } msg_t;
+
+  msg_t msgs[$];
+  bit [MSGID_W-1:0] next_id;
+  bit [SEQ_W-1:0] next_seq;
+  int last_is_c;
+  int last_me_c;
+  bit [UT_STRATS-1:0] gen_bank;
+
+  // knobs of one batch
+  int knob_stale_pct;
+  int knob_leg_stale_pct;
+  int knob_missing_pct;
+  int knob_age_bad_pct;
+  int knob_range_bad_pct;
+  int knob_bank_flip_pct;
+  int knob_instr_pick;
+  int force_cut = -1;
+
+  function automatic int place_lane(int c);
+    while (s_lanes[c] >= LANES) c++;
+    return c;
+  endfunction
+
+  function automatic void put_field(int c, bit [MSGID_W-1:0] id, int idx, int role_book,
+                                    bit [63:0] value, bit bl);
+    bit [FL_W-1:0] f;
+    int lane;
+    lane = s_lanes[c];
+    f = '0;
+    f[FL_ID_LSB+:MSGID_W] = id;
+    f[FL_IDX_LSB+:FIDX_W] = FIDX_W'(idx);
+    f[FL_ROLE_LSB+:ROLE_W] = idx == 0 ? ROLE_INSTR : role_book != 0 ? ROLE_BID_PX : ROLE_NONE;
+    f[FL_VALUE_LSB+:VALUE_W] = value;
+    f[FL_STAMP_LSB+:STAMP_W] = stamp_of(c);
+    f[FL_BOOK_LAST] = bl;
+    s_fl[c][lane*FL_W+:FL_W] = f;
+    s_fl_v[c][lane] = 1'b1;
+    s_lanes[c]++;
+  endfunction
+
+  // one message from cycle start, returns it placed in the schedule
+  function automatic msg_t gen_message(int start, bit pkt_first, int force_type, int force_instr);
+    msg_t m;
+    int len;
+    int cut;
+    int c;
+    int bl_idx;
+    int planned_bl;
+    int order[$];
+    bit [MH_W-1:0] mh;
+    bit [IS_W-1:0] is_rec;
+    m.t = force_type >= 0 ? force_type : $urandom_range(0, TYPE_COUNT - 1);
+    m.mh_c = start;
+    m.id = next_id;
+    next_id++;
+    m.seq = next_seq;
+    next_seq++;
+    m.port = PORT_W'($urandom);
+    m.tag = TAG_W'($urandom);
+    m.age_ok = $urandom_range(0, 99) >= knob_age_bad_pct;
+    m.pkt_first = pkt_first;
+    m.in_range = $urandom_range(0, 99) >= knob_range_bad_pct;
+    m.instr = force_instr >= 0 ? INSTR_W'(force_instr) :
+        INSTR_W'($urandom_range(0, knob_instr_pick - 1));
+    if (!m.in_range) m.instr = INSTR_W'($urandom_range(TEST_INSTRS + 1, 200));
+    m.is_bl = m.t == T_STATUS;
+    m.is_c  = -1;
+    m.bm_c  = -1;
+    m.bl_c  = -1;
+    for (int i = 0; i < 2 * BK_W / 64; i++) begin
+      m.br[i*32+:32] = small_word();
+      m.bm[i*32+:32] = small_word();
+    end
+    len = type_length(m.t);
+    cut = $urandom_range(0, 99) < knob_missing_pct ? $urandom_range(0, len) : len + 100;
+    if (force_cut >= 0) cut = force_cut;
+
+    // MH
+    if (pkt_first) gen_bank = s_bank_req[start];
+    m.bank = gen_bank;
+    mh = '0;
+    mh[MH_ID_LSB+:MSGID_W] = m.id;
+    mh[MH_TYPE_LSB+:TYPE_W] = TYPE_W'(m.t);
+    mh[MH_SEQ_LSB+:SEQ_W] = m.seq;
+    mh[MH_PORT_LSB+:PORT_W] = m.port;
+    mh[MH_TAG_LSB+:TAG_W] = m.tag;
+    mh[MH_AGE_OK] = m.age_ok;
+    mh[MH_PKT_FIRST] = pkt_first;
+    mh[MH_STAMP_LSB+:STAMP_W] = stamp_of(start);
+    s_mh_v[start] = 1'b1;
+    s_mh[start] = mh;
+
+    // field cycles: instrument first on the summary type so early fields exist
+    bl_idx = -1;
+    planned_bl = 0;
+    for (int idx = 0; idx < FIELDS; idx++) begin
+      m.fld_v[idx] = 0;
+      m.fld_c[idx] = -1;
+      if (!type_has(m.t, idx)) continue;
+      if (m.t == T_SUMMARY) begin
+        if (idx == 0) c = start + $urandom_range(0, 1);
+        else if (idx <= 3) c = start + $urandom_range(1, 2);
+        else if (idx <= 6) c = start + $urandom_range(2, len);
+        else c = start + $urandom_range(len - 2, len);
+      end else begin
+        c = start + $urandom_range(0, len);
+      end
+      if (idx == 0 && c <= last_is_c) c = last_is_c + 1;
+      if (type_book(m.t, idx) && (bl_idx < 0 || c >= planned_bl)) begin
+        bl_idx = idx;
+        planned_bl = c;
+      end
+      if (c - start > cut) continue;
+      m.fld_c[idx] = c;
+      order.push_back(idx);
+    end
+    if (bl_idx >= 0 && m.fld_c[bl_idx] < 0) bl_idx = -1;
+    order.shuffle();
+    foreach (order[i]) begin
+      c = place_lane(m.fld_c[order[i]]);
+      while (order[i] == 0 && c <= last_is_c) c = place_lane(c + 1);
+      m.fld_c[order[i]]   = c;
+      m.fld_v[order[i]]   = 1;
+      m.fld_val[order[i]] = order[i] == 0 ? 64'(m.instr) : small_value();
+      s_lanes[c]++;
+    end
+    // undo the reservation, then write lanes in cycle order
+    foreach (order[i]) s_lanes[m.fld_c[order[i]]]--;
+    foreach (order[i]) begin
+      put_field(m.fld_c[order[i]], m.id, order[i], type_book(m.t, order[i]), m.fld_val[order[i]],
+                order[i] == bl_idx);
+    end
+
+    // IS
+    if (m.fld_v[0]) begin
+      m.is_c = m.fld_c[0];
+      last_is_c = m.is_c;
+      is_rec = '0;
+      is_rec[IS_ID_LSB+:MSGID_W] = m.id;
+      is_rec[IS_INSTR_LSB+:INSTR_W] = m.instr;
+      is_rec[IS_IN_RANGE] = m.in_range;
+      is_rec[IS_BOOK_LAST] = m.is_bl;
+      is_rec[IS_STAMP_LSB+:STAMP_W] = stamp_of(m.is_c);
+      s_is_v[m.is_c] = 1'b1;
+      s_is[m.is_c] = is_rec;
+    end
+
+    // ME
+    m.me_c = start + (cut < len ? cut : len);
+    for (int idx = 0; idx < FIELDS; idx++)
+    if (m.fld_v[idx] && m.fld_c[idx] > m.me_c) m.me_c = m.fld_c[idx];
+    if (m.me_c <= last_me_c) m.me_c = last_me_c + 1;
+    last_me_c = m.me_c;
+    s_me_v[m.me_c] = 1'b1;
+    s_me[m.me_c] = {cut >= len, m.id};
+
+    // book records
+    if (bl_idx >= 0) m.bl_c = m.fld_c[bl_idx];
+    else if (m.is_bl && m.is_c >= 0) m.bl_c = m.is_c;
+    if (m.is_c >= 0 && m.in_range) begin
+      s_br_v[m.is_c+2] = 1'b1;
+      s_br[m.is_c+2]   = {m.br, m.id};
+      if (m.is_bl) m.bm = m.br;
+      if (m.bl_c >= 0) begin
+        m.bm_c = m.is_c + 3 > m.bl_c + 2 ? m.is_c + 3 : m.bl_c + 2;
+        if (s_bm_v[m.bm_c]) $fatal(1, "tb_trg: two BM records in cycle %0d", m.bm_c);
+        s_bm_v[m.bm_c] = 1'b1;
+        s_bm[m.bm_c]   = {m.bm, m.id};
+      end
+      e_leg_rd_v[m.is_c+1] = UT_SPREAD != 0 && ref_arm[m.instr][ARM_PAIR_LSB+PR_VALID];
+      e_leg_rd_instr[m.is_c+1] = ref_arm[m.instr][ARM_PAIR_LSB+:INSTR_W];
+    end
+    return m;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Reference evaluation of one message
+  // --------------------------------------------------------------------------
+  typedef struct {
+    int x;
+    int way;
+    int strat;
+    bit fire;
+    bit leg_miss;
+    bit [ORD_W-1:0] ord;
+  } cand_t;
+
+  function automatic bit [63:0] book_word(bit [BK_W-1:0] e, int w);
+    return sext(e[w*32+:32]);
+  endfunction
+
+  function automatic void evaluate(msg_t m);
+    cand_t cands[$];
+    cand_t cd;
+    bit [ARM_W-1:0] arm;
+    bit [SL_W-1:0] c0;
+    bit [SL_W-1:0] c1;
+    bit [SL_W-1:0] cp;
+    bit live0;
+    bit live1;
+    int row;
+    int owner;
+    bit leg_match;
+    bit leg_ok;
+    bit [LEG_W-1:0] leg;
+    bit static_false;
+    bit leg_miss;
+    bit need_book;
+    bit missing;
+    int last_c;
+    bit [15:0] st;
+    bit all_true;
+    longint unsigned a;
+    longint unsigned b;
+    logic signed [65:0] d;
+    bit [TM_OPD_W-1:0] opd;
+    bit [TM_CMP_W-1:0] cmp;
+    bit [31:0] thr;
+    bit term;
+    bit [31:0] price;
+    int sent[int];
+    int o;
+    if (m.is_c < 0 || !m.in_range) return;
+    arm = ref_arm[m.instr];
+    leg = leg_mem[arm[ARM_PAIR_LSB+:INSTR_W]<=TEST_INSTRS?arm[ARM_PAIR_LSB+:INSTR_W] : 0];
+    for (int k = 0; k < UT_WAYS; k++) begin
+      if (!arm[k*AR_WAY_W+AR_WAY_W-1]) continue;
+      row = arm[k*AR_WAY_W+:ROW_W];
+      c0  = ref_slot[k][row][0];
+      c1  = ref_slot[k][row][1];
+      if (!ref_slot_init[k][row][0] || !ref_slot_init[k][row][1]) begin
+        $fatal(1, "tb_trg: armed row %0d of way %0d not loaded", row, k);
+      end
+      owner = c0[SL_OWNER_LSB+:STRAT_W];
+      live0 = owner < UT_STRATS && m.bank[owner] == 0;
+      owner = c1[SL_OWNER_LSB+:STRAT_W];
+      live1 = owner < UT_STRATS && m.bank[owner] == 1;
+      if (live0 && live1) n_two_copy_live++;
+      if (!live0 && !live1) continue;
+      cp = live0 ? c0 : c1;
+      owner = cp[SL_OWNER_LSB+:STRAT_W];
+      if (!cp[SL_ARMED] || cp[SL_TYPE_LSB+:TYPE_W] != m.t || cp[SL_INSTR_LSB+:INSTR_W] != m.instr ||
+          !m.age_ok) begin
+        continue;
+      end
+      leg_match = arm[ARM_PAIR_LSB+PR_VALID] &&
+          arm[ARM_PAIR_LSB+:INSTR_W] == cp[SL_LEG_LSB+:INSTR_W];
+      leg_ok = UT_SPREAD != 0 && leg_match && !s_leg_stale[m.is_c+2];
+
+      // needs and static results
+      static_false = 0;
+      leg_miss = 0;
+      need_book = 0;
+      missing = 0;
+      last_c = m.is_c + 3;
+      st = stamp_of(m.is_c);
+      all_true = 1;
+      for (int j = 0; j <= TERMS; j++) begin
+        bit needed;
+        if (j < TERMS) begin
+          opd = cp[SL_TERM_LSB+j*SL_TERM_W+TM_OPD_LSB+:TM_OPD_W];
+          cmp = cp[SL_TERM_LSB+j*SL_TERM_W+TM_CMP_LSB+:TM_CMP_W];
+          thr = cp[SL_TERM_LSB+j*SL_TERM_W+TM_THR_LSB+:TM_THR_W];
+          if (cmp == CMP_TRUE) continue;
+          if (cmp == CMP_FALSE) begin
+            static_false = 1;
+            continue;
+          end
+          if (opd >= 24 && opd <= 27 && !leg_match) leg_miss = 1;
+          if (!(opd < FIELDS || (opd >= 16 && opd <= 22) || (opd >= 24 && opd <= 27) ||
+                opd == OPD_ZERO) || (opd >= 24 && opd <= 27 && !leg_ok)) begin
+            static_false = 1;
+            continue;
+          end
+        end else begin
+          opd = cp[SL_PSRC_LSB+:TM_OPD_W];
+          if (!(opd < FIELDS || (opd >= 16 && opd <= 21) || opd == OPD_ZERO)) begin
+            static_false = 1;
+            continue;
+          end
+        end
+        if (opd < FIELDS) begin
+          if (!m.fld_v[opd]) missing = 1;
+          else begin
+            if (m.fld_c[opd] > last_c) last_c = m.fld_c[opd];
+            st = latest(st, stamp_of(m.fld_c[opd]));
+          end
+        end
+        if ((opd >= 16 && opd <= 22) || opd == OPD_EDGE_BUY || opd == OPD_EDGE_SELL) begin
+          need_book = 1;
+        end
+      end
+      if (static_false) begin
+        cd.x = m.is_c + 3;
+        cd.way = k;
+        cd.strat = owner;
+        cd.fire = 0;
+        cd.leg_miss = leg_miss;
+        cands.push_back(cd);
+        continue;
+      end
+      if (need_book) begin
+        if (m.bm_c < 0) missing = 1;
+        else begin
+          if (m.bm_c > last_c) last_c = m.bm_c;
+          st = latest(st, stamp_of(m.bl_c));
+        end
+      end
+      if (missing) begin
+        n_missing++;
+        continue;
+      end
+
+      // terms
+      for (int j = 0; j < TERMS; j++) begin
+        opd = cp[SL_TERM_LSB+j*SL_TERM_W+TM_OPD_LSB+:TM_OPD_W];
+        cmp = cp[SL_TERM_LSB+j*SL_TERM_W+TM_CMP_LSB+:TM_CMP_W];
+        thr = cp[SL_TERM_LSB+j*SL_TERM_W+TM_THR_LSB+:TM_THR_W];
+        if (cmp == CMP_TRUE) continue;
+        b = 0;
+        if (opd < FIELDS) a = m.fld_val[opd];
+        else if (opd >= 16 && opd <= 21) a = book_word(m.bm, opd - 16);
+        else if (opd == OPD_SPREAD) begin
+          a = book_word(m.bm, BK_ASK_PX / 32);
+          b = book_word(m.bm, BK_BID_PX / 32);
+        end else if (opd == OPD_LEG_BID) a = sext(leg[LEG_BID+:32]);
+        else if (opd == OPD_LEG_ASK) a = sext(leg[LEG_ASK+:32]);
+        else if (opd == OPD_EDGE_BUY) begin
+          a = sext(leg[LEG_BID+:32]);
+          b = book_word(m.bm, BK_ASK_PX / 32);
+        end else if (opd == OPD_EDGE_SELL) begin
+          a = book_word(m.bm, BK_BID_PX / 32);
+          b = sext(leg[LEG_ASK+:32]);
+        end else a = 0;
+        d = $signed({{2{a[63]}}, a}) - $signed({{2{b[63]}}, b}) - $signed({{34{thr[31]}}, thr});
+        case (cmp)
+          CMP_EQ:  term = d == 0;
+          CMP_NE:  term = d != 0;
+          CMP_LT:  term = d < 0;
+          CMP_LE:  term = d <= 0;
+          CMP_GT:  term = d > 0;
+          default: term = d >= 0;
+        endcase
+        if (!term) all_true = 0;
+        if (opd >= OPD_LEG_BID && opd <= OPD_EDGE_SELL) n_leg_used++;
+      end
+
+      // price
+      opd = cp[SL_PSRC_LSB+:TM_OPD_W];
+      if (opd < FIELDS) price = m.fld_val[opd][31:0];
+      else if (opd >= 16 && opd <= 21) price = m.bm[(opd-16)*32+:32];
+      else price = 0;
+      price = price + cp[SL_POFF_LSB+:32];
+
+      cd.x = last_c;
+      cd.way = k;
+      cd.strat = owner;
+      cd.fire = all_true;
+      cd.leg_miss = leg_miss;
+      cd.ord = '0;
+      cd.ord[ORD_STRAT_LSB+:STRAT_W] = STRAT_W'(owner);
+      cd.ord[ORD_WAY_LSB+:WAY_W] = WAY_W'(k);
+      cd.ord[ORD_ROW_LSB+:ROW_W] = ROW_W'(row);
+      cd.ord[ORD_TMPL_LSB+:TMPL_W] = cp[SL_TMPL_LSB+:TMPL_W];
+      cd.ord[ORD_SIDE] = cp[SL_SIDE];
+      cd.ord[ORD_PRICE_LSB+:PRICE_W] = price;
+      cd.ord[ORD_QTY_LSB+:QTY_W] = cp[SL_QTY_LSB+:QTY_W];
+      cd.ord[ORD_RSLOT_LSB+:RSLOT_W] = cp[SL_RSLOT_LSB+:RSLOT_W];
+      cd.ord[ORD_FEED] = FEED[0];
+      cd.ord[ORD_PORT_LSB+:PORT_W] = m.port;
+      cd.ord[ORD_TAG_LSB+:TAG_W] = m.tag;
+      cd.ord[ORD_MID_LSB+:PRICE_W] =
+          32'((33'($signed(m.br[BK_BID_PX+:32])) + 33'($signed(m.br[BK_ASK_PX+:32]))) >> 1);
+      cd.ord[ORD_INSTR_LSB+:INSTR_W] = m.instr;
+      cd.ord[ORD_SEQ_LSB+:SEQ_W] = m.seq;
+      cd.ord[ORD_STAMP_LSB+:STAMP_W] = st;
+      if (need_book && m.bm_c > m.is_c + 3) n_book_wait++;
+      if (last_c > m.is_c + 3 && !(need_book && m.bm_c == last_c)) n_late_field++;
+      cands.push_back(cd);
+    end
+
+    // one order per strategy: earliest, then lowest way
+    cands.sort() with (item.x * UT_WAYS + item.way);
+    foreach (cands[i]) begin
+      cd = cands[i];
+      if (cd.leg_miss) begin
+        e_leg_miss[cd.x+2][cd.strat] = 1;
+        n_leg_miss++;
+      end
+      if (!cd.fire) continue;
+      if (s_stale[cd.x+1]) begin
+        n_stale_block++;
+        continue;
+      end
+      if (sent.exists(cd.strat)) begin
+        e_extra[cd.x+2][cd.strat] = 1;
+        if (sent[cd.strat] == cd.x) n_tie++;
+        n_extra++;
+        continue;
+      end
+      sent[cd.strat] = cd.x;
+      e_ord_v[cd.x+2][cd.way] = 1;
+      e_ord[longint'(cd.x+2)*UT_WAYS+cd.way] = cd.ord;
+      n_orders++;
+      if (cd.x + 2 < m.me_c) n_early++;
+      o = m.bank[cd.strat];
+      if (cd.strat == 0 && m.instr == BANK_INSTR) begin
+        if (o == 0) n_bank_old++;
+        else n_bank_new++;
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Batch of packets
+  // --------------------------------------------------------------------------
+  int batch_first;
+  int batch_last;
+
+  function automatic void clear_cycles(int first, int last);
+    for (int c = first; c <= last; c++) begin
+      s_active[c] = 1;
+      s_mh_v[c] = 0;
+      s_is_v[c] = 0;
+      s_fl_v[c] = 0;
+      s_fl[c] = '0;
+      s_me_v[c] = 0;
+      s_br_v[c] = 0;
+      s_bm_v[c] = 0;
+      s_lanes[c] = 0;
+      s_stale[c] = 0;
+      s_leg_stale[c] = 0;
+      s_bank_req[c] = bank_req_now;
+      e_ord_v[c] = 0;
+      e_extra[c] = 0;
+      e_leg_miss[c] = 0;
+      e_leg_rd_v[c] = 0;
+      e_bank_v[c] = 0;
+    end
+  endfunction
+
+  // random stale windows and bank requests over a range
+  function automatic void random_levels(int first, int last);
+    bit stale;
+    bit leg_stale;
+    bit [UT_STRATS-1:0] req;
+    stale = 0;
+    leg_stale = 0;
+    req = bank_req_now;
+    for (int c = first; c <= last; c++) begin
+      if ($urandom_range(0, 999) < knob_stale_pct) stale = !stale;
+      if ($urandom_range(0, 999) < knob_leg_stale_pct) leg_stale = !leg_stale;
+      if ($urandom_range(0, 999) < knob_bank_flip_pct) req[$urandom_range(0, UT_STRATS-1)] ^= 1'b1;
+      s_stale[c] = stale;
+      s_leg_stale[c] = leg_stale;
+      s_bank_req[c] = req;
+    end
+  endfunction
+
+  // bank_o follows the request at each packet start inside a batch
+  function automatic void expect_banks(int first, int last);
+    bit [UT_STRATS-1:0] bank;
+    bank = bank_req_now;
+    for (int c = first; c <= last; c++) begin
+      e_bank_v[c] = 1;
+      e_bank[c]   = bank;
+      if (s_mh_v[c] && s_mh[c][MH_PKT_FIRST]) bank = s_bank_req[c];
+    end
+  endfunction
+
+  function automatic void gen_batch(int packets, int max_messages, int force_type, int force_instr);
+    int   c;
+    int   n;
+    msg_t m;
+    msgs.delete();
+    batch_first = now + 10;
+    batch_last  = batch_first + packets * max_messages * 14 + 40;
+    clear_cycles(batch_first, batch_last);
+    random_levels(batch_first + 5, batch_last - 20);
+    for (int i = batch_last - 19; i <= batch_last; i++) s_bank_req[i] = s_bank_req[batch_last-20];
+    c = batch_first + 5;
+    last_is_c = 0;
+    last_me_c = 0;
+    gen_bank = bank_req_now;
+    for (int p = 0; p < packets; p++) begin
+      n = $urandom_range(1, max_messages);
+      for (int i = 0; i < n; i++) begin
+        m = gen_message(c, i == 0, force_type, force_instr);
+        msgs.push_back(m);
+        c = (m.me_c > m.mh_c ? m.me_c : m.mh_c + 1) + ($urandom_range(0, 3) == 0 ? 1 : 0);
+      end
+      c = c + ($urandom_range(0, 2) == 0 ? $urandom_range(1, 3) : 0);
+    end
+    if (c > batch_last - 25) $fatal(1, "tb_trg: batch overflows its window");
+    foreach (msgs[i]) evaluate(msgs[i]);
+    expect_banks(batch_first, batch_last);
+  endfunction
+
+  task automatic run_batch();
+    while (now < batch_last + 2) @(posedge clk);
+    bank_req_now = s_bank_req[batch_last];
+    for (int c = batch_first; c <= batch_last; c++) s_active[c] = 0;
+    idle_cycles(4);
+    @(negedge clk);
+    if (bank_o !== bank_req_now)
+      $fatal(1, "tb_trg: bank_o %h after the batch, expected %h", bank_o, bank_req_now);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Table loading
+  // --------------------------------------------------------------------------
+  task automatic load_tables();
+    int strat;
+    int row;
+    int t;
+    int rows[$];
+    bit [SL_W-1:0] copy;
+    int instr;
+    int leg;
+    int pair_of[TEST_INSTRS];
+    for (int i = 0; i < TEST_INSTRS; i++) pair_of[i] = $urandom_range(0, TEST_INSTRS - 1);
+
+    // both copies of every strategy row, the shadow first
+    for (int bank = 1; bank >= 0; bank--) begin
+      set_banks_idle(bank ? '0 : '1);
+      for (int k = 0; k < UT_WAYS; k++) begin
+        for (int s = 0; s < UT_STRATS; s++) begin
+          for (int r = 0; r < ROWS_PER_STRAT; r++) begin
+            row = s * ROWS_PER_STRAT + r;
+            strat = $urandom_range(0, 6) == 0 ? $urandom_range(0, UT_STRATS - 1) : s;
+            t = $urandom_range(0, 3);
+            instr = $urandom_range(0, TEST_INSTRS - 1);
+            leg = $urandom_range(0, 3) != 0 ? pair_of[instr] : $urandom_range(0, TEST_INSTRS - 1);
+            copy = make_copy(strat, t, instr, leg, $urandom_range(0, 9) != 0, 0);
+            slot_write(k, row, 0, 1, copy, '0, "load slot");
+          end
+        end
+      end
+    end
+    set_banks_idle('0);
+
+    // arm lists and pairs
+    for (int i = 0; i < TEST_INSTRS; i++) begin
+      pair_write(i, $urandom_range(0, 9) < 8, pair_of[i], 0, 1, "load pair");
+      for (int k = 0; k < UT_WAYS; k++) begin
+        rows.delete();
+        for (int r = 0; r < UT_STRATS * ROWS_PER_STRAT; r++) begin
+          if (ref_slot[k][r][0][SL_INSTR_LSB+:INSTR_W] == i) rows.push_back(r);
+        end
+        if (rows.size() > 0 && $urandom_range(0, 4) != 0)
+          row = rows[$urandom_range(0, rows.size()-1)];
+        else row = $urandom_range(0, UT_STRATS * ROWS_PER_STRAT - 1);
+        arm_write(i, k, $urandom_range(0, 9) < 7, row, 0, 1, "load arm");
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Directed: summary triggers on early and late fields, two ways per strategy
+  // --------------------------------------------------------------------------
+  task automatic load_early();
+    bit [SL_W-1:0] copy;
+    int strat;
+    int row;
+    for (int bank = 1; bank >= 0; bank--) begin
+      set_banks_idle(bank ? '0 : '1);
+      for (int i = 0; i < 3; i++) begin
+        for (int k = 2; k < 6; k++) begin
+          strat = k % 2;
+          row = strat * ROWS_PER_STRAT + 5 + i;
+          copy = make_copy(strat, T_SUMMARY, i, 0, 1, 1);
+          copy[SL_TERM_LSB+TM_OPD_LSB+:TM_OPD_W] = TM_OPD_W'(k < 4 || i == 0 ? 1 : 9);
+          copy[SL_TERM_LSB+TM_CMP_LSB+:TM_CMP_W] = CMP_GE;
+          copy[SL_TERM_LSB+TM_THR_LSB+:TM_THR_W] = -32'sd1000;
+          copy[SL_PSRC_LSB+:TM_OPD_W] = TM_OPD_W'(2);
+          slot_write(k, row, 0, 1, copy, '0, "early slot");
+        end
+        // a cross-venue edge on way 6 for strategy 2
+        copy = make_copy(2, T_SUMMARY, i, 7, 1, 1);
+        copy[SL_TERM_LSB+TM_OPD_LSB+:TM_OPD_W] = OPD_EDGE_BUY;
+        copy[SL_TERM_LSB+TM_CMP_LSB+:TM_CMP_W] = CMP_GE;
+        copy[SL_TERM_LSB+TM_THR_LSB+:TM_THR_W] = 32'(i) - 32'd1;
+        copy[SL_TERM_LSB+SL_TERM_W+TM_OPD_LSB+:TM_OPD_W] = OPD_LEG_ASK;
+        copy[SL_TERM_LSB+SL_TERM_W+TM_CMP_LSB+:TM_CMP_W] = CMP_NE;
+        copy[SL_TERM_LSB+SL_TERM_W+TM_THR_LSB+:TM_THR_W] = 32'd1;
+        slot_write(6, 2 * ROWS_PER_STRAT + 5 + i, 0, 1, copy, '0, "early leg slot");
+        // way 7 expects another leg than the pair, so its leg term counts a miss
+        copy[SL_OWNER_LSB+:STRAT_W] = STRAT_W'(3);
+        copy[SL_LEG_LSB+:INSTR_W]   = INSTR_W'(8);
+        slot_write(7, 3 * ROWS_PER_STRAT + 5 + i, 0, 1, copy, '0, "early leg miss slot");
+      end
+    end
+    set_banks_idle('0);
+    for (int i = 0; i < 3; i++) begin
+      pair_write(i, 1, 7, 0, 1, "early pair");
+      arm_write(i, 6, 1, 2 * ROWS_PER_STRAT + 5 + i, 0, 1, "early leg arm");
+      arm_write(i, 7, 1, 3 * ROWS_PER_STRAT + 5 + i, 0, 1, "early leg miss arm");
+      for (int k = 2; k < 6; k++) begin
+        arm_write(i, k, 1, (k % 2) * ROWS_PER_STRAT + 5 + i, 0, 1, "early arm");
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Directed: table write rules
+  // --------------------------------------------------------------------------
+  task automatic test_rules();
+    bit [SL_W-1:0] copy;
+    bit [CFG_DATA_W-1:0] d;
+    bit acked;
+    bit err;
+    bit [CFG_DATA_W-1:0] rdata;
+    int foreign;
+    int own;
+    foreign = 1 * ROWS_PER_STRAT + 2;
+    own = 2 * ROWS_PER_STRAT + 3;
+
+    // slot rows: strategy 2 against strategy 1's rows
+    copy = make_copy(1, T_QUOTE, 3, 3, 1, 0);
+    slot_write(4, foreign, 2, 0, copy, '0, "slot write to a foreign row");
+    cfg_check(0, TBL_TRG_SLOT, 16'({3'd4, ROW_W'(foreign)}), 2, 0, '0, '0,
+              "slot read of a foreign row");
+    copy = make_copy(5, T_QUOTE, 3, 3, 1, 0);
+    slot_write(4, own, 2, 0, copy, '0, "slot write to an own row");
+    cfg_check(0, TBL_TRG_SLOT, 16'({1'b1, 3'd4, ROW_W'(own)}), 2, 0, '0, '0,
+              "slot read of an own row, shadow copy");
+    cfg_check(0, TBL_TRG_SLOT, 16'({1'b1, 3'd4, ROW_W'(own)}), 0, 1, '0, '0,
+              "admin slot read, owner forced");
+    if (ref_slot[4][own][1][SL_OWNER_LSB+:STRAT_W] != 2) $fatal(1, "tb_trg: owner not forced");
+    copy = make_copy(1, T_QUOTE, 3, 3, 1, 0);
+    slot_write(4, foreign, 0, 1, copy, '0, "admin slot write to any row");
+
+    // arm list: strategy 2 and strategy 1 on instrument 5
+    arm_write(5, 2, 1, own, 2, 0, "arm own row into a way");
+    arm_write(5, 2, 1, foreign, 1, 0, "arm over a foreign way");
+    arm_write(5, 2, 0, foreign, 1, 0, "free a foreign way");
+    arm_write(5, 3, 0, own, 0, 1, "admin frees a way");
+    arm_write(5, 3, 1, own, 1, 0, "arm a foreign row into a free way");
+    arm_write(5, 3, 0, own, 1, 0, "clear a free way naming a foreign row");
+    arm_write(5, 3, 1, foreign, 1, 0, "arm own row into a free way");
+    cfg_check(0, TBL_TRG_ARM, 16'd5, 1, 0, '0, '0, "strategy arm read");
+    cfg_check(0, TBL_TRG_ARM, 16'd5, 2, 0, '0, '0, "other strategy arm read");
+    cfg_check(0, TBL_TRG_ARM, 16'd5, 0, 1, '0, '0, "admin arm read");
+    arm_write(UT_INSTRS, 0, 1, own, 2, 0, "arm write past the instruments");
+    cfg_check(0, TBL_TRG_ARM, 16'(UT_INSTRS), 0, 1, '0, '0, "arm read past the instruments");
+
+    // pair: admin only
+    pair_write(5, 1, 7, 2, 0, "pair write by a strategy");
+    cfg_check(0, TBL_TRG_PAIR, 16'd5, 2, 0, '0, '0, "pair read by a strategy");
+    pair_write(5, 1, 7, 0, 1, "pair write by the admin");
+    cfg_check(0, TBL_TRG_PAIR, 16'd5, 0, 1, '0, '0, "pair read by the admin");
+
+    // unknown table, strategy outside the build, other unit
+    cfg_check(0, 4'd3, 16'd0, 0, 1, '0, '0, "unknown table");
+    if (UT_STRATS < 16) cfg_check(0, TBL_TRG_ARM, 16'd1, UT_STRATS, 0, '0, '0, "unknown strategy");
+    cfg_req_i <= 1'b1;
+    cfg_i <= cfg_pack(TRG_UNIT + 5'd1, 0, TBL_TRG_ARM, 16'd0, 4'd0, 1, '0);
+    cfg_busy <= 1'b1;
+    repeat (NO_ANSWER_WAIT) begin
+      @(negedge clk);
+      if (cfg_ack_o || cfg_err_o || cfg_rdata_o != 0) $fatal(1, "tb_trg: answer for another unit");
+    end
+    @(posedge clk);
+    cfg_req_i <= 1'b0;
+    cfg_busy  <= 1'b0;
+    idle_cycles(2);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Directed: bank switch while another strategy fires
+  // --------------------------------------------------------------------------
+  task automatic test_bank_switch();
+    bit [SL_W-1:0] copy;
+    int row_a;
+    int row_b;
+    int p2_first;
+    msg_t m;
+    int c;
+    row_a = 0 * ROWS_PER_STRAT + 1;
+    row_b = 1 * ROWS_PER_STRAT + 1;
+    // strategy 0 on way 0, bank 0 copy quantity 100, bank 1 copy quantity 200
+    for (int bank = 1; bank >= 0; bank--) begin
+      set_banks_idle(bank ? '0 : '1);
+      copy = make_copy(0, T_TRADE, BANK_INSTR, 0, 1, 1);
+      copy[SL_QTY_LSB+:QTY_W] = bank ? 200 : 100;
+      slot_write(0, row_a, 0, 0, copy, '0, "bank test slot");
+      copy = make_copy(1, T_TRADE, BANK_INSTR, 0, 1, 1);
+      slot_write(1, row_b, 1, 0, copy, '0, "bank test slot");
+    end
+    set_banks_idle('0);
+    pair_write(BANK_INSTR, 0, 0, 0, 1, "bank test pair");
+    for (int k = 0; k < UT_WAYS; k++) arm_write(BANK_INSTR, k, 0, 0, 0, 1, "bank test arm clear");
+    arm_write(BANK_INSTR, 0, 1, row_a, 0, 0, "bank test arm");
+    arm_write(BANK_INSTR, 1, 1, row_b, 1, 0, "bank test arm");
+
+    // two back-to-back packets of three trades, strategy 0 asks for bank 1 in the first
+    msgs.delete();
+    batch_first = now + 10;
+    batch_last  = batch_first + 120;
+    clear_cycles(batch_first, batch_last);
+    last_is_c = 0;
+    last_me_c = 0;
+    gen_bank = bank_req_now;
+    knob_missing_pct = 0;
+    knob_age_bad_pct = 0;
+    knob_range_bad_pct = 0;
+    c = batch_first + 5;
+    p2_first = 0;
+    for (int p = 0; p < 2; p++) begin
+      for (int i = 0; i < 3; i++) begin
+        if (p == 1 && i == 0) p2_first = c;
+        m = gen_message(c, i == 0, T_TRADE, BANK_INSTR);
+        msgs.push_back(m);
+        // the second packet starts in the cycle the first one ends
+        c = p == 0 && i == 2 ? (m.me_c > m.mh_c ? m.me_c : m.mh_c + 1) : m.me_c + 6;
+        if (p == 0 && i == 0) begin
+          for (int x = m.mh_c + 1; x <= batch_last; x++) s_bank_req[x][0] = 1'b1;
+        end
+      end
+    end
+    foreach (msgs[i]) evaluate(msgs[i]);
+    expect_banks(batch_first, batch_last);
+    fork
+      run_batch();
+      begin
+        while (now < msgs[0].mh_c + 3) @(posedge clk);
+        slot_write(0, row_a, 0, 0, copy, 1 << 0, "shadow write while the switch is pending");
+        while (now < p2_first + 12) @(posedge clk);
+        bank_req_now[0] = 1'b1;
+        copy = make_copy(0, T_TRADE, BANK_INSTR, 0, 1, 1);
+        slot_write(0, row_a, 0, 0, copy, '0, "shadow write after the switch");
+      end
+    join
+    if (n_bank_old != 3 || n_bank_new != 3) begin
+      $fatal(1, "tb_trg: bank test orders old %0d new %0d", n_bank_old, n_bank_new);
+    end
+    cfg_check(0, TBL_TRG_SLOT, 16'({1'b0, 3'd0, ROW_W'(row_a)}), 0, 1, '0, '0,
+              "shadow copy after the switch");
+    set_banks_idle('0);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Directed: a way left waiting by a truncated message must not fire when its
+  // message identifier comes back
+  // --------------------------------------------------------------------------
+  task automatic test_identifier_reuse();
+    msg_t m;
+    int   c;
+    msgs.delete();
+    batch_first = now + 10;
+    batch_last  = batch_first + 200;
+    clear_cycles(batch_first, batch_last);
+    last_is_c = 0;
+    last_me_c = 0;
+    gen_bank = bank_req_now;
+    knob_missing_pct = 0;
+    knob_age_bad_pct = 0;
+    knob_range_bad_pct = 0;
+    c = batch_first + 5;
+    for (int i = 0; i < 2 * IDS + 1; i++) begin
+      force_cut = i == 0 ? 4 : -1;
+      m = gen_message(c, i == 0, T_SUMMARY, i == 0 ? 1 : BANK_INSTR);
+      msgs.push_back(m);
+      c = m.me_c + 1;
+    end
+    force_cut = -1;
+    if (msgs[0].fld_v[9]) $fatal(1, "tb_trg: truncated message kept its late field");
+    foreach (msgs[i]) evaluate(msgs[i]);
+    expect_banks(batch_first, batch_last);
+    run_batch();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Directed: reset in mid-traffic, then an access in the first cycle after it
+  // --------------------------------------------------------------------------
+  task automatic test_reset();
+    int cut;
+    bit err;
+    bit [CFG_DATA_W-1:0] rdata;
+    bit known;
+    bit acked;
+    int waited;
+    knob_stale_pct = 0;
+    knob_missing_pct = 5;
+    knob_bank_flip_pct = 20;
+    gen_batch(20, 5, -1, -1);
+    cut = batch_first + (batch_last - batch_first) / 3;
+    while (now < cut) @(posedge clk);
+    monitor_on = 0;
+    rst_n <= 1'b0;
+    for (int c = cut + 1; c <= batch_last; c++) s_active[c] = 0;
+    repeat (3) begin
+      @(negedge clk);
+      if (ord_valid_o != 0 || extra_o != 0 || leg_miss_o != 0 || cfg_ack_o || bank_o != 0) begin
+        $fatal(1, "tb_trg: outputs active during reset");
+      end
+    end
+    bank_req_now = s_bank_req[cut];
+    ref_cfg(0, TBL_TRG_ARM, 16'd3, 0, 1, '0, '0, err, rdata, known);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    cfg_busy <= 1'b1;
+    cfg_req_i <= 1'b1;
+    cfg_i <= cfg_pack(TRG_UNIT, 0, TBL_TRG_ARM, 16'd3, 4'd0, 1, '0);
+    acked  = 0;
+    waited = 0;
+    while (!acked && waited < HOST_TIMEOUT) begin
+      @(negedge clk);
+      if (cfg_ack_o) begin
+        acked = 1;
+        if (cfg_err_o || cfg_rdata_o != rdata)
+          $fatal(1, "tb_trg: access after reset answered wrong");
+      end
+      waited++;
+    end
+    if (!acked) $fatal(1, "tb_trg: no answer to the access after reset");
+    @(posedge clk);
+    cfg_req_i <= 1'b0;
+    cfg_busy  <= 1'b0;
+    idle_cycles(4);
+    @(negedge clk);
+    if (bank_o !== bank_req_now) $fatal(1, "tb_trg: bank_o after reset %h", bank_o);
+    for (int c = batch_first; c <= batch_last; c++) s_active[c] = 0;
+    while (now < batch_last + 2) @(posedge clk);
+    monitor_on = 1;
+
+    // traffic after the reset is checked in full
+    gen_batch(20, 5, -1, -1);
+    run_batch();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Main
+  // --------------------------------------------------------------------------
+  initial begin
+    now = 0;
+    monitor_on = 0;
+    cfg_busy = 0;
+    rst_n = 1'b0;
+    cfg_req_i = 1'b0;
+    cfg_i = '0;
+    bank_req_now = '0;
+    next_id = 0;
+    next_seq = 32'hFFFF_FFF0;
+    for (int s = 0; s < UT_STRATS; s++) begin
+      row_base[s] = ROW_W'(s * ROWS_PER_STRAT);
+      row_count[s] = (ROW_W + 1)'(ROWS_PER_STRAT);
+      row_base_i[s*ROW_W+:ROW_W] = row_base[s];
+      row_count_i[s*(ROW_W+1)+:ROW_W+1] = row_count[s];
+    end
+    for (int i = 0; i <= TEST_INSTRS; i++) leg_mem[i] = {small_word(), small_word()};
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    monitor_on = 1;
+
+    load_tables();
+    test_rules();
+    load_early();
+
+    // random traffic
+    knob_instr_pick = TEST_INSTRS;
+    for (int b = 0; b < 6; b++) begin
+      knob_stale_pct = b == 0 ? 0 : 15;
+      knob_leg_stale_pct = 20;
+      knob_missing_pct = 6;
+      knob_age_bad_pct = 5;
+      knob_range_bad_pct = 4;
+      knob_bank_flip_pct = b < 2 ? 0 : 30;
+      gen_batch(40, 5, -1, -1);
+      run_batch();
+    end
+
+    // long summaries on few instruments: early fields and several ways per strategy
+    knob_instr_pick = 3;
+    knob_stale_pct = 0;
+    knob_bank_flip_pct = 0;
+    knob_missing_pct = 12;
+    gen_batch(30, 3, T_SUMMARY, -1);
+    run_batch();
+
+    test_bank_switch();
+    test_identifier_reuse();
+    test_reset();
+
+    $display("tb_trg: orders %0d extra %0d leg_miss %0d early %0d book_wait %0d late_field %0d",
+             n_orders, n_extra, n_leg_miss, n_early, n_book_wait, n_late_field);
+    $display("tb_trg: stale_blocked %0d missing_field %0d cfg_ok %0d cfg_err %0d two_live %0d",
+             n_stale_block, n_missing, n_cfg_ok, n_cfg_err, n_two_copy_live);
+    $display("tb_trg: leg terms evaluated %0d, same-cycle ties %0d", n_leg_used, n_tie);
+    if (n_tie < 3) $fatal(1, "tb_trg: no same-cycle tie between ways of a strategy");
+    if (UT_SPREAD != 0 && n_leg_used < 20) $fatal(1, "tb_trg: no leg term was evaluated");
+    if (n_orders < 100 || n_extra < 5 || n_leg_miss < 5 || n_early < 5 || n_book_wait < 5 ||
+        n_late_field < 5 || n_stale_block < 5 || n_missing < 5 || n_cfg_err < 10) begin
+      $fatal(1, "tb_trg: a scenario was not exercised");
+    end
+    $display("PASS tb_trg");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,155 @@
+// ============================================================================
+// ut_trg_sel.v : one order per strategy per message
+// ============================================================================
+
+module ut_trg_sel #(
+    parameter FEED = 0
+) (
+    clk,
+    rst_n,
+    ev_valid_i,
+    ev_fire_i,
+    ev_leg_miss_i,
+    ev_id_i,
+    ev_strat_i,
+    ev_ord_i,
+    ev_price_i,
+    ev_offset_i,
+    stale_i,
+    mh_valid_i,
+    mh_id_i,
+    ord_valid_o,
+    ord_o,
+    extra_o,
+    leg_miss_o
+);
+
+  `include "ut_build.vh"
+  `include "ut_defs.vh"
+
+  localparam IDS = 1 << MSGID_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [UT_WAYS-1:0] ev_valid_i;
+  input wire [UT_WAYS-1:0] ev_fire_i;
+  input wire [UT_WAYS-1:0] ev_leg_miss_i;
+  input wire [UT_WAYS*MSGID_W-1:0] ev_id_i;
+  input wire [UT_WAYS*STRAT_W-1:0] ev_strat_i;
+  input wire [UT_WAYS*ORD_W-1:0] ev_ord_i;
+  input wire [UT_WAYS*PRICE_W-1:0] ev_price_i;
+  input wire [UT_WAYS*PRICE_W-1:0] ev_offset_i;
+  input wire stale_i;
+  input wire mh_valid_i;
+  input wire [MSGID_W-1:0] mh_id_i;
+  output reg [UT_WAYS-1:0] ord_valid_o;
+  output reg [UT_WAYS*ORD_W-1:0] ord_o;
+  output reg [UT_STRATS-1:0] extra_o;
+  output reg [UT_STRATS-1:0] leg_miss_o;
+
+  integer way;
+  integer other;
+  integer strat;
+  integer id;
+
+  // ---------------------------------------------------------------------------
+  // Winner per strategy
+  // ---------------------------------------------------------------------------
+  reg [IDS*UT_STRATS-1:0] trg_sent_q;
+  reg [UT_WAYS-1:0] trg_fire;
+  reg [UT_WAYS-1:0] trg_win;
+  reg [UT_WAYS-1:0] trg_sent;
+  reg [UT_STRATS-1:0] trg_extra;
+  reg [UT_STRATS-1:0] trg_leg_miss;
+  reg [IDS*UT_STRATS-1:0] trg_sent_set;
+
+  always @* begin
+    trg_extra    = {UT_STRATS{1'b0}};
+    trg_leg_miss = {UT_STRATS{1'b0}};
+    trg_sent_set = {(IDS * UT_STRATS) {1'b0}};
+    for (way = 0; way < UT_WAYS; way = way + 1) begin
+      trg_fire[way] = ev_fire_i[way] && !stale_i;
+      trg_sent[way] = 1'b0;
+      for (id = 0; id < IDS; id = id + 1) begin
+        for (strat = 0; strat < UT_STRATS; strat = strat + 1) begin
+          if (ev_id_i[way*MSGID_W+:MSGID_W] == id[MSGID_W-1:0] && ev_strat_i[way*STRAT_W+:STRAT_W] == strat[STRAT_W-1:0]) begin
+            trg_sent[way] = trg_sent_q[id*UT_STRATS+strat];
+          end
+        end
+      end
+      trg_win[way] = trg_fire[way] && !trg_sent[way];
+      for (other = 0; other < way; other = other + 1) begin
+        if (trg_fire[other] &&
+            ev_id_i[other*MSGID_W+:MSGID_W] == ev_id_i[way*MSGID_W+:MSGID_W] &&
+            ev_strat_i[other*STRAT_W+:STRAT_W] == ev_strat_i[way*STRAT_W+:STRAT_W]) begin
+          trg_win[way] = 1'b0;
+        end
+      end
+      for (strat = 0; strat < UT_STRATS; strat = strat + 1) begin
+        if (ev_strat_i[way*STRAT_W+:STRAT_W] == strat[STRAT_W-1:0]) begin
+          if (trg_fire[way] && !trg_win[way]) begin
+            trg_extra[strat] = 1'b1;
+          end
+          if (ev_valid_i[way] && ev_leg_miss_i[way]) begin
+            trg_leg_miss[strat] = 1'b1;
+          end
+        end
+      end
+      for (id = 0; id < IDS; id = id + 1) begin
+        for (strat = 0; strat < UT_STRATS; strat = strat + 1) begin
+          if (trg_win[way] && ev_id_i[way*MSGID_W+:MSGID_W] == id[MSGID_W-1:0] &&
+              ev_strat_i[way*STRAT_W+:STRAT_W] == strat[STRAT_W-1:0]) begin
+            trg_sent_set[id*UT_STRATS+strat] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // a new header clears the row of its identifier
+  reg [IDS*UT_STRATS-1:0] trg_sent_next;
+
+  always @* begin
+    trg_sent_next = trg_sent_q | trg_sent_set;
+    for (id = 0; id < IDS; id = id + 1) begin
+      if (mh_valid_i && mh_id_i == id[MSGID_W-1:0]) begin
+        trg_sent_next[id*UT_STRATS+:UT_STRATS] = {UT_STRATS{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trg_sent_q <= {(IDS * UT_STRATS) {1'b0}};
+    end else begin
+      trg_sent_q <= trg_sent_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Order lanes
+  // ---------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ord_valid_o <= {UT_WAYS{1'b0}};
+      extra_o     <= {UT_STRATS{1'b0}};
+      leg_miss_o  <= {UT_STRATS{1'b0}};
+    end else begin
+      ord_valid_o <= trg_win;
+      extra_o     <= trg_extra;
+      leg_miss_o  <= trg_leg_miss;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (way = 0; way < UT_WAYS; way = way + 1) begin
+      if (trg_win[way]) begin
+        ord_o[way*ORD_W+:ORD_W] <= ev_ord_i[way*ORD_W+:ORD_W];
+        ord_o[way*ORD_W+ORD_PRICE_LSB+:PRICE_W] <= ev_price_i[way*PRICE_W+:PRICE_W] +
+            ev_offset_i[way*PRICE_W+:PRICE_W];
+        ord_o[way*ORD_W+ORD_FEED] <= FEED[0];
+      end
+    end
+  end
+
+endmodule
