@@ -518,6 +518,186 @@ transmit record (session, sequence number, payload length, strategy, price,
 quantity, client order ID, aborted flag). In this release the records are
 produced but not yet written to the session rings.
 
+Model-checked rules
+===================
+
+The A/B arbitration and the session send sequence are checked as Murphi
+models (``dv/murphi/arb.m`` and ``dv/murphi/seq.m``) with rumur, at the
+smallest sizes at which requests collide. ``make model`` runs both outside CI
+and prints ``PASS model-arb`` and ``PASS model-seq``. The rules below are the
+ones the models fix. They apply from the release that builds the frame
+verdict handling in the arbiter and the abort in the transmit unit.
+
+Arbitration rules
+-----------------
+
+The arbiter decides a packet when its count field has arrived. A packet whose
+range holds H is decoded at once and H moves to S+C, but H, the line
+positions and the dead and gap decisions are committed only by a good frame
+verdict. While a decoded packet waits for its verdict, no other packet is
+decided and the other line's packets wait in its elastic buffer. A rollback
+therefore never has a later decision on top of it, and the other line's copy
+of a bad packet is still held to repair it. The outcome of each event is
+listed below.
+
+=============================================== ==============================================
+Event                                           Outcome
+=============================================== ==============================================
+Good verdict of a decoded packet                H committed, line position raised to S+C, dead
+                                                rule applied
+Bad verdict of a decoded packet                 H returns to its value before the packet, the
+                                                range from that value to S+C-1 is reported as
+                                                bad, stale set, generation incremented
+Duplicate (S+C <= H)                            dropped when decided, a good verdict still
+                                                raises the line position and a bad verdict
+                                                changes nothing
+Held packet (S > H) with a bad verdict          discarded, no gap and no position change
+Held packet when the other line's packet        stays held, and the hole rules apply again
+holding H turns out bad                         from the old H
+Packet at a full buffer or on a dead line       dropped, and a good verdict raises the
+                                                position of a line that is not dead
+Hole with a good held packet                    gap on the hole timer, on a good held packet
+                                                past H on the other line, when the other line
+                                                is dead, or when the buffer is full
+Gap                                             H moves to the lowest good held packet, the
+                                                range below it is reported, stale set,
+                                                generation incremented, dead rule applied
+Committed H at least N past a line's position   line dead and its buffer flushed, its packets
+                                                dropped until the host clears it, stale not
+                                                set
+Host clears a dead line                         line position set to committed H
+``CLEAR`` naming generation g                   stale cleared only if g is the current
+                                                generation
+=============================================== ==============================================
+
+A held packet with its verdict still pending never causes a gap, so a
+corrupt sequence field cannot move H. Each line has at most one packet
+waiting for its verdict, because the verdict reaches the arbiter a few cycles
+after the frame's last byte and the next count field on that line comes at
+least 16 cycles after it. The buffers are served in arrival order. A packet
+that arrives behind a later packet of its own line is decided after it, and
+is dropped as a duplicate if a gap has passed it.
+
+The hole timer starts when a good held packet past H is at the head of a
+buffer and no decoded packet waits for its verdict. It restarts when committed
+H moves, so a rollback, which leaves committed H where it was, does not
+restart it. The model lets the timer expire at any moment in that window,
+which covers every value of ``HOLE_TIMEOUT``. With a timer that never expires
+the model deadlocks: a hole that opens after the last packet of a burst stays
+open until the other line sends again. ``HOLE_TIMEOUT`` must therefore be
+programmed to a non-zero value.
+
+Session sequence rules
+----------------------
+
+Orders, new host frames and host retransmissions are granted one frame at a
+time per order port, so at most one reservation of a session is open. Any
+waiting requester may win a grant, which covers the round robin and the host
+share. The outcome of each event is listed below.
+
+=============================================== ==============================================
+Event                                           Outcome
+=============================================== ==============================================
+Start character of an order                     sends ``SND_NXT`` and ``CLORD``, which advance
+                                                by the payload length and by 1
+Start character of a new host frame             sends ``SND_NXT``, which advances by the
+                                                payload length, ``CLORD`` unchanged
+Start character of a retransmission             sends the host's own sequence number,
+                                                ``SND_NXT`` and ``CLORD`` unchanged
+Frame ends                                      record with its sequence number, length and
+                                                client order ID
+Bad verdict or soft reset after the grant and   frame not sent, nothing reserved, aborted
+before the Start character                      record with the values it would have carried
+Bad verdict (order) or soft reset (any frame)   Error character, ``SND_NXT`` and ``CLORD``
+on the wire                                     back to the values the frame reserved, aborted
+                                                record (a retransmission rolls nothing back)
+Bad verdict while the order is queued           order dropped, no record
+Bad verdict after the frame has ended           late-fail event, no change to the session
+Retransmission and new frame both waiting       either goes first, and the good frames carry
+                                                the same sequence numbers in both orders
+Session record queue full                       grants of the session held, no record dropped
+Host write of ``SND_NXT`` while a frame of the  waits until the frame has ended or been
+port is granted or on the wire                  aborted, so a rollback never overwrites it
+=============================================== ==============================================
+
+Every granted frame produces exactly one session transmit record, aborted or
+not, so the host can account for each frame it queued. The model assumes that
+the host rewrites ``SND_NXT`` only after it has read every record of the
+session.
+
+Checked properties
+------------------
+
+The arbitration model checks the properties below in every reachable state.
+
+* No message is delivered twice with a good verdict, and good deliveries are
+  in sequence order.
+* Every message below committed H is delivered with a good verdict or
+  reported in a gap or a bad range.
+* Every message decoded from a frame whose verdict is bad is reported in a
+  bad range.
+* Committed H never passes the highest sequence number either line has sent.
+* Stale stays set until the host has read the newest generation.
+* The arbiter can always make progress, or it is idle with nothing pending.
+
+The sequence model checks the properties below in every reachable state.
+
+* Good frames (orders and new host frames) carry contiguous sequence numbers,
+  so no number is used twice, and good orders carry contiguous client order
+  IDs.
+* Between frames ``SND_NXT`` equals the end of the last good frame, and on
+  the wire it equals the reserved value plus the payload length.
+* A retransmission stays below ``SND_NXT`` and does not advance it.
+* No session transmit record is dropped, the good records show the host no
+  hole, and an aborted record carries the sequence number the next frame
+  will reuse.
+* The port can always make progress, or it is idle with nothing pending.
+
+Copies of the models with one rule broken fail these checks, for example a
+stale clear that ignores the generation, a gap without its report, a gap
+taken on a held packet whose verdict is pending, a retransmission that rolls
+``SND_NXT`` back on abort, and a grant that ignores a full record queue.
+
+Sizes and results
+-----------------
+
+The stimulus and sizes of each model are listed below. Verdicts, the hole
+timer, soft resets and the host act at any time.
+
+======= ======================================================================
+Model   Stimulus and sizes
+======= ======================================================================
+arb     5 messages on each line, packed by each line into packets of 1 or 2
+        messages, with 2 packets per buffer and N = 4. A run has up to 2
+        faults, each a lost packet, a late packet (any range the line has
+        sent, standing for a duplicate or a packet reordered on its line), a
+        bad verdict, or a bad verdict with the sequence field replaced by any
+        value.
+seq     3 orders of 2 strategies, 2 new host frames, 1 retransmission of the
+        last good frame the host has read, 2 bad verdicts, 1 soft reset and 1
+        host write of ``SND_NXT``, with payload lengths of 1 or 2 units and a
+        record queue of 1.
+======= ======================================================================
+
+The arbitration model leaves out sequence and generation wrap (an 8-bit
+generation can be cleared by mistake after 256 unread causes), beats and the
+skip count, decoder stalls other than as a delay before a decision, a corrupt
+count field, host writes of ``NEXT_SEQ``, the age limit and the second feed of
+the spread build. The sequence model leaves out the other sessions of the
+port, the acknowledgement, window and checksum, byte lengths and sequence
+wrap, exposure releases and events, and scheduler weights, throttles and
+time-to-live.
+
+The results of ``make model`` with rumur 2025.02.02 on two threads are listed
+below.
+
+======= ============ ============= ==========
+Model   States       Rules fired   Run time
+======= ============ ============= ==========
+arb     3,807,888    16,787,046    120 s
+seq     360,705      1,389,890     2 s
+======= ============ ============= ==========
+
 Register map
 ============
 
@@ -571,7 +751,7 @@ Offset       Name                     Type  Reset        Fields
                                                          dead, 17 line B dead (all 0 in this release)
 0x0804+64f   feed f CLEAR             WO    0            7:0 generation to clear (no effect yet)
 0x0808+64f   feed f NEXT_SEQ          RW    0            next expected sequence number H
-0x080C+64f   feed f HOLE_TIMEOUT      RW    0            cycles (used by a later release)
+0x080C+64f   feed f HOLE_TIMEOUT      RW    0            cycles, to be set non-zero (later release)
 0x0810+64f   feed f AGE_LIMIT         RW    0            15:0 cycles, 0 disables
 0x0814+64f   feed f OOR_COUNT         RO    0            instruments out of range
 0x0818+64f   feed f MSG_COUNT         RO    0            messages delivered
