@@ -271,7 +271,14 @@ Role Name        Use
 ==== =========== =========================================
 
 Fields of one type must not overlap. When two enabled type entries have the
-same code, the lower entry is used.
+same code, the lower entry is used. A layout must also keep the rules below,
+which the decoder relies on.
+
+* The message length field and the type byte lie in the first four bytes of
+  every message, and the sequence and count fields lie inside the header.
+* A field that ends before the type byte is never delivered.
+* Only the lowest enabled field with the instrument role launches the book
+  and trigger reads.
 
 Unusual messages are handled as listed below.
 
@@ -287,7 +294,8 @@ Message bytes older than ``AGE_LIMIT``      book updated, no trigger fires
 =========================================== ======================================
 
 A message cut short by the packet end may already have updated the book or
-fired a trigger from its earlier fields. Those actions stand.
+fired a trigger from its earlier fields. Those actions stand. A message cut
+short within the four bytes that hold its type is not delivered at all.
 
 Book
 ====
@@ -396,8 +404,9 @@ Every later firing way of that strategy for that message is counted in
 that is too old, or for an instrument out of range.
 
 An order takes the template, side, quantity and risk slot of the slot. Its
-price is the low 32 bits of the price source operand plus the signed offset
-(operands 0 to 21 and 31 are valid price sources).
+price is the low 32 bits of the price source operand plus the signed offset.
+Operands 0 to 21 and 31 are valid price sources, and a way with any other
+price source never fires.
 
 Banks
 -----
@@ -407,7 +416,9 @@ not requested, and then requests a switch through ``SWITCH``. Each feed
 switches the strategy at its next packet start, or at once when the feed has
 no packet in progress. ``STATUS.PENDING`` is set from the request until every
 feed has switched. Slot writes of that strategy are refused while the switch
-is pending, and a new switch request is ignored.
+is pending and for four cycles after it completes, so that messages of the
+previous packet finish reading their slot rows. A new switch request is
+ignored while one is pending.
 
 Risk
 ====
