@@ -276,6 +276,8 @@ which the decoder relies on.
 
 * The message length field and the type byte lie in the first four bytes of
   every message, and the sequence and count fields lie inside the header.
+* The count field ends at least four bytes before the first message, because
+  the arbiter's skip decision follows the count by one beat.
 * A field that ends before the type byte is never delivered.
 * Only the lowest enabled field with the instrument role launches the book
   and trigger reads.

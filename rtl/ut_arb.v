@@ -1,0 +1,383 @@
+// ============================================================================
+// ut_arb.v : A/B line arbiter for one feed
+// ============================================================================
+
+module ut_arb #(
+    parameter FEED = 0
+) (
+    clk,
+    rst_n,
+    ln_valid_i,
+    ln_beat_i,
+    ln_vd_valid_i,
+    ln_vd_i,
+    frame_i,
+    stamp_i,
+    next_seq_wr_i,
+    next_seq_i,
+    ad_valid_o,
+    ad_ready_i,
+    ad_o,
+    next_seq_o,
+    dup_o,
+    ovf_o
+);
+
+  `include "ut_build.vh"
+  `include "ut_defs.vh"
+
+  localparam LINES = 2;
+  localparam EB_DEPTH = UT_EBUF_BYTES / 8;
+  localparam EB_ADDR_W = $clog2(EB_DEPTH);
+  localparam EB_PTR_W = EB_ADDR_W + 1;
+  localparam COUNT_W = 16;
+
+  // buffered beat, the shared beat with its arrival stamp above it
+  localparam EB_STAMP_LSB = BT_W;
+  localparam EB_W = BT_W + STAMP_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [LINES-1:0] ln_valid_i;
+  input wire [LINES*BT_W-1:0] ln_beat_i;
+  /* verilator lint_off UNUSEDSIGNAL */  // verdicts feed the commit rules, which are not built yet
+  input wire [LINES-1:0] ln_vd_valid_i;
+  input wire [LINES*VD_W-1:0] ln_vd_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [DF_W-1:0] frame_i;
+  input wire [STAMP_W-1:0] stamp_i;
+  input wire next_seq_wr_i;
+  input wire [SEQ_W-1:0] next_seq_i;
+  output reg ad_valid_o;
+  input wire ad_ready_i;
+  output reg [AD_W-1:0] ad_o;
+  output wire [SEQ_W-1:0] next_seq_o;
+  output reg dup_o;
+  output wire ovf_o;
+
+  // --------------------------------------------------------------------------
+  // Lines
+  // --------------------------------------------------------------------------
+  wire [LINES-1:0] ab_live_valid;
+  wire [LINES*EB_W-1:0] ab_live_beat;
+  wire [LINES*EB_PTR_W-1:0] ab_live_word;
+  wire [LINES-1:0] ab_ovf;
+  wire [LINES-1:0] ab_hd_valid;
+  wire [LINES*SEQ_W-1:0] ab_hd_seq;
+  wire [LINES*COUNT_W-1:0] ab_hd_count;
+  wire [LINES-1:0] ab_hd_ok;
+  reg [LINES-1:0] ab_hd_pop;
+  reg [LINES-1:0] ab_act_push;
+  reg ab_act_deliver;
+  wire [LINES*EB_PTR_W-1:0] ab_rd_start;
+  wire [LINES-1:0] ab_rd_at_start;
+  wire [LINES-1:0] ab_rd_want;
+  wire [LINES*AD_SKIP_W-1:0] ab_rd_skip;
+  reg [LINES-1:0] ab_rd_grant;
+  reg [LINES-1:0] ab_bypass;
+  reg [LINES-1:0] ab_fallback;
+  reg [LINES-1:0] ab_finish;
+  reg [LINES-1:0] ab_abort;
+  wire [LINES-1:0] ab_rd_valid;
+  wire [LINES*EB_W-1:0] ab_rd_beat;
+  reg [LINES-1:0] ab_rd_ready;
+  wire [AD_SKIP_W-1:0] ab_skip_calc;
+
+  genvar line;
+  generate
+    for (line = 0; line < LINES; line = line + 1) begin : g_line
+      ut_arb_line #(
+          .BEAT_W(EB_W),
+          .DEPTH (EB_DEPTH),
+          .ADDR_W(EB_ADDR_W)
+      ) u_line (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .in_valid_i     (ln_valid_i[line]),
+          .in_beat_i      (ln_beat_i[line*BT_W+:BT_W]),
+          .stamp_i        (stamp_i),
+          .frame_i        (frame_i),
+          .live_valid_o   (ab_live_valid[line]),
+          .live_beat_o    (ab_live_beat[line*EB_W+:EB_W]),
+          .live_word_o    (ab_live_word[line*EB_PTR_W+:EB_PTR_W]),
+          .ovf_o          (ab_ovf[line]),
+          .hd_valid_o     (ab_hd_valid[line]),
+          .hd_seq_o       (ab_hd_seq[line*SEQ_W+:SEQ_W]),
+          .hd_count_o     (ab_hd_count[line*COUNT_W+:COUNT_W]),
+          .hd_ok_o        (ab_hd_ok[line]),
+          .hd_pop_i       (ab_hd_pop[line]),
+          .act_push_i     (ab_act_push[line]),
+          .act_deliver_i  (ab_act_deliver),
+          .act_skip_i     (ab_skip_calc),
+          .rd_start_word_o(ab_rd_start[line*EB_PTR_W+:EB_PTR_W]),
+          .rd_at_start_o  (ab_rd_at_start[line]),
+          .rd_want_o      (ab_rd_want[line]),
+          .rd_skip_o      (ab_rd_skip[line*AD_SKIP_W+:AD_SKIP_W]),
+          .rd_grant_i     (ab_rd_grant[line]),
+          .bypass_i       (ab_bypass[line]),
+          .fallback_i     (ab_fallback[line]),
+          .finish_i       (ab_finish[line]),
+          .abort_i        (ab_abort[line]),
+          .rd_valid_o     (ab_rd_valid[line]),
+          .rd_beat_o      (ab_rd_beat[line*EB_W+:EB_W]),
+          .rd_ready_i     (ab_rd_ready[line])
+      );
+    end
+  endgenerate
+
+  assign ovf_o = |ab_ovf;
+
+  // --------------------------------------------------------------------------
+  // Sequence decision
+  // --------------------------------------------------------------------------
+  // One header is decided a cycle, line A first. A packet found ahead of H
+  // is tried again only after H has moved.
+  reg [SEQ_W-1:0] ab_next_q;
+  reg [LINES-1:0] ab_tried_q;
+
+  wire [LINES-1:0] ab_cand = ab_hd_valid & ~ab_tried_q;
+  wire ab_decide = |ab_cand;
+  wire ab_sel = !ab_cand[0];
+  wire [SEQ_W-1:0] ab_seq = ab_hd_seq[ab_sel*SEQ_W+:SEQ_W];
+  wire [COUNT_W-1:0] ab_count = ab_hd_count[ab_sel*COUNT_W+:COUNT_W];
+  wire ab_ok = ab_hd_ok[ab_sel];
+
+  wire [SEQ_W-1:0] ab_start_diff = ab_seq - ab_next_q;
+  wire [SEQ_W-1:0] ab_end_diff = ab_seq + {{(SEQ_W - COUNT_W) {1'b0}}, ab_count} - ab_next_q;
+  wire [AD_SKIP_W-1:0] ab_behind = ab_next_q[AD_SKIP_W-1:0] - ab_seq[AD_SKIP_W-1:0];
+  wire [SEQ_W-1:0] ab_new_next = ab_seq + {{(SEQ_W - COUNT_W) {1'b0}}, ab_count};
+  assign ab_skip_calc = ab_behind;
+
+  wire ab_dup = !ab_ok || (ab_count == {COUNT_W{1'b0}}) || ab_end_diff[SEQ_W-1] ||
+      (ab_end_diff == {SEQ_W{1'b0}});
+  wire ab_ahead = !ab_dup && !ab_start_diff[SEQ_W-1] && (ab_start_diff != {SEQ_W{1'b0}});
+  wire ab_deliver = ab_decide && !ab_dup && !ab_ahead;
+
+  // --------------------------------------------------------------------------
+  // Output state
+  // --------------------------------------------------------------------------
+  localparam OUT_STATE_W = 2;
+  localparam [OUT_STATE_W-1:0] OUT_IDLE = 2'd0;
+  localparam [OUT_STATE_W-1:0] OUT_LIVE = 2'd1;
+  localparam [OUT_STATE_W-1:0] OUT_BUF = 2'd2;
+  localparam [OUT_STATE_W-1:0] OUT_ABORT = 2'd3;
+
+  reg [OUT_STATE_W-1:0] ab_out_state_q;
+  reg ab_cur_line_q;
+  reg ab_cur_decided_q;
+  reg [AD_SKIP_W-1:0] ab_cur_skip_q;
+
+  wire ab_busy = (ab_out_state_q == OUT_LIVE) || (ab_out_state_q == OUT_BUF);
+  wire ab_is_cur = ab_decide && ab_busy && (ab_cur_line_q == ab_sel) && !ab_cur_decided_q;
+
+  // delivery order of packets that wait in a buffer
+  wire ab_order_valid;
+  wire ab_order_line;
+  localparam ORDER_DEPTH = 64;
+  reg ab_order_push;
+  reg ab_order_pop;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
+  wire ab_order_ready;
+  wire [$clog2(ORDER_DEPTH):0] ab_order_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ut_fifo #(
+      .WIDTH(1),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr_valid_i(ab_order_push),
+      .wr_ready_o(ab_order_ready),
+      .wr_data_i (ab_sel),
+      .rd_valid_o(ab_order_valid),
+      .rd_ready_i(ab_order_pop),
+      .rd_data_o (ab_order_line),
+      .level_o   (ab_order_level)
+  );
+
+  // A bypassed packet keeps the output only if its delivery comes before any
+  // other packet decided while it was streaming.
+  wire ab_cur_keep = ab_is_cur && ab_deliver && !ab_order_valid;
+  wire ab_cur_abort = ab_is_cur && !ab_cur_keep;
+
+  always @(*) begin
+    ab_hd_pop      = {LINES{1'b0}};
+    ab_act_push    = {LINES{1'b0}};
+    ab_act_deliver = 1'b0;
+    ab_order_push  = 1'b0;
+    if (ab_decide && (ab_dup || ab_deliver)) begin
+      ab_hd_pop[ab_sel] = 1'b1;
+    end
+    if (ab_decide && ab_dup) begin
+      ab_act_push[ab_sel] = 1'b1;
+    end
+    if (ab_deliver && !ab_cur_keep) begin
+      ab_act_push[ab_sel] = 1'b1;
+      ab_act_deliver      = 1'b1;
+      ab_order_push       = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ab_next_q  <= {SEQ_W{1'b0}};
+      ab_tried_q <= {LINES{1'b0}};
+      dup_o      <= 1'b0;
+    end else begin
+      dup_o <= ab_decide && ab_dup;
+      if (next_seq_wr_i) begin
+        ab_next_q  <= next_seq_i;
+        ab_tried_q <= {LINES{1'b0}};
+      end else if (ab_deliver) begin
+        ab_next_q  <= ab_new_next;
+        ab_tried_q <= {LINES{1'b0}};
+      end else if (ab_decide && ab_ahead) begin
+        ab_tried_q[ab_sel] <= 1'b1;
+      end else if (ab_decide) begin
+        ab_tried_q[ab_sel] <= 1'b0;
+      end
+    end
+  end
+
+  assign next_seq_o = ab_next_q;
+
+  // --------------------------------------------------------------------------
+  // Beat source and output register (stage 3)
+  // --------------------------------------------------------------------------
+  wire ab_out_free = !ad_valid_o || ad_ready_i;
+  wire ab_cur = ab_cur_line_q;
+  wire ab_from_live = (ab_out_state_q == OUT_LIVE);
+  wire ab_src_valid = ab_from_live ? ab_live_valid[ab_cur] :
+      (ab_out_state_q == OUT_BUF) && ab_rd_valid[ab_cur];
+  wire [EB_W-1:0] ab_src_beat = ab_from_live ? ab_live_beat[ab_cur*EB_W+:EB_W] :
+      ab_rd_beat[ab_cur*EB_W+:EB_W];
+  wire ab_decided_now = ab_cur_decided_q || ab_cur_keep;
+  wire [AD_SKIP_W-1:0] ab_skip_now = ab_cur_decided_q ? ab_cur_skip_q : ab_skip_calc;
+  wire ab_send = ab_busy && ab_src_valid && ab_out_free && !ab_cur_abort &&
+      (!ab_src_beat[BT_EOF] || ab_decided_now);
+
+  // bypass a new packet when nothing waits and its line is idle
+  reg ab_start_live;
+  reg ab_start_line;
+  integer idx;
+  always @(*) begin
+    ab_start_live = 1'b0;
+    ab_start_line = 1'b0;
+    for (idx = LINES - 1; idx >= 0; idx = idx - 1) begin
+      if (ab_live_valid[idx] && ab_live_beat[idx*EB_W+BT_SOF] &&
+          !ab_live_beat[idx*EB_W+BT_EOF] && ab_rd_at_start[idx] &&
+          (ab_rd_start[idx*EB_PTR_W+:EB_PTR_W] == ab_live_word[idx*EB_PTR_W+:EB_PTR_W])) begin
+        ab_start_live = 1'b1;
+        ab_start_line = idx[0];
+      end
+    end
+  end
+
+  wire ab_idle = (ab_out_state_q == OUT_IDLE);
+  wire ab_grant = ab_idle && ab_order_valid && ab_rd_want[ab_order_line];
+  wire ab_bypass_go = ab_idle && !ab_order_valid && ab_start_live && ab_out_free;
+
+  always @(*) begin
+    ab_rd_grant  = {LINES{1'b0}};
+    ab_bypass    = {LINES{1'b0}};
+    ab_fallback  = {LINES{1'b0}};
+    ab_finish    = {LINES{1'b0}};
+    ab_abort     = {LINES{1'b0}};
+    ab_rd_ready  = {LINES{1'b0}};
+    ab_order_pop = 1'b0;
+    if (ab_grant) begin
+      ab_rd_grant[ab_order_line] = 1'b1;
+      ab_order_pop = 1'b1;
+    end
+    if (ab_bypass_go) begin
+      ab_bypass[ab_start_line] = 1'b1;
+    end
+    if (ab_busy) begin
+      if (ab_cur_abort) begin
+        ab_abort[ab_cur] = 1'b1;
+      end else if (ab_send && ab_src_beat[BT_EOF]) begin
+        ab_finish[ab_cur] = 1'b1;
+      end else if (ab_from_live && ab_src_valid && !ab_send) begin
+        ab_fallback[ab_cur] = 1'b1;
+      end
+      if (!ab_from_live) begin
+        ab_rd_ready[ab_cur] = ab_send;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ab_out_state_q   <= OUT_IDLE;
+      ab_cur_line_q    <= 1'b0;
+      ab_cur_decided_q <= 1'b0;
+      ab_cur_skip_q    <= {AD_SKIP_W{1'b0}};
+      ad_valid_o       <= 1'b0;
+    end else begin
+      case (ab_out_state_q)
+        OUT_IDLE: begin
+          if (ab_grant) begin
+            ab_out_state_q   <= OUT_BUF;
+            ab_cur_line_q    <= ab_order_line;
+            ab_cur_decided_q <= 1'b1;
+            ab_cur_skip_q    <= ab_rd_skip[ab_order_line*AD_SKIP_W+:AD_SKIP_W];
+          end else if (ab_bypass_go) begin
+            ab_out_state_q   <= OUT_LIVE;
+            ab_cur_line_q    <= ab_start_line;
+            ab_cur_decided_q <= 1'b0;
+          end
+        end
+        OUT_LIVE, OUT_BUF: begin
+          if (ab_cur_abort) begin
+            ab_out_state_q <= OUT_ABORT;
+          end else if (ab_send && ab_src_beat[BT_EOF]) begin
+            ab_out_state_q <= OUT_IDLE;
+          end else if (ab_fallback[ab_cur]) begin
+            ab_out_state_q <= OUT_BUF;
+          end
+          if (ab_cur_keep) begin
+            ab_cur_decided_q <= 1'b1;
+            ab_cur_skip_q    <= ab_skip_calc;
+          end
+        end
+        default: begin
+          if (ab_out_free) begin
+            ab_out_state_q <= OUT_IDLE;
+          end
+        end
+      endcase
+
+      if (ab_send || ab_bypass_go || (ab_out_state_q == OUT_ABORT && ab_out_free)) begin
+        ad_valid_o <= 1'b1;
+      end else if (ad_ready_i) begin
+        ad_valid_o <= 1'b0;
+      end
+    end
+  end
+
+  // The first beat of a bypassed packet is loaded in the cycle it arrives.
+  wire [EB_W-1:0] ab_load_beat = ab_bypass_go ? ab_live_beat[ab_start_line*EB_W+:EB_W] :
+      ab_src_beat;
+  wire ab_load_line = ab_bypass_go ? ab_start_line : ab_cur;
+
+  always @(posedge clk) begin
+    if (ab_send || ab_bypass_go) begin
+      ad_o[AD_DATA_LSB+:BT_DATA_W] <= ab_load_beat[BT_DATA_LSB+:BT_DATA_W];
+      ad_o[AD_BE_LSB+:BT_BE_W] <= ab_load_beat[BT_BE_LSB+:BT_BE_W];
+      ad_o[AD_SOP] <= ab_load_beat[BT_SOF];
+      ad_o[AD_EOP] <= ab_load_beat[BT_EOF];
+      ad_o[AD_SKIP_LSB+:AD_SKIP_W] <= ab_bypass_go ? {AD_SKIP_W{1'b0}} :
+          (ab_decided_now ? ab_skip_now : {AD_SKIP_W{1'b0}});
+      ad_o[AD_PORT_LSB+:PORT_W] <= 2 * FEED + {{(PORT_W - 1) {1'b0}}, ab_load_line};
+      ad_o[AD_TAG_LSB+:TAG_W] <= ab_load_beat[BT_TAG_LSB+:TAG_W];
+      ad_o[AD_STAMP_LSB+:STAMP_W] <= ab_load_beat[EB_STAMP_LSB+:STAMP_W];
+    end else if (ab_out_state_q == OUT_ABORT && ab_out_free) begin
+      ad_o[AD_BE_LSB+:BT_BE_W]     <= {BT_BE_W{1'b0}};
+      ad_o[AD_SOP]                 <= 1'b0;
+      ad_o[AD_EOP]                 <= 1'b1;
+      ad_o[AD_SKIP_LSB+:AD_SKIP_W] <= {AD_SKIP_W{1'b1}};
+    end
+  end
+
+endmodule

@@ -1,0 +1,425 @@
+// ============================================================================
+// ut_arb_line.v : one feed line of the A/B arbiter
+// ============================================================================
+
+module ut_arb_line #(
+    parameter BEAT_W = 62,
+    parameter DEPTH  = 1024,
+    parameter ADDR_W = 10
+) (
+    clk,
+    rst_n,
+    in_valid_i,
+    in_beat_i,
+    stamp_i,
+    frame_i,
+    live_valid_o,
+    live_beat_o,
+    live_word_o,
+    ovf_o,
+    hd_valid_o,
+    hd_seq_o,
+    hd_count_o,
+    hd_ok_o,
+    hd_pop_i,
+    act_push_i,
+    act_deliver_i,
+    act_skip_i,
+    rd_start_word_o,
+    rd_at_start_o,
+    rd_want_o,
+    rd_skip_o,
+    rd_grant_i,
+    bypass_i,
+    fallback_i,
+    finish_i,
+    abort_i,
+    rd_valid_o,
+    rd_beat_o,
+    rd_ready_i
+);
+
+  `include "ut_build.vh"
+  `include "ut_defs.vh"
+
+  localparam PTR_W = ADDR_W + 1;
+  localparam COUNT_W = 16;
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid_i;
+  input wire [BT_W-1:0] in_beat_i;
+  input wire [STAMP_W-1:0] stamp_i;
+  input wire [DF_W-1:0] frame_i;
+  output wire live_valid_o;
+  output wire [BEAT_W-1:0] live_beat_o;
+  output wire [PTR_W-1:0] live_word_o;
+  output reg ovf_o;
+  output wire hd_valid_o;
+  output wire [SEQ_W-1:0] hd_seq_o;
+  output wire [COUNT_W-1:0] hd_count_o;
+  output wire hd_ok_o;
+  input wire hd_pop_i;
+  input wire act_push_i;
+  input wire act_deliver_i;
+  input wire [AD_SKIP_W-1:0] act_skip_i;
+  output wire [PTR_W-1:0] rd_start_word_o;
+  output wire rd_at_start_o;
+  output wire rd_want_o;
+  output wire [AD_SKIP_W-1:0] rd_skip_o;
+  input wire rd_grant_i;
+  input wire bypass_i;
+  input wire fallback_i;
+  input wire finish_i;
+  input wire abort_i;
+  output wire rd_valid_o;
+  output wire [BEAT_W-1:0] rd_beat_o;
+  input wire rd_ready_i;
+
+  // --------------------------------------------------------------------------
+  // Limits
+  // --------------------------------------------------------------------------
+  // Room for one packet of a 1,536-byte payload is kept free at every start,
+  // so a packet admitted whole always fits. Longer packets are cut short.
+  localparam [PTR_W-1:0] PKT_WORDS = 192;
+  localparam [PTR_W-1:0] ROOM_WORDS = DEPTH - PKT_WORDS - 2;
+  localparam PKT_DEPTH = 32;
+  localparam PKT_CNT_W = $clog2(PKT_DEPTH) + 1;
+  localparam HD_W = SEQ_W + COUNT_W + 1;
+  localparam ACT_W = AD_SKIP_W + 1;
+  localparam END_W = PTR_W;
+
+  // --------------------------------------------------------------------------
+  // Admission
+  // --------------------------------------------------------------------------
+  reg ln_in_pkt_q;
+  reg ln_admit_q;
+  reg [PTR_W-1:0] ln_pkt_words_q;
+  reg [PKT_CNT_W-1:0] ln_pkts_q;
+  wire [PTR_W-1:0] ln_used;
+  wire ln_end_pop;
+  wire wr_slot_now;
+
+  wire ln_sof = in_valid_i && in_beat_i[BT_SOF];
+  wire ln_room = (ln_used <= ROOM_WORDS) && (ln_pkts_q < PKT_DEPTH);
+  wire ln_admit = ln_sof ? ln_room : ln_admit_q;
+  wire ln_cut = ln_admit && !ln_sof && !in_beat_i[BT_EOF] && wr_slot_now &&
+      (ln_pkt_words_q >= PKT_WORDS - 1'b1);
+  wire ln_take = in_valid_i && (ln_sof || ln_in_pkt_q) && ln_admit;
+  wire ln_eof = in_beat_i[BT_EOF] || ln_cut;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ln_in_pkt_q    <= 1'b0;
+      ln_admit_q     <= 1'b0;
+      ln_pkt_words_q <= {PTR_W{1'b0}};
+      ln_pkts_q      <= {PKT_CNT_W{1'b0}};
+      ovf_o          <= 1'b0;
+    end else begin
+      ovf_o <= (ln_sof && !ln_room) || (ln_take && ln_cut);
+      if (in_valid_i && (ln_sof || ln_in_pkt_q)) begin
+        ln_in_pkt_q <= !in_beat_i[BT_EOF];
+        ln_admit_q  <= ln_admit && !(ln_take && ln_eof);
+      end
+      if (ln_take) begin
+        ln_pkt_words_q <= ln_sof ? {{(PTR_W - 1) {1'b0}}, 1'b0} :
+            ln_pkt_words_q + {{(PTR_W - 1) {1'b0}}, wr_slot_now};
+      end
+      ln_pkts_q <= ln_pkts_q + {{(PKT_CNT_W - 1) {1'b0}}, ln_take && ln_sof} -
+          {{(PKT_CNT_W - 1) {1'b0}}, ln_end_pop};
+    end
+  end
+
+  assign live_valid_o = ln_take;
+  assign live_beat_o = {
+    stamp_i,
+    in_beat_i[BT_TAG_LSB+:TAG_W],
+    ln_eof,
+    in_beat_i[BT_SOF],
+    ln_cut ? {BT_BE_W{1'b0}} : in_beat_i[BT_BE_LSB+:BT_BE_W],
+    in_beat_i[BT_DATA_LSB+:BT_DATA_W]
+  };
+
+  // --------------------------------------------------------------------------
+  // Header fields
+  // --------------------------------------------------------------------------
+  wire [7:0] hd_seq_off = frame_i[DF_SEQ_OFF_LSB+:8];
+  wire [2:0] hd_seq_wm1 = frame_i[DF_SEQ_WM1_LSB+:3];
+  wire hd_seq_be = frame_i[DF_SEQ_BE];
+  wire [7:0] hd_cnt_off = frame_i[DF_CNT_OFF_LSB+:8];
+  wire hd_cnt_wm1 = frame_i[DF_CNT_WM1_LSB];
+  wire hd_cnt_be = frame_i[DF_CNT_BE];
+
+  reg [15:0] hd_off_q;
+  reg [63:0] hd_seq_q;
+  reg [15:0] hd_cnt_q;
+  reg hd_seq_done_q;
+  reg hd_cnt_done_q;
+  reg hd_pushed_q;
+
+  wire [BT_BE_W-1:0] hd_be = in_beat_i[BT_BE_LSB+:BT_BE_W];
+  wire [15:0] hd_off = ln_sof ? 16'd0 : hd_off_q;
+  reg [1:0] hd_low_lane;
+  reg [2:0] hd_lanes;
+  reg [63:0] hd_seq_d;
+  reg [15:0] hd_cnt_d;
+  reg hd_seq_done_d;
+  reg hd_cnt_done_d;
+  reg [15:0] hd_index;
+  reg [15:0] hd_seq_k;
+  reg [15:0] hd_cnt_k;
+  reg [2:0] hd_pos;
+  integer lane;
+
+  always @(*) begin
+    hd_low_lane = 2'd0;
+    hd_lanes = 3'd0;
+    for (lane = LANES - 1; lane >= 0; lane = lane - 1) begin
+      if (hd_be[lane]) begin
+        hd_low_lane = lane[1:0];
+      end
+    end
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      hd_lanes = hd_lanes + {2'b00, hd_be[lane]};
+    end
+
+    hd_seq_d = ln_sof ? 64'd0 : hd_seq_q;
+    hd_cnt_d = ln_sof ? 16'd0 : hd_cnt_q;
+    hd_seq_done_d = !ln_sof && hd_seq_done_q;
+    hd_cnt_done_d = !ln_sof && hd_cnt_done_q;
+    hd_index = 16'd0;
+    hd_seq_k = 16'd0;
+    hd_cnt_k = 16'd0;
+    hd_pos = 3'd0;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      hd_index = hd_off + lane[15:0] - {14'd0, hd_low_lane};
+      hd_seq_k = hd_index - {8'd0, hd_seq_off};
+      hd_cnt_k = hd_index - {8'd0, hd_cnt_off};
+      if (hd_be[lane] && hd_seq_k <= {13'd0, hd_seq_wm1}) begin
+        hd_pos = hd_seq_be ? hd_seq_wm1 - hd_seq_k[2:0] : hd_seq_k[2:0];
+        hd_seq_d[8*hd_pos+:8] = in_beat_i[8*lane+:8];
+        if (hd_seq_k[2:0] == hd_seq_wm1) begin
+          hd_seq_done_d = 1'b1;
+        end
+      end
+      if (hd_be[lane] && hd_cnt_k <= {15'd0, hd_cnt_wm1}) begin
+        hd_pos = (hd_cnt_be && hd_cnt_wm1) ? {2'b00, !hd_cnt_k[0]} : {2'b00, hd_cnt_k[0]};
+        hd_cnt_d[8*hd_pos[0]+:8] = in_beat_i[8*lane+:8];
+        if (hd_cnt_k[0] == hd_cnt_wm1) begin
+          hd_cnt_done_d = 1'b1;
+        end
+      end
+    end
+  end
+
+  wire hd_done_now = hd_seq_done_d && hd_cnt_done_d;
+  wire hd_pushed = !ln_sof && hd_pushed_q;
+  wire hd_push = ln_take && !hd_pushed && (hd_done_now || ln_eof);
+  wire [HD_W-1:0] hd_push_data = {hd_done_now, hd_cnt_d, hd_seq_d[SEQ_W-1:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hd_off_q      <= 16'd0;
+      hd_seq_done_q <= 1'b0;
+      hd_cnt_done_q <= 1'b0;
+      hd_pushed_q   <= 1'b0;
+    end else if (ln_take) begin
+      hd_off_q      <= hd_off + {13'd0, hd_lanes};
+      hd_seq_done_q <= hd_seq_done_d;
+      hd_cnt_done_q <= hd_cnt_done_d;
+      hd_pushed_q   <= hd_pushed || hd_push;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ln_take) begin
+      hd_seq_q <= hd_seq_d;
+      hd_cnt_q <= hd_cnt_d;
+    end
+  end
+
+  wire [HD_W-1:0] hd_head;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
+  wire hd_wr_ready;
+  wire [PKT_CNT_W-1:0] hd_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ut_fifo #(
+      .WIDTH(HD_W),
+      .DEPTH(PKT_DEPTH)
+  ) u_hdr_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr_valid_i(hd_push),
+      .wr_ready_o(hd_wr_ready),
+      .wr_data_i (hd_push_data),
+      .rd_valid_o(hd_valid_o),
+      .rd_ready_i(hd_pop_i),
+      .rd_data_o (hd_head),
+      .level_o   (hd_level)
+  );
+
+  assign hd_seq_o   = hd_head[SEQ_W-1:0];
+  assign hd_count_o = hd_head[SEQ_W+:COUNT_W];
+  assign hd_ok_o    = hd_head[HD_W-1];
+
+  // --------------------------------------------------------------------------
+  // Buffer
+  // --------------------------------------------------------------------------
+  wire [PTR_W-1:0] eb_wr_word;
+  wire eb_wr_slot;
+  reg [PTR_W-1:0] rd_start_q;
+  reg eb_seek;
+  reg [PTR_W-1:0] eb_seek_word;
+  reg eb_seek_slot;
+
+  assign wr_slot_now = eb_wr_slot;
+
+  ut_arb_ebuf #(
+      .BEAT_W(BEAT_W),
+      .DEPTH (DEPTH),
+      .ADDR_W(ADDR_W)
+  ) u_ebuf (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_valid_i (ln_take),
+      .wr_beat_i  (live_beat_o),
+      .wr_word_o  (eb_wr_word),
+      .wr_slot_o  (eb_wr_slot),
+      .free_word_i(rd_start_q),
+      .used_o     (ln_used),
+      .seek_i     (eb_seek),
+      .seek_word_i(eb_seek_word),
+      .seek_slot_i(eb_seek_slot),
+      .rd_valid_o (rd_valid_o),
+      .rd_beat_o  (rd_beat_o),
+      .rd_ready_i (rd_ready_i)
+  );
+
+  assign live_word_o = eb_wr_word;
+
+  // packet ends, as the start word of the next packet
+  wire end_push = ln_take && ln_eof;
+  wire [END_W-1:0] end_head;
+  wire end_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
+  wire end_wr_ready;
+  wire [PKT_CNT_W-1:0] end_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ut_fifo #(
+      .WIDTH(END_W),
+      .DEPTH(PKT_DEPTH)
+  ) u_end_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr_valid_i(end_push),
+      .wr_ready_o(end_wr_ready),
+      .wr_data_i (eb_wr_word + 1'b1),
+      .rd_valid_o(end_valid),
+      .rd_ready_i(ln_end_pop),
+      .rd_data_o (end_head),
+      .level_o   (end_level)
+  );
+
+  // actions for packets that wait in the buffer
+  wire [ACT_W-1:0] act_head;
+  wire act_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
+  wire act_wr_ready;
+  wire [PKT_CNT_W-1:0] act_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire act_pop;
+
+  ut_fifo #(
+      .WIDTH(ACT_W),
+      .DEPTH(PKT_DEPTH)
+  ) u_act_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr_valid_i(act_push_i),
+      .wr_ready_o(act_wr_ready),
+      .wr_data_i ({act_deliver_i, act_skip_i}),
+      .rd_valid_o(act_valid),
+      .rd_ready_i(act_pop),
+      .rd_data_o (act_head),
+      .level_o   (act_level)
+  );
+
+  // --------------------------------------------------------------------------
+  // Reader
+  // --------------------------------------------------------------------------
+  localparam RD_STATE_W = 2;
+  localparam [RD_STATE_W-1:0] RD_START = 2'd0;
+  localparam [RD_STATE_W-1:0] RD_FOLLOW = 2'd1;
+  localparam [RD_STATE_W-1:0] RD_STREAM = 2'd2;
+  localparam [RD_STATE_W-1:0] RD_SKIP = 2'd3;
+
+  reg [RD_STATE_W-1:0] rd_state_q;
+  wire act_deliver = act_head[ACT_W-1];
+
+  assign rd_start_word_o = rd_start_q;
+  assign rd_at_start_o = (rd_state_q == RD_START) && !act_valid;
+  assign rd_want_o = (rd_state_q == RD_START) && act_valid && act_deliver;
+  assign rd_skip_o = act_head[AD_SKIP_W-1:0];
+  assign act_pop = (rd_state_q == RD_START) && act_valid && (!act_deliver || rd_grant_i);
+  assign ln_end_pop = (rd_state_q == RD_SKIP) && end_valid;
+
+  always @(*) begin
+    eb_seek      = 1'b0;
+    eb_seek_word = rd_start_q;
+    eb_seek_slot = 1'b0;
+    if (ln_end_pop) begin
+      eb_seek      = 1'b1;
+      eb_seek_word = end_head;
+    end else if (abort_i) begin
+      eb_seek = 1'b1;
+    end else if (fallback_i) begin
+      eb_seek      = 1'b1;
+      eb_seek_word = eb_wr_word;
+      eb_seek_slot = eb_wr_slot;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_state_q <= RD_START;
+      rd_start_q <= {PTR_W{1'b0}};
+    end else begin
+      case (rd_state_q)
+        RD_START: begin
+          if (act_valid && !act_deliver) begin
+            rd_state_q <= RD_SKIP;
+          end else if (rd_grant_i) begin
+            rd_state_q <= RD_STREAM;
+          end else if (bypass_i) begin
+            rd_state_q <= RD_FOLLOW;
+          end
+        end
+        RD_FOLLOW: begin
+          if (abort_i) begin
+            rd_state_q <= RD_START;
+          end else if (finish_i) begin
+            rd_state_q <= RD_SKIP;
+          end else if (fallback_i) begin
+            rd_state_q <= RD_STREAM;
+          end
+        end
+        RD_STREAM: begin
+          if (abort_i) begin
+            rd_state_q <= RD_START;
+          end else if (finish_i) begin
+            rd_state_q <= RD_SKIP;
+          end
+        end
+        default: begin
+          if (end_valid) begin
+            rd_state_q <= RD_START;
+            rd_start_q <= end_head;
+          end
+        end
+      endcase
+    end
+  end
+
+endmodule
