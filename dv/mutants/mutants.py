@@ -1,0 +1,159 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mutants.py : draw and run one-line RTL faults
+# ============================================================================
+"""Draw mutant lines once with shuf, or run the drawn table.
+
+  mutants.py draw UNIT CONTROL DATA   append rows for UNIT to the table
+  mutants.py run [ID ...]             apply each row to a copy and run its test
+"""
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+SEED = os.path.join(ROOT, "dv", "mutants", "seed.txt")
+HEADER = ("# Deliberate test bugs: each row is a one-line fault applied to a copy of\n"
+          "# the RTL, never to the product. Columns: id, class, file, line, test,\n"
+          "# old text, new text.\n")
+
+# fixed operator list, first match on the line wins
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<![<>=!])>(?![>=])", ">="),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+    (r"(?<![&|])&(?![&])", "|"),
+    (r"(?<![&|])\|(?![|])", "&"),
+]
+
+CONTROL = re.compile(r"\b(if|case|state|valid|ready|busy|pending|ack|req|full|empty)\b|_valid|_ready|state_")
+SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|wire\s*\[|reg\s*\[|integer|module|end|genvar)")
+AVOID = re.compile(r"\bfor \(|if \(!rst_n\)")
+
+
+def mutate(text):
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, text)
+        if match:
+            return text[:match.start()] + replacement + text[match.end():]
+    return None
+
+
+def candidates(unit):
+    rows = []
+    for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
+        if not re.fullmatch(r"ut_%s(_\w+)?\.v" % unit, name):
+            continue
+        path = os.path.join("rtl", name)
+        with open(os.path.join(ROOT, path)) as handle:
+            for number, text in enumerate(handle, 1):
+                text = text.rstrip("\n")
+                code = text.split("//")[0]
+                if SKIP.match(code) or AVOID.search(code) or mutate(code) is None:
+                    continue
+                kind = "control" if CONTROL.search(code) else "data"
+                rows.append((kind, path, number, code.rstrip()))
+    return rows
+
+
+def shuf(lines, count):
+    if not lines:
+        return []
+    result = subprocess.run(["shuf", "-n", str(count), "--random-source=" + SEED],
+                            input="\n".join(lines) + "\n", capture_output=True, text=True,
+                            check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def read_table():
+    rows = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            for line in handle:
+                if line.startswith("#") or not line.strip():
+                    continue
+                rows.append(line.rstrip("\n").split("\t"))
+    return rows
+
+
+def draw(unit, control, data):
+    rows = read_table()
+    taken = {(row[2], row[3]) for row in rows}
+    pool = [c for c in candidates(unit) if (c[1], str(c[2])) not in taken]
+    picks = []
+    for kind, share in (("control", control), ("data", data)):
+        keyed = ["%s:%d" % (c[1], c[2]) for c in pool if c[0] == kind]
+        picks += shuf(keyed, share)
+    lookup = {"%s:%d" % (c[1], c[2]): c for c in pool}
+    next_id = len(rows) + 1
+    with open(TABLE, "a") as handle:
+        if handle.tell() == 0:
+            handle.write(HEADER)
+        for key in picks:
+            kind, path, number, code = lookup[key]
+            handle.write("\t".join(["M%02d" % next_id, kind, path, str(number), "test-" + unit,
+                                    code.strip(), mutate(code).strip()]) + "\n")
+            next_id += 1
+
+
+def run(ids):
+    rows = [row for row in read_table() if not ids or row[0] in ids]
+    killed = 0
+    for ident, kind, path, number, test, old, new in rows:
+        work = os.path.join(ROOT, "build", "mutants", ident)
+        shutil.rmtree(work, ignore_errors=True)
+        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
+        shutil.copytree(os.path.join(ROOT, "dv"), os.path.join(work, "dv"),
+                        ignore=shutil.ignore_patterns("mutants"))
+        shutil.copy(os.path.join(ROOT, "Makefile"), work)
+        target = os.path.join(work, path)
+        with open(target) as handle:
+            lines = handle.readlines()
+        line = lines[int(number) - 1]
+        if old not in line:
+            print("GONE %s %s:%s" % (ident, path, number))
+            continue
+        lines[int(number) - 1] = line.replace(old, new, 1)
+        with open(target, "w") as handle:
+            handle.writelines(lines)
+        unit = test[len("test-"):]
+        build = subprocess.run(["make", "-s", "build/unit/%s/Vtb_%s" % (unit, unit)], cwd=work,
+                               capture_output=True, text=True)
+        if build.returncode != 0:
+            print("NOBUILD %s %s" % (ident, test))
+            continue
+        binary = os.path.join(work, "build", "unit", unit, "Vtb_" + unit)
+        try:
+            result = subprocess.run([binary, "+verilator+rand+reset+2", "+verilator+seed+1"],
+                                    cwd=work, capture_output=True, text=True, timeout=600)
+        except subprocess.TimeoutExpired:
+            print("FAIL mutant-%s timed out in %s, not a kill" % (ident, test))
+            continue
+        passed = result.returncode == 0 and ("PASS tb_" + unit) in result.stdout
+        if not passed:
+            killed += 1
+            print("PASS mutant-%s killed by %s" % (ident, test))
+        else:
+            print("FAIL mutant-%s survived %s (%s:%s)" % (ident, test, path, number))
+    return killed == len(rows)
+
+
+if __name__ == "__main__":
+    if len(sys.argv) == 5 and sys.argv[1] == "draw":
+        draw(sys.argv[2], int(sys.argv[3]), int(sys.argv[4]))
+    elif len(sys.argv) >= 2 and sys.argv[1] == "run":
+        sys.exit(0 if run(sys.argv[2:]) else 1)
+    else:
+        print(__doc__)
+        sys.exit(2)
