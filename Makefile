@@ -19,7 +19,7 @@ LINT_WAIVERS := -Wno-UNUSEDPARAM
 VFLAGS := --binary --assert --timing -j 2 --x-assign unique --x-initial unique \
           -Wno-fatal -Wno-UNUSEDPARAM -Wno-DECLFILENAME
 
-.PHONY: all lint test elab model clean $(addprefix test-,$(UNITS)) \
+.PHONY: all lint test elab model mutants clean $(addprefix test-,$(UNITS)) \
         $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 
 all: lint test elab
@@ -56,23 +56,29 @@ $(addprefix elab-,$(VARIANTS)): elab-%:
 test: $(addprefix test-,$(UNITS)) test-top
 
 define unit_rule
-build/unit/$(1)/Vtb_$(1): $$(wildcard rtl/*.v rtl/include/*.vh rtl/include/quote/*.vh dv/unit/$(1)/* dv/checkers/*.sv)
-	@mkdir -p build/unit/$(1)
-	@$$(VERILATOR) $$(VFLAGS) -f rtl/quote.f $$(wildcard dv/checkers/*.sv) \
+build/unit/$(VARIANT)/$(1)/Vtb_$(1): $$(wildcard rtl/*.v rtl/include/*.vh rtl/include/$(VARIANT)/*.vh dv/unit/$(1)/* dv/checkers/*.sv)
+	@mkdir -p build/unit/$(VARIANT)/$(1)
+	@$$(VERILATOR) $$(VFLAGS) -f rtl/$(VARIANT).f $$(wildcard dv/checkers/*.sv) \
 	  $$(if $$(wildcard dv/unit/$(1)/files.f),-f dv/unit/$(1)/files.f) dv/unit/$(1)/tb_$(1).sv \
-	  --top-module tb_$(1) -Mdir build/unit/$(1) > build/unit/$(1)/build.log 2>&1 \
-	  || { tail -40 build/unit/$(1)/build.log; echo "FAIL test-$(1): build"; exit 1; }
+	  --top-module tb_$(1) -Mdir build/unit/$(VARIANT)/$(1) > build/unit/$(VARIANT)/$(1)/build.log 2>&1 \
+	  || { tail -40 build/unit/$(VARIANT)/$(1)/build.log; echo "FAIL test-$(1): build"; exit 1; }
 
-test-$(1): build/unit/$(1)/Vtb_$(1)
-	@timeout 600 build/unit/$(1)/Vtb_$(1) +verilator+rand+reset+2 +verilator+seed+$$(SEED) \
-	  > build/unit/$(1)/run.log 2>&1 \
-	  && grep -q "^PASS tb_$(1)" build/unit/$(1)/run.log \
-	  && echo "PASS test-$(1)" || { tail -20 build/unit/$(1)/run.log; echo "FAIL test-$(1)"; exit 1; }
+test-$(1): build/unit/$(VARIANT)/$(1)/Vtb_$(1)
+	@timeout 600 build/unit/$(VARIANT)/$(1)/Vtb_$(1) +verilator+rand+reset+2 +verilator+seed+$$(SEED) \
+	  > build/unit/$(VARIANT)/$(1)/run.log 2>&1 \
+	  && grep -q "^PASS tb_$(1)" build/unit/$(VARIANT)/$(1)/run.log \
+	  && echo "PASS test-$(1)" || { tail -20 build/unit/$(VARIANT)/$(1)/run.log; echo "FAIL test-$(1)"; exit 1; }
 endef
 
 $(foreach unit,$(UNITS),$(eval $(call unit_rule,$(unit))))
 
 -include dv/sim.mk
+
+# ----------------------------------------------------------------------------
+# Mutants: deliberate one-line faults, each on a copy of the RTL
+# ----------------------------------------------------------------------------
+mutants:
+	@python3 dv/mutants/mutants.py run
 
 # ----------------------------------------------------------------------------
 # Murphi models, outside CI

@@ -107,46 +107,49 @@ def draw(unit, control, data):
             next_id += 1
 
 
+def run_one(row):
+    ident, kind, path, number, test, old, new = row
+    work = os.path.join(ROOT, "build", "mutants", ident)
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
+    shutil.copytree(os.path.join(ROOT, "dv"), os.path.join(work, "dv"),
+                    ignore=shutil.ignore_patterns("mutants", "__pycache__"))
+    shutil.copy(os.path.join(ROOT, "Makefile"), work)
+    target = os.path.join(work, path)
+    with open(target) as handle:
+        lines = handle.readlines()
+    line = lines[int(number) - 1]
+    if old not in line:
+        return "FAIL mutant-%s line gone (%s:%s)" % (ident, path, number)
+    lines[int(number) - 1] = line.replace(old, new, 1)
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    unit = test[len("test-"):]
+    build = subprocess.run(["make", "-s", "build/unit/quote/%s/Vtb_%s" % (unit, unit)],
+                           cwd=work, capture_output=True, text=True)
+    if build.returncode != 0:
+        return "FAIL mutant-%s does not build, not a kill" % ident
+    binary = os.path.join(work, "build", "unit", "quote", unit, "Vtb_" + unit)
+    try:
+        result = subprocess.run([binary, "+verilator+rand+reset+2", "+verilator+seed+1"],
+                                cwd=work, capture_output=True, text=True, timeout=600)
+    except subprocess.TimeoutExpired:
+        return "FAIL mutant-%s timed out in %s, not a kill" % (ident, test)
+    if result.returncode == 0 and ("PASS tb_" + unit) in result.stdout:
+        return "FAIL mutant-%s survived %s (%s:%s)" % (ident, test, path, number)
+    shutil.rmtree(work, ignore_errors=True)
+    return "PASS mutant-%s killed by %s" % (ident, test)
+
+
 def run(ids):
+    from concurrent.futures import ThreadPoolExecutor
     rows = [row for row in read_table() if not ids or row[0] in ids]
-    killed = 0
-    for ident, kind, path, number, test, old, new in rows:
-        work = os.path.join(ROOT, "build", "mutants", ident)
-        shutil.rmtree(work, ignore_errors=True)
-        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
-        shutil.copytree(os.path.join(ROOT, "dv"), os.path.join(work, "dv"),
-                        ignore=shutil.ignore_patterns("mutants"))
-        shutil.copy(os.path.join(ROOT, "Makefile"), work)
-        target = os.path.join(work, path)
-        with open(target) as handle:
-            lines = handle.readlines()
-        line = lines[int(number) - 1]
-        if old not in line:
-            print("GONE %s %s:%s" % (ident, path, number))
-            continue
-        lines[int(number) - 1] = line.replace(old, new, 1)
-        with open(target, "w") as handle:
-            handle.writelines(lines)
-        unit = test[len("test-"):]
-        build = subprocess.run(["make", "-s", "build/unit/%s/Vtb_%s" % (unit, unit)], cwd=work,
-                               capture_output=True, text=True)
-        if build.returncode != 0:
-            print("NOBUILD %s %s" % (ident, test))
-            continue
-        binary = os.path.join(work, "build", "unit", unit, "Vtb_" + unit)
-        try:
-            result = subprocess.run([binary, "+verilator+rand+reset+2", "+verilator+seed+1"],
-                                    cwd=work, capture_output=True, text=True, timeout=600)
-        except subprocess.TimeoutExpired:
-            print("FAIL mutant-%s timed out in %s, not a kill" % (ident, test))
-            continue
-        passed = result.returncode == 0 and ("PASS tb_" + unit) in result.stdout
-        if not passed:
-            killed += 1
-            print("PASS mutant-%s killed by %s" % (ident, test))
-        else:
-            print("FAIL mutant-%s survived %s (%s:%s)" % (ident, test, path, number))
-    return killed == len(rows)
+    jobs = int(os.environ.get("MUTANT_JOBS", "4"))
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(run_one, rows))
+    for line in results:
+        print(line, flush=True)
+    return all(line.startswith("PASS") for line in results)
 
 
 if __name__ == "__main__":

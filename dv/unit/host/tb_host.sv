@@ -1,0 +1,1299 @@
+// ============================================================================
+// tb_host.sv : ut_host unit testbench
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_host;
+
+`include "ut_build.vh"
+`include "ut_defs.vh"
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+  localparam int WINDOWS = UT_STRATS + 1;
+  localparam int ROWS_PER_STRAT = UT_SLOT_ROWS / UT_STRATS;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+  localparam logic [3:0] FAKE_BAD_TABLE = 4'hF;
+
+  // ==========================================================================
+  // Clock, reset and watchdog
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint unsigned cycle = 0;
+
+  always #1.5515 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "tb_host: watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic                                  s_axil_awvalid = 1'b0;
+  logic                                  s_axil_awready;
+  logic [               AXIL_ADDR_W-1:0] s_axil_awaddr = '0;
+  logic [               AXIL_USER_W-1:0] s_axil_awuser = '0;
+  logic                                  s_axil_wvalid = 1'b0;
+  logic                                  s_axil_wready;
+  logic [                          31:0] s_axil_wdata = '0;
+  logic [                           3:0] s_axil_wstrb = '0;
+  logic                                  s_axil_bvalid;
+  logic                                  s_axil_bready = 1'b0;
+  logic [                           1:0] s_axil_bresp;
+  logic                                  s_axil_arvalid = 1'b0;
+  logic                                  s_axil_arready;
+  logic [               AXIL_ADDR_W-1:0] s_axil_araddr = '0;
+  logic [               AXIL_USER_W-1:0] s_axil_aruser = '0;
+  logic                                  s_axil_rvalid;
+  logic                                  s_axil_rready = 1'b0;
+  logic [                          31:0] s_axil_rdata;
+  logic [                           1:0] s_axil_rresp;
+
+  logic                                  cfg_req_o;
+  logic [                     CFG_W-1:0] cfg_o;
+  logic                                  cfg_ack_i = 1'b0;
+  logic                                  cfg_err_i = 1'b0;
+  logic [                CFG_DATA_W-1:0] cfg_rdata_i = '0;
+
+  logic [                  UT_PORTS-1:0] port_soft_rst_o;
+  logic [               UT_PORTS*16-1:0] port_max_len_o;
+  logic [               UT_PORTS*32-1:0] port_group_o;
+  logic [               UT_PORTS*16-1:0] port_udp_o;
+  logic [                  UT_PORTS-1:0] port_match_en_o;
+  logic [                  UT_FEEDS-1:0] feed_next_seq_wr_o;
+  logic [                     SEQ_W-1:0] feed_next_seq_o;
+  logic [               UT_FEEDS*16-1:0] feed_age_limit_o;
+  logic [               UT_FEEDS*32-1:0] feed_hole_timeout_o;
+  logic [       UT_STRATS*SESSION_W-1:0] strat_session_o;
+  logic [               UT_STRATS*3-1:0] strat_weight_o;
+  logic [           UT_STRATS*ROW_W-1:0] strat_row_base_o;
+  logic [       UT_STRATS*(ROW_W+1)-1:0] strat_row_count_o;
+  logic [              UT_STRATS*32-1:0] strat_max_qty_o;
+  logic [              UT_STRATS*64-1:0] strat_max_notional_o;
+  logic [              UT_STRATS*32-1:0] strat_band_o;
+  logic [              UT_STRATS*32-1:0] strat_max_exposure_o;
+  logic [              UT_STRATS*32-1:0] strat_max_position_o;
+  logic [              UT_STRATS*32-1:0] strat_bucket_rate_o;
+  logic [              UT_STRATS*16-1:0] strat_bucket_depth_o;
+  logic [                 UT_STRATS-1:0] strat_kill_o;
+  logic [                 UT_STRATS-1:0] bank_req_o;
+  logic [                          31:0] time_incr_o;
+  logic                                  time_adjust_valid_o;
+  logic [                          63:0] time_adjust_o;
+
+  logic [        UT_FEEDS*UT_STRATS-1:0] bank_i = '0;
+  logic [            UT_FEEDS*SEQ_W-1:0] feed_next_seq_i = '0;
+  logic [                          63:0] time_now_i = '0;
+  logic [                   STAMP_W-1:0] time_stamp_i = '0;
+
+  logic [                  UT_PORTS-1:0] rx_frame_i = '0;
+  logic [                  UT_PORTS-1:0] rx_bad_i = '0;
+  logic [                  UT_PORTS-1:0] tx_frame_i = '0;
+  logic [                  UT_FEEDS-1:0] feed_msg_i = '0;
+  logic [                  UT_FEEDS-1:0] feed_dup_i = '0;
+  logic [                  UT_FEEDS-1:0] feed_oor_i = '0;
+  logic [                 UT_STRATS-1:0] strat_sent_i = '0;
+  logic [                 UT_STRATS-1:0] strat_reject_i = '0;
+  logic [                 UT_STRATS-1:0] strat_extra_i = '0;
+  logic [                 UT_STRATS-1:0] strat_leg_miss_i = '0;
+
+  ut_host dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_axil_awvalid      (s_axil_awvalid),
+      .s_axil_awready      (s_axil_awready),
+      .s_axil_awaddr       (s_axil_awaddr),
+      .s_axil_awuser       (s_axil_awuser),
+      .s_axil_wvalid       (s_axil_wvalid),
+      .s_axil_wready       (s_axil_wready),
+      .s_axil_wdata        (s_axil_wdata),
+      .s_axil_wstrb        (s_axil_wstrb),
+      .s_axil_bvalid       (s_axil_bvalid),
+      .s_axil_bready       (s_axil_bready),
+      .s_axil_bresp        (s_axil_bresp),
+      .s_axil_arvalid      (s_axil_arvalid),
+      .s_axil_arready      (s_axil_arready),
+      .s_axil_araddr       (s_axil_araddr),
+      .s_axil_aruser       (s_axil_aruser),
+      .s_axil_rvalid       (s_axil_rvalid),
+      .s_axil_rready       (s_axil_rready),
+      .s_axil_rdata        (s_axil_rdata),
+      .s_axil_rresp        (s_axil_rresp),
+      .cfg_req_o           (cfg_req_o),
+      .cfg_o               (cfg_o),
+      .cfg_ack_i           (cfg_ack_i),
+      .cfg_err_i           (cfg_err_i),
+      .cfg_rdata_i         (cfg_rdata_i),
+      .port_soft_rst_o     (port_soft_rst_o),
+      .port_max_len_o      (port_max_len_o),
+      .port_group_o        (port_group_o),
+      .port_udp_o          (port_udp_o),
+      .port_match_en_o     (port_match_en_o),
+      .feed_next_seq_wr_o  (feed_next_seq_wr_o),
+      .feed_next_seq_o     (feed_next_seq_o),
+      .feed_age_limit_o    (feed_age_limit_o),
+      .feed_hole_timeout_o (feed_hole_timeout_o),
+      .strat_session_o     (strat_session_o),
+      .strat_weight_o      (strat_weight_o),
+      .strat_row_base_o    (strat_row_base_o),
+      .strat_row_count_o   (strat_row_count_o),
+      .strat_max_qty_o     (strat_max_qty_o),
+      .strat_max_notional_o(strat_max_notional_o),
+      .strat_band_o        (strat_band_o),
+      .strat_max_exposure_o(strat_max_exposure_o),
+      .strat_max_position_o(strat_max_position_o),
+      .strat_bucket_rate_o (strat_bucket_rate_o),
+      .strat_bucket_depth_o(strat_bucket_depth_o),
+      .strat_kill_o        (strat_kill_o),
+      .bank_req_o          (bank_req_o),
+      .time_incr_o         (time_incr_o),
+      .time_adjust_valid_o (time_adjust_valid_o),
+      .time_adjust_o       (time_adjust_o),
+      .bank_i              (bank_i),
+      .feed_next_seq_i     (feed_next_seq_i),
+      .time_now_i          (time_now_i),
+      .time_stamp_i        (time_stamp_i),
+      .rx_frame_i          (rx_frame_i),
+      .rx_bad_i            (rx_bad_i),
+      .tx_frame_i          (tx_frame_i),
+      .feed_msg_i          (feed_msg_i),
+      .feed_dup_i          (feed_dup_i),
+      .feed_oor_i          (feed_oor_i),
+      .strat_sent_i        (strat_sent_i),
+      .strat_reject_i      (strat_reject_i),
+      .strat_extra_i       (strat_extra_i),
+      .strat_leg_miss_i    (strat_leg_miss_i)
+  );
+
+  // ==========================================================================
+  // Failure reporting
+  // ==========================================================================
+  int checks = 0;
+
+  function automatic void expect_eq(string what, logic [63:0] got, logic [63:0] want);
+    checks++;
+    if (got !== want) begin
+      $fatal(1, "tb_host: %s: got %h, expected %h (cycle %0d)", what, got, want, cycle);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Register model
+  // ==========================================================================
+  // Values, writable bits and counters are keyed by window << 16 | offset.
+  logic [31:0] rw_value[int];
+  logic [31:0] rw_mask[int];
+  logic [31:0] count_value[int];
+  logic [31:0] fw_count_model;
+  logic [UT_STRATS-1:0] bank_model;
+  logic [31:0] now_hi_model;
+  logic [31:0] cmd_model[WINDOWS];
+  logic [2:0] status_model[WINDOWS];
+
+  function automatic int key(int window, int offset);
+    return (window << 16) | offset;
+  endfunction
+
+  function automatic logic [AXIL_ADDR_W-1:0] address(int window, int offset);
+    return AXIL_ADDR_W'((window << WINDOW_SHIFT) | offset);
+  endfunction
+
+  function automatic logic [AXIL_USER_W-1:0] user(int id, bit admin);
+    return {admin, 4'(id)};
+  endfunction
+
+  function automatic int port_reg(int p, int r);
+    return int'(REG_PORT_BASE) + p * PORT_STRIDE + r;
+  endfunction
+
+  function automatic int feed_reg(int f, int r);
+    return int'(REG_FEED_BASE) + f * FEED_STRIDE + r;
+  endfunction
+
+  function automatic int strat_reg(int s, int r);
+    return int'(REG_STRAT_BASE) + s * STRAT_STRIDE + r;
+  endfunction
+
+  function automatic int time_reg(int r);
+    return int'(REG_TIME_BASE) + r;
+  endfunction
+
+  function automatic void add_rw(int window, int offset, logic [31:0] reset, logic [31:0] mask);
+    rw_value[key(window, offset)] = reset;
+    rw_mask[key(window, offset)]  = mask;
+  endfunction
+
+  // 8.24 nanoseconds per cycle at 322.265625 MHz
+  function automatic logic [31:0] nominal_incr();
+    real ns;
+    ns = 1.0e9 / 322265625.0;
+    return 32'($rtoi(ns * 16777216.0 + 0.5));
+  endfunction
+
+  function automatic void model_reset();
+    rw_value.delete();
+    rw_mask.delete();
+    count_value.delete();
+    fw_count_model = 0;
+    bank_model = '0;
+    now_hi_model = 0;
+    add_rw(0, REG_PORT_RESET, 0, (32'd1 << UT_PORTS) - 1);
+    for (int p = 0; p < UT_PORTS; p++) begin
+      add_rw(0, port_reg(p, PR_MAX_LEN), 1522, 32'h0000_FFFF);
+      add_rw(0, port_reg(p, PR_GROUP), 0, 32'hFFFF_FFFF);
+      add_rw(0, port_reg(p, PR_UDP), 0, 32'h0001_FFFF);
+      count_value[key(0, port_reg(p, PR_RX_FRAMES))] = 0;
+      count_value[key(0, port_reg(p, PR_RX_BAD))] = 0;
+      count_value[key(0, port_reg(p, PR_TX_FRAMES))] = 0;
+    end
+    for (int f = 0; f < UT_FEEDS; f++) begin
+      add_rw(0, feed_reg(f, FR_HOLE_TIMEOUT), 0, 32'hFFFF_FFFF);
+      add_rw(0, feed_reg(f, FR_AGE_LIMIT), 0, 32'h0000_FFFF);
+      count_value[key(0, feed_reg(f, FR_OOR_COUNT))] = 0;
+      count_value[key(0, feed_reg(f, FR_MSG_COUNT))] = 0;
+      count_value[key(0, feed_reg(f, FR_DUP_COUNT))] = 0;
+    end
+    for (int s = 0; s < UT_STRATS; s++) begin
+      add_rw(0, strat_reg(s, SR_SESSION), s, 32'h0000_000F);
+      add_rw(0, strat_reg(s, SR_WEIGHT), 1, 32'h0000_0007);
+      add_rw(0, strat_reg(s, SR_ROW_BASE), s * ROWS_PER_STRAT, 32'h0000_01FF);
+      add_rw(0, strat_reg(s, SR_ROW_COUNT), ROWS_PER_STRAT, 32'h0000_03FF);
+      add_rw(0, strat_reg(s, SR_MAX_QTY), 0, 32'hFFFF_FFFF);
+      add_rw(0, strat_reg(s, SR_NOTIONAL_LO), 0, 32'hFFFF_FFFF);
+      add_rw(0, strat_reg(s, SR_NOTIONAL_HI), 0, 32'hFFFF_FFFF);
+      add_rw(0, strat_reg(s, SR_BAND), 0, 32'hFFFF_FFFF);
+      add_rw(0, strat_reg(s, SR_MAX_EXPOSURE), 0, 32'hFFFF_FFFF);
+      add_rw(0, strat_reg(s, SR_MAX_POSITION), 0, 32'hFFFF_FFFF);
+      add_rw(0, strat_reg(s, SR_BUCKET_RATE), 0, 32'hFFFF_FFFF);
+      add_rw(0, strat_reg(s, SR_BUCKET_DEPTH), 0, 32'h0000_FFFF);
+      add_rw(0, strat_reg(s, SR_KILL), 0, 32'h0000_0001);
+      count_value[key(s + 1, REG_S_ORDERS)] = 0;
+      count_value[key(s + 1, REG_S_REJECTS)] = 0;
+      count_value[key(s + 1, REG_S_EXTRA)] = 0;
+      count_value[key(s + 1, REG_S_LEG_MISS)] = 0;
+    end
+    add_rw(0, time_reg(TR_INCR), nominal_incr(), 32'hFFFF_FFFF);
+    add_rw(0, time_reg(TR_ADJUST_LO), 0, 32'hFFFF_FFFF);
+    add_rw(0, time_reg(TR_ADJUST_HI), 0, 32'hFFFF_FFFF);
+    for (int w = 0; w < WINDOWS; w++) begin
+      for (int i = 0; i < 10; i++) begin
+        add_rw(w, REG_DATA0 + 4 * i, 0, 32'hFFFF_FFFF);
+      end
+      add_rw(w, REG_INDEX, 0, 32'h0000_FFFF);
+      cmd_model[w] = 0;
+      status_model[w] = 0;
+    end
+  endfunction
+
+  function automatic logic [31:0] byte_mask(logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  function automatic logic [31:0] build_value();
+    return 32'(UT_FEEDS) | (32'(UT_ORDER_PORTS) << 4) | (32'(UT_STRATS) << 8) |
+        (32'(UT_SESSIONS) << 13) | (32'(UT_SPREAD) << 18);
+  endfunction
+
+  function automatic bit pending_model(int s);
+    for (int f = 0; f < UT_FEEDS; f++) begin
+      if (bank_i[f*UT_STRATS+s] != bank_model[s]) return 1;
+    end
+    return 0;
+  endfunction
+
+  // expected read data of an allowed access
+  function automatic logic [31:0] expect_read(int window, int offset);
+    int k = key(window, offset);
+    if (rw_value.exists(k)) return rw_value[k];
+    if (count_value.exists(k)) return count_value[k];
+    if (offset == REG_CMD) return cmd_model[window];
+    if (offset == REG_CMD_STATUS) return 32'(status_model[window]);
+    if (window == 0) begin
+      if (offset == REG_ID) return UT_ID_VALUE;
+      if (offset == REG_BUILD) return build_value();
+      if (offset == REG_FW_COUNT) return fw_count_model;
+      for (int f = 0; f < UT_FEEDS; f++) begin
+        if (offset == feed_reg(f, FR_NEXT_SEQ)) return feed_next_seq_i[f*SEQ_W+:SEQ_W];
+      end
+      if (offset == time_reg(TR_NOW_HI)) return now_hi_model;
+      if (offset == time_reg(TR_CYCLE)) return 32'(time_stamp_i);
+      return 0;
+    end
+    if (offset == REG_S_STATUS) begin
+      logic [31:0] status = 0;
+      status[SS_BANK] = bank_model[window-1];
+      status[SS_PENDING] = pending_model(window - 1);
+      status[SS_KILLED] = rw_value[key(0, strat_reg(window - 1, SR_KILL))][0];
+      return status;
+    end
+    return 0;
+  endfunction
+
+  // ==========================================================================
+  // AXI4-Lite master
+  // ==========================================================================
+  // Stimulus changes with non-blocking assignments after a rising edge and
+  // handshakes are sampled at the next rising edge.
+  int order_seen[3] = '{0, 0, 0};
+
+  task automatic axi_write(input int window, input int offset, input logic [AXIL_USER_W-1:0] id,
+                           input logic [31:0] data, input logic [3:0] strb,
+                           output logic [1:0] resp, input int order = -1);
+    int aw_delay;
+    int w_delay;
+    if (order < 0) order = $urandom_range(2);
+    order_seen[order]++;
+    aw_delay = (order == 2) ? $urandom_range(1, 3) : 0;
+    w_delay  = (order == 1) ? $urandom_range(1, 3) : 0;
+    fork
+      begin
+        repeat (aw_delay) @(posedge clk);
+        s_axil_awvalid <= 1'b1;
+        s_axil_awaddr  <= address(window, offset);
+        s_axil_awuser  <= id;
+        do @(posedge clk); while (!s_axil_awready);
+        s_axil_awvalid <= 1'b0;
+        s_axil_awaddr  <= 'x;
+      end
+      begin
+        repeat (w_delay) @(posedge clk);
+        s_axil_wvalid <= 1'b1;
+        s_axil_wdata  <= data;
+        s_axil_wstrb  <= strb;
+        do @(posedge clk); while (!s_axil_wready);
+        s_axil_wvalid <= 1'b0;
+        s_axil_wdata  <= 'x;
+      end
+    join
+    forever begin
+      bit ready_now = ($urandom_range(3) != 0);
+      s_axil_bready <= ready_now;
+      @(posedge clk);
+      if (s_axil_bvalid && ready_now) begin
+        resp = s_axil_bresp;
+        break;
+      end
+    end
+    s_axil_bready <= 1'b0;
+  endtask
+
+  task automatic axi_read(input int window, input int offset, input logic [AXIL_USER_W-1:0] id,
+                          output logic [31:0] data, output logic [1:0] resp);
+    s_axil_arvalid <= 1'b1;
+    s_axil_araddr  <= address(window, offset);
+    s_axil_aruser  <= id;
+    do @(posedge clk); while (!s_axil_arready);
+    s_axil_arvalid <= 1'b0;
+    s_axil_araddr  <= 'x;
+    forever begin
+      bit ready_now = ($urandom_range(3) != 0);
+      s_axil_rready <= ready_now;
+      @(posedge clk);
+      if (s_axil_rvalid && ready_now) begin
+        data = s_axil_rdata;
+        resp = s_axil_rresp;
+        break;
+      end
+    end
+    s_axil_rready <= 1'b0;
+  endtask
+
+  function automatic logic [AXIL_USER_W-1:0] owner(int window);
+    return (window == 0) ? user($urandom_range(15), 1) : user(window - 1, $urandom_range(1));
+  endfunction
+
+  // allowed write, with the model updated for plain registers
+  task automatic write_ok(int window, int offset, logic [31:0] data, logic [3:0] strb = 4'hF);
+    logic [1:0] resp;
+    int k = key(window, offset);
+    axi_write(window, offset, owner(window), data, strb, resp);
+    expect_eq($sformatf("bresp w%0d %h", window, offset), resp, OKAY);
+    if (rw_value.exists(k)) begin
+      rw_value[k] = ((rw_value[k] & ~byte_mask(strb)) | (data & byte_mask(strb))) & rw_mask[k];
+    end
+  endtask
+
+  task automatic read_check(int window, int offset);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axi_read(window, offset, owner(window), data, resp);
+    expect_eq($sformatf("rresp w%0d %h", window, offset), resp, OKAY);
+    expect_eq($sformatf("rdata w%0d %h", window, offset), data, expect_read(window, offset));
+  endtask
+
+  task automatic read_value(int window, int offset, output logic [31:0] data);
+    logic [1:0] resp;
+    axi_read(window, offset, owner(window), data, resp);
+    expect_eq($sformatf("rresp w%0d %h", window, offset), resp, OKAY);
+  endtask
+
+  // ==========================================================================
+  // Fake configuration unit
+  // ==========================================================================
+  typedef struct {
+    logic write;
+    logic [3:0] table_id;
+    logic [15:0] index;
+    logic [3:0] strat;
+    logic admin;
+    logic [4:0] unit;
+    logic [CFG_DATA_W-1:0] data;
+  } request_t;
+
+  request_t request_log[$];
+  logic [CFG_DATA_W-1:0] fake_mem[longint];
+  int fake_latency = 3;
+  int fake_count;
+  bit fake_busy;
+  int fake_acked;
+  logic [CFG_W-1:0] fake_held;
+
+  function automatic longint fake_key(logic [4:0] unit, logic [3:0] table_id, logic [15:0] index);
+    return {unit, table_id, index};
+  endfunction
+
+  function automatic logic [CFG_DATA_W-1:0] fake_pattern(longint k);
+    logic [CFG_DATA_W-1:0] value;
+    for (int i = 0; i < CFG_DATA_W / 32; i++) value[i*32+:32] = 32'(k) * 32'h9E37_79B9 + i;
+    return value;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_ack_i   <= 1'b0;
+      cfg_err_i   <= 1'b0;
+      cfg_rdata_i <= '0;
+      fake_busy = 0;
+      fake_acked = 0;
+    end else begin
+      cfg_ack_i   <= 1'b0;
+      cfg_err_i   <= 1'b0;
+      cfg_rdata_i <= '0;
+      // The request must drop in the cycle after the acknowledge.
+      if (fake_acked == 2) begin
+        fake_acked = 1;
+      end else if (fake_acked == 1) begin
+        expect_eq("cfg_req dropped after ack", cfg_req_o, 1'b0);
+        fake_acked = 0;
+      end else if (fake_busy) begin
+        expect_eq("cfg_req held", cfg_req_o, 1'b1);
+        expect_eq("cfg held", cfg_o == fake_held, 1'b1);
+        if (fake_count == 0) begin
+          request_t r;
+          longint k;
+          r.write = cfg_o[CFG_WRITE];
+          r.table_id = cfg_o[CFG_TABLE_LSB+:4];
+          r.index = cfg_o[CFG_INDEX_LSB+:16];
+          r.strat = cfg_o[CFG_STRAT_LSB+:STRAT_W];
+          r.admin = cfg_o[CFG_ADMIN];
+          r.unit = cfg_o[CFG_UNIT_LSB+:5];
+          r.data = cfg_o[CFG_DATA_LSB+:CFG_DATA_W];
+          request_log.push_back(r);
+          k = fake_key(r.unit, r.table_id, r.index);
+          cfg_ack_i <= 1'b1;
+          if (r.table_id == FAKE_BAD_TABLE) begin
+            cfg_err_i <= 1'b1;
+          end else if (r.write) begin
+            fake_mem[k] = r.data;
+          end else begin
+            cfg_rdata_i <= fake_mem.exists(k) ? fake_mem[k] : fake_pattern(k);
+          end
+          fake_busy  = 0;
+          fake_acked = 2;
+        end else begin
+          fake_count--;
+        end
+      end else if (cfg_req_o) begin
+        fake_held  = cfg_o;
+        fake_count = fake_latency;
+        fake_busy  = 1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pulse monitors and counter stimulus
+  // ==========================================================================
+  int adjust_pulses = 0;
+  logic [63:0] adjust_seen;
+  int next_seq_pulses[UT_FEEDS];
+  logic [SEQ_W-1:0] next_seq_seen;
+  bit count_enable = 0;
+
+  initial for (int f = 0; f < UT_FEEDS; f++) next_seq_pulses[f] = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && time_adjust_valid_o) begin
+      adjust_pulses++;
+      adjust_seen = time_adjust_o;
+    end
+    for (int f = 0; f < UT_FEEDS; f++) begin
+      if (rst_n && feed_next_seq_wr_o[f]) begin
+        next_seq_pulses[f]++;
+        next_seq_seen = feed_next_seq_o;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    logic [UT_PORTS-1:0] rf, rb, tf;
+    logic [UT_FEEDS-1:0] fm, fd, fo;
+    logic [UT_STRATS-1:0] ss, sr, se, sl;
+    if (count_enable) begin
+      rf = UT_PORTS'($urandom); rb = UT_PORTS'($urandom); tf = UT_PORTS'($urandom);
+      fm = UT_FEEDS'($urandom); fd = UT_FEEDS'($urandom); fo = UT_FEEDS'($urandom);
+      ss = UT_STRATS'($urandom); sr = UT_STRATS'($urandom);
+      se = UT_STRATS'($urandom); sl = UT_STRATS'($urandom);
+    end else begin
+      rf = '0; rb = '0; tf = '0; fm = '0; fd = '0; fo = '0; ss = '0; sr = '0; se = '0; sl = '0;
+    end
+    rx_frame_i <= rf;
+    rx_bad_i <= rb;
+    tx_frame_i <= tf;
+    feed_msg_i <= fm;
+    feed_dup_i <= fd;
+    feed_oor_i <= fo;
+    strat_sent_i <= ss;
+    strat_reject_i <= sr;
+    strat_extra_i <= se;
+    strat_leg_miss_i <= sl;
+    for (int p = 0; p < UT_PORTS; p++) begin
+      if (rf[p]) count_value[key(0, port_reg(p, PR_RX_FRAMES))]++;
+      if (rb[p]) count_value[key(0, port_reg(p, PR_RX_BAD))]++;
+      if (tf[p]) count_value[key(0, port_reg(p, PR_TX_FRAMES))]++;
+    end
+    for (int f = 0; f < UT_FEEDS; f++) begin
+      if (fm[f]) count_value[key(0, feed_reg(f, FR_MSG_COUNT))]++;
+      if (fd[f]) count_value[key(0, feed_reg(f, FR_DUP_COUNT))]++;
+      if (fo[f]) count_value[key(0, feed_reg(f, FR_OOR_COUNT))]++;
+    end
+    for (int s = 0; s < UT_STRATS; s++) begin
+      if (ss[s]) count_value[key(s + 1, REG_S_ORDERS)]++;
+      if (sr[s]) count_value[key(s + 1, REG_S_REJECTS)]++;
+      if (se[s]) count_value[key(s + 1, REG_S_EXTRA)]++;
+      if (sl[s]) count_value[key(s + 1, REG_S_LEG_MISS)]++;
+    end
+  end
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  // Valid is already high during reset; every ready must stay low, and the
+  // first edge with rst_n high must take the write and the read.
+  task automatic reset_with_access();
+    logic [1:0] resp;
+    logic [31:0] data;
+    s_axil_awvalid <= 1'b1;
+    s_axil_awaddr  <= address(0, REG_PORT_RESET);
+    s_axil_awuser  <= user(0, 1);
+    s_axil_wvalid  <= 1'b1;
+    s_axil_wdata   <= 32'h0000_0001;
+    s_axil_wstrb   <= 4'hF;
+    s_axil_arvalid <= 1'b1;
+    s_axil_araddr  <= address(0, REG_ID);
+    s_axil_aruser  <= user(0, 1);
+    s_axil_bready  <= 1'b1;
+    s_axil_rready  <= 1'b1;
+    repeat (4) begin
+      @(posedge clk);
+      expect_eq("awready in reset", s_axil_awready, 1'b0);
+      expect_eq("wready in reset", s_axil_wready, 1'b0);
+      expect_eq("arready in reset", s_axil_arready, 1'b0);
+      expect_eq("bvalid in reset", s_axil_bvalid, 1'b0);
+      expect_eq("rvalid in reset", s_axil_rvalid, 1'b0);
+      expect_eq("cfg_req in reset", cfg_req_o, 1'b0);
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    model_reset();
+    @(posedge clk);
+    expect_eq("awready first cycle", s_axil_awready, 1'b1);
+    expect_eq("wready first cycle", s_axil_wready, 1'b1);
+    expect_eq("arready first cycle", s_axil_arready, 1'b1);
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid  <= 1'b0;
+    s_axil_arvalid <= 1'b0;
+    fork
+      begin
+        do @(posedge clk); while (!s_axil_bvalid);
+        expect_eq("first-cycle bresp", s_axil_bresp, OKAY);
+      end
+      begin
+        do @(posedge clk); while (!s_axil_rvalid);
+        expect_eq("first-cycle rresp", s_axil_rresp, OKAY);
+        expect_eq("first-cycle rdata", s_axil_rdata, UT_ID_VALUE);
+      end
+    join
+    s_axil_bready <= 1'b0;
+    s_axil_rready <= 1'b0;
+    @(posedge clk);
+    rw_value[key(0, REG_PORT_RESET)] = 1;
+    expect_eq("port_soft_rst_o after first write", port_soft_rst_o, 1);
+  endtask
+
+  // ==========================================================================
+  // Register checks
+  // ==========================================================================
+  int all_offsets[$];
+
+  // every mapped offset of one window, plus holes that must read 0
+  function automatic void window_offsets(int window);
+    all_offsets.delete();
+    for (int i = 0; i < 10; i++) all_offsets.push_back(REG_DATA0 + 4 * i);
+    all_offsets.push_back(REG_DATA0 + 40);
+    all_offsets.push_back(REG_INDEX);
+    all_offsets.push_back(REG_CMD);
+    all_offsets.push_back(REG_CMD_STATUS);
+    all_offsets.push_back(REG_CMD_STATUS + 4);
+    all_offsets.push_back(16'hFFFC);
+    if (window == 0) begin
+      for (int o = 0; o < 16'h14; o += 4) all_offsets.push_back(o);
+      for (int p = 0; p < UT_PORTS + 1; p++) begin
+        for (int r = 0; r < PORT_STRIDE; r += 4) all_offsets.push_back(port_reg(p, r));
+      end
+      for (int f = 0; f < UT_FEEDS + 1; f++) begin
+        for (int r = 0; r < FEED_STRIDE; r += 4) all_offsets.push_back(feed_reg(f, r));
+      end
+      for (int s = 0; s < UT_STRATS + 1; s++) begin
+        for (int r = 0; r < STRAT_STRIDE; r += 4) all_offsets.push_back(strat_reg(s, r));
+      end
+      for (int r = 0; r < 16'h20; r += 4) begin
+        if (r != TR_NOW_LO) all_offsets.push_back(time_reg(r));
+      end
+      all_offsets.push_back(16'h2000);
+    end else begin
+      for (int o = 0; o < 16'h10; o += 4) all_offsets.push_back(o);
+      for (int o = 16'h200; o < 16'h214; o += 4) all_offsets.push_back(o);
+      all_offsets.push_back(REG_STRAT_BASE + 16'h10);
+    end
+  endfunction
+
+  task automatic check_all_reads();
+    for (int w = 0; w < WINDOWS; w++) begin
+      window_offsets(w);
+      foreach (all_offsets[i]) read_check(w, all_offsets[i]);
+    end
+  endtask
+
+  task automatic check_outputs();
+    for (int p = 0; p < UT_PORTS; p++) begin
+      expect_eq("port_max_len_o", port_max_len_o[p*16+:16], rw_value[key(0, port_reg(p, PR_MAX_LEN))]);
+      expect_eq("port_group_o", port_group_o[p*32+:32], rw_value[key(0, port_reg(p, PR_GROUP))]);
+      expect_eq("port_udp_o", port_udp_o[p*16+:16], rw_value[key(0, port_reg(p, PR_UDP))] & 32'hFFFF);
+      expect_eq("port_match_en_o", port_match_en_o[p], rw_value[key(0, port_reg(p, PR_UDP))][16]);
+    end
+    expect_eq("port_soft_rst_o", port_soft_rst_o, rw_value[key(0, REG_PORT_RESET)]);
+    for (int f = 0; f < UT_FEEDS; f++) begin
+      expect_eq("feed_hole_timeout_o", feed_hole_timeout_o[f*32+:32], rw_value[key(0, feed_reg(f, FR_HOLE_TIMEOUT))]);
+      expect_eq("feed_age_limit_o", feed_age_limit_o[f*16+:16], rw_value[key(0, feed_reg(f, FR_AGE_LIMIT))]);
+    end
+    for (int s = 0; s < UT_STRATS; s++) begin
+      expect_eq("strat_session_o", strat_session_o[s*SESSION_W+:SESSION_W], rw_value[key(0, strat_reg(s, SR_SESSION))]);
+      expect_eq("strat_weight_o", strat_weight_o[s*3+:3], rw_value[key(0, strat_reg(s, SR_WEIGHT))]);
+      expect_eq("strat_row_base_o", strat_row_base_o[s*ROW_W+:ROW_W], rw_value[key(0, strat_reg(s, SR_ROW_BASE))]);
+      expect_eq("strat_row_count_o", strat_row_count_o[s*(ROW_W+1)+:ROW_W+1], rw_value[key(0, strat_reg(s, SR_ROW_COUNT))]);
+      expect_eq("strat_max_qty_o", strat_max_qty_o[s*32+:32], rw_value[key(0, strat_reg(s, SR_MAX_QTY))]);
+      expect_eq("strat_max_notional_o", strat_max_notional_o[s*64+:64],
+                {rw_value[key(0, strat_reg(s, SR_NOTIONAL_HI))], rw_value[key(0, strat_reg(s, SR_NOTIONAL_LO))]});
+      expect_eq("strat_band_o", strat_band_o[s*32+:32], rw_value[key(0, strat_reg(s, SR_BAND))]);
+      expect_eq("strat_max_exposure_o", strat_max_exposure_o[s*32+:32], rw_value[key(0, strat_reg(s, SR_MAX_EXPOSURE))]);
+      expect_eq("strat_max_position_o", strat_max_position_o[s*32+:32], rw_value[key(0, strat_reg(s, SR_MAX_POSITION))]);
+      expect_eq("strat_bucket_rate_o", strat_bucket_rate_o[s*32+:32], rw_value[key(0, strat_reg(s, SR_BUCKET_RATE))]);
+      expect_eq("strat_bucket_depth_o", strat_bucket_depth_o[s*16+:16], rw_value[key(0, strat_reg(s, SR_BUCKET_DEPTH))]);
+      expect_eq("strat_kill_o", strat_kill_o[s], rw_value[key(0, strat_reg(s, SR_KILL))][0]);
+    end
+    expect_eq("bank_req_o", bank_req_o, bank_model);
+    expect_eq("time_incr_o", time_incr_o, rw_value[key(0, time_reg(TR_INCR))]);
+  endtask
+
+  // every writable register with full words, then with random strobes
+  task automatic write_all_rw();
+    int keys[$];
+    foreach (rw_value[k]) keys.push_back(k);
+    for (int pass = 0; pass < 2; pass++) begin
+      keys.shuffle();
+      foreach (keys[i]) begin
+        int window = keys[i] >> 16;
+        int offset = keys[i] & 16'hFFFF;
+        logic [3:0] strb = (pass == 0) ? 4'hF : 4'($urandom);
+        write_ok(window, offset, $urandom, strb);
+        read_check(window, offset);
+      end
+    end
+  endtask
+
+  // read-only and absent registers take the write and keep their value
+  task automatic write_read_only();
+    int offsets[$] = '{REG_ID, REG_BUILD, REG_FW_COUNT, 16'h0010, 16'h2000, 16'hFFFC};
+    for (int p = 0; p < UT_PORTS; p++) begin
+      offsets.push_back(port_reg(p, PR_RX_FRAMES));
+      offsets.push_back(port_reg(p, PR_TX_FRAMES));
+    end
+    for (int f = 0; f < UT_FEEDS; f++) begin
+      offsets.push_back(feed_reg(f, FR_STATUS));
+      offsets.push_back(feed_reg(f, FR_CLEAR));
+      offsets.push_back(feed_reg(f, FR_MSG_COUNT));
+    end
+    offsets.push_back(time_reg(TR_NOW_HI));
+    offsets.push_back(time_reg(TR_CYCLE));
+    offsets.push_back(REG_CMD_STATUS);
+    foreach (offsets[i]) begin
+      write_ok(0, offsets[i], 32'hA5A5_5A5A);
+      read_check(0, offsets[i]);
+    end
+    for (int s = 0; s < UT_STRATS; s++) begin
+      write_ok(s + 1, REG_S_ORDERS, 32'hFFFF_FFFF);
+      write_ok(s + 1, REG_S_STATUS, 32'hFFFF_FFFF);
+      write_ok(s + 1, REG_CMD_STATUS, 32'hFFFF_FFFF);
+      read_check(s + 1, REG_S_ORDERS);
+      read_check(s + 1, REG_S_STATUS);
+    end
+  endtask
+
+  // ==========================================================================
+  // Firewall checks
+  // ==========================================================================
+  task automatic refused_write(int window, int offset, logic [AXIL_USER_W-1:0] id);
+    logic [1:0] resp;
+    axi_write(window, offset, id, $urandom, 4'hF, resp);
+    expect_eq($sformatf("refused bresp w%0d id %h", window, id), resp, SLVERR);
+    if (fw_count_model != 32'hFFFF_FFFF) fw_count_model++;
+  endtask
+
+  task automatic refused_read(int window, int offset, logic [AXIL_USER_W-1:0] id);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axi_read(window, offset, id, data, resp);
+    expect_eq($sformatf("refused rresp w%0d id %h", window, id), resp, SLVERR);
+    expect_eq("refused rdata", data, 0);
+    if (fw_count_model != 32'hFFFF_FFFF) fw_count_model++;
+  endtask
+
+  task automatic firewall_test();
+    int log_size = request_log.size();
+    // global window without the admin bit
+    for (int id = 0; id < 16; id++) begin
+      refused_write(0, port_reg(0, PR_GROUP), user(id, 0));
+      refused_write(0, REG_PORT_RESET, user(id, 0));
+      refused_write(0, REG_CMD, user(id, 0));
+      refused_read(0, REG_ID, user(id, 0));
+      refused_read(0, strat_reg(id % UT_STRATS, SR_MAX_QTY), user(id, 0));
+    end
+    // strategy windows with every wrong ID, admin bit or not
+    for (int w = 1; w < WINDOWS; w++) begin
+      for (int id = 0; id < 16; id++) begin
+        if (id == w - 1) continue;
+        refused_write(w, REG_DATA0, user(id, id[0]));
+        refused_write(w, REG_S_SWITCH, user(id, 1));
+        refused_read(w, REG_DATA0, user(id, !id[0]));
+        refused_read(w, REG_S_ORDERS, user(id, 1));
+      end
+      refused_write(w, REG_CMD, user((w % 16), 1));
+    end
+    // windows that do not exist
+    for (int w = WINDOWS; w < (1 << (AXIL_ADDR_W - WINDOW_SHIFT)); w++) begin
+      refused_write(w, REG_DATA0, user(w - 1, 1));
+      refused_read(w, REG_DATA0, user(w - 1, 1));
+      refused_read(w, REG_S_STATUS, user($urandom_range(15), 0));
+    end
+    repeat (4) @(posedge clk);
+    expect_eq("no command from refused writes", request_log.size(), log_size);
+    check_all_reads();
+    check_outputs();
+  endtask
+
+  // a read and a write refused in the same cycle count twice
+  task automatic firewall_same_cycle();
+    logic [1:0] wresp, rresp;
+    logic [31:0] data;
+    fork
+      axi_write(0, REG_PORT_RESET, user(3, 0), 32'hF, 4'hF, wresp, 0);
+      axi_read(0, REG_ID, user(3, 0), data, rresp);
+    join
+    expect_eq("same-cycle refused bresp", wresp, SLVERR);
+    expect_eq("same-cycle refused rresp", rresp, SLVERR);
+    fw_count_model += 2;
+    read_check(0, REG_FW_COUNT);
+  endtask
+
+  // The counter saturates. The count is preset near the top to reach it.
+  task automatic firewall_saturation();
+    @(negedge clk);
+    dut.u_regs.host_fw_count_q = 32'hFFFF_FFFD;
+    fw_count_model = 32'hFFFF_FFFD;
+    repeat (4) refused_read(1, REG_DATA0, user(5, 1));
+    read_check(0, REG_FW_COUNT);
+    expect_eq("firewall count saturated", fw_count_model, 32'hFFFF_FFFF);
+  endtask
+
+  // ==========================================================================
+  // Time and feed sequence checks
+  // ==========================================================================
+  bit time_run = 0;
+  bit time_load = 0;
+  logic [63:0] time_load_value;
+
+  always @(posedge clk) begin
+    if (time_load) time_now_i <= time_load_value;
+    else if (time_run) time_now_i <= time_now_i + 64'd1;
+  end
+
+  task automatic set_time(logic [63:0] value);
+    time_load_value = value;
+    time_load = 1;
+    @(posedge clk);
+    time_load = 0;
+  endtask
+
+  task automatic time_test();
+    logic [31:0] low, high;
+    logic [63:0] start, stop, seen;
+    logic [1:0] resp;
+    expect_eq("time_incr_o", time_incr_o, rw_value[key(0, time_reg(TR_INCR))]);
+    time_stamp_i <= STAMP_W'($urandom);
+    @(posedge clk);
+    read_check(0, time_reg(TR_CYCLE));
+
+    // latched high half across a carry
+    set_time(64'h0000_0007_FFFF_FFF0);
+    time_run = 1;
+    for (int n = 0; n < 12; n++) begin
+      @(posedge clk);
+      start = time_now_i;
+      read_value(0, time_reg(TR_NOW_LO), low);
+      stop = time_now_i;
+      seen = 64'hx;
+      for (logic [63:0] t = start; t <= stop; t++) begin
+        if (t[31:0] == low) seen = t;
+      end
+      expect_eq("TR_NOW_LO within read", seen !== 64'hx, 1'b1);
+      repeat ($urandom_range(5)) @(posedge clk);
+      read_value(0, time_reg(TR_NOW_HI), high);
+      expect_eq("TR_NOW_HI latched with TR_NOW_LO", {high, low}, seen);
+      now_hi_model = high;
+    end
+
+    // a refused TR_NOW_LO read latches nothing
+    time_run = 0;
+    set_time(64'h0000_0123_0000_0000);
+    @(posedge clk);
+    refused_read(0, time_reg(TR_NOW_LO), user(2, 0));
+    read_check(0, time_reg(TR_NOW_HI));
+    time_run = 0;
+
+    // adjustment applies once, on the high half
+    adjust_pulses = 0;
+    write_ok(0, time_reg(TR_ADJUST_LO), 32'h8765_4321);
+    repeat (3) @(posedge clk);
+    expect_eq("no adjust on low half", adjust_pulses, 0);
+    write_ok(0, time_reg(TR_ADJUST_HI), 32'hFFFF_FFF0);
+    repeat (3) @(posedge clk);
+    expect_eq("one adjust pulse", adjust_pulses, 1);
+    expect_eq("adjust value", adjust_seen, 64'hFFFF_FFF0_8765_4321);
+    axi_write(0, time_reg(TR_ADJUST_HI), user(1, 0), 32'h1, 4'hF, resp);
+    expect_eq("refused adjust", resp, SLVERR);
+    fw_count_model++;
+    repeat (3) @(posedge clk);
+    expect_eq("no adjust from refused write", adjust_pulses, 1);
+    write_ok(0, time_reg(TR_INCR), 32'h0310_0000);
+    @(posedge clk);
+    check_outputs();
+  endtask
+
+  task automatic next_seq_test();
+    for (int f = 0; f < UT_FEEDS; f++) begin
+      feed_next_seq_i[f*SEQ_W+:SEQ_W] <= SEQ_W'($urandom);
+    end
+    @(posedge clk);
+    for (int f = 0; f < UT_FEEDS; f++) begin
+      logic [31:0] value = $urandom;
+      logic [31:0] current = feed_next_seq_i[f*SEQ_W+:SEQ_W];
+      int earlier[UT_FEEDS];
+      foreach (earlier[g]) earlier[g] = next_seq_pulses[g];
+      read_check(0, feed_reg(f, FR_NEXT_SEQ));
+      write_ok(0, feed_reg(f, FR_NEXT_SEQ), value);
+      repeat (2) @(posedge clk);
+      foreach (earlier[g]) expect_eq("next seq pulses", next_seq_pulses[g], earlier[g] + (g == f));
+      expect_eq("next seq value", next_seq_seen, value);
+      // bytes left out of a partial write keep the feed's value
+      write_ok(0, feed_reg(f, FR_NEXT_SEQ), value, 4'b0101);
+      repeat (2) @(posedge clk);
+      expect_eq("partial next seq", next_seq_seen, (value & 32'h00FF_00FF) | (current & 32'hFF00_FF00));
+      expect_eq("partial next seq pulse", next_seq_pulses[f], earlier[f] + 2);
+    end
+  endtask
+
+  // ==========================================================================
+  // Command checks
+  // ==========================================================================
+  function automatic logic [31:0] cmd_word(int unit, int table_id, bit write);
+    return (32'(table_id) << CMD_TABLE_LSB) | (32'(unit) << CMD_UNIT_LSB) | (32'(write) << CMD_WRITE);
+  endfunction
+
+  function automatic bit unit_valid(int unit);
+    if (unit >= CFG_UNIT_DEC && unit < CFG_UNIT_DEC + UT_FEEDS) return 1;
+    if (unit >= CFG_UNIT_BOOK && unit < CFG_UNIT_BOOK + UT_FEEDS) return 1;
+    if (unit >= CFG_UNIT_TRG && unit < CFG_UNIT_TRG + UT_FEEDS) return 1;
+    if (unit == CFG_UNIT_RISK) return 1;
+    return unit >= CFG_UNIT_TXB + UT_FEED_PORTS && unit < CFG_UNIT_TXB + UT_PORTS;
+  endfunction
+
+  // rights of a window, from the rules for strategy windows
+  function automatic bit command_allowed(int window, int unit, int table_id, bit write);
+    bit trg = unit >= CFG_UNIT_TRG && unit < CFG_UNIT_TRG + UT_FEEDS;
+    if (!unit_valid(unit)) return 0;
+    if (window == 0) return 1;
+    if (trg && table_id == TBL_TRG_SLOT && write && pending_model(window - 1)) return 0;
+    if (trg) return table_id == TBL_TRG_SLOT || table_id == TBL_TRG_ARM;
+    return unit == CFG_UNIT_RISK && table_id == TBL_RISK_SLOT;
+  endfunction
+
+  task automatic wait_done(int window);
+    logic [31:0] status;
+    do begin
+      read_value(window, REG_CMD_STATUS, status);
+    end while (status[CS_BUSY]);
+    status_model[window] = status[2:0];
+  endtask
+
+  task automatic stage(int window, logic [CFG_DATA_W-1:0] data, logic [15:0] index);
+    for (int i = 0; i < 10; i++) write_ok(window, REG_DATA0 + 4 * i, data[i*32+:32]);
+    write_ok(window, REG_INDEX, {16'd0, index});
+  endtask
+
+  function automatic logic [CFG_DATA_W-1:0] staged_data(int window);
+    logic [CFG_DATA_W-1:0] data;
+    for (int i = 0; i < 10; i++) data[i*32+:32] = rw_value[key(window, REG_DATA0 + 4 * i)];
+    return data;
+  endfunction
+
+  function automatic logic [CFG_DATA_W-1:0] random_data();
+    logic [CFG_DATA_W-1:0] data;
+    for (int i = 0; i < 10; i++) data[i*32+:32] = $urandom;
+    return data;
+  endfunction
+
+  // one command from start to finish, checked against the rules and the bus
+  task automatic run_command(int window, int unit, int table_id, bit write);
+    int log_size = request_log.size();
+    bit allowed = command_allowed(window, unit, table_id, write);
+    logic [CFG_DATA_W-1:0] data = staged_data(window);
+    logic [15:0] index = rw_value[key(window, REG_INDEX)][15:0];
+    longint k = fake_key(5'(unit), 4'(table_id), index);
+    logic [CFG_DATA_W-1:0] earlier = fake_mem.exists(k) ? fake_mem[k] : fake_pattern(k);
+    logic [31:0] status;
+    write_ok(window, REG_CMD, cmd_word(unit, table_id, write));
+    cmd_model[window] = cmd_word(unit, table_id, write);
+    wait_done(window);
+    if (!allowed) begin
+      expect_eq($sformatf("refused command w%0d u%0d t%0d", window, unit, table_id), status_model[window],
+                (3'b1 << CS_DONE) | (3'b1 << CS_ERROR));
+      expect_eq("refused command stays off the bus", request_log.size(), log_size);
+      return;
+    end
+    expect_eq("one bus request", request_log.size(), log_size + 1);
+    begin
+      request_t r = request_log[$];
+      expect_eq("cfg write", r.write, write);
+      expect_eq("cfg table", r.table_id, table_id);
+      expect_eq("cfg unit", r.unit, unit);
+      expect_eq("cfg index", r.index, index);
+      expect_eq("cfg admin", r.admin, window == 0);
+      expect_eq("cfg strat", r.strat, window == 0 ? 0 : window - 1);
+      if (write) expect_eq("cfg data", r.data == data, 1'b1);
+    end
+    expect_eq("command status", status_model[window],
+              (3'b1 << CS_DONE) | ((table_id == FAKE_BAD_TABLE) << CS_ERROR));
+    if (!write && table_id != FAKE_BAD_TABLE) begin
+      for (int i = 0; i < 10; i++) rw_value[key(window, REG_DATA0 + 4 * i)] = earlier[i*32+:32];
+    end
+    if (!write && table_id == FAKE_BAD_TABLE) begin
+      for (int i = 0; i < 10; i++) rw_value[key(window, REG_DATA0 + 4 * i)] = 0;
+    end
+    for (int i = 0; i < 10; i++) read_check(window, REG_DATA0 + 4 * i);
+    read_check(window, REG_CMD);
+  endtask
+
+  task automatic command_test();
+    int units[$];
+    for (int u = 0; u < 32; u++) units.push_back(u);
+
+    // admin round trip through the fake unit
+    stage(0, random_data(), 16'h0123);
+    run_command(0, CFG_UNIT_TRG, TBL_TRG_SLOT, 1);
+    stage(0, random_data(), 16'h0123);
+    run_command(0, CFG_UNIT_TRG, TBL_TRG_SLOT, 0);
+    run_command(0, CFG_UNIT_TXB + UT_FEED_PORTS, FAKE_BAD_TABLE, 0);
+
+    // every unit number from the admin window and from one strategy
+    foreach (units[i]) begin
+      stage(0, random_data(), 16'($urandom));
+      run_command(0, units[i], $urandom_range(2), $urandom_range(1));
+    end
+    for (int s = 0; s < UT_STRATS; s++) begin
+      foreach (units[i]) begin
+        if (s != 3 && units[i] % 5 != s % 5) continue;
+        for (int t = 0; t < 4; t++) begin
+          stage(s + 1, random_data(), 16'($urandom));
+          run_command(s + 1, units[i], t, $urandom_range(1));
+        end
+      end
+    end
+
+    // strategy writes and reads its own slot and risk rows
+    stage(4, random_data(), 16'h0042);
+    run_command(4, CFG_UNIT_TRG + UT_FEEDS - 1, TBL_TRG_SLOT, 1);
+    run_command(4, CFG_UNIT_TRG + UT_FEEDS - 1, TBL_TRG_SLOT, 0);
+    run_command(4, CFG_UNIT_RISK, TBL_RISK_SLOT, 1);
+    run_command(4, CFG_UNIT_RISK, TBL_RISK_SLOT, 0);
+
+    // partial write of REG_CMD keeps the other bytes of the last command
+    begin
+      logic [31:0] last = cmd_model[2];
+      logic [31:0] next = cmd_word(CFG_UNIT_RISK, TBL_RISK_SLOT, 1);
+      write_ok(2, REG_CMD, cmd_word(CFG_UNIT_TRG, TBL_TRG_ARM, 1));
+      cmd_model[2] = cmd_word(CFG_UNIT_TRG, TBL_TRG_ARM, 1);
+      wait_done(2);
+      last = cmd_model[2];
+      write_ok(2, REG_CMD, next, 4'b0001);
+      cmd_model[2] = (last & 32'hFFFF_FF00) | (next & 32'h0000_00FF);
+      wait_done(2);
+      read_check(2, REG_CMD);
+    end
+  endtask
+
+  // A command to a busy window is refused, and staging written while busy
+  // does not reach the command in flight.
+  task automatic busy_test();
+    logic [1:0] resp;
+    logic [CFG_DATA_W-1:0] data = random_data();
+    logic [31:0] status;
+    int log_size;
+    fake_latency = 40;
+    for (int w = 0; w < 3; w++) begin
+      int window = (w == 0) ? 0 : (w == 1) ? 1 : UT_STRATS;
+      int unit = (window == 0) ? CFG_UNIT_BOOK : CFG_UNIT_RISK;
+      int table_id = (window == 0) ? TBL_BOOK_ENTRY : TBL_RISK_SLOT;
+      log_size = request_log.size();
+      stage(window, data, 16'h0777);
+      write_ok(window, REG_CMD, cmd_word(unit, table_id, 1));
+      cmd_model[window] = cmd_word(unit, table_id, 1);
+      read_value(window, REG_CMD_STATUS, status);
+      expect_eq("busy after start", status, 32'h1 << CS_BUSY);
+      axi_write(window, REG_CMD, owner(window), cmd_word(CFG_UNIT_TRG, TBL_TRG_ARM, 0), 4'hF, resp);
+      expect_eq("command while busy", resp, SLVERR);
+      read_check(window, REG_CMD);
+      stage(window, ~data, 16'h0888);
+      read_check(window, REG_DATA0);
+      wait_done(window);
+      expect_eq("busy status done", status_model[window], 3'b1 << CS_DONE);
+      expect_eq("one request", request_log.size(), log_size + 1);
+      expect_eq("snapshot data", request_log[$].data == data, 1'b1);
+      expect_eq("snapshot index", request_log[$].index, 16'h0777);
+      expect_eq("snapshot table", request_log[$].table_id, table_id);
+    end
+    fake_latency = 3;
+  endtask
+
+  task automatic switch_test();
+    int s = UT_STRATS - 2;
+    logic [1:0] resp;
+    logic [31:0] status;
+    read_check(s + 1, REG_S_STATUS);
+
+    // switch, pending until every feed follows
+    write_ok(s + 1, REG_S_SWITCH, 32'h1);
+    bank_model[s] = !bank_model[s];
+    @(posedge clk);
+    expect_eq("bank_req_o toggled", bank_req_o, bank_model);
+    read_check(s + 1, REG_S_STATUS);
+    stage(s + 1, random_data(), 16'h0010);
+    run_command(s + 1, CFG_UNIT_TRG, TBL_TRG_SLOT, 1);
+    expect_eq("slot write refused while pending", status_model[s + 1][CS_ERROR], 1'b1);
+    run_command(s + 1, CFG_UNIT_TRG, TBL_TRG_SLOT, 0);
+    run_command(s + 1, CFG_UNIT_TRG, TBL_TRG_ARM, 1);
+    run_command(0, CFG_UNIT_TRG, TBL_TRG_SLOT, 1);
+
+    // a second switch while pending is ignored
+    write_ok(s + 1, REG_S_SWITCH, 32'h1);
+    @(posedge clk);
+    expect_eq("switch ignored while pending", bank_req_o, bank_model);
+
+    // feeds follow one by one
+    for (int f = 0; f < UT_FEEDS; f++) begin
+      read_check(s + 1, REG_S_STATUS);
+      bank_i[f*UT_STRATS+s] <= bank_model[s];
+      @(posedge clk);
+    end
+    read_check(s + 1, REG_S_STATUS);
+    run_command(s + 1, CFG_UNIT_TRG, TBL_TRG_SLOT, 1);
+    expect_eq("slot write after switch", status_model[s + 1][CS_ERROR], 1'b0);
+
+    // a switch written while this window's slot write is in flight is ignored
+    fake_latency = 30;
+    write_ok(s + 1, REG_CMD, cmd_word(CFG_UNIT_TRG, TBL_TRG_SLOT, 1));
+    cmd_model[s + 1] = cmd_word(CFG_UNIT_TRG, TBL_TRG_SLOT, 1);
+    write_ok(s + 1, REG_S_SWITCH, 32'h1);
+    @(posedge clk);
+    expect_eq("switch held during slot write", bank_req_o, bank_model);
+    wait_done(s + 1);
+    fake_latency = 3;
+
+    // a switch bit written without its byte strobe does nothing
+    write_ok(s + 1, REG_S_SWITCH, 32'h1, 4'b1110);
+    @(posedge clk);
+    expect_eq("switch needs byte 0", bank_req_o, bank_model);
+    write_ok(s + 1, REG_S_SWITCH, 32'h1);
+    bank_model[s] = !bank_model[s];
+    for (int f = 0; f < UT_FEEDS; f++) bank_i[f*UT_STRATS+s] <= bank_model[s];
+    @(posedge clk);
+    read_check(s + 1, REG_S_STATUS);
+    expect_eq("bank_req_o back", bank_req_o, bank_model);
+
+    // killed strategy shows in its status
+    write_ok(0, strat_reg(s, SR_KILL), 32'h1);
+    read_check(s + 1, REG_S_STATUS);
+    write_ok(0, strat_reg(s, SR_KILL), 32'h0);
+  endtask
+
+  // Every window starts a command while the bus is held by a slow unit. The
+  // commands must all complete, in round-robin order from the first.
+  task automatic contention_test();
+    int first_log = request_log.size();
+    int order[$];
+    int expected[$];
+    int pointer;
+    bit waiting[WINDOWS];
+    fake_latency = 300;
+    for (int w = 0; w < WINDOWS; w++) begin
+      stage(w, random_data(), 16'(w));
+    end
+    // the first command occupies the bus while the others queue
+    write_ok(3, REG_CMD, cmd_word(CFG_UNIT_RISK, TBL_RISK_SLOT, 1));
+    cmd_model[3] = cmd_word(CFG_UNIT_RISK, TBL_RISK_SLOT, 1);
+    for (int n = 0; n < WINDOWS; n++) begin
+      int w = (n * 5 + 1) % WINDOWS;
+      if (w == 3) continue;
+      write_ok(w, REG_CMD, cmd_word(CFG_UNIT_RISK, TBL_RISK_SLOT, 1));
+      cmd_model[w] = cmd_word(CFG_UNIT_RISK, TBL_RISK_SLOT, 1);
+      waiting[w] = 1;
+    end
+    for (int w = 0; w < WINDOWS; w++) wait_done(w);
+    fake_latency = 3;
+    // reference round robin: lowest waiting window above the last served
+    expected.push_back(3);
+    pointer = 4;
+    for (int n = 1; n < WINDOWS; n++) begin
+      for (int j = 0; j < WINDOWS; j++) begin
+        int w = (pointer + j) % WINDOWS;
+        if (waiting[w]) begin
+          expected.push_back(w);
+          waiting[w] = 0;
+          pointer = w + 1;
+          break;
+        end
+      end
+    end
+    expect_eq("contention requests", request_log.size(), first_log + WINDOWS);
+    for (int n = 0; n < WINDOWS; n++) begin
+      request_t r = request_log[first_log+n];
+      int w = r.admin ? 0 : r.strat + 1;
+      expect_eq($sformatf("round robin slot %0d", n), w, expected[n]);
+      expect_eq("window index", r.index, w);
+      expect_eq("window data", r.data == staged_data(w), 1'b1);
+    end
+  endtask
+
+  // AW and W in every order on one register
+  task automatic order_test();
+    logic [1:0] resp;
+    for (int order = 0; order < 3; order++) begin
+      for (int n = 0; n < 4; n++) begin
+        logic [31:0] value = $urandom;
+        axi_write(0, port_reg(1, PR_GROUP), user(0, 1), value, 4'hF, resp, order);
+        expect_eq("ordered bresp", resp, OKAY);
+        rw_value[key(0, port_reg(1, PR_GROUP))] = value;
+        read_check(0, port_reg(1, PR_GROUP));
+      end
+    end
+  endtask
+
+  // reset in the middle of a command and an AXI write
+  task automatic mid_traffic_reset();
+    logic [1:0] resp;
+    fake_latency = 20;
+    stage(0, random_data(), 16'h0055);
+    write_ok(0, REG_CMD, cmd_word(CFG_UNIT_DEC, TBL_DEC_TYPE, 1));
+    repeat (6) @(posedge clk);
+    fork
+      axi_write(0, strat_reg(0, SR_BAND), user(0, 1), 32'h1234_5678, 4'hF, resp, 1);
+      begin
+        @(posedge clk);
+        #0.5 rst_n = 1'b0;
+      end
+    join_any
+    disable fork;
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid  <= 1'b0;
+    s_axil_bready  <= 1'b0;
+    repeat (2) @(posedge clk);
+    expect_eq("cfg_req cleared by reset", cfg_req_o, 1'b0);
+    fake_latency = 3;
+    reset_with_access();
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  initial begin
+    int seed;
+    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    $display("tb_host: seed %0d, %0d strategies", seed, UT_STRATS);
+    #0.2 rst_n = 1'b0;
+
+    reset_with_access();
+    check_all_reads();
+    check_outputs();
+
+    write_all_rw();
+    check_all_reads();
+    check_outputs();
+    write_read_only();
+
+    count_enable = 1;
+    repeat (300) @(posedge clk);
+    count_enable = 0;
+    repeat (3) @(posedge clk);
+    check_all_reads();
+
+    firewall_test();
+    firewall_same_cycle();
+    time_test();
+    next_seq_test();
+    order_test();
+    command_test();
+    busy_test();
+    switch_test();
+    contention_test();
+    check_all_reads();
+    firewall_saturation();
+
+    mid_traffic_reset();
+    check_all_reads();
+    check_outputs();
+
+    expect_eq("AW/W orders used", (order_seen[0] > 0) && (order_seen[1] > 0) && (order_seen[2] > 0), 1'b1);
+    $display("PASS tb_host: %0d checks, %0d commands, %0d cycles", checks, request_log.size(), cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,690 @@
+// ============================================================================
+// ut_host_regs.v : host configuration, status and counter registers
+// ============================================================================
+
+module ut_host_regs (
+    clk,
+    rst_n,
+    wr_en_i,
+    wr_window_i,
+    wr_word_i,
+    wr_data_i,
+    wr_strb_i,
+    rd_en_i,
+    rd_window_i,
+    rd_word_i,
+    rd_data_o,
+    fw_refused_i,
+    strat_slot_busy_i,
+    strat_pending_o,
+    port_soft_rst_o,
+    port_max_len_o,
+    port_group_o,
+    port_udp_o,
+    port_match_en_o,
+    feed_next_seq_wr_o,
+    feed_next_seq_o,
+    feed_age_limit_o,
+    feed_hole_timeout_o,
+    strat_session_o,
+    strat_weight_o,
+    strat_row_base_o,
+    strat_row_count_o,
+    strat_max_qty_o,
+    strat_max_notional_o,
+    strat_band_o,
+    strat_max_exposure_o,
+    strat_max_position_o,
+    strat_bucket_rate_o,
+    strat_bucket_depth_o,
+    strat_kill_o,
+    bank_req_o,
+    time_incr_o,
+    time_adjust_valid_o,
+    time_adjust_o,
+    bank_i,
+    feed_next_seq_i,
+    time_now_i,
+    time_stamp_i,
+    rx_frame_i,
+    rx_bad_i,
+    tx_frame_i,
+    feed_msg_i,
+    feed_dup_i,
+    feed_oor_i,
+    strat_sent_i,
+    strat_reject_i,
+    strat_extra_i,
+    strat_leg_miss_i
+);
+
+  `include "ut_build.vh"
+  `include "ut_defs.vh"
+
+  // ==========================================================================
+  // Parameters
+  // ==========================================================================
+  localparam WIN_W = AXIL_ADDR_W - WINDOW_SHIFT;
+  localparam OFFSET_W = WINDOW_SHIFT;
+  localparam WORD_W = OFFSET_W - 2;
+  localparam integer ROWS_PER_STRAT = UT_SLOT_ROWS / UT_STRATS;
+  localparam integer TIME_BASE = {16'd0, REG_TIME_BASE};
+
+  // 1e9 / 322265625 ns in 8.24 fixed point is 52060209.648, taken to nearest
+  localparam [31:0] TIME_INCR_NOMINAL = 32'd52060210;
+  localparam [15:0] PORT_MAX_LEN_RESET = 16'd1522;
+
+  // register regions, spans in byte-offset bits
+  localparam STRAT_IDX_W = $clog2(UT_STRATS);
+  localparam FEED_IDX_W = (UT_FEEDS > 1) ? $clog2(UT_FEEDS) : 1;
+  localparam FEED_SLOTS = 1 << FEED_IDX_W;
+  localparam MISC_WORDS = 4;
+  localparam MISC_SPAN = 4;
+  localparam PORT_WORDS = PORT_STRIDE / 4;
+  localparam PORT_USED = PR_TX_FRAMES + 4;
+  localparam PORT_SPAN = $clog2(PORT_STRIDE * UT_PORTS);
+  localparam FEED_WORDS = FEED_STRIDE / 4;
+  localparam FEED_USED = FR_DUP_COUNT + 4;
+  localparam FEED_SPAN = $clog2(FEED_STRIDE * FEED_SLOTS);
+  localparam STRAT_WORDS = STRAT_STRIDE / 4;
+  localparam STRAT_USED = SR_KILL + 4;
+  localparam STRAT_SPAN = $clog2(STRAT_STRIDE * UT_STRATS);
+  localparam TIME_WORDS = 8;
+  localparam TIME_USED = TR_CYCLE + 4;
+  localparam TIME_SPAN = 5;
+  localparam SWIN_WORDS = 8;
+  localparam SWIN_SPAN = 4;
+
+  // REG_BUILD fields
+  localparam [31:0] BUILD_VALUE = (UT_FEEDS & 15) | ((UT_ORDER_PORTS & 15) << 4) |
+      ((UT_STRATS & 31) << 8) | ((UT_SESSIONS & 31) << 13) | ((UT_SPREAD & 1) << 18);
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  input wire clk;
+  input wire rst_n;
+
+  input wire wr_en_i;
+  input wire [WIN_W-1:0] wr_window_i;
+  input wire [WORD_W-1:0] wr_word_i;
+  input wire [31:0] wr_data_i;
+  input wire [3:0] wr_strb_i;
+  input wire rd_en_i;
+  input wire [WIN_W-1:0] rd_window_i;
+  input wire [WORD_W-1:0] rd_word_i;
+  output reg [31:0] rd_data_o;
+  input wire [1:0] fw_refused_i;
+  input wire [UT_STRATS-1:0] strat_slot_busy_i;
+  output wire [UT_STRATS-1:0] strat_pending_o;
+
+  output wire [UT_PORTS-1:0] port_soft_rst_o;
+  output wire [UT_PORTS*16-1:0] port_max_len_o;
+  output wire [UT_PORTS*32-1:0] port_group_o;
+  output wire [UT_PORTS*16-1:0] port_udp_o;
+  output wire [UT_PORTS-1:0] port_match_en_o;
+  output wire [UT_FEEDS-1:0] feed_next_seq_wr_o;
+  output wire [SEQ_W-1:0] feed_next_seq_o;
+  output wire [UT_FEEDS*16-1:0] feed_age_limit_o;
+  output wire [UT_FEEDS*32-1:0] feed_hole_timeout_o;
+  output wire [UT_STRATS*SESSION_W-1:0] strat_session_o;
+  output wire [UT_STRATS*3-1:0] strat_weight_o;
+  output wire [UT_STRATS*ROW_W-1:0] strat_row_base_o;
+  output wire [UT_STRATS*(ROW_W+1)-1:0] strat_row_count_o;
+  output wire [UT_STRATS*32-1:0] strat_max_qty_o;
+  output wire [UT_STRATS*64-1:0] strat_max_notional_o;
+  output wire [UT_STRATS*32-1:0] strat_band_o;
+  output wire [UT_STRATS*32-1:0] strat_max_exposure_o;
+  output wire [UT_STRATS*32-1:0] strat_max_position_o;
+  output wire [UT_STRATS*32-1:0] strat_bucket_rate_o;
+  output wire [UT_STRATS*16-1:0] strat_bucket_depth_o;
+  output wire [UT_STRATS-1:0] strat_kill_o;
+  output wire [UT_STRATS-1:0] bank_req_o;
+  output wire [31:0] time_incr_o;
+  output wire time_adjust_valid_o;
+  output wire [63:0] time_adjust_o;
+
+  input wire [UT_FEEDS*UT_STRATS-1:0] bank_i;
+  input wire [UT_FEEDS*SEQ_W-1:0] feed_next_seq_i;
+  input wire [63:0] time_now_i;
+  input wire [STAMP_W-1:0] time_stamp_i;
+
+  input wire [UT_PORTS-1:0] rx_frame_i;
+  input wire [UT_PORTS-1:0] rx_bad_i;
+  input wire [UT_PORTS-1:0] tx_frame_i;
+  input wire [UT_FEEDS-1:0] feed_msg_i;
+  input wire [UT_FEEDS-1:0] feed_dup_i;
+  input wire [UT_FEEDS-1:0] feed_oor_i;
+  input wire [UT_STRATS-1:0] strat_sent_i;
+  input wire [UT_STRATS-1:0] strat_reject_i;
+  input wire [UT_STRATS-1:0] strat_extra_i;
+  input wire [UT_STRATS-1:0] strat_leg_miss_i;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  // Offset bits above the window and the byte lane bits are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [WORD_W-1:0] word_of;
+    input [OFFSET_W-1:0] offset;
+    begin
+      word_of = offset[OFFSET_W-1:2];
+    end
+  endfunction
+
+  function automatic [WORD_W-1:0] word_at;
+    input integer base;
+    input [7:0] register;
+    integer offset;
+    begin
+      offset  = base + {24'd0, register};
+      word_at = offset[OFFSET_W-1:2];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Access decode
+  // ==========================================================================
+  wire [31:0] host_wr_mask = {
+    {8{wr_strb_i[3]}}, {8{wr_strb_i[2]}}, {8{wr_strb_i[1]}}, {8{wr_strb_i[0]}}
+  };
+  wire host_wr_global = wr_en_i && (wr_window_i == {WIN_W{1'b0}});
+  wire host_wr_swin = wr_en_i && (wr_window_i != {WIN_W{1'b0}});
+  wire [WIN_W-1:0] host_wr_strat = wr_window_i - 1'b1;
+
+  wire host_rd_global = rd_en_i && (rd_window_i == {WIN_W{1'b0}});
+  wire host_rd_swin = rd_en_i && (rd_window_i != {WIN_W{1'b0}});
+  wire [STRAT_IDX_W-1:0] host_rd_strat = rd_window_i[STRAT_IDX_W-1:0] - 1'b1;
+
+  // ==========================================================================
+  // Global registers
+  // ==========================================================================
+  reg [UT_PORTS-1:0] host_port_reset_q;
+  reg [31:0] host_fw_count_q;
+  wire [32:0] host_fw_sum = {1'b0, host_fw_count_q} + {32'd0, fw_refused_i[0]} +
+      {32'd0, fw_refused_i[1]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_port_reset_q <= {UT_PORTS{1'b0}};
+      host_fw_count_q   <= 32'd0;
+    end else begin
+      if (host_wr_global && wr_word_i == word_of(REG_PORT_RESET)) begin
+        host_port_reset_q <= (host_port_reset_q & ~host_wr_mask[UT_PORTS-1:0]) |
+            (wr_data_i[UT_PORTS-1:0] & host_wr_mask[UT_PORTS-1:0]);
+      end
+      host_fw_count_q <= host_fw_sum[32] ? 32'hFFFF_FFFF : host_fw_sum[31:0];
+    end
+  end
+
+  assign port_soft_rst_o = host_port_reset_q;
+
+  wire [MISC_WORDS*32-1:0] host_misc_view;
+  assign host_misc_view[REG_ID*8+:32]         = UT_ID_VALUE;
+  assign host_misc_view[REG_BUILD*8+:32]      = BUILD_VALUE;
+  assign host_misc_view[REG_PORT_RESET*8+:32] = {{(32 - UT_PORTS) {1'b0}}, host_port_reset_q};
+  assign host_misc_view[REG_FW_COUNT*8+:32]   = host_fw_count_q;
+
+  // ==========================================================================
+  // Line ports
+  // ==========================================================================
+  wire [UT_PORTS*PORT_WORDS*32-1:0] host_port_view;
+
+  genvar p;
+  generate
+    for (p = 0; p < UT_PORTS; p = p + 1) begin : g_port
+      localparam integer BASE = {16'd0, REG_PORT_BASE} + p * PORT_STRIDE;
+
+      reg  [             15:0] max_len_q;
+      reg  [             31:0] group_q;
+      reg  [             16:0] udp_q;
+      reg  [             31:0] rx_frames_q;
+      reg  [             31:0] rx_bad_q;
+      reg  [             31:0] tx_frames_q;
+      wire [PORT_WORDS*32-1:0] view;
+
+      // settings
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          max_len_q <= PORT_MAX_LEN_RESET;
+          group_q   <= 32'd0;
+          udp_q     <= 17'd0;
+        end else if (host_wr_global) begin
+          if (wr_word_i == word_at(BASE, PR_MAX_LEN)) begin
+            max_len_q <= (max_len_q & ~host_wr_mask[15:0]) | (wr_data_i[15:0] & host_wr_mask[15:0]);
+          end
+          if (wr_word_i == word_at(BASE, PR_GROUP)) begin
+            group_q <= (group_q & ~host_wr_mask) | (wr_data_i & host_wr_mask);
+          end
+          if (wr_word_i == word_at(BASE, PR_UDP)) begin
+            udp_q <= (udp_q & ~host_wr_mask[16:0]) | (wr_data_i[16:0] & host_wr_mask[16:0]);
+          end
+        end
+      end
+
+      // frame counters
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rx_frames_q <= 32'd0;
+          rx_bad_q    <= 32'd0;
+          tx_frames_q <= 32'd0;
+        end else begin
+          if (rx_frame_i[p]) begin
+            rx_frames_q <= rx_frames_q + 1'b1;
+          end
+          if (rx_bad_i[p]) begin
+            rx_bad_q <= rx_bad_q + 1'b1;
+          end
+          if (tx_frame_i[p]) begin
+            tx_frames_q <= tx_frames_q + 1'b1;
+          end
+        end
+      end
+
+      assign port_max_len_o[p*16+:16] = max_len_q;
+      assign port_group_o[p*32+:32] = group_q;
+      assign port_udp_o[p*16+:16] = udp_q[15:0];
+      assign port_match_en_o[p] = udp_q[16];
+
+      assign view[PR_MAX_LEN*8+:32] = {16'd0, max_len_q};
+      assign view[PR_GROUP*8+:32] = group_q;
+      assign view[PR_UDP*8+:32] = {15'd0, udp_q};
+      assign view[PR_RX_FRAMES*8+:32] = rx_frames_q;
+      assign view[PR_RX_BAD*8+:32] = rx_bad_q;
+      assign view[PR_TX_FRAMES*8+:32] = tx_frames_q;
+      assign view[PORT_WORDS*32-1:PORT_USED*8] = {(PORT_WORDS * 32 - PORT_USED * 8) {1'b0}};
+
+      assign host_port_view[p*PORT_WORDS*32+:PORT_WORDS*32] = view;
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Feeds
+  // ==========================================================================
+  wire [FEED_SLOTS*FEED_WORDS*32-1:0] host_feed_view;
+  wire [                UT_FEEDS-1:0] host_seq_hit;
+  reg  [                UT_FEEDS-1:0] host_next_seq_wr_q;
+  reg  [                   SEQ_W-1:0] host_next_seq_q;
+
+  genvar f;
+  generate
+    for (f = 0; f < UT_FEEDS; f = f + 1) begin : g_feed
+      localparam integer BASE = {16'd0, REG_FEED_BASE} + f * FEED_STRIDE;
+
+      reg  [             31:0] hole_timeout_q;
+      reg  [             15:0] age_limit_q;
+      reg  [             31:0] oor_count_q;
+      reg  [             31:0] msg_count_q;
+      reg  [             31:0] dup_count_q;
+      wire [FEED_WORDS*32-1:0] view;
+
+      // settings
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hole_timeout_q <= 32'd0;
+          age_limit_q    <= 16'd0;
+        end else if (host_wr_global) begin
+          if (wr_word_i == word_at(BASE, FR_HOLE_TIMEOUT)) begin
+            hole_timeout_q <= (hole_timeout_q & ~host_wr_mask) | (wr_data_i & host_wr_mask);
+          end
+          if (wr_word_i == word_at(BASE, FR_AGE_LIMIT)) begin
+            age_limit_q <= (age_limit_q & ~host_wr_mask[15:0]) | (wr_data_i[15:0] & host_wr_mask[15:0]);
+          end
+        end
+      end
+
+      assign host_seq_hit[f] = host_wr_global && (wr_word_i == word_at(BASE, FR_NEXT_SEQ));
+
+      // message counters
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          oor_count_q <= 32'd0;
+          msg_count_q <= 32'd0;
+          dup_count_q <= 32'd0;
+        end else begin
+          if (feed_oor_i[f]) begin
+            oor_count_q <= oor_count_q + 1'b1;
+          end
+          if (feed_msg_i[f]) begin
+            msg_count_q <= msg_count_q + 1'b1;
+          end
+          if (feed_dup_i[f]) begin
+            dup_count_q <= dup_count_q + 1'b1;
+          end
+        end
+      end
+
+      assign feed_hole_timeout_o[f*32+:32] = hole_timeout_q;
+      assign feed_age_limit_o[f*16+:16] = age_limit_q;
+
+      // FR_STATUS reads 0 until the arbiter reports stale and dead.
+      assign view[FR_STATUS*8+:32] = 32'd0;
+      assign view[FR_CLEAR*8+:32] = 32'd0;
+      assign view[FR_NEXT_SEQ*8+:32] = feed_next_seq_i[f*SEQ_W+:SEQ_W];
+      assign view[FR_HOLE_TIMEOUT*8+:32] = hole_timeout_q;
+      assign view[FR_AGE_LIMIT*8+:32] = {16'd0, age_limit_q};
+      assign view[FR_OOR_COUNT*8+:32] = oor_count_q;
+      assign view[FR_MSG_COUNT*8+:32] = msg_count_q;
+      assign view[FR_DUP_COUNT*8+:32] = dup_count_q;
+      assign view[FEED_WORDS*32-1:FEED_USED*8] = {(FEED_WORDS * 32 - FEED_USED * 8) {1'b0}};
+
+      assign host_feed_view[f*FEED_WORDS*32+:FEED_WORDS*32] = view;
+    end
+
+    for (f = UT_FEEDS; f < FEED_SLOTS; f = f + 1) begin : g_feed_absent
+      assign host_feed_view[f*FEED_WORDS*32+:FEED_WORDS*32] = {(FEED_WORDS * 32) {1'b0}};
+    end
+  endgenerate
+
+  // Bytes left out of a partial write keep the feed's current value.
+  wire [FEED_IDX_W-1:0] host_wr_feed = wr_word_i[FEED_SPAN-3:FEED_SPAN-2-FEED_IDX_W];
+  wire [SEQ_W-1:0] host_seq_now = feed_next_seq_i[host_wr_feed*SEQ_W+:SEQ_W];
+
+  // next sequence write pulse
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_next_seq_wr_q <= {UT_FEEDS{1'b0}};
+      host_next_seq_q    <= {SEQ_W{1'b0}};
+    end else begin
+      host_next_seq_wr_q <= host_seq_hit;
+      if (|host_seq_hit) begin
+        host_next_seq_q <= (host_seq_now & ~host_wr_mask) | (wr_data_i & host_wr_mask);
+      end
+    end
+  end
+
+  assign feed_next_seq_wr_o = host_next_seq_wr_q;
+  assign feed_next_seq_o    = host_next_seq_q;
+
+  // ==========================================================================
+  // Strategy limits and banks
+  // ==========================================================================
+  wire [UT_STRATS*STRAT_WORDS*32-1:0] host_strat_view;
+  wire [ UT_STRATS*SWIN_WORDS*32-1:0] host_swin_view;
+
+  genvar s;
+  generate
+    for (s = 0; s < UT_STRATS; s = s + 1) begin : g_strat
+      localparam integer BASE = {16'd0, REG_STRAT_BASE} + s * STRAT_STRIDE;
+      localparam integer FIRST_ROW = s * ROWS_PER_STRAT;
+      localparam integer STRAT_NUMBER = s;
+      localparam [SESSION_W-1:0] SESSION_RESET = STRAT_NUMBER[SESSION_W-1:0];
+      localparam [ROW_W-1:0] ROW_BASE_RESET = FIRST_ROW[ROW_W-1:0];
+      localparam [ROW_W:0] ROW_COUNT_RESET = ROWS_PER_STRAT[ROW_W:0];
+
+      reg  [     SESSION_W-1:0] session_q;
+      reg  [               2:0] weight_q;
+      reg  [         ROW_W-1:0] row_base_q;
+      reg  [           ROW_W:0] row_count_q;
+      reg  [              31:0] max_qty_q;
+      reg  [              63:0] notional_q;
+      reg  [              31:0] band_q;
+      reg  [              31:0] exposure_q;
+      reg  [              31:0] position_q;
+      reg  [              31:0] bucket_rate_q;
+      reg  [              15:0] bucket_depth_q;
+      reg                       kill_q;
+      reg                       bank_req_q;
+      reg  [              31:0] sent_q;
+      reg  [              31:0] reject_q;
+      reg  [              31:0] extra_q;
+      reg  [              31:0] leg_miss_q;
+      reg  [              31:0] status;
+      wire [      UT_FEEDS-1:0] bank_differs;
+      wire                      switch_hit;
+      wire [STRAT_WORDS*32-1:0] view;
+      wire [ SWIN_WORDS*32-1:0] window_view;
+
+      // limits
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          session_q      <= SESSION_RESET;
+          weight_q       <= 3'd1;
+          row_base_q     <= ROW_BASE_RESET;
+          row_count_q    <= ROW_COUNT_RESET;
+          max_qty_q      <= 32'd0;
+          notional_q     <= 64'd0;
+          band_q         <= 32'd0;
+          exposure_q     <= 32'd0;
+          position_q     <= 32'd0;
+          bucket_rate_q  <= 32'd0;
+          bucket_depth_q <= 16'd0;
+          kill_q         <= 1'b0;
+        end else if (host_wr_global) begin
+          if (wr_word_i == word_at(BASE, SR_SESSION)) begin
+            session_q <= (session_q & ~host_wr_mask[SESSION_W-1:0]) |
+                (wr_data_i[SESSION_W-1:0] & host_wr_mask[SESSION_W-1:0]);
+          end
+          if (wr_word_i == word_at(BASE, SR_WEIGHT)) begin
+            weight_q <= (weight_q & ~host_wr_mask[2:0]) | (wr_data_i[2:0] & host_wr_mask[2:0]);
+          end
+          if (wr_word_i == word_at(BASE, SR_ROW_BASE)) begin
+            row_base_q <= (row_base_q & ~host_wr_mask[ROW_W-1:0]) |
+                (wr_data_i[ROW_W-1:0] & host_wr_mask[ROW_W-1:0]);
+          end
+          if (wr_word_i == word_at(BASE, SR_ROW_COUNT)) begin
+            row_count_q <= (row_count_q & ~host_wr_mask[ROW_W:0]) |
+                (wr_data_i[ROW_W:0] & host_wr_mask[ROW_W:0]);
+          end
+          if (wr_word_i == word_at(BASE, SR_MAX_QTY)) begin
+            max_qty_q <= (max_qty_q & ~host_wr_mask) | (wr_data_i & host_wr_mask);
+          end
+          if (wr_word_i == word_at(BASE, SR_NOTIONAL_LO)) begin
+            notional_q[31:0] <= (notional_q[31:0] & ~host_wr_mask) | (wr_data_i & host_wr_mask);
+          end
+          if (wr_word_i == word_at(BASE, SR_NOTIONAL_HI)) begin
+            notional_q[63:32] <= (notional_q[63:32] & ~host_wr_mask) | (wr_data_i & host_wr_mask);
+          end
+          if (wr_word_i == word_at(BASE, SR_BAND)) begin
+            band_q <= (band_q & ~host_wr_mask) | (wr_data_i & host_wr_mask);
+          end
+          if (wr_word_i == word_at(BASE, SR_MAX_EXPOSURE)) begin
+            exposure_q <= (exposure_q & ~host_wr_mask) | (wr_data_i & host_wr_mask);
+          end
+          if (wr_word_i == word_at(BASE, SR_MAX_POSITION)) begin
+            position_q <= (position_q & ~host_wr_mask) | (wr_data_i & host_wr_mask);
+          end
+          if (wr_word_i == word_at(BASE, SR_BUCKET_RATE)) begin
+            bucket_rate_q <= (bucket_rate_q & ~host_wr_mask) | (wr_data_i & host_wr_mask);
+          end
+          if (wr_word_i == word_at(BASE, SR_BUCKET_DEPTH)) begin
+            bucket_depth_q <= (bucket_depth_q & ~host_wr_mask[15:0]) |
+                (wr_data_i[15:0] & host_wr_mask[15:0]);
+          end
+          if (wr_word_i == word_at(BASE, SR_KILL) && wr_strb_i[0]) begin
+            kill_q <= wr_data_i[0];
+          end
+        end
+      end
+
+      // bank switch request
+      for (f = 0; f < UT_FEEDS; f = f + 1) begin : g_bank
+        assign bank_differs[f] = bank_i[f*UT_STRATS+s] != bank_req_q;
+      end
+
+      assign strat_pending_o[s] = |bank_differs;
+
+      // A switch is also held off while this window's own slot write is in
+      // flight, because that write was checked against the old bank.
+      assign switch_hit = host_wr_swin && (host_wr_strat == s) && (wr_word_i == word_of(
+          REG_S_SWITCH
+      )) && wr_strb_i[0] && wr_data_i[0];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bank_req_q <= 1'b0;
+        end else if (switch_hit && !strat_pending_o[s] && !strat_slot_busy_i[s]) begin
+          bank_req_q <= !bank_req_q;
+        end
+      end
+
+      // order counters
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sent_q     <= 32'd0;
+          reject_q   <= 32'd0;
+          extra_q    <= 32'd0;
+          leg_miss_q <= 32'd0;
+        end else begin
+          if (strat_sent_i[s]) begin
+            sent_q <= sent_q + 1'b1;
+          end
+          if (strat_reject_i[s]) begin
+            reject_q <= reject_q + 1'b1;
+          end
+          if (strat_extra_i[s]) begin
+            extra_q <= extra_q + 1'b1;
+          end
+          if (strat_leg_miss_i[s]) begin
+            leg_miss_q <= leg_miss_q + 1'b1;
+          end
+        end
+      end
+
+      assign strat_session_o[s*SESSION_W+:SESSION_W] = session_q;
+      assign strat_weight_o[s*3+:3] = weight_q;
+      assign strat_row_base_o[s*ROW_W+:ROW_W] = row_base_q;
+      assign strat_row_count_o[s*(ROW_W+1)+:ROW_W+1] = row_count_q;
+      assign strat_max_qty_o[s*32+:32] = max_qty_q;
+      assign strat_max_notional_o[s*64+:64] = notional_q;
+      assign strat_band_o[s*32+:32] = band_q;
+      assign strat_max_exposure_o[s*32+:32] = exposure_q;
+      assign strat_max_position_o[s*32+:32] = position_q;
+      assign strat_bucket_rate_o[s*32+:32] = bucket_rate_q;
+      assign strat_bucket_depth_o[s*16+:16] = bucket_depth_q;
+      assign strat_kill_o[s] = kill_q;
+      assign bank_req_o[s] = bank_req_q;
+
+      // admin view
+      assign view[SR_SESSION*8+:32] = {{(32 - SESSION_W) {1'b0}}, session_q};
+      assign view[SR_WEIGHT*8+:32] = {29'd0, weight_q};
+      assign view[SR_ROW_BASE*8+:32] = {{(32 - ROW_W) {1'b0}}, row_base_q};
+      assign view[SR_ROW_COUNT*8+:32] = {{(31 - ROW_W) {1'b0}}, row_count_q};
+      assign view[SR_MAX_QTY*8+:32] = max_qty_q;
+      assign view[SR_NOTIONAL_LO*8+:32] = notional_q[31:0];
+      assign view[SR_NOTIONAL_HI*8+:32] = notional_q[63:32];
+      assign view[SR_BAND*8+:32] = band_q;
+      assign view[SR_MAX_EXPOSURE*8+:32] = exposure_q;
+      assign view[SR_MAX_POSITION*8+:32] = position_q;
+      assign view[SR_BUCKET_RATE*8+:32] = bucket_rate_q;
+      assign view[SR_BUCKET_DEPTH*8+:32] = {16'd0, bucket_depth_q};
+      assign view[SR_KILL*8+:32] = {31'd0, kill_q};
+      assign view[STRAT_WORDS*32-1:STRAT_USED*8] = {(STRAT_WORDS * 32 - STRAT_USED * 8) {1'b0}};
+
+      assign host_strat_view[s*STRAT_WORDS*32+:STRAT_WORDS*32] = view;
+
+      // strategy window view
+      always @* begin
+        status             = 32'd0;
+        status[SS_BANK]    = bank_req_q;
+        status[SS_PENDING] = strat_pending_o[s];
+        status[SS_KILLED]  = kill_q;
+      end
+
+      assign window_view[0+:32] = status;
+      assign window_view[32+:32] = 32'd0;
+      assign window_view[64+:32] = 32'd0;
+      assign window_view[96+:32] = 32'd0;
+      assign window_view[128+:32] = sent_q;
+      assign window_view[160+:32] = reject_q;
+      assign window_view[192+:32] = extra_q;
+      assign window_view[224+:32] = leg_miss_q;
+
+      assign host_swin_view[s*SWIN_WORDS*32+:SWIN_WORDS*32] = window_view;
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Time
+  // ==========================================================================
+  reg  [             31:0] host_incr_q;
+  reg  [             31:0] host_adjust_lo_q;
+  reg  [             31:0] host_adjust_hi_q;
+  reg                      host_adjust_valid_q;
+  reg  [             31:0] host_now_hi_q;
+  wire [TIME_WORDS*32-1:0] host_time_view;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_incr_q         <= TIME_INCR_NOMINAL;
+      host_adjust_lo_q    <= 32'd0;
+      host_adjust_hi_q    <= 32'd0;
+      host_adjust_valid_q <= 1'b0;
+      host_now_hi_q       <= 32'd0;
+    end else begin
+      host_adjust_valid_q <= 1'b0;
+
+      if (host_wr_global && wr_word_i == word_at(TIME_BASE, TR_INCR)) begin
+        host_incr_q <= (host_incr_q & ~host_wr_mask) | (wr_data_i & host_wr_mask);
+      end
+      if (host_wr_global && wr_word_i == word_at(TIME_BASE, TR_ADJUST_LO)) begin
+        host_adjust_lo_q <= (host_adjust_lo_q & ~host_wr_mask) | (wr_data_i & host_wr_mask);
+      end
+      if (host_wr_global && wr_word_i == word_at(TIME_BASE, TR_ADJUST_HI)) begin
+        host_adjust_hi_q    <= (host_adjust_hi_q & ~host_wr_mask) | (wr_data_i & host_wr_mask);
+        host_adjust_valid_q <= 1'b1;
+      end
+
+      // high half held for the TR_NOW_HI read that follows
+      if (host_rd_global && rd_word_i == word_at(TIME_BASE, TR_NOW_LO)) begin
+        host_now_hi_q <= time_now_i[63:32];
+      end
+    end
+  end
+
+  assign time_incr_o                                 = host_incr_q;
+  assign time_adjust_valid_o                         = host_adjust_valid_q;
+  assign time_adjust_o                               = {host_adjust_hi_q, host_adjust_lo_q};
+
+  assign host_time_view[TR_NOW_LO*8+:32]             = time_now_i[31:0];
+  assign host_time_view[TR_NOW_HI*8+:32]             = host_now_hi_q;
+  assign host_time_view[TR_INCR*8+:32]               = host_incr_q;
+  assign host_time_view[TR_ADJUST_LO*8+:32]          = host_adjust_lo_q;
+  assign host_time_view[TR_ADJUST_HI*8+:32]          = host_adjust_hi_q;
+  assign host_time_view[TR_CYCLE*8+:32]              = {{(32 - STAMP_W) {1'b0}}, time_stamp_i};
+  assign host_time_view[TIME_WORDS*32-1:TIME_USED*8] = {(TIME_WORDS * 32 - TIME_USED * 8) {1'b0}};
+
+  // ==========================================================================
+  // Read select
+  // ==========================================================================
+  reg [31:0] host_rd_view;
+
+  always @* begin
+    host_rd_view = 32'd0;
+    if (host_rd_global) begin
+      if (rd_word_i[WORD_W-1:MISC_SPAN-2] == {(OFFSET_W - MISC_SPAN) {1'b0}}) begin
+        host_rd_view = host_misc_view[rd_word_i[MISC_SPAN-3:0]*32+:32];
+      end
+      if (rd_word_i[WORD_W-1:PORT_SPAN-2] == REG_PORT_BASE[OFFSET_W-1:PORT_SPAN]) begin
+        host_rd_view = host_port_view[rd_word_i[PORT_SPAN-3:0]*32+:32];
+      end
+      if (rd_word_i[WORD_W-1:FEED_SPAN-2] == REG_FEED_BASE[OFFSET_W-1:FEED_SPAN]) begin
+        host_rd_view = host_feed_view[rd_word_i[FEED_SPAN-3:0]*32+:32];
+      end
+      if (rd_word_i[WORD_W-1:STRAT_SPAN-2] == REG_STRAT_BASE[OFFSET_W-1:STRAT_SPAN]) begin
+        host_rd_view = host_strat_view[rd_word_i[STRAT_SPAN-3:0]*32+:32];
+      end
+      if (rd_word_i[WORD_W-1:TIME_SPAN-2] == REG_TIME_BASE[OFFSET_W-1:TIME_SPAN]) begin
+        host_rd_view = host_time_view[rd_word_i[TIME_SPAN-3:0]*32+:32];
+      end
+    end
+    if (host_rd_swin) begin
+      if (rd_word_i[WORD_W-1:SWIN_SPAN-2] == REG_S_STATUS[OFFSET_W-1:SWIN_SPAN]) begin
+        host_rd_view = host_swin_view[{host_rd_strat, 1'b0, rd_word_i[SWIN_SPAN-3:0]}*32+:32];
+      end
+      if (rd_word_i[WORD_W-1:SWIN_SPAN-2] == REG_S_ORDERS[OFFSET_W-1:SWIN_SPAN]) begin
+        host_rd_view = host_swin_view[{host_rd_strat, 1'b1, rd_word_i[SWIN_SPAN-3:0]}*32+:32];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_data_o <= 32'd0;
+    end else begin
+      rd_data_o <= host_rd_view;
+    end
+  end
+
+endmodule
