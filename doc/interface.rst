@@ -420,7 +420,8 @@ no packet in progress. ``STATUS.PENDING`` is set from the request until every
 feed has switched. Slot writes of that strategy are refused while the switch
 is pending and for four cycles after it completes, so that messages of the
 previous packet finish reading their slot rows. A new switch request is
-ignored while one is pending.
+ignored while one is pending or while the window's own ``SLOT`` write is in
+flight, because that write was checked against the current bank.
 
 Risk
 ====
@@ -752,7 +753,7 @@ Offset       Name                     Type  Reset        Fields
 0x000C       FW_COUNT                 RO    0            refused accesses
 0x0100+4i    DATA0..DATA9             RW    0            staging data, DATA0 holds bits 31:0
 0x0140       INDEX                    RW    0            15:0 table index
-0x0144       CMD                      WO    0            3:0 table, 8:4 unit, 12 write
+0x0144       CMD                      RW    0            3:0 table, 8:4 unit, 12 write
 0x0148       CMD_STATUS               RO    0            0 busy, 1 error, 2 done
 0x0400+32p   port p MAX_LEN           RW    1522         15:0 maximum frame length
 0x0404+32p   port p GROUP             RW    0            IPv4 multicast group of the feed line
@@ -803,7 +804,7 @@ Offset       Name           Type  Reset  Fields
 0x0004       SWITCH         WO    0      0 write 1 to request a bank switch
 0x0100+4i    DATA0..DATA9   RW    0      staging data
 0x0140       INDEX          RW    0      15:0 table index
-0x0144       CMD            WO    0      3:0 table, 8:4 unit, 12 write
+0x0144       CMD            RW    0      3:0 table, 8:4 unit, 12 write
 0x0148       CMD_STATUS     RO    0      0 busy, 1 error, 2 done
 0x0200       ORDERS         RO    0      orders sent
 0x0204       REJECTS        RO    0      orders rejected
@@ -825,7 +826,7 @@ starts, sets ``BUSY`` and clears ``DONE`` and ``ERROR``. When it ends, ``BUSY``
 clears, ``DONE`` is set and ``ERROR`` tells whether it was refused. A refused
 command changes nothing. After a read, ``DATA0`` to ``DATA9`` hold the result.
 A write to ``CMD`` while the window's command is busy gets SLVERR and changes
-nothing. Commands of several windows are served one at a time in round-robin
+nothing. A read of ``CMD`` returns the last command written. Commands of several windows are served one at a time in round-robin
 order.
 
 The units and their numbers are listed below, where f is a feed and p a line
