@@ -1,0 +1,1102 @@
+// ============================================================================
+// ut_sim.cpp : top-level harness for ut_top
+// ============================================================================
+#include <verilated.h>
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <fstream>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "Vut_top.h"
+#include "ut_axil.h"
+#include "ut_model.h"
+#include "ut_pcap.h"
+#include "ut_xgmii.h"
+
+// ----------------------------------------------------------------------------
+// Settings
+// ----------------------------------------------------------------------------
+namespace {
+
+constexpr double kClockPeriodNs = 3.103;
+constexpr uint64_t kDrainQuietCycles = 400;
+constexpr uint64_t kPollLimit = 20000;
+constexpr int kReactionTarget = 16;
+constexpr uint8_t kAdmin = 0x10;
+
+// feed addressing of std.cfg, which gen:burst16 must match
+constexpr uint32_t kStdGroup = 0xEF010101;
+constexpr uint16_t kStdUdpPort = 30001;
+constexpr int kStdInstruments = 32;
+
+struct Options {
+  std::string feed;
+  std::string config;
+  std::string pcap_out;
+  std::string name = "ut_sim";
+  uint64_t seed = 1;
+  double drop_b = 0.0;
+  double rx_gap_rate = 0.0;
+  double tx_gap_rate = 0.0;
+  double axi_ready = 0.75;
+  int packets = 1500;
+  uint64_t max_cycles = 3000000;
+  bool allow_queue_full = false;
+  bool verbose = false;
+};
+
+std::string hex32(uint32_t v) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", v);
+  return text;
+}
+
+uint64_t number(const std::string& text) { return std::strtoull(text.c_str(), nullptr, 0); }
+
+// ----------------------------------------------------------------------------
+// Pin access for both builds
+// ----------------------------------------------------------------------------
+template <std::size_t N>
+void put_word(VlWide<N>& sig, int index, uint32_t value) {
+  sig[index] = value;
+}
+template <std::size_t N>
+uint32_t get_word(const VlWide<N>& sig, int index) {
+  return sig[index];
+}
+template <typename T>
+void put_bits(T& sig, int lsb, int width, uint64_t value) {
+  uint64_t mask = ((width >= 64) ? ~0ull : ((1ull << width) - 1)) << lsb;
+  sig = T((uint64_t(sig) & ~mask) | ((value << lsb) & mask));
+}
+template <typename T>
+uint64_t get_bits(const T& sig, int lsb, int width) {
+  return (uint64_t(sig) >> lsb) & ((1ull << width) - 1);
+}
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// Harness
+// ----------------------------------------------------------------------------
+class Harness {
+ public:
+  explicit Harness(const Options& options);
+  int run();
+
+ private:
+  // records
+  struct DrivenFrame {
+    int port;
+    size_t payload_off;
+    RxFrame frame;
+  };
+  struct SeenFrame {
+    int port;
+    TxFrame frame;
+  };
+  using Step = std::function<bool()>;
+
+  // cycle
+  void tick();
+  void drive_inputs();
+  void sample_outputs();
+  void hold_reset_checks();
+
+  // stimulus
+  void enqueue_packets(const std::vector<PcapPacket>& packets, const std::string& lines, uint64_t skew,
+                       const std::map<int, int>& bad_fcs, const std::map<int, std::vector<int>>& gaps,
+                       const std::map<int, int>& errors);
+  void generate_burst16();
+  void push_frame(int port, const std::vector<uint8_t>& bytes, uint64_t not_before, bool corrupt, int error_at,
+                  const std::vector<int>& gaps);
+
+  // host operations
+  void access(bool write, uint32_t addr, uint32_t data, uint8_t user, int want_resp, bool compare,
+              uint32_t want_value = 0, bool has_value = false);
+  void table(int window, int unit, int table, uint32_t index, const Wide& data, bool write, bool load,
+             int want_error);
+  void poll_status(int window, uint8_t user, const std::string& what);
+  bool load_script(const std::string& path);
+  bool parse_line(const std::string& line);
+
+  // checks
+  void match_orders();
+  void final_reads();
+  void close_orders(bool void_them);
+  void fail(const std::string& text);
+  bool quiet() const;
+
+  Options opt_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vut_top> top_;
+  Model model_;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  bool in_reset_ = true;
+  uint64_t reset_release_ = 0;
+  std::function<void()> on_next_write_;
+
+  XgmiiDriver rx_[kPorts];
+  XgmiiMonitor tx_[kPorts];
+  AxilMaster axil_;
+  AxilPins axil_pins_;
+  size_t sent_seen_[kPorts] = {};
+  size_t tx_seen_[kPorts] = {};
+  uint64_t last_tx_activity_ = 0;
+  uint64_t last_rx_activity_ = 0;
+
+  std::vector<DrivenFrame> driven_;
+  std::multimap<uint64_t, ModelFrame> to_model_;
+  std::map<std::vector<uint8_t>, std::vector<int>> copies_;  // payload -> frame ids
+  std::vector<SeenFrame> seen_;
+  size_t matched_orders_ = 0;
+  std::vector<char> order_done_;
+  std::vector<uint64_t> port_last_end_;
+
+  struct Bucket {
+    uint64_t level = 0, cycle = 0;
+  };
+  Bucket bucket_[kStrats];
+  std::map<int, uint32_t> next_seq_;
+  std::deque<Step> steps_;
+  std::vector<std::function<void()>> watchers_;
+  Wide staging_[1 + kStrats];
+  bool staging_valid_[1 + kStrats] = {};
+  int expect_resp_ = 0;
+  uint32_t expect_data_ = 0, expect_mask_ = 0;
+
+  std::vector<std::string> failures_;
+  int reaction_max_ = 0;
+  int reaction_all_max_ = 0;
+  uint64_t orders_sent_ = 0, orders_queue_rejected_ = 0, orders_aborted_ = 0, orders_void_ = 0;
+  PcapWriter pcap_out_;
+};
+
+Harness::Harness(const Options& options) : opt_(options), rng_(options.seed) {
+  context_.reset(new VerilatedContext);
+  context_->randReset(2);
+  context_->randSeed(int(options.seed & 0x7FFFFFFF));
+  context_->assertOn(false);
+  top_.reset(new Vut_top(context_.get()));
+  for (int p = 0; p < kPorts; p++) {
+    rx_[p].setup(rng_, opt_.rx_gap_rate);
+    tx_[p].setup(rng_, opt_.tx_gap_rate);
+  }
+  port_last_end_.assign(kPorts, 0);
+  if (!opt_.pcap_out.empty() && !pcap_out_.open(opt_.pcap_out)) fail("cannot write " + opt_.pcap_out);
+}
+
+void Harness::fail(const std::string& text) {
+  if (failures_.size() < 400) std::fprintf(stderr, "[%s] cycle %llu: %s\n", opt_.name.c_str(),
+                                          (unsigned long long)cycle_, text.c_str());
+  failures_.push_back(text);
+}
+
+// ----------------------------------------------------------------------------
+// One clock cycle
+// ----------------------------------------------------------------------------
+void Harness::drive_inputs() {
+  // receive lanes, Idle on order ports
+  for (int p = 0; p < kPorts; p++) {
+    uint32_t data = 0x07070707;
+    uint8_t control = 0xF;
+    bool valid = true;
+    rx_[p].step(cycle_, data, control, valid);
+    put_word(top_->xgmii_rxd, p, data);
+    put_bits(top_->xgmii_rxc, 4 * p, 4, control);
+    put_bits(top_->xgmii_rx_valid, p, 1, valid);
+    if (valid && !(data == 0x07070707 && control == 0xF)) last_rx_activity_ = cycle_;
+    put_bits(top_->xgmii_tx_ready, p, 1, tx_[p].ready_now());
+  }
+
+  // register port
+  axil_.drive(cycle_, axil_pins_);
+  if (in_reset_) axil_pins_ = AxilPins();
+  top_->s_axil_awvalid = axil_pins_.awvalid;
+  top_->s_axil_awaddr = axil_pins_.awaddr;
+  top_->s_axil_awuser = axil_pins_.awuser;
+  top_->s_axil_wvalid = axil_pins_.wvalid;
+  top_->s_axil_wdata = axil_pins_.wdata;
+  top_->s_axil_wstrb = axil_pins_.wstrb;
+  top_->s_axil_bready = axil_pins_.bready;
+  top_->s_axil_arvalid = axil_pins_.arvalid;
+  top_->s_axil_araddr = axil_pins_.araddr;
+  top_->s_axil_aruser = axil_pins_.aruser;
+  top_->s_axil_rready = axil_pins_.rready;
+
+  // event master slave side and host streams, with backpressure
+  std::uniform_real_distribution<double> chance(0.0, 1.0);
+  top_->m_axi_awready = chance(rng_) < opt_.axi_ready;
+  top_->m_axi_wready = chance(rng_) < opt_.axi_ready;
+  top_->m_axi_bvalid = 0;
+  top_->m_axi_bid = 0;
+  top_->m_axi_bresp = 0;
+  top_->m_axis_tready = (rng_() & 1);
+  top_->s_axis_tvalid = 0;
+  top_->s_axis_tdata = 0;
+  top_->s_axis_tkeep = 0;
+  top_->s_axis_tlast = 0;
+  top_->s_axis_tuser = 0;
+}
+
+void Harness::sample_outputs() {
+  // outputs mean nothing before the first clock edges of the power-up reset
+  if (cycle_ < 2) return;
+
+  // interfaces that must stay idle in this release
+  if (top_->m_axi_awvalid || top_->m_axi_wvalid) fail("event master became active without a test");
+  if (top_->m_axis_tvalid) fail("host receive stream became active without a test");
+  if (top_->s_axis_tready) fail("host transmit stream accepts without a test");
+
+  if (in_reset_) hold_reset_checks();
+
+  // transmit lanes
+  for (int p = 0; p < kPorts; p++) {
+    uint32_t data = get_word(top_->xgmii_txd, p);
+    uint8_t control = uint8_t(get_bits(top_->xgmii_txc, 4 * p, 4));
+    if (!(data == 0x07070707 && control == 0xF)) last_tx_activity_ = cycle_;
+    tx_[p].sample(cycle_, data, control);
+    for (; tx_seen_[p] < tx_[p].frames.size(); tx_seen_[p]++) {
+      const TxFrame& frame = tx_[p].frames[tx_seen_[p]];
+      if (p < kFeedPorts) fail("frame sent on feed port " + std::to_string(p));
+      seen_.push_back({p, frame});
+    }
+    for (const std::string& fault : tx_[p].faults) fail("port " + std::to_string(p) + ": " + fault);
+    tx_[p].faults.clear();
+  }
+
+  // register port handshakes
+  AxilSeen seen;
+  seen.awready = top_->s_axil_awready;
+  seen.wready = top_->s_axil_wready;
+  seen.bvalid = top_->s_axil_bvalid;
+  seen.bresp = top_->s_axil_bresp;
+  seen.arready = top_->s_axil_arready;
+  seen.rvalid = top_->s_axil_rvalid;
+  seen.rresp = top_->s_axil_rresp;
+  seen.rdata = top_->s_axil_rdata;
+  axil_.observe(cycle_, seen, [this](const AxilAccess& a, uint64_t at) {
+    if (a.write) {
+      expect_resp_ = model_.axil_write(a.addr, a.data, a.strb, a.user, at);
+      if (on_next_write_) {
+        on_next_write_();
+        on_next_write_ = nullptr;
+      }
+    } else {
+      expect_resp_ = model_.axil_read(a.addr, a.user, expect_data_, expect_mask_);
+    }
+  });
+
+  // Frames that have left the receive pins go to the model in the order they
+  // started, once no earlier frame is still arriving on another port.
+  uint64_t oldest_open = ~0ull;
+  for (int p = 0; p < kPorts; p++) {
+    for (; sent_seen_[p] < rx_[p].sent.size(); sent_seen_[p]++) {
+      const RxSent& sent = rx_[p].sent[sent_seen_[p]];
+      const DrivenFrame& driven = driven_[size_t(sent.id)];
+      ModelFrame frame;
+      frame.port = p;
+      frame.id = sent.id;
+      frame.bytes = driven.frame.bytes;
+      frame.bad = driven.frame.corrupt_fcs || driven.frame.error_at >= 0;
+      RxSent timing = sent;
+      frame.cycle_of = [timing](size_t offset) { return timing.byte_cycle(offset); };
+      to_model_.insert({sent.start_cycle, frame});
+    }
+    uint64_t start;
+    if (rx_[p].in_frame(start)) oldest_open = std::min(oldest_open, start);
+  }
+  while (!to_model_.empty() && to_model_.begin()->first < oldest_open) {
+    model_.rx_frame(to_model_.begin()->second);
+    to_model_.erase(to_model_.begin());
+  }
+}
+
+void Harness::hold_reset_checks() {
+  if (top_->s_axil_awready || top_->s_axil_wready || top_->s_axil_arready)
+    fail("AXI4-Lite ready asserted during reset");
+  for (int p = 0; p < kPorts; p++) {
+    if (get_word(top_->xgmii_txd, p) != 0x07070707 || get_bits(top_->xgmii_txc, 4 * p, 4) != 0xF)
+      fail("transmit lanes of port " + std::to_string(p) + " not Idle during reset");
+  }
+}
+
+void Harness::tick() {
+  drive_inputs();
+  top_->clk = 0;
+  top_->eval();
+  sample_outputs();
+  top_->clk = 1;
+  top_->eval();
+  context_->timeInc(1);
+  top_->clk = 0;
+  top_->eval();
+  context_->timeInc(1);
+  cycle_++;
+}
+
+// ----------------------------------------------------------------------------
+// Receive stimulus
+// ----------------------------------------------------------------------------
+void Harness::push_frame(int port, const std::vector<uint8_t>& bytes, uint64_t not_before, bool corrupt,
+                         int error_at, const std::vector<int>& gaps) {
+  DrivenFrame driven;
+  driven.port = port;
+  size_t l3 = (bytes.size() > 14 && bytes[12] == 0x81 && bytes[13] == 0x00) ? 18 : 14;
+  driven.payload_off = l3 + 28;
+  driven.frame.bytes = bytes;
+  driven.frame.not_before = not_before;
+  driven.frame.corrupt_fcs = corrupt;
+  driven.frame.error_at = error_at;
+  driven.frame.gap_before = gaps;
+  driven.frame.id = int(driven_.size());
+  if (bytes.size() > driven.payload_off) {
+    std::vector<uint8_t> key(1, uint8_t(port / 2));
+    key.insert(key.end(), bytes.begin() + long(driven.payload_off), bytes.end());
+    copies_[key].push_back(driven.frame.id);
+  }
+  rx_[port].push(driven.frame);
+  driven_.push_back(driven);
+}
+
+void Harness::enqueue_packets(const std::vector<PcapPacket>& packets, const std::string& lines, uint64_t skew,
+                              const std::map<int, int>& bad_fcs, const std::map<int, std::vector<int>>& gaps,
+                              const std::map<int, int>& errors) {
+  uint64_t base_time = packets.empty() ? 0 : packets.front().time_ns;
+  for (size_t i = 0; i < packets.size(); i++) {
+    uint64_t at = cycle_ + uint64_t(double(packets[i].time_ns - base_time) / kClockPeriodNs);
+    int index = int(i);
+    std::vector<int> gap_list = gaps.count(index) ? gaps.at(index) : std::vector<int>();
+    int error_at = errors.count(index) ? errors.at(index) : -1;
+    bool corrupt = bad_fcs.count(index) != 0;
+    for (char line : lines) {
+      int port = line == 'a' ? 0 : line == 'b' ? 1 : line == 'c' ? 2 : 3;
+      if (port >= kFeedPorts) continue;
+      if (port % 2 == 1 && opt_.drop_b > 0.0 &&
+          std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < opt_.drop_b)
+        continue;
+      push_frame(port, packets[i].data, at + (port % 2 ? skew : 0), corrupt, error_at, gap_list);
+    }
+  }
+}
+
+// Ethernet, IPv4 and UDP around a feed payload
+static std::vector<uint8_t> udp_frame(const std::vector<uint8_t>& payload, uint32_t group, uint16_t port) {
+  std::vector<uint8_t> frame = {0x01, 0x00, 0x5E, uint8_t((group >> 16) & 0x7F), uint8_t(group >> 8), uint8_t(group),
+                                0x02, 0x00, 0x00, 0x00, 0x00, 0x01, 0x08, 0x00};
+  size_t ip_len = 28 + payload.size();
+  uint8_t ip[20] = {0x45, 0, uint8_t(ip_len >> 8), uint8_t(ip_len), 0, 0, 0x40, 0, 64, 17, 0, 0,
+                    10, 0, 0, 1, uint8_t(group >> 24), uint8_t(group >> 16), uint8_t(group >> 8), uint8_t(group)};
+  uint32_t sum = 0;
+  for (int i = 0; i < 20; i += 2) sum += uint32_t(ip[i]) << 8 | ip[i + 1];
+  while (sum >> 16) sum = (sum & 0xFFFF) + (sum >> 16);
+  ip[10] = uint8_t(~sum >> 8);
+  ip[11] = uint8_t(~sum);
+  frame.insert(frame.end(), ip, ip + 20);
+  size_t udp_len = 8 + payload.size();
+  uint8_t udp[8] = {0x75, 0x30, uint8_t(port >> 8), uint8_t(port), uint8_t(udp_len >> 8), uint8_t(udp_len), 0, 0};
+  frame.insert(frame.end(), udp, udp + 8);
+  frame.insert(frame.end(), payload.begin(), payload.end());
+  while (frame.size() < 60) frame.push_back(0);
+  return frame;
+}
+
+// Back-to-back Layout A packets of 16-byte quotes and trades at line rate
+void Harness::generate_burst16() {
+  uint32_t seq = 0;
+  std::uniform_int_distribution<int> messages(1, 20);
+  std::uniform_int_distribution<int> instrument(0, kStdInstruments - 1);
+  std::uniform_int_distribution<int> size(0, 65535);
+  std::uniform_int_distribution<int> move(-40, 40);
+  std::vector<PcapPacket> packets[kFeeds];
+  for (int n = 0; n < opt_.packets; n++) {
+    int count = messages(rng_);
+    std::vector<uint8_t> payload(16, 0);
+    for (int i = 0; i < 4; i++) payload[4 + i] = uint8_t(seq >> (8 * i));
+    payload[8] = uint8_t(count);
+    payload[9] = uint8_t(count >> 8);
+    for (int m = 0; m < count; m++) {
+      uint8_t msg[16] = {};
+      int instr = instrument(rng_);
+      bool quote = (rng_() & 1) != 0;
+      msg[0] = 16;
+      msg[1] = quote ? 0x51 : 0x54;
+      msg[2] = uint8_t(instr);
+      msg[3] = uint8_t(instr >> 8);
+      int32_t price = 10000 + move(rng_);
+      for (int i = 0; i < 4; i++) msg[4 + i] = uint8_t(uint32_t(price) >> (8 * i));
+      uint32_t amount = uint32_t(size(rng_));
+      if (quote) {
+        int32_t ask = price + 5 + (move(rng_) & 15);
+        msg[8] = uint8_t(amount);
+        msg[9] = uint8_t(amount >> 8);
+        for (int i = 0; i < 4; i++) msg[10 + i] = uint8_t(uint32_t(ask) >> (8 * i));
+        uint32_t ask_size = uint32_t(size(rng_));
+        msg[14] = uint8_t(ask_size);
+        msg[15] = uint8_t(ask_size >> 8);
+      } else {
+        for (int i = 0; i < 4; i++) msg[8 + i] = uint8_t(amount >> (8 * i));
+        for (int i = 0; i < 4; i++) msg[12 + i] = uint8_t(rng_());
+      }
+      payload.insert(payload.end(), msg, msg + 16);
+    }
+    seq += uint32_t(count);
+
+    for (int f = 0; f < kFeeds; f++) {
+      PcapPacket packet;
+      packet.data = udp_frame(payload, kStdGroup + uint32_t(f), uint16_t(kStdUdpPort + f));
+      packets[f].push_back(packet);
+    }
+  }
+
+  // line B lags line A by a few cycles
+  uint64_t skew = rng_() % 24;
+  for (int f = 0; f < kFeeds; f++) enqueue_packets(packets[f], f == 0 ? "ab" : "cd", skew, {}, {}, {});
+}
+
+// ----------------------------------------------------------------------------
+// Host operations
+// ----------------------------------------------------------------------------
+void Harness::access(bool write, uint32_t addr, uint32_t data, uint8_t user, int want_resp, bool compare,
+                     uint32_t want_value, bool has_value) {
+  auto issued = std::make_shared<bool>(false);
+  auto finished = std::make_shared<bool>(false);
+  steps_.push_back([=]() {
+    if (!*issued) {
+      *issued = true;
+      AxilAccess a;
+      a.write = write;
+      a.addr = addr;
+      a.data = data;
+      a.user = user;
+      a.done = [=](int resp, uint32_t rdata, uint64_t) {
+        *finished = true;
+        std::string what = std::string(write ? "write " : "read ") + hex32(addr) + " user " + hex32(user);
+        if (resp != expect_resp_)
+          fail(what + ": response " + std::to_string(resp) + ", model " + std::to_string(expect_resp_));
+        if (want_resp >= 0 && expect_resp_ != want_resp)
+          fail(what + ": model gives response " + std::to_string(expect_resp_) + ", test expects " +
+               std::to_string(want_resp));
+        if (!write && compare && ((rdata ^ expect_data_) & expect_mask_))
+          fail(what + ": read " + hex32(rdata) + ", model " + hex32(expect_data_) + " mask " + hex32(expect_mask_));
+        if (!write && has_value && rdata != want_value)
+          fail(what + ": read " + hex32(rdata) + ", test expects " + hex32(want_value));
+      };
+      axil_.push(a);
+    }
+    return *finished;
+  });
+}
+
+void Harness::poll_status(int window, uint8_t user, const std::string& what) {
+  uint32_t addr = uint32_t(window) << 16 | 0x0148;
+  auto polls = std::make_shared<uint64_t>(0);
+  auto pending = std::make_shared<bool>(false);
+  auto done = std::make_shared<bool>(false);
+  steps_.push_back([=]() {
+    if (*done) return true;
+    if (!*pending) {
+      *pending = true;
+      AxilAccess a;
+      a.addr = addr;
+      a.user = user;
+      a.done = [=](int resp, uint32_t rdata, uint64_t) {
+        *pending = false;
+        if (resp != 0) fail(what + ": CMD_STATUS read refused");
+        if (!(rdata & 1)) {
+          *done = true;
+          uint32_t model_status = 0, mask = 0;
+          // the model finished the command when CMD was accepted
+          model_.axil_read(addr, user, model_status, mask);
+          if ((rdata & 0x6) != (model_status & 0x6))
+            fail(what + ": CMD_STATUS " + hex32(rdata) + ", model " + hex32(model_status));
+        } else if (++*polls > kPollLimit) {
+          *done = true;
+          fail(what + ": command still busy");
+        }
+      };
+      axil_.push(a);
+    }
+    return false;
+  });
+}
+
+void Harness::table(int window, int unit, int tbl, uint32_t index, const Wide& data, bool write, bool load,
+                    int want_error) {
+  uint8_t user = window == 0 ? kAdmin : uint8_t(window - 1);
+  uint32_t base = uint32_t(window) << 16;
+  char label[96];
+  std::snprintf(label, sizeof label, "table %s unit %d table %d index %u window %d", write ? "write" : "read",
+                unit, tbl, index, window);
+  std::string what = label;
+
+  if (load) {
+    for (int i = 0; i < kStagingWords; i++) {
+      if (staging_valid_[window] && staging_[window].word[i] == data.word[i]) continue;
+      access(true, base + 0x100 + 4 * i, data.word[i], user, 0, false);
+    }
+    staging_[window] = data;
+    staging_valid_[window] = true;
+  }
+  access(true, base + 0x140, index, user, 0, false);
+  uint32_t cmd = uint32_t(tbl) | uint32_t(unit) << 4 | uint32_t(write) << 12;
+  access(true, base + 0x144, cmd, user, 0, false);
+  poll_status(window, user, what);
+  if (want_error >= 0) {
+    steps_.push_back([=]() {
+      uint32_t status = 0, mask = 0;
+      model_.axil_read(base + 0x148, user, status, mask);
+      if (int((status >> 1) & 1) != want_error) fail(what + ": model and test disagree on the refusal");
+      return true;
+    });
+  }
+  if (!write) {
+    staging_valid_[window] = false;
+    for (int i = 0; i < kStagingWords; i++) access(false, base + 0x100 + 4 * i, 0, user, 0, true);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Test script
+// ----------------------------------------------------------------------------
+bool Harness::load_script(const std::string& path) {
+  std::ifstream in(path);
+  if (!in) {
+    fail("cannot read " + path);
+    return false;
+  }
+  std::string line;
+  int line_number = 0;
+  while (std::getline(in, line)) {
+    line_number++;
+    size_t hash = line.find('#');
+    if (hash != std::string::npos) line.resize(hash);
+    if (line.find_first_not_of(" \t\r") == std::string::npos) continue;
+    if (!parse_line(line)) {
+      fail(path + ":" + std::to_string(line_number) + ": cannot parse '" + line + "'");
+      return false;
+    }
+  }
+  return true;
+}
+
+bool Harness::parse_line(const std::string& line) {
+  std::istringstream in(line);
+  std::vector<std::string> words;
+  std::map<std::string, std::string> keys;
+  for (std::string word; in >> word;) {
+    size_t eq = word.find('=');
+    if (eq != std::string::npos)
+      keys[word.substr(0, eq)] = word.substr(eq + 1);
+    else
+      words.push_back(word);
+  }
+  const std::string& op = words[0];
+  auto key = [&](const std::string& name, int64_t fallback) {
+    return keys.count(name) ? int64_t(number(keys[name])) : fallback;
+  };
+  auto window_of = [&](const std::string& text) { return text == "g" ? 0 : 1 + int(number(text)); };
+  auto resp_of = [&]() {
+    if (!keys.count("resp")) return -1;
+    return keys["resp"] == "slverr" ? kSlvErr : kOkay;
+  };
+
+  if (op == "w" && words.size() == 3) {
+    uint32_t addr = uint32_t(number(words[1]));
+    uint8_t user = uint8_t(key("u", (addr >> 16) == 0 ? kAdmin : int((addr >> 16) - 1)));
+    access(true, addr, uint32_t(number(words[2])), user, resp_of(), false);
+    int window = int(addr >> 16);
+    if (window <= kStrats) staging_valid_[window] = false;
+  } else if (op == "r" && words.size() == 2) {
+    uint32_t addr = uint32_t(number(words[1]));
+    uint8_t user = uint8_t(key("u", (addr >> 16) == 0 ? kAdmin : int((addr >> 16) - 1)));
+    bool has_value = keys.count("val") != 0;
+    access(false, addr, 0, user, resp_of(), true, uint32_t(key("val", 0)), has_value);
+  } else if ((op == "tw" || op == "tr") && words.size() >= 5) {
+    Wide data;
+    for (size_t i = 5; i < words.size() && i - 5 < size_t(kStagingWords); i++)
+      data.word[i - 5] = uint32_t(number(words[i]));
+    table(window_of(words[1]), int(number(words[2])), int(number(words[3])), uint32_t(number(words[4])), data,
+          op == "tw", words.size() > 5, int(key("err", -1)));
+  } else if (op == "switch" && words.size() == 2) {
+    int s = int(number(words[1]));
+    uint32_t base = uint32_t(1 + s) << 16;
+    access(true, base + 0x0004, 1, uint8_t(s), kOkay, false);
+    auto polls = std::make_shared<uint64_t>(0);
+    auto pending = std::make_shared<bool>(false);
+    auto done = std::make_shared<bool>(false);
+    steps_.push_back([=]() {
+      if (*done) return true;
+      if (!*pending) {
+        *pending = true;
+        AxilAccess a;
+        a.addr = base;
+        a.user = uint8_t(s);
+        a.done = [=](int, uint32_t rdata, uint64_t) {
+          *pending = false;
+          if (!(rdata & 2)) *done = true;
+          if (++*polls > kPollLimit) {
+            *done = true;
+            fail("bank switch of strategy " + std::to_string(s) + " still pending");
+          }
+        };
+        axil_.push(a);
+      }
+      return false;
+    });
+  } else if (op == "wait" && words.size() == 2) {
+    auto until = std::make_shared<uint64_t>(0);
+    uint64_t cycles = number(words[1]);
+    steps_.push_back([=]() {
+      if (*until == 0) *until = cycle_ + cycles;
+      return cycle_ >= *until;
+    });
+  } else if (op == "feed" && words.size() == 2) {
+    std::string path = words[1];
+    if (path.find('/') == std::string::npos && !opt_.config.empty()) {
+      size_t slash = opt_.config.rfind('/');
+      if (slash != std::string::npos) path = opt_.config.substr(0, slash + 1) + path;
+    }
+    std::string lines = keys.count("lines") ? keys["lines"] : "ab";
+    uint64_t skew = uint64_t(key("skew", 0));
+    std::map<int, int> bad_fcs, errors;
+    std::map<int, std::vector<int>> gaps;
+    auto pairs = [&](const std::string& name, std::function<void(int, int)> add) {
+      if (!keys.count(name)) return;
+      std::stringstream list(keys[name]);
+      for (std::string item; std::getline(list, item, ',');) {
+        size_t colon = item.find(':');
+        add(int(number(item.substr(0, colon))),
+            colon == std::string::npos ? 0 : int(number(item.substr(colon + 1))));
+      }
+    };
+    pairs("badfcs", [&](int i, int) { bad_fcs[i] = 1; });
+    pairs("gap", [&](int i, int b) { gaps[i].push_back(b); });
+    pairs("err", [&](int i, int b) { errors[i] = b; });
+    bool after_write = keys.count("after") && keys["after"] == "write";
+    steps_.push_back([=]() {
+      std::vector<PcapPacket> packets;
+      std::string error;
+      if (!pcap_read(path, packets, error)) {
+        fail(error);
+        return true;
+      }
+      // with after=write the frames start in the cycle after the next write is accepted
+      if (after_write)
+        on_next_write_ = [=]() { enqueue_packets(packets, lines, skew, bad_fcs, gaps, errors); };
+      else
+        enqueue_packets(packets, lines, skew, bad_fcs, gaps, errors);
+      return true;
+    });
+  } else if (op == "gen" && words.size() == 2 && words[1] == "burst16") {
+    steps_.push_back([=]() {
+      generate_burst16();
+      return true;
+    });
+  } else if (op == "drain") {
+    steps_.push_back([=]() {
+      for (int p = 0; p < kPorts; p++)
+        if (!rx_[p].idle()) return false;
+      if (!axil_.idle() || !to_model_.empty()) return false;
+      if (cycle_ < last_tx_activity_ + kDrainQuietCycles || cycle_ < last_rx_activity_ + kDrainQuietCycles)
+        return false;
+      match_orders();
+      close_orders(false);
+      return true;
+    });
+  } else if (op == "reset" || op == "reset-now") {
+    // reset at once (mid-traffic) or after the traffic has drained
+    bool now = op == "reset-now";
+    uint64_t hold = uint64_t(key("cycles", 5));
+    auto state = std::make_shared<int>(0);
+    auto release = std::make_shared<uint64_t>(0);
+    steps_.push_back([=]() {
+      if (*state == 0) {
+        if (!now) {
+          for (int p = 0; p < kPorts; p++)
+            if (!rx_[p].idle()) return false;
+          if (cycle_ < last_tx_activity_ + kDrainQuietCycles) return false;
+        }
+        // orders cut off by a reset in mid-traffic cannot be checked
+        if (now) {
+          seen_.clear();
+          close_orders(true);
+        } else {
+          match_orders();
+          close_orders(false);
+        }
+        for (int p = 0; p < kPorts; p++) {
+          tx_[p] = XgmiiMonitor();
+          tx_[p].setup(rng_, opt_.tx_gap_rate);
+          tx_seen_[p] = 0;
+        }
+        top_->rst_n = 0;
+        in_reset_ = true;
+        for (Bucket& bucket : bucket_) bucket = Bucket{0, cycle_};
+        next_seq_.clear();
+        axil_.clear();
+        model_.reset();
+        for (bool& valid : staging_valid_) valid = false;
+        for (int p = 0; p < kPorts; p++) {
+          rx_[p] = XgmiiDriver();
+          rx_[p].setup(rng_, opt_.rx_gap_rate);
+        }
+        for (int p = 0; p < kPorts; p++) sent_seen_[p] = 0;
+        to_model_.clear();
+        *release = cycle_ + hold;
+        *state = 1;
+        return false;
+      }
+      if (*state == 1 && cycle_ >= *release) {
+        top_->rst_n = 1;
+        reset_release_ = cycle_;
+        *state = 2;
+
+        // an access in the first cycle after reset must be accepted in that cycle
+        AxilAccess a;
+        a.addr = 0x0000;
+        a.user = kAdmin;
+        a.not_before = cycle_ + 2;
+        a.must_accept_at_once = true;
+        a.done = [this](int resp, uint32_t rdata, uint64_t) {
+          if (resp != kOkay || rdata != 0x55540001) fail("first access after reset read " + hex32(rdata));
+        };
+        axil_.push(a);
+        return false;
+      }
+      if (*state == 2 && cycle_ >= reset_release_ + 2) {
+        in_reset_ = false;
+        return true;
+      }
+      return false;
+    });
+  } else if (op == "on-start" && words.size() == 6 && words[3] == "w") {
+    // a register write timed from the next Start character on a port
+    int port = int(number(words[1]));
+    uint64_t delay = number(words[2]);
+    uint32_t addr = uint32_t(number(words[4]));
+    uint32_t data = uint32_t(number(words[5]));
+    auto armed = std::make_shared<bool>(true);
+    watchers_.push_back([=]() {
+      if (!*armed || !tx_[port].in_frame()) return;
+      *armed = false;
+      AxilAccess a;
+      a.write = true;
+      a.addr = addr;
+      a.data = data;
+      a.user = kAdmin;
+      a.not_before = cycle_ + delay;
+      a.done = [=](int resp, uint32_t, uint64_t) {
+        if (resp != expect_resp_) fail("timed write " + hex32(addr) + " response differs from the model");
+      };
+      axil_.push(a);
+    });
+  } else if (op == "allow" && words.size() == 2 && words[1] == "queue_full") {
+    opt_.allow_queue_full = true;
+  } else if (op == "check") {
+    steps_.push_back([=]() {
+      final_reads();
+      return true;
+    });
+  } else {
+    return false;
+  }
+  return true;
+}
+
+// ----------------------------------------------------------------------------
+// Order matching
+// ----------------------------------------------------------------------------
+void Harness::match_orders() {
+  order_done_.resize(model_.orders.size(), 0);
+  std::stable_sort(seen_.begin(), seen_.end(),
+                   [](const SeenFrame& a, const SeenFrame& b) { return a.frame.start_cycle < b.frame.start_cycle; });
+
+  for (const SeenFrame& seen : seen_) {
+    const TxFrame& frame = seen.frame;
+    int order_port = seen.port - kFeedPorts;
+    char where[96];
+    std::snprintf(where, sizeof where, "order port %d frame at cycle %llu", order_port,
+                  (unsigned long long)frame.start_cycle);
+    if (order_port < 0) continue;
+    if (!frame.problem.empty()) fail(std::string(where) + ": " + frame.problem);
+    if (!frame.aborted && !frame.fcs_ok) fail(std::string(where) + ": bad FCS");
+    if (!frame.aborted && pcap_out_.is_open())
+      pcap_out_.write(uint64_t(double(frame.start_cycle) * kClockPeriodNs), frame.bytes);
+
+    // the oldest open order of each strategy, or any open one if queues may overflow
+    int found = -1;
+    std::vector<int> first_open(kStrats, -1);
+    for (size_t i = 0; i < model_.orders.size(); i++) {
+      const ModelOrder& order = model_.orders[i];
+      if (order_done_[i] || order.reason != kPass || order.order_port != order_port) continue;
+      if (first_open[order.strat] < 0) first_open[order.strat] = int(i);
+      else if (!opt_.allow_queue_full) continue;
+      std::vector<uint8_t> want = model_.patch_session(order);
+      size_t compare = frame.aborted ? std::min(frame.bytes.size(), want.size()) : want.size();
+      if (!frame.aborted && frame.bytes.size() != want.size()) continue;
+      bool same = true;
+      for (size_t b = 0; b < compare && same; b++)
+        if (b != 50 && b != 51 && frame.bytes[b] != want[b]) same = false;
+      if (same) {
+        found = int(i);
+        break;
+      }
+    }
+    if (found < 0) {
+      uint32_t seq = frame.bytes.size() >= 42 ? uint32_t(frame.bytes[38]) << 24 | frame.bytes[39] << 16 |
+                                                    frame.bytes[40] << 8 | frame.bytes[41]
+                                              : 0;
+      auto word = [&](size_t at) {
+        return at + 4 <= frame.bytes.size() ? uint32_t(frame.bytes[at]) << 24 | uint32_t(frame.bytes[at + 1]) << 16 |
+                                                  uint32_t(frame.bytes[at + 2]) << 8 | frame.bytes[at + 3]
+                                            : 0u;
+      };
+      fail(std::string(where) + ": no open model order matches (length " + std::to_string(frame.bytes.size()) +
+           ", TCP sequence " + hex32(seq) + ", words at 56 and 60 " + hex32(word(56)) + " " + hex32(word(60)) +
+           (frame.aborted ? ", aborted" : "") + ")");
+      continue;
+    }
+
+    // orders of that strategy passed over were rejected for a full queue
+    const ModelOrder& order = model_.orders[size_t(found)];
+    for (size_t i = 0; i < size_t(found); i++) {
+      ModelOrder& skipped = model_.orders[i];
+      if (order_done_[i] || skipped.reason != kPass || skipped.strat != order.strat) continue;
+      order_done_[i] = 1;
+      skipped.reason = kRejQueue;
+      model_.add_reject(skipped.strat);
+      model_.release(skipped.risk_slot, skipped.qty);
+      orders_queue_rejected_++;
+    }
+    order_done_[size_t(found)] = 1;
+
+    if (frame.aborted) {
+      model_.release(order.risk_slot, order.qty);
+      orders_aborted_++;
+      continue;
+    }
+
+    // TCP checksum over the pseudo header must verify
+    const std::vector<uint8_t>& b = frame.bytes;
+    size_t ip_len = size_t(b[16]) << 8 | b[17];
+    uint32_t sum = 6 + uint32_t(ip_len - 20);
+    for (size_t i = 26; i < 34; i += 2) sum += uint32_t(b[i]) << 8 | b[i + 1];
+    for (size_t i = 34; i < 14 + ip_len; i += 2) sum += uint32_t(b[i]) << 8 | (i + 1 < 14 + ip_len ? b[i + 1] : 0);
+    while (sum >> 16) sum = (sum & 0xFFFF) + (sum >> 16);
+    if (sum != 0xFFFF) fail(std::string(where) + ": TCP checksum does not verify");
+
+    // limits and bucket of the strategy, independent of the model's decision
+    Model::Limits limit = model_.limits(order.strat);
+    int64_t price = int32_t(order.price);
+    uint64_t abs_price = uint64_t(price < 0 ? -price : price);
+    if (limit.kill || order.qty == 0 || order.qty > limit.max_qty || abs_price * order.qty > limit.notional)
+      fail(std::string(where) + ": order of strategy " + std::to_string(order.strat) + " breaks a limit");
+    Bucket& bucket = bucket_[order.strat];
+    uint64_t full = uint64_t(limit.depth) << 16;
+    bucket.level = std::min(full, bucket.level + uint64_t(limit.rate) * (frame.start_cycle - bucket.cycle));
+    bucket.cycle = frame.start_cycle;
+    if (bucket.level < 0x10000)
+      fail(std::string(where) + ": strategy " + std::to_string(order.strat) + " sent beyond its bucket");
+    else
+      bucket.level -= 0x10000;
+
+    // contiguous sequence numbers on each session, whatever the model says
+    uint32_t tcp_seq = uint32_t(b[38]) << 24 | uint32_t(b[39]) << 16 | uint32_t(b[40]) << 8 | b[41];
+    auto next = next_seq_.find(order.session);
+    if (next != next_seq_.end() && next->second != tcp_seq)
+      fail(std::string(where) + ": session " + std::to_string(order.session) + " sequence " + hex32(tcp_seq) +
+           " after " + hex32(next->second));
+    next_seq_[order.session] = tcp_seq + uint32_t(b.size() - 54);
+
+    model_.session_advance(order.session, uint32_t(b.size() - 54), false);
+    model_.order_sent(order.strat, seen.port);
+    orders_sent_++;
+
+    // reaction from the earliest copy of the deciding byte
+    const DrivenFrame& decider = driven_[size_t(order.frame_id)];
+    std::vector<uint8_t> payload(1, uint8_t(decider.port / 2));
+    payload.insert(payload.end(), decider.frame.bytes.begin() + long(decider.payload_off), decider.frame.bytes.end());
+    uint64_t decide = order.decide_cycle;
+    std::string copy_cycles;
+    for (int id : copies_[payload]) {
+      const DrivenFrame& copy = driven_[size_t(id)];
+      for (const RxSent& sent : rx_[copy.port].sent) {
+        if (sent.id != id) continue;
+        uint64_t at = sent.byte_cycle(copy.payload_off + order.decide_offset);
+        decide = std::min(decide, at);
+        copy_cycles += " port " + std::to_string(copy.port) + " at " + std::to_string(at);
+      }
+    }
+    int reaction = int(frame.start_cycle - decide);
+    reaction_all_max_ = std::max(reaction_all_max_, reaction);
+    bool idle_port = port_last_end_[size_t(seen.port)] + 4 <= decide;
+    if (idle_port && !order.held) reaction_max_ = std::max(reaction_max_, reaction);
+    if (opt_.verbose)
+      std::printf("order strat %d message %u price %d qty %u decide byte %zu at %llu start %llu reaction %d%s\n",
+                  order.strat, order.msg_seq, int32_t(order.price), order.qty, order.decide_offset,
+                  (unsigned long long)decide, (unsigned long long)frame.start_cycle, reaction,
+                  !idle_port ? " (port busy)" : order.held ? " (held)" : "");
+    if (opt_.verbose) std::printf("  deciding byte on%s\n", copy_cycles.c_str());
+    port_last_end_[size_t(seen.port)] = frame.end_cycle;
+  }
+  seen_.clear();
+}
+
+// Orders the wire never carried: rejected for a full queue where that is
+// allowed, lost otherwise, and void when a reset cut them off.
+void Harness::close_orders(bool void_them) {
+  order_done_.resize(model_.orders.size(), 0);
+  for (size_t i = 0; i < model_.orders.size(); i++) {
+    if (order_done_[i]) continue;
+    ModelOrder& order = model_.orders[i];
+    if (order.reason != kPass) continue;
+    order_done_[i] = 1;
+    if (void_them) {
+      orders_void_++;
+    } else if (opt_.allow_queue_full) {
+      order.reason = kRejQueue;
+      model_.add_reject(order.strat);
+      model_.release(order.risk_slot, order.qty);
+      orders_queue_rejected_++;
+    } else {
+      char text[160];
+      std::snprintf(text, sizeof text, "missing order: strategy %d message %u way %d price %d qty %u", order.strat,
+                    order.msg_seq, order.way, int32_t(order.price), order.qty);
+      fail(text);
+    }
+  }
+}
+
+void Harness::final_reads() {
+  // counters
+  for (int p = 0; p < kPorts; p++)
+    for (uint32_t offset : {0x0Cu, 0x10u, 0x14u}) access(false, 0x0400 + 32 * p + offset, 0, kAdmin, kOkay, true);
+  for (int f = 0; f < kFeeds; f++)
+    for (uint32_t offset : {0x14u, 0x18u, 0x1Cu}) access(false, 0x0800 + 64 * f + offset, 0, kAdmin, kOkay, true);
+  access(false, 0x000C, 0, kAdmin, kOkay, true);
+  for (int s = 0; s < kStrats; s++)
+    for (uint32_t offset : {0x200u, 0x204u, 0x208u})
+      access(false, uint32_t(1 + s) << 16 | offset, 0, uint8_t(s), kOkay, true);
+}
+
+// ----------------------------------------------------------------------------
+// Main loop
+// ----------------------------------------------------------------------------
+int Harness::run() {
+  // reset from random state, with rst_n falling before the first clock edge
+  top_->clk = 0;
+  top_->rst_n = 1;
+  top_->eval();
+  top_->rst_n = 0;
+  top_->eval();
+
+  // Flops whose random power-up value already matches reset see no edge, so
+  // checkers start only once two clock edges have reset them.
+  for (int i = 0; i < 8; i++) {
+    if (i == 2) context_->assertOn(true);
+    tick();
+  }
+  top_->rst_n = 1;
+  reset_release_ = cycle_;
+  for (int i = 0; i < 2; i++) tick();
+  in_reset_ = false;
+
+  std::string config = opt_.config;
+  if (!config.empty()) load_script(config);
+  if (!opt_.feed.empty()) {
+    if (opt_.feed == "gen:burst16") {
+      parse_line("gen burst16");
+    } else {
+      parse_line("feed " + opt_.feed);
+    }
+    parse_line("drain");
+  }
+  parse_line("drain");
+  parse_line("check");
+  parse_line("drain");
+
+  while (!steps_.empty() && cycle_ < opt_.max_cycles) {
+    while (!steps_.empty() && steps_.front()()) steps_.pop_front();
+    for (auto& watcher : watchers_) watcher();
+    if (steps_.empty()) break;
+    tick();
+  }
+  if (cycle_ >= opt_.max_cycles) fail("watchdog: run did not finish in " + std::to_string(opt_.max_cycles) + " cycles");
+  if (opt_.verbose)
+    for (const ModelOrder& order : model_.orders)
+      std::printf("model order %d: feed %d message %u strategy %d way %d price %d qty %u side %d reason %d "
+                  "decide byte %zu cycle %llu\n",
+                  order.number, order.feed, order.msg_seq, order.strat, order.way, int32_t(order.price), order.qty,
+                  order.side, order.reason, order.decide_offset, (unsigned long long)order.decide_cycle);
+  if (axil_.late_accepts) fail("register access in the first cycle after reset was not accepted at once");
+  for (const std::string& error : model_.errors) fail("model: " + error);
+  top_->final();
+
+  std::printf("%s: %llu cycles, %llu messages, %llu fired, %llu sent, %llu queue-full, %llu aborted, %llu void\n",
+              opt_.name.c_str(), (unsigned long long)cycle_, (unsigned long long)model_.stats.messages,
+              (unsigned long long)model_.stats.fires, (unsigned long long)orders_sent_,
+              (unsigned long long)orders_queue_rejected_, (unsigned long long)orders_aborted_,
+              (unsigned long long)orders_void_);
+  std::printf("reaction max %d cycles\n", reaction_max_);
+  if (reaction_all_max_ != reaction_max_)
+    std::printf("reaction max %d cycles including orders that waited for the port\n", reaction_all_max_);
+  if (reaction_max_ > kReactionTarget)
+    fail("reaction " + std::to_string(reaction_max_) + " cycles over the target of " +
+         std::to_string(kReactionTarget));
+  if (failures_.empty()) {
+    std::printf("PASS %s\n", opt_.name.c_str());
+    return 0;
+  }
+  std::printf("FAIL %s: %s\n", opt_.name.c_str(), failures_.front().c_str());
+  return 1;
+}
+
+// ----------------------------------------------------------------------------
+// Command line
+// ----------------------------------------------------------------------------
+int main(int argc, char** argv) {
+  Options opt;
+  std::string self = argv[0];
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    auto next = [&]() { return i + 1 < argc ? std::string(argv[++i]) : std::string(); };
+    if (arg == "--feed") opt.feed = next();
+    else if (arg == "--config") opt.config = next();
+    else if (arg == "--pcap-out") opt.pcap_out = next();
+    else if (arg == "--name") opt.name = next();
+    else if (arg == "--seed") opt.seed = number(next());
+    else if (arg == "--drop-b") opt.drop_b = std::atof(next().c_str());
+    else if (arg == "--rx-gaps") opt.rx_gap_rate = std::atof(next().c_str());
+    else if (arg == "--tx-gaps") opt.tx_gap_rate = std::atof(next().c_str());
+    else if (arg == "--axi-ready") opt.axi_ready = std::atof(next().c_str());
+    else if (arg == "--packets") opt.packets = int(number(next()));
+    else if (arg == "--max-cycles") opt.max_cycles = number(next());
+    else if (arg == "--allow-queue-full") opt.allow_queue_full = true;
+    else if (arg == "-v" || arg == "--verbose") opt.verbose = true;
+    else if (arg.rfind("+verilator", 0) == 0) continue;
+    else {
+      std::fprintf(stderr, "unknown option %s\n", arg.c_str());
+      return 2;
+    }
+  }
+
+  // without a script the run uses the standard set-up beside the binary
+  if (opt.config.empty()) {
+    size_t slash = self.rfind('/');
+    opt.config = (slash == std::string::npos ? std::string(".") : self.substr(0, slash)) + "/std.cfg";
+  }
+  if (opt.feed == "gen:burst16") opt.allow_queue_full = true;
+  Harness harness(opt);
+  return harness.run();
+}

@@ -1,0 +1,1137 @@
+// ============================================================================
+// ut_model.cpp : transaction-level model of the whole path
+// ============================================================================
+#include "ut_model.h"
+
+#include <algorithm>
+#include <cstdio>
+
+// ----------------------------------------------------------------------------
+// Constants of the specification
+// ----------------------------------------------------------------------------
+namespace {
+
+constexpr uint32_t kIdValue = 0x55540001;
+constexpr uint32_t kTimeIncrReset = 0x031A6032;
+constexpr int kBookRoleFirst = 2;
+constexpr int kOpdZero = 31;
+constexpr int kCmpTrue = 0;
+constexpr int kCmpFalse = 7;
+constexpr uint64_t kBucketUnit = 65536;
+
+// The risk gate sees an order about ten cycles after its deciding byte. Only
+// the token bucket depends on this, and the bucket tests leave many cycles of
+// margin on each side.
+constexpr uint64_t kRiskDelay = 10;
+
+uint64_t get_bytes(const std::vector<uint8_t>& bytes, size_t at, int width, bool big) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    uint64_t byte = bytes[at + i];
+    if (big)
+      value = (value << 8) | byte;
+    else
+      value |= byte << (8 * i);
+  }
+  return value;
+}
+
+int64_t sign_extend(uint64_t value, int bits) {
+  if (bits >= 64) return int64_t(value);
+  uint64_t sign = 1ull << (bits - 1);
+  value &= (1ull << bits) - 1;
+  return int64_t((value ^ sign) - sign);
+}
+
+uint16_t csum_add(uint32_t sum, const std::vector<uint8_t>& bytes, size_t from, size_t to) {
+  for (size_t i = from; i < to; i += 2) {
+    uint32_t word = uint32_t(bytes[i]) << 8;
+    if (i + 1 < to) word |= bytes[i + 1];
+    sum += word;
+  }
+  while (sum >> 16) sum = (sum & 0xFFFF) + (sum >> 16);
+  return uint16_t(sum);
+}
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// Staging data
+// ----------------------------------------------------------------------------
+uint64_t Wide::get(int lsb, int width) const {
+  uint64_t value = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    value |= uint64_t((word[bit / 32] >> (bit % 32)) & 1) << i;
+  }
+  return value;
+}
+
+void Wide::set(int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1)
+      word[bit / 32] |= mask;
+    else
+      word[bit / 32] &= ~mask;
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Reset
+// ----------------------------------------------------------------------------
+Model::Model() {
+  for (Feed& feed : feed_) feed.slot.resize(size_t(kWays) * kRows);
+  for (OrderPort& port : oport_) {
+    port.tmpl.resize(kTemplates);
+    port.tmpl_known.assign(size_t(kTemplates) * 4, 0);
+  }
+  reset();
+}
+
+// Tables keep their contents through reset, registers and queues do not.
+void Model::reset() {
+  for (int p = 0; p < kPorts; p++) {
+    port_[p] = Port();
+    port_reset_[p] = false;
+  }
+  for (Feed& feed : feed_) {
+    feed.next_seq = feed.hole_timeout = feed.age_limit = 0;
+    feed.oor = feed.msgs = feed.dups = 0;
+    feed.held[0].clear();
+    feed.busy_until = 0;
+    feed.held[1].clear();
+  }
+  for (int s = 0; s < kStrats; s++) {
+    strat_[s] = Strat();
+    strat_[s].session = uint32_t(s);
+    strat_[s].row_base = uint32_t(s * kRows / kStrats);
+    strat_[s].row_count = uint32_t(kRows / kStrats);
+  }
+  // Only the listed table memories survive reset, so the decoder tables,
+  // pairs and sessions must be written again.
+  for (Session& session : session_) session.known = false;
+  for (Feed& feed : feed_) {
+    feed.layout.known = false;
+    for (Type& type : feed.type) type.known = false;
+    for (auto& entry : feed.arm) entry.second.pair_known = false;
+  }
+  for (Window& window : window_) window = Window();
+  fw_count_ = 0;
+  time_incr_ = kTimeIncrReset;
+}
+
+// ----------------------------------------------------------------------------
+// AXI4-Lite
+// ----------------------------------------------------------------------------
+bool Model::window_allowed(uint32_t window, uint8_t user) const {
+  if (window == 0) return (user >> 4) & 1;
+  if (window > uint32_t(kStrats)) return false;
+  return (user & 0xF) == window - 1;
+}
+
+int Model::axil_write(uint32_t addr, uint32_t data, uint8_t strb, uint8_t user, uint64_t cycle) {
+  uint32_t window = addr >> 16;
+  uint32_t offset = addr & 0xFFFC;
+  if (!window_allowed(window, user)) {
+    if (fw_count_ != 0xFFFFFFFFu) fw_count_++;
+    return kSlvErr;
+  }
+
+  // strobes merge into the current value
+  uint32_t old = 0, mask = 0;
+  if (window == 0)
+    global_read(offset, old, mask);
+  else
+    strat_read(int(window - 1), offset, old, mask);
+  uint32_t byte_mask = 0;
+  for (int i = 0; i < 4; i++)
+    if ((strb >> i) & 1) byte_mask |= 0xFFu << (8 * i);
+  data = (old & ~byte_mask) | (data & byte_mask);
+
+  bool ok = window == 0 ? global_write(offset, data, cycle) : strat_write(int(window - 1), offset, data, cycle);
+  return ok ? kOkay : kSlvErr;
+}
+
+int Model::axil_read(uint32_t addr, uint8_t user, uint32_t& data, uint32_t& mask) {
+  uint32_t window = addr >> 16;
+  uint32_t offset = addr & 0xFFFC;
+  data = 0;
+  mask = 0xFFFFFFFF;
+  if (!window_allowed(window, user)) {
+    if (fw_count_ != 0xFFFFFFFFu) fw_count_++;
+    return kSlvErr;
+  }
+  if (window == 0)
+    global_read(offset, data, mask);
+  else
+    strat_read(int(window - 1), offset, data, mask);
+  return kOkay;
+}
+
+// ----------------------------------------------------------------------------
+// Global window
+// ----------------------------------------------------------------------------
+bool Model::global_read(uint32_t offset, uint32_t& data, uint32_t& mask) {
+  data = 0;
+  mask = 0xFFFFFFFF;
+  Window& w = window_[0];
+  if (offset == 0x0000) {
+    data = kIdValue;
+  } else if (offset == 0x0004) {
+    data = uint32_t(kFeeds) | uint32_t(kOrderPorts) << 4 | uint32_t(kStrats) << 8 | uint32_t(kSessions) << 13 |
+           uint32_t(UT_SPREAD) << 18;
+  } else if (offset == 0x0008) {
+    for (int p = 0; p < kPorts; p++) data |= uint32_t(port_reset_[p]) << p;
+  } else if (offset == 0x000C) {
+    data = fw_count_;
+  } else if (offset >= 0x0100 && offset < 0x0128) {
+    data = w.data.word[(offset - 0x100) / 4];
+  } else if (offset == 0x0140) {
+    data = w.index;
+  } else if (offset == 0x0148) {
+    data = w.status;
+  } else if (offset >= 0x0400 && offset < 0x0400 + 32u * kPorts) {
+    const Port& port = port_[(offset - 0x400) / 32];
+    switch (offset % 32) {
+      case 0x00: data = port.max_len; break;
+      case 0x04: data = port.group; break;
+      case 0x08: data = port.udp; break;
+      case 0x0C: data = port.rx_frames; break;
+      case 0x10: data = port.rx_bad; break;
+      case 0x14: data = port.tx_frames; break;
+    }
+  } else if (offset >= 0x0800 && offset < 0x0800 + 64u * kFeeds) {
+    const Feed& feed = feed_[(offset - 0x800) / 64];
+    switch (offset % 64) {
+      case 0x08: data = feed.next_seq; mask = 0; break;  // moves with traffic
+      case 0x0C: data = feed.hole_timeout; break;
+      case 0x10: data = feed.age_limit; break;
+      case 0x14: data = feed.oor; break;
+      case 0x18: data = feed.msgs; break;
+      case 0x1C: data = feed.dups; break;
+    }
+  } else if (offset >= 0x1000 && offset < 0x1000 + 64u * kStrats) {
+    const Strat& s = strat_[(offset - 0x1000) / 64];
+    switch (offset % 64) {
+      case 0x00: data = s.session; break;
+      case 0x04: data = s.weight; break;
+      case 0x08: data = s.row_base; break;
+      case 0x0C: data = s.row_count; break;
+      case 0x10: data = s.max_qty; break;
+      case 0x14: data = s.notional_lo; break;
+      case 0x18: data = s.notional_hi; break;
+      case 0x1C: data = s.band; break;
+      case 0x20: data = s.max_exposure; break;
+      case 0x24: data = s.max_position; break;
+      case 0x28: data = s.bucket_rate; break;
+      case 0x2C: data = s.bucket_depth; break;
+      case 0x30: data = s.kill; break;
+    }
+  } else if (offset == 0x3008) {
+    data = time_incr_;
+  } else if (offset >= 0x3000 && offset < 0x3018) {
+    mask = 0;  // time and adjustment values are not predicted
+  }
+  return true;
+}
+
+bool Model::global_write(uint32_t offset, uint32_t data, uint64_t cycle) {
+  Window& w = window_[0];
+  if (offset == 0x0008) {
+    for (int p = 0; p < kPorts; p++) port_reset_[p] = (data >> p) & 1;
+  } else if (offset >= 0x0100 && offset < 0x0128) {
+    w.data.word[(offset - 0x100) / 4] = data;
+  } else if (offset == 0x0140) {
+    w.index = data & 0xFFFF;
+  } else if (offset == 0x0144) {
+    return command(0, data);
+  } else if (offset >= 0x0400 && offset < 0x0400 + 32u * kPorts) {
+    Port& port = port_[(offset - 0x400) / 32];
+    switch (offset % 32) {
+      case 0x00: port.max_len = data & 0xFFFF; break;
+      case 0x04: port.group = data; break;
+      case 0x08: port.udp = data & 0x1FFFF; break;
+    }
+  } else if (offset >= 0x0800 && offset < 0x0800 + 64u * kFeeds) {
+    Feed& feed = feed_[(offset - 0x800) / 64];
+    switch (offset % 64) {
+      case 0x08: feed.next_seq = data; break;
+      case 0x0C: feed.hole_timeout = data; break;
+      case 0x10: feed.age_limit = data & 0xFFFF; break;
+    }
+  } else if (offset >= 0x1000 && offset < 0x1000 + 64u * kStrats) {
+    Strat& s = strat_[(offset - 0x1000) / 64];
+
+    // bring the bucket up to date under the old rate first
+    uint64_t depth = uint64_t(s.bucket_depth) * kBucketUnit;
+    if (cycle > s.bucket_cycle)
+      s.bucket_level = std::min(depth, s.bucket_level + uint64_t(s.bucket_rate) * (cycle - s.bucket_cycle));
+    s.bucket_cycle = cycle;
+
+    switch (offset % 64) {
+      case 0x00: s.session = data & 0xF; break;
+      case 0x04: s.weight = data & 0x7; break;
+      case 0x08: s.row_base = data & 0x1FF; break;
+      case 0x0C: s.row_count = data & 0x3FF; break;
+      case 0x10: s.max_qty = data; break;
+      case 0x14: s.notional_lo = data; break;
+      case 0x18: s.notional_hi = data; break;
+      case 0x1C: s.band = data; break;
+      case 0x20: s.max_exposure = data; break;
+      case 0x24: s.max_position = data; break;
+      case 0x28: s.bucket_rate = data; break;
+      case 0x2C: s.bucket_depth = data & 0xFFFF; break;
+      case 0x30: s.kill = data & 1; break;
+    }
+  } else if (offset == 0x3008) {
+    time_incr_ = data;
+  }
+  return true;
+}
+
+// ----------------------------------------------------------------------------
+// Strategy window
+// ----------------------------------------------------------------------------
+bool Model::strat_read(int s, uint32_t offset, uint32_t& data, uint32_t& mask) {
+  data = 0;
+  mask = 0xFFFFFFFF;
+  Window& w = window_[1 + s];
+  const Strat& st = strat_[s];
+  if (offset == 0x0000) {
+    // the pending bit clears at a packet start that the model does not time
+    data = uint32_t(st.requested) | st.kill << 2;
+    mask = ~0x2u;
+  } else if (offset >= 0x0100 && offset < 0x0128) {
+    data = w.data.word[(offset - 0x100) / 4];
+  } else if (offset == 0x0140) {
+    data = w.index;
+  } else if (offset == 0x0148) {
+    data = w.status;
+  } else if (offset == 0x0200) {
+    data = st.orders;
+  } else if (offset == 0x0204) {
+    data = st.rejects;
+  } else if (offset == 0x0208) {
+    data = st.extra;
+  } else if (offset == 0x020C) {
+    data = st.leg_miss;
+  }
+  return true;
+}
+
+bool Model::strat_write(int s, uint32_t offset, uint32_t data, uint64_t cycle) {
+  Window& w = window_[1 + s];
+  Strat& st = strat_[s];
+  if (offset == 0x0004) {
+    if (data & 1) {
+      st.requested ^= 1;
+      st.switches.push_back({cycle, st.requested});
+    }
+  } else if (offset >= 0x0100 && offset < 0x0128) {
+    w.data.word[(offset - 0x100) / 4] = data;
+  } else if (offset == 0x0140) {
+    w.index = data & 0xFFFF;
+  } else if (offset == 0x0144) {
+    return command(1 + s, data);
+  }
+  return true;
+}
+
+// ----------------------------------------------------------------------------
+// Table commands
+// ----------------------------------------------------------------------------
+bool Model::command(int window, uint32_t cmd) {
+  Window& w = window_[window];
+  int table = int(cmd & 0xF);
+  int unit = int((cmd >> 4) & 0x1F);
+  bool write = (cmd >> 12) & 1;
+  int strat = window - 1;
+  bool ok = false;
+
+  if (unit >= kUnitDec && unit < kUnitDec + kFeeds) {
+    ok = strat < 0 && table_dec(unit - kUnitDec, table, write, w);
+  } else if (unit >= kUnitBook && unit < kUnitBook + kFeeds) {
+    ok = strat < 0 && table == 0 && table_book(unit - kUnitBook, write, w);
+  } else if (unit >= kUnitTrg && unit < kUnitTrg + kFeeds) {
+    ok = table_trg(strat, unit - kUnitTrg, table, write, w);
+  } else if (unit == kUnitRisk) {
+    ok = table == 0 && table_risk(strat, write, w);
+  } else if (unit >= kUnitTxb + kFeedPorts && unit < kUnitTxb + kPorts) {
+    ok = strat < 0 && table_txb(unit - kUnitTxb - kFeedPorts, table, write, w);
+  }
+  w.status = ok ? 0x4 : 0x6;
+  return true;
+}
+
+bool Model::table_dec(int f, int table, bool write, Window& w) {
+  Feed& feed = feed_[f];
+  if (table == 0) {
+    if (w.index != 0) return false;
+    Layout& l = feed.layout;
+    if (write) {
+      l.known = true;
+      l.hdr_len = int(w.data.get(0, 8));
+      l.seq_off = int(w.data.get(8, 8));
+      l.seq_w = int(w.data.get(16, 3)) + 1;
+      l.seq_big = w.data.get(19, 1);
+      l.cnt_off = int(w.data.get(20, 8));
+      l.cnt_w = int(w.data.get(28, 3)) + 1;
+      l.cnt_big = w.data.get(31, 1);
+      l.len_off = int(w.data.get(32, 8));
+      l.len_w = int(w.data.get(40, 3)) + 1;
+      l.len_big = w.data.get(43, 1);
+      l.type_off = int(w.data.get(44, 8));
+    } else {
+      if (!l.known) return true;
+      Wide out;
+      out.set(0, 8, l.hdr_len);
+      out.set(8, 8, l.seq_off);
+      out.set(16, 3, l.seq_w - 1);
+      out.set(19, 1, l.seq_big);
+      out.set(20, 8, l.cnt_off);
+      out.set(28, 3, l.cnt_w - 1);
+      out.set(31, 1, l.cnt_big);
+      out.set(32, 8, l.len_off);
+      out.set(40, 3, l.len_w - 1);
+      out.set(43, 1, l.len_big);
+      out.set(44, 8, l.type_off);
+      w.data = out;
+    }
+    return true;
+  }
+  if (table == 1) {
+    if (w.index >= 32) return false;
+    Type& t = feed.type[w.index];
+    if (write) {
+      t.known = true;
+      t.code = int(w.data.get(0, 8));
+      t.enable = w.data.get(8, 1);
+      for (int k = 0; k < 12; k++) {
+        Field& fd = t.field[k];
+        int base = 16 + 16 * k;
+        fd.offset = int(w.data.get(base, 7));
+        fd.width = int(w.data.get(base + 7, 3)) + 1;
+        fd.big = w.data.get(base + 10, 1);
+        fd.is_signed = w.data.get(base + 11, 1);
+        fd.role = int(w.data.get(base + 12, 3));
+        fd.enable = w.data.get(base + 15, 1);
+      }
+    } else {
+      Wide out;
+      out.set(0, 8, t.code);
+      out.set(8, 1, t.enable);
+      for (int k = 0; k < 12; k++) {
+        const Field& fd = t.field[k];
+        int base = 16 + 16 * k;
+        out.set(base, 7, fd.offset);
+        out.set(base + 7, 3, fd.width - 1);
+        out.set(base + 10, 1, fd.big);
+        out.set(base + 11, 1, fd.is_signed);
+        out.set(base + 12, 3, fd.role);
+        out.set(base + 15, 1, fd.enable);
+      }
+      w.data = out;
+    }
+    return true;
+  }
+  return false;
+}
+
+bool Model::table_book(int f, bool write, Window& w) {
+  if (w.index >= uint32_t(kInstrs)) return false;
+  BookEntry& entry = feed_[f].book[int(w.index)];
+  if (write) {
+    bool force = w.data.get(224, 1);
+    uint32_t seq = uint32_t(w.data.get(192, 32));
+    if (!force) {
+      if (!entry.known) errors.push_back("host book write without FORCE over an unknown entry");
+      if (int32_t(entry.v[6] - seq) > 0) return false;
+    }
+    for (int i = 0; i < 7; i++) entry.v[i] = uint32_t(w.data.get(32 * i, 32));
+    entry.known = true;
+  } else {
+    Wide out;
+    for (int i = 0; i < 7; i++) out.set(32 * i, 32, entry.v[i]);
+    if (!entry.known) errors.push_back("host book read of an entry never written");
+    w.data = out;
+  }
+  return true;
+}
+
+bool Model::table_trg(int strat, int f, int table, bool write, Window& w) {
+  Feed& feed = feed_[f];
+  auto own_row = [&](int row) {
+    return strat < 0 || (uint32_t(row) >= strat_[strat].row_base &&
+                         uint32_t(row) < strat_[strat].row_base + strat_[strat].row_count);
+  };
+
+  if (table == 0) {
+    if (w.index >= (write ? 0x1000u : 0x2000u)) return false;
+    int row = int(w.index & 0x1FF);
+    int way = int((w.index >> 9) & 7);
+    if (!own_row(row)) return false;
+    std::array<Slot, 2>& slot = feed.slot[size_t(way) * kRows + row];
+    if (write) {
+      Wide data = w.data;
+      for (int i = 286; i < 320; i++) data.set(i, 1, 0);
+      int owner = strat < 0 ? int(data.get(1, 4)) : strat;
+      if (strat >= 0) data.set(1, 4, uint64_t(strat));
+      int shadow = 1 - strat_[owner].requested;
+      slot[shadow].known = true;
+      slot[shadow].data = data;
+    } else {
+      int bank = int((w.index >> 12) & 1);
+      if (!slot[bank].known) errors.push_back("slot read of a copy never written");
+      w.data = slot[bank].data;
+    }
+    return true;
+  }
+
+  if (table == 1) {
+    if (w.index >= uint32_t(kInstrs)) return false;
+    ArmEntry& arm = feed.arm[int(w.index)];
+    if (write) {
+      bool valid = w.data.get(0, 1);
+      int way = int(w.data.get(1, 3));
+      int row = int(w.data.get(4, 9));
+      if (strat >= 0) {
+        if (!arm.way_known[way]) errors.push_back("strategy arm write over an unknown way");
+        if (arm.valid[way] && !own_row(arm.row[way])) return false;
+        if (!own_row(row)) return false;
+      }
+      arm.way_known[way] = true;
+      arm.valid[way] = valid;
+      arm.row[way] = row;
+    } else {
+      Wide out;
+      for (int k = 0; k < kWays; k++) {
+        if (!arm.way_known[k]) errors.push_back("arm read of a way never written");
+        if (strat >= 0 && !own_row(arm.row[k])) continue;
+        out.set(10 * k, 9, uint64_t(arm.row[k]));
+        out.set(10 * k + 9, 1, arm.valid[k]);
+      }
+      if (strat < 0) {
+        if (!arm.pair_known) errors.push_back("arm read of a pair never written");
+        out.set(80, 14, uint64_t(arm.pair));
+        out.set(94, 1, arm.pair_valid);
+      }
+      w.data = out;
+    }
+    return true;
+  }
+
+  if (table == 2) {
+    if (strat >= 0 || w.index >= uint32_t(kInstrs)) return false;
+    ArmEntry& arm = feed.arm[int(w.index)];
+    if (write) {
+      arm.pair_known = true;
+      arm.pair = int(w.data.get(0, 14));
+      arm.pair_valid = w.data.get(14, 1);
+    } else {
+      Wide out;
+      out.set(0, 14, uint64_t(arm.pair));
+      out.set(14, 1, arm.pair_valid);
+      w.data = out;
+    }
+    return true;
+  }
+  return false;
+}
+
+bool Model::table_risk(int strat, bool write, Window& w) {
+  int slot_index;
+  if (strat < 0) {
+    if (w.index >= uint32_t(kRiskSlots)) return false;
+    slot_index = int(w.index);
+  } else {
+    slot_index = strat * kSlotsPerStrat + int(w.index % kSlotsPerStrat);
+  }
+  RiskSlot& slot = risk_[slot_index];
+  int op = write ? int(w.data.get(32, 2)) : 0;
+  uint32_t qty = uint32_t(w.data.get(0, 32));
+  bool sell = w.data.get(34, 1);
+
+  switch (op) {
+    case 0: {
+      Wide out;
+      out.set(0, 32, slot.exposure);
+      out.set(64, 32, uint32_t(slot.position));
+      if (!slot.known) errors.push_back("risk slot read before it was set");
+      w.data = out;
+      break;
+    }
+    case 1:
+      slot.exposure -= std::min(slot.exposure, qty);
+      slot.position = int32_t(uint32_t(slot.position) + (sell ? -qty : qty));
+      break;
+    case 2:
+      slot.exposure -= std::min(slot.exposure, qty);
+      break;
+    case 3:
+      if (strat >= 0) return false;
+      slot.known = true;
+      slot.exposure = qty;
+      slot.position = int32_t(w.data.get(64, 32));
+      break;
+  }
+  return true;
+}
+
+bool Model::table_txb(int o, int table, bool write, Window& w) {
+  OrderPort& port = oport_[o];
+  if (table == 0) {
+    if (w.index >= uint32_t(kTemplates) * 4) return false;
+    int t = int(w.index / 4), chunk = int(w.index % 4);
+    if (write) {
+      for (int i = 0; i < 32; i++) port.tmpl[t][32 * chunk + i] = uint8_t(w.data.get(8 * i, 8));
+      port.tmpl_known[w.index] = 1;
+    } else {
+      Wide out;
+      for (int i = 0; i < 32; i++) out.set(8 * i, 8, port.tmpl[t][32 * chunk + i]);
+      w.data = out;
+    }
+    return true;
+  }
+  if (table == 1) {
+    if (w.index >= uint32_t(kSessions) || int(w.index) / kSessionsPerPort != o) return false;
+    Session& session = session_[w.index];
+    if (write) {
+      uint64_t select = w.data.get(128, 4);
+      if (select != 0xF && !session.known) errors.push_back("partial session write over an unknown session");
+      if (select & 1) session.snd_nxt = uint32_t(w.data.get(0, 32));
+      if (select & 2) session.ack = uint32_t(w.data.get(32, 32));
+      if (select & 4) session.window = uint32_t(w.data.get(64, 16));
+      if (select & 8) session.clord = uint32_t(w.data.get(96, 32));
+      if (select == 0xF) session.known = true;
+    } else {
+      Wide out;
+      out.set(0, 32, session.snd_nxt);
+      out.set(32, 32, session.ack);
+      out.set(64, 16, session.window);
+      out.set(96, 32, session.clord);
+      w.data = out;
+    }
+    return true;
+  }
+  return false;
+}
+
+// ----------------------------------------------------------------------------
+// Checker hooks
+// ----------------------------------------------------------------------------
+void Model::release(int risk_slot, uint32_t qty) {
+  RiskSlot& slot = risk_[risk_slot];
+  slot.exposure -= std::min(slot.exposure, qty);
+}
+
+void Model::session_advance(int session, uint32_t payload, bool aborted) {
+  if (aborted) return;
+  session_[session].snd_nxt += payload;
+  session_[session].clord += 1;
+}
+
+// ----------------------------------------------------------------------------
+// Receive and parse
+// ----------------------------------------------------------------------------
+void Model::rx_frame(const ModelFrame& frame) {
+  if (port_reset_[frame.port]) return;
+  parse(frame);
+}
+
+void Model::parse(const ModelFrame& frame) {
+  Port& port = port_[frame.port];
+  const std::vector<uint8_t>& b = frame.bytes;
+  size_t wire_len = b.size() + 4;
+  bool bad = frame.bad || wire_len < 64 || wire_len > port.max_len;
+  port.rx_frames++;
+
+  // Ethernet and IPv4
+  size_t l3 = 14;
+  bool ok = b.size() >= 14;
+  if (ok && get_bytes(b, 12, 2, true) == 0x8100) l3 = 18;
+  ok = ok && b.size() >= l3 + 28 && get_bytes(b, l3 - 2, 2, true) == 0x0800;
+  ok = ok && b[l3] == 0x45 && (get_bytes(b, l3 + 6, 2, true) & 0x3FFF) == 0;
+  ok = ok && csum_add(0, b, l3, l3 + 20) == 0xFFFF;
+  if (!ok) {
+    if (bad) port.rx_bad++;
+    return;
+  }
+
+  size_t total_len = get_bytes(b, l3 + 2, 2, true);
+  size_t udp_len = get_bytes(b, l3 + 24, 2, true);
+  bool is_udp = b[l3 + 9] == 17;
+  if (total_len < 20 || l3 + total_len > b.size()) bad = true;
+  if (is_udp && (udp_len < 8 || udp_len + 20 > total_len)) bad = true;
+
+  // UDP checksum over the pseudo header when non-zero
+  if (is_udp && !bad && get_bytes(b, l3 + 26, 2, true) != 0) {
+    uint32_t sum = 17 + uint32_t(udp_len);
+    sum += csum_add(0, b, l3 + 12, l3 + 20);
+    if (csum_add(sum, b, l3 + 20, l3 + 20 + udp_len) != 0xFFFF) bad = true;
+  }
+  if (bad) port.rx_bad++;
+
+  // feed match on header fields
+  bool feed_port = frame.port < kFeedPorts;
+  bool match = feed_port && is_udp && ((port.udp >> 16) & 1) && get_bytes(b, l3 + 16, 4, true) == port.group &&
+               get_bytes(b, l3 + 22, 2, true) == (port.udp & 0xFFFF);
+  if (!match || udp_len < 8 || l3 + 20 + udp_len > b.size()) return;
+
+  int f = frame.port / 2;
+  Feed& feed = feed_[f];
+  if (!feed.layout.known) {
+    errors.push_back("feed frame before the FRAME table was written");
+    return;
+  }
+  const Layout& l = feed.layout;
+  Packet packet;
+  packet.line = frame.port % 2;
+  packet.frame = frame;
+  packet.payload_off = l3 + 28;
+  packet.payload_len = udp_len - 8;
+  size_t need = size_t(std::max({l.hdr_len, l.seq_off + l.seq_w, l.cnt_off + l.cnt_w}));
+  if (packet.payload_len < need) return;
+  packet.seq = uint32_t(get_bytes(b, packet.payload_off + l.seq_off, l.seq_w, l.seq_big));
+  packet.count = uint32_t(get_bytes(b, packet.payload_off + l.cnt_off, l.cnt_w, l.cnt_big));
+  packet.arrival = frame.cycle_of(packet.payload_off + l.cnt_off + l.cnt_w - 1);
+  stats.packets++;
+  arbitrate(f, packet);
+}
+
+// ----------------------------------------------------------------------------
+// A/B arbitration
+// ----------------------------------------------------------------------------
+// Frames reach the model at their end, so two copies of one packet are taken
+// in the order their frames end. Messages and orders do not depend on which
+// copy wins, and the harness measures reaction against the earlier copy.
+void Model::arbitrate(int f, Packet& packet) {
+  Feed& feed = feed_[f];
+  feed.held[packet.line].push_back(packet);
+
+  for (bool progress = true; progress;) {
+    progress = false;
+    int pick = -1;
+    for (int line = 0; line < 2; line++) {
+      if (feed.held[line].empty()) continue;
+      const Packet& head = feed.held[line].front();
+      if (head.seq > feed.next_seq && head.count != 0 && uint32_t(head.seq + head.count) > feed.next_seq) continue;
+      if (pick < 0 || head.arrival < feed.held[pick].front().arrival) pick = line;
+    }
+    if (pick < 0) break;
+    Packet head = feed.held[pick].front();
+    feed.held[pick].erase(feed.held[pick].begin());
+    progress = true;
+    bool held = head.frame.id != packet.frame.id;
+    if (head.count == 0 || int32_t(head.seq + head.count - feed.next_seq) <= 0) {
+      feed.dups++;
+      continue;
+    }
+    // A packet that arrives while the decoder is still busy, with the other
+    // line or with packets released from a buffer, waits as well. A released
+    // packet keeps the decoder busy for about one cycle per 4 bytes after the
+    // packet that released it. This only decides which orders count for the
+    // reaction figure.
+    uint64_t start = head.frame.cycle_of(head.payload_off);
+    uint64_t end = head.frame.cycle_of(head.frame.bytes.size() - 1);
+    if (start < feed.busy_until) held = true;
+    if (held)
+      feed.busy_until = std::max(feed.busy_until, packet.frame.cycle_of(packet.frame.bytes.size() - 1)) +
+                        head.payload_len / 4 + 4;
+    else
+      feed.busy_until = std::max(feed.busy_until, end);
+
+    uint32_t first = feed.next_seq - head.seq;
+    feed.next_seq = head.seq + head.count;
+    decode(f, head, first, held);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Decoder
+// ----------------------------------------------------------------------------
+void Model::decode(int f, const Packet& packet, uint32_t first, bool held) {
+  Feed& feed = feed_[f];
+  const Layout& l = feed.layout;
+  const std::vector<uint8_t>& b = packet.frame.bytes;
+  size_t base = packet.payload_off;
+  size_t end = packet.payload_len;
+  size_t pos = size_t(l.hdr_len);
+
+  for (uint32_t i = 0; i < packet.count; i++) {
+    size_t need = size_t(std::max(l.len_off + l.len_w, l.type_off + 1));
+    if (pos + need > end) break;
+    size_t length = get_bytes(b, base + pos + l.len_off, l.len_w, l.len_big);
+    int code = b[base + pos + l.type_off];
+    bool cut = length < 4 || pos + length > end;
+    if (length < 4) break;
+
+    int type_index = -1;
+    for (int t = 0; t < 32; t++) {
+      if (!feed.type[t].known) {
+        errors.push_back("message framed while a TYPE entry was never written");
+        return;
+      }
+      if (feed.type[t].enable && feed.type[t].code == code) {
+        type_index = t;
+        break;
+      }
+    }
+    // a type never programmed is skipped and is not delivered
+    if (i >= first && type_index >= 0) {
+      feed.msgs++;
+      stats.messages++;
+      message(f, packet, pos, std::min(length, end - pos), type_index, packet.seq + i, held);
+    }
+    if (cut) break;
+    pos += length;
+  }
+}
+
+int Model::bank_at(int strat, uint64_t cycle) const {
+  int bank = 0;
+  for (const auto& request : strat_[strat].switches)
+    if (request.first < cycle) bank = request.second;
+  return bank;
+}
+
+void Model::message(int f, const Packet& packet, size_t start, size_t avail, int type_index, uint32_t seq,
+                    bool held) {
+  Feed& feed = feed_[f];
+  const Type& type = feed.type[type_index];
+  const std::vector<uint8_t>& b = packet.frame.bytes;
+  size_t base = packet.payload_off;
+
+  // fields, with the payload offset of their last byte
+  int64_t value[12] = {};
+  bool complete[12] = {};
+  size_t last[12] = {};
+  int instr_field = -1;
+  int book_last_field = -1;
+  bool book_complete = true;
+  bool has_book = false;
+  for (int k = 0; k < 12; k++) {
+    const Field& fd = type.field[k];
+    if (!fd.enable) continue;
+    last[k] = start + size_t(fd.offset + fd.width - 1);
+    complete[k] = size_t(fd.offset + fd.width) <= avail;
+    if (complete[k]) {
+      uint64_t raw = get_bytes(b, base + start + fd.offset, fd.width, fd.big);
+      value[k] = fd.is_signed ? sign_extend(raw, 8 * fd.width) : int64_t(raw);
+    }
+    if (fd.role == 1 && instr_field < 0) instr_field = k;
+    if (fd.role >= kBookRoleFirst) {
+      has_book = true;
+      if (!complete[k]) book_complete = false;
+      if (book_last_field < 0 || last[k] > last[book_last_field]) book_last_field = k;
+    }
+  }
+  if (instr_field < 0 || !complete[instr_field]) return;
+  uint64_t instr = uint64_t(value[instr_field]);
+  if (instr >= uint64_t(kInstrs)) {
+    feed.oor++;
+    return;
+  }
+
+  // book before and after the message
+  BookEntry before = feed.book[int(instr)];
+  BookEntry after = before;
+  bool book_done = has_book && book_complete;
+  if (book_done) {
+    for (int k = 0; k < 12; k++) {
+      const Field& fd = type.field[k];
+      if (fd.enable && fd.role >= kBookRoleFirst) after.v[fd.role - kBookRoleFirst] = uint32_t(value[k]);
+    }
+    after.v[6] = seq;
+    feed.book[int(instr)] = after;
+  }
+
+  // no trigger for an aged message
+  if (held && feed.age_limit != 0) {
+    errors.push_back("held packet with AGE_LIMIT set: trigger outcome depends on cycles");
+    return;
+  }
+
+  auto it = feed.arm.find(int(instr));
+  if (it == feed.arm.end()) {
+    errors.push_back("message on instrument " + std::to_string(instr) + " with an arm list never written");
+    return;
+  }
+  const ArmEntry& arm = it->second;
+  uint64_t packet_start = packet.frame.cycle_of(base);
+  size_t type_byte = start + size_t(feed.layout.type_off);
+
+  std::vector<std::vector<ModelOrder>> fired(kStrats);
+
+  for (int k = 0; k < kWays; k++) {
+    if (!arm.way_known[k]) {
+      errors.push_back("message on instrument " + std::to_string(instr) + " with an arm way never written");
+      return;
+    }
+    if (!arm.valid[k]) continue;
+    const std::array<Slot, 2>& copies = feed.slot[size_t(k) * kRows + arm.row[k]];
+
+    // the copy of the owner's active bank
+    int use = -1;
+    for (int bank = 0; bank < 2; bank++) {
+      if (!copies[bank].known) continue;
+      int owner = int(copies[bank].data.get(1, 4));
+      if (owner < kStrats && bank_at(owner, packet_start) == bank) use = use < 0 ? bank : 2;
+    }
+    if (use == 2) {
+      errors.push_back("both bank copies of a row claim to be active");
+      continue;
+    }
+    if (use < 0) {
+      if (!copies[0].known || !copies[1].known) {
+        errors.push_back("armed way names a row whose active copy was never written");
+      }
+      continue;
+    }
+    const Wide& slot = copies[use].data;
+    int owner = int(slot.get(1, 4));
+    if (!slot.get(0, 1) || int(slot.get(5, 5)) != type_index || slot.get(10, 14) != instr) continue;
+
+    // operand values and the byte each one waits for
+    bool ready = true;
+    bool leg_miss = false;
+    size_t decide = std::max(type_byte, last[instr_field]);
+    auto operand = [&](int opd, int64_t& out, bool& valid) {
+      valid = true;
+      out = 0;
+      if (opd < 12) {
+        if (!type.field[opd].enable || !complete[opd]) {
+          ready = false;
+          return;
+        }
+        out = value[opd];
+        decide = std::max(decide, last[opd]);
+        return;
+      }
+      if (opd >= 16 && opd <= 22) {
+        if (!book_done) {
+          ready = false;
+          return;
+        }
+        decide = std::max(decide, last[book_last_field]);
+        if (!after.known) {
+          errors.push_back("trigger on book values of an entry never written");
+        }
+        if (opd == 22)
+          out = int64_t(int32_t(after.v[2])) - int64_t(int32_t(after.v[0]));
+        else
+          out = int64_t(int32_t(after.v[opd - 16]));
+        return;
+      }
+      if (opd == kOpdZero) return;
+
+      // leg operands read the pair on the other feed, spread build only
+      if (opd >= 24 && opd <= 27 && kFeeds > 1) {
+        int leg = int(slot.get(24, 14));
+        if (!arm.pair_known) {
+          errors.push_back("leg term on an instrument whose pair was never written");
+        }
+        if (!arm.pair_valid) {
+          valid = false;
+          return;
+        }
+        if (arm.pair != leg) {
+          leg_miss = true;
+          valid = false;
+          return;
+        }
+        const BookEntry& other = feed_[1 - f].book[arm.pair];
+        int64_t leg_bid = int32_t(other.v[0]), leg_ask = int32_t(other.v[2]);
+        if (opd >= 26) {
+          if (!book_done) {
+            ready = false;
+            return;
+          }
+          decide = std::max(decide, last[book_last_field]);
+        }
+        if (opd == 24) out = leg_bid;
+        if (opd == 25) out = leg_ask;
+        if (opd == 26) out = leg_bid - int64_t(int32_t(after.v[2]));
+        if (opd == 27) out = int64_t(int32_t(after.v[0])) - leg_ask;
+        return;
+      }
+      valid = false;
+    };
+
+    bool fire = true;
+    for (int t = 0; t < 4; t++) {
+      int term = 40 + 40 * t;
+      int opd = int(slot.get(term, 5));
+      int cmp = int(slot.get(term + 5, 3));
+      int64_t threshold = sign_extend(slot.get(term + 8, 32), 32);
+      if (cmp == kCmpTrue) continue;
+      if (cmp == kCmpFalse) {
+        fire = false;
+        continue;
+      }
+      int64_t v;
+      bool valid;
+      operand(opd, v, valid);
+      bool result = false;
+      switch (cmp) {
+        case 1: result = v == threshold; break;
+        case 2: result = v != threshold; break;
+        case 3: result = v < threshold; break;
+        case 4: result = v <= threshold; break;
+        case 5: result = v > threshold; break;
+        case 6: result = v >= threshold; break;
+      }
+      if (!valid || !result) fire = false;
+    }
+    int psrc = int(slot.get(207, 5));
+    int64_t price_base;
+    bool price_valid;
+    operand(psrc, price_base, price_valid);
+    price_valid = price_valid && (psrc <= 21 || psrc == kOpdZero);
+    if (leg_miss && owner < kStrats) strat_[owner].leg_miss++;
+    if (!ready || !fire || owner >= kStrats) continue;
+    if (!price_valid) errors.push_back("order priced from an operand that is not a price source");
+    ModelOrder order;
+    order.feed = f;
+    order.msg_seq = seq;
+    order.packet_seq = packet.seq;
+    order.frame_id = packet.frame.id;
+    order.decide_offset = decide;
+    order.decide_cycle = packet.frame.cycle_of(base + decide);
+    order.held = held;
+    order.strat = owner;
+    order.way = k;
+    order.row = arm.row[k];
+    order.tmpl = int(slot.get(200, 7));
+    order.side = int(slot.get(38, 1));
+    order.price = uint32_t(uint64_t(price_base) + slot.get(212, 32));
+    order.qty = uint32_t(slot.get(244, 32));
+    order.risk_slot = owner * kSlotsPerStrat + int(slot.get(276, 10) % kSlotsPerStrat);
+    order.mid = (int64_t(int32_t(before.v[0])) + int64_t(int32_t(before.v[2]))) >> 1;
+    if (!before.known) {
+      errors.push_back("order priced against the mid of a book entry never written");
+    }
+    fired[owner].push_back(order);
+  }
+
+  // one order per strategy: first in time, then lowest way
+  for (int s = 0; s < kStrats; s++) {
+    if (fired[s].empty()) continue;
+    size_t best = 0;
+    for (size_t i = 1; i < fired[s].size(); i++) {
+      size_t word_i = (base + fired[s][i].decide_offset + 8) / 4;
+      size_t word_best = (base + fired[s][best].decide_offset + 8) / 4;
+      if (word_i < word_best) best = i;
+    }
+    strat_[s].extra += uint32_t(fired[s].size() - 1);
+    ModelOrder order = fired[s][best];
+    order.number = int(orders.size());
+    stats.fires++;
+    risk(order, order.decide_cycle + kRiskDelay);
+    orders.push_back(order);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Risk gate
+// ----------------------------------------------------------------------------
+void Model::risk(ModelOrder& order, uint64_t cycle) {
+  Strat& s = strat_[order.strat];
+  RiskSlot& slot = risk_[order.risk_slot];
+  if (!slot.known) {
+    errors.push_back("order on a risk slot never set");
+  }
+
+  uint64_t depth = uint64_t(s.bucket_depth) * kBucketUnit;
+  if (cycle > s.bucket_cycle)
+    s.bucket_level = std::min(depth, s.bucket_level + uint64_t(s.bucket_rate) * (cycle - s.bucket_cycle));
+  s.bucket_cycle = std::max(cycle, s.bucket_cycle);
+
+  int64_t price = int32_t(order.price);
+  uint64_t abs_price = uint64_t(price < 0 ? -price : price);
+  uint64_t notional = uint64_t(s.notional_hi) << 32 | s.notional_lo;
+  int64_t band = int64_t(price) - order.mid;
+  int64_t position = int64_t(slot.position) + (order.side ? -int64_t(order.qty) : int64_t(order.qty));
+
+  if (s.kill)
+    order.reason = kRejKill;
+  else if (order.qty == 0 || order.qty > s.max_qty)
+    order.reason = kRejQty;
+  else if (abs_price * order.qty > notional)
+    order.reason = kRejNotional;
+  else if (uint64_t(band < 0 ? -band : band) > s.band)
+    order.reason = kRejBand;
+  else if (uint64_t(slot.exposure) + order.qty > s.max_exposure)
+    order.reason = kRejExposure;
+  else if (uint64_t(position < 0 ? -position : position) > s.max_position)
+    order.reason = kRejPosition;
+  else if (s.bucket_level < kBucketUnit)
+    order.reason = kRejBucket;
+  else
+    order.reason = kPass;
+
+  if (order.reason != kPass) {
+    s.rejects++;
+    return;
+  }
+  s.bucket_level -= kBucketUnit;
+  slot.exposure += order.qty;
+  order.session = int(s.session);
+  order.order_port = order.session / kSessionsPerPort;
+  build_frame(order);
+}
+
+// ----------------------------------------------------------------------------
+// Order frame before the session fields
+// ----------------------------------------------------------------------------
+void Model::build_frame(ModelOrder& order) {
+  OrderPort& port = oport_[order.order_port];
+  for (int chunk = 0; chunk < 4; chunk++)
+    if (!port.tmpl_known[size_t(order.tmpl) * 4 + chunk]) {
+      errors.push_back("order on template " + std::to_string(order.tmpl) + " never written");
+      break;
+    }
+  if (!session_[order.session].known) {
+    errors.push_back("order on session " + std::to_string(order.session) + " never written");
+  }
+  const std::array<uint8_t, 128>& t = port.tmpl[order.tmpl];
+  int length = t[124];
+  order.frame.assign(t.begin(), t.begin() + std::min(length, 124));
+  auto put32 = [&](int at, uint32_t value) {
+    if (at + 4 > int(order.frame.size())) return;
+    for (int i = 0; i < 4; i++) order.frame[size_t(at + i)] = uint8_t(value >> (24 - 8 * i));
+  };
+  put32(t[125], order.price);
+  put32(t[126], order.qty);
+}
+
+// ----------------------------------------------------------------------------
+// Session fields and TCP checksum of a sent frame
+// ----------------------------------------------------------------------------
+std::vector<uint8_t> Model::patch_session(const ModelOrder& order) const {
+  std::vector<uint8_t> frame = order.frame;
+  const Session& session = session_[order.session];
+  const std::array<uint8_t, 128>& t = oport_[order.order_port].tmpl[order.tmpl];
+  auto put = [&](size_t at, uint32_t value, int bytes) {
+    if (at + bytes > frame.size()) return;
+    for (int i = 0; i < bytes; i++) frame[at + i] = uint8_t(value >> (8 * (bytes - 1 - i)));
+  };
+  put(38, session.snd_nxt, 4);
+  put(42, session.ack, 4);
+  put(48, session.window, 2);
+  put(t[127], session.clord, 4);
+
+  // checksum from scratch over the pseudo header and segment
+  if (frame.size() >= 54) {
+    size_t ip_len = get_bytes(frame, 16, 2, true);
+    size_t segment = ip_len >= 20 ? ip_len - 20 : 0;
+    if (34 + segment > frame.size()) segment = frame.size() - 34;
+    put(50, 0, 2);
+    uint32_t sum = 6 + uint32_t(segment);
+    sum += csum_add(0, frame, 26, 34);
+    uint16_t folded = csum_add(sum, frame, 34, 34 + segment);
+    put(50, uint16_t(~folded), 2);
+  }
+  return frame;
+}

@@ -1,0 +1,649 @@
+#!/usr/bin/env python3
+# ============================================================================
+# cases.py : pcaps and scripts of the top-level tests
+# ============================================================================
+import argparse
+import os
+import random
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from scapy.all import UDP, Ether
+
+from ut_case import (CMP_EQ, CMP_GE, CMP_GT, CMP_LT, CMP_LE, LAYOUT_A, LAYOUT_B, OPD_ASK_PX, OPD_BID_PX,
+                     OPD_BID_SZ, OPD_SPREAD, OPD_TRD_PX, OPD_TRD_SZ, OPD_ZERO, R_INSTR, R_TRD_PX, R_TRD_SZ,
+                     RISK_SLOTS, TBL_ARM, TBL_PAIR, TBL_SLOT, UNIT_BOOK, UNIT_DEC, UNIT_RISK, UNIT_TRG,
+                     UNIT_TXB, Bits, Script, book_word, feed_frame, field_index, order_template,
+                     packet_payload, risk_word, row_of, slot_word, standard, type_index, write_pcap, message)
+
+CASES = {}
+PACKET_SPACING_NS = 2000
+
+
+def case(function):
+    CASES[function.__name__] = function
+    return function
+
+
+def field(layout, tname, fname):
+    return field_index(layout, tname, fname)
+
+
+# ----------------------------------------------------------------------------
+# Standard set-up for runs without a script
+# ----------------------------------------------------------------------------
+@case
+def std(s, out):
+    standard(s, "A")
+
+
+# ----------------------------------------------------------------------------
+# Main path
+# ----------------------------------------------------------------------------
+def main_slots(layout):
+    depth = "depth" if layout is LAYOUT_A else "summary"
+    trade = "trade"
+    quote = "quote"
+
+    def slot_for(st, instr):
+        t = lambda name: type_index(layout, name)
+        f = lambda tname, fname: field(layout, tname, fname)
+        choices = {
+            0: (quote, [(f(quote, "bid_px"), CMP_GT, 10000)], f(quote, "bid_px"), 1),
+            1: (trade, [(f(trade, "size"), CMP_GE, 500)], f(trade, "price"), -2),
+            2: (depth, [(f(depth, "ask_px"), CMP_LT, 10000)], f(depth, "ask_px"), 0),
+            3: (quote, [(OPD_SPREAD, CMP_LE, 10)], OPD_ASK_PX, 0),
+            4: (quote, [(f(quote, "bid_sz"), CMP_EQ, 77)], OPD_BID_PX, 0),
+            5: (trade, [(OPD_TRD_SZ, CMP_GT, 1000), (f(trade, "price"), CMP_GT, 9990)], OPD_TRD_PX, 5),
+            6: (depth, [(f(depth, "bid_sz"), CMP_GT, 100), (OPD_BID_SZ, CMP_GT, 100)], f(depth, "bid_px"), 0),
+            7: (quote, [(f(quote, "ask_sz"), CMP_LT, 50)], f(quote, "ask_px"), -3),
+        }
+        tname, terms, psrc, poff = choices[st % 8]
+        return slot_word(st, t(tname), instr, terms, tmpl=st, psrc=psrc, poff=poff, qty=10 + st,
+                         side=st & 1)
+    return slot_for
+
+
+def random_message(rng, layout, instr):
+    kind = rng.choice(["quote", "trade", "depth"])
+    bid = rng.randint(9950, 10050)
+    ask = bid + rng.randint(1, 30)
+    small = 255 if layout is LAYOUT_B else 65535
+    if kind == "quote":
+        return message(layout, "quote", instr=instr, bid_px=bid, ask_px=ask,
+                       bid_sz=rng.choice([77, rng.randint(0, small)]), ask_sz=rng.randint(0, min(small, 200)))
+    if kind == "trade":
+        return message(layout, "trade", instr=instr, price=bid, size=rng.randint(0, 3000))
+    if layout is LAYOUT_A:
+        return message(layout, "depth", instr=instr, bid_px=bid, ask_px=ask, bid_sz=rng.randint(0, 300),
+                       ask_sz=rng.randint(0, 300), time=rng.getrandbits(64))
+    return message(layout, "summary", instr=instr, bid_px=bid, ask_px=ask, bid_sz=rng.randint(0, 300),
+                   ask_sz=rng.randint(0, 300), last_px=bid + 1, last_sz=rng.randint(0, 1000))
+
+
+def main_path(s, out, name, layout_name, seed):
+    layout = {"A": LAYOUT_A, "B": LAYOUT_B}[layout_name]
+    standard(s, layout, instruments=8, slot_for=main_slots(layout))
+    rng = random.Random(seed)
+    frames, seq = [], 0
+    depth = "depth" if layout is LAYOUT_A else "summary"
+    for n in range(40):
+        messages = [random_message(rng, layout, rng.randint(0, 7)) for _ in range(rng.randint(1, 6))]
+
+        # an instrument out of range, a heartbeat and a type never programmed
+        if n % 8 == 3:
+            messages.insert(1, message(layout, depth, instr=70000, bid_px=1, ask_px=2))
+            messages.append(message(layout, "beat"))
+            unknown = bytearray(message(layout, "beat", length=8))
+            unknown[layout["type_off"]] = 0x77
+            messages.insert(0, bytes(unknown))
+        frames.append(feed_frame(packet_payload(layout, seq, messages)))
+        seq += len(messages)
+    write_pcap(os.path.join(out, name + ".pcap"), frames, PACKET_SPACING_NS)
+    s.emit("feed %s.pcap" % name)
+    s.emit("drain")
+
+
+@case
+def main_a(s, out):
+    main_path(s, out, "main_a", "A", 1)
+
+
+@case
+def main_b(s, out):
+    main_path(s, out, "main_b", "B", 2)
+
+
+# ----------------------------------------------------------------------------
+# Line rate and reaction
+# ----------------------------------------------------------------------------
+@case
+def burst16(s, out):
+    standard(s, "A")
+    s.emit("gen burst16")
+    s.emit("drain")
+
+
+@case
+def r11_long_type(s, out):
+    # trigger on the first fields of the 36-byte summary
+    layout = LAYOUT_B
+
+    def slot_for(st, instr):
+        if st != 0:
+            return None
+        return slot_word(0, type_index(layout, "summary"), instr, [(field(layout, "summary", "bid_px"), CMP_GT, 0)],
+                         tmpl=0, psrc=field(layout, "summary", "bid_px"), poff=0, qty=1)
+    standard(s, layout, instruments=4, slot_for=slot_for)
+    frames = []
+    for seq in range(12):
+        msg = message(layout, "summary", instr=seq % 4, bid_px=9000 + seq, ask_px=9100, bid_sz=1, ask_sz=1,
+                      last_px=9050, last_sz=5)
+        frames.append(feed_frame(packet_payload(layout, seq, [msg])))
+    write_pcap(os.path.join(out, "r11_long_type.pcap"), frames, PACKET_SPACING_NS)
+    s.emit("feed r11_long_type.pcap")
+    s.emit("drain")
+
+
+@case
+def gap_in_field(s, out):
+    # The bid price of the first quote spans frame bytes 62 to 65, and a gap goes before byte 64.
+    layout = LAYOUT_A
+
+    def slot_for(st, instr):
+        if st != 0:
+            return None
+        return slot_word(0, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_px"), CMP_GT, 0)],
+                         tmpl=0, psrc=field(layout, "quote", "bid_px"), poff=0, qty=1)
+    standard(s, layout, instruments=4, slot_for=slot_for)
+    frames = []
+    for seq in range(16):
+        msg = message(layout, "quote", instr=seq % 4, bid_px=9000 + 7 * seq, ask_px=9100, bid_sz=1, ask_sz=1)
+        frames.append(feed_frame(packet_payload(layout, seq, [msg])))
+    write_pcap(os.path.join(out, "gap_in_field.pcap"), frames, PACKET_SPACING_NS)
+    gaps = ",".join("%d:64" % i for i in range(16))
+    s.emit("feed gap_in_field.pcap lines=a gap=%s" % gaps)
+    s.emit("drain")
+
+
+# ----------------------------------------------------------------------------
+# Book forwarding
+# ----------------------------------------------------------------------------
+@case
+def spacing4(s, out):
+    # Quotes and trades alternate on one instrument every 4 cycles, and each
+    # trigger prices from a book value that only the previous message wrote.
+    layout = LAYOUT_A
+
+    def slot_for(st, instr):
+        if st == 0:
+            return slot_word(0, type_index(layout, "trade"), instr, [(field(layout, "trade", "size"), CMP_EQ, 4242)],
+                             tmpl=0, psrc=OPD_BID_PX, poff=0, qty=1)
+        if st == 4:
+            return slot_word(4, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_sz"), CMP_EQ, 4242)],
+                             tmpl=4, psrc=OPD_TRD_PX, poff=0, qty=1)
+        return None
+    standard(s, layout, instruments=4, slot_for=slot_for)
+    rng = random.Random(4)
+    frames, seq = [], 0
+    for _ in range(4):
+        messages = []
+        for m in range(40):
+            fire = rng.random() < 0.15
+            if m % 2 == 0:
+                messages.append(message(layout, "quote", instr=3, bid_px=10000 + seq + m, ask_px=10100 + m,
+                                        bid_sz=4242 if fire else rng.randint(0, 4000), ask_sz=5))
+            else:
+                messages.append(message(layout, "trade", instr=3, price=20000 + seq + m,
+                                        size=4242 if fire else rng.randint(0, 4000), trade_id=m))
+        frames.append(feed_frame(packet_payload(layout, seq, messages)))
+        seq += len(messages)
+    write_pcap(os.path.join(out, "spacing4.pcap"), frames, 4 * PACKET_SPACING_NS)
+    s.emit("feed spacing4.pcap")
+    s.emit("drain")
+
+
+TAIL_LAYOUT = dict(LAYOUT_A)
+TAIL_LAYOUT["types"] = LAYOUT_A["types"] + [
+    (0x58, "tail", 12, [("price", 2, 4, 1, R_TRD_PX), ("size", 6, 4, 0, R_TRD_SZ), ("instr", 10, 2, 0, R_INSTR)]),
+]
+
+
+@case
+def r14_one_cycle(s, out):
+    # a 12-byte type with its instrument last, then a quote: the two
+    # instrument fields of one instrument complete one cycle apart
+    layout = TAIL_LAYOUT
+
+    def slot_for(st, instr):
+        if st == 0:
+            return slot_word(0, type_index(layout, "tail"), instr, [(field(layout, "tail", "size"), CMP_EQ, 4242)],
+                             tmpl=0, psrc=OPD_BID_PX, poff=0, qty=1)
+        if st == 4:
+            return slot_word(4, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_sz"), CMP_EQ, 4242)],
+                             tmpl=4, psrc=OPD_TRD_PX, poff=0, qty=1)
+        return None
+    standard(s, layout, instruments=4, slot_for=slot_for)
+    rng = random.Random(14)
+    frames, seq = [], 0
+    for _ in range(4):
+        messages = []
+        for m in range(30):
+            fire = rng.random() < 0.2
+            if m % 2 == 0:
+                messages.append(message(layout, "tail", price=30000 + seq + m,
+                                        size=4242 if fire else rng.randint(0, 4000), instr=2))
+            else:
+                messages.append(message(layout, "quote", instr=2, bid_px=10000 + seq + m, ask_px=10100,
+                                        bid_sz=4242 if fire else rng.randint(0, 4000), ask_sz=5))
+        frames.append(feed_frame(packet_payload(layout, seq, messages)))
+        seq += len(messages)
+    write_pcap(os.path.join(out, "r14_one_cycle.pcap"), frames, 4 * PACKET_SPACING_NS)
+    s.emit("feed r14_one_cycle.pcap")
+    s.emit("drain")
+
+
+@case
+def r5_host_book(s, out):
+    # host refresh of an instrument that a long packet of quotes is updating
+    layout = LAYOUT_A
+    standard(s, layout, instruments=4, slot_for=lambda st, instr: None)
+    messages = [message(layout, "quote", instr=3, bid_px=10000 + m, ask_px=10100 + m, bid_sz=m, ask_sz=m)
+                for m in range(60)]
+    write_pcap(os.path.join(out, "r5_host_book.pcap"), [feed_frame(packet_payload(layout, 0, messages))])
+    s.emit("feed r5_host_book.pcap")
+    s.emit("wait 20")
+    s.table(None, UNIT_BOOK, 0, 3, book_word(1, 2, 3, 4, 7777, 8888, 5, force=True))
+    s.emit("drain")
+    s.table(None, UNIT_BOOK, 0, 3, read=True)
+
+
+# ----------------------------------------------------------------------------
+# Decoder corner cases
+# ----------------------------------------------------------------------------
+@case
+def r1_lane2(s, out):
+    # back-to-back quotes from lane 2, priced from the ask size in the last beat
+    layout = LAYOUT_A
+
+    def slot_for(st, instr):
+        if st not in (0, 4):
+            return None
+        return slot_word(st, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_px"), CMP_GT, 10040)],
+                         tmpl=st, psrc=field(layout, "quote", "ask_sz" if st == 0 else "ask_px"), poff=0, qty=1)
+    standard(s, layout, instruments=4, slot_for=slot_for)
+    rng = random.Random(1)
+    frames, seq = [], 0
+    for _ in range(8):
+        messages = [message(layout, "quote", instr=rng.randint(0, 3), bid_px=rng.randint(9950, 10050),
+                            ask_px=rng.randint(10051, 10200), bid_sz=rng.randint(0, 999),
+                            ask_sz=rng.randint(1000, 60000)) for _ in range(24)]
+        frames.append(feed_frame(packet_payload(layout, seq, messages)))
+        seq += len(messages)
+    write_pcap(os.path.join(out, "r1_lane2.pcap"), frames, 4 * PACKET_SPACING_NS)
+    s.emit("feed r1_lane2.pcap")
+    s.emit("drain")
+
+
+@case
+def r2_ask_late(s, out):
+    # Depth messages put the ask two beats after the bid, and the trigger reads the spread after the message.
+    layout = LAYOUT_A
+
+    def slot_for(st, instr):
+        if st != 0:
+            return None
+        return slot_word(0, type_index(layout, "depth"), instr, [(OPD_SPREAD, CMP_EQ, 7)], tmpl=0, psrc=OPD_ASK_PX,
+                         poff=0, qty=1)
+    standard(s, layout, instruments=2, slot_for=slot_for)
+    rng = random.Random(2)
+    frames, seq = [], 0
+    for _ in range(10):
+        messages = []
+        for _ in range(6):
+            bid = rng.randint(9900, 10000)
+            spread = rng.choice([7, 3, 11, 20])
+            messages.append(message(layout, "depth", instr=1, bid_px=bid, ask_px=bid + spread, bid_sz=1, ask_sz=1))
+        frames.append(feed_frame(packet_payload(layout, seq, messages)))
+        seq += len(messages)
+    write_pcap(os.path.join(out, "r2_ask_late.pcap"), frames, 2 * PACKET_SPACING_NS)
+    s.emit("feed r2_ask_late.pcap")
+    s.emit("drain")
+
+
+# ----------------------------------------------------------------------------
+# Bank switch
+# ----------------------------------------------------------------------------
+@case
+def bank_switch(s, out):
+    # strategy 1 switches banks inside packet 1 while strategy 0 fires in it
+    layout = LAYOUT_A
+
+    def slot_for(st, instr, offset=1):
+        if st not in (0, 1):
+            return None
+        return slot_word(st, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_sz"), CMP_EQ, 7)],
+                         tmpl=st, psrc=field(layout, "quote", "bid_px"), poff=offset, qty=1)
+    standard(s, layout, instruments=2, slot_for=slot_for)
+    s.comment("new copy of strategy 1 in its shadow bank")
+    s.table(1, UNIT_TRG, TBL_SLOT, 1 << 9 | row_of(s.build, 1, 0), slot_for(1, 0, offset=100))
+    rng = random.Random(3)
+    frames, seq = [], 0
+    for _ in range(4):
+        messages = [message(layout, "quote", instr=0, bid_px=10000 + seq + m, ask_px=10100,
+                            bid_sz=7 if m % 16 == 3 else rng.randint(8, 9999), ask_sz=1) for m in range(50)]
+        frames.append(feed_frame(packet_payload(layout, seq, messages)))
+        seq += len(messages)
+    write_pcap(os.path.join(out, "bank_switch.pcap"), frames)
+    s.emit("feed bank_switch.pcap")
+    s.emit("wait 110")
+    s.emit("switch 1")
+    s.emit("drain")
+    s.read(Script.strat_window(1, 0x0000))
+
+
+# ----------------------------------------------------------------------------
+# Firewall
+# ----------------------------------------------------------------------------
+@case
+def r3_firewall(s, out):
+    build = s.build
+    last = build["strats"] - 1
+    standard(s, LAYOUT_A, instruments=2)
+    s.comment("global window without the admin bit")
+    for user in (0x00, 0x03, 0x0F):
+        s.read(0x0000, user=user, resp="slverr")
+        s.write(Script.strat_reg(0, 0x10), 5, user=user, resp="slverr")
+        s.write(0x0100, 0x1234, user=user, resp="slverr")
+    s.read(Script.strat_reg(0, 0x10))
+    s.comment("strategy windows with another ID, also with the admin bit")
+    for window in (0, 1, last):
+        other = (window + 1) % build["strats"]
+        for user in (other, 0x10 | other):
+            s.read(Script.strat_window(window, 0x0200), user=user, resp="slverr")
+            s.write(Script.strat_window(window, 0x0100), 0xDEAD, user=user, resp="slverr")
+            s.write(Script.strat_window(window, 0x0004), 1, user=user, resp="slverr")
+        s.read(Script.strat_window(window, 0x0100), user=0x10 | window)
+        s.read(Script.strat_window(window, 0x0000), user=window)
+    s.comment("beyond the last strategy")
+    s.read((build["strats"] + 1) << 16, user=0x10, resp="slverr")
+    s.write((build["strats"] + 1) << 16 | 0x100, 1, user=0x10, resp="slverr")
+    s.read(0x000C)
+    s.comment("tables a strategy may not use")
+    s.table(1, UNIT_TRG, TBL_PAIR, 0, Bits().set(0, 14, 1).set(14, 1, 1), err=1)
+    s.table(1, UNIT_DEC, 1, 0, Bits(), err=1)
+    s.table(1, UNIT_BOOK, 0, 0, book_word(1, 1, 1, 1, 1, 1, 1), err=1)
+    s.table(1, UNIT_TXB + build["feed_ports"], 0, 0, Bits(), err=1)
+    s.table(1, UNIT_RISK, 0, 0, risk_word(3, 5), err=1)
+    s.comment("rows and arm ways of another strategy")
+    s.table(1, UNIT_TRG, TBL_SLOT, row_of(build, 2, 0), slot_word(1, 0, 0, [], 1, OPD_ZERO, 0, 1), err=1)
+    way2 = 2
+    s.table(1, UNIT_TRG, TBL_ARM, 0, Bits().set(0, 1, 1).set(1, 3, way2).set(4, 9, row_of(build, 1, 0)), err=1)
+    s.table(1, UNIT_TRG, TBL_ARM, 0, Bits().set(0, 1, 1).set(1, 3, 1).set(4, 9, row_of(build, 2, 0)), err=1)
+    s.table(1, UNIT_TRG, TBL_ARM, 0, read=True)
+    s.table(None, UNIT_TRG, TBL_ARM, 0, read=True)
+    s.table(None, UNIT_TRG, TBL_SLOT, 2 << 9 | row_of(build, 2, 0), read=True)
+    s.read(0x000C)
+
+
+# ----------------------------------------------------------------------------
+# Risk
+# ----------------------------------------------------------------------------
+@case
+def risk_rejects(s, out):
+    layout = LAYOUT_A
+    per = RISK_SLOTS // s.build["strats"]
+    limits = {
+        0: dict(kill=1),
+        1: dict(max_qty=1000),
+        2: dict(notional=20000),
+        3: dict(band=5),
+        4: dict(exposure=6),
+        5: dict(position=2),
+        6: dict(rate=0x10000 // 2000, depth=2),
+    }
+    qty = {0: 3, 1: 0, 2: 3, 3: 3, 4: 3, 5: 3, 6: 1, 7: 1}
+    bid_sz_field = field(layout, "quote", "bid_sz")
+
+    def slot_for(st, instr):
+        if st not in qty:
+            return None
+        amount = qty[st]
+        if st == 1 and instr % 2:
+            amount = 2000
+        terms = [(bid_sz_field, CMP_EQ, 555)] if st != 7 else [(bid_sz_field, CMP_GE, 0)]
+        return slot_word(st, type_index(layout, "quote"), instr, terms, tmpl=st,
+                         psrc=field(layout, "quote", "bid_px"), poff=500 if st == 3 else 0, qty=amount, side=0)
+    standard(s, layout, instruments=8, slot_for=slot_for, limits=limits)
+    s.emit("allow queue_full")
+    s.emit("wait 5000")
+    rng = random.Random(5)
+    frames, seq = [], 0
+    for p in range(6):
+        messages = [message(layout, "quote", instr=rng.randint(0, 7), bid_px=rng.randint(9995, 10005),
+                            ask_px=10010, bid_sz=555 if m % 4 == 1 else rng.randint(0, 500), ask_sz=1)
+                    for m in range(20)]
+        frames.append(feed_frame(packet_payload(layout, seq, messages)))
+        seq += len(messages)
+    write_pcap(os.path.join(out, "risk_rejects.pcap"), frames, 8 * PACKET_SPACING_NS)
+    s.emit("feed risk_rejects.pcap")
+    s.emit("drain")
+    s.comment("exposure of strategy 4 and strategy 7 after their orders")
+    s.table(None, UNIT_RISK, 0, 4 * per, risk_word(0), read=True)
+    s.table(None, UNIT_RISK, 0, 7 * per, risk_word(0), read=True)
+    s.comment("a fill frees strategy 4 again")
+    s.table(4, UNIT_RISK, 0, 0, risk_word(1, 6, 0))
+    s.table(4, UNIT_RISK, 0, 0, risk_word(0), read=True)
+    s.table(5, UNIT_RISK, 0, 0, risk_word(2, 1))
+    s.table(5, UNIT_RISK, 0, 0, risk_word(0), read=True)
+
+
+# ----------------------------------------------------------------------------
+# Receive checks
+# ----------------------------------------------------------------------------
+@case
+def rx_checks(s, out):
+    # Frames that parse must drop carry a price of 7777. The good copy of the
+    # same packet follows with 8888, so taking a dropped frame shows in the order.
+    from scapy.all import IP as IPv4, IPOption
+    layout = LAYOUT_A
+
+    def slot_for(st, instr):
+        if st != 0:
+            return None
+        return slot_word(0, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_sz"), CMP_EQ, 99)],
+                         tmpl=0, psrc=field(layout, "quote", "bid_px"), poff=0, qty=1)
+    standard(s, layout, instruments=2, slot_for=slot_for)
+    for port in range(2):
+        s.write(Script.port_reg(port, 0x00), 300)
+
+    def payload(seq, price, extra=0):
+        msgs = [message(layout, "quote", instr=1, bid_px=price, ask_px=price + 10, bid_sz=99, ask_sz=1)]
+        msgs += [message(layout, "beat")] * extra
+        return packet_payload(layout, seq, msgs)
+
+    frames = []
+    frames.append(feed_frame(payload(0, 8000)))
+    frames.append(feed_frame(payload(1, 8001)))
+    frames.append(feed_frame(payload(2, 8002)))
+    frames.append(feed_frame(payload(3, 8003), vlan=5))
+    options = feed_frame(payload(4, 7777))
+    options[IPv4].options = [IPOption(b"\x01\x01\x01\x00")]
+    frames.append(options)
+    frames.append(feed_frame(payload(4, 8888)))
+    fragment = feed_frame(payload(5, 7777))
+    fragment[IPv4].flags = "MF"
+    frames.append(fragment)
+    frames.append(feed_frame(payload(5, 8889)))
+    bad_header = bytearray(bytes(feed_frame(payload(6, 7777))))
+    bad_header[24] ^= 0x01
+    frames.append(Ether(bytes(bad_header)))
+    frames.append(feed_frame(payload(6, 8890)))
+    other_port = feed_frame(payload(7, 7777))
+    other_port[UDP].dport = 40000
+    frames.append(other_port)
+    frames.append(feed_frame(payload(7, 8891)))
+    bad_udp = feed_frame(payload(8, 8892))
+    bad_udp[UDP].chksum = 0x1234
+    frames.append(bad_udp)
+    frames.append(feed_frame(payload(9, 8893, extra=70)))
+    frames.append(Ether(bytes(feed_frame(payload(10, 8894)))[:40]))
+    frames.append(feed_frame(payload(10, 8895)))
+    write_pcap(os.path.join(out, "rx_checks.pcap"), frames, PACKET_SPACING_NS)
+    s.comment("bad FCS on packet 1 and an Error character in the FCS of packet 2")
+    s.emit("feed rx_checks.pcap badfcs=1 err=2:%d" % (len(bytes(frames[2])) + 1))
+    s.emit("drain")
+
+
+# ----------------------------------------------------------------------------
+# A/B arbitration
+# ----------------------------------------------------------------------------
+@case
+def ab_fill(s, out):
+    # Line A misses packet 3 and sends it after the others. Line B, running
+    # late, fills the hole and A's late copy is a duplicate.
+    layout = LAYOUT_A
+
+    def slot_for(st, instr):
+        if st != 0:
+            return None
+        return slot_word(0, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_sz"), CMP_EQ, 99)],
+                         tmpl=0, psrc=field(layout, "quote", "bid_px"), poff=0, qty=1)
+    standard(s, layout, instruments=2, slot_for=slot_for)
+    frames, seq = [], 0
+    for n in range(10):
+        msgs = [message(layout, "quote", instr=1, bid_px=9000 + seq + m, ask_px=9900, bid_sz=99 if m == 1 else 5,
+                        ask_sz=1) for m in range(4)]
+        frames.append(feed_frame(packet_payload(layout, seq, msgs)))
+        seq += len(msgs)
+    line_a = frames[:3] + frames[4:] + [frames[3]]
+    write_pcap(os.path.join(out, "ab_fill_a.pcap"), line_a, PACKET_SPACING_NS)
+    write_pcap(os.path.join(out, "ab_fill_b.pcap"), frames, PACKET_SPACING_NS)
+    s.emit("feed ab_fill_a.pcap lines=a")
+    s.emit("feed ab_fill_b.pcap lines=b skew=150")
+    s.emit("drain")
+
+
+# ----------------------------------------------------------------------------
+# Resets
+# ----------------------------------------------------------------------------
+def some_traffic(out, name, seed, packets=6, seq=0):
+    layout = LAYOUT_A
+    rng = random.Random(seed)
+    frames = []
+    for _ in range(packets):
+        messages = []
+        for _ in range(8):
+            instr = rng.randint(0, 7)
+            if rng.random() < 0.5:
+                messages.append(message(layout, "quote", instr=instr, bid_px=rng.randint(9990, 10010), ask_px=10020,
+                                        bid_sz=rng.choice([65535, 100]), ask_sz=5))
+            else:
+                messages.append(message(layout, "trade", instr=instr, price=rng.randint(9990, 10010),
+                                        size=rng.choice([65535, 100]), trade_id=1))
+        frames.append(feed_frame(packet_payload(layout, seq, messages)))
+        seq += len(messages)
+    write_pcap(os.path.join(out, name + ".pcap"), frames, PACKET_SPACING_NS)
+    return seq
+
+
+@case
+def reset_alone(s, out):
+    standard(s, "A", instruments=8)
+    s.emit("allow queue_full")
+    some_traffic(out, "reset_alone", 7)
+    s.emit("feed reset_alone.pcap")
+    s.emit("drain")
+    s.emit("check")
+    s.emit("reset")
+    s.read(Script.feed_reg(0, 0x08), val=0)
+    s.comment("reset clears the registers, among them the decoder tables and sessions")
+    standard(s, "A", instruments=8)
+    s.emit("feed reset_alone.pcap")
+    s.emit("drain")
+
+
+@case
+def reset_mid(s, out):
+    standard(s, "A", instruments=8)
+    s.emit("allow queue_full")
+    some_traffic(out, "reset_mid", 8, packets=12)
+    s.emit("feed reset_mid.pcap")
+    s.emit("wait 400")
+    s.emit("reset-now")
+    s.read(Script.feed_reg(0, 0x08), val=0)
+    s.comment("book and risk slots may hold the effect of messages cut by the reset")
+    standard(s, "A", instruments=8)
+    for session in (0, 1):
+        s.table(None, UNIT_TXB + s.build["feed_ports"], 1, session, read=True)
+    s.emit("feed reset_mid.pcap")
+    s.emit("drain")
+
+
+@case
+def port_reset(s, out):
+    # a frame starts on the line in the cycle after its soft reset ends
+    standard(s, "A", instruments=8)
+    s.emit("allow queue_full")
+    seq = some_traffic(out, "port_reset_1", 9)
+    some_traffic(out, "port_reset_2", 10, seq=seq)
+    s.comment("soft reset of a feed line and of an order port with no traffic")
+    for port, traffic in ((0, "port_reset_1"), (s.build["feed_ports"], "port_reset_2")):
+        s.write(0x0008, 1 << port)
+        s.emit("wait 40")
+        s.emit("feed %s.pcap lines=a after=write" % traffic)
+        s.write(0x0008, 0)
+        s.read(0x0000)
+        s.emit("drain")
+
+
+@case
+def port_reset_order(s, out):
+    # soft reset of order port 0 while strategy 0's 124-byte order is on the wire
+    layout = LAYOUT_A
+    port = s.build["feed_ports"]
+
+    def slot_for(st, instr):
+        if st != 0:
+            return None
+        return slot_word(0, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_sz"), CMP_EQ, 99)],
+                         tmpl=0, psrc=field(layout, "quote", "bid_px"), poff=0, qty=2)
+    standard(s, layout, instruments=2, slot_for=slot_for)
+    template = order_template(0, length=124)
+    for chunk in range(4):
+        b = Bits()
+        b.value = int.from_bytes(template[32 * chunk:32 * chunk + 32], "little")
+        s.table(None, UNIT_TXB + port, 0, chunk, b)
+    frames = []
+    for seq in range(3):
+        msg = message(layout, "quote", instr=1, bid_px=10000 + seq, ask_px=10010, bid_sz=99, ask_sz=1)
+        frames.append(feed_frame(packet_payload(layout, seq, [msg])))
+    write_pcap(os.path.join(out, "port_reset_order.pcap"), frames, 20 * PACKET_SPACING_NS)
+    s.emit("on-start %d 8 w 0x00008 0x%x" % (port, 1 << port))
+    s.emit("feed port_reset_order.pcap")
+    s.emit("wait 200")
+    s.write(0x0008, 0)
+    s.read(0x0000)
+    s.emit("drain")
+    s.table(None, UNIT_RISK, 0, 0, risk_word(0), read=True)
+
+
+# ----------------------------------------------------------------------------
+# Driver
+# ----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--variant", default="quote")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("names", nargs="*")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    for name in args.names or sorted(CASES):
+        script = Script(args.variant)
+        CASES[name](script, args.out)
+        script.save(os.path.join(args.out, name + ".cfg"))
+
+
+if __name__ == "__main__":
+    main()
