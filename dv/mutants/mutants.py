@@ -16,6 +16,7 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 SEED = os.path.join(ROOT, "dv", "mutants", "seed.txt")
+EQUIVALENT_FILE = os.path.join(ROOT, "dv", "mutants", "equivalent.txt")
 HEADER = ("# Deliberate test bugs: each row is a one-line fault applied to a copy of\n"
           "# the RTL, never to the product. Columns: id, class, file, line, test,\n"
           "# old text, new text.\n")
@@ -40,6 +41,21 @@ OPERATORS = [
 CONTROL = re.compile(r"\b(if|case|state|valid|ready|busy|pending|ack|req|full|empty)\b|_valid|_ready|state_")
 SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|wire\s*\[|reg\s*\[|integer|module|end|genvar)")
 AVOID = re.compile(r"\bfor \(|if \(!rst_n\)")
+
+
+def read_equivalent():
+    proofs = {}
+    if os.path.exists(EQUIVALENT_FILE):
+        with open(EQUIVALENT_FILE) as handle:
+            for line in handle:
+                if line.startswith("#") or not line.strip():
+                    continue
+                ident, _reason, command = line.rstrip("\n").split("\t")
+                proofs[ident] = command
+    return proofs
+
+
+EQUIVALENT = read_equivalent()
 
 
 def mutate(text):
@@ -118,12 +134,24 @@ def run_one(row):
     target = os.path.join(work, path)
     with open(target) as handle:
         lines = handle.readlines()
-    line = lines[int(number) - 1]
-    if old not in line:
-        return "FAIL mutant-%s line gone (%s:%s)" % (ident, path, number)
-    lines[int(number) - 1] = line.replace(old, new, 1)
+    # a line that moved is found again by its text, when it is unique
+    index = int(number) - 1
+    if index >= len(lines) or old not in lines[index]:
+        matches = [i for i, text in enumerate(lines) if old in text]
+        if len(matches) != 1:
+            return "FAIL mutant-%s line gone (%s:%s)" % (ident, path, number)
+        index = matches[0]
+    lines[index] = lines[index].replace(old, new, 1)
     with open(target, "w") as handle:
         handle.writelines(lines)
+    if ident in EQUIVALENT:
+        # proved equivalent: the recorded command reruns the proof on this copy
+        proof = subprocess.run(EQUIVALENT[ident], shell=True, cwd=work, capture_output=True,
+                               text=True)
+        if proof.returncode == 0:
+            shutil.rmtree(work, ignore_errors=True)
+            return "PASS mutant-%s proved equivalent" % ident
+        return "FAIL mutant-%s equivalence proof failed" % ident
     unit = test[len("test-"):]
     build = subprocess.run(["make", "-s", "build/unit/quote/%s/Vtb_%s" % (unit, unit)],
                            cwd=work, capture_output=True, text=True)
