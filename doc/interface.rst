@@ -143,7 +143,7 @@ The Ethernet type must be 0x0800, optionally after one 802.1Q tag (0x8100).
 An IPv4 header must have version 4, IHL 5, the MF flag clear, a fragment
 offset of 0 and a correct header checksum. A frame that fails these checks is
 dropped before its payload and counted. It goes neither to a feed nor to the
-host.
+host, and its verdict is that of its frame checks.
 
 A frame on a feed line port is a feed frame when the port's match is enabled,
 its IPv4 destination equals the port's ``GROUP`` and its UDP destination port
@@ -225,9 +225,18 @@ strictly in sequence order and exactly once. The rules are listed below.
   line delivers H. It is then decoded from its first new message, or dropped
   if it has become a duplicate.
 
+When both lines start a packet, the first Start seen wins, and line A wins a
+tie. A packet that ends before its header is complete is dropped and not
+counted as a duplicate.
+
 Each line has an elastic buffer of 8 KiB. A packet that can be decoded at
 once bypasses it with no added delay. A packet that does not fit the buffer
-is dropped.
+is dropped. A line that trails the other (its last packet was a duplicate, or
+the other line has delivered a packet since) sends its next packet through
+the buffer rather than the bypass, so that a late duplicate never occupies
+the decoder ahead of the leading line. This is a prediction. When a trailing
+line turns out to hold H, that one packet takes about 5 cycles more through
+the buffer.
 
 The hole timeout, gaps, the stale state and its generation count, dead lines
 and the commit of arbiter state on the frame verdict are not built in this

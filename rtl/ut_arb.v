@@ -32,6 +32,12 @@ module ut_arb #(
   localparam EB_PTR_W = EB_ADDR_W + 1;
   localparam COUNT_W = 16;
 
+  localparam OUT_STATE_W = 2;
+  localparam [OUT_STATE_W-1:0] OUT_IDLE = 2'd0;
+  localparam [OUT_STATE_W-1:0] OUT_LIVE = 2'd1;
+  localparam [OUT_STATE_W-1:0] OUT_BUF = 2'd2;
+  localparam [OUT_STATE_W-1:0] OUT_ABORT = 2'd3;
+
   // buffered beat, the shared beat with its arrival stamp above it
   localparam EB_STAMP_LSB = BT_W;
   localparam EB_W = BT_W + STAMP_W;
@@ -131,11 +137,23 @@ module ut_arb #(
   // Sequence decision
   // --------------------------------------------------------------------------
   // One header is decided a cycle, line A first. A packet found ahead of H
-  // is tried again only after H has moved.
+  // is tried again only after H has moved. While a bypassed packet is still
+  // undecided only its own line is decided, so that the first arrival keeps
+  // the output even when the other copy's header completes first.
   reg [SEQ_W-1:0] ab_next_q;
   reg [LINES-1:0] ab_tried_q;
+  reg [LINES*SEQ_W-1:0] ab_pos_q;
+  reg [LINES-1:0] ab_last_dup_q;
+  reg [2*LINES-1:0] ab_passed_q;
+  reg [OUT_STATE_W-1:0] ab_out_state_q;
+  reg ab_cur_line_q;
+  reg ab_cur_decided_q;
+  integer idx;
 
-  wire [LINES-1:0] ab_cand = ab_hd_valid & ~ab_tried_q;
+  wire ab_busy = (ab_out_state_q == OUT_LIVE) || (ab_out_state_q == OUT_BUF);
+  wire ab_cur_open = ab_busy && !ab_cur_decided_q;
+  wire [LINES-1:0] ab_cur_mask = ab_cur_line_q ? 2'b10 : 2'b01;
+  wire [LINES-1:0] ab_cand = ab_hd_valid & ~ab_tried_q & (ab_cur_open ? ab_cur_mask : {LINES{1'b1}});
   wire ab_decide = |ab_cand;
   wire ab_sel = !ab_cand[0];
   wire [SEQ_W-1:0] ab_seq = ab_hd_seq[ab_sel*SEQ_W+:SEQ_W];
@@ -156,18 +174,8 @@ module ut_arb #(
   // --------------------------------------------------------------------------
   // Output state
   // --------------------------------------------------------------------------
-  localparam OUT_STATE_W = 2;
-  localparam [OUT_STATE_W-1:0] OUT_IDLE = 2'd0;
-  localparam [OUT_STATE_W-1:0] OUT_LIVE = 2'd1;
-  localparam [OUT_STATE_W-1:0] OUT_BUF = 2'd2;
-  localparam [OUT_STATE_W-1:0] OUT_ABORT = 2'd3;
-
-  reg [OUT_STATE_W-1:0] ab_out_state_q;
-  reg ab_cur_line_q;
-  reg ab_cur_decided_q;
   reg [AD_SKIP_W-1:0] ab_cur_skip_q;
 
-  wire ab_busy = (ab_out_state_q == OUT_LIVE) || (ab_out_state_q == OUT_BUF);
   wire ab_is_cur = ab_decide && ab_busy && (ab_cur_line_q == ab_sel) && !ab_cur_decided_q;
 
   // delivery order of packets that wait in a buffer
@@ -221,11 +229,24 @@ module ut_arb #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ab_next_q  <= {SEQ_W{1'b0}};
-      ab_tried_q <= {LINES{1'b0}};
-      dup_o      <= 1'b0;
+      ab_next_q     <= {SEQ_W{1'b0}};
+      ab_tried_q    <= {LINES{1'b0}};
+      ab_pos_q      <= {(LINES * SEQ_W) {1'b0}};
+      ab_last_dup_q <= {LINES{1'b0}};
+      ab_passed_q   <= {(2 * LINES) {1'b0}};
+      dup_o         <= 1'b0;
     end else begin
-      dup_o <= ab_decide && ab_dup;
+      if (ab_decide && ab_ok && (ab_dup || ab_deliver)) begin
+        ab_pos_q[ab_sel*SEQ_W+:SEQ_W] <= ab_new_next;
+        ab_last_dup_q[ab_sel] <= ab_dup;
+        ab_passed_q[2*ab_sel+:2] <= 2'd0;
+        if (ab_deliver && !ab_passed_q[2*(!ab_sel)+1]) begin
+          ab_passed_q[2*(!ab_sel)+:2] <= ab_passed_q[2*(!ab_sel)+:2] + 2'd1;
+        end
+      end
+      // A packet cut short before its count field is no duplicate and is
+      // dropped uncounted.
+      dup_o <= ab_decide && ab_dup && ab_ok;
       if (next_seq_wr_i) begin
         ab_next_q  <= next_seq_i;
         ab_tried_q <= {LINES{1'b0}};
@@ -241,6 +262,23 @@ module ut_arb #(
   end
 
   assign next_seq_o = ab_next_q;
+
+  // Lagging lines
+  // A line that ends short of H is expected to send a duplicate next when its
+  // last packet was a duplicate, or when the other line has delivered only
+  // one packet since. Its packets are not bypassed, so that they cannot take
+  // the output from the first arrival on the other line. A line that led
+  // before an outage of two packets or more bypasses again at once. If both
+  // lines lag (after a host write of H) either may bypass.
+  reg [LINES-1:0] ab_lagging;
+  always @(*) begin
+    for (idx = 0; idx < LINES; idx = idx + 1) begin
+      ab_lagging[idx] = (ab_pos_q[idx*SEQ_W+:SEQ_W] != ab_next_q) &&
+          (ab_last_dup_q[idx] || !ab_passed_q[2*idx+1]);
+    end
+  end
+
+  wire [LINES-1:0] ab_may_bypass = (ab_lagging != {LINES{1'b1}}) ? ~ab_lagging : {LINES{1'b1}};
 
   // --------------------------------------------------------------------------
   // Beat source and output register (stage 3)
@@ -260,12 +298,11 @@ module ut_arb #(
   // bypass a new packet when nothing waits and its line is idle
   reg ab_start_live;
   reg ab_start_line;
-  integer idx;
   always @(*) begin
     ab_start_live = 1'b0;
     ab_start_line = 1'b0;
     for (idx = LINES - 1; idx >= 0; idx = idx - 1) begin
-      if (ab_live_valid[idx] && ab_live_beat[idx*EB_W+BT_SOF] &&
+      if (ab_live_valid[idx] && ab_may_bypass[idx] && ab_live_beat[idx*EB_W+BT_SOF] &&
           !ab_live_beat[idx*EB_W+BT_EOF] && ab_rd_at_start[idx] &&
           (ab_rd_start[idx*EB_PTR_W+:EB_PTR_W] == ab_live_word[idx*EB_PTR_W+:EB_PTR_W])) begin
         ab_start_live = 1'b1;
@@ -275,6 +312,11 @@ module ut_arb #(
   end
 
   wire ab_idle = (ab_out_state_q == OUT_IDLE);
+
+  // The closing beat of an aborted packet goes out in the cycle of the abort
+  // when the output is free, so a duplicate holds the decoder no longer than
+  // the beats already sent.
+  wire ab_abort_load = ab_cur_abort || (ab_out_state_q == OUT_ABORT);
   wire ab_grant = ab_idle && ab_order_valid && ab_rd_want[ab_order_line];
   wire ab_bypass_go = ab_idle && !ab_order_valid && ab_start_live && ab_out_free;
 
@@ -330,7 +372,7 @@ module ut_arb #(
         end
         OUT_LIVE, OUT_BUF: begin
           if (ab_cur_abort) begin
-            ab_out_state_q <= OUT_ABORT;
+            ab_out_state_q <= ab_out_free ? OUT_IDLE : OUT_ABORT;
           end else if (ab_send && ab_src_beat[BT_EOF]) begin
             ab_out_state_q <= OUT_IDLE;
           end else if (ab_fallback[ab_cur]) begin
@@ -348,7 +390,7 @@ module ut_arb #(
         end
       endcase
 
-      if (ab_send || ab_bypass_go || (ab_out_state_q == OUT_ABORT && ab_out_free)) begin
+      if (ab_send || ab_bypass_go || (ab_abort_load && ab_out_free)) begin
         ad_valid_o <= 1'b1;
       end else if (ad_ready_i) begin
         ad_valid_o <= 1'b0;
@@ -372,7 +414,7 @@ module ut_arb #(
       ad_o[AD_PORT_LSB+:PORT_W] <= 2 * FEED + {{(PORT_W - 1) {1'b0}}, ab_load_line};
       ad_o[AD_TAG_LSB+:TAG_W] <= ab_load_beat[BT_TAG_LSB+:TAG_W];
       ad_o[AD_STAMP_LSB+:STAMP_W] <= ab_load_beat[EB_STAMP_LSB+:STAMP_W];
-    end else if (ab_out_state_q == OUT_ABORT && ab_out_free) begin
+    end else if (ab_abort_load && ab_out_free) begin
       ad_o[AD_BE_LSB+:BT_BE_W]     <= {BT_BE_W{1'b0}};
       ad_o[AD_SOP]                 <= 1'b0;
       ad_o[AD_EOP]                 <= 1'b1;

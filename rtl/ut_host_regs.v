@@ -205,20 +205,25 @@ module ut_host_regs (
   wire [32:0] host_fw_sum = {1'b0, host_fw_count_q} + {32'd0, fw_refused_i[0]} +
       {32'd0, fw_refused_i[1]};
 
+  wire host_port_reset_wr = host_wr_global && (wr_word_i == word_of(REG_PORT_RESET));
+  wire [UT_PORTS-1:0] host_port_reset_d = (host_port_reset_q & ~host_wr_mask[UT_PORTS-1:0]) |
+      (wr_data_i[UT_PORTS-1:0] & host_wr_mask[UT_PORTS-1:0]);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_port_reset_q <= {UT_PORTS{1'b0}};
       host_fw_count_q   <= 32'd0;
     end else begin
-      if (host_wr_global && wr_word_i == word_of(REG_PORT_RESET)) begin
-        host_port_reset_q <= (host_port_reset_q & ~host_wr_mask[UT_PORTS-1:0]) |
-            (wr_data_i[UT_PORTS-1:0] & host_wr_mask[UT_PORTS-1:0]);
+      if (host_port_reset_wr) begin
+        host_port_reset_q <= host_port_reset_d;
       end
       host_fw_count_q <= host_fw_sum[32] ? 32'hFFFF_FFFF : host_fw_sum[31:0];
     end
   end
 
-  assign port_soft_rst_o = host_port_reset_q;
+  // The write is performed a cycle after the AXI handshake, so the new bits
+  // bypass the register to take effect in the cycle after the handshake.
+  assign port_soft_rst_o = host_port_reset_wr ? host_port_reset_d : host_port_reset_q;
 
   wire [MISC_WORDS*32-1:0] host_misc_view;
   assign host_misc_view[REG_ID*8+:32]         = UT_ID_VALUE;

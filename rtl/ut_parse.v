@@ -470,7 +470,9 @@ module ut_parse #(
   wire pa_ip_len_ok = (pa_len_q == pa_exp_len_q) || ((pa_len_q > pa_exp_len_q) && pa_pad_ok);
   wire pa_udp_ok = pa_udp_full_q && pa_udp_len_ok_q &&
       (pa_udp_zero_q || (pa_udp_sum_final == SUM_GOOD));
-  wire pa_frame_ok = !pa_ipv4_q || (pa_ip_pass_q && pa_ip_len_ok && (!pa_udp_q || pa_udp_ok));
+  // A frame dropped by the IPv4 checks keeps the receive MAC's verdict, as
+  // those checks are not frame errors.
+  wire pa_frame_ok = !pa_ipv4_q || !pa_ip_pass_q || (pa_ip_len_ok && (!pa_udp_q || pa_udp_ok));
   wire pa_result_ok = pa_end_q ? pa_frame_ok : (pa_held_q && pa_held_ok_q);
 
   always @(posedge clk or negedge rst_n) begin

@@ -347,6 +347,7 @@ module ut_top (
   wire [           P-1:0] pa_vd_valid;
   wire [        P*VD_W-1:0] pa_vd;
   wire [           P-1:0] pa_drop;
+  wire [           P-1:0] rxmac_bad;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar port;
@@ -370,7 +371,7 @@ module ut_top (
           .rx_vd_valid_o(rx_vd_valid[port]),
           .rx_vd_o      (rx_vd[port*VD_W+:VD_W]),
           .rx_frame_o   (rx_frame[port]),
-          .rx_bad_o     (rx_bad[port])
+          .rx_bad_o     (rxmac_bad[port])
       );
 
       ut_parse #(
@@ -394,6 +395,9 @@ module ut_top (
           .vd_o         (pa_vd[port*VD_W+:VD_W]),
           .drop_o       (pa_drop[port])
       );
+
+      // the parse verdict also holds the UDP checks
+      assign rx_bad[port] = pa_vd_valid[port] && !pa_vd[port*VD_W+VD_GOOD];
     end
   endgenerate
 

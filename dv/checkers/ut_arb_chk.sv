@@ -2,7 +2,9 @@
 // ut_arb_chk.sv : A/B arbiter assertions
 // ============================================================================
 
-module ut_arb_chk (
+module ut_arb_chk #(
+    parameter int FEED = 0
+) (
     clk,
     rst_n,
     ad_valid_o,
@@ -10,6 +12,10 @@ module ut_arb_chk (
     ad_o,
     ab_order_push,
     ab_order_ready,
+    ab_decide,
+    ab_sel,
+    ab_cur_open,
+    ab_cur_line_q,
     ln_hd_push,
     ln_hd_ready,
     ln_hd_level,
@@ -32,6 +38,10 @@ module ut_arb_chk (
   input logic [AD_W-1:0] ad_o;
   input logic ab_order_push;
   input logic ab_order_ready;
+  input logic ab_decide;
+  input logic ab_sel;
+  input logic ab_cur_open;
+  input logic ab_cur_line_q;
   input logic [1:0] ln_hd_push;
   input logic [1:0] ln_hd_ready;
   input logic [11:0] ln_hd_level;
@@ -42,6 +52,10 @@ module ut_arb_chk (
   input logic [1:0] ln_end_ready;
   input logic [11:0] ln_end_level;
   input logic [11:0] ln_pkts;
+
+  // The deciding line port of feed f is 2f or 2f+1. FEED comes through the
+  // bind because an upward reference to ut_arb picks one instance of many.
+  localparam logic [PORT_W-2:0] FEED_PAIR = FEED[PORT_W-2:0];
 
   // --------------------------------------------------------------------------
   // Valid/ready
@@ -78,7 +92,14 @@ module ut_arb_chk (
 
   a_port_of_feed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ad_valid_o |-> ad_o[AD_PORT_LSB+1+:PORT_W-1] == (ut_arb.FEED[PORT_W-2:0]));
+      ad_valid_o |-> ad_o[AD_PORT_LSB+1+:PORT_W-1] == FEED_PAIR);
+
+  // --------------------------------------------------------------------------
+  // Decisions
+  // --------------------------------------------------------------------------
+  a_first_arrival_decided_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ab_decide && ab_cur_open |-> ab_sel == ab_cur_line_q);
 
   // --------------------------------------------------------------------------
   // Queues
@@ -109,7 +130,9 @@ module ut_arb_chk (
 
 endmodule
 
-bind ut_arb ut_arb_chk ut_arb_chk_i (
+bind ut_arb ut_arb_chk #(
+    .FEED(FEED)
+) ut_arb_chk_i (
     .clk           (clk),
     .rst_n         (rst_n),
     .ad_valid_o    (ad_valid_o),
@@ -117,6 +140,10 @@ bind ut_arb ut_arb_chk ut_arb_chk_i (
     .ad_o          (ad_o),
     .ab_order_push (ab_order_push),
     .ab_order_ready(ab_order_ready),
+    .ab_decide     (ab_decide),
+    .ab_sel        (ab_sel),
+    .ab_cur_open   (ab_cur_open),
+    .ab_cur_line_q (ab_cur_line_q),
     .ln_hd_push    ({g_line[1].u_line.hd_push, g_line[0].u_line.hd_push}),
     .ln_hd_ready   ({g_line[1].u_line.hd_wr_ready, g_line[0].u_line.hd_wr_ready}),
     .ln_hd_level   ({g_line[1].u_line.hd_level, g_line[0].u_line.hd_level}),

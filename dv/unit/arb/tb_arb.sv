@@ -50,6 +50,34 @@ module tb_arb;
       .ovf_o        (ovf)
   );
 
+  // The same arbiter as feed 1 must differ only in the port numbers.
+  logic ad_valid_feed1;
+  logic [AD_W-1:0] ad_feed1;
+  logic [SEQ_W-1:0] next_seq_feed1;
+  logic dup_feed1;
+  logic ovf_feed1;
+
+  ut_arb #(
+      .FEED(1)
+  ) dut_feed1 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ln_valid_i   (ln_valid),
+      .ln_beat_i    (ln_beat),
+      .ln_vd_valid_i(ln_vd_valid),
+      .ln_vd_i      (ln_vd),
+      .frame_i      (frame),
+      .stamp_i      (stamp),
+      .next_seq_wr_i(next_seq_wr),
+      .next_seq_i   (next_seq),
+      .ad_valid_o   (ad_valid_feed1),
+      .ad_ready_i   (ad_ready),
+      .ad_o         (ad_feed1),
+      .next_seq_o   (next_seq_feed1),
+      .dup_o        (dup_feed1),
+      .ovf_o        (ovf_feed1)
+  );
+
   // --------------------------------------------------------------------------
   // Feed layout
   // --------------------------------------------------------------------------
@@ -323,6 +351,18 @@ module tb_arb;
     end
   end
 
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ad_valid_feed1 != ad_valid || dup_feed1 != dup || ovf_feed1 != ovf ||
+          next_seq_feed1 != next_seq_out)
+        $fatal(1, "feed 1 arbiter diverged at %0d", cyc);
+      if (ad_valid && (ad_feed1[AD_PORT_LSB+:PORT_W] != ad[AD_PORT_LSB+:PORT_W] + 3'd2 ||
+                       {ad_feed1[AD_W-1:AD_PORT_LSB+PORT_W], ad_feed1[AD_PORT_LSB-1:0]} !=
+                       {ad[AD_W-1:AD_PORT_LSB+PORT_W], ad[AD_PORT_LSB-1:0]}))
+        $fatal(1, "feed 1 beat differs beyond its port at %0d", cyc);
+    end
+  end
+
   // A valid beat must hold until it is taken.
   logic [AD_W-1:0] held_ad;
   logic held_valid = 0;
@@ -446,6 +486,115 @@ module tb_arb;
     if (expected_next != base) $fatal(1, "delivered up to %0d, expected %0d", expected_next, base);
   endtask
 
+  // Both lines carry the same packets on a fixed schedule. The winning copy
+  // of each packet is its first arrival, and every one of its beats must
+  // leave in the next cycle with no abort in between. With lead 0 the other
+  // copy follows by 1 or 2 cycles. With lead 1 the other line is one packet
+  // behind and its duplicate starts 0 to 3 cycles before the winner's next
+  // packet. winner_line -1 picks the winning line per packet.
+  typedef struct {
+    logic valid;
+    logic [BT_W-1:0] beat;
+    bit check;
+  } slot_t;
+
+  slot_t line_slots[2][int];
+
+  task automatic place_packet(input int ln, input int start, input int seq, input int count,
+                              input bit check, output int finish);
+    byte unsigned p[$];
+    int n;
+    int words;
+    int t = start;
+    make_packet(p, seq, count);
+    n = p.size();
+    words = (n + 2 + 3) / 4;
+    for (int w = 0; w < words; w++) begin
+      slot_t sl;
+      if (w > 0) while ($urandom_range(99) < gap_percent) t++;
+      sl.valid = 1'b1;
+      sl.check = check;
+      sl.beat  = '0;
+      for (int l = 0; l < 4; l++) begin
+        int o = 4 * w + l - 2;
+        if (o >= 0 && o < n) begin
+          sl.beat[8*l+:8] = p[o];
+          sl.beat[BT_BE_LSB+l] = 1'b1;
+        end
+      end
+      sl.beat[BT_SOF] = (w == 0);
+      sl.beat[BT_EOF] = (w == words - 1);
+      sl.beat[BT_TAG_LSB+:8] = line_tag[ln];
+      line_slots[ln][t] = sl;
+      t++;
+    end
+    line_tag[ln] += 8'd2;
+    finish = t;
+  endtask
+
+  task automatic scenario_first_arrival(input int packets, input int lead, input int winner_line,
+                                        input bit both_lines = 1'b1);
+    int seqs[$];
+    int counts[$];
+    int winners[$];
+    int s = base;
+    int start = 0;
+    int last = 0;
+    line_slots[0].delete();
+    line_slots[1].delete();
+    for (int i = 0; i < packets; i++) begin
+      seqs.push_back(s);
+      counts.push_back($urandom_range(1, 4));
+      winners.push_back(winner_line < 0 ? $urandom_range(1) : winner_line);
+      s += counts[i];
+    end
+    // the first packet comes from the line that is in step
+    if (winner_line < 0) winners[0] = 0;
+
+    for (int i = 0; i < packets + lead; i++) begin
+      int w;
+      int finish_win = start;
+      int finish_lose = start;
+      w = winners[i<packets?i : packets-1];
+      if (i < packets) place_packet(w, start, seqs[i], counts[i], 1'b1, finish_win);
+      if (i >= lead && both_lines) begin
+        int offset = (lead == 0) ? $urandom_range(1, 2) : -$urandom_range(0, 3);
+        int k = i - lead;
+        int lose = 1 - winners[k];
+        place_packet(lose, start + offset, seqs[k], counts[k], 1'b0, finish_lose);
+      end
+      last  = (finish_win > finish_lose) ? finish_win : finish_lose;
+      start = last + 10;
+    end
+
+    stall_percent = 0;
+    check_latency = 1;
+    for (int t = -4; t <= last; t++) begin
+      @(negedge clk);
+      for (int ln = 0; ln < 2; ln++) begin
+        if (line_slots[ln].exists(t)) begin
+          ln_valid[ln] = 1'b1;
+          ln_beat[ln*BT_W+:BT_W] = line_slots[ln][t].beat;
+          if (line_slots[ln][t].check) exp_cyc.push_back(cyc + 1);
+        end else begin
+          ln_valid[ln] = 1'b0;
+        end
+      end
+    end
+    @(negedge clk) ln_valid = 2'b00;
+    repeat (20) @(posedge clk);
+    check_latency = 0;
+    base = s;
+    if (expected_next != base || exp_cyc.size() != 0)
+      $fatal(
+          1,
+          "first-arrival phase delivered up to %0d of %0d, %0d beats missing",
+          expected_next,
+          base,
+          exp_cyc.size()
+      );
+  endtask
+
   initial begin
     set_layout(0);
     repeat (5) @(negedge clk);
@@ -462,6 +611,43 @@ module tb_arb;
     base = 40;
     if (expected_next != base || latency_checked < 100)
       $fatal(1, "bypass phase delivered %0d, checked %0d beats", expected_next, latency_checked);
+
+    // first arrival bypassed while the other line sends close copies or
+    // duplicates a packet behind
+    gap_percent = 0;
+    scenario_first_arrival(30, 0, -1);
+    scenario_first_arrival(30, 1, 1);
+    scenario_first_arrival(30, 1, 0);
+    gap_percent = 15;
+    scenario_first_arrival(60, 0, -1);
+    scenario_first_arrival(40, 1, 1);
+    scenario_first_arrival(40, 1, 0);
+
+    // line A leads, goes silent while B catches up, then leads again
+    scenario_first_arrival(5, 0, 1, 1'b0);
+    scenario_first_arrival(20, 0, 0);
+
+    // a runt without a whole header is dropped and is no duplicate
+    begin
+      pkt_t pk;
+      int   dups_before;
+      int   out_before;
+      int   aborted_before;
+      dups_before = dups;
+      out_before = packets_out;
+      aborted_before = aborted;
+      pk.seq = $urandom;
+      pk.count = -9;
+      pk.delay = 0;
+      plan[0].push_back(pk);
+      pk.count = -2;
+      plan[0].push_back(pk);
+      run_plan(base);
+      if (dups != dups_before || expected_next != base)
+        $fatal(1, "runt counted as %0d duplicates", dups - dups_before);
+      if (packets_out - out_before != aborted - aborted_before)
+        $fatal(1, "runt reached the decoder unaborted");
+    end
 
     // both lines, A ahead then B ahead
     gap_percent = 10;

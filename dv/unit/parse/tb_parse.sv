@@ -248,15 +248,16 @@ module tb_parse;
     end
     if (get16(f, hdr - 2) != 16'h0800) return ROUTE_HOST;
     ip = hdr;
-    ok = 0;
+    // a frame dropped by the IPv4 checks is no frame error
     if (len < ip + 20) return ROUTE_DROP;
     ip_pass = f[ip] == 8'h45 && (f[ip+6] & 8'h3F) == 0 && f[ip+7] == 0 &&
         ones_sum(f, ip, 20) == 16'hFFFF;
     if (!ip_pass) return ROUTE_DROP;
-    total   = get16(f, ip + 2);
+    ok = 0;
+    total = get16(f, ip + 2);
     exp_len = hdr + total + 4;
     min_len = (hdr == 18) ? 68 : 64;
-    len_ok  = (len == exp_len) || (len > exp_len && exp_len < min_len && len <= min_len);
+    len_ok = (len == exp_len) || (len > exp_len && exp_len < min_len && len <= min_len);
     if (f[ip+9] != 8'd17) begin
       ok = len_ok;
       return ROUTE_HOST;
