@@ -73,6 +73,7 @@ endef
 $(foreach unit,$(UNITS),$(eval $(call unit_rule,$(unit))))
 
 -include dv/sim.mk
+include syn/syn.mk
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each on a copy of the RTL
