@@ -10,7 +10,7 @@ SIM_SOURCES  := $(wildcard dv/harness/*.cpp) $(wildcard dv/model/*.cpp)
 SIM_HEADERS  := $(wildcard dv/harness/*.h) $(wildcard dv/model/*.h)
 SIM_CHECKERS := $(wildcard dv/checkers/*.sv)
 SIM_RTL      := $(shell sed -n 's/^\(rtl\/[^ ]*\.v\)$$/\1/p' rtl/$(VARIANT).f 2>/dev/null)
-SIM_LIST     := dv/tests/cases/tests.txt
+SIM_LIST     := dv/tests/cases/$(if $(filter spread,$(VARIANT)),tests_spread.txt,tests.txt)
 SIM_KNOWN    := dv/tests/known_issues.txt
 SIM_CFLAGS   := -std=c++17 -O2 -I$(abspath $(BUILD)) -I$(abspath dv/model) -I$(abspath dv/harness)
 
@@ -66,7 +66,9 @@ test-top: $(BUILD)/ut_sim $(SIM_CASES)/.done
 	  rc=$$(cat $(SIM_LOGS)/$$name.rc 2>/dev/null || echo 1); \
 	  r=$$(sed -n 's/^reaction max \([0-9]*\) cycles$$/\1/p' $(SIM_LOGS)/$$name.log | head -1); \
 	  if [ -n "$$r" ] && [ "$$r" -gt "$$reaction" ]; then reaction=$$r; fi; \
-	  if [ "$$rc" = 0 ]; then echo "PASS $$name"; \
+	  if [ "$$rc" = 0 ]; then \
+	    if [ -f $(SIM_KNOWN) ] && grep -q "^$$name\b" $(SIM_KNOWN); then echo "PASS $$name (still in $(SIM_KNOWN))"; \
+	    else echo "PASS $$name"; fi; \
 	  else \
 	    reason=$$(sed -n "s/^FAIL $$name: //p" $(SIM_LOGS)/$$name.log | head -1); \
 	    [ -n "$$reason" ] || reason="exit code $$rc, see $(SIM_LOGS)/$$name.log"; \

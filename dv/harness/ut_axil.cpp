@@ -38,6 +38,8 @@ void AxilMaster::observe(uint64_t cycle, const AxilSeen& seen,
     bool address_now = pins_.awvalid && seen.awready;
     bool data_now = pins_.wvalid && seen.wready;
     if (current_.must_accept_at_once && cycle == first_cycle_ && !(address_now && data_now)) late_accepts++;
+    bool taken = (address_now || address_done_) && (data_now || data_done_);
+    if (current_.accept_by && cycle == current_.accept_by && !taken) late_accepts++;
     if (address_now) address_done_ = true;
     if (data_now) data_done_ = true;
     if ((address_now || data_now) && address_done_ && data_done_) {
@@ -51,6 +53,7 @@ void AxilMaster::observe(uint64_t cycle, const AxilSeen& seen,
   } else {
     bool address_now = pins_.arvalid && seen.arready;
     if (current_.must_accept_at_once && cycle == first_cycle_ && !address_now) late_accepts++;
+    if (current_.accept_by && cycle == current_.accept_by && !address_now && !address_done_) late_accepts++;
     if (address_now) {
       address_done_ = true;
       accept_cycle_ = cycle;

@@ -15,6 +15,7 @@ struct AxilAccess {
   uint8_t user = 0;
   uint64_t not_before = 0;      // first cycle the address may be presented
   bool must_accept_at_once = false;
+  uint64_t accept_by = 0;       // when non-zero, the cycle by which the block must take it
   // response, read data, cycle of the address handshake
   std::function<void(int, uint32_t, uint64_t)> done;
 };

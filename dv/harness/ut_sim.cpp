@@ -32,6 +32,10 @@ constexpr double kClockPeriodNs = 3.103;
 constexpr uint64_t kDrainQuietCycles = 400;
 constexpr uint64_t kPollLimit = 20000;
 constexpr int kReactionTarget = 16;
+// Orders of one strategy from two feeds whose deciding bytes are this close
+// may reach the scheduler in either order, because the trigger stage that
+// emits them depends on the field that decided.
+constexpr uint64_t kFeedOrderWindow = 3;
 constexpr uint8_t kAdmin = 0x10;
 
 // feed addressing of std.cfg, which gen:burst16 must match
@@ -52,6 +56,8 @@ struct Options {
   int packets = 1500;
   uint64_t max_cycles = 3000000;
   bool allow_queue_full = false;
+  bool allow_no_orders = false;
+  bool rx_aligned = false;
   bool verbose = false;
 };
 
@@ -99,6 +105,8 @@ class Harness {
     int port;
     size_t payload_off;
     RxFrame frame;
+    bool ghost = false;    // sent while rst_n was low
+    bool ignored = false;  // sent while its port was in soft reset
   };
   struct SeenFrame {
     int port;
@@ -111,6 +119,7 @@ class Harness {
   void drive_inputs();
   void sample_outputs();
   void hold_reset_checks();
+  void setup_rx(int port);
 
   // stimulus
   void enqueue_packets(const std::vector<PcapPacket>& packets, const std::string& lines, uint64_t skew,
@@ -118,7 +127,7 @@ class Harness {
                        const std::map<int, int>& errors);
   void generate_burst16();
   void push_frame(int port, const std::vector<uint8_t>& bytes, uint64_t not_before, bool corrupt, int error_at,
-                  const std::vector<int>& gaps);
+                  const std::vector<int>& gaps, bool ghost = false);
 
   // host operations
   void access(bool write, uint32_t addr, uint32_t data, uint8_t user, int want_resp, bool compare,
@@ -133,6 +142,7 @@ class Harness {
   void match_orders();
   void final_reads();
   void close_orders(bool void_them);
+  uint64_t first_decide(size_t order);
   void fail(const std::string& text);
   bool quiet() const;
 
@@ -144,12 +154,17 @@ class Harness {
   uint64_t cycle_ = 0;
   bool in_reset_ = true;
   uint64_t reset_release_ = 0;
-  std::function<void()> on_next_write_;
+  std::vector<std::function<void()>> on_next_write_;
+  bool port_reset_on_[kPorts] = {};
+  uint64_t port_reset_effect_[kPorts] = {};
+  std::vector<std::pair<uint64_t, uint64_t>> reset_spans_[kPorts];  // cycles each soft reset was in effect
 
   XgmiiDriver rx_[kPorts];
   XgmiiMonitor tx_[kPorts];
   AxilMaster axil_;
   AxilPins axil_pins_;
+  AxilMaster axil_side_;  // read channel only, for a read beside a write
+  AxilPins side_pins_;
   size_t sent_seen_[kPorts] = {};
   size_t tx_seen_[kPorts] = {};
   uint64_t last_tx_activity_ = 0;
@@ -161,6 +176,7 @@ class Harness {
   std::vector<SeenFrame> seen_;
   size_t matched_orders_ = 0;
   std::vector<char> order_done_;
+  std::vector<uint64_t> decide_cache_;
   std::vector<uint64_t> port_last_end_;
 
   struct Bucket {
@@ -189,11 +205,19 @@ Harness::Harness(const Options& options) : opt_(options), rng_(options.seed) {
   context_->assertOn(false);
   top_.reset(new Vut_top(context_.get()));
   for (int p = 0; p < kPorts; p++) {
-    rx_[p].setup(rng_, opt_.rx_gap_rate);
+    setup_rx(p);
     tx_[p].setup(rng_, opt_.tx_gap_rate);
   }
   port_last_end_.assign(kPorts, 0);
   if (!opt_.pcap_out.empty() && !pcap_out_.open(opt_.pcap_out)) fail("cannot write " + opt_.pcap_out);
+}
+
+// With --rx-aligned every receive port has the same gap phase, so frames
+// pushed for one cycle start and stay in step across ports.
+void Harness::setup_rx(int port) {
+  rx_[port] = XgmiiDriver();
+  rx_[port].setup(rng_, opt_.rx_gap_rate);
+  if (opt_.rx_aligned) rx_[port].gaps().set_phase(int(cycle_ % kPcsGapPeriod));
 }
 
 void Harness::fail(const std::string& text) {
@@ -221,7 +245,14 @@ void Harness::drive_inputs() {
 
   // register port
   axil_.drive(cycle_, axil_pins_);
-  if (in_reset_) axil_pins_ = AxilPins();
+  axil_side_.drive(cycle_, side_pins_);
+  if (!axil_side_.idle()) {
+    axil_pins_.arvalid = side_pins_.arvalid;
+    axil_pins_.araddr = side_pins_.araddr;
+    axil_pins_.aruser = side_pins_.aruser;
+    axil_pins_.rready = side_pins_.rready;
+  }
+  if (!top_->rst_n) axil_pins_ = AxilPins();
   top_->s_axil_awvalid = axil_pins_.awvalid;
   top_->s_axil_awaddr = axil_pins_.awaddr;
   top_->s_axil_awuser = axil_pins_.awuser;
@@ -264,6 +295,12 @@ void Harness::sample_outputs() {
   for (int p = 0; p < kPorts; p++) {
     uint32_t data = get_word(top_->xgmii_txd, p);
     uint8_t control = uint8_t(get_bits(top_->xgmii_txc, 4 * p, 4));
+    // A frame cut by the soft reset ends with Error and Terminate in its
+    // first cycles, and the port sends only Idle after that. This check does
+    // not time the Error itself.
+    if (port_reset_on_[p] && cycle_ >= port_reset_effect_[p] + 3 && !(data == 0x07070707 && control == 0xF))
+      fail("port " + std::to_string(p) + " transmits " + hex32(data) + "/" + std::to_string(control) +
+           " during its soft reset, in effect from cycle " + std::to_string(port_reset_effect_[p]));
     if (!(data == 0x07070707 && control == 0xF)) last_tx_activity_ = cycle_;
     tx_[p].sample(cycle_, data, control);
     for (; tx_seen_[p] < tx_[p].frames.size(); tx_seen_[p]++) {
@@ -285,17 +322,32 @@ void Harness::sample_outputs() {
   seen.rvalid = top_->s_axil_rvalid;
   seen.rresp = top_->s_axil_rresp;
   seen.rdata = top_->s_axil_rdata;
-  axil_.observe(cycle_, seen, [this](const AxilAccess& a, uint64_t at) {
+  auto on_accept = [this](const AxilAccess& a, uint64_t at) {
     if (a.write) {
       expect_resp_ = model_.axil_write(a.addr, a.data, a.strb, a.user, at);
-      if (on_next_write_) {
-        on_next_write_();
-        on_next_write_ = nullptr;
+      if (opt_.verbose && (a.addr & 0xFFFF) < 0x100)
+        std::printf("write %s %s accepted at cycle %llu\n", hex32(a.addr).c_str(), hex32(a.data).c_str(),
+                    (unsigned long long)at);
+      if (expect_resp_ == kOkay && (a.addr & 0xFFFFC) == 0x0008) {
+        for (int p = 0; p < kPorts; p++) {
+          bool on = model_.port_in_reset(p);
+          if (on && !port_reset_on_[p]) {
+            port_reset_effect_[p] = at + 1;
+            reset_spans_[p].push_back({at + 1, ~0ull});
+          }
+          if (!on && port_reset_on_[p]) reset_spans_[p].back().second = at + 1;
+          port_reset_on_[p] = on;
+        }
       }
+      std::vector<std::function<void()>> hooks;
+      hooks.swap(on_next_write_);
+      for (auto& hook : hooks) hook();
     } else {
       expect_resp_ = model_.axil_read(a.addr, a.user, expect_data_, expect_mask_);
     }
-  });
+  };
+  axil_.observe(cycle_, seen, on_accept);
+  axil_side_.observe(cycle_, seen, on_accept);
 
   // Frames that have left the receive pins go to the model in the order they
   // started, once no earlier frame is still arriving on another port.
@@ -304,6 +356,7 @@ void Harness::sample_outputs() {
     for (; sent_seen_[p] < rx_[p].sent.size(); sent_seen_[p]++) {
       const RxSent& sent = rx_[p].sent[sent_seen_[p]];
       const DrivenFrame& driven = driven_[size_t(sent.id)];
+      if (driven.ghost) continue;
       ModelFrame frame;
       frame.port = p;
       frame.id = sent.id;
@@ -317,7 +370,12 @@ void Harness::sample_outputs() {
     if (rx_[p].in_frame(start)) oldest_open = std::min(oldest_open, start);
   }
   while (!to_model_.empty() && to_model_.begin()->first < oldest_open) {
-    model_.rx_frame(to_model_.begin()->second);
+    const ModelFrame& frame = to_model_.begin()->second;
+    if (model_.port_in_reset(frame.port)) driven_[size_t(frame.id)].ignored = true;
+    if (opt_.verbose)
+      std::printf("frame %d on port %d to the model at cycle %llu%s\n", frame.id, frame.port,
+                  (unsigned long long)cycle_, model_.port_in_reset(frame.port) ? " (port in soft reset)" : "");
+    model_.rx_frame(frame);
     to_model_.erase(to_model_.begin());
   }
 }
@@ -349,9 +407,10 @@ void Harness::tick() {
 // Receive stimulus
 // ----------------------------------------------------------------------------
 void Harness::push_frame(int port, const std::vector<uint8_t>& bytes, uint64_t not_before, bool corrupt,
-                         int error_at, const std::vector<int>& gaps) {
+                         int error_at, const std::vector<int>& gaps, bool ghost) {
   DrivenFrame driven;
   driven.port = port;
+  driven.ghost = ghost;
   size_t l3 = (bytes.size() > 14 && bytes[12] == 0x81 && bytes[13] == 0x00) ? 18 : 14;
   driven.payload_off = l3 + 28;
   driven.frame.bytes = bytes;
@@ -693,7 +752,7 @@ bool Harness::parse_line(const std::string& line) {
       }
       // with after=write the frames start in the cycle after the next write is accepted
       if (after_write)
-        on_next_write_ = [=]() { enqueue_packets(packets, lines, skew, bad_fcs, gaps, errors); };
+        on_next_write_.push_back([=]() { enqueue_packets(packets, lines, skew, bad_fcs, gaps, errors); });
       else
         enqueue_packets(packets, lines, skew, bad_fcs, gaps, errors);
       return true;
@@ -715,9 +774,22 @@ bool Harness::parse_line(const std::string& line) {
       return true;
     });
   } else if (op == "reset" || op == "reset-now") {
-    // reset at once (mid-traffic) or after the traffic has drained
+    // Reset at once (mid-traffic) or after the traffic has drained. Options:
+    // write=ADDR:VALUE also writes in the first cycle after reset, beside the
+    // read of ID; during=PORT sends a frame that starts while rst_n is low
+    // and ends after it rises; start=PORT puts a Start character on the port
+    // in the first cycle after reset.
     bool now = op == "reset-now";
     uint64_t hold = uint64_t(key("cycles", 5));
+    int during = int(key("during", -1));
+    int start_port = int(key("start", -1));
+    bool has_write = keys.count("write") != 0;
+    uint32_t write_addr = 0, write_data = 0;
+    if (has_write) {
+      size_t colon = keys["write"].find(':');
+      write_addr = uint32_t(number(keys["write"].substr(0, colon)));
+      write_data = colon == std::string::npos ? 0 : uint32_t(number(keys["write"].substr(colon + 1)));
+    }
     auto state = std::make_shared<int>(0);
     auto release = std::make_shared<uint64_t>(0);
     steps_.push_back([=]() {
@@ -745,15 +817,27 @@ bool Harness::parse_line(const std::string& line) {
         for (Bucket& bucket : bucket_) bucket = Bucket{0, cycle_};
         next_seq_.clear();
         axil_.clear();
+        axil_side_.clear();
+        on_next_write_.clear();
         model_.reset();
-        for (bool& valid : staging_valid_) valid = false;
         for (int p = 0; p < kPorts; p++) {
-          rx_[p] = XgmiiDriver();
-          rx_[p].setup(rng_, opt_.rx_gap_rate);
+          port_reset_on_[p] = false;
+          std::vector<std::pair<uint64_t, uint64_t>>& spans = reset_spans_[p];
+          if (!spans.empty() && spans.back().second == ~0ull) spans.back().second = cycle_;
         }
+        for (bool& valid : staging_valid_) valid = false;
+        for (int p = 0; p < kPorts; p++) setup_rx(p);
         for (int p = 0; p < kPorts; p++) sent_seen_[p] = 0;
         to_model_.clear();
         *release = cycle_ + hold;
+
+        // a frame of about hold + 6 words, so that it straddles the release
+        if (during >= 0 && during < kPorts) {
+          size_t bytes = std::max<size_t>(60, 4 * (hold + 6) - 13);
+          std::vector<uint8_t> payload(bytes - 42, 0);
+          payload[4] = 0x5A;
+          push_frame(during, udp_frame(payload, kStdGroup, kStdUdpPort), cycle_ + 1, false, -1, {}, true);
+        }
         *state = 1;
         return false;
       }
@@ -762,21 +846,60 @@ bool Harness::parse_line(const std::string& line) {
         reset_release_ = cycle_;
         *state = 2;
 
-        // an access in the first cycle after reset must be accepted in that cycle
+        // Accesses are presented from the cycle after rst_n rises, while the
+        // synchronizer still holds the block in reset, and must be taken in
+        // the first cycle after reset ends.
         AxilAccess a;
         a.addr = 0x0000;
         a.user = kAdmin;
-        a.not_before = cycle_ + 2;
-        a.must_accept_at_once = true;
-        a.done = [this](int resp, uint32_t rdata, uint64_t) {
-          if (resp != kOkay || rdata != 0x55540001) fail("first access after reset read " + hex32(rdata));
+        a.not_before = cycle_ + 1;
+        a.accept_by = cycle_ + 2;
+        a.done = [this](int resp, uint32_t rdata, uint64_t at) {
+          if (resp != kOkay || rdata != 0x55540001) fail("first read after reset read " + hex32(rdata));
+          if (at != reset_release_ + 2) fail("first read after reset taken in cycle " + std::to_string(at));
         };
-        axil_.push(a);
+        if (has_write) {
+          axil_side_.push(a);
+          AxilAccess w;
+          w.write = true;
+          w.addr = write_addr;
+          w.data = write_data;
+          w.user = write_addr >> 16 ? uint8_t((write_addr >> 16) - 1) : kAdmin;
+          w.not_before = cycle_ + 1;
+          w.accept_by = cycle_ + 2;
+          w.done = [this](int resp, uint32_t, uint64_t at) {
+            if (resp != kOkay) fail("first write after reset refused");
+            if (at != reset_release_ + 2) fail("first write after reset taken in cycle " + std::to_string(at));
+          };
+          axil_.push(w);
+          int window = int(write_addr >> 16);
+          if (window <= kStrats) staging_valid_[window] = false;
+        } else {
+          axil_.push(a);
+        }
+
+        // a frame whose Start is on the pins in the first cycle after reset
+        if (start_port >= 0 && start_port < kPorts) {
+          std::vector<uint8_t> payload(40, 0);
+          payload[4] = 0xA5;
+          rx_[start_port].gaps().hold_off(4);
+          push_frame(start_port, udp_frame(payload, kStdGroup, kStdUdpPort), cycle_ + 2, false, -1, {});
+        }
         return false;
       }
       if (*state == 2 && cycle_ >= reset_release_ + 2) {
         in_reset_ = false;
-        return true;
+        *state = 3;
+      }
+      if (*state == 3) {
+        if (start_port >= 0 && start_port < kPorts && cycle_ == reset_release_ + 3) {
+          uint64_t begun = 0;
+          bool started = rx_[start_port].in_frame(begun);
+          if (!started || begun != reset_release_ + 2)
+            fail("Start character on port " + std::to_string(start_port) +
+                 " not driven in the first cycle after reset");
+        }
+        return cycle_ > reset_release_ + 3 && axil_side_.idle();
       }
       return false;
     });
@@ -801,8 +924,48 @@ bool Harness::parse_line(const std::string& line) {
       };
       axil_.push(a);
     });
+  } else if (op == "quiet" && words.size() == 2) {
+    // no receive frame on any port now, none due within the given cycles,
+    // and every ended frame already with the model
+    uint64_t margin = number(words[1]);
+    steps_.push_back([=]() {
+      for (int p = 0; p < kPorts; p++)
+        if (!rx_[p].quiet(cycle_, margin)) return false;
+      return to_model_.empty();
+    });
+  } else if (op == "start-within" && words.size() == 3) {
+    // after the next accepted write, the port must show a Start character
+    // within the given cycles
+    int port = int(number(words[1]));
+    uint64_t limit = number(words[2]);
+    auto accepted = std::make_shared<uint64_t>(0);
+    auto armed = std::make_shared<bool>(true);
+    steps_.push_back([=]() {
+      on_next_write_.push_back([=]() { *accepted = cycle_; });
+      return true;
+    });
+    watchers_.push_back([=]() {
+      if (!*armed || *accepted == 0) return;
+      // the monitor has sampled cycle_ - 1
+      if (tx_[port].in_frame()) {
+        *armed = false;
+        uint64_t start = cycle_ - 1;
+        if (opt_.verbose)
+          std::printf("port %d Start %llu cycles after the write\n", port, (unsigned long long)(start - *accepted));
+        if (start > *accepted + limit)
+          fail("port " + std::to_string(port) + " Start " + std::to_string(start - *accepted) +
+               " cycles after the write accepted in cycle " + std::to_string(*accepted) + ", limit " +
+               std::to_string(limit));
+      } else if (cycle_ > *accepted + limit + 1) {
+        *armed = false;
+        fail("port " + std::to_string(port) + " shows no Start within " + std::to_string(limit) +
+             " cycles of the write accepted in cycle " + std::to_string(*accepted));
+      }
+    });
   } else if (op == "allow" && words.size() == 2 && words[1] == "queue_full") {
     opt_.allow_queue_full = true;
+  } else if (op == "allow" && words.size() == 2 && words[1] == "no_orders") {
+    opt_.allow_no_orders = true;
   } else if (op == "check") {
     steps_.push_back([=]() {
       final_reads();
@@ -834,14 +997,34 @@ void Harness::match_orders() {
     if (!frame.aborted && pcap_out_.is_open())
       pcap_out_.write(uint64_t(double(frame.start_cycle) * kClockPeriodNs), frame.bytes);
 
-    // the oldest open order of each strategy, or any open one if queues may overflow
+    // The oldest open order of each strategy and feed, or any open one if
+    // queues may overflow. Across feeds the earlier deciding byte goes first,
+    // and on a tie with the same deciding offset feed 0 goes first.
     int found = -1;
-    std::vector<int> first_open(kStrats, -1);
+    std::vector<std::vector<int>> head(kStrats, std::vector<int>(kFeeds, -1));
     for (size_t i = 0; i < model_.orders.size(); i++) {
       const ModelOrder& order = model_.orders[i];
       if (order_done_[i] || order.reason != kPass || order.order_port != order_port) continue;
-      if (first_open[order.strat] < 0) first_open[order.strat] = int(i);
-      else if (!opt_.allow_queue_full) continue;
+      if (head[order.strat][order.feed] < 0) head[order.strat][order.feed] = int(i);
+    }
+    auto in_turn = [&](size_t i) {
+      const ModelOrder& order = model_.orders[i];
+      if (head[order.strat][order.feed] != int(i)) return false;
+      uint64_t mine = first_decide(i);
+      for (int f = 0; f < kFeeds; f++) {
+        int other = head[order.strat][f];
+        if (other < 0 || f == order.feed) continue;
+        uint64_t theirs = first_decide(size_t(other));
+        if (theirs + kFeedOrderWindow < mine) return false;
+        if (theirs == mine && f < order.feed && model_.orders[size_t(other)].decide_offset == order.decide_offset)
+          return false;
+      }
+      return true;
+    };
+    for (size_t i = 0; i < model_.orders.size(); i++) {
+      const ModelOrder& order = model_.orders[i];
+      if (order_done_[i] || order.reason != kPass || order.order_port != order_port) continue;
+      if (!opt_.allow_queue_full && !in_turn(i)) continue;
       std::vector<uint8_t> want = model_.patch_session(order);
       size_t compare = frame.aborted ? std::min(frame.bytes.size(), want.size()) : want.size();
       if (!frame.aborted && frame.bytes.size() != want.size()) continue;
@@ -873,6 +1056,7 @@ void Harness::match_orders() {
     for (size_t i = 0; i < size_t(found); i++) {
       ModelOrder& skipped = model_.orders[i];
       if (order_done_[i] || skipped.reason != kPass || skipped.strat != order.strat) continue;
+      if (skipped.feed != order.feed && first_decide(i) + kFeedOrderWindow >= first_decide(size_t(found))) continue;
       order_done_[i] = 1;
       skipped.reason = kRejQueue;
       model_.add_reject(skipped.strat);
@@ -931,6 +1115,7 @@ void Harness::match_orders() {
     std::string copy_cycles;
     for (int id : copies_[payload]) {
       const DrivenFrame& copy = driven_[size_t(id)];
+      if (copy.ghost || copy.ignored) continue;
       for (const RxSent& sent : rx_[copy.port].sent) {
         if (sent.id != id) continue;
         uint64_t at = sent.byte_cycle(copy.payload_off + order.decide_offset);
@@ -941,6 +1126,8 @@ void Harness::match_orders() {
     int reaction = int(frame.start_cycle - decide);
     reaction_all_max_ = std::max(reaction_all_max_, reaction);
     bool idle_port = port_last_end_[size_t(seen.port)] + 4 <= decide;
+    for (const auto& span : reset_spans_[seen.port])
+      if (span.first <= frame.start_cycle && span.second >= decide) idle_port = false;
     if (idle_port && !order.held) reaction_max_ = std::max(reaction_max_, reaction);
     if (opt_.verbose)
       std::printf("order strat %d message %u price %d qty %u decide byte %zu at %llu start %llu reaction %d%s\n",
@@ -951,6 +1138,26 @@ void Harness::match_orders() {
     port_last_end_[size_t(seen.port)] = frame.end_cycle;
   }
   seen_.clear();
+}
+
+// Pin cycle of the deciding byte on the earliest copy of the deciding frame
+// that the block received
+uint64_t Harness::first_decide(size_t index) {
+  if (decide_cache_.size() < model_.orders.size()) decide_cache_.resize(model_.orders.size(), 0);
+  if (decide_cache_[index]) return decide_cache_[index];
+  const ModelOrder& order = model_.orders[index];
+  const DrivenFrame& decider = driven_[size_t(order.frame_id)];
+  std::vector<uint8_t> payload(1, uint8_t(decider.port / 2));
+  payload.insert(payload.end(), decider.frame.bytes.begin() + long(decider.payload_off), decider.frame.bytes.end());
+  uint64_t decide = order.decide_cycle;
+  for (int id : copies_[payload]) {
+    const DrivenFrame& copy = driven_[size_t(id)];
+    if (copy.ghost || copy.ignored) continue;
+    for (const RxSent& sent : rx_[copy.port].sent)
+      if (sent.id == id) decide = std::min(decide, sent.byte_cycle(copy.payload_off + order.decide_offset));
+  }
+  decide_cache_[index] = decide;
+  return decide;
 }
 
 // Orders the wire never carried: rejected for a full queue where that is
@@ -986,7 +1193,7 @@ void Harness::final_reads() {
     for (uint32_t offset : {0x14u, 0x18u, 0x1Cu}) access(false, 0x0800 + 64 * f + offset, 0, kAdmin, kOkay, true);
   access(false, 0x000C, 0, kAdmin, kOkay, true);
   for (int s = 0; s < kStrats; s++)
-    for (uint32_t offset : {0x200u, 0x204u, 0x208u})
+    for (uint32_t offset : {0x200u, 0x204u, 0x208u, 0x20Cu})
       access(false, uint32_t(1 + s) << 16 | offset, 0, uint8_t(s), kOkay, true);
 }
 
@@ -1039,6 +1246,7 @@ int Harness::run() {
                   "decide byte %zu cycle %llu\n",
                   order.number, order.feed, order.msg_seq, order.strat, order.way, int32_t(order.price), order.qty,
                   order.side, order.reason, order.decide_offset, (unsigned long long)order.decide_cycle);
+  if (orders_sent_ == 0 && !opt_.allow_no_orders) fail("no order was sent, so no order was checked");
   if (axil_.late_accepts) fail("register access in the first cycle after reset was not accepted at once");
   for (const std::string& error : model_.errors) fail("model: " + error);
   top_->final();
@@ -1083,6 +1291,7 @@ int main(int argc, char** argv) {
     else if (arg == "--packets") opt.packets = int(number(next()));
     else if (arg == "--max-cycles") opt.max_cycles = number(next());
     else if (arg == "--allow-queue-full") opt.allow_queue_full = true;
+    else if (arg == "--rx-aligned") opt.rx_aligned = true;
     else if (arg == "-v" || arg == "--verbose") opt.verbose = true;
     else if (arg.rfind("+verilator", 0) == 0) continue;
     else {

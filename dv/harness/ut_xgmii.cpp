@@ -35,6 +35,10 @@ void PcsGaps::setup(std::mt19937_64& rng, double extra_rate) {
 
 bool PcsGaps::step() {
   bool gap = false;
+  if (hold_off_ > 0) {
+    hold_off_--;
+    return false;
+  }
   if (++phase_ >= kPcsGapPeriod) {
     phase_ = 0;
     gap = true;

@@ -33,12 +33,16 @@ class PcsGaps {
   // gap flag of the next cycle, called once a cycle
   bool step();
   void force_gap() { forced_ = true; }
+  void set_phase(int phase) { phase_ = phase % kPcsGapPeriod; }
+  // no gap in the next `cycles` cycles; a periodic gap due then comes later
+  void hold_off(int cycles) { hold_off_ = cycles; }
 
  private:
   std::mt19937_64* rng_ = nullptr;
   int phase_ = 0;
   double extra_rate_ = 0.0;
   bool forced_ = false;
+  int hold_off_ = 0;
 };
 
 // ----------------------------------------------------------------------------
@@ -70,6 +74,12 @@ class XgmiiDriver {
   // produce the pins for cycle `cycle`
   void step(uint64_t cycle, uint32_t& data, uint8_t& control, bool& valid);
   bool idle() const { return queue_.empty() && words_.empty(); }
+  // no frame on the pins now and none due within `margin` cycles
+  bool quiet(uint64_t cycle, uint64_t margin) const {
+    return words_.empty() && !in_frame_ && idle_owed_ <= 0 &&
+           (queue_.empty() || queue_.front().not_before > cycle + margin);
+  }
+  PcsGaps& gaps() { return gaps_; }
   // start cycle of the frame on the pins, if any
   bool in_frame(uint64_t& start) const {
     start = current_.start_cycle;

@@ -731,11 +731,13 @@ void Model::arbitrate(int f, Packet& packet) {
     // A packet that arrives while the decoder is still busy, with the other
     // line or with packets released from a buffer, waits as well. A released
     // packet keeps the decoder busy for about one cycle per 4 bytes after the
-    // packet that released it. This only decides which orders count for the
-    // reaction figure.
+    // packet that released it. This decides which orders count for the
+    // reaction figure and when a held packet samples the bank bits, so tests
+    // keep bank switches well away from the estimate.
     uint64_t start = head.frame.cycle_of(head.payload_off);
     uint64_t end = head.frame.cycle_of(head.frame.bytes.size() - 1);
     if (start < feed.busy_until) held = true;
+    head.decode_start = held ? std::max(feed.busy_until, packet.frame.cycle_of(packet.frame.bytes.size() - 1)) : start;
     if (held)
       feed.busy_until = std::max(feed.busy_until, packet.frame.cycle_of(packet.frame.bytes.size() - 1)) +
                         head.payload_len / 4 + 4;
@@ -859,7 +861,9 @@ void Model::message(int f, const Packet& packet, size_t start, size_t avail, int
     return;
   }
   const ArmEntry& arm = it->second;
-  uint64_t packet_start = packet.frame.cycle_of(base);
+  // A packet from an elastic buffer samples the bank bits when the decoder
+  // starts it, about when the packets before it have been decoded.
+  uint64_t packet_start = packet.decode_start;
   size_t type_byte = start + size_t(feed.layout.type_off);
 
   std::vector<std::vector<ModelOrder>> fired(kStrats);

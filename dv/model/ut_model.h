@@ -116,6 +116,7 @@ class Model {
   // checker hooks
   void release(int risk_slot, uint32_t qty);
   void add_reject(int strat) { strat_[strat].rejects++; }
+  bool port_in_reset(int port) const { return port_reset_[port]; }
   void order_sent(int strat, int port) {
     strat_[strat].orders++;
     port_[port].tx_frames++;
@@ -177,6 +178,7 @@ class Model {
     ModelFrame frame;
     size_t payload_off = 0, payload_len = 0;
     uint64_t arrival = 0;
+    uint64_t decode_start = 0;  // pin cycle at which the decoder starts it
   };
   struct Feed {
     uint32_t next_seq = 0, hole_timeout = 0, age_limit = 0;

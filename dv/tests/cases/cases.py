@@ -12,18 +12,25 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from scapy.all import UDP, Ether
 
 from ut_case import (CMP_EQ, CMP_GE, CMP_GT, CMP_LT, CMP_LE, LAYOUT_A, LAYOUT_B, OPD_ASK_PX, OPD_BID_PX,
-                     OPD_BID_SZ, OPD_SPREAD, OPD_TRD_PX, OPD_TRD_SZ, OPD_ZERO, R_INSTR, R_TRD_PX, R_TRD_SZ,
-                     RISK_SLOTS, TBL_ARM, TBL_PAIR, TBL_SLOT, UNIT_BOOK, UNIT_DEC, UNIT_RISK, UNIT_TRG,
-                     UNIT_TXB, Bits, Script, book_word, feed_frame, field_index, order_template,
-                     packet_payload, risk_word, row_of, slot_word, standard, type_index, write_pcap, message)
+                     OPD_BID_SZ, OPD_EDGE_BUY, OPD_EDGE_SELL, OPD_LEG_ASK, OPD_LEG_BID, OPD_SPREAD, OPD_TRD_PX,
+                     OPD_TRD_SZ, OPD_ZERO, R_INSTR, R_TRD_PX, R_TRD_SZ, RISK_SLOTS, TBL_ARM, TBL_PAIR, TBL_SLOT,
+                     UNIT_BOOK, UNIT_DEC, UNIT_RISK, UNIT_TRG, UNIT_TXB, Bits, Script, book_word, feed_frame,
+                     field_index, order_template, owner_of, packet_payload, risk_word, row_of, slot_word,
+                     standard, type_index, write_pcap, message)
 
 CASES = {}
+VARIANTS = {}
 PACKET_SPACING_NS = 2000
 
 
 def case(function):
     CASES[function.__name__] = function
     return function
+
+
+def spread_case(function):
+    VARIANTS[function.__name__] = ("spread",)
+    return case(function)
 
 
 def field(layout, tname, fname):
@@ -175,14 +182,17 @@ def spacing4(s, out):
     # Quotes and trades alternate on one instrument every 4 cycles, and each
     # trigger prices from a book value that only the previous message wrote.
     layout = LAYOUT_A
+    trader, quoter = owner_of(s.build, 0, 3), owner_of(s.build, 4, 3)
 
     def slot_for(st, instr):
-        if st == 0:
-            return slot_word(0, type_index(layout, "trade"), instr, [(field(layout, "trade", "size"), CMP_EQ, 4242)],
-                             tmpl=0, psrc=OPD_BID_PX, poff=0, qty=1)
-        if st == 4:
-            return slot_word(4, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_sz"), CMP_EQ, 4242)],
-                             tmpl=4, psrc=OPD_TRD_PX, poff=0, qty=1)
+        if st == trader:
+            return slot_word(st, type_index(layout, "trade"), instr,
+                             [(field(layout, "trade", "size"), CMP_EQ, 4242)], tmpl=st, psrc=OPD_BID_PX, poff=0,
+                             qty=1)
+        if st == quoter:
+            return slot_word(st, type_index(layout, "quote"), instr,
+                             [(field(layout, "quote", "bid_sz"), CMP_EQ, 4242)], tmpl=st, psrc=OPD_TRD_PX, poff=0,
+                             qty=1)
         return None
     standard(s, layout, instruments=4, slot_for=slot_for)
     rng = random.Random(4)
@@ -247,6 +257,7 @@ def r14_one_cycle(s, out):
 @case
 def r5_host_book(s, out):
     # host refresh of an instrument that a long packet of quotes is updating
+    s.emit("allow no_orders")
     layout = LAYOUT_A
     standard(s, layout, instruments=4, slot_for=lambda st, instr: None)
     messages = [message(layout, "quote", instr=3, bid_px=10000 + m, ask_px=10100 + m, bid_sz=m, ask_sz=m)
@@ -343,11 +354,46 @@ def bank_switch(s, out):
     s.read(Script.strat_window(1, 0x0000))
 
 
+@case
+def bank_switch_ebuf(s, out):
+    # Line A misses packet 0 and holds packets 1 to 3 in its elastic buffer
+    # until line B delivers packet 0. Strategy 4 switches banks in the middle
+    # of packet 0 while strategy 0 fires in it. The buffer then sends packets
+    # 1 to 3 back to back, and both fire on the last message of each packet
+    # and the first of the next, where the new bank must start exactly.
+    layout = LAYOUT_A
+
+    def slot_for(st, instr, offset=1):
+        if st not in (0, 4):
+            return None
+        return slot_word(st, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_sz"), CMP_EQ, 7)],
+                         tmpl=st, psrc=field(layout, "quote", "bid_px"), poff=offset, qty=1)
+    standard(s, layout, instruments=2, slot_for=slot_for)
+    s.table(4, UNIT_TRG, TBL_SLOT, 4 << 9 | row_of(s.build, 4, 0), slot_for(4, 0, offset=100))
+    rng = random.Random(6)
+    frames, seq = [], 0
+    for _ in range(4):
+        messages = [message(layout, "quote", instr=0, bid_px=10000 + seq + m, ask_px=10100,
+                            bid_sz=7 if m % 12 == 5 or m in (0, 49) else rng.randint(8, 9999), ask_sz=1)
+                    for m in range(50)]
+        frames.append(feed_frame(packet_payload(layout, seq, messages)))
+        seq += len(messages)
+    write_pcap(os.path.join(out, "bank_switch_ebuf_a.pcap"), frames[1:])
+    write_pcap(os.path.join(out, "bank_switch_ebuf_b.pcap"), frames[:1])
+    s.emit("feed bank_switch_ebuf_a.pcap lines=a")
+    s.emit("feed bank_switch_ebuf_b.pcap lines=b skew=700")
+    s.emit("wait 810")
+    s.emit("switch 4")
+    s.emit("drain")
+    s.read(Script.feed_reg(0, 0x18), val=200)
+
+
 # ----------------------------------------------------------------------------
 # Firewall
 # ----------------------------------------------------------------------------
 @case
 def r3_firewall(s, out):
+    s.emit("allow no_orders")
     build = s.build
     last = build["strats"] - 1
     standard(s, LAYOUT_A, instruments=2)
@@ -630,6 +676,357 @@ def port_reset_order(s, out):
 
 
 # ----------------------------------------------------------------------------
+# Resets with an access in the first cycle after each
+# ----------------------------------------------------------------------------
+FIRST_WRITE = "write=0x00100:0x13579bdf"
+
+
+def after_first_access(s, start_port, during_port):
+    s.emit("wait 100")
+    s.read(0x0100, val=0x13579BDF)
+    s.read(Script.port_reg(start_port, 0x0C), val=1)
+    s.read(Script.port_reg(during_port, 0x0C), val=0)
+    s.read(Script.feed_reg(0, 0x08), val=0)
+
+
+@case
+def reset_first(s, out):
+    # The frame on line B starts while rst_n is low and ends after it rises,
+    # so it must not be received. Line A carries a Start in the first cycle.
+    standard(s, "A", instruments=8)
+    some_traffic(out, "reset_first", 11)
+    s.emit("feed reset_first.pcap lines=a")
+    s.emit("drain")
+    s.emit("check")
+    s.emit("reset cycles=12 %s during=1 start=0" % FIRST_WRITE)
+    after_first_access(s, 0, 1)
+    standard(s, "A", instruments=8)
+    s.emit("feed reset_first.pcap lines=a")
+    s.emit("drain")
+
+
+@case
+def reset_mid_a(s, out):
+    # rst_n in the middle of line A traffic, with the same first-cycle accesses
+    standard(s, "A", instruments=8)
+    s.emit("allow queue_full")
+    some_traffic(out, "reset_mid_a", 12, packets=12)
+    s.emit("feed reset_mid_a.pcap lines=a")
+    s.emit("wait 1700")
+    s.emit("reset-now cycles=12 %s during=0 start=1" % FIRST_WRITE)
+    after_first_access(s, 1, 0)
+    standard(s, "A", instruments=8)
+    s.emit("feed reset_mid_a.pcap lines=a")
+    s.emit("drain")
+
+
+@case
+def soft_feed_mid(s, out):
+    # Line A is reset while both lines carry traffic, with line B 200 cycles
+    # behind, so B delivers what A ignores. A second reset of line A ends with
+    # a frame that starts in the cycle after the clearing write.
+    standard(s, "A", instruments=8)
+    s.emit("allow queue_full")
+    seq = some_traffic(out, "soft_feed_mid_1", 21, packets=10)
+    some_traffic(out, "soft_feed_mid_2", 22, packets=3, seq=seq)
+    s.emit("feed soft_feed_mid_1.pcap lines=ab skew=200")
+    s.emit("wait 900")
+    s.emit("quiet 40")
+    s.write(0x0008, 0x1)
+    s.emit("wait 1500")
+    s.emit("quiet 40")
+    s.write(0x0008, 0x0)
+    s.read(0x0008, val=0)
+    s.emit("drain")
+    s.emit("check")
+    s.write(0x0008, 0x1)
+    s.emit("wait 40")
+    s.emit("feed soft_feed_mid_2.pcap lines=a after=write")
+    s.write(0x0008, 0x0)
+    s.emit("drain")
+
+
+def one_quote_packets(out, name, layout, count, instr, price, seq=0, size=99, feed=0, spacing=PACKET_SPACING_NS):
+    frames = []
+    for n in range(count):
+        msg = message(layout, "quote", instr=instr, bid_px=price + n, ask_px=price + 50, bid_sz=size, ask_sz=1)
+        frames.append(feed_frame(packet_payload(layout, seq + n, [msg]), feed=feed))
+    write_pcap(os.path.join(out, name + ".pcap"), frames, spacing)
+    return seq + count
+
+
+@case
+def soft_order_mid(s, out):
+    # Strategy 0 sends on order port 0 and strategy 4 on order port 1. Port 0
+    # is reset between two orders while quotes keep firing both strategies.
+    # Strategy 0's orders wait in its queue. The bit clears in the cycle after
+    # the write is accepted, the grant is registered in that cycle and the
+    # Start follows the grant, so the first order starts three cycles after.
+    layout = LAYOUT_A
+    port = s.build["feed_ports"]
+
+    def slot_for(st, instr):
+        if st not in (0, 4):
+            return None
+        return slot_word(st, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_sz"), CMP_EQ, 99)],
+                         tmpl=st, psrc=field(layout, "quote", "bid_px"), poff=st, qty=1)
+    standard(s, layout, instruments=2, slot_for=slot_for)
+    one_quote_packets(out, "soft_order_mid", layout, 10, 0, 10000)
+    s.emit("feed soft_order_mid.pcap lines=a")
+    s.emit("wait 900")
+    s.emit("quiet 300")
+    s.emit("wait 100")
+    s.write(0x0008, 1 << port)
+    s.emit("wait 1400")
+    s.emit("quiet 300")
+    s.emit("wait 100")
+    s.emit("start-within %d 3" % port)
+    s.write(0x0008, 0)
+    s.emit("drain")
+
+
+# ----------------------------------------------------------------------------
+# Review cases
+# ----------------------------------------------------------------------------
+@case
+def s2_book_snapshot(s, out):
+    # A host write without FORCE is refused when the stored update sequence
+    # is newer than the write's, as a signed 32-bit difference.
+    s.emit("allow no_orders")
+    layout = LAYOUT_A
+    standard(s, layout, instruments=4, slot_for=lambda st, instr: None)
+    messages = [message(layout, "quote", instr=2, bid_px=10000 + m, ask_px=10100 + m, bid_sz=m, ask_sz=m)
+                for m in range(6)]
+    write_pcap(os.path.join(out, "s2_book_snapshot.pcap"), [feed_frame(packet_payload(layout, 0, messages))])
+    s.emit("feed s2_book_snapshot.pcap lines=a")
+    s.emit("drain")
+    s.comment("instrument 2 holds update sequence 5")
+    s.table(None, UNIT_BOOK, 0, 2, book_word(1, 2, 3, 4, 5, 6, 3, force=False), err=1)
+    s.table(None, UNIT_BOOK, 0, 2, read=True)
+    s.table(None, UNIT_BOOK, 0, 2, book_word(11, 12, 13, 14, 15, 16, 5, force=False), err=0)
+    s.table(None, UNIT_BOOK, 0, 2, read=True)
+    s.table(None, UNIT_BOOK, 0, 2, book_word(21, 22, 23, 24, 25, 26, 4, force=False), err=1)
+    s.table(None, UNIT_BOOK, 0, 2, book_word(31, 32, 33, 34, 35, 36, 1, force=True), err=0)
+    s.table(None, UNIT_BOOK, 0, 2, read=True)
+    s.comment("sequence wrap on instrument 3")
+    s.table(None, UNIT_BOOK, 0, 3, book_word(1, 1, 1, 1, 1, 1, 3, force=True), err=0)
+    s.table(None, UNIT_BOOK, 0, 3, book_word(2, 2, 2, 2, 2, 2, 0xFFFFFFFE, force=False), err=1)
+    s.table(None, UNIT_BOOK, 0, 3, read=True)
+    s.table(None, UNIT_BOOK, 0, 3, book_word(3, 3, 3, 3, 3, 3, 0x80000002, force=False), err=0)
+    s.table(None, UNIT_BOOK, 0, 3, read=True)
+
+
+@case
+def s5_band_mid(s, out):
+    # The band is checked against the mid before the deciding message. Each
+    # deciding quote moves the mid far from the order price, so the mid after
+    # it would reverse every decision. The last packet has a negative odd sum.
+    layout = LAYOUT_A
+    offsets = {0: 10002, 1: 10003, 2: 3}
+
+    def slot_for(st, instr):
+        if st not in offsets:
+            return None
+        return slot_word(st, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_sz"), CMP_EQ, 99)],
+                         tmpl=st, psrc=OPD_ZERO, poff=offsets[st], qty=1)
+    standard(s, layout, instruments=2, slot_for=slot_for, limits={st: dict(band=5) for st in offsets})
+    quote = lambda bid, ask, size: message(layout, "quote", instr=0, bid_px=bid, ask_px=ask, bid_sz=size, ask_sz=1)
+    packets = [
+        [quote(20000, 20010, 99)],
+        [quote(10000, 10004, 99)],
+        [quote(9998, 10002, 5), quote(30000, 30010, 99)],
+        [quote(30000, 30010, 5), quote(10000, 10004, 99)],
+        [quote(9995, 10000, 5), quote(50000, 50010, 99)],
+        [quote(-5, 0, 5), quote(40000, 40010, 99)],
+        [quote(1, 4, 5), quote(-7000, -6990, 99)],
+    ]
+    frames, seq = [], 0
+    for messages in packets:
+        frames.append(feed_frame(packet_payload(layout, seq, messages)))
+        seq += len(messages)
+    write_pcap(os.path.join(out, "s5_band_mid.pcap"), frames, PACKET_SPACING_NS)
+    s.emit("feed s5_band_mid.pcap lines=a")
+    s.emit("drain")
+    s.comment("orders and rejects worked out from the mids before each deciding quote")
+    for st, orders, rejects in ((0, 3, 4), (1, 2, 5), (2, 1, 6)):
+        s.read(Script.strat_window(st, 0x0200), val=orders)
+        s.read(Script.strat_window(st, 0x0204), val=rejects)
+
+
+# ----------------------------------------------------------------------------
+# Spread build
+# ----------------------------------------------------------------------------
+def feed_traffic(out, name, layout, feed, seed, packets, instruments=8):
+    rng = random.Random(seed)
+    depth = "depth" if layout is LAYOUT_A else "summary"
+    frames, seq = [], 0
+    for n in range(packets):
+        messages = [random_message(rng, layout, rng.randint(0, instruments - 1)) for _ in range(rng.randint(1, 6))]
+        if n % 8 == 3:
+            messages.insert(1, message(layout, depth, instr=70000, bid_px=1, ask_px=2))
+            messages.append(message(layout, "beat"))
+        frames.append(feed_frame(packet_payload(layout, seq, messages), feed=feed))
+        seq += len(messages)
+    write_pcap(os.path.join(out, name + ".pcap"), frames, PACKET_SPACING_NS)
+
+
+@spread_case
+def sp_main(s, out):
+    # feed 0 in Layout A and feed 1 in Layout B at once, 16 strategies on
+    # 4 order ports, line B of each feed 200 cycles behind line A
+    slots = [main_slots(LAYOUT_A), main_slots(LAYOUT_B)]
+    standard(s, ["A", "B"], instruments=8, feed_slots=lambda f, st, instr: slots[f](st, instr))
+    feed_traffic(out, "sp_main_0", LAYOUT_A, 0, 31, 40)
+    feed_traffic(out, "sp_main_1", LAYOUT_B, 1, 32, 40)
+    s.emit("feed sp_main_0.pcap lines=ab skew=200")
+    s.emit("feed sp_main_1.pcap lines=cd skew=200")
+    s.emit("drain")
+
+
+@spread_case
+def sp_same_instr(s, out):
+    # Instrument 3 is updated on both feeds, Layout A on feed 0 and Layout B
+    # on feed 1. With aligned receive gaps the instrument fields of the two
+    # feeds complete one cycle apart. Trades price from the bid of the quote
+    # before them, quotes from the trade before them, on their own feed.
+    layouts = [LAYOUT_A, LAYOUT_B]
+    marks = [4242, 242]
+
+    def feed_slots(f, st, instr):
+        layout = layouts[f]
+        if st == 8:
+            return slot_word(8, type_index(layout, "trade"), instr,
+                             [(field(layout, "trade", "size"), CMP_EQ, marks[f])], tmpl=8, psrc=OPD_BID_PX, poff=0,
+                             qty=1 + f)
+        if st == 12:
+            return slot_word(12, type_index(layout, "quote"), instr,
+                             [(field(layout, "quote", "bid_sz"), CMP_EQ, marks[f])], tmpl=12, psrc=OPD_TRD_PX,
+                             poff=0, qty=1 + f)
+        return None
+    standard(s, ["A", "B"], instruments=4, feed_slots=feed_slots)
+    rng = random.Random(41)
+    for f, layout in enumerate(layouts):
+        frames, seq = [], 0
+        for _ in range(4):
+            messages = []
+            for m in range(30):
+                mark = marks[f] if (m // 2) % 8 == 3 + 3 * (m % 2) else rng.randint(0, 200)
+                if m % 2 == 0:
+                    messages.append(message(layout, "quote", instr=3, bid_px=10000 * (f + 1) + seq + m,
+                                            ask_px=10000 * (f + 1) + 100 + m, bid_sz=mark, ask_sz=5))
+                else:
+                    messages.append(message(layout, "trade", instr=3, price=30000 * (f + 1) + seq + m, size=mark))
+            frames.append(feed_frame(packet_payload(layout, seq, messages), feed=f))
+            seq += len(messages)
+        write_pcap(os.path.join(out, "sp_same_instr_%d.pcap" % f), frames, 4 * PACKET_SPACING_NS)
+    s.emit("feed sp_same_instr_0.pcap lines=a")
+    s.emit("feed sp_same_instr_1.pcap lines=c")
+    s.emit("drain")
+
+
+@spread_case
+def sp_leg(s, out):
+    # Instrument 0 of feed 0 pairs with instrument 4 of feed 1 and back.
+    # Strategies 1 and 5 name another leg, so their leg terms are false and
+    # counted in LEG_MISS on every quote of their instrument.
+    layouts = [LAYOUT_A, LAYOUT_B]
+    legs = {
+        0: {0: ([(OPD_LEG_BID, CMP_GT, 10050)], 4), 1: ([(OPD_LEG_ASK, CMP_LT, 10000)], 5),
+            2: ([(OPD_EDGE_BUY, CMP_GT, 0)], 4), 3: ([(OPD_EDGE_SELL, CMP_GT, 0)], 4)},
+        1: {4: ([(OPD_LEG_ASK, CMP_GT, 10100)], 0), 5: ([(OPD_LEG_BID, CMP_GE, 0)], 1)},
+    }
+    instr_of = [0, 4]
+
+    def feed_slots(f, st, instr):
+        if instr != instr_of[f] or st not in legs[f]:
+            return None
+        layout = layouts[f]
+        terms, leg = legs[f][st]
+        return slot_word(st, type_index(layout, "quote"), instr, terms, tmpl=st,
+                         psrc=field(layout, "quote", "bid_px"), poff=0, qty=1, leg=leg)
+    standard(s, ["A", "B"], instruments=8, feed_slots=feed_slots)
+    s.comment("pairs, admin only")
+    s.table(None, UNIT_TRG + 0, TBL_PAIR, 0, Bits().set(0, 14, 4).set(14, 1, 1))
+    s.table(None, UNIT_TRG + 1, TBL_PAIR, 4, Bits().set(0, 14, 0).set(14, 1, 1))
+    s.table(None, UNIT_TRG + 0, TBL_ARM, 0, read=True)
+    rng = random.Random(51)
+    for f, layout in enumerate(layouts):
+        frames = []
+        for n in range(16):
+            bid = rng.randint(9950, 10100)
+            msg = message(layout, "quote", instr=instr_of[f], bid_px=bid, ask_px=bid + rng.randint(1, 60),
+                          bid_sz=1, ask_sz=1)
+            frames.append(feed_frame(packet_payload(layout, n, [msg]), feed=f))
+        write_pcap(os.path.join(out, "sp_leg_%d.pcap" % f), frames, PACKET_SPACING_NS)
+    s.comment("feed 0 quotes fall half-way between feed 1 quotes")
+    s.emit("feed sp_leg_1.pcap lines=c")
+    s.emit("wait 320")
+    s.emit("feed sp_leg_0.pcap lines=a")
+    s.emit("drain")
+    s.comment("one leg miss for every quote on the instruments of strategies 1 and 5")
+    for st, misses in ((0, 0), (1, 16), (5, 16)):
+        s.read(Script.strat_window(st, 0x020C), val=misses)
+
+
+@spread_case
+def sp_both_fire(s, out):
+    # Strategy 0 fires on both feeds in one cycle; feed 0's order goes first.
+    layout = LAYOUT_A
+
+    def slot_for(st, instr):
+        if st != 0:
+            return None
+        return slot_word(0, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_sz"), CMP_EQ, 99)],
+                         tmpl=0, psrc=field(layout, "quote", "bid_px"), poff=0, qty=1)
+    standard(s, ["A", "A"], instruments=2, slot_for=slot_for)
+    one_quote_packets(out, "sp_both_fire_0", layout, 8, 0, 10000, feed=0)
+    one_quote_packets(out, "sp_both_fire_1", layout, 8, 0, 20000, feed=1)
+    s.emit("feed sp_both_fire_0.pcap lines=a")
+    s.emit("feed sp_both_fire_1.pcap lines=c")
+    s.emit("drain")
+
+
+@spread_case
+def sp_bank_quiet(s, out):
+    # Strategy 0 switches banks while one feed is busy and the other idle.
+    # The switch completes, and its shadow writes are accepted afterwards.
+    layout = LAYOUT_A
+    row = row_of(s.build, 0, 0)
+
+    def slot_at(offset):
+        return slot_word(0, type_index(layout, "quote"), 0, [(field(layout, "quote", "bid_sz"), CMP_EQ, 7)],
+                         tmpl=0, psrc=field(layout, "quote", "bid_px"), poff=offset, qty=1)
+
+    standard(s, ["A", "A"], instruments=2, slot_for=lambda st, instr: slot_at(1) if st == 0 else None)
+    for f in range(2):
+        frames, seq = [], 0
+        for _ in range(3):
+            messages = [message(layout, "quote", instr=0, bid_px=10000 + 1000 * f + seq + m, ask_px=12100,
+                                bid_sz=7 if m % 10 == 9 else 8, ask_sz=1) for m in range(50)]
+            frames.append(feed_frame(packet_payload(layout, seq, messages), feed=f))
+            seq += len(messages)
+        write_pcap(os.path.join(out, "sp_bank_quiet_%d.pcap" % f), frames, 3 * PACKET_SPACING_NS)
+    s.comment("shadow copies on both feeds, then a switch with feed 1 idle")
+    for f in range(2):
+        s.table(0, UNIT_TRG + f, TBL_SLOT, row, slot_at(100), err=0)
+    s.emit("feed sp_bank_quiet_0.pcap lines=a")
+    s.emit("wait 100")
+    s.emit("switch 0")
+    s.read(Script.strat_window(0, 0x0000))
+    for f in range(2):
+        s.table(0, UNIT_TRG + f, TBL_SLOT, row, slot_at(200), err=0)
+    s.emit("drain")
+    s.comment("the same with feed 0 idle")
+    s.emit("feed sp_bank_quiet_1.pcap lines=c")
+    s.emit("wait 100")
+    s.emit("switch 0")
+    s.read(Script.strat_window(0, 0x0000))
+    for f in range(2):
+        s.table(0, UNIT_TRG + f, TBL_SLOT, row, slot_at(300), err=0)
+    s.emit("drain")
+
+
+# ----------------------------------------------------------------------------
 # Driver
 # ----------------------------------------------------------------------------
 def main():
@@ -640,6 +1037,8 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     for name in args.names or sorted(CASES):
+        if args.variant not in VARIANTS.get(name, (args.variant,)):
+            continue
         script = Script(args.variant)
         CASES[name](script, args.out)
         script.save(os.path.join(args.out, name + ".cfg"))

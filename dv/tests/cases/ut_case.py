@@ -25,6 +25,7 @@ TBL_SLOT, TBL_ARM, TBL_PAIR = 0, 1, 2
 # term operands and comparisons
 OPD_BID_PX, OPD_BID_SZ, OPD_ASK_PX, OPD_ASK_SZ = 16, 17, 18, 19
 OPD_TRD_PX, OPD_TRD_SZ, OPD_SPREAD, OPD_ZERO = 20, 21, 22, 31
+OPD_LEG_BID, OPD_LEG_ASK, OPD_EDGE_BUY, OPD_EDGE_SELL = 24, 25, 26, 27
 CMP_TRUE, CMP_EQ, CMP_NE, CMP_LT, CMP_LE, CMP_GT, CMP_GE, CMP_FALSE = range(8)
 TERM_NONE = (OPD_ZERO, CMP_TRUE, 0)
 
@@ -344,16 +345,25 @@ def default_slot(build, layout, strat, instr):
                      poff=strat, qty=1 + strat, side=(instr + strat) & 1)
 
 
-def standard(s, layout_name="A", instruments=32, slot_for=None, limits=None, book=None):
-    """Everything the feed path reads, for instruments 0 .. instruments-1."""
+def standard(s, layout_name="A", instruments=32, slot_for=None, limits=None, book=None, feed_slots=None):
+    """Everything the feed path reads, for instruments 0 .. instruments-1.
+
+    layout_name may list one layout per feed, and feed_slots(feed, strat,
+    instr) replaces slot_for where the feeds differ.
+    """
     build = s.build
-    layout = LAYOUTS[layout_name] if isinstance(layout_name, str) else layout_name
-    slot_for = slot_for or (lambda st, instr: default_slot(build, layout, st, instr))
+    names = layout_name if isinstance(layout_name, (list, tuple)) else [layout_name] * build["feeds"]
+    layouts = [LAYOUTS[n] if isinstance(n, str) else n for n in names]
+    if feed_slots is None:
+        chosen = slot_for
+        feed_slots = lambda f, st, instr: (chosen(st, instr) if chosen
+                                           else default_slot(build, layouts[f], st, instr))
     s.comment("receive ports and strategy limits")
     registers(s, limits)
 
     s.comment("decoder")
     for f in range(build["feeds"]):
+        layout = layouts[f]
         s.table(None, UNIT_DEC + f, TBL_FRAME, 0, frame_word(layout))
         for t in range(32):
             if t < len(layout["types"]):
@@ -369,7 +379,7 @@ def standard(s, layout_name="A", instruments=32, slot_for=None, limits=None, boo
             s.table(None, UNIT_BOOK + f, 0, instr, entry)
             for way in range(WAYS):
                 owner = owner_of(build, way, instr)
-                valid = slot_for(owner, instr) is not None
+                valid = feed_slots(f, owner, instr) is not None
                 s.table(None, UNIT_TRG + f, TBL_ARM, instr,
                         Bits().set(0, 1, int(valid)).set(1, 3, way).set(4, 9, row_of(build, owner, instr)))
             s.table(None, UNIT_TRG + f, TBL_PAIR, instr, Bits())
@@ -380,7 +390,7 @@ def standard(s, layout_name="A", instruments=32, slot_for=None, limits=None, boo
             for instr in range(instruments):
                 for way in range(WAYS):
                     owner = owner_of(build, way, instr)
-                    word = slot_for(owner, instr)
+                    word = feed_slots(f, owner, instr)
                     if word is not None:
                         s.table(None, UNIT_TRG + f, TBL_SLOT, way << 9 | row_of(build, owner, instr), word)
         for st in range(build["strats"]):
