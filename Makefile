@@ -19,7 +19,7 @@ LINT_WAIVERS := -Wno-UNUSEDPARAM
 VFLAGS := --binary --assert --timing -j 2 --x-assign unique --x-initial unique \
           -Wno-fatal -Wno-UNUSEDPARAM -Wno-DECLFILENAME
 
-.PHONY: all lint test elab model mutants clean $(addprefix test-,$(UNITS)) \
+.PHONY: all lint test elab model mutants clean test-top-spread $(addprefix test-,$(UNITS)) \
         $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 
 all: lint test elab
@@ -53,7 +53,11 @@ $(addprefix elab-,$(VARIANTS)): elab-%:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test: $(addprefix test-,$(UNITS)) test-top
+test: $(addprefix test-,$(UNITS)) test-top test-top-spread
+
+# spread top level, from the same make run
+test-top-spread:
+	@$(MAKE) --no-print-directory VARIANT=spread test-top
 
 define unit_rule
 build/unit/$(VARIANT)/$(1)/Vtb_$(1): $$(wildcard rtl/*.v rtl/include/*.vh rtl/include/$(VARIANT)/*.vh dv/unit/$(1)/* dv/checkers/*.sv)
@@ -73,7 +77,7 @@ endef
 $(foreach unit,$(UNITS),$(eval $(call unit_rule,$(unit))))
 
 -include dv/sim.mk
-include syn/syn.mk
+-include syn/syn.mk
 
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each on a copy of the RTL

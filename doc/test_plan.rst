@@ -22,8 +22,18 @@ and the top-level tests of the quote build.
 Top-level tests
 ===============
 
-The top-level tests, their names in ``make test-top`` output and what each
-shows are listed in ``dv/tests/cases/tests.txt``, which the harness reads.
+The top-level tests of the quote build are listed in
+``dv/tests/cases/tests.txt`` and those of the spread build in
+``dv/tests/cases/tests_spread.txt``, one line each with the test's name and
+its harness options. The scapy script ``dv/tests/cases/cases.py`` writes the
+packets and the configuration of each test. A test that fails and is listed
+with its reason in ``dv/tests/known_issues.txt`` is still run and is printed
+as ``KNOWN``. Every top-level run checks the invariants of the requirements:
+each order traces to one accepted message and one armed trigger that the
+model confirms, and each session's frames carry contiguous sequence numbers.
+Every order is checked on its own against its strategy's kill switch,
+quantity and notional limits and token bucket, while the band, exposure and
+position decisions are checked by matching the model's.
 
 Planned cases
 =============

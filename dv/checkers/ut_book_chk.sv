@@ -143,3 +143,35 @@ module ut_book_chk (
 endmodule
 
 bind ut_book ut_book_chk ut_book_chk_i (.*);
+
+// ============================================================================
+// Message context: a read is claimed only after an in-range strobe
+// ============================================================================
+module ut_book_ctx_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire ctx_alloc,
+    input wire ctx_is_read,
+    input wire ctx_live_q,
+    input wire ctx_read_q
+);
+
+  reg chk_seen_read;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_seen_read <= 1'b0;
+    end else if (ctx_alloc) begin
+      chk_seen_read <= ctx_is_read;
+    end else if (ctx_is_read) begin
+      chk_seen_read <= 1'b1;
+    end
+  end
+
+  a_read_needs_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctx_live_q && ctx_read_q) |-> chk_seen_read);
+
+endmodule
+
+bind ut_book_ctx ut_book_ctx_chk ut_book_ctx_chk_i (.*);

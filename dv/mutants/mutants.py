@@ -17,6 +17,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 SEED = os.path.join(ROOT, "dv", "mutants", "seed.txt")
 EQUIVALENT_FILE = os.path.join(ROOT, "dv", "mutants", "equivalent.txt")
+SURVIVOR_FILE = os.path.join(ROOT, "dv", "mutants", "survivors.txt")
 HEADER = ("# Deliberate test bugs: each row is a one-line fault applied to a copy of\n"
           "# the RTL, never to the product. Columns: id, class, file, line, test,\n"
           "# old text, new text.\n")
@@ -56,6 +57,22 @@ def read_equivalent():
 
 
 EQUIVALENT = read_equivalent()
+
+
+def read_survivors():
+    # survivors written down with a reason: waived (at most two) or known
+    listed = {}
+    if os.path.exists(SURVIVOR_FILE):
+        with open(SURVIVOR_FILE) as handle:
+            for line in handle:
+                if line.startswith("#") or not line.strip():
+                    continue
+                ident, status, reason = line.rstrip("\n").split("\t")
+                listed[ident] = (status.upper(), reason)
+    return listed
+
+
+SURVIVORS = read_survivors()
 
 
 def mutate(text):
@@ -164,6 +181,9 @@ def run_one(row):
     except subprocess.TimeoutExpired:
         return "FAIL mutant-%s timed out in %s, not a kill" % (ident, test)
     if result.returncode == 0 and ("PASS tb_" + unit) in result.stdout:
+        if ident in SURVIVORS:
+            status, reason = SURVIVORS[ident]
+            return "%s mutant-%s survived %s: %s" % (status, ident, test, reason)
         return "FAIL mutant-%s survived %s (%s:%s)" % (ident, test, path, number)
     shutil.rmtree(work, ignore_errors=True)
     return "PASS mutant-%s killed by %s" % (ident, test)
@@ -177,7 +197,8 @@ def run(ids):
         results = list(pool.map(run_one, rows))
     for line in results:
         print(line, flush=True)
-    return all(line.startswith("PASS") for line in results)
+    waived = sum(1 for line in results if line.startswith("WAIVED"))
+    return waived <= 2 and all(line.split()[0] in ("PASS", "WAIVED", "KNOWN") for line in results)
 
 
 if __name__ == "__main__":

@@ -600,6 +600,7 @@ module tb_txb;
     if (!expect_ack) fail("request for another unit acknowledged");
     err   = cfg_err;
     rdata = cfg_rdata;
+    if (write && cfg_rdata != '0) fail("read data on a write acknowledge");
     @(negedge clk);
     cfg_req <= 1'b0;
     #2;
