@@ -20,13 +20,13 @@ module ut_fifo #(
   localparam PTR_W = $clog2(DEPTH);
   localparam [PTR_W:0] FIFO_FULL = DEPTH;
 
-  reg  [WIDTH-1:0] fifo_mem   [0:DEPTH-1];
-  reg  [PTR_W:0]   fifo_wr_q;
-  reg  [PTR_W:0]   fifo_rd_q;
+  reg  [WIDTH-1:0] fifo_mem                             [0:DEPTH-1];
+  reg  [  PTR_W:0] fifo_wr_q;
+  reg  [  PTR_W:0] fifo_rd_q;
 
-  wire [PTR_W:0]   fifo_level = fifo_wr_q - fifo_rd_q;
-  wire             fifo_push  = wr_valid_i && wr_ready_o;
-  wire             fifo_pop   = rd_valid_o && rd_ready_i;
+  wire [  PTR_W:0] fifo_level = fifo_wr_q - fifo_rd_q;
+  wire             fifo_push = wr_valid_i && wr_ready_o;
+  wire             fifo_pop = rd_valid_o && rd_ready_i;
 
   // pointers
   always @(posedge clk or negedge rst_n) begin

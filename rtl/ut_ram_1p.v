@@ -16,7 +16,7 @@ module ut_ram_1p #(
 );
 
   // behavioural model
-  reg [WIDTH-1:0] ram_mem  [0:DEPTH-1];
+  reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
   reg [WIDTH-1:0] ram_rdata_q;
 
   always @(posedge clk) begin

@@ -17,7 +17,7 @@ module ut_ram_1r1w #(
 );
 
   // behavioural model
-  reg [WIDTH-1:0] ram_mem  [0:DEPTH-1];
+  reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
   reg [WIDTH-1:0] ram_rdata_q;
 
   // A read of the address written in the same cycle returns the old word,

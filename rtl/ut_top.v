@@ -60,8 +60,8 @@ module ut_top (
     s_axis_tuser
 );
 
-`include "ut_build.vh"
-`include "ut_defs.vh"
+  `include "ut_build.vh"
+  `include "ut_defs.vh"
 
   localparam P = UT_PORTS;
   localparam F = UT_FEEDS;
@@ -76,11 +76,11 @@ module ut_top (
   input wire rst_n;
 
   input wire [P*32-1:0] xgmii_rxd;
-  input wire [ P*4-1:0] xgmii_rxc;
-  input wire [   P-1:0] xgmii_rx_valid;
+  input wire [P*4-1:0] xgmii_rxc;
+  input wire [P-1:0] xgmii_rx_valid;
   output wire [P*32-1:0] xgmii_txd;
-  output wire [ P*4-1:0] xgmii_txc;
-  input wire [   P-1:0] xgmii_tx_ready;
+  output wire [P*4-1:0] xgmii_txc;
+  input wire [P-1:0] xgmii_tx_ready;
 
   input wire s_axil_awvalid;
   output wire s_axil_awready;
@@ -148,11 +148,11 @@ module ut_top (
       .rst_n_o(top_rst_n)
   );
 
-  wire [         31:0] host_time_incr;
-  wire                 host_time_adjust_valid;
-  wire [         63:0] host_time_adjust;
-  wire [         63:0] time_now;
-  wire [  STAMP_W-1:0] time_stamp;
+  wire [       31:0] host_time_incr;
+  wire               host_time_adjust_valid;
+  wire [       63:0] host_time_adjust;
+  wire [       63:0] time_now;
+  wire [STAMP_W-1:0] time_stamp;
 
   ut_time u_time (
       .clk           (clk),
@@ -167,143 +167,143 @@ module ut_top (
   // ==========================================================================
   // Host registers and configuration bus
   // ==========================================================================
-  wire                          cfg_req;
-  wire [             CFG_W-1:0] cfg;
-  wire                          cfg_ack;
-  wire                          cfg_err;
-  wire [        CFG_DATA_W-1:0] cfg_rdata;
+  wire                   cfg_req;
+  wire [      CFG_W-1:0] cfg;
+  wire                   cfg_ack;
+  wire                   cfg_err;
+  wire [ CFG_DATA_W-1:0] cfg_rdata;
 
-  wire [                 P-1:0] host_port_soft_rst;
-  wire [              P*16-1:0] host_port_max_len;
-  wire [              P*32-1:0] host_port_group;
-  wire [              P*16-1:0] host_port_udp;
-  wire [                 P-1:0] host_port_match_en;
-  wire [                 F-1:0] host_feed_next_seq_wr;
-  wire [             SEQ_W-1:0] host_feed_next_seq;
-  wire [              F*16-1:0] host_feed_age_limit;
+  wire [          P-1:0] host_port_soft_rst;
+  wire [       P*16-1:0] host_port_max_len;
+  wire [       P*32-1:0] host_port_group;
+  wire [       P*16-1:0] host_port_udp;
+  wire [          P-1:0] host_port_match_en;
+  wire [          F-1:0] host_feed_next_seq_wr;
+  wire [      SEQ_W-1:0] host_feed_next_seq;
+  wire [       F*16-1:0] host_feed_age_limit;
   // hole timeout and weights are read by the next arbiter and scheduler step
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [              F*32-1:0] host_feed_hole_timeout;
-  wire [               S*3-1:0] host_strat_weight;
+  wire [       F*32-1:0] host_feed_hole_timeout;
+  wire [        S*3-1:0] host_strat_weight;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [       S*SESSION_W-1:0] host_strat_session;
-  wire [           S*ROW_W-1:0] host_strat_row_base;
-  wire [       S*(ROW_W+1)-1:0] host_strat_row_count;
-  wire [              S*32-1:0] host_strat_max_qty;
-  wire [              S*64-1:0] host_strat_max_notional;
-  wire [              S*32-1:0] host_strat_band;
-  wire [              S*32-1:0] host_strat_max_exposure;
-  wire [              S*32-1:0] host_strat_max_position;
-  wire [              S*32-1:0] host_strat_bucket_rate;
-  wire [              S*16-1:0] host_strat_bucket_depth;
-  wire [                 S-1:0] host_strat_kill;
-  wire [                 S-1:0] host_bank_req;
+  wire [S*SESSION_W-1:0] host_strat_session;
+  wire [    S*ROW_W-1:0] host_strat_row_base;
+  wire [S*(ROW_W+1)-1:0] host_strat_row_count;
+  wire [       S*32-1:0] host_strat_max_qty;
+  wire [       S*64-1:0] host_strat_max_notional;
+  wire [       S*32-1:0] host_strat_band;
+  wire [       S*32-1:0] host_strat_max_exposure;
+  wire [       S*32-1:0] host_strat_max_position;
+  wire [       S*32-1:0] host_strat_bucket_rate;
+  wire [       S*16-1:0] host_strat_bucket_depth;
+  wire [          S-1:0] host_strat_kill;
+  wire [          S-1:0] host_bank_req;
 
   // status and counter pulses
-  wire [               F*S-1:0] trg_bank;
-  wire [           F*SEQ_W-1:0] arb_next_seq;
-  wire [                 P-1:0] rx_frame;
-  wire [                 P-1:0] rx_bad;
-  wire [                 P-1:0] tx_frame;
-  wire [                 F-1:0] dec_msg;
-  wire [                 F-1:0] arb_dup;
-  wire [                 F-1:0] book_oor;
-  wire [                 S-1:0] strat_sent;
-  wire [                 S-1:0] strat_reject;
-  wire [               F*S-1:0] trg_extra;
-  wire [               F*S-1:0] trg_leg_miss;
-  reg  [                 S-1:0] strat_extra;
-  reg  [                 S-1:0] strat_leg_miss;
+  wire [        F*S-1:0] trg_bank;
+  wire [    F*SEQ_W-1:0] arb_next_seq;
+  wire [          P-1:0] rx_frame;
+  wire [          P-1:0] rx_bad;
+  wire [          P-1:0] tx_frame;
+  wire [          F-1:0] dec_msg;
+  wire [          F-1:0] arb_dup;
+  wire [          F-1:0] book_oor;
+  wire [          S-1:0] strat_sent;
+  wire [          S-1:0] strat_reject;
+  wire [        F*S-1:0] trg_extra;
+  wire [        F*S-1:0] trg_leg_miss;
+  reg  [          S-1:0] strat_extra;
+  reg  [          S-1:0] strat_leg_miss;
 
   ut_host u_host (
-      .clk                  (clk),
-      .rst_n                (top_rst_n),
-      .s_axil_awvalid       (s_axil_awvalid),
-      .s_axil_awready       (s_axil_awready),
-      .s_axil_awaddr        (s_axil_awaddr),
-      .s_axil_awuser        (s_axil_awuser),
-      .s_axil_wvalid        (s_axil_wvalid),
-      .s_axil_wready        (s_axil_wready),
-      .s_axil_wdata         (s_axil_wdata),
-      .s_axil_wstrb         (s_axil_wstrb),
-      .s_axil_bvalid        (s_axil_bvalid),
-      .s_axil_bready        (s_axil_bready),
-      .s_axil_bresp         (s_axil_bresp),
-      .s_axil_arvalid       (s_axil_arvalid),
-      .s_axil_arready       (s_axil_arready),
-      .s_axil_araddr        (s_axil_araddr),
-      .s_axil_aruser        (s_axil_aruser),
-      .s_axil_rvalid        (s_axil_rvalid),
-      .s_axil_rready        (s_axil_rready),
-      .s_axil_rdata         (s_axil_rdata),
-      .s_axil_rresp         (s_axil_rresp),
-      .cfg_req_o            (cfg_req),
-      .cfg_o                (cfg),
-      .cfg_ack_i            (cfg_ack),
-      .cfg_err_i            (cfg_err),
-      .cfg_rdata_i          (cfg_rdata),
-      .port_soft_rst_o      (host_port_soft_rst),
-      .port_max_len_o       (host_port_max_len),
-      .port_group_o         (host_port_group),
-      .port_udp_o           (host_port_udp),
-      .port_match_en_o      (host_port_match_en),
-      .feed_next_seq_wr_o   (host_feed_next_seq_wr),
-      .feed_next_seq_o      (host_feed_next_seq),
-      .feed_age_limit_o     (host_feed_age_limit),
-      .feed_hole_timeout_o  (host_feed_hole_timeout),
-      .strat_session_o      (host_strat_session),
-      .strat_weight_o       (host_strat_weight),
-      .strat_row_base_o     (host_strat_row_base),
-      .strat_row_count_o    (host_strat_row_count),
-      .strat_max_qty_o      (host_strat_max_qty),
-      .strat_max_notional_o (host_strat_max_notional),
-      .strat_band_o         (host_strat_band),
-      .strat_max_exposure_o (host_strat_max_exposure),
-      .strat_max_position_o (host_strat_max_position),
-      .strat_bucket_rate_o  (host_strat_bucket_rate),
-      .strat_bucket_depth_o (host_strat_bucket_depth),
-      .strat_kill_o         (host_strat_kill),
-      .bank_req_o           (host_bank_req),
-      .time_incr_o          (host_time_incr),
-      .time_adjust_valid_o  (host_time_adjust_valid),
-      .time_adjust_o        (host_time_adjust),
-      .bank_i               (trg_bank),
-      .feed_next_seq_i      (arb_next_seq),
-      .time_now_i           (time_now),
-      .time_stamp_i         (time_stamp),
-      .rx_frame_i           (rx_frame),
-      .rx_bad_i             (rx_bad),
-      .tx_frame_i           (tx_frame),
-      .feed_msg_i           (dec_msg),
-      .feed_dup_i           (arb_dup),
-      .feed_oor_i           (book_oor),
-      .strat_sent_i         (strat_sent),
-      .strat_reject_i       (strat_reject),
-      .strat_extra_i        (strat_extra),
-      .strat_leg_miss_i     (strat_leg_miss)
+      .clk                 (clk),
+      .rst_n               (top_rst_n),
+      .s_axil_awvalid      (s_axil_awvalid),
+      .s_axil_awready      (s_axil_awready),
+      .s_axil_awaddr       (s_axil_awaddr),
+      .s_axil_awuser       (s_axil_awuser),
+      .s_axil_wvalid       (s_axil_wvalid),
+      .s_axil_wready       (s_axil_wready),
+      .s_axil_wdata        (s_axil_wdata),
+      .s_axil_wstrb        (s_axil_wstrb),
+      .s_axil_bvalid       (s_axil_bvalid),
+      .s_axil_bready       (s_axil_bready),
+      .s_axil_bresp        (s_axil_bresp),
+      .s_axil_arvalid      (s_axil_arvalid),
+      .s_axil_arready      (s_axil_arready),
+      .s_axil_araddr       (s_axil_araddr),
+      .s_axil_aruser       (s_axil_aruser),
+      .s_axil_rvalid       (s_axil_rvalid),
+      .s_axil_rready       (s_axil_rready),
+      .s_axil_rdata        (s_axil_rdata),
+      .s_axil_rresp        (s_axil_rresp),
+      .cfg_req_o           (cfg_req),
+      .cfg_o               (cfg),
+      .cfg_ack_i           (cfg_ack),
+      .cfg_err_i           (cfg_err),
+      .cfg_rdata_i         (cfg_rdata),
+      .port_soft_rst_o     (host_port_soft_rst),
+      .port_max_len_o      (host_port_max_len),
+      .port_group_o        (host_port_group),
+      .port_udp_o          (host_port_udp),
+      .port_match_en_o     (host_port_match_en),
+      .feed_next_seq_wr_o  (host_feed_next_seq_wr),
+      .feed_next_seq_o     (host_feed_next_seq),
+      .feed_age_limit_o    (host_feed_age_limit),
+      .feed_hole_timeout_o (host_feed_hole_timeout),
+      .strat_session_o     (host_strat_session),
+      .strat_weight_o      (host_strat_weight),
+      .strat_row_base_o    (host_strat_row_base),
+      .strat_row_count_o   (host_strat_row_count),
+      .strat_max_qty_o     (host_strat_max_qty),
+      .strat_max_notional_o(host_strat_max_notional),
+      .strat_band_o        (host_strat_band),
+      .strat_max_exposure_o(host_strat_max_exposure),
+      .strat_max_position_o(host_strat_max_position),
+      .strat_bucket_rate_o (host_strat_bucket_rate),
+      .strat_bucket_depth_o(host_strat_bucket_depth),
+      .strat_kill_o        (host_strat_kill),
+      .bank_req_o          (host_bank_req),
+      .time_incr_o         (host_time_incr),
+      .time_adjust_valid_o (host_time_adjust_valid),
+      .time_adjust_o       (host_time_adjust),
+      .bank_i              (trg_bank),
+      .feed_next_seq_i     (arb_next_seq),
+      .time_now_i          (time_now),
+      .time_stamp_i        (time_stamp),
+      .rx_frame_i          (rx_frame),
+      .rx_bad_i            (rx_bad),
+      .tx_frame_i          (tx_frame),
+      .feed_msg_i          (dec_msg),
+      .feed_dup_i          (arb_dup),
+      .feed_oor_i          (book_oor),
+      .strat_sent_i        (strat_sent),
+      .strat_reject_i      (strat_reject),
+      .strat_extra_i       (strat_extra),
+      .strat_leg_miss_i    (strat_leg_miss)
   );
 
   // answers of every unit, zero when not addressed
-  wire [                 F-1:0] dec_cfg_ack;
-  wire [                 F-1:0] dec_cfg_err;
-  wire [      F*CFG_DATA_W-1:0] dec_cfg_rdata;
-  wire [                 F-1:0] book_cfg_ack;
-  wire [                 F-1:0] book_cfg_err;
-  wire [      F*CFG_DATA_W-1:0] book_cfg_rdata;
-  wire [                 F-1:0] trg_cfg_ack;
-  wire [                 F-1:0] trg_cfg_err;
-  wire [      F*CFG_DATA_W-1:0] trg_cfg_rdata;
-  wire [                 P-1:0] txb_cfg_ack;
-  wire [                 P-1:0] txb_cfg_err;
-  wire [      P*CFG_DATA_W-1:0] txb_cfg_rdata;
-  wire                          risk_cfg_ack;
-  wire                          risk_cfg_err;
-  wire [        CFG_DATA_W-1:0] risk_cfg_rdata;
+  wire    [           F-1:0] dec_cfg_ack;
+  wire    [           F-1:0] dec_cfg_err;
+  wire    [F*CFG_DATA_W-1:0] dec_cfg_rdata;
+  wire    [           F-1:0] book_cfg_ack;
+  wire    [           F-1:0] book_cfg_err;
+  wire    [F*CFG_DATA_W-1:0] book_cfg_rdata;
+  wire    [           F-1:0] trg_cfg_ack;
+  wire    [           F-1:0] trg_cfg_err;
+  wire    [F*CFG_DATA_W-1:0] trg_cfg_rdata;
+  wire    [           P-1:0] txb_cfg_ack;
+  wire    [           P-1:0] txb_cfg_err;
+  wire    [P*CFG_DATA_W-1:0] txb_cfg_rdata;
+  wire                       risk_cfg_ack;
+  wire                       risk_cfg_err;
+  wire    [  CFG_DATA_W-1:0] risk_cfg_rdata;
 
-  reg                           cfg_ack_any;
-  reg                           cfg_err_any;
-  reg  [        CFG_DATA_W-1:0] cfg_rdata_any;
-  integer                       cfg_index;
+  reg                        cfg_ack_any;
+  reg                        cfg_err_any;
+  reg     [  CFG_DATA_W-1:0] cfg_rdata_any;
+  integer                    cfg_index;
 
   always @(*) begin
     cfg_ack_any   = risk_cfg_ack;
@@ -332,22 +332,22 @@ module ut_top (
   // ==========================================================================
   // Line ports: receive and parse
   // ==========================================================================
-  wire [           P-1:0] rx_valid;
-  wire [        P*BT_W-1:0] rx_beat;
-  wire [           P-1:0] rx_vd_valid;
-  wire [        P*VD_W-1:0] rx_vd;
+  wire [     P-1:0] rx_valid;
+  wire [P*BT_W-1:0] rx_beat;
+  wire [     P-1:0] rx_vd_valid;
+  wire [P*VD_W-1:0] rx_vd;
 
   // Order ports never carry a feed, and the host receive path and drop
   // counter follow in a later release.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [           P-1:0] pa_feed_valid;
-  wire [        P*BT_W-1:0] pa_feed_beat;
-  wire [           P-1:0] pa_host_valid;
-  wire [        P*BT_W-1:0] pa_host_beat;
-  wire [           P-1:0] pa_vd_valid;
-  wire [        P*VD_W-1:0] pa_vd;
-  wire [           P-1:0] pa_drop;
-  wire [           P-1:0] rxmac_bad;
+  wire [     P-1:0] pa_feed_valid;
+  wire [P*BT_W-1:0] pa_feed_beat;
+  wire [     P-1:0] pa_host_valid;
+  wire [P*BT_W-1:0] pa_host_beat;
+  wire [     P-1:0] pa_vd_valid;
+  wire [P*VD_W-1:0] pa_vd;
+  wire [     P-1:0] pa_drop;
+  wire [     P-1:0] rxmac_bad;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar port;
@@ -406,35 +406,35 @@ module ut_top (
   // ==========================================================================
   wire [           F-1:0] ad_valid;
   wire [           F-1:0] ad_ready;
-  wire [        F*AD_W-1:0] ad;
-  wire [        F*DF_W-1:0] dec_frame;
+  wire [      F*AD_W-1:0] ad;
+  wire [      F*DF_W-1:0] dec_frame;
   wire [           F-1:0] dec_idle;
   wire [           F-1:0] mh_valid;
-  wire [        F*MH_W-1:0] mh;
+  wire [      F*MH_W-1:0] mh;
   wire [           F-1:0] is_valid;
-  wire [        F*IS_W-1:0] is_rec;
+  wire [      F*IS_W-1:0] is_rec;
   wire [     F*LANES-1:0] fl_valid;
   wire [F*LANES*FL_W-1:0] fl;
   wire [           F-1:0] me_valid;
-  wire [        F*ME_W-1:0] me;
+  wire [      F*ME_W-1:0] me;
   // counters and events of the event rings, a later release
   /* verilator lint_off UNUSEDSIGNAL */
   wire [           F-1:0] dec_unknown;
   wire [           F-1:0] dec_trunc;
   wire [           F-1:0] book_refused;
   wire [           F-1:0] arb_ovf;
-  wire [        S*RJ_W-1:0] risk_rj;
-  wire [        S*RJ_W-1:0] sched_rj;
+  wire [      S*RJ_W-1:0] risk_rj;
+  wire [      S*RJ_W-1:0] sched_rj;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [           F-1:0] br_valid;
-  wire [        F*BE_W-1:0] br;
+  wire [      F*BE_W-1:0] br;
   wire [           F-1:0] bm_valid;
-  wire [        F*BE_W-1:0] bm;
+  wire [      F*BE_W-1:0] bm;
   wire [           F-1:0] leg_rd_valid;
-  wire [     F*INSTR_W-1:0] leg_rd_instr;
-  wire [       F*LEG_W-1:0] leg_rd_data;
+  wire [   F*INSTR_W-1:0] leg_rd_instr;
+  wire [     F*LEG_W-1:0] leg_rd_data;
   wire [          FW-1:0] ord_valid;
-  wire [       FW*ORD_W-1:0] ord;
+  wire [    FW*ORD_W-1:0] ord;
 
   genvar feed;
   generate
@@ -577,15 +577,15 @@ module ut_top (
   // ==========================================================================
   // Risk and scheduling
   // ==========================================================================
-  wire [             S-1:0] pass_valid;
-  wire [       S*ORD_W-1:0] pass;
-  wire [             S-1:0] risk_rj_valid;
-  wire [               O:0] rel_valid;
-  wire [     (O+1)*REL_W-1:0] rel;
-  wire [             O-1:0] txb_ready;
-  wire [             O-1:0] gr_valid;
-  wire [        O*GR_W-1:0] gr;
-  wire [             S-1:0] sched_rj_valid;
+  wire [          S-1:0] pass_valid;
+  wire [    S*ORD_W-1:0] pass;
+  wire [          S-1:0] risk_rj_valid;
+  wire [            O:0] rel_valid;
+  wire [(O+1)*REL_W-1:0] rel;
+  wire [          O-1:0] txb_ready;
+  wire [          O-1:0] gr_valid;
+  wire [     O*GR_W-1:0] gr;
+  wire [          S-1:0] sched_rj_valid;
 
   ut_risk u_risk (
       .clk           (clk),
@@ -633,25 +633,25 @@ module ut_top (
   // ==========================================================================
   // Transmit
   // ==========================================================================
-  wire [           P-1:0] stx_valid;
-  wire [       P*STX_W-1:0] stx;
+  wire [      P-1:0] stx_valid;
+  wire [P*STX_W-1:0] stx;
   // feed ports send no orders, so their release and ready are not read
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [           P-1:0] txb_rel_valid;
-  wire [       P*REL_W-1:0] txb_rel;
-  wire [           P-1:0] txb_ready_all;
+  wire [      P-1:0] txb_rel_valid;
+  wire [P*REL_W-1:0] txb_rel;
+  wire [      P-1:0] txb_ready_all;
   /* verilator lint_on UNUSEDSIGNAL */
 
   generate
     for (port = 0; port < P; port = port + 1) begin : g_tx
-      wire          port_gr_valid;
+      wire            port_gr_valid;
       wire [GR_W-1:0] port_gr;
 
       if (port >= UT_FEED_PORTS) begin : g_order
-        assign port_gr_valid = gr_valid[port-UT_FEED_PORTS];
-        assign port_gr       = gr[(port-UT_FEED_PORTS)*GR_W+:GR_W];
-        assign txb_ready[port-UT_FEED_PORTS] = txb_ready_all[port];
-        assign rel_valid[port-UT_FEED_PORTS] = txb_rel_valid[port];
+        assign port_gr_valid                          = gr_valid[port-UT_FEED_PORTS];
+        assign port_gr                                = gr[(port-UT_FEED_PORTS)*GR_W+:GR_W];
+        assign txb_ready[port-UT_FEED_PORTS]          = txb_ready_all[port];
+        assign rel_valid[port-UT_FEED_PORTS]          = txb_rel_valid[port];
         assign rel[(port-UT_FEED_PORTS)*REL_W+:REL_W] = txb_rel[port*REL_W+:REL_W];
       end else begin : g_feed_line
         assign port_gr_valid = 1'b0;
