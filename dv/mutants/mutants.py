@@ -151,13 +151,13 @@ def run_one(row):
     target = os.path.join(work, path)
     with open(target) as handle:
         lines = handle.readlines()
-    # a line that moved is found again by its text, when it is unique
+    # a line that moved is found again by its text, the nearest occurrence
     index = int(number) - 1
     if index >= len(lines) or old not in lines[index]:
         matches = [i for i, text in enumerate(lines) if old in text]
-        if len(matches) != 1:
+        if not matches:
             return "FAIL mutant-%s line gone (%s:%s)" % (ident, path, number)
-        index = matches[0]
+        index = min(matches, key=lambda i: abs(i - index))
     lines[index] = lines[index].replace(old, new, 1)
     with open(target, "w") as handle:
         handle.writelines(lines)
