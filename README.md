@@ -117,3 +117,4 @@ Each line is a failing test, a missed target or a feature not yet built.
   equivalence proof did not finish on the partition that holds the slot RAM.
 - Unit tests run in CI for the quote build only. Their spread runs were made
   by hand.
+- A CI run (`.ci/run`) took 28 minutes on 8 cores, against the ten-minute aim.
