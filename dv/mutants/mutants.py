@@ -44,35 +44,24 @@ SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|wire\s*\[|reg\s*
 AVOID = re.compile(r"\bfor \(|if \(!rst_n\)")
 
 
-def read_equivalent():
-    proofs = {}
-    if os.path.exists(EQUIVALENT_FILE):
-        with open(EQUIVALENT_FILE) as handle:
+def read_rows(path):
+    # tab-separated rows, comment and blank lines skipped
+    rows = []
+    if os.path.exists(path):
+        with open(path) as handle:
             for line in handle:
                 if line.startswith("#") or not line.strip():
                     continue
-                ident, _reason, command = line.rstrip("\n").split("\t")
-                proofs[ident] = command
-    return proofs
+                rows.append(line.rstrip("\n").split("\t"))
+    return rows
 
 
-EQUIVALENT = read_equivalent()
+EQUIVALENT = {ident: command for ident, _reason, command in read_rows(EQUIVALENT_FILE)}
 
 
-def read_survivors():
-    # survivors written down with a reason: waived (at most two) or known
-    listed = {}
-    if os.path.exists(SURVIVOR_FILE):
-        with open(SURVIVOR_FILE) as handle:
-            for line in handle:
-                if line.startswith("#") or not line.strip():
-                    continue
-                ident, status, reason = line.rstrip("\n").split("\t")
-                listed[ident] = (status.upper(), reason)
-    return listed
-
-
-SURVIVORS = read_survivors()
+# survivors written down with a reason: waived (at most two) or known
+SURVIVORS = {ident: (status.upper(), reason)
+             for ident, status, reason in read_rows(SURVIVOR_FILE)}
 
 
 def mutate(text):
@@ -109,19 +98,8 @@ def shuf(lines, count):
     return [line for line in result.stdout.splitlines() if line]
 
 
-def read_table():
-    rows = []
-    if os.path.exists(TABLE):
-        with open(TABLE) as handle:
-            for line in handle:
-                if line.startswith("#") or not line.strip():
-                    continue
-                rows.append(line.rstrip("\n").split("\t"))
-    return rows
-
-
 def draw(unit, control, data):
-    rows = read_table()
+    rows = read_rows(TABLE)
     taken = {(row[2], row[3]) for row in rows}
     pool = [c for c in candidates(unit) if (c[1], str(c[2])) not in taken]
     picks = []
@@ -191,7 +169,7 @@ def run_one(row):
 
 def run(ids):
     from concurrent.futures import ThreadPoolExecutor
-    rows = [row for row in read_table() if not ids or row[0] in ids]
+    rows = [row for row in read_rows(TABLE) if not ids or row[0] in ids]
     jobs = int(os.environ.get("MUTANT_JOBS", "4"))
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(run_one, rows))
