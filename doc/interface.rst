@@ -42,9 +42,8 @@ Templates per order port       128       128
 Line ports are numbered from 0. Feed f uses port 2f for its line A and port
 2f+1 for its line B. Order port o is line port 2F+o, where F is the number of
 feeds. Session k is carried by order port k/(sessions per order port), so
-sessions 0 to 3 use order port 0 in the quote build. Feed ports transmit
-nothing in this release. Order ports receive exchange traffic, which belongs to
-the host.
+sessions 0 to 3 use order port 0 in the quote build. Feed ports transmit host
+frames only. Order ports receive exchange traffic, which belongs to the host.
 
 Ports
 =====
@@ -79,9 +78,21 @@ and ``aruser`` of 5 bits. The AXI4 master has ``awid`` and ``bid`` of 4 bits,
 bits, ``wstrb`` of 16 bits and ``wlast``. The host receive stream has
 ``m_axis_tdata`` of 64 bits, ``m_axis_tkeep`` of 8 bits, ``m_axis_tlast`` and
 ``m_axis_tuser`` of 8 bits. The host transmit stream has ``s_axis_tuser`` of 16
-bits. In this release the event master and both streams are idle
-(``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axis_tvalid`` and ``s_axis_tready``
-are held low, and ``m_axi_bready`` is high).
+bits. The stream sideband fields are listed below.
+
+============== ======= ==========================================================
+Signal         Bits    Field
+============== ======= ==========================================================
+s_axis_tuser   3:0     session
+s_axis_tuser   4       the frame belongs to the session (patched, section 11.4)
+s_axis_tuser   5       retransmission (sequence number not patched)
+s_axis_tuser   10:8    line port, used when bit 4 is clear
+m_axis_tuser   2:0     line port the frame was received on
+m_axis_tuser   3       frame verdict, 1 good
+============== ======= ==========================================================
+
+The sideband of a stream frame is taken from its first beat. Every beat of a
+frame on ``m_axis`` carries the same ``tuser``.
 
 XGMII-32 conventions
 --------------------
@@ -149,7 +160,7 @@ A frame on a feed line port is a feed frame when the port's match is enabled,
 its IPv4 destination equals the port's ``GROUP`` and its UDP destination port
 equals the port's ``UDP`` port. Matching uses header fields only, so it adds no
 cycle to the payload. Every other frame, and every frame on an order port,
-belongs to the host path, which is not built in this release. The UDP payload
+belongs to the host path (section 11.4). The UDP payload
 of a feed frame (UDP length minus 8 bytes, without padding or FCS) is the
 feed packet.
 
@@ -160,7 +171,7 @@ A feed packet is a header followed by messages back to back. The header holds
 the sequence number S of the packet's first message and the message count C.
 Message i of the packet has sequence number S+i. Each message holds its own
 length in bytes and a one-byte type code. The layout of the header and of each
-message type is programmed into the decoder of each feed (section 8).
+message type is programmed into the decoder of each feed (section 15.2).
 
 Two test layouts are defined by the project and used by the testbench. Layout
 A is little-endian and Layout B big-endian. Their packet headers are listed
@@ -229,29 +240,40 @@ When both lines start a packet, the first Start seen wins, and line A wins a
 tie. A packet that ends before its header is complete is dropped and not
 counted as a duplicate.
 
-Each line has an elastic buffer of 8 KiB. A packet that can be decoded at
-once bypasses it with no added delay. A packet that does not fit the buffer
-is dropped. A line that trails the other (its last packet was a duplicate, or
-the other line has delivered a packet since) sends its next packet through
-the buffer rather than the bypass, so that a late duplicate never occupies
-the decoder ahead of the leading line. This is a prediction. When a trailing
-line turns out to hold H, that one packet takes about 5 cycles more through
-the buffer.
+Each line has an elastic buffer of 8 KiB. A packet that holds H when its
+count field arrives bypasses the buffer with no added delay, whichever line
+carries it. A packet that does not fit the buffer is dropped.
 
-The hole timeout, gaps, the stale state and its generation count, dead lines
-and the commit of arbiter state on the frame verdict are not built in this
-release. Until they are, a packet ahead of H waits until the other line
-delivers H, and an order is sent whatever the later verdict of its deciding
-frame.
+Gaps, stale state and dead lines
+--------------------------------
 
-When the verdict handling is built, an order keeps the verdict of its
-deciding frame in its own record as soon as the verdict is known, and stops
-looking it up by port and tag from then on. A frame tag is reused after 256
-frames, so an order that waits longer than that in a queue must not take the
-verdict of a later frame. An order whose trigger read a leg also carries the
-frame being decoded on the leg's feed at that time, and a bad verdict of
-either frame drops or aborts it. While a feed is stale, every leg term that
-reads it is false.
+A hole is open while a good packet past H is held and no line has delivered
+H. It becomes a gap when the other line presents a good packet past H, when
+the other line is dead, when the hole has been open for ``HOLE_TIMEOUT``
+cycles, or when the holding line's buffer is full. At a gap H moves to the
+lowest held packet, the range from the old H to the message before it is
+reported in ``GAP_FIRST`` and ``GAP_LAST`` and as a gap event to every
+strategy, ``GAP_COUNT`` is incremented and the feed becomes stale.
+``HOLE_TIMEOUT`` must be non-zero, and 0 stops the timer, so that a hole waits
+for the other line.
+
+Every cause of stale (a gap, or a bad verdict of a decoded packet) increments
+the feed's 8-bit stale generation, which ``STATUS`` shows with the stale bit.
+A write of ``CLEAR`` with bit 8 set names a generation in bits 7:0 and clears
+stale only when that generation is the current one, so a cause that arrived
+after the host read ``STATUS`` is never cleared unseen. While a feed is stale
+no trigger of that feed fires and every leg term that reads it is false. The
+book keeps updating.
+
+A line whose position (the end of its last good packet) is 4,096 or more
+messages behind committed H is dead. Its buffer is flushed, its packets are
+dropped, ``STATUS`` shows it and a dead event goes to every strategy. A dead
+line does not make the feed stale. A write of ``CLEAR`` with bit 16 (line A)
+or bit 17 (line B) set returns the line to service with its position set to
+committed H.
+
+The commit of arbiter state on the frame verdict and the outcome of each
+event follow the arbitration rules of section 13.1.
 
 Decoder
 =======
@@ -346,7 +368,7 @@ same rows in every way. The arm list of each instrument also holds a pair
 instrument on the other feed, which only the admin writes.
 
 The fields of a slot copy are listed below. Bit positions are those of the
-``SLOT`` table (section 14).
+``SLOT`` table (section 15.4).
 
 ============ ======= ===========================================================
 Field        Bits    Meaning
@@ -481,14 +503,38 @@ sessions, round robin with a rotating pointer that also breaks ties among
 orders arriving in the same cycle. An order that finds its port idle and no
 other order waiting for the port is granted in the cycle it arrives.
 
-Weights, deficit accounting, session throttles, share buckets, host frames
-and time-to-live are not built in this release. When they are, the following
-rules apply. Each strategy's credit grows by its quantum (``WEIGHT`` times a
-quarter of a maximum order frame) at each visit of the port's pointer, also
-while its queue is empty, and never beyond one maximum frame while the queue
-is empty. A strategy sends when its credit covers its next frame. An emptied
-queue therefore never regains a full frame of credit at once, and two equal
-strategies share a port equally whatever their firing pattern.
+Each order port runs deficit round robin over its strategies, one frame per
+visit. Each strategy's credit grows by its quantum (``WEIGHT`` times 32
+bytes, a quarter of a 128-byte maximum order frame) at each visit of the
+port's pointer, also while its queue is empty, and never beyond one maximum
+frame while the queue is empty. A ``WEIGHT`` of 0 counts as 1 and above 4 as
+4. A strategy sends when its credit covers its next frame, whose length
+(template length plus FCS) the credit then loses. An emptied queue therefore
+never regains a full frame of credit at once, and two equal strategies share
+a port equally whatever their firing pattern.
+
+Each session has a throttle, a token bucket for the exchange's message-rate
+allowance, and each strategy a share bucket carved from its session's rate.
+Both hold a level in 1/65536 frames, which grows by the rate each cycle up to
+the depth. A frame needs one frame in its session's bucket and, for an order,
+one in its strategy's share bucket, and takes one from each when granted. A
+depth of 0 turns the bucket off. A strategy waiting on its share bucket never
+holds the port for another.
+
+An order older than its strategy's ``TTL`` (cycles since the deciding byte,
+0 turns the check off) is dropped when it reaches the head of the queue or
+while it waits there, with reason 9 and its exposure released. When a
+strategy's kill switch is set, its queued orders are dropped with reason 7
+and their exposure released.
+
+Host frames queued for an order port (section 11.4) take part in the port's
+arbitration. When orders and a host frame are waiting, the host frame is
+granted at least once in every four grants of the port. A session whose
+transmit ring has no room (section 12.2) gets no grant until it has.
+
+The release and reject paths never lose a record. A drop by the scheduler
+waits in the queue until its release is taken, and an order that will find
+its queue full is rejected by the risk gate before it takes exposure.
 
 Order frames
 ============
@@ -509,7 +555,10 @@ Byte       Content
 127        offset of the client order ID (32-bit big-endian)
 ========== ===================================================================
 
-The IPv4 header checksum in the template is final. The three offsets are even
+The IPv4 identification field (bytes 18 and 19) is taken as zero. The IPv4
+header checksum field (bytes 24 and 25) holds the header's partial sum, the
+ones-complement sum, not inverted, of the header with the identification and
+checksum taken as zero. The three offsets are even
 and at or after byte 54. The TCP checksum field (bytes 50 and 51) holds the
 template's partial sum: the ones-complement sum, not inverted, of the TCP
 pseudo header, TCP header and payload, with the sequence, acknowledgement,
@@ -524,6 +573,8 @@ is reserved. The fields patched into the frame are listed below.
 ================== ======== ===============================================
 Field              Offset   Value
 ================== ======== ===============================================
+IPv4 ident         18       session ``IPID``, which then advances by 1
+IPv4 checksum      24       ones complement of the partial sum plus ``IPID``
 TCP sequence       38       session ``SND_NXT``, which then advances by the
                             TCP payload length (frame length minus 54)
 TCP acknowledgment 42       session ``ACK``
@@ -538,8 +589,177 @@ client order ID    byte 127 session ``CLORD``, which then advances by 1
 The FCS is appended, and at least 12 bytes of Terminate and Idle separate the
 frame from the next Start. Every frame sent on a session produces a session
 transmit record (session, sequence number, payload length, strategy, price,
-quantity, client order ID, aborted flag). In this release the records are
-produced but not yet written to the session rings.
+quantity, client order ID, aborted flag, stamps), which goes to the session's
+ring (section 12.2).
+
+Frame verdicts
+--------------
+
+Each order carries the port and tag of its deciding frame and, when its
+trigger read a leg, those of the frame then being decoded on the leg's feed.
+The order takes the verdict of each frame as soon as the verdict is known and
+keeps it in its own record, so a later frame that reuses the tag (after 256
+frames) never changes it. A bad verdict of either frame acts on the order
+wherever it is, as listed below.
+
+======================================= =============================================
+Where the order is                      Outcome of a bad verdict
+======================================= =============================================
+trigger or risk gate                    rejected with reason 10, no exposure taken
+scheduler queue, or granted before its  dropped with reason 10, exposure released,
+Start character                         aborted session record when granted
+on the wire                             ended with an Error character, ``SND_NXT``,
+                                        ``CLORD`` and ``IPID`` rolled back, aborted
+                                        session record, exposure released
+sent                                    late-fail event, ``LATE_FAIL`` incremented,
+                                        and ``KILL`` bit 0 set when ``KILL`` bit 1 is
+======================================= =============================================
+
+A frame on the wire is never cut for any other reason than a bad verdict or
+a soft reset of its port. Each order port keeps the sent orders whose verdict
+is still pending, up to 32, and grants nothing while that list is full.
+
+Host frames
+-----------
+
+The host transmit stream carries frames of up to 128 bytes without FCS. Each
+line port holds one host frame. A frame waits on ``s_axis`` (``tready`` low)
+while its port's buffer is full. A longer frame is taken whole, dropped and
+counted in the port's ``TX_REFUSED``. On a feed port a host frame is sent as
+soon as the port is idle. On an order port it is granted by the scheduler.
+
+A frame with ``tuser`` bit 4 set belongs to the session in bits 3:0 and goes
+out on the session's port. When it is an IPv4 frame without VLAN tag, the
+block patches the session's ``IPID`` into it and updates its header checksum
+incrementally. When it is also TCP, the block patches ``SND_NXT`` into the
+sequence field, advances ``SND_NXT`` by the payload length and updates the TCP
+checksum incrementally, unless bit 5 marks a retransmission, which keeps its
+own sequence number. Every frame on a session writes a session transmit
+record. Other frames pass unpatched.
+
+All host-path traffic of every line port goes to ``m_axis``. Each port stores
+up to two frames of at most 2,048 bytes, and a frame is forwarded whole after
+its verdict, with the port and the verdict in ``tuser``. A frame that finds no
+free buffer, or is longer, is dropped and counted in ``RX_DROP``. The host
+receive path never stalls a port or the feed path. Ports are served round
+robin, one frame at a time.
+
+Events, counters and time
+=========================
+
+Strategy event rings
+--------------------
+
+Each strategy has an event ring in host memory, which it programs in its own
+window: the base address (64-byte aligned), the size in records (a power of
+two from 2 to 65,536) and the enable bit in ``RING_STATUS``. The block writes
+records at ``RING_HEAD`` and advances it, and the host advances ``RING_TAIL``
+past the records it has read. The ring is full when head minus tail equals
+the size. Head and tail count records modulo 65,536. Each record is 64 bytes,
+written as one burst of four 128-bit beats (``awlen`` 3, ``awsize`` 4, INCR)
+at base plus 64 times (head modulo size). Bit 0 of each record is its phase,
+which is 1 on the first pass through the ring and flips on every wrap, so the
+host can find new records without reading ``RING_HEAD``.
+
+The record kinds are listed below. Gap, stale and dead events go to every
+strategy.
+
+====== ========== ==========================================================
+Kind   Name       Written when
+====== ========== ==========================================================
+1      sent       an order frame ended on the wire
+2      rejected   orders of one reason were rejected (count, first and last
+                  message sequence)
+3      aborted    an order was dropped after taking exposure, or ended with
+                  an Error character
+4      gap        a gap or a bad range was reported (first and last sequence)
+5      stale      the feed became stale (generation in the count field)
+6      late-fail  a sent order's deciding frame turned out bad
+8      dead       a line became dead
+====== ========== ==========================================================
+
+The record layout is listed below. Fields that a kind does not use are 0.
+
+======= ========= ==============================================================
+Bytes   Bits      Field
+======= ========= ==============================================================
+0..3    0         phase
+0..3    7:4       kind
+0..3    11:8      reason (reject reason, or gap cause)
+0..3    15:12     strategy
+0..3    31:16     count (rejects, or stale generation)
+4..7              message sequence, or first sequence of a range
+8..11             last message sequence of coalesced rejects, or of a range
+12..15  3:0       session
+12..15  8         feed
+12..15  9         line (dead events)
+16..23            receive stamp, nanoseconds
+24..31            transmit stamp, nanoseconds (sent, aborted on the wire,
+                  late-fail)
+32..35            order price
+36..39            order quantity
+40..43            client order ID
+44..47            TCP sequence number
+48..63            zero
+======= ========= ==============================================================
+
+The gap causes are 1 the other line passed the hole, 2 the other line is
+dead, 3 hole timeout, 4 buffer full and 5 a bad verdict after decode.
+
+Rejects of one strategy with one reason are coalesced: while a record of
+that reason waits to be written, a further reject adds to its count and sets
+its last sequence, so every rejected order is accounted for at any firing
+rate. A full ring drops new records and counts each in ``RING_DROP``. An
+error response on a write disables the ring, sets ``RING_STATUS`` bit 1 and
+counts the record as dropped. A strategy's full, slow or disabled ring never
+delays another strategy's records, a session record or any order.
+
+Session transmit rings
+----------------------
+
+Every frame sent on a session writes a 64-byte record to the session's ring,
+which the admin programs in the session registers as for a strategy ring.
+Its layout is listed below.
+
+======= ========= ==============================================================
+Bytes   Bits      Field
+======= ========= ==============================================================
+0..3    0         phase
+0..3    5:4       kind of frame (0 order, 1 host frame, 2 retransmission)
+0..3    8         aborted
+0..3    15:12     strategy
+0..3    31:16     TCP payload length
+4..7              TCP sequence number
+8..11             client order ID
+12..15  3:0       session
+16..23            transmit stamp, nanoseconds
+24..31            receive stamp of the deciding frame, nanoseconds
+32..35            order price
+36..39            order quantity
+40..63            zero
+======= ========= ==============================================================
+
+A session ring never drops. While it has no room for the record of one more
+frame, the session gets no grant. A write error holds the session the same
+way and sets ``RING_STATUS`` bit 1. The event master serves session records
+first, then strategy records round robin, with at most four bursts
+outstanding. Records of one ring are written in order.
+
+Stamps and histograms
+---------------------
+
+The receive stamp is the clock's value at the Start character of the
+deciding frame, and the transmit stamp its value at the Start character of
+the order frame. The block keeps the receive time as a 16-bit cycle count and
+converts it when the record is written, so the stamp is exact when the record
+is written within 65,536 cycles of the Start and no ``TIME_ADJUST`` or
+``TIME_INCR`` write fell in between.
+
+Each strategy has a reaction histogram of 32 bins, read and written through
+the ``HIST`` table. Bin b (0 to 30) counts the sent orders with a reaction of
+b cycles, as defined in section 17, and bin 31 those of 31 cycles or more.
+Bins are 32-bit and wrap. A write sets the bin to ``DATA0``, so the host
+clears a bin by writing 0.
 
 Model-checked rules
 ===================
@@ -548,8 +768,7 @@ The A/B arbitration and the session send sequence are checked as Murphi
 models (``dv/murphi/arb.m`` and ``dv/murphi/seq.m``) with rumur, at the
 smallest sizes at which requests collide. ``make model`` runs both outside CI
 and prints ``PASS model-arb`` and ``PASS model-seq``. The rules below are the
-ones the models fix. They apply from the release that builds the frame
-verdict handling in the arbiter and the abort in the transmit unit.
+ones the models fix, and the arbiter and the transmit unit follow them.
 
 Arbitration rules
 -----------------
@@ -770,17 +989,26 @@ Offset       Name                     Type  Reset        Fields
 0x040C+32p   port p RX_FRAMES         RO    0            frames received
 0x0410+32p   port p RX_BAD            RO    0            frames with a bad verdict
 0x0414+32p   port p TX_FRAMES         RO    0            frames sent
+0x0418+32p   port p RX_DROP           RO    0            host-path frames dropped
+0x041C+32p   port p TX_REFUSED        RO    0            host frames over 128 bytes
 0x0800+64f   feed f STATUS            RO    0            0 stale, 15:8 stale generation, 16 line A
-                                                         dead, 17 line B dead (all 0 in this release)
-0x0804+64f   feed f CLEAR             WO    0            7:0 generation to clear (no effect yet)
+                                                         dead, 17 line B dead
+0x0804+64f   feed f CLEAR             WO    0            7:0 generation, 8 clear stale, 16 line A
+                                                         back in service, 17 line B
 0x0808+64f   feed f NEXT_SEQ          RW    0            next expected sequence number H
-0x080C+64f   feed f HOLE_TIMEOUT      RW    0            cycles, to be set non-zero (later release)
+0x080C+64f   feed f HOLE_TIMEOUT      RW    0            cycles, 0 stops the timer
 0x0810+64f   feed f AGE_LIMIT         RW    0            15:0 cycles, 0 disables
 0x0814+64f   feed f OOR_COUNT         RO    0            instruments out of range
 0x0818+64f   feed f MSG_COUNT         RO    0            messages delivered
 0x081C+64f   feed f DUP_COUNT         RO    0            duplicate packets dropped
+0x0820+64f   feed f GAP_COUNT         RO    0            gaps and bad ranges reported
+0x0824+64f   feed f UNKNOWN           RO    0            messages of a type not programmed
+0x0828+64f   feed f TRUNC             RO    0            packets cut short by a bad length
+0x082C+64f   feed f AGE_COUNT         RO    0            messages too old to fire
+0x0830+64f   feed f GAP_FIRST         RO    0            first sequence of the last reported range
+0x0834+64f   feed f GAP_LAST          RO    0            last sequence of the last reported range
 0x1000+64s   strat s SESSION          RW    s            3:0 session
-0x1004+64s   strat s WEIGHT           RW    1            2:0 weight (used by a later release)
+0x1004+64s   strat s WEIGHT           RW    1            2:0 weight, 1 to 4
 0x1008+64s   strat s ROW_BASE         RW    s*512/S      8:0 first slot row owned
 0x100C+64s   strat s ROW_COUNT        RW    512/S        9:0 number of slot rows owned
 0x1010+64s   strat s MAX_QTY          RW    0            maximum quantity
@@ -791,7 +1019,18 @@ Offset       Name                     Type  Reset        Fields
 0x1024+64s   strat s MAX_POSITION     RW    0            maximum absolute position per slot
 0x1028+64s   strat s BUCKET_RATE      RW    0            1/65536 orders per cycle
 0x102C+64s   strat s BUCKET_DEPTH     RW    0            15:0 orders
-0x1030+64s   strat s KILL             RW    0            0 kill switch
+0x1030+64s   strat s KILL             RW    0            0 kill switch, 1 kill on late fail
+0x1034+64s   strat s TTL              RW    0            15:0 time-to-live in cycles, 0 off
+0x1038+64s   strat s SHARE_RATE       RW    0            1/65536 frames per cycle
+0x103C+64s   strat s SHARE_DEPTH      RW    0            15:0 frames, 0 turns the bucket off
+0x2000+32k   sess k RATE              RW    0            1/65536 frames per cycle
+0x2004+32k   sess k DEPTH             RW    0            15:0 frames, 0 turns the throttle off
+0x2008+32k   sess k RING_LO           RW    0            ring base, bits 31:0 (bits 5:0 read 0)
+0x200C+32k   sess k RING_HI           RW    0            ring base, bits 63:32
+0x2010+32k   sess k RING_SIZE         RW    0            4:0 log2 of the size in records, 1 to 16
+0x2014+32k   sess k RING_HEAD         RO    0            15:0 next record the block writes
+0x2018+32k   sess k RING_TAIL         RW    0            15:0 next record the host reads
+0x201C+32k   sess k RING_STATUS       RW    0            0 enable, 1 write error (write 1 to clear)
 0x3000       TIME_NOW_LO              RO    0            nanoseconds, bits 31:0; latches bits 63:32
 0x3004       TIME_NOW_HI              RO    0            latched bits 63:32
 0x3008       TIME_INCR                RW    0x031A6032   nanoseconds per cycle, 8.24 fixed point
@@ -811,6 +1050,12 @@ Offset       Name           Type  Reset  Fields
 ============ ============== ===== ====== ==========================================
 0x0000       STATUS         RO    0      0 requested bank, 1 switch pending, 2 killed
 0x0004       SWITCH         WO    0      0 write 1 to request a bank switch
+0x0020       RING_LO        RW    0      event ring base, bits 31:0 (bits 5:0 read 0)
+0x0024       RING_HI        RW    0      event ring base, bits 63:32
+0x0028       RING_SIZE      RW    0      4:0 log2 of the size in records, 1 to 16
+0x002C       RING_HEAD      RO    0      15:0 next record the block writes
+0x0030       RING_TAIL      RW    0      15:0 next record the host reads
+0x0034       RING_STATUS    RW    0      0 enable, 1 write error (write 1 to clear)
 0x0100+4i    DATA0..DATA9   RW    0      staging data
 0x0140       INDEX          RW    0      15:0 table index
 0x0144       CMD            RW    0      3:0 table, 8:4 unit, 12 write
@@ -819,6 +1064,10 @@ Offset       Name           Type  Reset  Fields
 0x0204       REJECTS        RO    0      orders rejected
 0x0208       EXTRA          RO    0      firing ways beyond the first per message
 0x020C       LEG_MISS       RO    0      leg terms false for a pair mismatch
+0x0210       ABORTED        RO    0      orders dropped or aborted after taking exposure
+0x0214       LATE_FAIL      RO    0      sent orders whose deciding frame was bad
+0x0218       RING_DROP      RO    0      event records dropped
+0x0240+4r    REASON1..10    RO    0      rejects of reason r (r = 1 to 10)
 ============ ============== ===== ====== ==========================================
 
 Tables
@@ -848,11 +1097,13 @@ DEC     0+f           0 FRAME, 1 TYPE
 BOOK    2+f           0 BOOK
 TRG     4+f           0 SLOT, 1 ARM, 2 PAIR
 RISK    8             0 RISK_SLOT
+TIME    10            0 HIST
 TXB     16+p          0 TEMPLATE, 1 SESSION (order ports only)
 ======= ============= ===============================================
 
-A strategy window may use only ``SLOT`` and ``ARM`` of each feed and
-``RISK_SLOT``. Every other table, a unit that does not exist in the build, an
+A strategy window may use only ``SLOT`` and ``ARM`` of each feed,
+``RISK_SLOT`` and ``HIST``. The ``HIST`` index is the bin (0 to 31) for a
+strategy and 32s plus the bin for the admin, and the count is in ``DATA0``. Every other table, a unit that does not exist in the build, an
 index out of range or a table the unit does not have ends the command with
 ``ERROR``. A strategy's ``SLOT`` write also ends with ``ERROR`` while its bank
 switch is pending.
@@ -908,7 +1159,7 @@ Trigger tables
 --------------
 
 The ``SLOT`` table index holds the row in bits 8:0, the way in bits 11:9 and,
-for a read, the bank in bit 12. A write stores bits 285:0 (section 10) into the
+for a read, the bank in bit 12. A write stores bits 285:0 (section 8.1) into the
 shadow bank of the row's owner. A strategy may write and read only rows in
 its own range, and the owner field of its writes is forced to its own ID. The
 admin may write any row and gives the owner in the data.
@@ -945,8 +1196,11 @@ Transmit tables
 The ``TEMPLATE`` table index is template*4+chunk, and bits 255:0 hold template
 bytes 32*chunk to 32*chunk+31, byte 0 in bits 7:0. The ``SESSION`` table index
 is the session number. It holds ``SND_NXT`` in bits 31:0, ``ACK`` in 63:32,
-``WINDOW`` in 79:64 and ``CLORD`` in 127:96. On a write, bits 131:128 select
-which of the four fields are written. Both tables are admin only and must be
+``WINDOW`` in 79:64, ``CLORD`` in 127:96 and ``IPID`` in 159:144. On a write,
+bits 132:128 select which of the five fields are written, in that order. A
+write of ``SND_NXT``, ``CLORD`` or ``IPID`` while a frame of the port is
+granted or on the wire waits until the frame has ended or been aborted, so a
+rollback never overwrites it. Both tables are admin only and must be
 addressed to the order port that carries the session.
 
 Requests that meet
@@ -989,19 +1243,27 @@ most 16 cycles, also when the instrument field is the deciding field.
 Errors
 ======
 
-Every error case of this release has one action, as listed below.
+Every error case has one action, as listed below.
 
-=============================================== ======================================
+=============================================== ==============================================
 Case                                            Action
-=============================================== ======================================
-Runt, oversize, Error character, bad FCS, bad   bad verdict, counted (``RX_BAD``)
-UDP checksum or length
+=============================================== ==============================================
+Runt, oversize, Error character, bad FCS, bad   bad verdict, counted (``RX_BAD``), orders of
+UDP checksum or length                          the frame dropped, aborted or late-failed
 IPv4 checksum, options or fragment              frame dropped before the payload
 Duplicate packet                                dropped, counted (``DUP_COUNT``)
-Unknown type, bad length                        message or rest of packet skipped
+Gap, bad verdict after decode                   feed stale, gap and stale events (``GAP_COUNT``)
+Line 4,096 messages behind                      line dead, dead event
+Unknown type, bad length                        message or rest of packet skipped (``UNKNOWN``,
+                                                ``TRUNC``)
 Instrument out of range                         no update, no trigger (``OOR_COUNT``)
-Risk limit, bucket, kill                        order rejected (``REJECTS``)
-Queue full                                      order rejected, exposure released
+Risk limit, bucket, kill                        order rejected, reject event
+Queue full, time-to-live, kill while queued     order rejected, exposure released, reject event
 Firewall violation                              SLVERR, no change (``FW_COUNT``)
-Port soft reset during an order                 Error character, sequence rolled back
-=============================================== ======================================
+Port soft reset during an order                 Error character, sequence rolled back, aborted
+Host frame over 128 bytes                       dropped, counted (``TX_REFUSED``)
+Host receive buffer full                        frame dropped, counted (``RX_DROP``)
+Strategy ring full or write error               record dropped, counted (``RING_DROP``)
+Session ring full or write error                session grants held, nothing dropped
+``CLEAR`` naming an old generation              ignored
+=============================================== ==============================================

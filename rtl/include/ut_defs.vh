@@ -73,7 +73,8 @@ localparam AD_SKIP_W    = 16;
 localparam AD_PORT_LSB  = 54;
 localparam AD_TAG_LSB   = 57;
 localparam AD_STAMP_LSB = 65;
-localparam AD_W         = 81;
+localparam AD_SOF_LSB   = 81;
+localparam AD_W         = 97;
 
 // ----------------------------------------------------------------------------
 // Decoder outputs: message header, instrument strobe, field lanes, end
@@ -86,7 +87,8 @@ localparam MH_TAG_LSB   = 43;
 localparam MH_AGE_OK    = 51;
 localparam MH_PKT_FIRST = 52;
 localparam MH_STAMP_LSB = 53;
-localparam MH_W         = 69;
+localparam MH_SOF_LSB   = 69;
+localparam MH_W         = 85;
 
 localparam IS_ID_LSB    = 0;
 localparam IS_INSTR_LSB = 3;
@@ -156,7 +158,15 @@ localparam ORD_MID_LSB   = 110;
 localparam ORD_INSTR_LSB = 142;
 localparam ORD_SEQ_LSB   = 156;
 localparam ORD_STAMP_LSB = 188;
-localparam ORD_W         = 204;
+localparam ORD_VD_KNOWN  = 204;
+localparam ORD_VD_BAD    = 205;
+localparam ORD_LEG_DEP   = 206;
+localparam ORD_LEG_PORT_LSB = 207;
+localparam ORD_LEG_TAG_LSB  = 210;
+localparam ORD_LEG_KNOWN = 218;
+localparam ORD_LEG_BAD   = 219;
+localparam ORD_SOF_LSB   = 220;
+localparam ORD_W         = 236;
 
 // ----------------------------------------------------------------------------
 // Reject record: risk, sched -> host
@@ -166,7 +176,8 @@ localparam RJ_REASON_LSB = 4;
 localparam RJ_SEQ_LSB    = 8;
 localparam RJ_QTY_LSB    = 40;
 localparam RJ_PRICE_LSB  = 72;
-localparam RJ_W          = 104;
+localparam RJ_SOF_LSB    = 104;
+localparam RJ_W          = 120;
 
 localparam [3:0] RJ_MAX_QTY   = 4'd1;
 localparam [3:0] RJ_NOTIONAL  = 4'd2;
@@ -183,9 +194,9 @@ localparam [3:0] RJ_FRAME_BAD = 4'd10;
 // Grant: sched -> txb
 // ----------------------------------------------------------------------------
 localparam GR_ORD_LSB     = 0;
-localparam GR_SESSION_LSB = 204;
-localparam GR_KIND_LSB    = 208;
-localparam GR_W           = 210;
+localparam GR_SESSION_LSB = 236;
+localparam GR_KIND_LSB    = 240;
+localparam GR_W           = 242;
 
 localparam [1:0] KIND_ORDER = 2'd0;
 localparam [1:0] KIND_HOST  = 2'd1;
@@ -212,7 +223,10 @@ localparam STX_ABORT       = 58;
 localparam STX_PRICE_LSB   = 59;
 localparam STX_QTY_LSB     = 91;
 localparam STX_CLORD_LSB   = 123;
-localparam STX_W           = 155;
+localparam STX_SOF_LSB     = 155;
+localparam STX_DEC_LSB     = 171;
+localparam STX_TXC_LSB     = 187;
+localparam STX_W           = 203;
 
 // ----------------------------------------------------------------------------
 // Event record: any unit -> host
@@ -223,7 +237,9 @@ localparam EV_REASON_LSB = 8;
 localparam EV_SEQ_LSB    = 12;
 localparam EV_COUNT_LSB  = 44;
 localparam EV_AUX_LSB    = 60;
-localparam EV_W          = 124;
+localparam EV_SOF_LSB    = 124;
+localparam EV_TXC_LSB    = 140;
+localparam EV_W          = 156;
 
 localparam [3:0] EV_SENT     = 4'd1;
 localparam [3:0] EV_REJECT   = 4'd2;
@@ -232,6 +248,29 @@ localparam [3:0] EV_GAP      = 4'd4;
 localparam [3:0] EV_STALE    = 4'd5;
 localparam [3:0] EV_LATEFAIL = 4'd6;
 localparam [3:0] EV_DROP     = 4'd7;
+localparam [3:0] EV_DEAD     = 4'd8;
+
+// causes of gap, stale and dead events (EV_REASON)
+localparam [3:0] GC_PASSED   = 4'd1;
+localparam [3:0] GC_DEAD     = 4'd2;
+localparam [3:0] GC_TIMEOUT  = 4'd3;
+localparam [3:0] GC_FULL     = 4'd4;
+localparam [3:0] GC_BAD      = 4'd5;
+localparam [3:0] GC_BEHIND   = 4'd6;
+
+// ----------------------------------------------------------------------------
+// Host frame streams: s_axis_tuser and m_axis_tuser
+// ----------------------------------------------------------------------------
+localparam HT_SESSION_LSB = 0;
+localparam HT_ON_SESSION  = 4;
+localparam HT_RETX        = 5;
+localparam HT_PORT_LSB    = 8;
+localparam HT_W           = 16;
+localparam HOST_FRAME_MAX = 128;
+
+localparam HR_PORT_LSB    = 0;
+localparam HR_GOOD        = 3;
+localparam HR_W           = 8;
 
 // ----------------------------------------------------------------------------
 // Configuration bus: host -> units, request held until acknowledge
@@ -266,6 +305,7 @@ localparam [3:0] TBL_TRG_PAIR     = 4'd2;
 localparam [3:0] TBL_RISK_SLOT    = 4'd0;
 localparam [3:0] TBL_TXB_TEMPLATE = 4'd0;
 localparam [3:0] TBL_TXB_SESSION  = 4'd1;
+localparam [3:0] TBL_TIME_HIST    = 4'd0;
 
 // ----------------------------------------------------------------------------
 // Table data layouts (bit positions in the 320-bit staging data)
@@ -374,12 +414,16 @@ localparam SS_ACK_LSB       = 32;
 localparam SS_WINDOW_LSB    = 64;
 localparam SS_CLORD_LSB     = 96;
 localparam SS_MASK_LSB      = 128;
+localparam SS_MASK_W        = 5;
+localparam SS_IPID_LSB      = 144;
 
 // template descriptor bytes
 localparam TD_LEN           = 124;
 localparam TD_PRICE_OFF     = 125;
 localparam TD_QTY_OFF       = 126;
 localparam TD_CLORD_OFF     = 127;
+localparam IP_ID_OFF        = 18;
+localparam IP_SUM_OFF       = 24;
 localparam TCP_SEQ_OFF      = 38;
 localparam TCP_ACK_OFF      = 42;
 localparam TCP_WIN_OFF      = 48;
@@ -421,6 +465,8 @@ localparam [7:0] PR_UDP           = 8'h08;
 localparam [7:0] PR_RX_FRAMES     = 8'h0C;
 localparam [7:0] PR_RX_BAD        = 8'h10;
 localparam [7:0] PR_TX_FRAMES     = 8'h14;
+localparam [7:0] PR_RX_DROP       = 8'h18;
+localparam [7:0] PR_TX_REFUSED    = 8'h1C;
 
 localparam [15:0] REG_FEED_BASE   = 16'h0800;
 localparam FEED_STRIDE            = 64;
@@ -432,6 +478,19 @@ localparam [7:0] FR_AGE_LIMIT     = 8'h10;
 localparam [7:0] FR_OOR_COUNT     = 8'h14;
 localparam [7:0] FR_MSG_COUNT     = 8'h18;
 localparam [7:0] FR_DUP_COUNT     = 8'h1C;
+localparam [7:0] FR_GAP_COUNT     = 8'h20;
+localparam [7:0] FR_UNKNOWN       = 8'h24;
+localparam [7:0] FR_TRUNC         = 8'h28;
+localparam [7:0] FR_AGE_COUNT     = 8'h2C;
+localparam [7:0] FR_GAP_FIRST     = 8'h30;
+localparam [7:0] FR_GAP_LAST      = 8'h34;
+localparam FS_STALE               = 0;
+localparam FS_GEN_LSB             = 8;
+localparam FS_DEAD_LSB            = 16;
+localparam FC_GEN_LSB             = 0;
+localparam FC_STALE               = 8;
+localparam FC_DEAD_LSB            = 16;
+localparam GEN_W                  = 8;
 
 localparam [15:0] REG_STRAT_BASE  = 16'h1000;
 localparam STRAT_STRIDE           = 64;
@@ -448,6 +507,22 @@ localparam [7:0] SR_MAX_POSITION  = 8'h24;
 localparam [7:0] SR_BUCKET_RATE   = 8'h28;
 localparam [7:0] SR_BUCKET_DEPTH  = 8'h2C;
 localparam [7:0] SR_KILL          = 8'h30;
+localparam [7:0] SR_TTL           = 8'h34;
+localparam [7:0] SR_SHARE_RATE    = 8'h38;
+localparam [7:0] SR_SHARE_DEPTH   = 8'h3C;
+localparam KILL_ON                = 0;
+localparam KILL_LATE_FAIL         = 1;
+
+localparam [15:0] REG_SESS_BASE   = 16'h2000;
+localparam SESS_STRIDE            = 32;
+localparam [7:0] SE_RATE          = 8'h00;
+localparam [7:0] SE_DEPTH         = 8'h04;
+localparam [7:0] SE_RING_LO       = 8'h08;
+localparam [7:0] SE_RING_HI       = 8'h0C;
+localparam [7:0] SE_RING_SIZE     = 8'h10;
+localparam [7:0] SE_RING_HEAD     = 8'h14;
+localparam [7:0] SE_RING_TAIL     = 8'h18;
+localparam [7:0] SE_RING_STATUS   = 8'h1C;
 
 localparam [15:0] REG_TIME_BASE   = 16'h3000;
 localparam [7:0] TR_NOW_LO        = 8'h00;
@@ -464,6 +539,25 @@ localparam [15:0] REG_S_ORDERS    = 16'h0200;
 localparam [15:0] REG_S_REJECTS   = 16'h0204;
 localparam [15:0] REG_S_EXTRA     = 16'h0208;
 localparam [15:0] REG_S_LEG_MISS  = 16'h020C;
+localparam [15:0] REG_S_ABORTED   = 16'h0210;
+localparam [15:0] REG_S_LATE_FAIL = 16'h0214;
+localparam [15:0] REG_S_RING_DROP = 16'h0218;
+localparam [15:0] REG_S_REASON0   = 16'h0240;
+localparam [15:0] REG_S_RING_LO   = 16'h0020;
+localparam [15:0] REG_S_RING_HI   = 16'h0024;
+localparam [15:0] REG_S_RING_SIZE = 16'h0028;
+localparam [15:0] REG_S_RING_HEAD = 16'h002C;
+localparam [15:0] REG_S_RING_TAIL = 16'h0030;
+localparam [15:0] REG_S_RING_STAT = 16'h0034;
+
+// ring status bits (strategy and session rings)
+localparam RG_ENABLE              = 0;
+localparam RG_ERROR               = 1;
+localparam RG_FULL                = 2;
+
+// event ring record and reaction histogram
+localparam EVREC_BYTES            = 64;
+localparam HIST_BINS              = 32;
 localparam SS_BANK                = 0;
 localparam SS_PENDING             = 1;
 localparam SS_KILLED              = 2;
