@@ -496,8 +496,9 @@ Scheduling
 ==========
 
 A passing order enters its strategy's queue of 4 orders, with the session the
-strategy maps to at that time (``SESSION``). An order that finds the queue full
-is rejected with reason 8 and its exposure is released. Each order port grants
+strategy maps to at that time (``SESSION``). The risk gate holds one credit
+per free queue entry, and an order that finds no credit is rejected with
+reason 8 before it takes exposure. Each order port grants
 one frame at a time among the strategies whose next order is for one of its
 sessions, round robin with a rotating pointer that also breaks ties among
 orders arriving in the same cycle. An order that finds its port idle and no
@@ -508,8 +509,9 @@ visit. Each strategy's credit grows by its quantum (``WEIGHT`` times 32
 bytes, a quarter of a 128-byte maximum order frame) at each visit of the
 port's pointer, also while its queue is empty, and never beyond one maximum
 frame while the queue is empty. A ``WEIGHT`` of 0 counts as 1 and above 4 as
-4. A strategy sends when its credit covers its next frame, whose length
-(template length plus FCS) the credit then loses. An emptied queue therefore
+4. Every order frame counts as one maximum frame, so shares are shares of
+frames. A strategy sends when its credit covers a frame, which the credit then
+loses. An emptied queue therefore
 never regains a full frame of credit at once, and two equal strategies share
 a port equally whatever their firing pattern.
 
@@ -670,8 +672,8 @@ Kind   Name       Written when
 1      sent       an order frame ended on the wire
 2      rejected   orders of one reason were rejected (count, first and last
                   message sequence)
-3      aborted    an order was dropped after taking exposure, or ended with
-                  an Error character
+3      aborted    a granted order was not sent, or was ended with an Error
+                  character
 4      gap        a gap or a bad range was reported (first and last sequence)
 5      stale      the feed became stale (generation in the count field)
 6      late-fail  a sent order's deciding frame turned out bad
@@ -1064,7 +1066,7 @@ Offset       Name           Type  Reset  Fields
 0x0204       REJECTS        RO    0      orders rejected
 0x0208       EXTRA          RO    0      firing ways beyond the first per message
 0x020C       LEG_MISS       RO    0      leg terms false for a pair mismatch
-0x0210       ABORTED        RO    0      orders dropped or aborted after taking exposure
+0x0210       ABORTED        RO    0      granted orders not sent or ended with an Error
 0x0214       LATE_FAIL      RO    0      sent orders whose deciding frame was bad
 0x0218       RING_DROP      RO    0      event records dropped
 0x0240+4r    REASON1..10    RO    0      rejects of reason r (r = 1 to 10)
@@ -1258,7 +1260,8 @@ Unknown type, bad length                        message or rest of packet skippe
                                                 ``TRUNC``)
 Instrument out of range                         no update, no trigger (``OOR_COUNT``)
 Risk limit, bucket, kill                        order rejected, reject event
-Queue full, time-to-live, kill while queued     order rejected, exposure released, reject event
+Queue full                                      order rejected by the gate, reject event
+Time-to-live, kill or bad verdict while queued  order dropped, exposure released, reject event
 Firewall violation                              SLVERR, no change (``FW_COUNT``)
 Port soft reset during an order                 Error character, sequence rolled back, aborted
 Host frame over 128 bytes                       dropped, counted (``TX_REFUSED``)
