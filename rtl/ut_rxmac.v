@@ -12,12 +12,14 @@ module ut_rxmac #(
     xg_rxc_i,
     xg_rx_valid_i,
     max_len_i,
+    stamp_i,
     rx_valid_o,
     rx_beat_o,
     rx_vd_valid_o,
     rx_vd_o,
     rx_frame_o,
-    rx_bad_o
+    rx_bad_o,
+    sof_stamp_o
 );
 
   `include "ut_build.vh"
@@ -30,12 +32,14 @@ module ut_rxmac #(
   input wire [LANES-1:0] xg_rxc_i;
   input wire xg_rx_valid_i;
   input wire [15:0] max_len_i;
+  input wire [STAMP_W-1:0] stamp_i;
   output reg rx_valid_o;
   output reg [BT_W-1:0] rx_beat_o;
   output reg rx_vd_valid_o;
   output reg [VD_W-1:0] rx_vd_o;
   output reg rx_frame_o;
   output reg rx_bad_o;
+  output reg [SOF_SLOTS*STAMP_W-1:0] sof_stamp_o;
 
   // --------------------------------------------------------------------------
   // Constants
@@ -44,6 +48,10 @@ module ut_rxmac #(
   localparam [STATE_W-1:0] ST_IDLE = 2'd0;
   localparam [STATE_W-1:0] ST_PREAMBLE = 2'd1;
   localparam [STATE_W-1:0] ST_DATA = 2'd2;
+
+  // start stamps of the last frames, indexed by the low tag bits
+  localparam SOF_SLOTS = 4;
+  localparam SOF_IDX_W = 2;
 
   localparam COUNT_W = 3;
   localparam LEN_W = 16;
@@ -164,6 +172,22 @@ module ut_rxmac #(
       if (mac_eof_d) begin
         mac_tag_q <= mac_tag_q + 1'b1;
       end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Start stamps
+  // --------------------------------------------------------------------------
+  // A Start inside a frame ends it, so the new frame already has the next tag.
+  wire mac_sof_seen = mac_take && !soft_rst_i && mac_start_lane0;
+  wire [SOF_IDX_W-1:0] mac_sof_slot = (mac_state_q == ST_DATA) ?
+      mac_tag_q[SOF_IDX_W-1:0] + 1'b1 : mac_tag_q[SOF_IDX_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sof_stamp_o <= {(SOF_SLOTS * STAMP_W) {1'b0}};
+    end else if (mac_sof_seen) begin
+      sof_stamp_o[mac_sof_slot*STAMP_W+:STAMP_W] <= stamp_i;
     end
   end
 

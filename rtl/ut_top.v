@@ -332,22 +332,26 @@ module ut_top (
   // ==========================================================================
   // Line ports: receive and parse
   // ==========================================================================
-  wire [     P-1:0] rx_valid;
-  wire [P*BT_W-1:0] rx_beat;
-  wire [     P-1:0] rx_vd_valid;
-  wire [P*VD_W-1:0] rx_vd;
+  wire [          P-1:0] rx_valid;
+  wire [     P*BT_W-1:0] rx_beat;
+  wire [          P-1:0] rx_vd_valid;
+  wire [     P*VD_W-1:0] rx_vd;
+  // start stamps of each port's last four frames, by tag
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [P*4*STAMP_W-1:0] rx_sof_stamp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Order ports never carry a feed, and the host receive path and drop
   // counter follow in a later release.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [     P-1:0] pa_feed_valid;
-  wire [P*BT_W-1:0] pa_feed_beat;
-  wire [     P-1:0] pa_host_valid;
-  wire [P*BT_W-1:0] pa_host_beat;
-  wire [     P-1:0] pa_vd_valid;
-  wire [P*VD_W-1:0] pa_vd;
-  wire [     P-1:0] pa_drop;
-  wire [     P-1:0] rxmac_bad;
+  wire [          P-1:0] pa_feed_valid;
+  wire [     P*BT_W-1:0] pa_feed_beat;
+  wire [          P-1:0] pa_host_valid;
+  wire [     P*BT_W-1:0] pa_host_beat;
+  wire [          P-1:0] pa_vd_valid;
+  wire [     P*VD_W-1:0] pa_vd;
+  wire [          P-1:0] pa_drop;
+  wire [          P-1:0] rxmac_bad;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar port;
@@ -366,12 +370,14 @@ module ut_top (
           .xg_rxc_i     (xgmii_rxc[port*4+:4]),
           .xg_rx_valid_i(xgmii_rx_valid[port]),
           .max_len_i    (host_port_max_len[port*16+:16]),
+          .stamp_i      (time_stamp),
           .rx_valid_o   (rx_valid[port]),
           .rx_beat_o    (rx_beat[port*BT_W+:BT_W]),
           .rx_vd_valid_o(rx_vd_valid[port]),
           .rx_vd_o      (rx_vd[port*VD_W+:VD_W]),
           .rx_frame_o   (rx_frame[port]),
-          .rx_bad_o     (rxmac_bad[port])
+          .rx_bad_o     (rxmac_bad[port]),
+          .sof_stamp_o  (rx_sof_stamp[port*4*STAMP_W+:4*STAMP_W])
       );
 
       ut_parse #(

@@ -24,6 +24,10 @@ module tb_rxmac;
   logic [VD_W-1:0] rx_vd;
   logic rx_frame;
   logic rx_bad;
+  logic [STAMP_W-1:0] stamp = '0;
+  logic [4*STAMP_W-1:0] sof_stamp;
+  logic [STAMP_W-1:0] start_stamp = '0;
+  int stamps_checked = 0;
 
   always #5 clk = ~clk;
 
@@ -42,7 +46,9 @@ module tb_rxmac;
       .rx_vd_valid_o(rx_vd_valid),
       .rx_vd_o      (rx_vd),
       .rx_frame_o   (rx_frame),
-      .rx_bad_o     (rx_bad)
+      .rx_bad_o     (rx_bad),
+      .stamp_i      (stamp),
+      .sof_stamp_o  (sof_stamp)
   );
 
   // --------------------------------------------------------------------------
@@ -264,6 +270,24 @@ module tb_rxmac;
   // --------------------------------------------------------------------------
   // Monitor
   // --------------------------------------------------------------------------
+  // start stamps: the slot of each frame's tag holds the stamp of its Start
+  always @(posedge clk) begin
+    stamp <= stamp + 1'b1;
+    if (rst_n && !soft_rst && xg_rx_valid && xg_rxc[0] && xg_rxd[7:0] == XG_START)
+      start_stamp <= stamp;
+    if (rst_n && rx_valid && rx_beat[BT_SOF] && rx_beat[BT_BE_LSB+:4] != 4'h0) begin
+      if (sof_stamp[rx_beat[BT_TAG_LSB+:2]*STAMP_W+:STAMP_W] != start_stamp)
+        $fatal(
+            1,
+            "start stamp of tag %0d: %0d, expected %0d",
+            rx_beat[BT_TAG_LSB+:8],
+            sof_stamp[rx_beat[BT_TAG_LSB+:2]*STAMP_W+:STAMP_W],
+            start_stamp
+        );
+      stamps_checked++;
+    end
+  end
+
   always @(posedge clk) begin
     cyc <= cyc + 1;
     if (rst_n) begin
@@ -480,6 +504,7 @@ module tb_rxmac;
 
     repeat (10) @(posedge clk);
     if (exp_beats.size() != 0 || exp_verdicts.size() != 0) $fatal(1, "expected records left over");
+    if (stamps_checked < 300) $fatal(1, "too few start stamps checked: %0d", stamps_checked);
     if (good_seen < 100 || verdicts_seen - good_seen < 100)
       $fatal(
           1, "too few frames of a kind: %0d good, %0d bad", good_seen, verdicts_seen - good_seen
