@@ -6,6 +6,7 @@ VARIANT  ?= quote
 VARIANTS := quote spread
 BUILD    := build/$(VARIANT)
 SEED     ?= 1
+VSUFFIX  := $(if $(filter spread,$(VARIANT)),-spread)
 
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -19,7 +20,7 @@ LINT_WAIVERS := -Wno-UNUSEDPARAM
 VFLAGS := --binary --assert --timing -j 2 --x-assign unique --x-initial unique \
           -Wno-fatal -Wno-UNUSEDPARAM -Wno-DECLFILENAME
 
-.PHONY: all lint test elab model mutants clean test-top-spread $(addprefix test-,$(UNITS)) \
+.PHONY: all lint test elab model mutants clean test-top-spread test-units-spread $(addprefix test-,$(UNITS)) \
         $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 
 all: lint test elab
@@ -53,9 +54,12 @@ $(addprefix elab-,$(VARIANTS)): elab-%:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test: $(addprefix test-,$(UNITS)) test-top test-top-spread
+test: $(addprefix test-,$(UNITS)) test-units-spread test-top test-top-spread
 
-# spread top level, from the same make run
+# spread unit tests and top level, from the same make run
+test-units-spread:
+	@$(MAKE) --no-print-directory VARIANT=spread $(addprefix test-,$(UNITS))
+
 test-top-spread:
 	@$(MAKE) --no-print-directory VARIANT=spread test-top
 
@@ -65,13 +69,13 @@ build/unit/$(VARIANT)/$(1)/Vtb_$(1): $$(wildcard rtl/*.v rtl/include/*.vh rtl/in
 	@$$(VERILATOR) $$(VFLAGS) -f rtl/$(VARIANT).f $$(wildcard dv/checkers/*.sv) \
 	  $$(if $$(wildcard dv/unit/$(1)/files.f),-f dv/unit/$(1)/files.f) dv/unit/$(1)/tb_$(1).sv \
 	  --top-module tb_$(1) -Mdir build/unit/$(VARIANT)/$(1) > build/unit/$(VARIANT)/$(1)/build.log 2>&1 \
-	  || { tail -40 build/unit/$(VARIANT)/$(1)/build.log; echo "FAIL test-$(1): build"; exit 1; }
+	  || { tail -40 build/unit/$(VARIANT)/$(1)/build.log; echo "FAIL test-$(1)$(VSUFFIX): build"; exit 1; }
 
 test-$(1): build/unit/$(VARIANT)/$(1)/Vtb_$(1)
 	@timeout 600 build/unit/$(VARIANT)/$(1)/Vtb_$(1) +verilator+rand+reset+2 +verilator+seed+$$(SEED) \
 	  > build/unit/$(VARIANT)/$(1)/run.log 2>&1 \
 	  && grep -q "^PASS tb_$(1)" build/unit/$(VARIANT)/$(1)/run.log \
-	  && echo "PASS test-$(1)" || { tail -20 build/unit/$(VARIANT)/$(1)/run.log; echo "FAIL test-$(1)"; exit 1; }
+	  && echo "PASS test-$(1)$(VSUFFIX)" || { tail -20 build/unit/$(VARIANT)/$(1)/run.log; echo "FAIL test-$(1)$(VSUFFIX)"; exit 1; }
 endef
 
 $(foreach unit,$(UNITS),$(eval $(call unit_rule,$(unit))))

@@ -29,15 +29,20 @@ Unit      Instances                       Job
 ========= =============================== ====================================================
 ut_rxmac  one per line port               XGMII-32 receive, preamble strip, CRC-32, verdict
 ut_parse  one per line port               VLAN, IPv4, UDP, feed match, host diversion
-ut_arb    one per feed                    A/B arbitration, elastic buffers with bypass
+ut_arb    one per feed                    A/B arbitration, elastic buffers with bypass,
+                                          verdict commit, gaps, stale state, dead lines
 ut_dec    one per feed                    message framing and field extraction
 ut_book   one per feed                    top of book with forwarding, leg mirror (spread)
-ut_trg    one per feed                    arm lists, 8-way evaluation, banked slots
+ut_trg    one per feed                    arm lists, 8-way evaluation, banked slots,
+                                          frame verdict scoreboard
 ut_risk   one, a gate per strategy        fixed 3-cycle limit checks, risk slots, bucket
-ut_sched  one, an arbiter per order port  strategy queues, round robin per port
-ut_txb    one per line port               template frames, sequence reservation, FCS
-ut_host   one                             AXI4-Lite, firewall, staging, configuration bus
-ut_time   one                             nanosecond clock and cycle stamp
+ut_sched  one, an arbiter per order port  strategy queues, deficit round robin, throttles,
+                                          time-to-live, host frame share
+ut_txb    one per line port               template and host frames, sequence reservation
+                                          and rollback, checksums, FCS, abort, late fail
+ut_host   one                             AXI4-Lite, firewall, staging, configuration bus,
+                                          counters, event master and rings, host streams
+ut_time   one                             nanosecond clock, cycle stamp, histograms
 ========= =============================== ====================================================
 
 The shared blocks are ``ut_ram_1p``, ``ut_ram_1r1w``, ``ut_fifo``,
@@ -74,7 +79,12 @@ risk to sched                ORD        passed order                           n
 risk, sched to host          RJ         reject with reason                     none
 sched to txb                 GR         one frame to send                      txb ready
 txb, sched to risk           REL        exposure release                       queued
-txb to host                  STX        session transmit record                none
+txb to host, time            STX        session transmit record                none
+arb, txb to host             EV         gap, stale, dead and late-fail events  none
+parse to every order holder  VD         verdict bus, registered once           none
+sched to risk                credit     one pulse per freed queue entry        none
+host to txb                  stream     host frame of one port                 valid, ready
+parse to host                BT         host-path frame bytes                  none
 host to units                CFG        table operation                        request,
                                                                                acknowledge
 ============================ ========== ====================================== ==============
@@ -84,6 +94,20 @@ The decoder hands each message over in records of its own, tagged with a
 messages never share a lane. A message ID is reused only after the message's
 end record, so the book and the triggers keep per-message state indexed by
 it.
+
+Frame verdicts reach the order holders as a bus of one verdict per port and
+cycle, registered once at the top level. The trigger unit looks up the state
+of the deciding frame (and of the leg frame) in its scoreboard when it
+creates an order, and every later holder (trigger stages, risk gates,
+scheduler queues, transmit unit) compares the pending frames it holds with
+the bus in every cycle. An order stops comparing once it knows its verdict,
+so a reused tag never reaches it. A table of verdicts read at every stage
+would need a 256-entry read port per holder, which the bus avoids.
+
+Every timestamp inside the block is a 16-bit cycle stamp. The event master
+converts a stamp into nanoseconds when it writes a record, from the clock's
+value and increment at that time, so that no 64-bit time travels with an
+order.
 
 The configuration bus carries one request at a time from the host. The host
 holds the request until the addressed unit acknowledges it for one cycle with
@@ -107,6 +131,9 @@ Arm list             16,384 x 95 bits per feed       1P, datapath read priority
 Trigger slots        8 ways x 512 x 572 bits         1P each, datapath read priority
 Risk slots           1,024/S x 64 bits per strategy  1R1W
 Templates            16 KiB per order port           1P, transmit read priority
+Host frame buffer    128 bytes per line port         registers
+Host receive buffer  2 frames of 2 KiB per port      1R1W
+Reaction histograms  32 bins x 32 bits per strategy  1R1W
 ==================== =============================== ==============================
 
 Reaction stages
@@ -160,3 +187,10 @@ review of the plan found wrong.
   a lower way that reads later fields would cost the early way its reaction.
 * A pending bank switch completes at once on a feed with no packet in
   progress, so a quiet feed never locks a strategy's tables.
+* The scheduler charges every order frame as one maximum frame. Its deficit
+  accounting then needs no template length, and the fair-sharing targets,
+  which count frames, hold for any mix of templates.
+* The risk gate rejects an order for a full scheduler queue before it takes
+  exposure, from credits that the scheduler returns per freed entry. A
+  release for a rejected order, which could overflow under overload, is
+  therefore never needed.
