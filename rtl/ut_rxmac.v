@@ -25,6 +25,10 @@ module ut_rxmac #(
   `include "ut_build.vh"
   `include "ut_defs.vh"
 
+  // start stamps of the last frames, indexed by the low tag bits
+  localparam SOF_SLOTS = 4;
+  localparam SOF_IDX_W = 2;
+
   input wire clk;
   input wire rst_n;
   input wire soft_rst_i;
@@ -48,10 +52,6 @@ module ut_rxmac #(
   localparam [STATE_W-1:0] ST_IDLE = 2'd0;
   localparam [STATE_W-1:0] ST_PREAMBLE = 2'd1;
   localparam [STATE_W-1:0] ST_DATA = 2'd2;
-
-  // start stamps of the last frames, indexed by the low tag bits
-  localparam SOF_SLOTS = 4;
-  localparam SOF_IDX_W = 2;
 
   localparam COUNT_W = 3;
   localparam LEN_W = 16;
