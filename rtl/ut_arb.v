@@ -9,18 +9,30 @@ module ut_arb #(
     rst_n,
     ln_valid_i,
     ln_beat_i,
+    ln_sof_stamp_i,
     ln_vd_valid_i,
     ln_vd_i,
     frame_i,
     stamp_i,
     next_seq_wr_i,
     next_seq_i,
+    hole_timeout_i,
+    clear_valid_i,
+    clear_i,
     ad_valid_o,
     ad_ready_i,
     ad_o,
     next_seq_o,
     dup_o,
-    ovf_o
+    ovf_o,
+    stale_o,
+    stale_gen_o,
+    dead_o,
+    gap_o,
+    gap_first_o,
+    gap_last_o,
+    ev_valid_o,
+    ev_o
 );
 
   `include "ut_build.vh"
@@ -38,28 +50,39 @@ module ut_arb #(
   localparam [OUT_STATE_W-1:0] OUT_BUF = 2'd2;
   localparam [OUT_STATE_W-1:0] OUT_ABORT = 2'd3;
 
-  // buffered beat, the shared beat with its arrival stamp above it
+  // line beat: the shared beat, its arrival stamp and its frame's start stamp
   localparam EB_STAMP_LSB = BT_W;
-  localparam EB_W = BT_W + STAMP_W;
+  localparam EB_SOF_LSB = BT_W + STAMP_W;
+  localparam EB_W = BT_W + 2 * STAMP_W;
 
   input wire clk;
   input wire rst_n;
   input wire [LINES-1:0] ln_valid_i;
   input wire [LINES*BT_W-1:0] ln_beat_i;
-  /* verilator lint_off UNUSEDSIGNAL */  // verdicts feed the commit rules, which are not built yet
+  input wire [LINES*STAMP_W-1:0] ln_sof_stamp_i;
   input wire [LINES-1:0] ln_vd_valid_i;
   input wire [LINES*VD_W-1:0] ln_vd_i;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [DF_W-1:0] frame_i;
   input wire [STAMP_W-1:0] stamp_i;
   input wire next_seq_wr_i;
   input wire [SEQ_W-1:0] next_seq_i;
+  input wire [31:0] hole_timeout_i;
+  input wire clear_valid_i;
+  input wire [31:0] clear_i;
   output reg ad_valid_o;
   input wire ad_ready_i;
   output reg [AD_W-1:0] ad_o;
   output wire [SEQ_W-1:0] next_seq_o;
   output reg dup_o;
   output wire ovf_o;
+  output wire stale_o;
+  output wire [GEN_W-1:0] stale_gen_o;
+  output wire [LINES-1:0] dead_o;
+  output wire gap_o;
+  output wire [SEQ_W-1:0] gap_first_o;
+  output wire [SEQ_W-1:0] gap_last_o;
+  output wire ev_valid_o;
+  output wire [EV_W-1:0] ev_o;
 
   // --------------------------------------------------------------------------
   // Lines
@@ -68,11 +91,19 @@ module ut_arb #(
   wire [LINES*EB_W-1:0] ab_live_beat;
   wire [LINES*EB_PTR_W-1:0] ab_live_word;
   wire [LINES-1:0] ab_ovf;
+  wire [LINES-1:0] ab_full;
   wire [LINES-1:0] ab_hd_valid;
   wire [LINES*SEQ_W-1:0] ab_hd_seq;
   wire [LINES*COUNT_W-1:0] ab_hd_count;
   wire [LINES-1:0] ab_hd_ok;
+  wire [LINES-1:0] ab_hd_known;
+  wire [LINES-1:0] ab_hd_good;
   reg [LINES-1:0] ab_hd_pop;
+  reg [LINES-1:0] ab_hd_pop_dec;
+  wire [LINES-1:0] ab_vd_done;
+  wire [LINES-1:0] ab_vd_good;
+  wire [LINES-1:0] ab_vd_dec;
+  wire [LINES*SEQ_W-1:0] ab_vd_fin;
   reg [LINES-1:0] ab_act_push;
   reg ab_act_deliver;
   wire [LINES*EB_PTR_W-1:0] ab_rd_start;
@@ -88,6 +119,7 @@ module ut_arb #(
   wire [LINES*EB_W-1:0] ab_rd_beat;
   reg [LINES-1:0] ab_rd_ready;
   wire [AD_SKIP_W-1:0] ab_skip_calc;
+  wire [LINES-1:0] ab_dead;
 
   genvar line;
   generate
@@ -102,7 +134,12 @@ module ut_arb #(
           .in_valid_i     (ln_valid_i[line]),
           .in_beat_i      (ln_beat_i[line*BT_W+:BT_W]),
           .stamp_i        (stamp_i),
+          .sof_stamp_i    (ln_sof_stamp_i[line*STAMP_W+:STAMP_W]),
           .frame_i        (frame_i),
+          .dead_i         (ab_dead[line]),
+          .full_o         (ab_full[line]),
+          .vd_valid_i     (ln_vd_valid_i[line]),
+          .vd_i           (ln_vd_i[line*VD_W+:VD_W]),
           .live_valid_o   (ab_live_valid[line]),
           .live_beat_o    (ab_live_beat[line*EB_W+:EB_W]),
           .live_word_o    (ab_live_word[line*EB_PTR_W+:EB_PTR_W]),
@@ -111,7 +148,14 @@ module ut_arb #(
           .hd_seq_o       (ab_hd_seq[line*SEQ_W+:SEQ_W]),
           .hd_count_o     (ab_hd_count[line*COUNT_W+:COUNT_W]),
           .hd_ok_o        (ab_hd_ok[line]),
+          .hd_vd_known_o  (ab_hd_known[line]),
+          .hd_vd_good_o   (ab_hd_good[line]),
           .hd_pop_i       (ab_hd_pop[line]),
+          .hd_pop_dec_i   (ab_hd_pop_dec[line]),
+          .vd_done_o      (ab_vd_done[line]),
+          .vd_good_o      (ab_vd_good[line]),
+          .vd_dec_o       (ab_vd_dec[line]),
+          .vd_fin_o       (ab_vd_fin[line*SEQ_W+:SEQ_W]),
           .act_push_i     (ab_act_push[line]),
           .act_deliver_i  (ab_act_deliver),
           .act_skip_i     (ab_skip_calc),
@@ -134,49 +178,121 @@ module ut_arb #(
   assign ovf_o = |ab_ovf;
 
   // --------------------------------------------------------------------------
+  // Head classes
+  // --------------------------------------------------------------------------
+  // H (ab_next_q) moves when a packet holding it is decoded. Committed H
+  // follows on the packet's good verdict, and a bad verdict takes H back.
+  reg [SEQ_W-1:0] ab_next_q;
+  reg [SEQ_W-1:0] ab_commit_q;
+  reg ab_dec_busy_q;
+  reg ab_dec_line_q;
+  reg [LINES-1:0] ab_drop;
+  reg [LINES-1:0] ab_dup;
+  reg [LINES-1:0] ab_hold;
+  reg [LINES-1:0] ab_ahead;
+  reg [LINES-1:0] ab_waitg;
+  reg [LINES*SEQ_W-1:0] ab_fin;
+  reg [SEQ_W-1:0] ab_start_diff;
+  reg [SEQ_W-1:0] ab_end_diff;
+  integer idx;
+
+  always @(*) begin
+    for (idx = 0; idx < LINES; idx = idx + 1) begin
+      ab_fin[idx*SEQ_W+:SEQ_W] = ab_hd_seq[idx*SEQ_W+:SEQ_W] +
+          {{(SEQ_W - COUNT_W) {1'b0}}, ab_hd_count[idx*COUNT_W+:COUNT_W]};
+      ab_start_diff = ab_hd_seq[idx*SEQ_W+:SEQ_W] - ab_next_q;
+      ab_end_diff = ab_hd_seq[idx*SEQ_W+:SEQ_W] +
+          {{(SEQ_W - COUNT_W) {1'b0}}, ab_hd_count[idx*COUNT_W+:COUNT_W]} - ab_next_q;
+      ab_drop[idx] = ab_hd_valid[idx] && (!ab_hd_ok[idx] || ab_dead[idx] ||
+                                          (ab_hd_known[idx] && !ab_hd_good[idx]));
+      ab_dup[idx] = ab_hd_valid[idx] && !ab_drop[idx] &&
+          ((ab_hd_count[idx*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}}) || ab_end_diff[SEQ_W-1] ||
+           (ab_end_diff == {SEQ_W{1'b0}}));
+      ab_ahead[idx] = ab_hd_valid[idx] && !ab_drop[idx] && !ab_dup[idx] &&
+          !ab_start_diff[SEQ_W-1] && (ab_start_diff != {SEQ_W{1'b0}});
+      ab_hold[idx] = ab_hd_valid[idx] && !ab_drop[idx] && !ab_dup[idx] && !ab_ahead[idx];
+      ab_waitg[idx] = ab_ahead[idx] && ab_hd_known[idx];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Verdict of the decoded packet
+  // --------------------------------------------------------------------------
+  wire ab_vd_of_dec = ab_dec_busy_q && ab_vd_done[ab_dec_line_q] && ab_vd_dec[ab_dec_line_q];
+  wire ab_resolve_good = ab_vd_of_dec && ab_vd_good[ab_dec_line_q];
+  wire ab_rollback = ab_vd_of_dec && !ab_vd_good[ab_dec_line_q];
+
+  // Only drops are decided while a decoded packet waits for its verdict, so
+  // a rollback never has a later decision on top of it.
+  wire ab_block = (ab_dec_busy_q && !ab_resolve_good) || next_seq_wr_i;
+
+  // --------------------------------------------------------------------------
   // Sequence decision
   // --------------------------------------------------------------------------
-  // One header is decided a cycle, line A first. A packet found ahead of H
-  // is tried again only after H has moved. While a bypassed packet is still
-  // undecided only its own line is decided, so that the first arrival keeps
-  // the output even when the other copy's header completes first.
-  reg [SEQ_W-1:0] ab_next_q;
-  reg [LINES-1:0] ab_tried_q;
+  // One head is decided a cycle, line A first. While a bypassed packet is
+  // still undecided only its own line is decided, so that the first arrival
+  // keeps the output even when the other copy's header completes first.
   reg [LINES*SEQ_W-1:0] ab_pos_q;
   reg [LINES-1:0] ab_last_dup_q;
   reg [2*LINES-1:0] ab_passed_q;
   reg [OUT_STATE_W-1:0] ab_out_state_q;
   reg ab_cur_line_q;
   reg ab_cur_decided_q;
-  integer idx;
 
   wire ab_busy = (ab_out_state_q == OUT_LIVE) || (ab_out_state_q == OUT_BUF);
   wire ab_cur_open = ab_busy && !ab_cur_decided_q;
   wire [LINES-1:0] ab_cur_mask = ab_cur_line_q ? 2'b10 : 2'b01;
-  wire [LINES-1:0] ab_cand = ab_hd_valid & ~ab_tried_q & (ab_cur_open ? ab_cur_mask : {LINES{1'b1}});
+  wire [LINES-1:0] ab_act = ab_drop | ((ab_dup | ab_hold) & {LINES{!ab_block}});
+  wire [LINES-1:0] ab_cand = ab_act & (ab_cur_open ? ab_cur_mask : {LINES{1'b1}});
   wire ab_decide = |ab_cand;
   wire ab_sel = !ab_cand[0];
-  wire [SEQ_W-1:0] ab_seq = ab_hd_seq[ab_sel*SEQ_W+:SEQ_W];
-  wire [COUNT_W-1:0] ab_count = ab_hd_count[ab_sel*COUNT_W+:COUNT_W];
-  wire ab_ok = ab_hd_ok[ab_sel];
+  wire ab_sel_dup = ab_dup[ab_sel];
+  wire ab_sel_hold = ab_hold[ab_sel];
+  wire ab_sel_known = ab_hd_known[ab_sel];
+  wire [SEQ_W-1:0] ab_sel_fin = ab_fin[ab_sel*SEQ_W+:SEQ_W];
+  wire [AD_SKIP_W-1:0] ab_seq = ab_hd_seq[ab_sel*SEQ_W+:AD_SKIP_W];
 
-  wire [SEQ_W-1:0] ab_start_diff = ab_seq - ab_next_q;
-  wire [SEQ_W-1:0] ab_end_diff = ab_seq + {{(SEQ_W - COUNT_W) {1'b0}}, ab_count} - ab_next_q;
-  wire [AD_SKIP_W-1:0] ab_behind = ab_next_q[AD_SKIP_W-1:0] - ab_seq[AD_SKIP_W-1:0];
-  wire [SEQ_W-1:0] ab_new_next = ab_seq + {{(SEQ_W - COUNT_W) {1'b0}}, ab_count};
-  assign ab_skip_calc = ab_behind;
+  assign ab_skip_calc = ab_next_q[AD_SKIP_W-1:0] - ab_seq;
 
-  wire ab_dup = !ab_ok || (ab_count == {COUNT_W{1'b0}}) || ab_end_diff[SEQ_W-1] ||
-      (ab_end_diff == {SEQ_W{1'b0}});
-  wire ab_ahead = !ab_dup && !ab_start_diff[SEQ_W-1] && (ab_start_diff != {SEQ_W{1'b0}});
-  wire ab_deliver = ab_decide && !ab_dup && !ab_ahead;
+  // --------------------------------------------------------------------------
+  // Gaps
+  // --------------------------------------------------------------------------
+  // A hole becomes a gap only on a held packet whose verdict is good, and
+  // only when nothing else is decided, so H moves to the lowest such head.
+  wire ab_expired;
+  wire ab_cause_idle;
+  wire [SEQ_W-1:0] ab_seq_a = ab_hd_seq[0+:SEQ_W];
+  wire [SEQ_W-1:0] ab_seq_b = ab_hd_seq[SEQ_W+:SEQ_W];
+  wire [SEQ_W-1:0] ab_order_ab = ab_seq_a - ab_seq_b;
+  wire ab_both_wait = ab_waitg[0] && ab_waitg[1];
+  wire ab_gap_line = !ab_waitg[0];
+  wire [LINES-1:0] ab_gap_cause_line;
+  assign ab_gap_cause_line[0] = ab_waitg[0] && (ab_waitg[1] || ab_dead[1] || ab_expired ||
+                                                ab_full[0]);
+  assign ab_gap_cause_line[1] = ab_waitg[1] && (ab_waitg[0] || ab_dead[0] || ab_expired ||
+                                                ab_full[1]);
+  wire ab_gap_ok = !ab_dec_busy_q && !next_seq_wr_i && !ab_cur_open && !ab_decide && ab_cause_idle;
+  wire ab_gap = ab_gap_ok && (ab_gap_cause_line != {LINES{1'b0}});
+  wire [SEQ_W-1:0] ab_gap_target = ab_both_wait ? (ab_order_ab[SEQ_W-1] ? ab_seq_a : ab_seq_b) :
+      (ab_gap_line ? ab_seq_b : ab_seq_a);
+
+  reg [3:0] ab_gap_cause;
+  always @(*) begin
+    if (ab_both_wait) begin
+      ab_gap_cause = GC_PASSED;
+    end else if (ab_dead[!ab_gap_line]) begin
+      ab_gap_cause = GC_DEAD;
+    end else if (ab_expired) begin
+      ab_gap_cause = GC_TIMEOUT;
+    end else begin
+      ab_gap_cause = GC_FULL;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Output state
   // --------------------------------------------------------------------------
   reg [AD_SKIP_W-1:0] ab_cur_skip_q;
-
-  wire ab_is_cur = ab_decide && ab_busy && (ab_cur_line_q == ab_sel) && !ab_cur_decided_q;
 
   // delivery order of packets that wait in a buffer
   wire ab_order_valid;
@@ -205,63 +321,79 @@ module ut_arb #(
   );
 
   // A bypassed packet keeps the output only if its delivery comes before any
-  // other packet decided while it was streaming.
-  wire ab_cur_keep = ab_is_cur && ab_deliver && !ab_order_valid;
-  wire ab_cur_abort = ab_is_cur && !ab_cur_keep;
+  // other packet decided while it was streaming. One found ahead of H gives
+  // the output up and stays held. One whose decision is blocked by a pending
+  // verdict falls back to its buffer.
+  wire ab_is_cur = ab_decide && ab_cur_open;
+  wire ab_cur_keep = ab_is_cur && ab_sel_hold && !ab_order_valid;
+  wire ab_cur_wait = ab_cur_open && ab_ahead[ab_cur_line_q];
+  wire ab_cur_abort = (ab_is_cur && !ab_cur_keep) || ab_cur_wait;
+  wire ab_cur_stuck = ab_cur_open && ab_hd_valid[ab_cur_line_q] && !ab_is_cur && !ab_cur_wait;
 
   always @(*) begin
     ab_hd_pop      = {LINES{1'b0}};
+    ab_hd_pop_dec  = {LINES{1'b0}};
     ab_act_push    = {LINES{1'b0}};
-    ab_act_deliver = 1'b0;
+    ab_act_deliver = ab_sel_hold;
     ab_order_push  = 1'b0;
-    if (ab_decide && (ab_dup || ab_deliver)) begin
-      ab_hd_pop[ab_sel] = 1'b1;
-    end
-    if (ab_decide && ab_dup) begin
-      ab_act_push[ab_sel] = 1'b1;
-    end
-    if (ab_deliver && !ab_cur_keep) begin
-      ab_act_push[ab_sel] = 1'b1;
-      ab_act_deliver      = 1'b1;
-      ab_order_push       = 1'b1;
+    if (ab_decide) begin
+      ab_hd_pop[ab_sel]     = 1'b1;
+      ab_hd_pop_dec[ab_sel] = ab_sel_hold && !ab_sel_known;
+      ab_act_push[ab_sel]   = !ab_cur_keep;
+      ab_order_push         = ab_sel_hold && !ab_cur_keep;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ab_next_q     <= {SEQ_W{1'b0}};
-      ab_tried_q    <= {LINES{1'b0}};
+      ab_commit_q   <= {SEQ_W{1'b0}};
+      ab_dec_busy_q <= 1'b0;
+      ab_dec_line_q <= 1'b0;
       ab_pos_q      <= {(LINES * SEQ_W) {1'b0}};
       ab_last_dup_q <= {LINES{1'b0}};
       ab_passed_q   <= {(2 * LINES) {1'b0}};
       dup_o         <= 1'b0;
     end else begin
-      if (ab_decide && ab_ok && (ab_dup || ab_deliver)) begin
-        ab_pos_q[ab_sel*SEQ_W+:SEQ_W] <= ab_new_next;
-        ab_last_dup_q[ab_sel] <= ab_dup;
+      if (ab_decide && (ab_sel_dup || ab_sel_hold)) begin
+        ab_pos_q[ab_sel*SEQ_W+:SEQ_W] <= ab_sel_fin;
+        ab_last_dup_q[ab_sel] <= ab_sel_dup;
         ab_passed_q[2*ab_sel+:2] <= 2'd0;
-        if (ab_deliver && !ab_passed_q[2*(!ab_sel)+1]) begin
+        if (ab_sel_hold && !ab_passed_q[2*(!ab_sel)+1]) begin
           ab_passed_q[2*(!ab_sel)+:2] <= ab_passed_q[2*(!ab_sel)+:2] + 2'd1;
         end
       end
-      // A packet cut short before its count field is no duplicate and is
-      // dropped uncounted.
-      dup_o <= ab_decide && ab_dup && ab_ok;
+      dup_o <= ab_decide && ab_sel_dup;
+
       if (next_seq_wr_i) begin
-        ab_next_q  <= next_seq_i;
-        ab_tried_q <= {LINES{1'b0}};
-      end else if (ab_deliver) begin
-        ab_next_q  <= ab_new_next;
-        ab_tried_q <= {LINES{1'b0}};
-      end else if (ab_decide && ab_ahead) begin
-        ab_tried_q[ab_sel] <= 1'b1;
-      end else if (ab_decide) begin
-        ab_tried_q[ab_sel] <= 1'b0;
+        ab_next_q     <= next_seq_i;
+        ab_commit_q   <= next_seq_i;
+        ab_dec_busy_q <= 1'b0;
+      end else if (ab_rollback) begin
+        ab_next_q     <= ab_commit_q;
+        ab_dec_busy_q <= 1'b0;
+      end else if (ab_gap) begin
+        ab_next_q   <= ab_gap_target;
+        ab_commit_q <= ab_gap_target;
+      end else begin
+        if (ab_resolve_good) begin
+          ab_commit_q   <= ab_next_q;
+          ab_dec_busy_q <= 1'b0;
+        end
+        if (ab_decide && ab_sel_hold) begin
+          ab_next_q <= ab_sel_fin;
+          if (ab_sel_known) begin
+            ab_commit_q <= ab_sel_fin;
+          end else begin
+            ab_dec_busy_q <= 1'b1;
+            ab_dec_line_q <= ab_sel;
+          end
+        end
       end
     end
   end
 
-  assign next_seq_o = ab_next_q;
+  assign next_seq_o = ab_commit_q;
 
   // Lagging lines
   // A line that ends short of H is expected to send a duplicate next when its
@@ -278,7 +410,46 @@ module ut_arb #(
     end
   end
 
-  wire [LINES-1:0] ab_may_bypass = (ab_lagging != {LINES{1'b1}}) ? ~ab_lagging : {LINES{1'b1}};
+  wire [LINES-1:0] ab_may_bypass = ((ab_lagging != {LINES{1'b1}}) ? ~ab_lagging :
+      {LINES{1'b1}}) & ~ab_dead;
+
+  // --------------------------------------------------------------------------
+  // Feed state
+  // --------------------------------------------------------------------------
+  wire [LINES-1:0] ab_raise = ab_vd_done & ab_vd_good;
+
+  ut_arb_feed #(
+      .FEED(FEED)
+  ) u_feed (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .commit_i      (ab_commit_q),
+      .seq_wr_i      (next_seq_wr_i),
+      .seq_i         (next_seq_i),
+      .raise_valid_i (ab_raise),
+      .raise_seq_i   (ab_vd_fin),
+      .hole_open_i   (ab_waitg != {LINES{1'b0}}),
+      .dec_busy_i    (ab_dec_busy_q),
+      .hole_timeout_i(hole_timeout_i),
+      .expired_o     (ab_expired),
+      .cause_valid_i (ab_gap || ab_rollback),
+      .cause_i       (ab_rollback ? GC_BAD : ab_gap_cause),
+      .cause_first_i (ab_commit_q),
+      .cause_last_i  ((ab_rollback ? ab_next_q : ab_gap_target) - 1'b1),
+      .cause_idle_o  (ab_cause_idle),
+      .clear_valid_i (clear_valid_i),
+      .clear_i       (clear_i),
+      .stale_o       (stale_o),
+      .stale_gen_o   (stale_gen_o),
+      .dead_o        (ab_dead),
+      .gap_o         (gap_o),
+      .gap_first_o   (gap_first_o),
+      .gap_last_o    (gap_last_o),
+      .ev_valid_o    (ev_valid_o),
+      .ev_o          (ev_o)
+  );
+
+  assign dead_o = ab_dead;
 
   // --------------------------------------------------------------------------
   // Beat source and output register (stage 3)
@@ -292,7 +463,7 @@ module ut_arb #(
       ab_rd_beat[ab_cur*EB_W+:EB_W];
   wire ab_decided_now = ab_cur_decided_q || ab_cur_keep;
   wire [AD_SKIP_W-1:0] ab_skip_now = ab_cur_decided_q ? ab_cur_skip_q : ab_skip_calc;
-  wire ab_send = ab_busy && ab_src_valid && ab_out_free && !ab_cur_abort &&
+  wire ab_send = ab_busy && ab_src_valid && ab_out_free && !ab_cur_abort && !ab_cur_stuck &&
       (!ab_src_beat[BT_EOF] || ab_decided_now);
 
   // bypass a new packet when nothing waits and its line is idle
@@ -414,6 +585,7 @@ module ut_arb #(
       ad_o[AD_PORT_LSB+:PORT_W] <= 2 * FEED + {{(PORT_W - 1) {1'b0}}, ab_load_line};
       ad_o[AD_TAG_LSB+:TAG_W] <= ab_load_beat[BT_TAG_LSB+:TAG_W];
       ad_o[AD_STAMP_LSB+:STAMP_W] <= ab_load_beat[EB_STAMP_LSB+:STAMP_W];
+      ad_o[AD_SOF_LSB+:STAMP_W] <= ab_load_beat[EB_SOF_LSB+:STAMP_W];
     end else if (ab_abort_load && ab_out_free) begin
       ad_o[AD_BE_LSB+:BT_BE_W]     <= {BT_BE_W{1'b0}};
       ad_o[AD_SOP]                 <= 1'b0;

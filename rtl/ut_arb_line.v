@@ -12,7 +12,12 @@ module ut_arb_line #(
     in_valid_i,
     in_beat_i,
     stamp_i,
+    sof_stamp_i,
     frame_i,
+    dead_i,
+    full_o,
+    vd_valid_i,
+    vd_i,
     live_valid_o,
     live_beat_o,
     live_word_o,
@@ -21,7 +26,14 @@ module ut_arb_line #(
     hd_seq_o,
     hd_count_o,
     hd_ok_o,
+    hd_vd_known_o,
+    hd_vd_good_o,
     hd_pop_i,
+    hd_pop_dec_i,
+    vd_done_o,
+    vd_good_o,
+    vd_dec_o,
+    vd_fin_o,
     act_push_i,
     act_deliver_i,
     act_skip_i,
@@ -50,7 +62,12 @@ module ut_arb_line #(
   input wire in_valid_i;
   input wire [BT_W-1:0] in_beat_i;
   input wire [STAMP_W-1:0] stamp_i;
+  input wire [STAMP_W-1:0] sof_stamp_i;
   input wire [DF_W-1:0] frame_i;
+  input wire dead_i;
+  output wire full_o;
+  input wire vd_valid_i;
+  input wire [VD_W-1:0] vd_i;
   output wire live_valid_o;
   output wire [BEAT_W-1:0] live_beat_o;
   output wire [PTR_W-1:0] live_word_o;
@@ -59,7 +76,14 @@ module ut_arb_line #(
   output wire [SEQ_W-1:0] hd_seq_o;
   output wire [COUNT_W-1:0] hd_count_o;
   output wire hd_ok_o;
+  output wire hd_vd_known_o;
+  output wire hd_vd_good_o;
   input wire hd_pop_i;
+  input wire hd_pop_dec_i;
+  output wire vd_done_o;
+  output wire vd_good_o;
+  output wire vd_dec_o;
+  output reg [SEQ_W-1:0] vd_fin_o;
   input wire act_push_i;
   input wire act_deliver_i;
   input wire [AD_SKIP_W-1:0] act_skip_i;
@@ -81,13 +105,16 @@ module ut_arb_line #(
   // --------------------------------------------------------------------------
   // Room for one packet of a 1,536-byte payload is kept free at every start,
   // so a packet admitted whole always fits. Longer packets are cut short.
-  localparam [PTR_W-1:0] PKT_WORDS = 192;
-  localparam [PTR_W-1:0] ROOM_WORDS = DEPTH - PKT_WORDS - 2;
+  localparam integer PKT_WORDS_INT = 192;
+  localparam integer ROOM_INT = DEPTH - PKT_WORDS_INT - 2;
+  localparam [PTR_W-1:0] PKT_WORDS = PKT_WORDS_INT[PTR_W-1:0];
+  localparam [PTR_W-1:0] ROOM_WORDS = ROOM_INT[PTR_W-1:0];
   localparam PKT_DEPTH = 32;
   localparam PKT_CNT_W = $clog2(PKT_DEPTH) + 1;
   localparam HD_W = SEQ_W + COUNT_W + 1;
   localparam ACT_W = AD_SKIP_W + 1;
   localparam END_W = PTR_W;
+  localparam RAM_BEAT_W = BEAT_W - STAMP_W;
 
   // --------------------------------------------------------------------------
   // Admission
@@ -102,7 +129,8 @@ module ut_arb_line #(
 
   wire ln_sof = in_valid_i && in_beat_i[BT_SOF];
   wire ln_room = (ln_used <= ROOM_WORDS) && (ln_pkts_q < PKT_DEPTH);
-  wire ln_admit = ln_sof ? ln_room : ln_admit_q;
+  wire ln_admit = ln_sof ? ln_room && !dead_i : ln_admit_q;
+  wire ln_in = in_valid_i && (ln_sof || ln_in_pkt_q);
   wire ln_cut = ln_admit && !ln_sof && !in_beat_i[BT_EOF] && wr_slot_now &&
       (ln_pkt_words_q >= PKT_WORDS - 1'b1);
   wire ln_take = in_valid_i && (ln_sof || ln_in_pkt_q) && ln_admit;
@@ -116,8 +144,8 @@ module ut_arb_line #(
       ln_pkts_q      <= {PKT_CNT_W{1'b0}};
       ovf_o          <= 1'b0;
     end else begin
-      ovf_o <= (ln_sof && !ln_room) || (ln_take && ln_cut);
-      if (in_valid_i && (ln_sof || ln_in_pkt_q)) begin
+      ovf_o <= (ln_sof && !ln_room && !dead_i) || (ln_take && ln_cut);
+      if (ln_in) begin
         ln_in_pkt_q <= !in_beat_i[BT_EOF];
         ln_admit_q  <= ln_admit && !(ln_take && ln_eof);
       end
@@ -131,7 +159,9 @@ module ut_arb_line #(
   end
 
   assign live_valid_o = ln_take;
+  assign full_o = !ln_room;
   assign live_beat_o = {
+    sof_stamp_i,
     stamp_i,
     in_beat_i[BT_TAG_LSB+:TAG_W],
     ln_eof,
@@ -214,7 +244,8 @@ module ut_arb_line #(
 
   wire hd_done_now = hd_seq_done_d && hd_cnt_done_d;
   wire hd_pushed = !ln_sof && hd_pushed_q;
-  wire hd_push = ln_take && !hd_pushed && (hd_done_now || ln_eof);
+  wire hd_complete = ln_in && !hd_pushed && (hd_done_now || in_beat_i[BT_EOF] || (ln_take && ln_cut));
+  wire hd_push = hd_complete && ln_take;
   wire [HD_W-1:0] hd_push_data = {hd_done_now, hd_cnt_d, hd_seq_d[SEQ_W-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
@@ -223,25 +254,25 @@ module ut_arb_line #(
       hd_seq_done_q <= 1'b0;
       hd_cnt_done_q <= 1'b0;
       hd_pushed_q   <= 1'b0;
-    end else if (ln_take) begin
+    end else if (ln_in) begin
       hd_off_q      <= hd_off + {13'd0, hd_lanes};
       hd_seq_done_q <= hd_seq_done_d;
       hd_cnt_done_q <= hd_cnt_done_d;
-      hd_pushed_q   <= hd_pushed || hd_push;
+      hd_pushed_q   <= hd_pushed || hd_complete;
     end
   end
 
   always @(posedge clk) begin
-    if (ln_take) begin
+    if (ln_in) begin
       hd_seq_q <= hd_seq_d;
       hd_cnt_q <= hd_cnt_d;
     end
   end
 
   wire [HD_W-1:0] hd_head;
+  wire [PKT_CNT_W-1:0] hd_level;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
   wire hd_wr_ready;
-  wire [PKT_CNT_W-1:0] hd_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ut_fifo #(
@@ -264,6 +295,90 @@ module ut_arb_line #(
   assign hd_ok_o    = hd_head[HD_W-1];
 
   // --------------------------------------------------------------------------
+  // Frame verdicts
+  // --------------------------------------------------------------------------
+  // Only the newest packet of a line can still wait for its verdict. While
+  // its header is queued the verdict goes to a queue beside the headers, so
+  // every older header has its verdict at hand when it is decided. Runts
+  // need no verdict and take no entry there. A runt can be queued behind the
+  // waiting packet, so the headers ahead of that packet are counted.
+  localparam VS_STATE_W = 2;
+  localparam [VS_STATE_W-1:0] VS_NONE = 2'd0;
+  localparam [VS_STATE_W-1:0] VS_HELD = 2'd1;
+  localparam [VS_STATE_W-1:0] VS_DEC = 2'd2;
+  localparam [VS_STATE_W-1:0] VS_DROP = 2'd3;
+
+  reg vd_valid_q;
+  reg [VD_W-1:0] vd_q;
+  reg [VS_STATE_W-1:0] vs_state_q;
+  reg [TAG_W-1:0] vs_tag_q;
+
+  wire vs_hit = vd_valid_q && (vs_state_q != VS_NONE) && (vd_q[VD_TAG_LSB+:TAG_W] == vs_tag_q);
+  reg [PKT_CNT_W-1:0] vs_ahead_q;
+  wire vs_head = (vs_state_q == VS_HELD) && (vs_ahead_q == {PKT_CNT_W{1'b0}});
+  wire vs_new = hd_complete && hd_done_now;
+
+  wire vq_valid;
+  wire vq_head;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
+  wire vq_wr_ready;
+  wire [PKT_CNT_W-1:0] vq_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire vq_push = vs_hit && (vs_state_q == VS_HELD) && !(hd_pop_i && vs_head);
+  wire vq_pop = hd_pop_i && hd_ok_o && vq_valid;
+
+  ut_fifo #(
+      .WIDTH(1),
+      .DEPTH(PKT_DEPTH)
+  ) u_vd_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr_valid_i(vq_push),
+      .wr_ready_o(vq_wr_ready),
+      .wr_data_i (vd_q[VD_GOOD]),
+      .rd_valid_o(vq_valid),
+      .rd_ready_i(vq_pop),
+      .rd_data_o (vq_head),
+      .level_o   (vq_level)
+  );
+
+  assign hd_vd_known_o = !hd_ok_o || vq_valid || (vs_hit && vs_head);
+  assign hd_vd_good_o = vq_valid ? vq_head : vd_q[VD_GOOD];
+  assign vd_done_o = vs_hit;
+  assign vd_good_o = vd_q[VD_GOOD];
+  assign vd_dec_o = (vs_state_q == VS_DEC);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vd_valid_q <= 1'b0;
+      vd_q       <= {VD_W{1'b0}};
+      vs_state_q <= VS_NONE;
+      vs_tag_q   <= {TAG_W{1'b0}};
+      vs_ahead_q <= {PKT_CNT_W{1'b0}};
+      vd_fin_o   <= {SEQ_W{1'b0}};
+    end else begin
+      vd_valid_q <= vd_valid_i;
+      if (vd_valid_i) begin
+        vd_q <= vd_i;
+      end
+      if (vs_new) begin
+        vs_ahead_q <= hd_level - {{(PKT_CNT_W - 1) {1'b0}}, hd_pop_i};
+      end else if (hd_pop_i && (vs_ahead_q != {PKT_CNT_W{1'b0}})) begin
+        vs_ahead_q <= vs_ahead_q - 1'b1;
+      end
+      if (vs_new) begin
+        vs_state_q <= ln_take ? VS_HELD : VS_DROP;
+        vs_tag_q   <= in_beat_i[BT_TAG_LSB+:TAG_W];
+        vd_fin_o   <= hd_seq_d[SEQ_W-1:0] + {{(SEQ_W - COUNT_W) {1'b0}}, hd_cnt_d};
+      end else if (vs_hit) begin
+        vs_state_q <= VS_NONE;
+      end else if (hd_pop_i && vs_head) begin
+        vs_state_q <= hd_pop_dec_i ? VS_DEC : VS_DROP;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Buffer
   // --------------------------------------------------------------------------
   wire [PTR_W-1:0] eb_wr_word;
@@ -276,14 +391,14 @@ module ut_arb_line #(
   assign wr_slot_now = eb_wr_slot;
 
   ut_arb_ebuf #(
-      .BEAT_W(BEAT_W),
+      .BEAT_W(RAM_BEAT_W),
       .DEPTH (DEPTH),
       .ADDR_W(ADDR_W)
   ) u_ebuf (
       .clk        (clk),
       .rst_n      (rst_n),
       .wr_valid_i (ln_take),
-      .wr_beat_i  (live_beat_o),
+      .wr_beat_i  (live_beat_o[RAM_BEAT_W-1:0]),
       .wr_word_o  (eb_wr_word),
       .wr_slot_o  (eb_wr_slot),
       .free_word_i(rd_start_q),
@@ -292,7 +407,7 @@ module ut_arb_line #(
       .seek_word_i(eb_seek_word),
       .seek_slot_i(eb_seek_slot),
       .rd_valid_o (rd_valid_o),
-      .rd_beat_o  (rd_beat_o),
+      .rd_beat_o  (rd_beat_o[RAM_BEAT_W-1:0]),
       .rd_ready_i (rd_ready_i)
   );
 
@@ -321,6 +436,32 @@ module ut_arb_line #(
       .rd_data_o (end_head),
       .level_o   (end_level)
   );
+
+  // Start stamps, one per packet in the buffer. The head belongs to the
+  // packet at the read start, which is the one being read.
+  wire [STAMP_W-1:0] sof_head;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
+  wire sof_valid;
+  wire sof_wr_ready;
+  wire [PKT_CNT_W-1:0] sof_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ut_fifo #(
+      .WIDTH(STAMP_W),
+      .DEPTH(PKT_DEPTH)
+  ) u_sof_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr_valid_i(ln_take && ln_sof),
+      .wr_ready_o(sof_wr_ready),
+      .wr_data_i (sof_stamp_i),
+      .rd_valid_o(sof_valid),
+      .rd_ready_i(ln_end_pop),
+      .rd_data_o (sof_head),
+      .level_o   (sof_level)
+  );
+
+  assign rd_beat_o[BEAT_W-1:RAM_BEAT_W] = sof_head;
 
   // actions for packets that wait in the buffer
   wire [ACT_W-1:0] act_head;

@@ -16,6 +16,28 @@ module ut_arb_chk #(
     ab_sel,
     ab_cur_open,
     ab_cur_line_q,
+    ab_out_state_q,
+    ab_next_q,
+    ab_commit_q,
+    ab_dec_busy_q,
+    ab_sel_hold,
+    ab_sel_known,
+    ab_sel_fin,
+    ab_resolve_good,
+    ab_rollback,
+    ab_gap,
+    ab_gap_target,
+    ab_waitg,
+    ab_hd_seq,
+    next_seq_wr_i,
+    clear_valid_i,
+    clear_i,
+    stale_o,
+    stale_gen_o,
+    gap_o,
+    cause_push,
+    cause_ready,
+    ln_rd_state,
     ln_hd_push,
     ln_hd_ready,
     ln_hd_level,
@@ -25,6 +47,13 @@ module ut_arb_chk #(
     ln_end_push,
     ln_end_ready,
     ln_end_level,
+    ln_vq_push,
+    ln_vq_ready,
+    ln_sof_push,
+    ln_sof_ready,
+    ln_vs_new,
+    ln_vs_state,
+    ln_vs_hit,
     ln_pkts
 );
 
@@ -42,6 +71,28 @@ module ut_arb_chk #(
   input logic ab_sel;
   input logic ab_cur_open;
   input logic ab_cur_line_q;
+  input logic [1:0] ab_out_state_q;
+  input logic [SEQ_W-1:0] ab_next_q;
+  input logic [SEQ_W-1:0] ab_commit_q;
+  input logic ab_dec_busy_q;
+  input logic ab_sel_hold;
+  input logic ab_sel_known;
+  input logic [SEQ_W-1:0] ab_sel_fin;
+  input logic ab_resolve_good;
+  input logic ab_rollback;
+  input logic ab_gap;
+  input logic [SEQ_W-1:0] ab_gap_target;
+  input logic [1:0] ab_waitg;
+  input logic [2*SEQ_W-1:0] ab_hd_seq;
+  input logic next_seq_wr_i;
+  input logic clear_valid_i;
+  input logic [31:0] clear_i;
+  input logic stale_o;
+  input logic [GEN_W-1:0] stale_gen_o;
+  input logic gap_o;
+  input logic cause_push;
+  input logic cause_ready;
+  input logic [3:0] ln_rd_state;
   input logic [1:0] ln_hd_push;
   input logic [1:0] ln_hd_ready;
   input logic [11:0] ln_hd_level;
@@ -51,11 +102,25 @@ module ut_arb_chk #(
   input logic [1:0] ln_end_push;
   input logic [1:0] ln_end_ready;
   input logic [11:0] ln_end_level;
+  input logic [1:0] ln_vq_push;
+  input logic [1:0] ln_vq_ready;
+  input logic [1:0] ln_sof_push;
+  input logic [1:0] ln_sof_ready;
+  input logic [1:0] ln_vs_new;
+  input logic [3:0] ln_vs_state;
+  input logic [1:0] ln_vs_hit;
   input logic [11:0] ln_pkts;
 
   // The deciding line port of feed f is 2f or 2f+1. FEED comes through the
   // bind because an upward reference to ut_arb picks one instance of many.
   localparam logic [PORT_W-2:0] FEED_PAIR = FEED[PORT_W-2:0];
+
+  localparam logic [1:0] OUT_IDLE = 2'd0;
+  localparam logic [1:0] OUT_LIVE = 2'd1;
+  localparam logic [1:0] OUT_BUF = 2'd2;
+  localparam logic [1:0] RD_FOLLOW = 2'd1;
+  localparam logic [1:0] RD_STREAM = 2'd2;
+  localparam logic [1:0] VS_NONE = 2'd0;
 
   // --------------------------------------------------------------------------
   // Valid/ready
@@ -102,17 +167,110 @@ module ut_arb_chk #(
       ab_decide && ab_cur_open |-> ab_sel == ab_cur_line_q);
 
   // --------------------------------------------------------------------------
-  // Queues
+  // H and committed H
   // --------------------------------------------------------------------------
+  function automatic logic ahead_of(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
+    logic [SEQ_W-1:0] d;
+    d = a - b;
+    return !d[SEQ_W-1] && (d != '0);
+  endfunction
+
+  wire chk_hold = ab_decide && ab_sel_hold;
+
+  a_h_moves_by_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !next_seq_wr_i && !ab_rollback && !ab_gap && !chk_hold |=> $stable(
+      ab_next_q
+  ));
+
+  a_commit_moves_by_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !next_seq_wr_i && !ab_gap && !ab_resolve_good && !(chk_hold && ab_sel_known) |=> $stable(
+      ab_commit_q
+  ));
+
+  a_h_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) !next_seq_wr_i && chk_hold |-> ahead_of(
+      ab_sel_fin, ab_next_q
+  ));
+
+  a_h_committed_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !ab_dec_busy_q |-> ab_next_q == ab_commit_q);
+
+  a_h_ahead_when_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) ab_dec_busy_q |-> ahead_of(
+      ab_next_q, ab_commit_q
+  ));
+
+  a_rollback_to_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ab_rollback && !next_seq_wr_i |=> ab_next_q == $past(
+      ab_commit_q
+  ));
+
+  a_one_decode_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ab_dec_busy_q && !ab_resolve_good |-> !(chk_hold));
+
+  // A gap lands on a held head whose verdict is known good, past H.
+  a_gap_on_good_head :
+  assert property (@(posedge clk) disable iff (!rst_n) ab_gap |-> !ab_dec_busy_q && ahead_of(
+      ab_gap_target, ab_next_q
+  ) && ((ab_waitg[0] && ab_gap_target == ab_hd_seq[0+:SEQ_W]) ||
+        (ab_waitg[1] && ab_gap_target == ab_hd_seq[SEQ_W+:SEQ_W])));
+
+  // --------------------------------------------------------------------------
+  // Stale state
+  // --------------------------------------------------------------------------
+  a_cause_sets_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cause_push |=> stale_o && gap_o && stale_gen_o == $past(
+      stale_gen_o
+  ) + 1'b1);
+
+  a_stale_cleared_by_current_gen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stale_o && !cause_push && !(clear_valid_i && clear_i[FC_STALE] &&
+      clear_i[FC_GEN_LSB+:GEN_W] == stale_gen_o) |=> stale_o);
+
+  a_gen_moves_by_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) !cause_push |=> $stable(stale_gen_o));
+
+  a_event_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) cause_push |-> cause_ready);
+
+  // --------------------------------------------------------------------------
+  // Bypass and buffer reads
+  // --------------------------------------------------------------------------
+  a_live_follows_reader :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ab_out_state_q == OUT_LIVE |-> ln_rd_state[2*ab_cur_line_q+:2] == RD_FOLLOW);
+
   a_order_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) ab_order_push |-> ab_order_ready);
 
-  // Every packet in a buffer has at most one header and one action queued.
   for (genvar line = 0; line < 2; line++) begin : g_line
     wire [5:0] chk_hd_level = ln_hd_level[6*line+:6];
     wire [5:0] chk_act_level = ln_act_level[6*line+:6];
     wire [5:0] chk_end_level = ln_end_level[6*line+:6];
     wire [5:0] chk_pkts = ln_pkts[6*line+:6];
+    wire [1:0] chk_rd = ln_rd_state[2*line+:2];
+
+    // A line either follows the live stream or reads its buffer, and only
+    // while it owns the output.
+    a_one_source :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chk_rd == RD_FOLLOW || chk_rd == RD_STREAM |->
+        (ab_out_state_q == OUT_LIVE || ab_out_state_q == OUT_BUF) && ab_cur_line_q == line);
+
+    a_stream_from_buffer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chk_rd == RD_STREAM |-> ab_out_state_q == OUT_BUF);
+
+    // Each line has at most one packet waiting for its verdict.
+    a_one_verdict_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ln_vs_new[line] |-> ln_vs_state[2*line+:2] == VS_NONE || ln_vs_hit[line]);
 
     a_hdr_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n) ln_hd_push[line] |-> ln_hd_ready[line]);
@@ -122,6 +280,12 @@ module ut_arb_chk #(
 
     a_end_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n) ln_end_push[line] |-> ln_end_ready[line]);
+
+    a_vd_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) ln_vq_push[line] |-> ln_vq_ready[line]);
+
+    a_sof_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) ln_sof_push[line] |-> ln_sof_ready[line]);
 
     a_queues_within_packets :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -133,25 +297,57 @@ endmodule
 bind ut_arb ut_arb_chk #(
     .FEED(FEED)
 ) ut_arb_chk_i (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .ad_valid_o    (ad_valid_o),
-    .ad_ready_i    (ad_ready_i),
-    .ad_o          (ad_o),
-    .ab_order_push (ab_order_push),
+    .clk(clk),
+    .rst_n(rst_n),
+    .ad_valid_o(ad_valid_o),
+    .ad_ready_i(ad_ready_i),
+    .ad_o(ad_o),
+    .ab_order_push(ab_order_push),
     .ab_order_ready(ab_order_ready),
-    .ab_decide     (ab_decide),
-    .ab_sel        (ab_sel),
-    .ab_cur_open   (ab_cur_open),
-    .ab_cur_line_q (ab_cur_line_q),
-    .ln_hd_push    ({g_line[1].u_line.hd_push, g_line[0].u_line.hd_push}),
-    .ln_hd_ready   ({g_line[1].u_line.hd_wr_ready, g_line[0].u_line.hd_wr_ready}),
-    .ln_hd_level   ({g_line[1].u_line.hd_level, g_line[0].u_line.hd_level}),
-    .ln_act_push   ({g_line[1].u_line.act_push_i, g_line[0].u_line.act_push_i}),
-    .ln_act_ready  ({g_line[1].u_line.act_wr_ready, g_line[0].u_line.act_wr_ready}),
-    .ln_act_level  ({g_line[1].u_line.act_level, g_line[0].u_line.act_level}),
-    .ln_end_push   ({g_line[1].u_line.end_push, g_line[0].u_line.end_push}),
-    .ln_end_ready  ({g_line[1].u_line.end_wr_ready, g_line[0].u_line.end_wr_ready}),
-    .ln_end_level  ({g_line[1].u_line.end_level, g_line[0].u_line.end_level}),
-    .ln_pkts       ({g_line[1].u_line.ln_pkts_q, g_line[0].u_line.ln_pkts_q})
+    .ab_decide(ab_decide),
+    .ab_sel(ab_sel),
+    .ab_cur_open(ab_cur_open),
+    .ab_cur_line_q(ab_cur_line_q),
+    .ab_out_state_q(ab_out_state_q),
+    .ab_next_q(ab_next_q),
+    .ab_commit_q(ab_commit_q),
+    .ab_dec_busy_q(ab_dec_busy_q),
+    .ab_sel_hold(ab_sel_hold),
+    .ab_sel_known(ab_sel_known),
+    .ab_sel_fin(ab_sel_fin),
+    .ab_resolve_good(ab_resolve_good),
+    .ab_rollback(ab_rollback),
+    .ab_gap(ab_gap),
+    .ab_gap_target(ab_gap_target),
+    .ab_waitg(ab_waitg),
+    .ab_hd_seq(ab_hd_seq),
+    .next_seq_wr_i(next_seq_wr_i),
+    .clear_valid_i(clear_valid_i),
+    .clear_i(clear_i),
+    .stale_o(stale_o),
+    .stale_gen_o(stale_gen_o),
+    .gap_o(gap_o),
+    .cause_push(u_feed.cause_valid_i),
+    .cause_ready(u_feed.cq_ready),
+    .ln_rd_state({g_line[1].u_line.rd_state_q, g_line[0].u_line.rd_state_q}),
+    .ln_hd_push({g_line[1].u_line.hd_push, g_line[0].u_line.hd_push}),
+    .ln_hd_ready({g_line[1].u_line.hd_wr_ready, g_line[0].u_line.hd_wr_ready}),
+    .ln_hd_level({g_line[1].u_line.hd_level, g_line[0].u_line.hd_level}),
+    .ln_act_push({g_line[1].u_line.act_push_i, g_line[0].u_line.act_push_i}),
+    .ln_act_ready({g_line[1].u_line.act_wr_ready, g_line[0].u_line.act_wr_ready}),
+    .ln_act_level({g_line[1].u_line.act_level, g_line[0].u_line.act_level}),
+    .ln_end_push({g_line[1].u_line.end_push, g_line[0].u_line.end_push}),
+    .ln_end_ready({g_line[1].u_line.end_wr_ready, g_line[0].u_line.end_wr_ready}),
+    .ln_end_level({g_line[1].u_line.end_level, g_line[0].u_line.end_level}),
+    .ln_vq_push({g_line[1].u_line.vq_push, g_line[0].u_line.vq_push}),
+    .ln_vq_ready({g_line[1].u_line.vq_wr_ready, g_line[0].u_line.vq_wr_ready}),
+    .ln_sof_push({
+      g_line[1].u_line.ln_take && g_line[1].u_line.ln_sof,
+      g_line[0].u_line.ln_take && g_line[0].u_line.ln_sof
+    }),
+    .ln_sof_ready({g_line[1].u_line.sof_wr_ready, g_line[0].u_line.sof_wr_ready}),
+    .ln_vs_new({g_line[1].u_line.vs_new, g_line[0].u_line.vs_new}),
+    .ln_vs_state({g_line[1].u_line.vs_state_q, g_line[0].u_line.vs_state_q}),
+    .ln_vs_hit({g_line[1].u_line.vs_hit, g_line[0].u_line.vs_hit}),
+    .ln_pkts({g_line[1].u_line.ln_pkts_q, g_line[0].u_line.ln_pkts_q})
 );

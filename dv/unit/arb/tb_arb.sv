@@ -14,68 +14,112 @@ module tb_arb;
   logic rst_n = 1'b0;
   logic [1:0] ln_valid = 2'b00;
   logic [2*BT_W-1:0] ln_beat = '0;
+  logic [2*STAMP_W-1:0] ln_sof_stamp = '0;
   logic [1:0] ln_vd_valid = 2'b00;
   logic [2*VD_W-1:0] ln_vd = '0;
   logic [DF_W-1:0] frame = '0;
   logic [STAMP_W-1:0] stamp = '0;
   logic next_seq_wr = 1'b0;
   logic [SEQ_W-1:0] next_seq = '0;
+  logic [31:0] hole_timeout = '0;
+  logic clear_valid = 1'b0;
+  logic [31:0] clear = '0;
   logic ad_valid;
   logic ad_ready = 1'b1;
   logic [AD_W-1:0] ad;
   logic [SEQ_W-1:0] next_seq_out;
   logic dup;
   logic ovf;
+  logic stale;
+  logic [GEN_W-1:0] stale_gen;
+  logic [1:0] dead;
+  logic gap;
+  logic [SEQ_W-1:0] gap_first;
+  logic [SEQ_W-1:0] gap_last;
+  logic ev_valid;
+  logic [EV_W-1:0] ev;
 
   always #5 clk = ~clk;
 
   ut_arb #(
       .FEED(0)
   ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ln_valid_i   (ln_valid),
-      .ln_beat_i    (ln_beat),
-      .ln_vd_valid_i(ln_vd_valid),
-      .ln_vd_i      (ln_vd),
-      .frame_i      (frame),
-      .stamp_i      (stamp),
-      .next_seq_wr_i(next_seq_wr),
-      .next_seq_i   (next_seq),
-      .ad_valid_o   (ad_valid),
-      .ad_ready_i   (ad_ready),
-      .ad_o         (ad),
-      .next_seq_o   (next_seq_out),
-      .dup_o        (dup),
-      .ovf_o        (ovf)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ln_valid_i    (ln_valid),
+      .ln_beat_i     (ln_beat),
+      .ln_sof_stamp_i(ln_sof_stamp),
+      .ln_vd_valid_i (ln_vd_valid),
+      .ln_vd_i       (ln_vd),
+      .frame_i       (frame),
+      .stamp_i       (stamp),
+      .next_seq_wr_i (next_seq_wr),
+      .next_seq_i    (next_seq),
+      .hole_timeout_i(hole_timeout),
+      .clear_valid_i (clear_valid),
+      .clear_i       (clear),
+      .ad_valid_o    (ad_valid),
+      .ad_ready_i    (ad_ready),
+      .ad_o          (ad),
+      .next_seq_o    (next_seq_out),
+      .dup_o         (dup),
+      .ovf_o         (ovf),
+      .stale_o       (stale),
+      .stale_gen_o   (stale_gen),
+      .dead_o        (dead),
+      .gap_o         (gap),
+      .gap_first_o   (gap_first),
+      .gap_last_o    (gap_last),
+      .ev_valid_o    (ev_valid),
+      .ev_o          (ev)
   );
 
-  // The same arbiter as feed 1 must differ only in the port numbers.
+  // The same arbiter as feed 1 must differ only in the port and feed numbers.
   logic ad_valid_feed1;
   logic [AD_W-1:0] ad_feed1;
   logic [SEQ_W-1:0] next_seq_feed1;
   logic dup_feed1;
   logic ovf_feed1;
+  logic stale_feed1;
+  logic [GEN_W-1:0] stale_gen_feed1;
+  logic [1:0] dead_feed1;
+  logic gap_feed1;
+  logic [SEQ_W-1:0] gap_first_feed1;
+  logic [SEQ_W-1:0] gap_last_feed1;
+  logic ev_valid_feed1;
+  logic [EV_W-1:0] ev_feed1;
 
   ut_arb #(
       .FEED(1)
   ) dut_feed1 (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ln_valid_i   (ln_valid),
-      .ln_beat_i    (ln_beat),
-      .ln_vd_valid_i(ln_vd_valid),
-      .ln_vd_i      (ln_vd),
-      .frame_i      (frame),
-      .stamp_i      (stamp),
-      .next_seq_wr_i(next_seq_wr),
-      .next_seq_i   (next_seq),
-      .ad_valid_o   (ad_valid_feed1),
-      .ad_ready_i   (ad_ready),
-      .ad_o         (ad_feed1),
-      .next_seq_o   (next_seq_feed1),
-      .dup_o        (dup_feed1),
-      .ovf_o        (ovf_feed1)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ln_valid_i    (ln_valid),
+      .ln_beat_i     (ln_beat),
+      .ln_sof_stamp_i(ln_sof_stamp),
+      .ln_vd_valid_i (ln_vd_valid),
+      .ln_vd_i       (ln_vd),
+      .frame_i       (frame),
+      .stamp_i       (stamp),
+      .next_seq_wr_i (next_seq_wr),
+      .next_seq_i    (next_seq),
+      .hole_timeout_i(hole_timeout),
+      .clear_valid_i (clear_valid),
+      .clear_i       (clear),
+      .ad_valid_o    (ad_valid_feed1),
+      .ad_ready_i    (ad_ready),
+      .ad_o          (ad_feed1),
+      .next_seq_o    (next_seq_feed1),
+      .dup_o         (dup_feed1),
+      .ovf_o         (ovf_feed1),
+      .stale_o       (stale_feed1),
+      .stale_gen_o   (stale_gen_feed1),
+      .dead_o        (dead_feed1),
+      .gap_o         (gap_feed1),
+      .gap_first_o   (gap_first_feed1),
+      .gap_last_o    (gap_last_feed1),
+      .ev_valid_o    (ev_valid_feed1),
+      .ev_o          (ev_feed1)
   );
 
   // --------------------------------------------------------------------------
@@ -149,18 +193,71 @@ module tb_arb;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Frame verdicts and start stamps
+  // --------------------------------------------------------------------------
+  // Each frame's verdict and start stamp are fixed by the testbench when the
+  // frame is sent. Tags wrap while frames wait in a buffer or are dropped, so
+  // a packet out is matched to the frame of its line with its tag and start
+  // stamp, and a stamp that no frame of that tag carried fails.
+  typedef struct {
+    int due;
+    logic [7:0] tag;
+    bit good;
+  } vd_t;
+
+  typedef struct {
+    logic [7:0] tag;
+    logic [15:0] sof;
+    bit good;
+  } frame_t;
+
+  vd_t vd_sched[2][$];
+  frame_t frames[2][$];
+  int vd_min = 2;
+  int vd_max = 5;
+  int cyc = 0;
+  int vd_cyc[2][256];
+
+  task automatic post_verdict(input int ln, input logic [7:0] tag, input bit good, input int delay);
+    vd_t v;
+    v.due  = cyc + delay;
+    v.tag  = tag;
+    v.good = good;
+    vd_sched[ln].push_back(v);
+  endtask
+
+  always @(negedge clk) begin
+    for (int ln = 0; ln < 2; ln++) begin
+      if (vd_sched[ln].size() > 0 && vd_sched[ln][0].due <= cyc) begin
+        ln_vd_valid[ln] = 1'b1;
+        ln_vd[ln*VD_W+VD_GOOD] = vd_sched[ln][0].good;
+        ln_vd[ln*VD_W+VD_TAG_LSB+:TAG_W] = vd_sched[ln][0].tag;
+        vd_cyc[ln][vd_sched[ln][0].tag] = cyc;
+        if ($test$plusargs("trace"))
+          $display("%0d VD line %0d tag %0d good %b vs %0d tag %0d", cyc, ln, vd_sched[ln][0].tag,
+                   vd_sched[ln][0].good, ln ? dut.g_line[1].u_line.vs_state_q :
+                   dut.g_line[0].u_line.vs_state_q, ln ? dut.g_line[1].u_line.vs_tag_q :
+                   dut.g_line[0].u_line.vs_tag_q);
+        void'(vd_sched[ln].pop_front());
+      end else begin
+        ln_vd_valid[ln] = 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Line drivers
   // --------------------------------------------------------------------------
   typedef struct {
     int seq;
     int count;
     int delay;
+    bit bad;
   } pkt_t;
 
   pkt_t plan[2][$];
   int gap_percent = 10;
   logic [7:0] line_tag[2] = '{8'd0, 8'd1};
-  int cyc = 0;
   bit line_busy[2];
 
   // expected bypass timing: beat driven in cycle c leaves in c + 1
@@ -169,16 +266,35 @@ module tb_arb;
   int latency_checked = 0;
   int exp_cyc[$];
 
+  task automatic start_frame(input int ln, input bit good);
+    logic [15:0] s;
+    frame_t f;
+    s = stamp - 16'd11;
+    ln_sof_stamp[ln*STAMP_W+:STAMP_W] = s;
+    f.tag = line_tag[ln];
+    f.sof = s;
+    f.good = good;
+    frames[ln].push_back(f);
+    if (frames[ln].size() > 1000) void'(frames[ln].pop_front());
+  endtask
+
+  function automatic int find_frame(input int ln, input logic [7:0] tag, input logic [15:0] sof);
+    foreach (frames[ln][i]) if (frames[ln][i].tag == tag && frames[ln][i].sof == sof) return i;
+    return -1;
+  endfunction
+
   task automatic drive_line(input int ln);
     byte unsigned p[$];
     while (plan[ln].size() > 0) begin
       pkt_t pk;
       int   n;
       int   words;
+      bit   good;
       pk = plan[ln].pop_front();
       line_busy[ln] = 1;
       repeat (pk.delay) @(negedge clk) ln_valid[ln] = 1'b0;
       make_packet(p, pk.seq, pk.count);
+      good = !pk.bad && pk.count >= 0;
       n = p.size();
       // payload byte 0 is in lane 2
       words = (n + 2 + 3) / 4;
@@ -193,6 +309,7 @@ module tb_arb;
           while ($urandom_range(99) < gap_percent) @(negedge clk) ln_valid[ln] = 1'b0;
           @(negedge clk);
         end
+        if (w == 0) start_frame(ln, good);
         for (int l = 0; l < 4; l++) begin
           int o = 4 * w + l - 2;
           if (o >= 0 && o < n) begin
@@ -207,7 +324,9 @@ module tb_arb;
         ln_beat[ln*BT_W+:BT_W] = b;
         if (check_latency) exp_cyc.push_back(cyc + 1);
       end
+      post_verdict(ln, line_tag[ln], good, $urandom_range(vd_min, vd_max));
       @(negedge clk) ln_valid[ln] = 1'b0;
+      ln_sof_stamp[ln*STAMP_W+:STAMP_W] = 16'($urandom);
       line_tag[ln] += 8'd2;
       repeat (3) @(negedge clk);
     end
@@ -215,10 +334,14 @@ module tb_arb;
   endtask
 
   // --------------------------------------------------------------------------
-  // Reference decoder: exactly once, in order
+  // Reference decoder
   // --------------------------------------------------------------------------
+  // Messages from good frames must arrive in order and exactly once, and a
+  // jump in that order must be covered by reported gaps. Messages from bad
+  // frames must later fall in a reported bad range.
   int expected_next = 0;
   int delivered = 0;
+  int bad_delivered = 0;
   int aborted = 0;
   int skipped_msgs = 0;
   int packets_out = 0;
@@ -232,25 +355,38 @@ module tb_arb;
   bit in_packet = 0;
   logic [7:0] pkt_tag;
   logic [PORT_W-1:0] pkt_port;
-  logic [15:0] last_stamp;
+  int pkt_frame;
+  logic [15:0] pkt_sof;
+  bit good_seen[int];
+  bit bad_seen[int];
+  bit in_gap[int];
+  bit in_bad[int];
+  bit ahead_prev = 0;
+
+  function automatic bit gap_covers(input int first, input int last_excl);
+    for (int m = first; m < last_excl; m++) if (!in_gap.exists(m)) return 0;
+    return 1;
+  endfunction
 
   always @(posedge clk) begin
     cyc   <= cyc + 1;
     stamp <= stamp + 1'b1;
     if (rst_n) begin
       if (dup) dups++;
-      if (dut.ab_decide && dut.ab_ahead) holds++;
+      if ((dut.ab_ahead != 0) && !ahead_prev) holds++;
+      ahead_prev <= (dut.ab_ahead != 0);
       if (dut.ab_decide && $test$plusargs("trace"))
         $display(
-            "%0d decide line %0d seq %0d count %0d ok %b H %0d dup %b ahead %b cur %b keep %b",
+            "%0d decide line %0d seq %0d fin %0d H %0d drop %b dup %b hold %b known %b cur %b keep %b",
             cyc,
             dut.ab_sel,
-            dut.ab_seq,
-            dut.ab_count,
-            dut.ab_ok,
+            dut.ab_hd_seq[dut.ab_sel*SEQ_W+:SEQ_W],
+            dut.ab_sel_fin,
             dut.ab_next_q,
+            dut.ab_drop,
             dut.ab_dup,
-            dut.ab_ahead,
+            dut.ab_hold,
+            dut.ab_sel_known,
             dut.ab_is_cur,
             dut.ab_cur_keep
         );
@@ -292,6 +428,19 @@ module tb_arb;
         if (ad[AD_PORT_LSB+:PORT_W] > 1) $fatal(1, "bad port %0d", ad[AD_PORT_LSB+:PORT_W]);
         if (16'(stamp - ad[AD_STAMP_LSB+:16]) > 16'd4000)
           $fatal(1, "stamp %0d implausible at stamp %0d", ad[AD_STAMP_LSB+:16], stamp);
+        if (ad[AD_SOP]) pkt_sof = ad[AD_SOF_LSB+:16];
+        else if (ad[AD_SOF_LSB+:16] != pkt_sof)
+          $fatal(1, "start stamp changed inside a packet at %0d", cyc);
+        pkt_frame = find_frame(pkt_port[0], pkt_tag, pkt_sof);
+        if (pkt_frame < 0)
+          $fatal(
+              1,
+              "no frame of line %0d tag %0d started at %0d (now %0d)",
+              pkt_port[0],
+              pkt_tag,
+              pkt_sof,
+              cyc
+          );
         if ($test$plusargs("trace"))
           $display(
               "%0d AD be %b sop %b eop %b skip %h port %0d data %h",
@@ -312,6 +461,9 @@ module tb_arb;
           end else begin
             int s;
             int c;
+            bit good;
+            good = frames[pkt_port[0]][pkt_frame].good;
+            frames[pkt_port[0]].delete(pkt_frame);
             if (rx_bytes.size() < hdr_len) $fatal(1, "short packet at %0d", cyc);
             if (layout == 0) begin
               s = {rx_bytes[7], rx_bytes[6], rx_bytes[5], rx_bytes[4]};
@@ -328,22 +480,32 @@ module tb_arb;
             if (skip >= c) $fatal(1, "skip %0d of %0d messages delivers nothing", skip, c);
             skipped_msgs += skip;
             for (int m = skip; m < c; m++) begin
-              if (s + m != expected_next)
-                $fatal(
-                    1,
-                    "message %0d delivered, expected %0d (packet %0d+%0d skip %0d) at %0d",
-                    s + m,
-                    expected_next,
-                    s,
-                    c,
-                    skip,
-                    cyc
-                );
               for (int k = 0; k < MSG_LEN; k++)
               if (rx_bytes[hdr_len+m*MSG_LEN+k] != msg_byte(s + m, k))
                 $fatal(1, "message %0d byte %0d corrupted", s + m, k);
-              expected_next++;
-              delivered++;
+              if (!good) begin
+                bad_seen[s+m] = 1;
+                bad_delivered++;
+              end else begin
+                if (s + m != expected_next && !(s + m > expected_next && gap_covers(
+                        expected_next, s + m
+                    )))
+                  $fatal(
+                      1,
+                      "message %0d delivered, expected %0d (packet %0d+%0d skip %0d) at %0d",
+                      s + m,
+                      expected_next,
+                      s,
+                      c,
+                      skip,
+                      cyc
+                  );
+                if (good_seen.exists(s + m) || in_gap.exists(s + m))
+                  $fatal(1, "message %0d delivered twice or after its gap", s + m);
+                good_seen[s+m] = 1;
+                expected_next  = s + m + 1;
+                delivered++;
+              end
             end
           end
         end
@@ -354,12 +516,17 @@ module tb_arb;
   always @(posedge clk) begin
     if (rst_n) begin
       if (ad_valid_feed1 != ad_valid || dup_feed1 != dup || ovf_feed1 != ovf ||
-          next_seq_feed1 != next_seq_out)
+          next_seq_feed1 != next_seq_out || stale_feed1 != stale || stale_gen_feed1 != stale_gen ||
+          dead_feed1 != dead || gap_feed1 != gap || gap_first_feed1 != gap_first ||
+          gap_last_feed1 != gap_last || ev_valid_feed1 != ev_valid)
         $fatal(1, "feed 1 arbiter diverged at %0d", cyc);
       if (ad_valid && (ad_feed1[AD_PORT_LSB+:PORT_W] != ad[AD_PORT_LSB+:PORT_W] + 3'd2 ||
                        {ad_feed1[AD_W-1:AD_PORT_LSB+PORT_W], ad_feed1[AD_PORT_LSB-1:0]} !=
                        {ad[AD_W-1:AD_PORT_LSB+PORT_W], ad[AD_PORT_LSB-1:0]}))
         $fatal(1, "feed 1 beat differs beyond its port at %0d", cyc);
+      if (ev_valid && (!ev_feed1[EV_AUX_LSB+32] || ev[EV_AUX_LSB+32] ||
+                       (ev_feed1 ^ ev) != (EV_W'(1) << (EV_AUX_LSB + 32))))
+        $fatal(1, "feed 1 event differs beyond its feed at %0d", cyc);
     end
   end
 
@@ -391,9 +558,138 @@ module tb_arb;
   end
 
   initial begin
-    repeat (2000000) @(posedge clk);
+    repeat (3000000) @(posedge clk);
     $fatal(1, "watchdog expired at message %0d", expected_next);
   end
+
+  // --------------------------------------------------------------------------
+  // Event monitor
+  // --------------------------------------------------------------------------
+  // Every gap_o pulse is one reported range. Its record follows in order,
+  // then a stale record when the feed was clean before the cause.
+  typedef struct {
+    int kind;
+    int reason;
+    int first;
+    int last;
+    int count;
+    int line;
+    int cyc;
+  } ev_rec_t;
+
+  ev_rec_t ev_log[$];
+  int range_first[$];
+  int range_last[$];
+  bit stale_expected[$];
+  int gen_ref = 0;
+  int gen_rec = 0;
+  bit stale_prev = 0;
+  int stale_pending = -1;
+  int gap_pulses = 0;
+  int gap_cyc[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gen_ref = 0;
+      gen_rec = 0;
+      stale_prev <= 0;
+      stale_pending = -1;
+      range_first = {};
+      range_last = {};
+      stale_expected = {};
+    end else begin
+      stale_prev <= stale;
+      if (gap) begin
+        gen_ref++;
+        gap_pulses++;
+        gap_cyc.push_back(cyc);
+        range_first.push_back(gap_first);
+        range_last.push_back(gap_last);
+        stale_expected.push_back(!stale_prev);
+        if (!stale) $fatal(1, "cause without stale at %0d", cyc);
+      end
+      if (stale_gen != GEN_W'(gen_ref))
+        $fatal(1, "generation %0d, expected %0d at %0d", stale_gen, GEN_W'(gen_ref), cyc);
+      if (ev_valid) begin
+        ev_rec_t r;
+        r.kind   = ev[EV_TYPE_LSB+:4];
+        r.reason = ev[EV_REASON_LSB+:4];
+        r.first  = ev[EV_SEQ_LSB+:SEQ_W];
+        r.last   = ev[EV_AUX_LSB+:32];
+        r.count  = ev[EV_COUNT_LSB+:16];
+        r.line   = ev[EV_AUX_LSB+33];
+        r.cyc    = cyc;
+        ev_log.push_back(r);
+        if ($test$plusargs("trace"))
+          $display(
+              "%0d EV kind %0d reason %0d first %0d last %0d count %0d line %0d",
+              cyc,
+              r.kind,
+              r.reason,
+              r.first,
+              r.last,
+              r.count,
+              r.line
+          );
+        if (ev[EV_STRAT_LSB+:4] != 0 || ev[EV_SOF_LSB+:32] != 0 || ev[EV_AUX_LSB+32] != 1'b0)
+          $fatal(1, "event fields out of place at %0d", cyc);
+        if (stale_pending >= 0 && r.kind != EV_STALE)
+          $fatal(1, "stale record missing after its gap at %0d", cyc);
+        if (r.kind == EV_GAP) begin
+          bit exp_stale;
+          if (range_first.size() == 0) $fatal(1, "gap record without a reported range at %0d", cyc);
+          if (r.first != range_first[0] || r.last != range_last[0])
+            $fatal(
+                1,
+                "gap record %0d..%0d, GAP_FIRST/LAST %0d..%0d",
+                r.first,
+                r.last,
+                range_first[0],
+                range_last[0]
+            );
+          void'(range_first.pop_front());
+          void'(range_last.pop_front());
+          exp_stale = stale_expected.pop_front();
+          gen_rec++;
+          if (r.count != (gen_rec & 8'hFF))
+            $fatal(1, "gap record generation %0d, expected %0d", r.count, gen_rec & 8'hFF);
+          if (r.reason < GC_PASSED || r.reason > GC_BAD) $fatal(1, "gap cause %0d", r.reason);
+          if (r.last < r.first || r.last - r.first > 100000)
+            $fatal(1, "gap range %0d..%0d", r.first, r.last);
+          for (int m = r.first; m <= r.last; m++) begin
+            if (r.reason == GC_BAD) begin
+              in_bad[m] = 1;
+            end else begin
+              if (good_seen.exists(m)) $fatal(1, "gap reports delivered message %0d", m);
+              in_gap[m] = 1;
+            end
+          end
+          stale_pending = exp_stale ? r.count : -1;
+        end else if (r.kind == EV_STALE) begin
+          if (stale_pending < 0 || r.count != stale_pending)
+            $fatal(1, "unexpected stale record at %0d", cyc);
+          stale_pending = -1;
+        end else if (r.kind == EV_DEAD) begin
+          if (r.reason != GC_BEHIND) $fatal(1, "dead record reason %0d", r.reason);
+        end else begin
+          $fatal(1, "event kind %0d", r.kind);
+        end
+      end
+    end
+  end
+
+  // Every message below committed H was delivered from a good frame or
+  // reported in a gap, and every message of a bad frame was reported bad.
+  task automatic check_settled(input int first, input int last_excl);
+    if (next_seq_out != last_excl)
+      $fatal(1, "committed H %0d, expected %0d", next_seq_out, last_excl);
+    for (int m = first; m < last_excl; m++)
+      if (!good_seen.exists(m) && !in_gap.exists(m))
+        $fatal(1, "message %0d below H neither delivered nor reported", m);
+    foreach (bad_seen[m]) if (!in_bad.exists(m)) $fatal(1, "bad message %0d not reported", m);
+    if (range_first.size() != 0 || stale_pending >= 0)
+      $fatal(1, "reported range without its records");
+  endtask
 
   // --------------------------------------------------------------------------
   // Scenarios
@@ -407,6 +703,7 @@ module tb_arb;
       pk.count = $urandom_range(1, max_count);
       if (s + pk.count > first + total) pk.count = first + total - s;
       pk.delay = $urandom_range(0, 3);
+      pk.bad   = 0;
       q.push_back(pk);
       s += pk.count;
     end
@@ -429,6 +726,8 @@ module tb_arb;
   task automatic scenario_ab(input int total, input int late_line, input int offset,
                              input int loss);
     pkt_t q[$];
+    int from;
+    from = expected_next;
     packetize(q, base, total, 4);
     plan[0] = {};
     plan[1] = {};
@@ -444,33 +743,37 @@ module tb_arb;
     end
     if (plan[late_line].size() > 0) plan[late_line][0].delay += offset;
     // runts stop short of the count field
-    add_junk(plan[0], hdr_len == 16 ? 9 : (hdr_len == 12 ? 10 : 5));
-    add_junk(plan[1], hdr_len == 16 ? 9 : (hdr_len == 12 ? 10 : 5));
+    add_junk(plan[0], hdr_len == 16 ? 9 : (hdr_len == 12 ? 10 : 5), base);
+    add_junk(plan[1], hdr_len == 16 ? 9 : (hdr_len == 12 ? 10 : 5), base);
     run_plan(base + total);
     base += total;
     if (expected_next != base) begin
       $display("out %0d cur %0d order %b/%0d want %b rd %0d %0d rdv %b", dut.ab_out_state_q,
                dut.ab_cur_line_q, dut.ab_order_valid, dut.ab_order_line, dut.ab_rd_want,
                dut.g_line[0].u_line.rd_state_q, dut.g_line[1].u_line.rd_state_q, dut.ab_rd_valid);
-      $display("adv %b rdy %b send %b eof %b decided %b", ad_valid, ad_ready, dut.ab_send,
-               dut.ab_src_beat[BT_EOF], dut.ab_cur_decided_q);
-      $display("eb1 rp %0d slot %0d w0v %b w1v %b commit %0d wr %0d start %0d",
-               dut.g_line[1].u_line.u_ebuf.eb_rp_word_q, dut.g_line[1].u_line.u_ebuf.eb_rp_slot_q,
-               dut.g_line[1].u_line.u_ebuf.eb_w0_valid_q,
-               dut.g_line[1].u_line.u_ebuf.eb_w1_valid_q, dut.g_line[1].u_line.u_ebuf.eb_commit,
-               dut.g_line[1].u_line.u_ebuf.eb_wr_word_q, dut.g_line[1].u_line.rd_start_q);
+      $display("adv %b rdy %b send %b eof %b decided %b busy %b H %0d", ad_valid, ad_ready,
+               dut.ab_send, dut.ab_src_beat[BT_EOF], dut.ab_cur_decided_q, dut.ab_dec_busy_q,
+               dut.ab_next_q);
+      $display("hd %b seq %0d %0d ahead %b hold %b dup %b drop %b known %b dead %b vs %0d %0d",
+               dut.ab_hd_valid, dut.ab_hd_seq[31:0], dut.ab_hd_seq[63:32], dut.ab_ahead,
+               dut.ab_hold, dut.ab_dup, dut.ab_drop, dut.ab_hd_known, dead,
+               dut.g_line[0].u_line.vs_state_q, dut.g_line[1].u_line.vs_state_q);
       $fatal(1, "delivered up to %0d, expected %0d", expected_next, base);
     end
+    check_settled(from, base);
   endtask
 
-  // Runts and empty packets, which must deliver nothing.
-  task automatic add_junk(ref pkt_t q[$], input int runt_max);
+  // Runts and empty packets, which must deliver nothing. An empty packet has
+  // a good verdict, so its sequence number stays near H: a good frame's
+  // header is genuine, and a far one would move its line's position.
+  task automatic add_junk(ref pkt_t q[$], input int runt_max, input int near);
     for (int i = 0; i < q.size(); i++) begin
       if ($urandom_range(19) == 0) begin
         pkt_t pk;
-        pk.seq   = $urandom;
+        pk.seq   = near + $urandom_range(40) - 20;
         pk.count = $urandom_range(1) ? 0 : -$urandom_range(1, runt_max);
         pk.delay = $urandom_range(0, 3);
+        pk.bad   = 0;
         q.insert(i, pk);
         i++;
       end
@@ -479,33 +782,44 @@ module tb_arb;
 
   // Different packet boundaries on the two lines.
   task automatic scenario_overlap(input int total);
+    int from;
+    from = expected_next;
     packetize(plan[0], base, total, 5);
     packetize(plan[1], base, total, 3);
     run_plan(base + total);
     base += total;
     if (expected_next != base) $fatal(1, "delivered up to %0d, expected %0d", expected_next, base);
+    check_settled(from, base);
   endtask
 
-  // Both lines carry the same packets on a fixed schedule. The winning copy
-  // of each packet is its first arrival, and every one of its beats must
-  // leave in the next cycle with no abort in between. With lead 0 the other
-  // copy follows by 1 or 2 cycles. With lead 1 the other line is one packet
-  // behind and its duplicate starts 0 to 3 cycles before the winner's next
-  // packet. winner_line -1 picks the winning line per packet.
+  // --------------------------------------------------------------------------
+  // Scheduled packets
+  // --------------------------------------------------------------------------
+  // Packets placed at fixed cycles on each line, with their verdicts. A beat
+  // marked check must leave one cycle after it arrives.
   typedef struct {
     logic valid;
     logic [BT_W-1:0] beat;
     bit check;
   } slot_t;
 
+  typedef struct {
+    logic [7:0] tag;
+    bit good;
+  } slot_vd_t;
+
   slot_t line_slots[2][int];
+  slot_vd_t line_vds[2][int];
+  bit slot_good[2][int];
 
   task automatic place_packet(input int ln, input int start, input int seq, input int count,
-                              input bit check, output int finish);
+                              input bit check, output int finish, input bit good = 1,
+                              input int vd_delay = 3);
     byte unsigned p[$];
     int n;
     int words;
     int t = start;
+    slot_vd_t v;
     make_packet(p, seq, count);
     n = p.size();
     words = (n + 2 + 3) / 4;
@@ -525,27 +839,72 @@ module tb_arb;
       sl.beat[BT_SOF] = (w == 0);
       sl.beat[BT_EOF] = (w == words - 1);
       sl.beat[BT_TAG_LSB+:8] = line_tag[ln];
+      if (line_slots[ln].exists(t)) $fatal(1, "placed packets overlap on line %0d", ln);
       line_slots[ln][t] = sl;
+      if (w == 0) slot_good[ln][t] = good;
       t++;
     end
+    v.tag = line_tag[ln];
+    v.good = good;
+    line_vds[ln][t-1+vd_delay] = v;
     line_tag[ln] += 8'd2;
     finish = t;
   endtask
 
+  // Plays the placed packets from cycle -4 to last and clears them.
+  task automatic play_slots(input int last);
+    for (int t = -4; t <= last; t++) begin
+      @(negedge clk);
+      for (int ln = 0; ln < 2; ln++) begin
+        if (line_vds[ln].exists(t)) post_verdict(ln, line_vds[ln][t].tag, line_vds[ln][t].good, 0);
+        if (line_slots[ln].exists(t)) begin
+          if (line_slots[ln][t].beat[BT_SOF]) begin
+            line_tag[ln] = line_slots[ln][t].beat[BT_TAG_LSB+:8];
+            start_frame(ln, slot_good[ln][t]);
+          end
+          ln_valid[ln] = 1'b1;
+          ln_beat[ln*BT_W+:BT_W] = line_slots[ln][t].beat;
+          if (line_slots[ln][t].check) exp_cyc.push_back(cyc + 1);
+        end else begin
+          ln_valid[ln] = 1'b0;
+        end
+      end
+    end
+    @(negedge clk) ln_valid = 2'b00;
+    // tags continue after the last placed packet
+    for (int ln = 0; ln < 2; ln++) begin
+      if (line_slots[ln].size() > 0) line_tag[ln] += 8'd2;
+    end
+    line_slots[0].delete();
+    line_slots[1].delete();
+    line_vds[0].delete();
+    line_vds[1].delete();
+    slot_good[0].delete();
+    slot_good[1].delete();
+  endtask
+
+  // Both lines carry the same packets on a fixed schedule. The winning copy
+  // of each packet is its first arrival, and every one of its beats must
+  // leave in the next cycle with no abort in between. With lead 0 the other
+  // copy follows by 1 or 2 cycles. With lead 1 the other line is one packet
+  // behind and its duplicate starts 0 to 3 cycles before the winner's next
+  // packet. winner_line -1 picks the winning line per packet. miss_at drops
+  // line A's copy of that packet, and from then on line B leads.
   task automatic scenario_first_arrival(input int packets, input int lead, input int winner_line,
-                                        input bit both_lines = 1'b1);
+                                        input bit both_lines = 1'b1, input int miss_at = -1);
     int seqs[$];
     int counts[$];
     int winners[$];
     int s = base;
     int start = 0;
     int last = 0;
-    line_slots[0].delete();
-    line_slots[1].delete();
+    int from;
+    from = expected_next;
     for (int i = 0; i < packets; i++) begin
       seqs.push_back(s);
       counts.push_back($urandom_range(1, 4));
       winners.push_back(winner_line < 0 ? $urandom_range(1) : winner_line);
+      if (miss_at >= 0 && i >= miss_at) winners[i] = 1;
       s += counts[i];
     end
     // the first packet comes from the line that is in step
@@ -556,8 +915,12 @@ module tb_arb;
       int finish_win = start;
       int finish_lose = start;
       w = winners[i<packets?i : packets-1];
-      if (i < packets) place_packet(w, start, seqs[i], counts[i], 1'b1, finish_win);
-      if (i >= lead && both_lines) begin
+      if (i < packets) begin
+        // line A's lost copy would have led by 2 cycles
+        if (i == miss_at) place_packet(w, start + 2, seqs[i], counts[i], 1'b1, finish_win);
+        else place_packet(w, start, seqs[i], counts[i], 1'b1, finish_win);
+      end
+      if (i >= lead && both_lines && !(i - lead == miss_at)) begin
         int offset = (lead == 0) ? $urandom_range(1, 2) : -$urandom_range(0, 3);
         int k = i - lead;
         int lose = 1 - winners[k];
@@ -569,19 +932,7 @@ module tb_arb;
 
     stall_percent = 0;
     check_latency = 1;
-    for (int t = -4; t <= last; t++) begin
-      @(negedge clk);
-      for (int ln = 0; ln < 2; ln++) begin
-        if (line_slots[ln].exists(t)) begin
-          ln_valid[ln] = 1'b1;
-          ln_beat[ln*BT_W+:BT_W] = line_slots[ln][t].beat;
-          if (line_slots[ln][t].check) exp_cyc.push_back(cyc + 1);
-        end else begin
-          ln_valid[ln] = 1'b0;
-        end
-      end
-    end
-    @(negedge clk) ln_valid = 2'b00;
+    play_slots(last + 8);
     repeat (20) @(posedge clk);
     check_latency = 0;
     base = s;
@@ -593,6 +944,392 @@ module tb_arb;
           base,
           exp_cyc.size()
       );
+    check_settled(from, base);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Directed cases
+  // --------------------------------------------------------------------------
+  localparam int SPACE = 14;
+
+  // Places one packet on a line at time t and moves t past it.
+  task automatic put(input int ln, inout int t, input int seq, input int count, input bit good = 1,
+                     input int vd_delay = 3);
+    int finish;
+    place_packet(ln, t, seq, count, 1'b0, finish, good, vd_delay);
+    t = finish + SPACE;
+  endtask
+
+  task automatic drain();
+    int last_count;
+    last_count = -1;
+    while (last_count != packets_out) begin
+      last_count = packets_out;
+      repeat (300) @(posedge clk);
+    end
+  endtask
+
+  task automatic host_clear(input logic [31:0] value);
+    @(negedge clk);
+    clear_valid = 1'b1;
+    clear = value;
+    @(negedge clk);
+    clear_valid = 1'b0;
+    clear = '0;
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic expect_event(input int idx, input int kind, input int reason, input int first,
+                              input int last, input int count);
+    if (ev_log.size() <= idx) $fatal(1, "event %0d missing (%0d logged)", idx, ev_log.size());
+    if (ev_log[idx].kind != kind || ev_log[idx].reason != reason ||
+        (first >= 0 && ev_log[idx].first != first) || (last >= 0 && ev_log[idx].last != last) ||
+        (count >= 0 && ev_log[idx].count != count))
+      $fatal(
+          1,
+          "event %0d is kind %0d reason %0d %0d..%0d count %0d, expected %0d %0d %0d..%0d %0d",
+          idx,
+          ev_log[idx].kind,
+          ev_log[idx].reason,
+          ev_log[idx].first,
+          ev_log[idx].last,
+          ev_log[idx].count,
+          kind,
+          reason,
+          first,
+          last,
+          count
+      );
+  endtask
+
+  // Clears stale with the current generation so a case starts clean.
+  task automatic clean_start();
+    if (stale) host_clear(32'h100 | stale_gen);
+    if (stale) $fatal(1, "CLEAR with the current generation left the feed stale");
+    ev_log = {};
+  endtask
+
+  // Line A loses packet 2, line B supplies it, line A later sends it again.
+  task automatic case_b_fills_gap();
+    int ta = 0;
+    int tb = 5;
+    int s = base;
+    int dups_before;
+    int from;
+    clean_start();
+    from = expected_next;
+    dups_before = dups;
+    for (int i = 0; i < 6; i++) begin
+      if (i != 2) put(0, ta, s + 2 * i, 2);
+      put(1, tb, s + 2 * i, 2);
+      if (i == 4) put(0, ta, s + 4, 2);
+    end
+    play_slots(ta > tb ? ta : tb);
+    drain();
+    base = s + 12;
+    check_settled(from, base);
+    if (ev_log.size() != 0 || stale) $fatal(1, "gap reported for a hole that line B filled");
+    if (dups - dups_before != 6) $fatal(1, "%0d duplicates, expected 6", dups - dups_before);
+  endtask
+
+  // Packet 2 is lost on both lines. Line B passes the hole, so H moves to
+  // packet 3. CLEAR with an old generation is ignored.
+  task automatic case_lost_on_both();
+    int ta = 0;
+    int tb = 4;
+    int s = base;
+    int g;
+    int from;
+    clean_start();
+    from = expected_next;
+    g = stale_gen;
+    for (int i = 0; i < 5; i++) begin
+      if (i != 2) begin
+        put(0, ta, s + 3 * i, 3);
+        put(1, tb, s + 3 * i, 3);
+      end
+    end
+    play_slots(ta > tb ? ta : tb);
+    drain();
+    expect_event(0, EV_GAP, GC_PASSED, s + 6, s + 8, (g + 1) & 255);
+    expect_event(1, EV_STALE, GC_PASSED, -1, -1, (g + 1) & 255);
+    if (ev_log.size() != 2 || !stale || stale_gen != GEN_W'(g + 1) || gap_first != s + 6 ||
+        gap_last != s + 8)
+      $fatal(
+          1,
+          "lost packet: stale %b generation %0d range %0d..%0d",
+          stale,
+          stale_gen,
+          gap_first,
+          gap_last
+      );
+    host_clear(32'h100 | ((g) & 255));
+    if (!stale) $fatal(1, "CLEAR with an old generation cleared stale");
+
+    // a second cause while stale: no stale record, and the generation it
+    // replaced no longer clears
+    ev_log = {};
+    s = s + 15;
+    ta = 0;
+    tb = 4;
+    put(0, ta, s, 2);
+    put(1, tb, s, 2);
+    put(0, ta, s + 4, 2);
+    put(1, tb, s + 4, 2);
+    play_slots(ta > tb ? ta : tb);
+    drain();
+    expect_event(0, EV_GAP, GC_PASSED, s + 2, s + 3, (g + 2) & 255);
+    if (ev_log.size() != 1) $fatal(1, "stale record for a feed already stale");
+    host_clear(32'h100 | ((g + 1) & 255));
+    if (!stale) $fatal(1, "CLEAR naming the generation before the last cause cleared stale");
+    host_clear(32'h100 | ((g + 2) & 255));
+    if (stale) $fatal(1, "CLEAR with the current generation left the feed stale");
+    base = s + 6;
+    check_settled(from, base);
+  endtask
+
+  // Line B stays silent. Line A holds a packet past a hole that the timer
+  // closes after HOLE_TIMEOUT cycles. B's late copy is then a duplicate.
+  task automatic case_hole_timeout();
+    int ta = 0;
+    int tb = 0;
+    int s = base;
+    int tag_held;
+    int from;
+    clean_start();
+    from = expected_next;
+    hole_timeout = 300;
+    put(0, ta, s, 2);
+    put(1, tb, s, 2);
+    put(0, ta, s + 2, 2);
+    put(1, tb, s + 2, 2);
+    tag_held = line_tag[0];
+    put(0, ta, s + 6, 2);
+    play_slots(ta + 10);
+    drain();
+    expect_event(0, EV_GAP, GC_TIMEOUT, s + 4, s + 5, -1);
+    if (gap_cyc.size() == 0 || gap_cyc[$] < vd_cyc[0][tag_held] + 300 ||
+        gap_cyc[$] > vd_cyc[0][tag_held] + 304)
+      $fatal(
+          1,
+          "timeout gap at %0d, verdict of the held packet at %0d",
+          gap_cyc[$],
+          vd_cyc[0][tag_held]
+      );
+
+    // B's copy of the lost packet comes after the gap
+    ta = 0;
+    tb = 0;
+    put(1, tb, s + 4, 2);
+    put(1, tb, s + 6, 2);
+    play_slots(tb);
+    drain();
+    hole_timeout = 0;
+    base = s + 8;
+    check_settled(from, base);
+    if (good_seen.exists(s + 4)) $fatal(1, "message of a reported gap delivered");
+  endtask
+
+  // Line A fills its buffer with packets past a hole, which is then a gap.
+  task automatic case_buffer_full();
+    int ta = 0;
+    int tb = 0;
+    int s = base;
+    int from;
+    clean_start();
+    from = expected_next;
+    put(0, ta, s, 1);
+    put(1, tb, s, 1);
+    for (int i = 2; i < 34; i++) put(0, ta, s + i, 1);
+    play_slots(ta + 10);
+    drain();
+    expect_event(0, EV_GAP, GC_FULL, s + 1, s + 1, -1);
+    base = s + 34;
+    // B catches up with copies of what A sent
+    tb   = 0;
+    put(1, tb, s + 1, 33);
+    play_slots(tb);
+    drain();
+    check_settled(from, base);
+  endtask
+
+  // Line B goes silent until it is 4,096 messages behind and dead. A hole
+  // is then a gap at once, B's packets are dropped, and CLEAR returns B.
+  task automatic case_dead_line();
+    int ta = 0;
+    int tb = 0;
+    int s = base;
+    int dups_before;
+    int out_before;
+    int from;
+    clean_start();
+    from = expected_next;
+    put(0, ta, s, 4);
+    put(1, tb, s, 4);
+    play_slots(ta);
+    drain();
+    // B's position is now s + 4
+    ta = 0;
+    for (int i = 0; i < 257; i++) put(0, ta, s + 4 + 16 * i, 16);
+    play_slots(ta);
+    drain();
+    if (dead != 2'b10) $fatal(1, "dead lines %b, expected line B only", dead);
+    expect_event(0, EV_DEAD, GC_BEHIND, s + 4 + 4096, -1, -1);
+    if (ev_log[0].line != 1) $fatal(1, "dead record for line %0d", ev_log[0].line);
+    s  = s + 4 + 16 * 257;
+
+    // hole with B dead: gap at once on A's verdict
+    ta = 0;
+    put(0, ta, s + 2, 2);
+    play_slots(ta);
+    drain();
+    expect_event(1, EV_GAP, GC_DEAD, s, s + 1, -1);
+    expect_event(2, EV_STALE, GC_DEAD, -1, -1, -1);
+
+    // B's packets are dropped while it is dead
+    dups_before = dups;
+    out_before = packets_out;
+    tb = 0;
+    put(1, tb, s + 4, 2);
+    play_slots(tb);
+    drain();
+    if (dups != dups_before || packets_out != out_before || next_seq_out != s + 4)
+      $fatal(1, "dead line's packet was taken");
+
+    // CLEAR bit 17 returns B at committed H
+    host_clear(32'h2_0000);
+    if (dead != 2'b00) $fatal(1, "line B still dead after CLEAR");
+    ta = 0;
+    tb = 3;
+    for (int i = 0; i < 4; i++) begin
+      put(0, ta, s + 4 + 2 * i, 2);
+      put(1, tb, s + 4 + 2 * i, 2);
+    end
+    play_slots(ta > tb ? ta : tb);
+    drain();
+    if (ev_log.size() != 3 || dead != 2'b00) $fatal(1, "events after the line returned");
+    base = s + 12;
+    check_settled(from, base);
+  endtask
+
+  // Line A's copy of packet 1 is decoded and fails. H goes back, the range
+  // is reported bad, and line B's copy repairs it.
+  task automatic case_bad_after_decode();
+    int ta = 0;
+    int tb = 4;
+    int s = base;
+    int from;
+    int bad_before;
+    clean_start();
+    from = expected_next;
+    bad_before = bad_delivered;
+    for (int i = 0; i < 4; i++) begin
+      put(0, ta, s + 3 * i, 3, i != 1);
+      put(1, tb, s + 3 * i, 3);
+    end
+    play_slots(ta > tb ? ta : tb);
+    drain();
+    expect_event(0, EV_GAP, GC_BAD, s + 3, s + 5, -1);
+    expect_event(1, EV_STALE, GC_BAD, -1, -1, -1);
+    if (ev_log.size() != 2 || bad_delivered - bad_before != 3)
+      $fatal(
+          1,
+          "bad decode: %0d events, %0d bad messages decoded",
+          ev_log.size(),
+          bad_delivered - bad_before
+      );
+    base = s + 12;
+    check_settled(from, base);
+  endtask
+
+  // Line A loses packet 1 and holds packet 2, whose verdict is bad. It is
+  // discarded, so no hole opens and the timer closes nothing.
+  task automatic case_held_bad();
+    int ta = 0;
+    int tb = 150;
+    int s = base;
+    int from;
+    clean_start();
+    from = expected_next;
+    hole_timeout = 20;
+    put(0, ta, s, 2);
+    put(0, ta, s + 4, 2, 1'b0);
+    for (int i = 0; i < 3; i++) put(1, tb, s + 2 * i, 2);
+    play_slots(tb);
+    drain();
+    hole_timeout = 0;
+    if (ev_log.size() != 0) $fatal(1, "held bad packet caused a gap");
+    base = s + 6;
+    check_settled(from, base);
+  endtask
+
+  // A held packet whose verdict is late never causes a gap, even with a
+  // short timer. The gap follows its good verdict.
+  task automatic case_held_pending();
+    int ta = 0;
+    int tb = 0;
+    int s = base;
+    int tag_held;
+    int from;
+    clean_start();
+    from = expected_next;
+    hole_timeout = 5;
+    put(0, ta, s, 2);
+    put(1, tb, s, 2);
+    tag_held = line_tag[0];
+    put(0, ta, s + 4, 2, 1'b1, 300);
+    play_slots(ta + 320);
+    drain();
+    hole_timeout = 0;
+    expect_event(0, EV_GAP, GC_TIMEOUT, s + 2, s + 3, -1);
+    if (gap_cyc[$] < vd_cyc[0][tag_held] + 5)
+      $fatal(
+          1, "gap at %0d before the held packet's verdict at %0d", gap_cyc[$], vd_cyc[0][tag_held]
+      );
+    base = s + 6;
+    check_settled(from, base);
+  endtask
+
+  // Seeded random run: drops on each line, packets swapped on their line,
+  // bad verdicts on both lines, stalls and a hole timer. The last packets
+  // reach both lines so that H ends at the last message.
+  task automatic case_random(input int total);
+    pkt_t q[$];
+    int from;
+    clean_start();
+    from = expected_next;
+    hole_timeout = 400;
+    packetize(q, base, total, 4);
+    plan[0] = {};
+    plan[1] = {};
+    foreach (q[i]) begin
+      for (int ln = 0; ln < 2; ln++) begin
+        pkt_t pk;
+        pk = q[i];
+        pk.bad = (i < q.size() - 3) && ($urandom_range(99) < 6);
+        if (i >= q.size() - 3 || $urandom_range(99) >= 12) plan[ln].push_back(pk);
+      end
+    end
+    for (int ln = 0; ln < 2; ln++) begin
+      for (int i = 0; i + 4 < plan[ln].size(); i++) begin
+        if ($urandom_range(99) < 5) begin
+          pkt_t t;
+          t = plan[ln][i];
+          plan[ln][i] = plan[ln][i+1];
+          plan[ln][i+1] = t;
+          i++;
+        end
+      end
+    end
+    plan[1][0].delay += $urandom_range(0, 60);
+    // a line that holds packets behind a long hole may fill its buffer
+    allow_overflow = 1;
+    run_plan(base + total);
+    drain();
+    allow_overflow = 0;
+    hole_timeout   = 0;
+    base += total;
+    check_settled(from, base);
   endtask
 
   initial begin
@@ -627,6 +1364,14 @@ module tb_arb;
     scenario_first_arrival(5, 0, 1, 1'b0);
     scenario_first_arrival(20, 0, 0);
 
+    // line A leads and misses one packet, line B's copy is the first
+    // arrival and B leads from then on
+    gap_percent = 0;
+    scenario_first_arrival(20, 0, 0, 1'b1, 8);
+    scenario_first_arrival(20, 0, 0, 1'b1, 1);
+    gap_percent = 15;
+    scenario_first_arrival(20, 0, 0, 1'b1, 10);
+
     // a runt without a whole header is dropped and is no duplicate
     begin
       pkt_t pk;
@@ -639,6 +1384,7 @@ module tb_arb;
       pk.seq = $urandom;
       pk.count = -9;
       pk.delay = 0;
+      pk.bad = 0;
       plan[0].push_back(pk);
       pk.count = -2;
       plan[0].push_back(pk);
@@ -725,12 +1471,49 @@ module tb_arb;
       else scenario_ab($urandom_range(50, 300), $urandom_range(1), $urandom_range(0, 100), 25);
     end
 
+    // gaps, stale state, dead lines and verdicts
+    set_layout(0);
+    stall_percent = 0;
+    gap_percent   = 0;
+    if (ev_log.size() != 0 || stale) $fatal(1, "gap reported while every packet reached a line");
+    $display("%0d case_b_fills_gap at %0d", cyc, base);
+    case_b_fills_gap();
+    $display("%0d case_lost_on_both at %0d", cyc, base);
+    case_lost_on_both();
+    $display("%0d case_hole_timeout at %0d", cyc, base);
+    case_hole_timeout();
+    $display("%0d case_buffer_full at %0d", cyc, base);
+    case_buffer_full();
+    $display("%0d case_bad_after_decode at %0d", cyc, base);
+    case_bad_after_decode();
+    $display("%0d case_held_bad at %0d", cyc, base);
+    case_held_bad();
+    $display("%0d case_held_pending at %0d", cyc, base);
+    case_held_pending();
+    gap_percent = 10;
+    stall_percent = 3;
+    stall_max = 4;
+    $display("%0d case_bad_after_decode at %0d", cyc, base);
+    case_bad_after_decode();
+    $display("%0d case_dead_line at %0d", cyc, base);
+    case_dead_line();
+
+    // random drops, swaps and bad verdicts on both lines
+    for (int i = 0; i < 4; i++) begin
+      stall_percent = $urandom_range(0, 10);
+      stall_max = $urandom_range(1, 8);
+      gap_percent = $urandom_range(0, 20);
+      $display("%0d case_random at %0d", cyc, base);
+      case_random($urandom_range(300, 600));
+    end
+
     // reset in mid-packet, next packet in the first cycle after release
     begin
       pkt_t pk;
       pk.seq = base;
       pk.count = 20;
       pk.delay = 0;
+      pk.bad = 0;
       stall_percent = 0;
       gap_percent = 0;
       plan[0].push_back(pk);
@@ -741,29 +1524,40 @@ module tb_arb;
       rst_n = 1'b0;
       wait (line_busy[0] == 0);
       @(negedge clk);
+      vd_sched[0] = {};
+      vd_sched[1] = {};
+      frames[0] = {};
+      frames[1] = {};
       in_packet = 0;
       expected_next = 0;
       base = 0;
+      good_seen.delete();
+      bad_seen.delete();
+      in_gap.delete();
+      in_bad.delete();
       release_reset = 1;
       scenario_ab(100, 1, 5, 10);
     end
 
     if (dups == 0 || aborted == 0 || skipped_msgs == 0 || holds == 0 || fallbacks == 0 ||
-        replays == 0)
+        replays == 0 || bad_delivered == 0 || gap_pulses < 10)
       $fatal(
           1,
-          "scenario coverage: dups %0d aborted %0d skipped %0d holds %0d fallbacks %0d replays %0d",
+          "scenario coverage: dups %0d aborted %0d skipped %0d holds %0d fallbacks %0d replays %0d bad %0d gaps %0d",
           dups,
           aborted,
           skipped_msgs,
           holds,
           fallbacks,
-          replays
+          replays,
+          bad_delivered,
+          gap_pulses
       );
     if (next_seq_out != base) $fatal(1, "next_seq_o %0d, expected %0d", next_seq_out, base);
     $display(
-        "PASS tb_arb messages=%0d packets=%0d aborted=%0d dups=%0d skipped=%0d holds=%0d replays=%0d overflows=%0d",
-        delivered, packets_out, aborted, dups, skipped_msgs, holds, replays, overflows);
+        "PASS tb_arb messages=%0d packets=%0d aborted=%0d dups=%0d skipped=%0d holds=%0d replays=%0d overflows=%0d bad=%0d gaps=%0d",
+        delivered, packets_out, aborted, dups, skipped_msgs, holds, replays, overflows,
+        bad_delivered, gap_pulses);
     $finish;
   end
 
