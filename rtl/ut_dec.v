@@ -29,7 +29,8 @@ module ut_dec #(
     me_o,
     msg_o,
     unknown_o,
-    trunc_o
+    trunc_o,
+    age_o
 );
 
   `include "ut_build.vh"
@@ -86,6 +87,7 @@ module ut_dec #(
   output reg msg_o;
   output reg unknown_o;
   output reg trunc_o;
+  output reg age_o;
 
   // --------------------------------------------------------------------------
   // State
@@ -107,13 +109,9 @@ module ut_dec #(
   reg dec_any_q;
   reg dec_more_q;
   reg dec_defer_q;
-  reg [IS_W-1:0] dec_defer_is_q;
   reg [WINDOW_W-1:0] dec_hist_q;
-  reg [DESC_W-1:0] dec_row_desc_q;
-  reg [ENDS_W-1:0] dec_row_end_q;
-  reg [FIELDS-1:0] dec_row_book_last_q;
-  reg [FIELDS-1:0] dec_row_instr_q;
-  reg dec_row_has_book_q;
+  reg dec_ins_ok_q;
+  reg [END_W-1:0] dec_ins_end_q;
 
   // --------------------------------------------------------------------------
   // Layout tables
@@ -135,31 +133,37 @@ module ut_dec #(
   wire [FIELDS-1:0] dec_new_book_last;
   wire [FIELDS-1:0] dec_new_instr;
   wire dec_new_has_book;
+  wire dec_info_instr;
+  wire [END_W-1:0] dec_info_instr_end;
+  reg [TYPES-1:0] dec_onehot_s1;
 
   ut_dec_table #(
       .FEED(FEED)
   ) u_table (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg_req_i      (cfg_req_i),
-      .cfg_i          (cfg_i),
-      .cfg_ack_o      (cfg_ack_o),
-      .cfg_err_o      (cfg_err_o),
-      .cfg_rdata_o    (cfg_rdata_o),
-      .frame_o        (frame_o),
-      .seq_end_o      (dec_seq_end),
-      .cnt_end_o      (dec_cnt_end),
-      .len_end_o      (dec_len_end),
-      .lookup_byte_i  (ad_i[AD_DATA_LSB+:BT_DATA_W]),
-      .lookup_hit_o   (dec_lane_hit),
-      .lookup_slot_o  (dec_lane_slot),
-      .lookup_lowest_o(dec_lane_lowest),
-      .row_select_i   (dec_sel_onehot),
-      .row_desc_o     (dec_new_desc),
-      .row_end_o      (dec_new_end),
-      .row_book_last_o(dec_new_book_last),
-      .row_instr_o    (dec_new_instr),
-      .row_has_book_o (dec_new_has_book)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_req_i       (cfg_req_i),
+      .cfg_i           (cfg_i),
+      .cfg_ack_o       (cfg_ack_o),
+      .cfg_err_o       (cfg_err_o),
+      .cfg_rdata_o     (cfg_rdata_o),
+      .frame_o         (frame_o),
+      .seq_end_o       (dec_seq_end),
+      .cnt_end_o       (dec_cnt_end),
+      .len_end_o       (dec_len_end),
+      .lookup_byte_i   (ad_i[AD_DATA_LSB+:BT_DATA_W]),
+      .lookup_hit_o    (dec_lane_hit),
+      .lookup_slot_o   (dec_lane_slot),
+      .lookup_lowest_o (dec_lane_lowest),
+      .row_select_i    (dec_onehot_s1),
+      .row_desc_o      (dec_new_desc),
+      .row_end_o       (dec_new_end),
+      .row_book_last_o (dec_new_book_last),
+      .row_instr_o     (dec_new_instr),
+      .row_has_book_o  (dec_new_has_book),
+      .info_select_i   (dec_sel_onehot),
+      .info_instr_o    (dec_info_instr),
+      .info_instr_end_o(dec_info_instr_end)
   );
 
   wire [END_W-1:0] dec_hdr_len = frame_o[DF_HDR_LEN_LSB+:END_W];
@@ -183,6 +187,7 @@ module ut_dec #(
   wire [PORT_W-1:0] dec_in_port = ad_i[AD_PORT_LSB+:PORT_W];
   wire [TAG_W-1:0] dec_in_tag = ad_i[AD_TAG_LSB+:TAG_W];
   wire [STAMP_W-1:0] dec_in_stamp = ad_i[AD_STAMP_LSB+:STAMP_W];
+  wire [STAMP_W-1:0] dec_in_sof = ad_i[AD_SOF_LSB+:STAMP_W];
 
   // compact the valid lanes down to position 0
   reg [1:0] dec_first_lane;
@@ -265,23 +270,49 @@ module ut_dec #(
   reg [WINDOW_W-1:0] dec_window[0:LANES-1];
   reg [WINDOW_W-1:0] dec_seq_window;
   reg [WINDOW_W-1:0] dec_cnt_window;
-  reg [WINDOW_W-1:0] dec_lena_window;
 
   always @(*) begin
-    dec_seq_window  = {WINDOW_W{1'b0}};
-    dec_cnt_window  = {WINDOW_W{1'b0}};
-    dec_lena_window = {WINDOW_W{1'b0}};
+    dec_seq_window = {WINDOW_W{1'b0}};
+    dec_cnt_window = {WINDOW_W{1'b0}};
     for (i = 0; i < LANES; i = i + 1) begin
       dec_window[i] = dec_ext[(i+1)*BYTE_W+:WINDOW_W];
       if (dec_seq_done[i]) dec_seq_window = dec_seq_window | dec_window[i];
       if (dec_cnt_done[i]) dec_cnt_window = dec_cnt_window | dec_window[i];
-      if (dec_lena_done[i]) dec_lena_window = dec_lena_window | dec_window[i];
     end
   end
 
   wire [SEQ_W-1:0] dec_seq_value;
   wire [CNT_W-1:0] dec_cnt_value;
-  wire [OFF_W-1:0] dec_lena;
+  // The message length is assembled at every position in parallel with the
+  // boundary search, and the cut below four bytes is decided per position,
+  // so that neither waits for the position that holds the length.
+  wire [LANES*OFF_W-1:0] dec_len_pos;
+  reg [LANES-1:0] dec_len_short;
+  reg [OFF_W-1:0] dec_lena;
+  reg [OFF_W-1:0] dec_lenb;
+
+  genvar g;
+  generate
+    for (g = 0; g < LANES; g = g + 1) begin : g_len
+      ut_dec_value #(
+          .OUT_W(OFF_W)
+      ) u_len_value (
+          .window_i(dec_ext[(g+1)*BYTE_W+:WINDOW_W]),
+          .wm1_i   (dec_len_wm1),
+          .big_i   (dec_len_big),
+          .signed_i(1'b0),
+          .value_o (dec_len_pos[g*OFF_W+:OFF_W])
+      );
+    end
+  endgenerate
+
+  always @(*) begin
+    dec_lena = {OFF_W{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      dec_len_short[i] = (dec_len_pos[i*OFF_W+MIN_LEN_BITS+:OFF_W-MIN_LEN_BITS] == 0);
+      if (dec_lena_done[i]) dec_lena = dec_lena | dec_len_pos[i*OFF_W+:OFF_W];
+    end
+  end
 
   ut_dec_value #(
       .OUT_W(SEQ_W)
@@ -303,15 +334,6 @@ module ut_dec #(
       .value_o (dec_cnt_value)
   );
 
-  ut_dec_value #(
-      .OUT_W(OFF_W)
-  ) u_lena_value (
-      .window_i(dec_lena_window),
-      .wm1_i   (dec_len_wm1),
-      .big_i   (dec_len_big),
-      .signed_i(1'b0),
-      .value_o (dec_lena)
-  );
 
   wire dec_seq_here = |dec_seq_done;
   wire dec_cnt_here = |dec_cnt_done;
@@ -319,7 +341,7 @@ module ut_dec #(
   wire [SEQ_W-1:0] dec_seq_start = dec_seq_here ? dec_seq_value : dec_hdr_seq_q;
   wire [CNT_W-1:0] dec_count = dec_cnt_here ? dec_cnt_value : dec_count_q;
   // lengths below four bytes cut the packet
-  wire dec_trunc_a = dec_lena_here && (dec_lena[OFF_W-1:MIN_LEN_BITS] == 0);
+  wire dec_trunc_a = |(dec_lena_done & dec_len_short);
   wire [OFF_W-1:0] dec_len_a = dec_len_known_q ? dec_len_q : dec_lena;
 
   // --------------------------------------------------------------------------
@@ -357,36 +379,24 @@ module ut_dec #(
   reg [LANES-1:0] dec_lenb_done;
   reg [OFF_W-1:0] dec_boff[0:LANES-1];
   reg [POS_W-1:0] dec_b_count;
-  reg [WINDOW_W-1:0] dec_lenb_window;
 
   always @(*) begin
     dec_b_count = {POS_W{1'b0}};
-    dec_lenb_window = {WINDOW_W{1'b0}};
+    dec_lenb = {OFF_W{1'b0}};
     for (i = 0; i < LANES; i = i + 1) begin
       dec_in_b[i] = dec_after_end[i] && dec_next_ok;
       dec_boff[i] = {{OFF_W - POS_W{1'b0}}, dec_b_count};
       dec_b_type[i] = dec_in_b[i] && (dec_boff[i] == {{OFF_W - END_W{1'b0}}, dec_type_off});
       dec_lenb_done[i] = dec_in_b[i] && (dec_boff[i] == {{OFF_W - END_W{1'b0}}, dec_len_end});
-      if (dec_lenb_done[i]) dec_lenb_window = dec_lenb_window | dec_window[i];
+      if (dec_lenb_done[i]) dec_lenb = dec_lenb | dec_len_pos[i*OFF_W+:OFF_W];
       if (dec_in_b[i]) dec_b_count = dec_b_count + 3'd1;
     end
   end
 
-  wire [OFF_W-1:0] dec_lenb;
-
-  ut_dec_value #(
-      .OUT_W(OFF_W)
-  ) u_lenb_value (
-      .window_i(dec_lenb_window),
-      .wm1_i   (dec_len_wm1),
-      .big_i   (dec_len_big),
-      .signed_i(1'b0),
-      .value_o (dec_lenb)
-  );
 
   wire dec_b_exists = |dec_in_b;
   wire dec_lenb_here = |dec_lenb_done;
-  wire dec_trunc_b = dec_lenb_here && (dec_lenb[OFF_W-1:MIN_LEN_BITS] == 0);
+  wire dec_trunc_b = |(dec_lenb_done & dec_len_short);
 
   // --------------------------------------------------------------------------
   // Type lookup
@@ -432,158 +442,48 @@ module ut_dec #(
       (dec_in_eop && (dec_a_hdr || dec_a_msg) && !(dec_a_item_end && !dec_next_ok));
 
   // --------------------------------------------------------------------------
-  // Field match per position
+  // Field lanes handed to stage 2
   // --------------------------------------------------------------------------
   reg [LANES-1:0] dec_cut_a;
   reg dec_seen_cut;
-  reg [DESC_W-1:0] dec_pos_desc;
-  reg [ENDS_W-1:0] dec_pos_end;
-  reg [FIELDS-1:0] dec_pos_book_last;
-  reg [FIELDS-1:0] dec_pos_instr;
-  reg dec_pos_has_book;
-  reg [OFF_W-1:0] dec_pos_off;
-  reg [LANES-1:0] dec_fl_here;
-  reg [LANES*FIDX_W-1:0] dec_fl_idx;
-  reg [LANES*DT_FIELD_W-1:0] dec_fl_fd;
-  reg [LANES-1:0] dec_fl_book_last;
-  reg [LANES-1:0] dec_fl_instr;
-  reg [LANES-1:0] dec_fl_has_book;
+  reg [LANES-1:0] dec_fl_live;
+  reg [LANES-1:0] dec_new_row;
+  reg [LANES*OFF_W-1:0] dec_pos_off;
   reg [LANES*MSGID_W-1:0] dec_fl_id;
-  reg dec_fl_live;
-  reg dec_fl_match;
-  reg [DT_FIELD_W-1:0] dec_fd;
-  integer k;
 
   always @(*) begin
     dec_seen_cut = 1'b0;
-    dec_fl_here = {LANES{1'b0}};
-    dec_fl_idx = {LANES * FIDX_W{1'b0}};
-    dec_fl_fd = {LANES * DT_FIELD_W{1'b0}};
-    dec_fl_book_last = {LANES{1'b0}};
-    dec_fl_instr = {LANES{1'b0}};
-    dec_fl_has_book = {LANES{1'b0}};
-    dec_fl_id = {LANES * MSGID_W{1'b0}};
     for (i = 0; i < LANES; i = i + 1) begin
       dec_seen_cut = dec_seen_cut || (dec_trunc_a && dec_lena_done[i]);
       dec_cut_a[i] = dec_seen_cut;
-      if (dec_in_b[i] || dec_a_type_here) begin
-        dec_pos_desc = dec_new_desc;
-        dec_pos_end = dec_new_end;
-        dec_pos_book_last = dec_new_book_last;
-        dec_pos_instr = dec_new_instr;
-        dec_pos_has_book = dec_new_has_book;
-      end else begin
-        dec_pos_desc = dec_row_desc_q;
-        dec_pos_end = dec_row_end_q;
-        dec_pos_book_last = dec_row_book_last_q;
-        dec_pos_instr = dec_row_instr_q;
-        dec_pos_has_book = dec_row_has_book_q;
-      end
-      dec_pos_off = dec_in_b[i] ? dec_boff[i] : dec_moff[i];
-      dec_fl_live = dec_in_b[i] ? dec_b_mh : (dec_in_a[i] && dec_a_msg && dec_a_dlv && !dec_cut_a[i]);
+      dec_new_row[i] = dec_in_b[i] || dec_a_type_here;
+      dec_pos_off[i*OFF_W+:OFF_W] = dec_in_b[i] ? dec_boff[i] : dec_moff[i];
+      dec_fl_live[i] = dec_in_b[i] ? dec_b_mh :
+          (dec_in_a[i] && dec_a_msg && dec_a_dlv && !dec_cut_a[i]);
       dec_fl_id[i*MSGID_W+:MSGID_W] = dec_in_b[i] ? dec_next_id_q : dec_a_id;
-      dec_fl_has_book[i] = dec_pos_has_book;
-      // Fields of a type never overlap, so at most one matches and the
-      // selection is a plain OR.
-      for (k = 0; k < FIELDS; k = k + 1) begin
-        dec_fd = dec_pos_desc[k*DT_FIELD_W+:DT_FIELD_W];
-        dec_fl_match = dec_fd[FD_ENABLE] &&
-            (dec_pos_off == {{OFF_W - END_W{1'b0}}, dec_pos_end[k*END_W+:END_W]}) &&
-            (dec_pos_off >= {{OFF_W - END_W{1'b0}}, dec_type_off});
-        dec_fl_here[i] = dec_fl_here[i] | (dec_fl_live && dec_fl_match);
-        dec_fl_idx[i*FIDX_W+:FIDX_W] = dec_fl_idx[i*FIDX_W+:FIDX_W] |
-            ({FIDX_W{dec_fl_match}} & k[FIDX_W-1:0]);
-        dec_fl_fd[i*DT_FIELD_W+:DT_FIELD_W] = dec_fl_fd[i*DT_FIELD_W+:DT_FIELD_W] |
-            ({DT_FIELD_W{dec_fl_match}} & dec_fd);
-        dec_fl_book_last[i] = dec_fl_book_last[i] | (dec_fl_match & dec_pos_book_last[k]);
-        dec_fl_instr[i] = dec_fl_instr[i] | (dec_fl_match & dec_pos_instr[k]);
-      end
     end
   end
 
   // --------------------------------------------------------------------------
-  // Field values
+  // Strobe collision
   // --------------------------------------------------------------------------
-  wire [LANES*VALUE_W-1:0] dec_fl_value;
-
-  genvar g;
-  generate
-    for (g = 0; g < LANES; g = g + 1) begin : g_value
-      ut_dec_value #(
-          .OUT_W(VALUE_W)
-      ) u_value (
-          .window_i(dec_ext[(g+1)*BYTE_W+:WINDOW_W]),
-          .wm1_i   (dec_fl_fd[g*DT_FIELD_W+FD_WM1_LSB+:WM1_W]),
-          .big_i   (dec_fl_fd[g*DT_FIELD_W+FD_BE]),
-          .signed_i(dec_fl_fd[g*DT_FIELD_W+FD_SIGNED]),
-          .value_o (dec_fl_value[g*VALUE_W+:VALUE_W])
-      );
-    end
-  endgenerate
-
-  // --------------------------------------------------------------------------
-  // Field records and lane packing
-  // --------------------------------------------------------------------------
-  reg [FL_W-1:0] dec_rec;
-  reg [LANES*FL_W-1:0] dec_fl_lanes;
-  reg [LANES-1:0] dec_fl_lane_valid;
-  reg [POS_W-1:0] dec_rank;
-
+  // Two strobes leave one beat only when the instrument of the current message
+  // and that of the next one both complete in it. The next message's type is
+  // then in this beat and the current one's was taken earlier, so the small
+  // per-type instrument end decides it a stage ahead of the field match.
+  wire dec_info_ok = dec_info_instr && (dec_info_instr_end >= dec_type_off);
+  reg  dec_is_a_pred;
   always @(*) begin
-    dec_fl_lanes = {LANES * FL_W{1'b0}};
-    dec_fl_lane_valid = {LANES{1'b0}};
-    dec_rank = {POS_W{1'b0}};
+    dec_is_a_pred = 1'b0;
     for (i = 0; i < LANES; i = i + 1) begin
-      dec_rec = {FL_W{1'b0}};
-      dec_rec[FL_ID_LSB+:MSGID_W] = dec_fl_id[i*MSGID_W+:MSGID_W];
-      dec_rec[FL_IDX_LSB+:FIDX_W] = dec_fl_idx[i*FIDX_W+:FIDX_W];
-      dec_rec[FL_ROLE_LSB+:ROLE_W] = dec_fl_fd[i*DT_FIELD_W+FD_ROLE_LSB+:ROLE_W];
-      dec_rec[FL_VALUE_LSB+:VALUE_W] = dec_fl_value[i*VALUE_W+:VALUE_W];
-      dec_rec[FL_STAMP_LSB+:STAMP_W] = dec_in_stamp;
-      dec_rec[FL_BOOK_LAST] = dec_fl_book_last[i];
-      if (dec_fl_here[i]) begin
-        dec_fl_lanes[dec_rank*FL_W+:FL_W] = dec_rec;
-        dec_fl_lane_valid[dec_rank[1:0]] = 1'b1;
-        dec_rank = dec_rank + 3'd1;
+      if (dec_in_a[i] && (dec_moff[i] == {{OFF_W - END_W{1'b0}}, dec_ins_end_q})) begin
+        dec_is_a_pred = 1'b1;
       end
     end
   end
-
-  // --------------------------------------------------------------------------
-  // Instrument strobes
-  // --------------------------------------------------------------------------
-  reg [IS_W-1:0] dec_is_a;
-  reg [IS_W-1:0] dec_is_b;
-  reg dec_is_a_here;
-  reg dec_is_b_here;
-  reg [IS_W-1:0] dec_is_rec;
-  reg [VALUE_W-1:0] dec_is_value;
-
-  always @(*) begin
-    dec_is_a = {IS_W{1'b0}};
-    dec_is_b = {IS_W{1'b0}};
-    dec_is_a_here = 1'b0;
-    dec_is_b_here = 1'b0;
-    for (i = 0; i < LANES; i = i + 1) begin
-      dec_is_value = dec_fl_value[i*VALUE_W+:VALUE_W];
-      dec_is_rec = {IS_W{1'b0}};
-      dec_is_rec[IS_ID_LSB+:MSGID_W] = dec_fl_id[i*MSGID_W+:MSGID_W];
-      dec_is_rec[IS_INSTR_LSB+:INSTR_W] = dec_is_value[INSTR_W-1:0];
-      // the instrument count is a power of two in every build
-      dec_is_rec[IS_IN_RANGE] = (dec_is_value[VALUE_W-1:INSTR_BITS] == 0);
-      dec_is_rec[IS_BOOK_LAST] = !dec_fl_has_book[i];
-      dec_is_rec[IS_STAMP_LSB+:STAMP_W] = dec_in_stamp;
-      if (dec_fl_here[i] && dec_fl_instr[i]) begin
-        if (dec_in_b[i]) begin
-          dec_is_b = dec_is_rec;
-          dec_is_b_here = 1'b1;
-        end else begin
-          dec_is_a = dec_is_rec;
-          dec_is_a_here = 1'b1;
-        end
-      end
-    end
-  end
+  wire dec_is_b_pred = dec_b_mh && dec_info_ok &&
+      ({{END_W - POS_W{1'b0}}, dec_b_count} > dec_info_instr_end);
+  wire dec_collide = dec_a_msg && dec_a_dlv_q && dec_ins_ok_q && dec_is_a_pred && dec_is_b_pred;
 
   // --------------------------------------------------------------------------
   // Message header record
@@ -605,6 +505,7 @@ module ut_dec #(
     dec_mh_rec[MH_AGE_OK] = dec_age_ok;
     dec_mh_rec[MH_PKT_FIRST] = !dec_a_any;
     dec_mh_rec[MH_STAMP_LSB+:STAMP_W] = dec_in_stamp;
+    dec_mh_rec[MH_SOF_LSB+:STAMP_W] = dec_in_sof;
   end
 
   reg [ME_W-1:0] dec_me_rec;
@@ -634,9 +535,9 @@ module ut_dec #(
 
   wire [CNT_W-1:0] dec_next_idx_upd = dec_a_item_end ? (dec_a_next_idx + 16'd1) : dec_a_next_idx;
 
-  wire dec_defer_next = dec_take && dec_is_a_here && dec_is_b_here;
+  wire dec_defer_next = dec_take && dec_collide;
 
-  // Ready is low in reset and in the cycle that sends a deferred strobe.
+  // Ready is low in reset and for one cycle after a beat with two strobes.
   assign ad_ready_o = rst_n && !dec_defer_q;
 
   // --------------------------------------------------------------------------
@@ -661,9 +562,15 @@ module ut_dec #(
       dec_any_q <= 1'b0;
       dec_more_q <= 1'b0;
       dec_defer_q <= 1'b0;
+      dec_ins_ok_q <= 1'b0;
+      dec_ins_end_q <= {END_W{1'b0}};
       idle_o <= 1'b1;
     end else begin
       dec_defer_q <= dec_defer_next;
+      if (dec_take && (dec_a_type_here || dec_b_type_here)) begin
+        dec_ins_ok_q  <= dec_info_ok;
+        dec_ins_end_q <= dec_info_instr_end;
+      end
       if (dec_take) begin
         dec_kind_q <= dec_kind_next;
         dec_next_idx_q <= dec_next_idx_upd;
@@ -698,8 +605,8 @@ module ut_dec #(
           end
         end
       end
-      idle_o <= dec_take ? ((dec_kind_next == KIND_IDLE) && !dec_defer_next) :
-          ((dec_kind_q == KIND_IDLE) && !dec_defer_next);
+      // stage 2 still holds the beat taken now, and a deferred strobe after it
+      idle_o <= !dec_take && (dec_kind_q == KIND_IDLE) && !dec_defer_q;
     end
   end
 
@@ -709,22 +616,237 @@ module ut_dec #(
   always @(posedge clk) begin
     if (dec_take) begin
       dec_hist_q <= dec_ext[{1'b0, dec_n, 3'b000}+:WINDOW_W];
-      if (dec_a_type_here || dec_b_type_here) begin
-        dec_row_desc_q <= dec_new_desc;
-        dec_row_end_q <= dec_new_end;
-        dec_row_book_last_q <= dec_new_book_last;
-        dec_row_instr_q <= dec_new_instr;
-        dec_row_has_book_q <= dec_new_has_book;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 1 register
+  // --------------------------------------------------------------------------
+  reg dec_type_here_s1;
+  reg [LANES-1:0] dec_fl_live_s1;
+  reg dec_mh_valid_s1;
+  reg dec_me_valid_s1;
+  reg dec_msg_s1;
+  reg dec_unknown_s1;
+  reg dec_trunc_s1;
+  reg dec_defer_s2;
+  reg [EXT_W-1:BYTE_W] dec_ext_s1;
+  reg [LANES-1:0] dec_new_row_s1;
+  reg [LANES-1:0] dec_in_b_s1;
+  reg [LANES*OFF_W-1:0] dec_pos_off_s1;
+  reg [LANES*MSGID_W-1:0] dec_fl_id_s1;
+  reg [STAMP_W-1:0] dec_stamp_s1;
+  reg [MH_W-1:0] dec_mh_s1;
+  reg [ME_W-1:0] dec_me_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_type_here_s1 <= 1'b0;
+      dec_fl_live_s1 <= {LANES{1'b0}};
+      dec_mh_valid_s1 <= 1'b0;
+      dec_me_valid_s1 <= 1'b0;
+      dec_msg_s1 <= 1'b0;
+      dec_unknown_s1 <= 1'b0;
+      dec_trunc_s1 <= 1'b0;
+      dec_defer_s2 <= 1'b0;
+    end else begin
+      dec_type_here_s1 <= dec_take && (dec_a_type_here || dec_b_type_here);
+      dec_fl_live_s1 <= dec_take ? dec_fl_live : {LANES{1'b0}};
+      dec_mh_valid_s1 <= dec_take && dec_mh;
+      dec_me_valid_s1 <= dec_take && (dec_me_ok || dec_me_bad);
+      dec_msg_s1 <= dec_take && dec_me_ok;
+      dec_unknown_s1 <= dec_take && (dec_a_unknown || dec_b_unknown);
+      dec_trunc_s1 <= dec_take && dec_trunc;
+      dec_defer_s2 <= dec_defer_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    dec_onehot_s1 <= dec_sel_onehot;
+    dec_ext_s1 <= dec_ext[EXT_W-1:BYTE_W];
+    dec_new_row_s1 <= dec_new_row;
+    dec_in_b_s1 <= dec_in_b;
+    dec_pos_off_s1 <= dec_pos_off;
+    dec_fl_id_s1 <= dec_fl_id;
+    dec_stamp_s1 <= dec_in_stamp;
+    dec_mh_s1 <= dec_mh_rec;
+    dec_me_s1 <= dec_me_rec;
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 2 row of the current type
+  // --------------------------------------------------------------------------
+  reg [DESC_W-1:0] dec_row_desc_q;
+  reg [ENDS_W-1:0] dec_row_end_q;
+  reg [FIELDS-1:0] dec_row_book_last_q;
+  reg [FIELDS-1:0] dec_row_instr_q;
+  reg dec_row_has_book_q;
+  reg [IS_W-1:0] dec_defer_is_q;
+
+  always @(posedge clk) begin
+    if (dec_type_here_s1) begin
+      dec_row_desc_q <= dec_new_desc;
+      dec_row_end_q <= dec_new_end;
+      dec_row_book_last_q <= dec_new_book_last;
+      dec_row_instr_q <= dec_new_instr;
+      dec_row_has_book_q <= dec_new_has_book;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Field match per position
+  // --------------------------------------------------------------------------
+  reg [DESC_W-1:0] dec_pos_desc;
+  reg [ENDS_W-1:0] dec_pos_end;
+  reg [FIELDS-1:0] dec_pos_book_last;
+  reg [FIELDS-1:0] dec_pos_instr;
+  reg dec_pos_has_book;
+  reg [OFF_W-1:0] dec_off;
+  reg [LANES-1:0] dec_fl_here;
+  reg [LANES*FIDX_W-1:0] dec_fl_idx;
+  reg [LANES*DT_FIELD_W-1:0] dec_fl_fd;
+  reg [LANES-1:0] dec_fl_book_last;
+  reg [LANES-1:0] dec_fl_instr;
+  reg [LANES-1:0] dec_fl_has_book;
+  reg dec_fl_match;
+  reg [DT_FIELD_W-1:0] dec_fd;
+  integer k;
+
+  always @(*) begin
+    dec_fl_here = {LANES{1'b0}};
+    dec_fl_idx = {LANES * FIDX_W{1'b0}};
+    dec_fl_fd = {LANES * DT_FIELD_W{1'b0}};
+    dec_fl_book_last = {LANES{1'b0}};
+    dec_fl_instr = {LANES{1'b0}};
+    dec_fl_has_book = {LANES{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      if (dec_new_row_s1[i]) begin
+        dec_pos_desc = dec_new_desc;
+        dec_pos_end = dec_new_end;
+        dec_pos_book_last = dec_new_book_last;
+        dec_pos_instr = dec_new_instr;
+        dec_pos_has_book = dec_new_has_book;
+      end else begin
+        dec_pos_desc = dec_row_desc_q;
+        dec_pos_end = dec_row_end_q;
+        dec_pos_book_last = dec_row_book_last_q;
+        dec_pos_instr = dec_row_instr_q;
+        dec_pos_has_book = dec_row_has_book_q;
+      end
+      dec_off = dec_pos_off_s1[i*OFF_W+:OFF_W];
+      dec_fl_has_book[i] = dec_pos_has_book;
+      // Fields of a type never overlap, so at most one matches and the
+      // selection is a plain OR.
+      for (k = 0; k < FIELDS; k = k + 1) begin
+        dec_fd = dec_pos_desc[k*DT_FIELD_W+:DT_FIELD_W];
+        dec_fl_match = dec_fd[FD_ENABLE] &&
+            (dec_off == {{OFF_W - END_W{1'b0}}, dec_pos_end[k*END_W+:END_W]}) &&
+            (dec_off >= {{OFF_W - END_W{1'b0}}, dec_type_off});
+        dec_fl_here[i] = dec_fl_here[i] | (dec_fl_live_s1[i] && dec_fl_match);
+        dec_fl_idx[i*FIDX_W+:FIDX_W] = dec_fl_idx[i*FIDX_W+:FIDX_W] |
+            ({FIDX_W{dec_fl_match}} & k[FIDX_W-1:0]);
+        dec_fl_fd[i*DT_FIELD_W+:DT_FIELD_W] = dec_fl_fd[i*DT_FIELD_W+:DT_FIELD_W] |
+            ({DT_FIELD_W{dec_fl_match}} & dec_fd);
+        dec_fl_book_last[i] = dec_fl_book_last[i] | (dec_fl_match & dec_pos_book_last[k]);
+        dec_fl_instr[i] = dec_fl_instr[i] | (dec_fl_match & dec_pos_instr[k]);
       end
     end
-    if (dec_defer_next) begin
-      dec_defer_is_q <= dec_is_b;
+  end
+
+  // --------------------------------------------------------------------------
+  // Field values
+  // --------------------------------------------------------------------------
+  wire [LANES*VALUE_W-1:0] dec_fl_value;
+
+  generate
+    for (g = 0; g < LANES; g = g + 1) begin : g_value
+      ut_dec_value #(
+          .OUT_W(VALUE_W)
+      ) u_value (
+          .window_i(dec_ext_s1[(g+1)*BYTE_W+:WINDOW_W]),
+          .wm1_i   (dec_fl_fd[g*DT_FIELD_W+FD_WM1_LSB+:WM1_W]),
+          .big_i   (dec_fl_fd[g*DT_FIELD_W+FD_BE]),
+          .signed_i(dec_fl_fd[g*DT_FIELD_W+FD_SIGNED]),
+          .value_o (dec_fl_value[g*VALUE_W+:VALUE_W])
+      );
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Field records and lane packing
+  // --------------------------------------------------------------------------
+  reg [FL_W-1:0] dec_rec;
+  reg [LANES*FL_W-1:0] dec_fl_lanes;
+  reg [LANES-1:0] dec_fl_lane_valid;
+  reg [POS_W-1:0] dec_rank;
+
+  always @(*) begin
+    dec_fl_lanes = {LANES * FL_W{1'b0}};
+    dec_fl_lane_valid = {LANES{1'b0}};
+    dec_rank = {POS_W{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      dec_rec = {FL_W{1'b0}};
+      dec_rec[FL_ID_LSB+:MSGID_W] = dec_fl_id_s1[i*MSGID_W+:MSGID_W];
+      dec_rec[FL_IDX_LSB+:FIDX_W] = dec_fl_idx[i*FIDX_W+:FIDX_W];
+      dec_rec[FL_ROLE_LSB+:ROLE_W] = dec_fl_fd[i*DT_FIELD_W+FD_ROLE_LSB+:ROLE_W];
+      dec_rec[FL_VALUE_LSB+:VALUE_W] = dec_fl_value[i*VALUE_W+:VALUE_W];
+      dec_rec[FL_STAMP_LSB+:STAMP_W] = dec_stamp_s1;
+      dec_rec[FL_BOOK_LAST] = dec_fl_book_last[i];
+      if (dec_fl_here[i]) begin
+        dec_fl_lanes[dec_rank*FL_W+:FL_W] = dec_rec;
+        dec_fl_lane_valid[dec_rank[1:0]] = 1'b1;
+        dec_rank = dec_rank + 3'd1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Instrument strobes
+  // --------------------------------------------------------------------------
+  reg [IS_W-1:0] dec_is_a;
+  reg [IS_W-1:0] dec_is_b;
+  reg dec_is_a_here;
+  reg dec_is_b_here;
+  reg [IS_W-1:0] dec_is_rec;
+  reg [VALUE_W-1:0] dec_is_value;
+
+  always @(*) begin
+    dec_is_a = {IS_W{1'b0}};
+    dec_is_b = {IS_W{1'b0}};
+    dec_is_a_here = 1'b0;
+    dec_is_b_here = 1'b0;
+    for (i = 0; i < LANES; i = i + 1) begin
+      dec_is_value = dec_fl_value[i*VALUE_W+:VALUE_W];
+      dec_is_rec = {IS_W{1'b0}};
+      dec_is_rec[IS_ID_LSB+:MSGID_W] = dec_fl_id_s1[i*MSGID_W+:MSGID_W];
+      dec_is_rec[IS_INSTR_LSB+:INSTR_W] = dec_is_value[INSTR_W-1:0];
+      // the instrument count is a power of two in every build
+      dec_is_rec[IS_IN_RANGE] = (dec_is_value[VALUE_W-1:INSTR_BITS] == 0);
+      dec_is_rec[IS_BOOK_LAST] = !dec_fl_has_book[i];
+      dec_is_rec[IS_STAMP_LSB+:STAMP_W] = dec_stamp_s1;
+      if (dec_fl_here[i] && dec_fl_instr[i]) begin
+        if (dec_in_b_s1[i]) begin
+          dec_is_b = dec_is_rec;
+          dec_is_b_here = 1'b1;
+        end else begin
+          dec_is_a = dec_is_rec;
+          dec_is_a_here = 1'b1;
+        end
+      end
     end
   end
 
   // --------------------------------------------------------------------------
   // Output records
   // --------------------------------------------------------------------------
+  wire dec_is_both = dec_is_a_here && dec_is_b_here;
+
+  always @(posedge clk) begin
+    if (dec_is_both) begin
+      dec_defer_is_q <= dec_is_b;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mh_valid_o <= 1'b0;
@@ -734,22 +856,24 @@ module ut_dec #(
       msg_o <= 1'b0;
       unknown_o <= 1'b0;
       trunc_o <= 1'b0;
+      age_o <= 1'b0;
     end else begin
-      mh_valid_o <= dec_take && dec_mh;
-      is_valid_o <= dec_defer_q || (dec_take && (dec_is_a_here || dec_is_b_here));
-      fl_valid_o <= dec_take ? dec_fl_lane_valid : {LANES{1'b0}};
-      me_valid_o <= dec_take && (dec_me_ok || dec_me_bad);
-      msg_o <= dec_take && dec_me_ok;
-      unknown_o <= dec_take && (dec_a_unknown || dec_b_unknown);
-      trunc_o <= dec_take && dec_trunc;
+      mh_valid_o <= dec_mh_valid_s1;
+      is_valid_o <= dec_defer_s2 || dec_is_a_here || dec_is_b_here;
+      fl_valid_o <= dec_fl_lane_valid;
+      me_valid_o <= dec_me_valid_s1;
+      msg_o <= dec_msg_s1;
+      unknown_o <= dec_unknown_s1;
+      trunc_o <= dec_trunc_s1;
+      age_o <= dec_mh_valid_s1 && !dec_mh_s1[MH_AGE_OK];
     end
   end
 
   always @(posedge clk) begin
-    mh_o <= dec_mh_rec;
+    mh_o <= dec_mh_s1;
     fl_o <= dec_fl_lanes;
-    me_o <= dec_me_rec;
-    if (dec_defer_q) begin
+    me_o <= dec_me_s1;
+    if (dec_defer_s2) begin
       is_o <= dec_defer_is_q;
     end else begin
       is_o <= dec_is_a_here ? dec_is_a : dec_is_b;

@@ -25,7 +25,10 @@ module ut_dec_table #(
     row_end_o,
     row_book_last_o,
     row_instr_o,
-    row_has_book_o
+    row_has_book_o,
+    info_select_i,
+    info_instr_o,
+    info_instr_end_o
 );
 
   `include "ut_build.vh"
@@ -71,6 +74,9 @@ module ut_dec_table #(
   output reg [FIELDS-1:0] row_book_last_o;
   output reg [FIELDS-1:0] row_instr_o;
   output reg row_has_book_o;
+  input wire [TYPES-1:0] info_select_i;
+  output reg info_instr_o;
+  output reg [END_W-1:0] info_instr_end_o;
 
   // --------------------------------------------------------------------------
   // Request decode
@@ -95,6 +101,7 @@ module ut_dec_table #(
   reg [FIELDS-1:0] dec_calc_book;
   reg [FIELDS-1:0] dec_calc_instr;
   reg dec_calc_instr_seen;
+  reg [END_W-1:0] dec_calc_instr_end;
   reg [DT_FIELD_W-1:0] dec_calc_fd;
   integer k;
 
@@ -103,6 +110,7 @@ module ut_dec_table #(
     dec_calc_book = {FIELDS{1'b0}};
     dec_calc_instr = {FIELDS{1'b0}};
     dec_calc_instr_seen = 1'b0;
+    dec_calc_instr_end = {END_W{1'b0}};
     dec_calc_fd = {DT_FIELD_W{1'b0}};
     for (k = 0; k < FIELDS; k = k + 1) begin
       dec_calc_fd = dec_cfg_data[DT_FIELD_LSB+k*DT_FIELD_W+:DT_FIELD_W];
@@ -113,6 +121,7 @@ module ut_dec_table #(
           !dec_calc_instr_seen) begin
         dec_calc_instr[k]   = 1'b1;
         dec_calc_instr_seen = 1'b1;
+        dec_calc_instr_end  = dec_calc_end[k*END_W+:END_W];
       end
     end
   end
@@ -120,11 +129,13 @@ module ut_dec_table #(
   reg [FIELDS*END_W-1:0] dec_calc_end_q;
   reg [FIELDS-1:0] dec_calc_book_q;
   reg [FIELDS-1:0] dec_calc_instr_q;
+  reg [END_W-1:0] dec_calc_instr_end_q;
 
   always @(posedge clk) begin
-    dec_calc_end_q   <= dec_calc_end;
-    dec_calc_book_q  <= dec_calc_book;
-    dec_calc_instr_q <= dec_calc_instr;
+    dec_calc_end_q       <= dec_calc_end;
+    dec_calc_book_q      <= dec_calc_book;
+    dec_calc_instr_q     <= dec_calc_instr;
+    dec_calc_instr_end_q <= dec_calc_instr_end;
   end
 
   // Pairwise compares instead of a max search keep the last book field to one
@@ -215,6 +226,8 @@ module ut_dec_table #(
   wire [TYPES*FIELDS-1:0] dec_book_last_flat;
   wire [TYPES*FIELDS-1:0] dec_instr_flat;
   wire [TYPES-1:0] dec_has_book_flat;
+  wire [TYPES-1:0] dec_has_instr_flat;
+  wire [TYPES*END_W-1:0] dec_instr_end_flat;
 
   genvar s;
   generate
@@ -224,6 +237,8 @@ module ut_dec_table #(
       reg [FIELDS-1:0] dec_book_last_q;
       reg [FIELDS-1:0] dec_instr_q;
       reg dec_has_book_q;
+      reg dec_has_instr_q;
+      reg [END_W-1:0] dec_instr_end_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -232,12 +247,16 @@ module ut_dec_table #(
           dec_book_last_q <= {FIELDS{1'b0}};
           dec_instr_q <= {FIELDS{1'b0}};
           dec_has_book_q <= 1'b0;
+          dec_has_instr_q <= 1'b0;
+          dec_instr_end_q <= {END_W{1'b0}};
         end else if (dec_type_load && (dec_cfg_slot == s)) begin
           dec_type_q <= dec_cfg_data[DT_W-1:0];
           dec_end_q <= dec_calc_end_q;
           dec_book_last_q <= dec_load_book_last;
           dec_instr_q <= dec_calc_instr_q;
           dec_has_book_q <= |dec_calc_book_q;
+          dec_has_instr_q <= |dec_calc_instr_q;
+          dec_instr_end_q <= dec_calc_instr_end_q;
         end
       end
 
@@ -246,6 +265,8 @@ module ut_dec_table #(
       assign dec_book_last_flat[s*FIELDS+:FIELDS] = dec_book_last_q;
       assign dec_instr_flat[s*FIELDS+:FIELDS] = dec_instr_q;
       assign dec_has_book_flat[s] = dec_has_book_q;
+      assign dec_has_instr_flat[s] = dec_has_instr_q;
+      assign dec_instr_end_flat[s*END_W+:END_W] = dec_instr_end_q;
     end
   endgenerate
 
@@ -311,6 +332,19 @@ module ut_dec_table #(
           dec_book_last_flat[t*FIELDS+:FIELDS]);
       row_instr_o = row_instr_o | ({FIELDS{row_select_i[t]}} & dec_instr_flat[t*FIELDS+:FIELDS]);
       row_has_book_o = row_has_book_o | (row_select_i[t] & dec_has_book_flat[t]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Instrument field of the selected type
+  // --------------------------------------------------------------------------
+  always @(*) begin
+    info_instr_o = 1'b0;
+    info_instr_end_o = {END_W{1'b0}};
+    for (t = 0; t < TYPES; t = t + 1) begin
+      info_instr_o = info_instr_o | (info_select_i[t] & dec_has_instr_flat[t]);
+      info_instr_end_o = info_instr_end_o | ({END_W{info_select_i[t]}} &
+          dec_instr_end_flat[t*END_W+:END_W]);
     end
   end
 

@@ -27,8 +27,11 @@ module ut_dec_chk #(
     msg_o,
     unknown_o,
     trunc_o,
+    age_o,
     dec_kind_q,
-    dec_defer_q
+    dec_defer_q,
+    dec_is_a_here,
+    dec_is_b_here
 );
 
   `include "ut_build.vh"
@@ -56,8 +59,11 @@ module ut_dec_chk #(
   input logic msg_o;
   input logic unknown_o;
   input logic trunc_o;
+  input logic age_o;
   input logic [1:0] dec_kind_q;
   input logic dec_defer_q;
+  input logic dec_is_a_here;
+  input logic dec_is_b_here;
 
   localparam logic [1:0] KIND_IDLE = 2'd0;
 
@@ -68,10 +74,12 @@ module ut_dec_chk #(
   wire chk_take = ad_valid_i && ad_ready_o;
   logic [AD_W-1:0] chk_ad_q;
   logic chk_take_q;
+  logic chk_take_q2;
   logic chk_cfg_mine_q;
   always_ff @(posedge clk) begin
     chk_ad_q <= ad_i;
     chk_take_q <= chk_take;
+    chk_take_q2 <= chk_take_q;
     chk_cfg_mine_q <= cfg_req_i && (cfg_i[CFG_UNIT_LSB+:5] == CFG_UNIT_DEC + 5'(FEED_ID));
   end
 
@@ -102,6 +110,15 @@ module ut_dec_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       fl_valid_o inside {4'b0000, 4'b0001, 4'b0011, 4'b0111, 4'b1111});
 
+  a_age_with_header :
+  assert property (@(posedge clk) disable iff (!rst_n) age_o |-> mh_valid_o && !mh_o[MH_AGE_OK]);
+
+  // The strobe collision is predicted in stage 1 and must match the field
+  // match of stage 2, which runs while the prediction holds ready low.
+  a_collision_predicted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dec_is_a_here && dec_is_b_here) == dec_defer_q);
+
   a_msg_with_good_end :
   assert property (@(posedge clk) disable iff (!rst_n) msg_o |-> me_valid_o && me_o[ME_OK]);
 
@@ -117,7 +134,7 @@ module ut_dec_chk #(
   a_no_output_in_reset :
   assert property (@(posedge clk)
       !rst_n && chk_in_reset_q |-> !ad_ready_o && !mh_valid_o && !is_valid_o && fl_valid_o == '0 && !me_valid_o &&
-                 !msg_o && !unknown_o && !trunc_o);
+                 !msg_o && !unknown_o && !trunc_o && !age_o);
 
   // --------------------------------------------------------------------------
   // Message identifiers
@@ -176,24 +193,34 @@ module ut_dec_chk #(
   // --------------------------------------------------------------------------
   // Packet events
   // --------------------------------------------------------------------------
+  // The start of a packet is lined up with the records of its first beat,
+  // which leave two cycles after the beat is taken.
   logic chk_trunc_seen_q;
+  logic chk_sop_q;
+  logic chk_sop_q2;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_trunc_seen_q <= 1'b0;
-    end else if (chk_take && ad_i[AD_SOP]) begin
-      chk_trunc_seen_q <= 1'b0;
-    end else if (trunc_o) begin
-      chk_trunc_seen_q <= 1'b1;
+      chk_sop_q <= 1'b0;
+      chk_sop_q2 <= 1'b0;
+    end else begin
+      chk_sop_q  <= chk_take && ad_i[AD_SOP];
+      chk_sop_q2 <= chk_sop_q;
+      if (chk_sop_q2) begin
+        chk_trunc_seen_q <= trunc_o;
+      end else if (trunc_o) begin
+        chk_trunc_seen_q <= 1'b1;
+      end
     end
   end
 
   a_trunc_once :
-  assert property (@(posedge clk) disable iff (!rst_n) trunc_o |-> !chk_trunc_seen_q);
+  assert property (@(posedge clk) disable iff (!rst_n) trunc_o && !chk_sop_q2 |-> !chk_trunc_seen_q);
 
   a_mh_needs_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
       mh_valid_o || fl_valid_o != '0 || me_valid_o || unknown_o || trunc_o |->
-          chk_take_q);
+          chk_take_q2);
 
   // --------------------------------------------------------------------------
   // Configuration bus

@@ -51,6 +51,7 @@ module tb_dec;
   logic msg_o;
   logic unknown_o;
   logic trunc_o;
+  logic age_o;
 
   ut_dec #(
       .FEED(0)
@@ -79,7 +80,8 @@ module tb_dec;
       .me_o       (me_o),
       .msg_o      (msg_o),
       .unknown_o  (unknown_o),
-      .trunc_o    (trunc_o)
+      .trunc_o    (trunc_o),
+      .age_o      (age_o)
   );
 
   // --------------------------------------------------------------------------
@@ -421,14 +423,21 @@ module tb_dec;
   int bm_unknown_serial;
   bit bm_trunc;
 
-  // expectations one and two cycles ahead
+  // Expectations one, two and three cycles ahead. The records of a beat
+  // leave the second stage two cycles after the beat is taken, while ready
+  // drops in the cycle after it.
   bit e1_mh, e1_is, e1_me, e1_msg, e1_unknown, e1_trunc, e1_stall;
   logic [MH_W-1:0] e1_mh_rec;
   logic [IS_W-1:0] e1_is_rec;
   logic [ME_W-1:0] e1_me_rec;
   logic [FL_W-1:0] e1_fl[$];
-  bit e2_is;
+  bit e2_mh, e2_is, e2_me, e2_msg, e2_unknown, e2_trunc;
+  logic [MH_W-1:0] e2_mh_rec;
   logic [IS_W-1:0] e2_is_rec;
+  logic [ME_W-1:0] e2_me_rec;
+  logic [FL_W-1:0] e2_fl[$];
+  bit e3_is;
+  logic [IS_W-1:0] e3_is_rec;
 
   // coverage of what the run exercised
   int cov_mh, cov_fl, cov_is, cov_is_deferred, cov_me_ok, cov_me_bad, cov_unknown, cov_trunc;
@@ -564,6 +573,7 @@ module tb_dec;
               bm_mh_rec[MH_AGE_OK] = (age_limit_i == 0) || (age <= int'(age_limit_i));
               bm_mh_rec[MH_PKT_FIRST] = !m_any;
               bm_mh_rec[MH_STAMP_LSB+:STAMP_W] = beat[AD_STAMP_LSB+:STAMP_W];
+              bm_mh_rec[MH_SOF_LSB+:STAMP_W] = beat[AD_SOF_LSB+:STAMP_W];
               if (!bm_mh_rec[MH_AGE_OK]) cov_age_bad++;
               m_id = m_next_id;
               m_next_id = (m_next_id + 1) % 8;
@@ -679,7 +689,14 @@ module tb_dec;
     e1_trunc = 0;
     e1_stall = 0;
     e1_fl.delete();
+    e2_mh = 0;
     e2_is = 0;
+    e2_me = 0;
+    e2_msg = 0;
+    e2_unknown = 0;
+    e2_trunc = 0;
+    e2_fl.delete();
+    e3_is = 0;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -710,7 +727,7 @@ module tb_dec;
       ad_i <= beat_q[0];
       model_reset();
       if (reset_seen && (ad_ready_o || mh_valid_o || is_valid_o || fl_valid_o != 0 || me_valid_o || msg_o ||
-          unknown_o || trunc_o))
+          unknown_o || trunc_o || age_o))
         $fatal(1, "tb_dec: output active in reset at cycle %0d", cycle);
     end else begin
       // outputs of the beat taken at the previous edge
@@ -718,6 +735,14 @@ module tb_dec;
         $fatal(1, "tb_dec: cycle %0d mh_valid %0d, expected %0d", cycle, mh_valid_o, e1_mh);
       if (e1_mh && mh_o !== e1_mh_rec)
         $fatal(1, "tb_dec: cycle %0d MH %h, expected %h", cycle, mh_o, e1_mh_rec);
+      if (age_o !== (e1_mh && !e1_mh_rec[MH_AGE_OK]))
+        $fatal(
+            1,
+            "tb_dec: cycle %0d age %0d, expected %0d",
+            cycle,
+            age_o,
+            e1_mh && !e1_mh_rec[MH_AGE_OK]
+        );
       if (is_valid_o !== e1_is)
         $fatal(1, "tb_dec: cycle %0d is_valid %0d, expected %0d", cycle, is_valid_o, e1_is);
       if (e1_is && is_o !== e1_is_rec)
@@ -765,37 +790,48 @@ module tb_dec;
         $fatal(1, "tb_dec: cycle %0d ad_ready %0d, expected %0d", cycle, ad_ready_o, !e1_stall);
 
       // advance expectations
-      e1_mh = 0;
-      e1_me = 0;
-      e1_msg = 0;
-      e1_unknown = 0;
-      e1_trunc = 0;
+      e1_mh = e2_mh;
+      e1_mh_rec = e2_mh_rec;
+      e1_me = e2_me;
+      e1_me_rec = e2_me_rec;
+      e1_msg = e2_msg;
+      e1_unknown = e2_unknown;
+      e1_trunc = e2_trunc;
       e1_stall = 0;
-      e1_fl.delete();
+      e1_fl = e2_fl;
       e1_is = e2_is;
       e1_is_rec = e2_is_rec;
-      e2_is = 0;
+      e2_mh = 0;
+      e2_me = 0;
+      e2_msg = 0;
+      e2_unknown = 0;
+      e2_trunc = 0;
+      e2_fl.delete();
+      e2_is = e3_is;
+      e2_is_rec = e3_is_rec;
+      e3_is = 0;
 
       // model the beat taken at this edge
       if (ad_valid_i && ad_ready_o) begin
         model_beat(ad_i);
         void'(beat_q.pop_front());
-        e1_mh = bm_mh;
-        e1_mh_rec = bm_mh_rec;
-        e1_me = bm_me;
-        e1_me_rec = bm_me_rec;
-        e1_msg = bm_msg;
-        e1_unknown = bm_unknown;
-        e1_trunc = bm_trunc;
-        foreach (bm_fl[q]) e1_fl.push_back(bm_fl[q]);
+        e2_mh = bm_mh;
+        e2_mh_rec = bm_mh_rec;
+        e2_me = bm_me;
+        e2_me_rec = bm_me_rec;
+        e2_msg = bm_msg;
+        e2_unknown = bm_unknown;
+        e2_trunc = bm_trunc;
+        foreach (bm_fl[q]) e2_fl.push_back(bm_fl[q]);
         if (bm_is.size() > 2) $fatal(1, "tb_dec: model produced more than two strobes in a beat");
         if (bm_is.size() >= 1) begin
-          e1_is = 1;
-          e1_is_rec = bm_is[0];
+          if (e2_is) $fatal(1, "tb_dec: model strobe meets a deferred strobe");
+          e2_is = 1;
+          e2_is_rec = bm_is[0];
         end
         if (bm_is.size() == 2) begin
-          e2_is = 1;
-          e2_is_rec = bm_is[1];
+          e3_is = 1;
+          e3_is_rec = bm_is[1];
           e1_stall = 1;
           cov_is_deferred++;
         end
@@ -858,6 +894,7 @@ module tb_dec;
     int stamp_back;
     logic [PORT_W-1:0] port = PORT_W'($urandom_range(1));
     logic [TAG_W-1:0] tag = TAG_W'($urandom);
+    logic [STAMP_W-1:0] sof = STAMP_W'($urandom);
     logic [AD_W-1:0] beat;
 
     // header
@@ -938,6 +975,7 @@ module tb_dec;
       beat[AD_PORT_LSB+:PORT_W] = port;
       beat[AD_TAG_LSB+:TAG_W] = tag;
       beat[AD_STAMP_LSB+:STAMP_W] = 16'(cycle + beat_q.size() - stamp_back);
+      beat[AD_SOF_LSB+:STAMP_W] = sof;
       first = 0;
       if (beat[AD_EOP] && $urandom_range(4) == 0) begin
         beat[AD_EOP] = 1'b0;
@@ -948,6 +986,7 @@ module tb_dec;
         beat[AD_PORT_LSB+:PORT_W] = port;
         beat[AD_TAG_LSB+:TAG_W] = tag;
         beat[AD_STAMP_LSB+:STAMP_W] = 16'(cycle + beat_q.size() - stamp_back);
+        beat[AD_SOF_LSB+:STAMP_W] = sof;
       end
       beat_q.push_back(beat);
     end
