@@ -9,7 +9,14 @@ module ut_time (
     adjust_valid_i,
     adjust_i,
     now_o,
-    stamp_o
+    stamp_o,
+    cfg_req_i,
+    cfg_i,
+    cfg_ack_o,
+    cfg_err_o,
+    cfg_rdata_o,
+    stx_valid_i,
+    stx_i
 );
 
   `include "ut_build.vh"
@@ -22,6 +29,13 @@ module ut_time (
   input wire [63:0] adjust_i;
   output wire [63:0] now_o;
   output reg [STAMP_W-1:0] stamp_o;
+  input wire cfg_req_i;
+  input wire [CFG_W-1:0] cfg_i;
+  output wire cfg_ack_o;
+  output wire cfg_err_o;
+  output wire [CFG_DATA_W-1:0] cfg_rdata_o;
+  input wire [UT_PORTS-1:0] stx_valid_i;
+  input wire [UT_PORTS*STX_W-1:0] stx_i;
 
   // ==========================================================================
   // Constants
@@ -132,5 +146,20 @@ module ut_time (
       stamp_o <= stamp_o + 1'b1;
     end
   end
+
+  // ==========================================================================
+  // Reaction histograms
+  // ==========================================================================
+  ut_time_hist u_hist (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg_req_i  (cfg_req_i),
+      .cfg_i      (cfg_i),
+      .cfg_ack_o  (cfg_ack_o),
+      .cfg_err_o  (cfg_err_o),
+      .cfg_rdata_o(cfg_rdata_o),
+      .stx_valid_i(stx_valid_i),
+      .stx_i      (stx_i)
+  );
 
 endmodule
