@@ -25,6 +25,13 @@ module ut_trg #(
     leg_rd_data_i,
     leg_stale_i,
     stale_i,
+    fr_sof_valid_i,
+    fr_sof_tag_i,
+    vd_valid_i,
+    vd_i,
+    leg_mh_valid_i,
+    leg_mh_i,
+    leg_dec_idle_i,
     bank_req_i,
     bank_o,
     row_base_i,
@@ -73,6 +80,13 @@ module ut_trg #(
   /* verilator lint_on UNUSEDSIGNAL */
   input wire leg_stale_i;
   input wire stale_i;
+  input wire [UT_FEED_PORTS-1:0] fr_sof_valid_i;
+  input wire [UT_FEED_PORTS*TAG_W-1:0] fr_sof_tag_i;
+  input wire [UT_PORTS-1:0] vd_valid_i;
+  input wire [UT_PORTS*VD_W-1:0] vd_i;
+  input wire leg_mh_valid_i;
+  input wire [MH_W-1:0] leg_mh_i;
+  input wire leg_dec_idle_i;
   input wire [UT_STRATS-1:0] bank_req_i;
   output wire [UT_STRATS-1:0] bank_o;
   input wire [UT_STRATS*ROW_W-1:0] row_base_i;
@@ -228,6 +242,9 @@ module ut_trg #(
   wire [SEQ_W-1:0] trg_seq_s6;
   wire [PORT_W-1:0] trg_port_s6;
   wire [TAG_W-1:0] trg_tag_s6;
+  wire [PORT_W-1:0] trg_port_s5;
+  wire [TAG_W-1:0] trg_tag_s5;
+  wire [STAMP_W-1:0] trg_sof_s6;
   wire trg_age_ok_s6;
   wire [UT_STRATS-1:0] trg_bank_s6;
   wire [FIELDS-1:0] trg_snap_valid_s6;
@@ -257,12 +274,15 @@ module ut_trg #(
       .live_o         (trg_live),
       .rd_id_i        (trg_id_s5),
       .cur_id_i       (trg_id_s6),
+      .rd_port_o      (trg_port_s5),
+      .rd_tag_o       (trg_tag_s5),
       .info_type_o    (trg_type_s6),
       .info_seq_o     (trg_seq_s6),
       .info_port_o    (trg_port_s6),
       .info_tag_o     (trg_tag_s6),
       .info_age_ok_o  (trg_age_ok_s6),
       .info_bank_o    (trg_bank_s6),
+      .info_sof_o     (trg_sof_s6),
       .snap_valid_o   (trg_snap_valid_s6),
       .snap_value_o   (trg_snap_value_s6),
       .snap_stamp_o   (trg_snap_stamp_s6),
@@ -271,6 +291,66 @@ module ut_trg #(
       .me_seen_o      (trg_me_seen),
       .bl_seen_o      (trg_bl_seen)
   );
+
+  // ---------------------------------------------------------------------------
+  // Stages 5 and 6: verdicts of the deciding and leg frames
+  // ---------------------------------------------------------------------------
+  wire trg_vsb_known_s6;
+  wire trg_vsb_bad_s6;
+  wire trg_leg_busy_s6;
+  wire [PORT_W-1:0] trg_leg_port_s6;
+  wire [TAG_W-1:0] trg_leg_tag_s6;
+  wire trg_vsb_leg_known_s6;
+  wire trg_vsb_leg_bad_s6;
+
+  ut_trg_vsb u_vsb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fr_sof_valid_i(fr_sof_valid_i),
+      .fr_sof_tag_i  (fr_sof_tag_i),
+      .vd_valid_i    (vd_valid_i),
+      .vd_i          (vd_i),
+      .own_port_i    (trg_port_s5),
+      .own_tag_i     (trg_tag_s5),
+      .leg_mh_valid_i(leg_mh_valid_i),
+      .leg_mh_i      (leg_mh_i),
+      .leg_dec_idle_i(leg_dec_idle_i),
+      .own_known_o   (trg_vsb_known_s6),
+      .own_bad_o     (trg_vsb_bad_s6),
+      .leg_busy_o    (trg_leg_busy_s6),
+      .leg_port_o    (trg_leg_port_s6),
+      .leg_tag_o     (trg_leg_tag_s6),
+      .leg_known_o   (trg_vsb_leg_known_s6),
+      .leg_bad_o     (trg_vsb_leg_bad_s6)
+  );
+
+  wire trg_own_hit_s6;
+  wire trg_own_hit_bad_s6;
+  wire trg_leg_hit_s6;
+  wire trg_leg_hit_bad_s6;
+
+  ut_trg_snoop u_own_snoop (
+      .vd_valid_i(vd_valid_i),
+      .vd_i      (vd_i),
+      .port_i    (trg_port_s6),
+      .tag_i     (trg_tag_s6),
+      .hit_o     (trg_own_hit_s6),
+      .bad_o     (trg_own_hit_bad_s6)
+  );
+
+  ut_trg_snoop u_leg_snoop (
+      .vd_valid_i(vd_valid_i),
+      .vd_i      (vd_i),
+      .port_i    (trg_leg_port_s6),
+      .tag_i     (trg_leg_tag_s6),
+      .hit_o     (trg_leg_hit_s6),
+      .bad_o     (trg_leg_hit_bad_s6)
+  );
+
+  wire trg_vd_known_s6 = trg_vsb_known_s6 || trg_own_hit_s6;
+  wire trg_vd_bad_s6 = trg_vsb_known_s6 ? trg_vsb_bad_s6 : trg_own_hit_bad_s6;
+  wire trg_leg_known_s6 = trg_vsb_leg_known_s6 || trg_leg_hit_s6;
+  wire trg_leg_bad_s6 = trg_vsb_leg_known_s6 ? trg_vsb_leg_bad_s6 : trg_leg_hit_bad_s6;
 
   // ---------------------------------------------------------------------------
   // Stage 6: mid before the message and leg data
@@ -300,6 +380,7 @@ module ut_trg #(
   wire [UT_WAYS-1:0] trg_ev_valid_s8;
   wire [UT_WAYS-1:0] trg_ev_fire_s8;
   wire [UT_WAYS-1:0] trg_ev_leg_miss_s8;
+  wire [UT_WAYS-1:0] trg_ev_leg_used_s8;
   wire [UT_WAYS*MSGID_W-1:0] trg_ev_id_s8;
   wire [UT_WAYS*STRAT_W-1:0] trg_ev_strat_s8;
   wire [UT_WAYS*ORD_W-1:0] trg_ev_ord_s8;
@@ -326,6 +407,9 @@ module ut_trg #(
           .msg_tag_i      (trg_tag_s6),
           .msg_mid_i      (trg_mid_s6),
           .msg_stamp_i    (trg_stamp_s6),
+          .msg_sof_i      (trg_sof_s6),
+          .msg_vd_known_i (trg_vd_known_s6),
+          .msg_vd_bad_i   (trg_vd_bad_s6),
           .snap_valid_i   (trg_snap_valid_s6),
           .snap_value_i   (trg_snap_value_s6),
           .snap_stamp_i   (trg_snap_stamp_s6),
@@ -334,7 +418,13 @@ module ut_trg #(
           .pair_valid_i   (trg_pair_valid_s6),
           .pair_instr_i   (trg_pair_instr_s6),
           .leg_i          (trg_leg_s6),
-          .leg_stale_i    (leg_stale_i),
+          .leg_busy_i     (trg_leg_busy_s6),
+          .leg_port_i     (trg_leg_port_s6),
+          .leg_tag_i      (trg_leg_tag_s6),
+          .leg_known_i    (trg_leg_known_s6),
+          .leg_bad_i      (trg_leg_bad_s6),
+          .vd_valid_i     (vd_valid_i),
+          .vd_i           (vd_i),
           .fl_valid_i     (fl_valid_i),
           .fl_i           (fl_i),
           .bm_valid_i     (bm_valid_i),
@@ -345,6 +435,7 @@ module ut_trg #(
           .ev_valid_o     (trg_ev_valid_s8[way]),
           .ev_fire_o      (trg_ev_fire_s8[way]),
           .ev_leg_miss_o  (trg_ev_leg_miss_s8[way]),
+          .ev_leg_used_o  (trg_ev_leg_used_s8[way]),
           .ev_id_o        (trg_ev_id_s8[way*MSGID_W+:MSGID_W]),
           .ev_strat_o     (trg_ev_strat_s8[way*STRAT_W+:STRAT_W]),
           .ev_ord_o       (trg_ev_ord_s8[way*ORD_W+:ORD_W]),
@@ -367,12 +458,16 @@ module ut_trg #(
       .ev_valid_i   (trg_ev_valid_s8),
       .ev_fire_i    (trg_ev_fire_s8),
       .ev_leg_miss_i(trg_ev_leg_miss_s8),
+      .ev_leg_used_i(trg_ev_leg_used_s8),
       .ev_id_i      (trg_ev_id_s8),
       .ev_strat_i   (trg_ev_strat_s8),
       .ev_ord_i     (trg_ev_ord_s8),
       .ev_price_i   (trg_ev_price_s8),
       .ev_offset_i  (trg_ev_offset_s8),
       .stale_i      (stale_i),
+      .leg_stale_i  (leg_stale_i),
+      .vd_valid_i   (vd_valid_i),
+      .vd_i         (vd_i),
       .mh_valid_i   (mh_valid_i),
       .mh_id_i      (mh_i[MH_ID_LSB+:MSGID_W]),
       .ord_valid_o  (ord_valid_o),

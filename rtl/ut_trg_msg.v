@@ -21,12 +21,15 @@ module ut_trg_msg (
     live_o,
     rd_id_i,
     cur_id_i,
+    rd_port_o,
+    rd_tag_o,
     info_type_o,
     info_seq_o,
     info_port_o,
     info_tag_o,
     info_age_ok_o,
     info_bank_o,
+    info_sof_o,
     snap_valid_o,
     snap_value_o,
     snap_stamp_o,
@@ -65,12 +68,15 @@ module ut_trg_msg (
   output wire live_o;
   input wire [MSGID_W-1:0] rd_id_i;
   input wire [MSGID_W-1:0] cur_id_i;
+  output wire [PORT_W-1:0] rd_port_o;
+  output wire [TAG_W-1:0] rd_tag_o;
   output wire [TYPE_W-1:0] info_type_o;
   output wire [SEQ_W-1:0] info_seq_o;
   output wire [PORT_W-1:0] info_port_o;
   output wire [TAG_W-1:0] info_tag_o;
   output wire info_age_ok_o;
   output wire [UT_STRATS-1:0] info_bank_o;
+  output wire [STAMP_W-1:0] info_sof_o;
   output reg [FIELDS-1:0] snap_valid_o;
   output reg [FIELDS*VALUE_W-1:0] snap_value_o;
   output reg [FIELDS*STAMP_W-1:0] snap_stamp_o;
@@ -158,6 +164,7 @@ module ut_trg_msg (
   reg [SEQ_W-1:0] trg_seq_q[0:IDS-1];
   reg [PORT_W-1:0] trg_port_q[0:IDS-1];
   reg [TAG_W-1:0] trg_tag_q[0:IDS-1];
+  reg [STAMP_W-1:0] trg_sof_q[0:IDS-1];
   reg [IDS-1:0] trg_age_ok_q;
   reg [UT_STRATS-1:0] trg_msg_bank_q[0:IDS-1];
   reg [UT_STRATS-1:0] trg_bank_q;
@@ -226,6 +233,7 @@ module ut_trg_msg (
       trg_seq_q[trg_mh_id]      <= mh_i[MH_SEQ_LSB+:SEQ_W];
       trg_port_q[trg_mh_id]     <= mh_i[MH_PORT_LSB+:PORT_W];
       trg_tag_q[trg_mh_id]      <= mh_i[MH_TAG_LSB+:TAG_W];
+      trg_sof_q[trg_mh_id]      <= mh_i[MH_SOF_LSB+:STAMP_W];
       trg_msg_bank_q[trg_mh_id] <= trg_pkt_first ? bank_req_i : trg_bank_q;
     end
   end
@@ -274,6 +282,7 @@ module ut_trg_msg (
   reg [SEQ_W-1:0] trg_seq_s6;
   reg [PORT_W-1:0] trg_port_s6;
   reg [TAG_W-1:0] trg_tag_s6;
+  reg [STAMP_W-1:0] trg_sof_s6;
   reg trg_age_ok_s6;
   reg [UT_STRATS-1:0] trg_bank_s6;
   reg [FIELDS-1:0] trg_snap_valid_s6;
@@ -311,6 +320,7 @@ module ut_trg_msg (
     trg_seq_s6 <= trg_seq_q[rd_id_i];
     trg_port_s6 <= trg_port_q[rd_id_i];
     trg_tag_s6 <= trg_tag_q[rd_id_i];
+    trg_sof_s6 <= trg_sof_q[rd_id_i];
     trg_bank_s6 <= trg_msg_bank_q[rd_id_i];
   end
 
@@ -336,5 +346,8 @@ module ut_trg_msg (
   assign info_tag_o    = trg_tag_s6;
   assign info_age_ok_o = trg_age_ok_s6;
   assign info_bank_o   = trg_bank_s6;
+  assign info_sof_o    = trg_sof_s6;
+  assign rd_port_o     = trg_port_q[rd_id_i];
+  assign rd_tag_o      = trg_tag_q[rd_id_i];
 
 endmodule

@@ -10,12 +10,16 @@ module ut_trg_sel #(
     ev_valid_i,
     ev_fire_i,
     ev_leg_miss_i,
+    ev_leg_used_i,
     ev_id_i,
     ev_strat_i,
     ev_ord_i,
     ev_price_i,
     ev_offset_i,
     stale_i,
+    leg_stale_i,
+    vd_valid_i,
+    vd_i,
     mh_valid_i,
     mh_id_i,
     ord_valid_o,
@@ -34,12 +38,16 @@ module ut_trg_sel #(
   input wire [UT_WAYS-1:0] ev_valid_i;
   input wire [UT_WAYS-1:0] ev_fire_i;
   input wire [UT_WAYS-1:0] ev_leg_miss_i;
+  input wire [UT_WAYS-1:0] ev_leg_used_i;
   input wire [UT_WAYS*MSGID_W-1:0] ev_id_i;
   input wire [UT_WAYS*STRAT_W-1:0] ev_strat_i;
   input wire [UT_WAYS*ORD_W-1:0] ev_ord_i;
   input wire [UT_WAYS*PRICE_W-1:0] ev_price_i;
   input wire [UT_WAYS*PRICE_W-1:0] ev_offset_i;
   input wire stale_i;
+  input wire leg_stale_i;
+  input wire [UT_PORTS-1:0] vd_valid_i;
+  input wire [UT_PORTS*VD_W-1:0] vd_i;
   input wire mh_valid_i;
   input wire [MSGID_W-1:0] mh_id_i;
   output reg [UT_WAYS-1:0] ord_valid_o;
@@ -68,7 +76,9 @@ module ut_trg_sel #(
     trg_leg_miss = {UT_STRATS{1'b0}};
     trg_sent_set = {(IDS * UT_STRATS) {1'b0}};
     for (way = 0; way < UT_WAYS; way = way + 1) begin
-      trg_fire[way] = ev_fire_i[way] && !stale_i;
+      // Both stale states are sampled here, not at the packet start, so a packet
+      // that began before stale rose fires nothing once it is high.
+      trg_fire[way] = ev_fire_i[way] && !stale_i && !(ev_leg_used_i[way] && leg_stale_i);
       trg_sent[way] = 1'b0;
       for (id = 0; id < IDS; id = id + 1) begin
         for (strat = 0; strat < UT_STRATS; strat = strat + 1) begin
@@ -127,6 +137,38 @@ module ut_trg_sel #(
   end
 
   // ---------------------------------------------------------------------------
+  // Verdicts arriving in this cycle
+  // ---------------------------------------------------------------------------
+  wire [UT_WAYS-1:0] trg_own_hit;
+  wire [UT_WAYS-1:0] trg_own_hit_bad;
+  wire [UT_WAYS-1:0] trg_leg_hit;
+  wire [UT_WAYS-1:0] trg_leg_hit_bad;
+
+  genvar lane;
+
+  generate
+    for (lane = 0; lane < UT_WAYS; lane = lane + 1) begin : g_snoop
+      ut_trg_snoop u_own_snoop (
+          .vd_valid_i(vd_valid_i),
+          .vd_i      (vd_i),
+          .port_i    (ev_ord_i[lane*ORD_W+ORD_PORT_LSB+:PORT_W]),
+          .tag_i     (ev_ord_i[lane*ORD_W+ORD_TAG_LSB+:TAG_W]),
+          .hit_o     (trg_own_hit[lane]),
+          .bad_o     (trg_own_hit_bad[lane])
+      );
+
+      ut_trg_snoop u_leg_snoop (
+          .vd_valid_i(vd_valid_i),
+          .vd_i      (vd_i),
+          .port_i    (ev_ord_i[lane*ORD_W+ORD_LEG_PORT_LSB+:PORT_W]),
+          .tag_i     (ev_ord_i[lane*ORD_W+ORD_LEG_TAG_LSB+:TAG_W]),
+          .hit_o     (trg_leg_hit[lane]),
+          .bad_o     (trg_leg_hit_bad[lane])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
   // Order lanes
   // ---------------------------------------------------------------------------
   always @(posedge clk or negedge rst_n) begin
@@ -148,6 +190,14 @@ module ut_trg_sel #(
         ord_o[way*ORD_W+ORD_PRICE_LSB+:PRICE_W] <= ev_price_i[way*PRICE_W+:PRICE_W] +
             ev_offset_i[way*PRICE_W+:PRICE_W];
         ord_o[way*ORD_W+ORD_FEED] <= FEED[0];
+        if (!ev_ord_i[way*ORD_W+ORD_VD_KNOWN]) begin
+          ord_o[way*ORD_W+ORD_VD_KNOWN] <= trg_own_hit[way];
+          ord_o[way*ORD_W+ORD_VD_BAD]   <= trg_own_hit_bad[way];
+        end
+        if (ev_ord_i[way*ORD_W+ORD_LEG_DEP] && !ev_ord_i[way*ORD_W+ORD_LEG_KNOWN]) begin
+          ord_o[way*ORD_W+ORD_LEG_KNOWN] <= trg_leg_hit[way];
+          ord_o[way*ORD_W+ORD_LEG_BAD]   <= trg_leg_hit_bad[way];
+        end
       end
     end
   end

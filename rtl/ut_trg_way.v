@@ -20,6 +20,9 @@ module ut_trg_way #(
     msg_tag_i,
     msg_mid_i,
     msg_stamp_i,
+    msg_sof_i,
+    msg_vd_known_i,
+    msg_vd_bad_i,
     snap_valid_i,
     snap_value_i,
     snap_stamp_i,
@@ -28,7 +31,13 @@ module ut_trg_way #(
     pair_valid_i,
     pair_instr_i,
     leg_i,
-    leg_stale_i,
+    leg_busy_i,
+    leg_port_i,
+    leg_tag_i,
+    leg_known_i,
+    leg_bad_i,
+    vd_valid_i,
+    vd_i,
     fl_valid_i,
     fl_i,
     bm_valid_i,
@@ -39,6 +48,7 @@ module ut_trg_way #(
     ev_valid_o,
     ev_fire_o,
     ev_leg_miss_o,
+    ev_leg_used_o,
     ev_id_o,
     ev_strat_o,
     ev_ord_o,
@@ -72,6 +82,9 @@ module ut_trg_way #(
   input wire [TAG_W-1:0] msg_tag_i;
   input wire [PRICE_W-1:0] msg_mid_i;
   input wire [STAMP_W-1:0] msg_stamp_i;
+  input wire [STAMP_W-1:0] msg_sof_i;
+  input wire msg_vd_known_i;
+  input wire msg_vd_bad_i;
   input wire [FIELDS-1:0] snap_valid_i;
   input wire [FIELDS*VALUE_W-1:0] snap_value_i;
   input wire [FIELDS*STAMP_W-1:0] snap_stamp_i;
@@ -80,7 +93,13 @@ module ut_trg_way #(
   input wire pair_valid_i;
   input wire [INSTR_W-1:0] pair_instr_i;
   input wire [LEG_W-1:0] leg_i;
-  input wire leg_stale_i;
+  input wire leg_busy_i;
+  input wire [PORT_W-1:0] leg_port_i;
+  input wire [TAG_W-1:0] leg_tag_i;
+  input wire leg_known_i;
+  input wire leg_bad_i;
+  input wire [UT_PORTS-1:0] vd_valid_i;
+  input wire [UT_PORTS*VD_W-1:0] vd_i;
   input wire [LANES-1:0] fl_valid_i;
   input wire [LANES*FL_W-1:0] fl_i;
   input wire bm_valid_i;
@@ -91,6 +110,7 @@ module ut_trg_way #(
   output reg ev_valid_o;
   output reg ev_fire_o;
   output reg ev_leg_miss_o;
+  output reg ev_leg_used_o;
   output reg [MSGID_W-1:0] ev_id_o;
   output reg [STRAT_W-1:0] ev_strat_o;
   output reg [ORD_W-1:0] ev_ord_o;
@@ -186,6 +206,23 @@ module ut_trg_way #(
     end
   endfunction
 
+  // results that satisfy a comparison, as {less, equal, greater}
+  function automatic [2:0] cmp_mask;
+    input [TM_CMP_W-1:0] cmp;
+    begin
+      case (cmp)
+        CMP_TRUE: cmp_mask = 3'b111;
+        CMP_EQ:   cmp_mask = 3'b010;
+        CMP_NE:   cmp_mask = 3'b101;
+        CMP_LT:   cmp_mask = 3'b100;
+        CMP_LE:   cmp_mask = 3'b110;
+        CMP_GT:   cmp_mask = 3'b001;
+        CMP_GE:   cmp_mask = 3'b011;
+        default:  cmp_mask = 3'b000;
+      endcase
+    end
+  endfunction
+
   function automatic [VALUE_W-1:0] sext32;
     input [BOOKVAL_W-1:0] value;
     sext32 = {{(VALUE_W - BOOKVAL_W) {value[BOOKVAL_W-1]}}, value};
@@ -209,7 +246,7 @@ module ut_trg_way #(
       trg_copy[SL_INSTR_LSB+:INSTR_W] == msg_instr_i && msg_age_ok_i;
 
   wire trg_leg_match = pair_valid_i && pair_instr_i == trg_copy[SL_LEG_LSB+:INSTR_W];
-  wire trg_leg_ok = (UT_SPREAD != 0) && trg_leg_match && !leg_stale_i;
+  wire trg_leg_ok = (UT_SPREAD != 0) && trg_leg_match;
 
   wire [VALUE_W-1:0] trg_leg_bid = sext32(leg_i[LEG_BID+:BOOKVAL_W]);
   wire [VALUE_W-1:0] trg_leg_ask = sext32(leg_i[LEG_ASK+:BOOKVAL_W]);
@@ -228,11 +265,13 @@ module ut_trg_way #(
   reg [STAMP_W-1:0] trg_ld_stamp[0:OPDS-1];
   reg trg_ld_nofire;
   reg trg_ld_leg_miss;
+  reg trg_ld_leg_used;
   reg trg_ld_book;
 
   always @* begin
     trg_ld_nofire   = !price_known(trg_copy[SL_PSRC_LSB+:TM_OPD_W]);
     trg_ld_leg_miss = 1'b0;
+    trg_ld_leg_used = 1'b0;
     trg_ld_book     = 1'b0;
     for (j = 0; j < OPDS; j = j + 1) begin
       if (j == PRICE_OPD) begin
@@ -253,6 +292,9 @@ module ut_trg_way #(
           end
           if (opd_leg(trg_opd[j]) && !trg_leg_match) begin
             trg_ld_leg_miss = 1'b1;
+          end
+          if (opd_leg(trg_opd[j]) && trg_leg_ok) begin
+            trg_ld_leg_used = 1'b1;
           end
         end
       end
@@ -299,6 +341,15 @@ module ut_trg_way #(
   reg [OPDS-1:0] trg_ctx_stamp_ok_q;
   reg trg_ctx_nofire_q;
   reg trg_ctx_leg_miss_q;
+  reg trg_ctx_leg_used_q;
+  reg trg_ctx_leg_dep_q;
+  reg trg_ctx_vd_known_q;
+  reg trg_ctx_vd_bad_q;
+  reg trg_ctx_leg_known_q;
+  reg trg_ctx_leg_bad_q;
+  reg [PORT_W-1:0] trg_ctx_leg_port_q;
+  reg [TAG_W-1:0] trg_ctx_leg_tag_q;
+  reg [STAMP_W-1:0] trg_ctx_sof_q;
   reg trg_ctx_book_q;
   reg trg_ctx_bl_ok_q;
   reg trg_ctx_late_q;
@@ -306,7 +357,7 @@ module ut_trg_way #(
   reg [VALUE_W-1:0] trg_ctx_b_value_q[0:OPDS-1];
   reg [STAMP_W-1:0] trg_ctx_stamp_q[0:OPDS-1];
   reg [TM_OPD_W-1:0] trg_ctx_opd_q[0:OPDS-1];
-  reg [TM_CMP_W-1:0] trg_ctx_cmp_q[0:OPDS-1];
+  reg [2:0] trg_ctx_mask_q[0:OPDS-1];
   reg [TM_THR_W-1:0] trg_ctx_thr_q[0:OPDS-1];
   reg [STAMP_W-1:0] trg_ctx_is_stamp_q;
   reg [STAMP_W-1:0] trg_ctx_bl_stamp_q;
@@ -343,12 +394,13 @@ module ut_trg_way #(
     for (j = 0; j < OPDS; j = j + 1) begin
       trg_lane_hit[j]   = 1'b0;
       trg_lane_value[j] = {VALUE_W{1'b0}};
-      for (lane = LANES - 1; lane >= 0; lane = lane - 1) begin
+      // A field reaches one lane only, so the lanes are ORed.
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
         if (fl_valid_i[lane] && fl_i[lane*FL_W+FL_ID_LSB+:MSGID_W] == trg_ctx_id_q && opd_field(
                 trg_ctx_opd_q[j]
             ) && fl_i[lane*FL_W+FL_IDX_LSB+:FIDX_W] == trg_ctx_opd_q[j][FIDX_W-1:0]) begin
           trg_lane_hit[j]   = 1'b1;
-          trg_lane_value[j] = fl_i[lane*FL_W+FL_VALUE_LSB+:VALUE_W];
+          trg_lane_value[j] = trg_lane_value[j] | fl_i[lane*FL_W+FL_VALUE_LSB+:VALUE_W];
           if (trg_ctx_need_q[j] && !trg_ctx_a_ok_q[j]) begin
             trg_late_now       = 1'b1;
             trg_late_now_stamp = fl_i[lane*FL_W+FL_STAMP_LSB+:STAMP_W];
@@ -418,27 +470,34 @@ module ut_trg_way #(
   // ---------------------------------------------------------------------------
   // Terms
   // ---------------------------------------------------------------------------
+  // a - b - thr is reduced carry-save to s + c + 1, so one adder gives the
+  // sign, and the result is zero exactly when c is the complement of s.
   reg [TERMS-1:0] trg_term;
-  reg [DIFF_W-1:0] trg_diff;
+  reg [DIFF_W-1:0] trg_x;
+  reg [DIFF_W-1:0] trg_y;
+  reg [DIFF_W-1:0] trg_z;
+  reg [DIFF_W-1:0] trg_sum;
+  reg [DIFF_W-1:0] trg_carry;
+  reg [DIFF_W:0] trg_total;
   reg trg_negative;
   reg trg_zero;
 
   always @* begin
     for (j = 0; j < TERMS; j = j + 1) begin
-      trg_diff = {{2{trg_a[j][VALUE_W-1]}}, trg_a[j]} - {{2{trg_b[j][VALUE_W-1]}}, trg_b[j]} -
-          {{(DIFF_W - TM_THR_W) {trg_ctx_thr_q[j][TM_THR_W-1]}}, trg_ctx_thr_q[j]};
-      trg_negative = trg_diff[DIFF_W-1];
-      trg_zero = trg_diff == {DIFF_W{1'b0}};
-      case (trg_ctx_cmp_q[j])
-        CMP_TRUE: trg_term[j] = 1'b1;
-        CMP_EQ:   trg_term[j] = trg_zero;
-        CMP_NE:   trg_term[j] = !trg_zero;
-        CMP_LT:   trg_term[j] = trg_negative;
-        CMP_LE:   trg_term[j] = trg_negative || trg_zero;
-        CMP_GT:   trg_term[j] = !trg_negative && !trg_zero;
-        CMP_GE:   trg_term[j] = !trg_negative;
-        default:  trg_term[j] = 1'b0;
-      endcase
+      trg_x = {{2{trg_a[j][VALUE_W-1]}}, trg_a[j]};
+      trg_y = ~{{2{trg_b[j][VALUE_W-1]}}, trg_b[j]};
+      trg_z = ~{{(DIFF_W - TM_THR_W) {trg_ctx_thr_q[j][TM_THR_W-1]}}, trg_ctx_thr_q[j]};
+      trg_sum = trg_x ^ trg_y ^ trg_z;
+      trg_carry = {
+        (trg_x[DIFF_W-2:0] & trg_y[DIFF_W-2:0]) | (trg_x[DIFF_W-2:0] & trg_z[DIFF_W-2:0]) |
+                   (trg_y[DIFF_W-2:0] & trg_z[DIFF_W-2:0]),
+        1'b1
+      };
+      trg_total = {trg_sum, 1'b1} + {trg_carry, 1'b1};
+      trg_negative = trg_total[DIFF_W];
+      trg_zero = &(trg_sum ^ trg_carry);
+      trg_term[j] = (trg_negative && trg_ctx_mask_q[j][2]) || (trg_zero && trg_ctx_mask_q[j][1]) ||
+          (!trg_negative && !trg_zero && trg_ctx_mask_q[j][0]);
     end
   end
 
@@ -466,6 +525,64 @@ module ut_trg_way #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [STAMP_W-1:0] trg_stamp = trg_late_now ? trg_late_now_stamp :
       trg_ctx_late_q ? trg_ctx_late_stamp_q : trg_stamp_loaded[STAMP_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Frame verdicts
+  // ---------------------------------------------------------------------------
+  wire trg_own_hit;
+  wire trg_own_hit_bad;
+  wire trg_leg_hit;
+  wire trg_leg_hit_bad;
+
+  ut_trg_snoop u_own_snoop (
+      .vd_valid_i(vd_valid_i),
+      .vd_i      (vd_i),
+      .port_i    (trg_ctx_port_q),
+      .tag_i     (trg_ctx_tag_q),
+      .hit_o     (trg_own_hit),
+      .bad_o     (trg_own_hit_bad)
+  );
+
+  ut_trg_snoop u_leg_snoop (
+      .vd_valid_i(vd_valid_i),
+      .vd_i      (vd_i),
+      .port_i    (trg_ctx_leg_port_q),
+      .tag_i     (trg_ctx_leg_tag_q),
+      .hit_o     (trg_leg_hit),
+      .bad_o     (trg_leg_hit_bad)
+  );
+
+  // a known verdict is kept, so a later frame reusing the tag cannot change it
+  wire trg_vd_known = trg_ctx_vd_known_q || trg_own_hit;
+  wire trg_vd_bad = trg_ctx_vd_known_q ? trg_ctx_vd_bad_q : trg_own_hit_bad;
+  wire trg_leg_known = trg_ctx_leg_dep_q && (trg_ctx_leg_known_q || trg_leg_hit);
+  wire trg_leg_bad = trg_ctx_leg_dep_q &&
+      (trg_ctx_leg_known_q ? trg_ctx_leg_bad_q : trg_leg_hit_bad);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trg_ctx_vd_known_q  <= 1'b0;
+      trg_ctx_vd_bad_q    <= 1'b0;
+      trg_ctx_leg_dep_q   <= 1'b0;
+      trg_ctx_leg_known_q <= 1'b0;
+      trg_ctx_leg_bad_q   <= 1'b0;
+      trg_ctx_leg_port_q  <= {PORT_W{1'b0}};
+      trg_ctx_leg_tag_q   <= {TAG_W{1'b0}};
+    end else if (load_i) begin
+      trg_ctx_vd_known_q  <= msg_vd_known_i;
+      trg_ctx_vd_bad_q    <= msg_vd_bad_i;
+      trg_ctx_leg_dep_q   <= trg_ld_leg_used && leg_busy_i;
+      trg_ctx_leg_known_q <= leg_known_i;
+      trg_ctx_leg_bad_q   <= leg_bad_i;
+      trg_ctx_leg_port_q  <= leg_port_i;
+      trg_ctx_leg_tag_q   <= leg_tag_i;
+    end else begin
+      trg_ctx_vd_known_q  <= trg_vd_known;
+      trg_ctx_vd_bad_q    <= trg_vd_bad;
+      trg_ctx_leg_known_q <= trg_leg_known;
+      trg_ctx_leg_bad_q   <= trg_leg_bad;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Context update
@@ -511,13 +628,15 @@ module ut_trg_way #(
         trg_ctx_b_value_q[j] <= trg_ld_b_value[j];
         trg_ctx_stamp_q[j] <= trg_ld_stamp[j];
         trg_ctx_opd_q[j] <= trg_opd[j];
-        trg_ctx_cmp_q[j] <= trg_cmp[j];
+        trg_ctx_mask_q[j] <= cmp_mask(trg_cmp[j]);
         trg_ctx_thr_q[j]     <= j == PRICE_OPD ? {TM_THR_W{1'b0}} :
             trg_copy[SL_TERM_LSB+j*SL_TERM_W+TM_THR_LSB+:TM_THR_W];
       end
       trg_ctx_stamp_ok_q <= trg_ld_stamp_ok;
       trg_ctx_nofire_q   <= trg_ld_nofire;
       trg_ctx_leg_miss_q <= trg_ld_leg_miss;
+      trg_ctx_leg_used_q <= trg_ld_leg_used;
+      trg_ctx_sof_q      <= msg_sof_i;
       trg_ctx_is_stamp_q <= msg_stamp_i;
       trg_ctx_bl_stamp_q <= snap_bl_stamp_i;
       trg_ctx_owner_q    <= trg_copy[SL_OWNER_LSB+:STRAT_W];
@@ -560,33 +679,45 @@ module ut_trg_way #(
       ev_valid_o    <= 1'b0;
       ev_fire_o     <= 1'b0;
       ev_leg_miss_o <= 1'b0;
+      ev_leg_used_o <= 1'b0;
     end else begin
       ev_valid_o    <= trg_ready;
       ev_fire_o     <= trg_ready && !trg_ctx_nofire_q && &trg_term;
       ev_leg_miss_o <= trg_ready && trg_ctx_leg_miss_q;
+      ev_leg_used_o <= trg_ready && trg_ctx_leg_used_q;
     end
   end
 
+  // The record is taken every cycle and read only with ev_valid_o, which
+  // keeps the ready decision off the enables of its flops.
   always @(posedge clk) begin
-    if (trg_ready) begin
-      ev_id_o                          <= trg_ctx_id_q;
-      ev_strat_o                       <= trg_ctx_owner_q;
-      ev_price_o                       <= trg_a[PRICE_OPD][PRICE_W-1:0];
-      ev_offset_o                      <= trg_ctx_offset_q;
-      ev_ord_o                         <= {ORD_W{1'b0}};
-      ev_ord_o[ORD_STRAT_LSB+:STRAT_W] <= trg_ctx_owner_q;
-      ev_ord_o[ORD_WAY_LSB+:WAY_W]     <= WAY[WAY_W-1:0];
-      ev_ord_o[ORD_ROW_LSB+:ROW_W]     <= trg_ctx_row_q;
-      ev_ord_o[ORD_TMPL_LSB+:TMPL_W]   <= trg_ctx_tmpl_q;
-      ev_ord_o[ORD_SIDE]               <= trg_ctx_side_q;
-      ev_ord_o[ORD_QTY_LSB+:QTY_W]     <= trg_ctx_qty_q;
-      ev_ord_o[ORD_RSLOT_LSB+:RSLOT_W] <= trg_ctx_rslot_q;
-      ev_ord_o[ORD_PORT_LSB+:PORT_W]   <= trg_ctx_port_q;
-      ev_ord_o[ORD_TAG_LSB+:TAG_W]     <= trg_ctx_tag_q;
-      ev_ord_o[ORD_MID_LSB+:PRICE_W]   <= trg_ctx_mid_q;
-      ev_ord_o[ORD_INSTR_LSB+:INSTR_W] <= trg_ctx_instr_q;
-      ev_ord_o[ORD_SEQ_LSB+:SEQ_W]     <= trg_ctx_seq_q;
-      ev_ord_o[ORD_STAMP_LSB+:STAMP_W] <= trg_stamp;
+    ev_id_o                          <= trg_ctx_id_q;
+    ev_strat_o                       <= trg_ctx_owner_q;
+    ev_price_o                       <= trg_a[PRICE_OPD][PRICE_W-1:0];
+    ev_offset_o                      <= trg_ctx_offset_q;
+    ev_ord_o                         <= {ORD_W{1'b0}};
+    ev_ord_o[ORD_STRAT_LSB+:STRAT_W] <= trg_ctx_owner_q;
+    ev_ord_o[ORD_WAY_LSB+:WAY_W]     <= WAY[WAY_W-1:0];
+    ev_ord_o[ORD_ROW_LSB+:ROW_W]     <= trg_ctx_row_q;
+    ev_ord_o[ORD_TMPL_LSB+:TMPL_W]   <= trg_ctx_tmpl_q;
+    ev_ord_o[ORD_SIDE]               <= trg_ctx_side_q;
+    ev_ord_o[ORD_QTY_LSB+:QTY_W]     <= trg_ctx_qty_q;
+    ev_ord_o[ORD_RSLOT_LSB+:RSLOT_W] <= trg_ctx_rslot_q;
+    ev_ord_o[ORD_PORT_LSB+:PORT_W]   <= trg_ctx_port_q;
+    ev_ord_o[ORD_TAG_LSB+:TAG_W]     <= trg_ctx_tag_q;
+    ev_ord_o[ORD_MID_LSB+:PRICE_W]   <= trg_ctx_mid_q;
+    ev_ord_o[ORD_INSTR_LSB+:INSTR_W] <= trg_ctx_instr_q;
+    ev_ord_o[ORD_SEQ_LSB+:SEQ_W]     <= trg_ctx_seq_q;
+    ev_ord_o[ORD_STAMP_LSB+:STAMP_W] <= trg_stamp;
+    ev_ord_o[ORD_VD_KNOWN]           <= trg_vd_known;
+    ev_ord_o[ORD_VD_BAD]             <= trg_vd_bad;
+    ev_ord_o[ORD_LEG_DEP]            <= trg_ctx_leg_dep_q;
+    ev_ord_o[ORD_LEG_KNOWN]          <= trg_leg_known;
+    ev_ord_o[ORD_LEG_BAD]            <= trg_leg_bad;
+    ev_ord_o[ORD_SOF_LSB+:STAMP_W]   <= trg_ctx_sof_q;
+    if (trg_ctx_leg_dep_q) begin
+      ev_ord_o[ORD_LEG_PORT_LSB+:PORT_W] <= trg_ctx_leg_port_q;
+      ev_ord_o[ORD_LEG_TAG_LSB+:TAG_W]   <= trg_ctx_leg_tag_q;
     end
   end
 

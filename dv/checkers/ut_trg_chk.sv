@@ -13,6 +13,8 @@ module ut_trg_chk #(
     br_valid_i,
     br_i,
     leg_rd_valid_o,
+    stale_i,
+    leg_stale_i,
     bank_req_i,
     bank_o,
     cfg_req_i,
@@ -38,6 +40,8 @@ module ut_trg_chk #(
   input wire br_valid_i;
   input wire [BE_W-1:0] br_i;
   input wire leg_rd_valid_o;
+  input wire stale_i;
+  input wire leg_stale_i;
   input wire [UT_STRATS-1:0] bank_req_i;
   input wire [UT_STRATS-1:0] bank_o;
   input wire cfg_req_i;
@@ -81,6 +85,44 @@ module ut_trg_chk #(
 
   a_lane_is_way :
   assert property (@(posedge clk) disable iff (!rst_n) lanes_named(ord_valid_o, ord_o));
+
+  // --------------------------------------------------------------------------
+  // Stale and frame verdicts
+  // --------------------------------------------------------------------------
+  function automatic bit verdicts_sane(input [UT_WAYS-1:0] valid, input [UT_WAYS*ORD_W-1:0] ord);
+    bit [ORD_W-1:0] o;
+    for (int k = 0; k < UT_WAYS; k++) begin
+      o = ord[k*ORD_W+:ORD_W];
+      if (!valid[k]) continue;
+      if (o[ORD_VD_BAD] && !o[ORD_VD_KNOWN]) return 1'b0;
+      if (o[ORD_LEG_BAD] && !o[ORD_LEG_KNOWN]) return 1'b0;
+      if (!o[ORD_LEG_DEP] && (o[ORD_LEG_KNOWN] || o[ORD_LEG_PORT_LSB+:PORT_W] != 0 ||
+                              o[ORD_LEG_TAG_LSB+:TAG_W] != 0)) begin
+        return 1'b0;
+      end
+      if (UT_SPREAD == 0 && o[ORD_LEG_DEP]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit leg_dependent(input [UT_WAYS-1:0] valid, input [UT_WAYS*ORD_W-1:0] ord);
+    for (int k = 0; k < UT_WAYS; k++) begin
+      if (valid[k] && ord[k*ORD_W+ORD_LEG_DEP]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  a_verdict_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) verdicts_sane(ord_valid_o, ord_o));
+
+  // stale is sampled in the selection cycle, the one before the order leaves
+  a_no_order_after_stale :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_i |=> ord_valid_o == '0);
+
+  a_no_leg_order_after_leg_stale :
+  assert property (@(posedge clk) disable iff (!rst_n) leg_stale_i |=> !leg_dependent(
+      ord_valid_o, ord_o
+  ));
 
   // --------------------------------------------------------------------------
   // Pipeline invariants
@@ -151,6 +193,8 @@ bind ut_trg ut_trg_chk #(
     .br_valid_i    (br_valid_i),
     .br_i          (br_i),
     .leg_rd_valid_o(leg_rd_valid_o),
+    .stale_i       (stale_i),
+    .leg_stale_i   (leg_stale_i),
     .bank_req_i    (bank_req_i),
     .bank_o        (bank_o),
     .cfg_req_i     (cfg_req_i),

@@ -20,6 +20,9 @@ module tb_trg;
   localparam BANK_INSTR = TEST_INSTRS;
   localparam TYPE_COUNT = 5;
   localparam [15:0] STAMP_BASE = 16'hC000;
+  localparam OTHER = UT_FEEDS > 1 ? 1 - FEED : FEED;
+  localparam TAGS = 1 << TAG_W;
+  localparam NEVER = MAX_CYCLES;
 
   localparam [4:0] TRG_UNIT = CFG_UNIT_TRG + FEED;
   localparam ARM_PAIR_LSB = UT_WAYS * AR_WAY_W;
@@ -55,6 +58,13 @@ module tb_trg;
   logic [LEG_W-1:0] leg_rd_data_i;
   logic leg_stale_i;
   logic stale_i;
+  logic [UT_FEED_PORTS-1:0] fr_sof_valid_i;
+  logic [UT_FEED_PORTS*TAG_W-1:0] fr_sof_tag_i;
+  logic [UT_PORTS-1:0] vd_valid_i;
+  logic [UT_PORTS*VD_W-1:0] vd_i;
+  logic leg_mh_valid_i;
+  logic [MH_W-1:0] leg_mh_i;
+  logic leg_dec_idle_i;
   logic [UT_STRATS-1:0] bank_req_i;
   logic [UT_STRATS-1:0] bank_o;
   logic [UT_STRATS*ROW_W-1:0] row_base_i;
@@ -92,6 +102,13 @@ module tb_trg;
       .leg_rd_data_i (leg_rd_data_i),
       .leg_stale_i   (leg_stale_i),
       .stale_i       (stale_i),
+      .fr_sof_valid_i(fr_sof_valid_i),
+      .fr_sof_tag_i  (fr_sof_tag_i),
+      .vd_valid_i    (vd_valid_i),
+      .vd_i          (vd_i),
+      .leg_mh_valid_i(leg_mh_valid_i),
+      .leg_mh_i      (leg_mh_i),
+      .leg_dec_idle_i(leg_dec_idle_i),
       .bank_req_i    (bank_req_i),
       .bank_o        (bank_o),
       .row_base_i    (row_base_i),
@@ -128,11 +145,31 @@ module tb_trg;
   bit [BE_W-1:0] s_bm[MAX_CYCLES];
   bit s_stale[MAX_CYCLES];
   bit s_leg_stale[MAX_CYCLES];
+  bit [UT_FEED_PORTS-1:0] s_sof_v[MAX_CYCLES];
+  bit [UT_FEED_PORTS*TAG_W-1:0] s_sof_tag[MAX_CYCLES];
+  bit [UT_PORTS-1:0] s_vd_v[MAX_CYCLES];
+  bit [UT_PORTS*VD_W-1:0] s_vd[MAX_CYCLES];
+  bit s_leg_mh_v[MAX_CYCLES];
+  bit [MH_W-1:0] s_leg_mh[MAX_CYCLES];
+  bit s_leg_idle[MAX_CYCLES];
+  int s_leg_last[MAX_CYCLES];
   bit [UT_STRATS-1:0] s_bank_req[MAX_CYCLES];
   int s_lanes[MAX_CYCLES];
 
   bit [UT_WAYS-1:0] e_ord_v[MAX_CYCLES];
   bit [ORD_W-1:0] e_ord[longint];
+
+  // frames an expected order depends on, resolved when it leaves
+  typedef struct {
+    int port;
+    bit [TAG_W-1:0] tag;
+    int ref_c;
+    bit dep;
+    int leg_port;
+    bit [TAG_W-1:0] leg_tag;
+    int leg_ref_c;
+  } vq_t;
+  vq_t e_vq[longint];
   bit [UT_STRATS-1:0] e_extra[MAX_CYCLES];
   bit [UT_STRATS-1:0] e_leg_miss[MAX_CYCLES];
   bit e_leg_rd_v[MAX_CYCLES];
@@ -171,6 +208,18 @@ module tb_trg;
   int n_two_copy_live;
   int n_leg_used;
   int n_tie;
+  int n_stale_mid;
+  int n_leg_stale_block;
+  int n_leg_stale_mid;
+  int n_vd_known;
+  int n_vd_bad;
+  int n_vd_pending;
+  int n_vd_reuse;
+  int n_leg_dep;
+  int n_leg_dep_bad;
+  int n_leg_idle;
+  int n_sweep_known[int];
+  int n_sweep_pending[int];
 
   // --------------------------------------------------------------------------
   // Common functions
@@ -474,6 +523,168 @@ module tb_trg;
   endtask
 
   // --------------------------------------------------------------------------
+  // Frames and verdicts
+  // --------------------------------------------------------------------------
+  // Every Start and verdict put on the bus is kept per port and tag. An order
+  // holds the first verdict of its frame that arrived before the cycle it
+  // leaves, and its frame is the one whose Start came last before its header.
+  typedef struct {
+    int c;
+    bit sof;
+    bit good;
+  } fev_t;
+
+  fev_t fev[int][$];
+  int reset_c = -1;
+  int tag_next[UT_FEED_PORTS];
+  int cur_port;
+  bit [TAG_W-1:0] cur_tag;
+  bit [STAMP_W-1:0] cur_sof;
+  int cur_sof_c;
+  int leg_last_global = -1;
+
+  function automatic int entry(int port, bit [TAG_W-1:0] tag);
+    return port * TAGS + int'(tag);
+  endfunction
+
+  function automatic bit has_sof(int c, int port, bit [TAG_W-1:0] tag);
+    return s_sof_v[c][port] && s_sof_tag[c][port*TAG_W+:TAG_W] == tag;
+  endfunction
+
+  function automatic bit has_vd(int c, int port, bit [TAG_W-1:0] tag);
+    return s_vd_v[c][port] && s_vd[c][port*VD_W+VD_TAG_LSB+:TAG_W] == tag;
+  endfunction
+
+  // a Start in the first free cycle at or after c
+  function automatic int put_sof(int port, bit [TAG_W-1:0] tag, int c);
+    while (s_sof_v[c][port] || has_vd(c, port, tag)) c++;
+    s_sof_v[c][port] = 1'b1;
+    s_sof_tag[c][port*TAG_W+:TAG_W] = tag;
+    fev[entry(port, tag)].push_back('{c, 1'b1, 1'b0});
+    return c;
+  endfunction
+
+  function automatic int put_vd(int port, bit [TAG_W-1:0] tag, int c, bit good);
+    while (s_vd_v[c][port] || (port < UT_FEED_PORTS && has_sof(c, port, tag))) c++;
+    s_vd_v[c][port] = 1'b1;
+    s_vd[c][port*VD_W+:VD_W] = {tag, good};
+    if (port < UT_FEED_PORTS) fev[entry(port, tag)].push_back('{c, 1'b0, good});
+    return c;
+  endfunction
+
+  // verdict {known, bad} of the frame started last at or before ref_c, as
+  // seen by the end of cycle last_c
+  function automatic bit [1:0] verdict_seen(int port, bit [TAG_W-1:0] tag, int ref_c, int last_c);
+    int key;
+    int sof_c;
+    int vd_c;
+    bit good;
+    if (port >= UT_FEED_PORTS) return 2'b00;
+    key = entry(port, tag);
+    sof_c = reset_c;
+    vd_c = NEVER;
+    good = 1'b0;
+    if (!fev.exists(key)) return 2'b00;
+    foreach (fev[key][i]) begin
+      if (fev[key][i].sof && fev[key][i].c <= ref_c && fev[key][i].c > sof_c) sof_c = fev[key][i].c;
+    end
+    foreach (fev[key][i]) begin
+      if (!fev[key][i].sof && fev[key][i].c > sof_c && fev[key][i].c <= last_c &&
+          fev[key][i].c < vd_c) begin
+        vd_c = fev[key][i].c;
+        good = fev[key][i].good;
+      end
+    end
+    return vd_c == NEVER ? 2'b00 : {1'b1, !good};
+  endfunction
+
+  function automatic bit [ORD_W-1:0] with_verdicts(bit [ORD_W-1:0] ord, vq_t q, int leave);
+    bit [1:0] v;
+    v = verdict_seen(q.port, q.tag, q.ref_c, leave - 1);
+    ord[ORD_VD_KNOWN] = v[1];
+    ord[ORD_VD_BAD] = v[0];
+    if (v[1]) n_vd_known++;
+    else n_vd_pending++;
+    if (v[0]) n_vd_bad++;
+    if (q.dep) begin
+      v = verdict_seen(q.leg_port, q.leg_tag, q.leg_ref_c, leave - 1);
+      ord[ORD_LEG_DEP] = 1'b1;
+      ord[ORD_LEG_PORT_LSB+:PORT_W] = PORT_W'(q.leg_port);
+      ord[ORD_LEG_TAG_LSB+:TAG_W] = q.leg_tag;
+      ord[ORD_LEG_KNOWN] = v[1];
+      ord[ORD_LEG_BAD] = v[0];
+      n_leg_dep++;
+      if (v[0]) n_leg_dep_bad++;
+    end
+    return ord;
+  endfunction
+
+  // A new frame on one of the feed's own lines for the packet starting at c.
+  // Its verdict comes before the packet, while its messages are evaluated,
+  // or well after.
+  function automatic void new_frame(int c, int first);
+    int r;
+    int v;
+    cur_port = 2 * FEED + $urandom_range(0, 1);
+    tag_next[cur_port] += $urandom_range(1, 3);
+    cur_tag = TAG_W'(tag_next[cur_port]);
+    cur_sof = STAMP_W'($urandom);
+    cur_sof_c = put_sof(cur_port, cur_tag, c - $urandom_range(1, c - first < 40 ? c - first : 40));
+    if (cur_sof_c >= c) $fatal(1, "tb_trg: no room for a Start before cycle %0d", c);
+    r = $urandom_range(0, 99);
+    if (r < 15) v = cur_sof_c + 1 + $urandom_range(0, c - cur_sof_c - 1);
+    else if (r < 70) v = c + $urandom_range(0, 30);
+    else v = c + 40 + $urandom_range(0, 200);
+    void'(put_vd(cur_port, cur_tag, v, $urandom_range(0, 99) < 70));
+    // the same tag on an order port is never taken
+    if (UT_PORTS > UT_FEED_PORTS && $urandom_range(0, 3) == 0) begin
+      void'(put_vd($urandom_range(UT_FEED_PORTS, UT_PORTS - 1), cur_tag, c + $urandom_range(0, 20),
+                   1'b0));
+    end
+  endfunction
+
+  // packets of the other feed, with their frames in the spread build
+  function automatic void gen_leg_stream(int first, int last);
+    int c;
+    int len;
+    int port;
+    bit [TAG_W-1:0] tag;
+    int sof_c;
+    bit [MH_W-1:0] mh;
+    int last_mh;
+    c = first;
+    while (c < last - 60) begin
+      c += $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 20);
+      len = $urandom_range(4, 40);
+      port = 2 * OTHER + $urandom_range(0, 1);
+      tag = TAG_W'($urandom);
+      if (UT_SPREAD != 0) begin
+        tag_next[port] += $urandom_range(1, 3);
+        tag = TAG_W'(tag_next[port]);
+        sof_c = put_sof(port, tag, c > first + 10 ? c - $urandom_range(1, 10) : first);
+        void'(put_vd(port, tag, sof_c + 1 + $urandom_range(len / 2, len + 15),
+                     $urandom_range(0, 99) < 75));
+      end
+      for (int x = c; x < c + len; x++) s_leg_idle[x] = 1'b0;
+      for (int x = c + 1; x < c + len; x += $urandom_range(1, 5)) begin
+        mh = '0;
+        mh[MH_ID_LSB+:MSGID_W] = MSGID_W'($urandom);
+        mh[MH_PORT_LSB+:PORT_W] = PORT_W'(port);
+        mh[MH_TAG_LSB+:TAG_W] = tag;
+        s_leg_mh_v[x] = 1'b1;
+        s_leg_mh[x] = mh;
+      end
+      c += len;
+    end
+    last_mh = leg_last_global;
+    for (int x = first; x <= last; x++) begin
+      if (s_leg_mh_v[x]) last_mh = x;
+      s_leg_last[x] = last_mh;
+    end
+    leg_last_global = last_mh;
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Player and monitor
   // --------------------------------------------------------------------------
   bit monitor_on;
@@ -500,6 +711,13 @@ module tb_trg;
       leg_stale_i <= s_leg_stale[now];
       bank_req_i  <= s_bank_req[now];
       dec_idle_i  <= 1'b0;
+      fr_sof_valid_i <= s_sof_v[now];
+      fr_sof_tag_i <= s_sof_tag[now];
+      vd_valid_i <= s_vd_v[now];
+      vd_i <= s_vd[now];
+      leg_mh_valid_i <= s_leg_mh_v[now];
+      leg_mh_i <= s_leg_mh[now];
+      leg_dec_idle_i <= s_leg_idle[now];
     end else begin
       mh_valid_i  <= 1'b0;
       is_valid_i  <= 1'b0;
@@ -511,6 +729,10 @@ module tb_trg;
       leg_stale_i <= 1'b0;
       bank_req_i  <= bank_req_now;
       dec_idle_i  <= 1'b1;
+      fr_sof_valid_i <= '0;
+      vd_valid_i <= '0;
+      leg_mh_valid_i <= 1'b0;
+      leg_dec_idle_i <= 1'b1;
     end
     leg_rd_data_i <= leg_rd_seen && leg_rd_instr_seen <= TEST_INSTRS ?
         leg_mem[leg_rd_instr_seen] : {$urandom, $urandom};
@@ -524,9 +746,13 @@ module tb_trg;
         $fatal(1, "tb_trg: cycle %0d ord_valid_o %b, expected %b", now, ord_valid_o, e_ord_v[now]);
       end
       for (int k = 0; k < UT_WAYS; k++) begin
-        if (ord_valid_o[k] && ord_o[k*ORD_W+:ORD_W] !== e_ord[longint'(now)*UT_WAYS+k]) begin
+        bit [ORD_W-1:0] expected;
+        if (!ord_valid_o[k]) continue;
+        expected = with_verdicts(e_ord[longint'(now)*UT_WAYS+k], e_vq[longint'(now)*UT_WAYS+k],
+                                 now);
+        if (ord_o[k*ORD_W+:ORD_W] !== expected) begin
           $fatal(1, "tb_trg: cycle %0d lane %0d order\n  got      %h\n  expected %h", now, k,
-                 ord_o[k*ORD_W+:ORD_W], e_ord[longint'(now)*UT_WAYS+k]);
+                 ord_o[k*ORD_W+:ORD_W], expected);
         end
       end
       if (extra_o !== e_extra[now]) begin
@@ -561,6 +787,7 @@ module tb_trg;
     bit [SEQ_W-1:0] seq;
     bit [PORT_W-1:0] port;
     bit [TAG_W-1:0] tag;
+    bit [STAMP_W-1:0] sof;
     bit age_ok;
     bit pkt_first;
     bit in_range;
@@ -630,8 +857,9 @@ module tb_trg;
     next_id++;
     m.seq = next_seq;
     next_seq++;
-    m.port = PORT_W'($urandom);
-    m.tag = TAG_W'($urandom);
+    m.port = PORT_W'(cur_port);
+    m.tag = cur_tag;
+    m.sof = cur_sof;
     m.age_ok = $urandom_range(0, 99) >= knob_age_bad_pct;
     m.pkt_first = pkt_first;
     m.in_range = $urandom_range(0, 99) >= knob_range_bad_pct;
@@ -662,6 +890,7 @@ module tb_trg;
     mh[MH_AGE_OK] = m.age_ok;
     mh[MH_PKT_FIRST] = pkt_first;
     mh[MH_STAMP_LSB+:STAMP_W] = stamp_of(start);
+    mh[MH_SOF_LSB+:STAMP_W] = m.sof;
     s_mh_v[start] = 1'b1;
     s_mh[start] = mh;
 
@@ -757,7 +986,9 @@ module tb_trg;
     int strat;
     bit fire;
     bit leg_miss;
+    bit leg_used;
     bit [ORD_W-1:0] ord;
+    vq_t vq;
   } cand_t;
 
   function automatic bit [63:0] book_word(bit [BK_W-1:0] e, int w);
@@ -780,6 +1011,7 @@ module tb_trg;
     bit [LEG_W-1:0] leg;
     bit static_false;
     bit leg_miss;
+    bit leg_used;
     bit need_book;
     bit missing;
     int last_c;
@@ -820,11 +1052,12 @@ module tb_trg;
       end
       leg_match = arm[ARM_PAIR_LSB+PR_VALID] &&
           arm[ARM_PAIR_LSB+:INSTR_W] == cp[SL_LEG_LSB+:INSTR_W];
-      leg_ok = UT_SPREAD != 0 && leg_match && !s_leg_stale[m.is_c+2];
+      leg_ok = UT_SPREAD != 0 && leg_match;
 
       // needs and static results
       static_false = 0;
       leg_miss = 0;
+      leg_used = 0;
       need_book = 0;
       missing = 0;
       last_c = m.is_c + 3;
@@ -842,6 +1075,7 @@ module tb_trg;
             continue;
           end
           if (opd >= 24 && opd <= 27 && !leg_match) leg_miss = 1;
+          if (opd >= 24 && opd <= 27 && leg_ok) leg_used = 1;
           if (!(opd < FIELDS || (opd >= 16 && opd <= 22) || (opd >= 24 && opd <= 27) ||
                 opd == OPD_ZERO) || (opd >= 24 && opd <= 27 && !leg_ok)) begin
             static_false = 1;
@@ -871,6 +1105,7 @@ module tb_trg;
         cd.strat = owner;
         cd.fire = 0;
         cd.leg_miss = leg_miss;
+        cd.leg_used = 0;
         cands.push_back(cd);
         continue;
       end
@@ -932,6 +1167,7 @@ module tb_trg;
       cd.strat = owner;
       cd.fire = all_true;
       cd.leg_miss = leg_miss;
+      cd.leg_used = leg_used;
       cd.ord = '0;
       cd.ord[ORD_STRAT_LSB+:STRAT_W] = STRAT_W'(owner);
       cd.ord[ORD_WAY_LSB+:WAY_W] = WAY_W'(k);
@@ -949,6 +1185,19 @@ module tb_trg;
       cd.ord[ORD_INSTR_LSB+:INSTR_W] = m.instr;
       cd.ord[ORD_SEQ_LSB+:SEQ_W] = m.seq;
       cd.ord[ORD_STAMP_LSB+:STAMP_W] = st;
+      cd.ord[ORD_SOF_LSB+:STAMP_W] = m.sof;
+      cd.vq.port = m.port;
+      cd.vq.tag = m.tag;
+      cd.vq.ref_c = m.mh_c;
+      cd.vq.dep = leg_used && s_leg_last[m.is_c] >= 0 && !s_leg_idle[m.is_c+1];
+      cd.vq.leg_port = 0;
+      cd.vq.leg_tag = '0;
+      cd.vq.leg_ref_c = 0;
+      if (cd.vq.dep) begin
+        cd.vq.leg_port = s_leg_mh[s_leg_last[m.is_c]][MH_PORT_LSB+:PORT_W];
+        cd.vq.leg_tag = s_leg_mh[s_leg_last[m.is_c]][MH_TAG_LSB+:TAG_W];
+        cd.vq.leg_ref_c = s_leg_last[m.is_c];
+      end
       if (need_book && m.bm_c > m.is_c + 3) n_book_wait++;
       if (last_c > m.is_c + 3 && !(need_book && m.bm_c == last_c)) n_late_field++;
       cands.push_back(cd);
@@ -965,8 +1214,15 @@ module tb_trg;
       if (!cd.fire) continue;
       if (s_stale[cd.x+1]) begin
         n_stale_block++;
+        if (!s_stale[m.mh_c]) n_stale_mid++;
         continue;
       end
+      if (cd.leg_used && s_leg_stale[cd.x+1]) begin
+        n_leg_stale_block++;
+        if (!s_leg_stale[m.mh_c]) n_leg_stale_mid++;
+        continue;
+      end
+      if (cd.leg_used && !cd.vq.dep) n_leg_idle++;
       if (sent.exists(cd.strat)) begin
         e_extra[cd.x+2][cd.strat] = 1;
         if (sent[cd.strat] == cd.x) n_tie++;
@@ -976,6 +1232,7 @@ module tb_trg;
       sent[cd.strat] = cd.x;
       e_ord_v[cd.x+2][cd.way] = 1;
       e_ord[longint'(cd.x+2)*UT_WAYS+cd.way] = cd.ord;
+      e_vq[longint'(cd.x+2)*UT_WAYS+cd.way] = cd.vq;
       n_orders++;
       if (cd.x + 2 < m.me_c) n_early++;
       o = m.bank[cd.strat];
@@ -1005,6 +1262,14 @@ module tb_trg;
       s_lanes[c] = 0;
       s_stale[c] = 0;
       s_leg_stale[c] = 0;
+      s_sof_v[c] = '0;
+      s_sof_tag[c] = '0;
+      s_vd_v[c] = '0;
+      s_vd[c] = '0;
+      s_leg_mh_v[c] = 0;
+      s_leg_mh[c] = '0;
+      s_leg_idle[c] = 1;
+      s_leg_last[c] = leg_last_global;
       s_bank_req[c] = bank_req_now;
       e_ord_v[c] = 0;
       e_extra[c] = 0;
@@ -1057,8 +1322,10 @@ module tb_trg;
     last_is_c = 0;
     last_me_c = 0;
     gen_bank = bank_req_now;
+    gen_leg_stream(batch_first, batch_last);
     for (int p = 0; p < packets; p++) begin
       n = $urandom_range(1, max_messages);
+      new_frame(c, batch_first);
       for (int i = 0; i < n; i++) begin
         m = gen_message(c, i == 0, force_type, force_instr);
         msgs.push_back(m);
@@ -1346,6 +1613,110 @@ module tb_trg;
   endtask
 
   // --------------------------------------------------------------------------
+  // Directed: verdict arrival against the order's stages, tag reuse, stale
+  // rising inside a packet
+  // --------------------------------------------------------------------------
+  task automatic test_verdicts();
+    localparam SWEEP = 10;
+    bit [SL_W-1:0] copy;
+    int row_leg;
+    msg_t m;
+    int c;
+    int step;
+    int offset;
+    int v;
+    int leave;
+    bit good;
+    row_leg = 2 * ROWS_PER_STRAT + 1;
+
+    // strategy 2 on way 2 reads a leg term that holds for every leg price
+    for (int bank = 1; bank >= 0; bank--) begin
+      set_banks_idle(bank ? '0 : '1);
+      copy = make_copy(2, T_TRADE, BANK_INSTR, 7, 1, 1);
+      copy[SL_TERM_LSB+TM_OPD_LSB+:TM_OPD_W] = OPD_LEG_BID;
+      copy[SL_TERM_LSB+TM_CMP_LSB+:TM_CMP_W] = CMP_GE;
+      copy[SL_TERM_LSB+TM_THR_LSB+:TM_THR_W] = 32'h8000_0000;
+      slot_write(2, row_leg, 0, 1, copy, '0, "verdict test leg slot");
+    end
+    set_banks_idle('0);
+    pair_write(BANK_INSTR, 1, 7, 0, 1, "verdict test pair");
+    arm_write(BANK_INSTR, 2, 1, row_leg, 0, 1, "verdict test leg arm");
+
+    msgs.delete();
+    batch_first = now + 10;
+    batch_last  = batch_first + 60 * SWEEP * 4 + 400;
+    clear_cycles(batch_first, batch_last);
+    gen_leg_stream(batch_first, batch_last);
+    last_is_c = 0;
+    last_me_c = 0;
+    gen_bank = bank_req_now;
+    knob_missing_pct = 0;
+    knob_age_bad_pct = 0;
+    knob_range_bad_pct = 0;
+    c = batch_first + 20;
+    for (step = 0; step < SWEEP * 4; step++) begin
+      offset = step % SWEEP;
+      cur_port = 2 * FEED + step % 2;
+      tag_next[cur_port]++;
+      cur_tag = TAG_W'(tag_next[cur_port]);
+      cur_sof = STAMP_W'($urandom);
+      cur_sof_c = put_sof(cur_port, cur_tag, c - 12);
+      m = gen_message(c, 1'b1, T_TRADE, BANK_INSTR);
+      msgs.push_back(m);
+      good = step % 3 != 0;
+
+      // offset 0 lands before the header, 1 to 8 from stage 4 to the cycle
+      // after the order leaves, 9 never
+      if (offset == 0) v = m.mh_c - 1;
+      else if (offset < SWEEP - 1) v = m.is_c + offset - 1;
+      else v = NEVER;
+      if (v != NEVER && put_vd(cur_port, cur_tag, v, good) != v) begin
+        $fatal(1, "tb_trg: verdict moved off cycle %0d", v);
+      end
+
+      // a later frame reusing the tag, with the opposite verdict
+      if (step / SWEEP == 1 && offset >= 1 && offset <= 3) begin
+        void'(put_sof(cur_port, cur_tag, v + 1));
+        void'(put_vd(cur_port, cur_tag, v + 2, !good));
+        n_vd_reuse++;
+      end
+
+      // stale rising after the packet started
+      if (step / SWEEP == 2) begin
+        for (int x = m.mh_c + 1 + offset % 4; x < m.is_c + 8; x++) begin
+          if (offset % 2 == 0) s_stale[x] = 1'b1;
+          else s_leg_stale[x] = 1'b1;
+        end
+      end
+      c = m.me_c + 14;
+    end
+    if (c > batch_last - 30) $fatal(1, "tb_trg: verdict test overflows its window");
+    foreach (msgs[i]) evaluate(msgs[i]);
+
+    // which side of the leaving cycle each verdict fell on
+    foreach (msgs[i]) begin
+      leave = -1;
+      for (int x = msgs[i].is_c; x < msgs[i].is_c + 12; x++) begin
+        if (e_ord_v[x][0] && leave < 0) leave = x;
+      end
+      if (leave < 0) continue;
+      if (verdict_seen(msgs[i].port, msgs[i].tag, msgs[i].mh_c, leave - 1) != 0) begin
+        n_sweep_known[i%SWEEP]++;
+      end else begin
+        n_sweep_pending[i%SWEEP]++;
+      end
+    end
+    expect_banks(batch_first, batch_last);
+    run_batch();
+    for (int o = 0; o < SWEEP - 4; o++) begin
+      if (n_sweep_known[o] == 0) $fatal(1, "tb_trg: no order saw a verdict at sweep step %0d", o);
+    end
+    for (int o = SWEEP - 4; o < SWEEP; o++) begin
+      if (n_sweep_pending[o] == 0) $fatal(1, "tb_trg: sweep step %0d never left pending", o);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Directed: reset in mid-traffic, then an access in the first cycle after it
   // --------------------------------------------------------------------------
   task automatic test_reset();
@@ -1397,6 +1768,8 @@ module tb_trg;
     if (bank_o !== bank_req_now) $fatal(1, "tb_trg: bank_o after reset %h", bank_o);
     for (int c = batch_first; c <= batch_last; c++) s_active[c] = 0;
     while (now < batch_last + 2) @(posedge clk);
+    reset_c = batch_last;
+    leg_last_global = -1;
     monitor_on = 1;
 
     // traffic after the reset is checked in full
@@ -1455,6 +1828,7 @@ module tb_trg;
     run_batch();
 
     test_bank_switch();
+    test_verdicts();
     test_identifier_reuse();
     test_reset();
 
@@ -1463,6 +1837,19 @@ module tb_trg;
     $display("tb_trg: stale_blocked %0d missing_field %0d cfg_ok %0d cfg_err %0d two_live %0d",
              n_stale_block, n_missing, n_cfg_ok, n_cfg_err, n_two_copy_live);
     $display("tb_trg: leg terms evaluated %0d, same-cycle ties %0d", n_leg_used, n_tie);
+    $display("tb_trg: stale mid-packet %0d, leg stale blocked %0d (mid-packet %0d)", n_stale_mid,
+             n_leg_stale_block, n_leg_stale_mid);
+    $display("tb_trg: verdict known %0d bad %0d pending %0d reuse %0d", n_vd_known, n_vd_bad,
+             n_vd_pending, n_vd_reuse);
+    $display("tb_trg: leg dependent %0d (leg bad %0d), leg read on an idle feed %0d", n_leg_dep,
+             n_leg_dep_bad, n_leg_idle);
+    if (n_stale_mid < 3 || n_vd_known < 20 || n_vd_bad < 5 || n_vd_pending < 20) begin
+      $fatal(1, "tb_trg: a stale or verdict scenario was not exercised");
+    end
+    if (UT_SPREAD != 0 && (n_leg_stale_mid < 3 || n_leg_dep < 10 || n_leg_dep_bad < 2 ||
+                           n_leg_idle < 2)) begin
+      $fatal(1, "tb_trg: a leg scenario was not exercised");
+    end
     if (n_tie < 3) $fatal(1, "tb_trg: no same-cycle tie between ways of a strategy");
     if (UT_SPREAD != 0 && n_leg_used < 20) $fatal(1, "tb_trg: no leg term was evaluated");
     if (n_orders < 100 || n_extra < 5 || n_leg_miss < 5 || n_early < 5 || n_book_wait < 5 ||
