@@ -15,8 +15,12 @@ module ut_risk (
     bucket_rate_i,
     bucket_depth_i,
     kill_i,
+    vd_valid_i,
+    vd_i,
+    sq_credit_i,
     rel_valid_i,
     rel_i,
+    rel_ready_o,
     cfg_req_i,
     cfg_i,
     cfg_ack_o,
@@ -42,6 +46,7 @@ module ut_risk (
   localparam SLOT_DATA_W = 64;
   localparam [INDEX_W-1:0] INDEX_LIMIT = UT_RISK_SLOTS;
   localparam [STRAT_W:0] STRAT_LIMIT = UT_STRATS;
+  localparam RJ_LANES = UT_FEEDS;
 
   input wire clk;
   input wire rst_n;
@@ -55,8 +60,12 @@ module ut_risk (
   input wire [UT_STRATS*32-1:0] bucket_rate_i;
   input wire [UT_STRATS*16-1:0] bucket_depth_i;
   input wire [UT_STRATS-1:0] kill_i;
+  input wire [UT_PORTS-1:0] vd_valid_i;
+  input wire [UT_PORTS*VD_W-1:0] vd_i;
+  input wire [UT_STRATS-1:0] sq_credit_i;
   input wire [LANES_REL-1:0] rel_valid_i;
   input wire [LANES_REL*REL_W-1:0] rel_i;
+  output wire rel_ready_o;
   input wire cfg_req_i;
   input wire [CFG_W-1:0] cfg_i;
   output reg cfg_ack_o;
@@ -64,8 +73,8 @@ module ut_risk (
   output reg [CFG_DATA_W-1:0] cfg_rdata_o;
   output wire [UT_STRATS-1:0] pass_valid_o;
   output wire [UT_STRATS*ORD_W-1:0] pass_o;
-  output wire [UT_STRATS-1:0] rj_valid_o;
-  output wire [UT_STRATS*RJ_W-1:0] rj_o;
+  output wire [UT_STRATS*RJ_LANES-1:0] rj_valid_o;
+  output wire [UT_STRATS*RJ_LANES*RJ_W-1:0] rj_o;
 
   // ==========================================================================
   // Configuration requests
@@ -146,6 +155,20 @@ module ut_risk (
   end
 
   // ==========================================================================
+  // Scheduler release lane
+  // ==========================================================================
+  // The lane is ready when the gate it names can take it. A release naming no
+  // strategy of this build is taken and dropped, so it cannot block the lane.
+  wire [REL_W-1:0] rk_sched_rel = rel_i[UT_ORDER_PORTS*REL_W+:REL_W];
+  wire [STRAT_W-1:0] rk_sched_strat = rk_sched_rel[REL_STRAT_LSB+:STRAT_W];
+  wire [UT_STRATS-1:0] rk_sched_ready;
+
+  assign rel_ready_o = ({1'b0, rk_sched_strat} >= STRAT_LIMIT) ? rst_n :
+      rk_sched_ready[rk_sched_strat[$clog2(
+      UT_STRATS
+  )-1:0]];
+
+  // ==========================================================================
   // Gates
   // ==========================================================================
   genvar gate;
@@ -178,12 +201,16 @@ module ut_risk (
         assign gate_ord[feed*ORD_W+:ORD_W] = feed_ord;
       end
 
-      // release lanes of this strategy
-      wire [LANES_REL-1:0] gate_rel_valid;
-      for (lane = 0; lane < LANES_REL; lane = lane + 1) begin : g_rel
-        assign gate_rel_valid[lane] = rel_valid_i[lane] &&
+      // transmit release lanes of this strategy
+      wire [UT_ORDER_PORTS-1:0] gate_txb_valid;
+      for (lane = 0; lane < UT_ORDER_PORTS; lane = lane + 1) begin : g_rel
+        assign gate_txb_valid[lane] = rel_valid_i[lane] &&
             (rel_i[lane*REL_W+REL_STRAT_LSB+:STRAT_W] == GATE_ID);
       end
+
+      wire gate_sched_valid = rel_valid_i[UT_ORDER_PORTS] && (rk_sched_strat == GATE_ID);
+      wire [RJ_LANES-1:0] gate_rj_valid;
+      wire [RJ_LANES*RJ_W-1:0] gate_rj;
 
       ut_risk_gate #(
           .STRAT(gate)
@@ -200,8 +227,14 @@ module ut_risk (
           .bucket_rate_i (bucket_rate_i[gate*32+:32]),
           .bucket_depth_i(bucket_depth_i[gate*16+:16]),
           .kill_i        (kill_i[gate]),
-          .rel_valid_i   (gate_rel_valid),
-          .rel_i         (rel_i),
+          .vd_valid_i    (vd_valid_i),
+          .vd_i          (vd_i),
+          .sq_credit_i   (sq_credit_i[gate]),
+          .txb_valid_i   (gate_txb_valid),
+          .txb_i         (rel_i[0+:UT_ORDER_PORTS*REL_W]),
+          .sched_valid_i (gate_sched_valid),
+          .sched_i       (rk_sched_rel),
+          .sched_ready_o (rk_sched_ready[gate]),
           .host_req_i    (rk_cfg_busy_q && (rk_host_gate_q == GATE_ID)),
           .host_op_i     (rk_host_op_q),
           .host_slot_i   (rk_host_slot_q),
@@ -212,9 +245,15 @@ module ut_risk (
           .host_rdata_o  (rk_host_rdata[gate*SLOT_DATA_W+:SLOT_DATA_W]),
           .pass_valid_o  (pass_valid_o[gate]),
           .pass_o        (pass_o[gate*ORD_W+:ORD_W]),
-          .rj_valid_o    (rj_valid_o[gate]),
-          .rj_o          (rj_o[gate*RJ_W+:RJ_W])
+          .rj_valid_o    (gate_rj_valid),
+          .rj_o          (gate_rj)
       );
+
+      // reject lane k of every strategy sits in block k of the outputs
+      for (lane = 0; lane < RJ_LANES; lane = lane + 1) begin : g_rj
+        assign rj_valid_o[lane*UT_STRATS+gate] = gate_rj_valid[lane];
+        assign rj_o[(lane*UT_STRATS+gate)*RJ_W+:RJ_W] = gate_rj[lane*RJ_W+:RJ_W];
+      end
     end
   endgenerate
 

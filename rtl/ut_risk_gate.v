@@ -17,8 +17,14 @@ module ut_risk_gate #(
     bucket_rate_i,
     bucket_depth_i,
     kill_i,
-    rel_valid_i,
-    rel_i,
+    vd_valid_i,
+    vd_i,
+    sq_credit_i,
+    txb_valid_i,
+    txb_i,
+    sched_valid_i,
+    sched_i,
+    sched_ready_o,
     host_req_i,
     host_op_i,
     host_slot_i,
@@ -41,23 +47,22 @@ module ut_risk_gate #(
   // --------------------------------------------------------------------------
   localparam SHARE = UT_RISK_SLOTS / UT_STRATS;
   localparam SLOT_W = $clog2(SHARE);
-  localparam LANES_IN = UT_ORDER_PORTS + 1;
+  localparam RJ_LANES = UT_FEEDS;
   localparam SLOT_DATA_W = 64;
   localparam [STRAT_W-1:0] STRAT_ID = STRAT;
 
-  localparam OP_W = 3;
-  localparam [OP_W-1:0] OP_READ = {1'b0, RS_OP_READ};
-  localparam [OP_W-1:0] OP_FILL = {1'b0, RS_OP_FILL};
-  localparam [OP_W-1:0] OP_CANCEL = {1'b0, RS_OP_CANCEL};
-  localparam [OP_W-1:0] OP_SET = {1'b0, RS_OP_SET};
-  localparam [OP_W-1:0] OP_ORDER = 3'd4;
+  localparam OP_W = 2;
+  localparam [OP_W-1:0] OP_READ = RS_OP_READ;
+  localparam [OP_W-1:0] OP_FILL = RS_OP_FILL;
+  localparam [OP_W-1:0] OP_CANCEL = RS_OP_CANCEL;
+  localparam [OP_W-1:0] OP_SET = RS_OP_SET;
 
   localparam LEVEL_W = 32;
   localparam THR_W = 34;
   localparam [THR_W-1:0] ONE_ORDER = 34'h1_0000;
 
-  localparam QUEUE_W = SEQ_W + QTY_W + PRICE_W;
-  localparam QUEUE_DEPTH = 4;
+  localparam CREDIT_W = 3;
+  localparam [CREDIT_W-1:0] QUEUE_CREDITS = 3'd4;
 
   input wire clk;
   input wire rst_n;
@@ -71,8 +76,14 @@ module ut_risk_gate #(
   input wire [31:0] bucket_rate_i;
   input wire [15:0] bucket_depth_i;
   input wire kill_i;
-  input wire [LANES_IN-1:0] rel_valid_i;
-  input wire [LANES_IN*REL_W-1:0] rel_i;
+  input wire [UT_PORTS-1:0] vd_valid_i;
+  input wire [UT_PORTS*VD_W-1:0] vd_i;
+  input wire sq_credit_i;
+  input wire [UT_ORDER_PORTS-1:0] txb_valid_i;
+  input wire [UT_ORDER_PORTS*REL_W-1:0] txb_i;
+  input wire sched_valid_i;
+  input wire [REL_W-1:0] sched_i;
+  output wire sched_ready_o;
   input wire host_req_i;
   input wire [1:0] host_op_i;
   input wire [SLOT_W-1:0] host_slot_i;
@@ -83,140 +94,151 @@ module ut_risk_gate #(
   output reg [SLOT_DATA_W-1:0] host_rdata_o;
   output reg pass_valid_o;
   output reg [ORD_W-1:0] pass_o;
-  output reg rj_valid_o;
-  output reg [RJ_W-1:0] rj_o;
+  output reg [RJ_LANES-1:0] rj_valid_o;
+  output reg [RJ_LANES*RJ_W-1:0] rj_o;
+
+  // ==========================================================================
+  // Frame verdicts
+  // ==========================================================================
+  // An unknown verdict is taken from the bus in whatever stage the order is,
+  // and a known one is never taken again, because tags are reused.
+  function automatic [ORD_W-1:0] snoop;
+    input [ORD_W-1:0] ord;
+    input [UT_PORTS-1:0] valid;
+    input [UT_PORTS*VD_W-1:0] vd;
+    integer port;
+    reg [VD_W-1:0] verdict;
+    begin
+      snoop = ord;
+      for (port = 0; port < UT_PORTS; port = port + 1) begin
+        verdict = vd[port*VD_W+:VD_W];
+        if (valid[port] && !ord[ORD_VD_KNOWN] &&
+            (ord[ORD_PORT_LSB+:PORT_W] == port[PORT_W-1:0]) &&
+            (ord[ORD_TAG_LSB+:TAG_W] == verdict[VD_TAG_LSB+:TAG_W])) begin
+          snoop[ORD_VD_KNOWN] = 1'b1;
+          snoop[ORD_VD_BAD]   = !verdict[VD_GOOD];
+        end
+        if (valid[port] && ord[ORD_LEG_DEP] && !ord[ORD_LEG_KNOWN] &&
+            (ord[ORD_LEG_PORT_LSB+:PORT_W] == port[PORT_W-1:0]) &&
+            (ord[ORD_LEG_TAG_LSB+:TAG_W] == verdict[VD_TAG_LSB+:TAG_W])) begin
+          snoop[ORD_LEG_KNOWN] = 1'b1;
+          snoop[ORD_LEG_BAD]   = !verdict[VD_GOOD];
+        end
+      end
+    end
+  endfunction
+
+  function automatic frame_bad;
+    input [ORD_W-1:0] ord;
+    frame_bad = (ord[ORD_VD_KNOWN] && ord[ORD_VD_BAD]) ||
+        (ord[ORD_LEG_DEP] && ord[ORD_LEG_KNOWN] && ord[ORD_LEG_BAD]);
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */  // only the reported fields are read
+  function automatic [RJ_W-1:0] reject_record;
+    input [ORD_W-1:0] ord;
+    input [3:0] reason;
+    begin
+      reject_record                        = {RJ_W{1'b0}};
+      reject_record[RJ_STRAT_LSB+:STRAT_W] = STRAT_ID;
+      reject_record[RJ_REASON_LSB+:4]      = reason;
+      reject_record[RJ_SEQ_LSB+:SEQ_W]     = ord[ORD_SEQ_LSB+:SEQ_W];
+      reject_record[RJ_QTY_LSB+:QTY_W]     = ord[ORD_QTY_LSB+:QTY_W];
+      reject_record[RJ_PRICE_LSB+:PRICE_W] = ord[ORD_PRICE_LSB+:PRICE_W];
+      reject_record[RJ_SOF_LSB+:STAMP_W]   = ord[ORD_SOF_LSB+:STAMP_W];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Order intake
   // ==========================================================================
-  /* verilator lint_off UNUSEDSIGNAL */  // only the reject fields are queued
-  function automatic [QUEUE_W-1:0] queue_entry;
-    input [ORD_W-1:0] ord;
-    queue_entry = {ord[ORD_PRICE_LSB+:PRICE_W], ord[ORD_QTY_LSB+:QTY_W], ord[ORD_SEQ_LSB+:SEQ_W]};
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  wire rk_rel_pending;
-  wire rk_rel_urgent;
-  wire [SLOT_W-1:0] rk_rel_slot;
-  wire [QTY_W-1:0] rk_rel_qty;
-
-  // An urgent release takes the cycle even when an order is present, because
-  // orders cannot wait and the release queues must never overflow.
-  wire rk_steal = rk_rel_urgent;
-
   wire rk_order_s0;
   wire [ORD_W-1:0] rk_ord_s0;
-  wire rk_queue_a;
-  wire [QUEUE_W-1:0] rk_queue_a_data;
-  /* verilator lint_off UNUSEDSIGNAL */  // no second feed in the quote build
-  wire rk_queue_b;
-  wire [QUEUE_W-1:0] rk_queue_b_data;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire rk_early_rj_s0;
+  wire [RJ_W-1:0] rk_early_rec_s0;
 
   generate
-    if (UT_FEEDS > 1) begin : g_skid
-      // Candidates in age order: the skid order, feed 0, feed 1. The first
-      // enters, the next waits in the skid, any other is rejected.
-      reg skid_valid_q;
-      reg [ORD_W-1:0] skid_q;
+    if (UT_FEEDS > 1) begin : g_wait
+      // Candidates in age order: the waiting order, feed 0, feed 1. The first
+      // enters, the next waits a cycle, and a third is rejected as queue full.
+      reg wait_valid_q;
+      reg [ORD_W-1:0] wait_q;
 
-      wire [ORD_W-1:0] feed0 = ord_i[0+:ORD_W];
-      wire [ORD_W-1:0] feed1 = ord_i[ORD_W+:ORD_W];
+      wire [ORD_W-1:0] held = snoop(wait_q, vd_valid_i, vd_i);
+      wire [ORD_W-1:0] feed0 = snoop(ord_i[0+:ORD_W], vd_valid_i, vd_i);
+      wire [ORD_W-1:0] feed1 = snoop(ord_i[ORD_W+:ORD_W], vd_valid_i, vd_i);
       wire have0 = ord_valid_i[0];
       wire have1 = ord_valid_i[1];
 
-      wire first_valid = skid_valid_q || have0 || have1;
-      wire [ORD_W-1:0] first = skid_valid_q ? skid_q : (have0 ? feed0 : feed1);
-      wire second_valid = skid_valid_q ? (have0 || have1) : (have0 && have1);
-      wire [ORD_W-1:0] second = (skid_valid_q && have0) ? feed0 : feed1;
-      wire third_valid = skid_valid_q && have0 && have1;
-
-      wire skid_next_valid = rk_steal ? first_valid : second_valid;
-      wire [ORD_W-1:0] skid_next = rk_steal ? first : second;
+      wire first_valid = wait_valid_q || have0 || have1;
+      wire [ORD_W-1:0] first = wait_valid_q ? held : (have0 ? feed0 : feed1);
+      wire second_valid = wait_valid_q ? (have0 || have1) : (have0 && have1);
+      wire [ORD_W-1:0] second = (wait_valid_q && have0) ? feed0 : feed1;
+      wire third_valid = wait_valid_q && have0 && have1;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          skid_valid_q <= 1'b0;
+          wait_valid_q <= 1'b0;
         end else begin
-          skid_valid_q <= skid_next_valid;
+          wait_valid_q <= second_valid;
         end
       end
 
       always @(posedge clk) begin
-        if (skid_next_valid) begin
-          skid_q <= skid_next;
+        if (second_valid) begin
+          wait_q <= second;
         end
       end
 
-      assign rk_order_s0     = first_valid && !rk_steal;
+      assign rk_order_s0     = first_valid;
       assign rk_ord_s0       = first;
-      assign rk_queue_a      = rk_steal ? second_valid : third_valid;
-      assign rk_queue_a_data = rk_steal ? queue_entry(second) : queue_entry(feed1);
-      assign rk_queue_b      = rk_steal && third_valid;
-      assign rk_queue_b_data = queue_entry(feed1);
+      assign rk_early_rj_s0  = third_valid;
+      assign rk_early_rec_s0 = reject_record(feed1, frame_bad(feed1) ? RJ_FRAME_BAD : RJ_QUEUE);
     end else begin : g_direct
-      assign rk_order_s0     = ord_valid_i[0] && !rk_steal;
-      assign rk_ord_s0       = ord_i[0+:ORD_W];
-      assign rk_queue_a      = ord_valid_i[0] && rk_steal;
-      assign rk_queue_a_data = queue_entry(ord_i[0+:ORD_W]);
-      assign rk_queue_b      = 1'b0;
-      assign rk_queue_b_data = {QUEUE_W{1'b0}};
+      assign rk_order_s0     = ord_valid_i[0];
+      assign rk_ord_s0       = snoop(ord_i[0+:ORD_W], vd_valid_i, vd_i);
+      assign rk_early_rj_s0  = 1'b0;
+      assign rk_early_rec_s0 = {RJ_W{1'b0}};
     end
   endgenerate
 
   // ==========================================================================
-  // Release queues
+  // Releases and host operations
   // ==========================================================================
-  wire rk_rel_take = rk_rel_pending && (rk_steal || !rk_order_s0);
+  reg rk_host_busy_q;
+  wire rk_host_take;
+  wire rk_rel_take;
+  wire [SLOT_W-1:0] rk_rel_slot;
+  wire [QTY_W-1:0] rk_rel_qty;
 
   ut_risk_relq u_relq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rel_valid_i(rel_valid_i),
-      .rel_i      (rel_i),
-      .take_i     (rk_rel_take),
-      .pending_o  (rk_rel_pending),
-      .urgent_o   (rk_rel_urgent),
-      .slot_o     (rk_rel_slot),
-      .qty_o      (rk_rel_qty)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .txb_valid_i  (txb_valid_i),
+      .txb_i        (txb_i),
+      .sched_valid_i(sched_valid_i),
+      .sched_i      (sched_i),
+      .sched_ready_o(sched_ready_o),
+      .host_req_i   (host_req_i && !rk_host_busy_q),
+      .host_take_o  (rk_host_take),
+      .rel_valid_o  (rk_rel_take),
+      .slot_o       (rk_rel_slot),
+      .qty_o        (rk_rel_qty)
   );
 
   // ==========================================================================
-  // Stage 0: operation select, slot read, early checks
+  // Stage 0: slot reads and early checks
   // ==========================================================================
-  reg rk_host_busy_q;
-  wire rk_host_take = host_req_i && !rk_host_busy_q && !rk_order_s0 && !rk_rel_pending;
+  // Orders run in the order lane. Releases and host operations run beside
+  // them in the maintenance lane, which applies after the order of its cycle.
+  wire rk_maint_s0 = rk_rel_take || rk_host_take;
+  wire [OP_W-1:0] rk_mop_s0 = rk_host_take ? host_op_i : OP_CANCEL;
+  wire [SLOT_W-1:0] rk_mslot_s0 = rk_host_take ? host_slot_i : rk_rel_slot;
+  wire [QTY_W-1:0] rk_mqty_s0 = rk_host_take ? host_qty_i : rk_rel_qty;
 
-  reg rk_valid_s0;
-  reg [OP_W-1:0] rk_op_s0;
-  reg [SLOT_W-1:0] rk_slot_s0;
-  reg [QTY_W-1:0] rk_qty_s0;
-  reg rk_side_s0;
-
-  always @(*) begin
-    rk_valid_s0 = 1'b1;
-    rk_op_s0    = OP_ORDER;
-    rk_slot_s0  = rk_ord_s0[ORD_RSLOT_LSB+:SLOT_W];
-    rk_qty_s0   = rk_ord_s0[ORD_QTY_LSB+:QTY_W];
-    rk_side_s0  = rk_ord_s0[ORD_SIDE];
-    if (rk_order_s0) begin
-      rk_op_s0 = OP_ORDER;
-    end else if (rk_rel_take) begin
-      rk_op_s0   = OP_CANCEL;
-      rk_slot_s0 = rk_rel_slot;
-      rk_qty_s0  = rk_rel_qty;
-    end else if (rk_host_take) begin
-      rk_op_s0   = {1'b0, host_op_i};
-      rk_slot_s0 = host_slot_i;
-      rk_qty_s0  = host_qty_i;
-      rk_side_s0 = host_side_i;
-    end else begin
-      rk_valid_s0 = 1'b0;
-    end
-  end
-
-  // order arithmetic
+  wire [SLOT_W-1:0] rk_slot_s0 = rk_ord_s0[ORD_RSLOT_LSB+:SLOT_W];
+  wire [QTY_W-1:0] rk_qty_s0 = rk_ord_s0[ORD_QTY_LSB+:QTY_W];
   wire [PRICE_W-1:0] rk_price_s0 = rk_ord_s0[ORD_PRICE_LSB+:PRICE_W];
   wire [PRICE_W-1:0] rk_mid_s0 = rk_ord_s0[ORD_MID_LSB+:PRICE_W];
   wire rk_qty_bad_s0 = (rk_qty_s0 == {QTY_W{1'b0}}) || (rk_qty_s0 > max_qty_i);
@@ -253,21 +275,14 @@ module ut_risk_gate #(
       {3'b000, max_position_i}
   );
 
-  // slot valid bits stand in for a reset of the slot RAM
-  reg [SHARE-1:0] rk_slot_init_q;
-
   // --------------------------------------------------------------------------
   // Stage 1 registers
   // --------------------------------------------------------------------------
-  reg rk_valid_s1;
-  reg [OP_W-1:0] rk_op_s1;
-  reg rk_host_s1;
+  reg rk_order_s1;
   reg [SLOT_W-1:0] rk_slot_s1;
   reg [QTY_W-1:0] rk_qty_s1;
   reg rk_side_s1;
-  reg [31:0] rk_pos_arg_s1;
   reg [ORD_W-1:0] rk_ord_s1;
-  reg rk_init_s1;
   reg rk_kill_s1;
   reg rk_qty_bad_s1;
   reg rk_neg_s1;
@@ -278,26 +293,36 @@ module ut_risk_gate #(
   reg signed [THR_W:0] rk_pos_plus_s1;
   reg signed [THR_W:0] rk_pos_back_s1;
 
+  reg rk_maint_s1;
+  reg rk_mhost_s1;
+  reg [OP_W-1:0] rk_mop_s1;
+  reg [SLOT_W-1:0] rk_mslot_s1;
+  reg [QTY_W-1:0] rk_mqty_s1;
+  reg rk_mside_s1;
+  reg [31:0] rk_mpos_s1;
+
+  reg rk_early_rj_s1;
+  reg [RJ_W-1:0] rk_early_rec_s1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rk_valid_s1 <= 1'b0;
-      rk_op_s1    <= OP_READ;
-      rk_host_s1  <= 1'b0;
-      rk_slot_s1  <= {SLOT_W{1'b0}};
+      rk_order_s1    <= 1'b0;
+      rk_maint_s1    <= 1'b0;
+      rk_mhost_s1    <= 1'b0;
+      rk_early_rj_s1 <= 1'b0;
     end else begin
-      rk_valid_s1 <= rk_valid_s0;
-      rk_op_s1    <= rk_op_s0;
-      rk_host_s1  <= rk_host_take;
-      rk_slot_s1  <= rk_slot_s0;
+      rk_order_s1    <= rk_order_s0;
+      rk_maint_s1    <= rk_maint_s0;
+      rk_mhost_s1    <= rk_host_take;
+      rk_early_rj_s1 <= rk_early_rj_s0;
     end
   end
 
   always @(posedge clk) begin
+    rk_slot_s1      <= rk_slot_s0;
     rk_qty_s1       <= rk_qty_s0;
-    rk_side_s1      <= rk_side_s0;
-    rk_pos_arg_s1   <= host_pos_i;
+    rk_side_s1      <= rk_ord_s0[ORD_SIDE];
     rk_ord_s1       <= rk_ord_s0;
-    rk_init_s1      <= rk_slot_init_q[rk_slot_s0];
     rk_kill_s1      <= kill_i;
     rk_qty_bad_s1   <= rk_qty_bad_s0;
     rk_neg_s1       <= rk_neg_s0;
@@ -307,61 +332,119 @@ module ut_risk_gate #(
     rk_pos_minus_s1 <= rk_pos_minus_s0;
     rk_pos_plus_s1  <= rk_pos_plus_s0;
     rk_pos_back_s1  <= rk_pos_back_s0;
+    rk_mop_s1       <= rk_mop_s0;
+    rk_mslot_s1     <= rk_mslot_s0;
+    rk_mqty_s1      <= rk_mqty_s0;
+    rk_mside_s1     <= host_side_i;
+    rk_mpos_s1      <= host_pos_i;
+    rk_early_rec_s1 <= rk_early_rec_s0;
   end
 
   // ==========================================================================
-  // Slot memory and write-back
+  // Slot store and results
   // ==========================================================================
-  wire [SLOT_DATA_W-1:0] rk_ram_rdata;
-  reg rk_res_valid_q;
-  reg [SLOT_W-1:0] rk_res_slot_q;
-  reg [SLOT_DATA_W-1:0] rk_res_value_q;
-  reg rk_res2_valid_q;
-  reg [SLOT_W-1:0] rk_res2_slot_q;
-  reg [SLOT_DATA_W-1:0] rk_res2_value_q;
+  wire [SLOT_DATA_W-1:0] rk_ram_order;
+  wire [SLOT_DATA_W-1:0] rk_ram_maint;
 
-  ut_ram_1r1w #(
-      .WIDTH (SLOT_DATA_W),
-      .DEPTH (SHARE),
-      .ADDR_W(SLOT_W)
-  ) u_slots (
-      .clk    (clk),
-      .re_i   (rk_valid_s0),
-      .raddr_i(rk_slot_s0),
-      .rdata_o(rk_ram_rdata),
-      .we_i   (rk_res_valid_q),
-      .waddr_i(rk_res_slot_q),
-      .wdata_i(rk_res_value_q)
+  // results of the last two cycles, per lane; one cycle never writes one
+  // slot from both lanes
+  reg rk_ores_valid_q;
+  reg [SLOT_W-1:0] rk_ores_slot_q;
+  reg [SLOT_DATA_W-1:0] rk_ores_value_q;
+  reg rk_mres_valid_q;
+  reg [SLOT_W-1:0] rk_mres_slot_q;
+  reg [SLOT_DATA_W-1:0] rk_mres_value_q;
+  reg rk_ores2_valid_q;
+  reg [SLOT_W-1:0] rk_ores2_slot_q;
+  reg [SLOT_DATA_W-1:0] rk_ores2_value_q;
+  reg rk_mres2_valid_q;
+  reg [SLOT_W-1:0] rk_mres2_slot_q;
+  reg [SLOT_DATA_W-1:0] rk_mres2_value_q;
+
+  ut_risk_slots u_slots (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .order_re_i   (rk_order_s0),
+      .order_raddr_i(rk_slot_s0),
+      .order_rdata_o(rk_ram_order),
+      .maint_re_i   (rk_maint_s0),
+      .maint_raddr_i(rk_mslot_s0),
+      .maint_rdata_o(rk_ram_maint),
+      .order_we_i   (rk_ores_valid_q),
+      .order_waddr_i(rk_ores_slot_q),
+      .order_wdata_i(rk_ores_value_q),
+      .maint_we_i   (rk_mres_valid_q),
+      .maint_waddr_i(rk_mres_slot_q),
+      .maint_wdata_i(rk_mres_value_q)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rk_slot_init_q <= {SHARE{1'b0}};
-    end else if (rk_res_valid_q) begin
-      rk_slot_init_q[rk_res_slot_q] <= 1'b1;
+  // The results of one and two cycles back are being written or were written
+  // in the read cycle, so neither is in the read data.
+  function automatic [SLOT_DATA_W-1:0] forward_s1;
+    input [SLOT_W-1:0] slot;
+    input [SLOT_DATA_W-1:0] ram;
+    input mres_valid;
+    input [SLOT_W-1:0] mres_slot;
+    input [SLOT_DATA_W-1:0] mres_value;
+    input ores_valid;
+    input [SLOT_W-1:0] ores_slot;
+    input [SLOT_DATA_W-1:0] ores_value;
+    input mres2_valid;
+    input [SLOT_W-1:0] mres2_slot;
+    input [SLOT_DATA_W-1:0] mres2_value;
+    input ores2_valid;
+    input [SLOT_W-1:0] ores2_slot;
+    input [SLOT_DATA_W-1:0] ores2_value;
+    begin
+      if (mres_valid && (mres_slot == slot)) begin
+        forward_s1 = mres_value;
+      end else if (ores_valid && (ores_slot == slot)) begin
+        forward_s1 = ores_value;
+      end else if (mres2_valid && (mres2_slot == slot)) begin
+        forward_s1 = mres2_value;
+      end else if (ores2_valid && (ores2_slot == slot)) begin
+        forward_s1 = ores2_value;
+      end else begin
+        forward_s1 = ram;
+      end
     end
-  end
+  endfunction
 
   // ==========================================================================
   // Stage 1: forwarding, partial products, band magnitude
   // ==========================================================================
-  // The op two ahead is writing the RAM now and the op three ahead wrote it
-  // in the read cycle, so neither is in the read data.
-  wire rk_hit_res_s1 = rk_res_valid_q && (rk_res_slot_q == rk_slot_s1);
-  wire rk_hit_res2_s1 = rk_res2_valid_q && (rk_res2_slot_q == rk_slot_s1);
-
-  reg [SLOT_DATA_W-1:0] rk_base_s1;
-  always @(*) begin
-    if (rk_hit_res_s1) begin
-      rk_base_s1 = rk_res_value_q;
-    end else if (rk_hit_res2_s1) begin
-      rk_base_s1 = rk_res2_value_q;
-    end else if (rk_init_s1) begin
-      rk_base_s1 = rk_ram_rdata;
-    end else begin
-      rk_base_s1 = {SLOT_DATA_W{1'b0}};
-    end
-  end
+  wire [SLOT_DATA_W-1:0] rk_base_s1 = forward_s1(
+      rk_slot_s1,
+      rk_ram_order,
+      rk_mres_valid_q,
+      rk_mres_slot_q,
+      rk_mres_value_q,
+      rk_ores_valid_q,
+      rk_ores_slot_q,
+      rk_ores_value_q,
+      rk_mres2_valid_q,
+      rk_mres2_slot_q,
+      rk_mres2_value_q,
+      rk_ores2_valid_q,
+      rk_ores2_slot_q,
+      rk_ores2_value_q
+  );
+  wire [SLOT_DATA_W-1:0] rk_mbase_s1 = forward_s1(
+      rk_mslot_s1,
+      rk_ram_maint,
+      rk_mres_valid_q,
+      rk_mres_slot_q,
+      rk_mres_value_q,
+      rk_ores_valid_q,
+      rk_ores_slot_q,
+      rk_ores_value_q,
+      rk_mres2_valid_q,
+      rk_mres2_slot_q,
+      rk_mres2_value_q,
+      rk_ores2_valid_q,
+      rk_ores2_slot_q,
+      rk_ores2_value_q
+  );
 
   wire [47:0] rk_prod_hi_s1 = rk_mag_s1[31:16] * rk_qty_s1;
   wire [47:0] rk_prod_lo_s1 = rk_mag_s1[15:0] * rk_qty_s1;
@@ -369,16 +452,16 @@ module ut_risk_gate #(
   wire signed [THR_W:0] rk_pos_hi_s1 = rk_side_s1 ? rk_pos_plus_s1 : rk_pos_minus_s1;
   wire signed [THR_W:0] rk_pos_lo_s1 = rk_side_s1 ? rk_pos_back_s1 : -rk_pos_plus_s1;
 
+  // same-slot pair: the maintenance operation will see the order's result
+  wire rk_pair_s1 = rk_order_s1 && rk_maint_s1 && (rk_slot_s1 == rk_mslot_s1);
+  wire signed [QTY_W:0] rk_pair_diff_s1 = $signed({1'b0, rk_mqty_s1}) - $signed({1'b0, rk_qty_s1});
+
   // --------------------------------------------------------------------------
   // Stage 2 registers
   // --------------------------------------------------------------------------
-  reg rk_valid_s2;
-  reg [OP_W-1:0] rk_op_s2;
-  reg rk_host_s2;
+  reg rk_order_s2;
   reg [SLOT_W-1:0] rk_slot_s2;
   reg [QTY_W-1:0] rk_qty_s2;
-  reg rk_side_s2;
-  reg [31:0] rk_pos_arg_s2;
   reg [ORD_W-1:0] rk_ord_s2;
   reg [SLOT_DATA_W-1:0] rk_base_s2;
   reg rk_kill_s2;
@@ -391,52 +474,77 @@ module ut_risk_gate #(
   reg signed [THR_W:0] rk_pos_hi_s2;
   reg signed [THR_W:0] rk_pos_lo_s2;
 
+  reg rk_maint_s2;
+  reg rk_mhost_s2;
+  reg [OP_W-1:0] rk_mop_s2;
+  reg [SLOT_W-1:0] rk_mslot_s2;
+  reg [QTY_W-1:0] rk_mqty_s2;
+  reg rk_mside_s2;
+  reg [31:0] rk_mpos_s2;
+  reg [SLOT_DATA_W-1:0] rk_mbase_s2;
+  reg rk_pair_s2;
+  reg signed [QTY_W:0] rk_pair_diff_s2;
+
+  reg rk_early_rj_s2;
+  reg [RJ_W-1:0] rk_early_rec_s2;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rk_valid_s2 <= 1'b0;
-      rk_op_s2    <= OP_READ;
-      rk_host_s2  <= 1'b0;
-      rk_slot_s2  <= {SLOT_W{1'b0}};
+      rk_order_s2    <= 1'b0;
+      rk_maint_s2    <= 1'b0;
+      rk_mhost_s2    <= 1'b0;
+      rk_pair_s2     <= 1'b0;
+      rk_early_rj_s2 <= 1'b0;
     end else begin
-      rk_valid_s2 <= rk_valid_s1;
-      rk_op_s2    <= rk_op_s1;
-      rk_host_s2  <= rk_host_s1;
-      rk_slot_s2  <= rk_slot_s1;
+      rk_order_s2    <= rk_order_s1;
+      rk_maint_s2    <= rk_maint_s1;
+      rk_mhost_s2    <= rk_mhost_s1;
+      rk_pair_s2     <= rk_pair_s1;
+      rk_early_rj_s2 <= rk_early_rj_s1;
     end
   end
 
   always @(posedge clk) begin
-    rk_qty_s2      <= rk_qty_s1;
-    rk_side_s2     <= rk_side_s1;
-    rk_pos_arg_s2  <= rk_pos_arg_s1;
-    rk_ord_s2      <= rk_ord_s1;
-    rk_base_s2     <= rk_base_s1;
-    rk_kill_s2     <= rk_kill_s1;
-    rk_qty_bad_s2  <= rk_qty_bad_s1;
-    rk_neg_s2      <= rk_neg_s1;
-    rk_prod_hi_s2  <= rk_prod_hi_s1;
-    rk_prod_lo_s2  <= rk_prod_lo_s1;
-    rk_band_abs_s2 <= rk_band_abs_s1;
-    rk_exp_room_s2 <= rk_exp_room_s1;
-    rk_pos_hi_s2   <= rk_pos_hi_s1;
-    rk_pos_lo_s2   <= rk_pos_lo_s1;
+    rk_slot_s2      <= rk_slot_s1;
+    rk_qty_s2       <= rk_qty_s1;
+    rk_ord_s2       <= snoop(rk_ord_s1, vd_valid_i, vd_i);
+    rk_base_s2      <= rk_base_s1;
+    rk_kill_s2      <= rk_kill_s1;
+    rk_qty_bad_s2   <= rk_qty_bad_s1;
+    rk_neg_s2       <= rk_neg_s1;
+    rk_prod_hi_s2   <= rk_prod_hi_s1;
+    rk_prod_lo_s2   <= rk_prod_lo_s1;
+    rk_band_abs_s2  <= rk_band_abs_s1;
+    rk_exp_room_s2  <= rk_exp_room_s1;
+    rk_pos_hi_s2    <= rk_pos_hi_s1;
+    rk_pos_lo_s2    <= rk_pos_lo_s1;
+    rk_mop_s2       <= rk_mop_s1;
+    rk_mslot_s2     <= rk_mslot_s1;
+    rk_mqty_s2      <= rk_mqty_s1;
+    rk_mside_s2     <= rk_mside_s1;
+    rk_mpos_s2      <= rk_mpos_s1;
+    rk_mbase_s2     <= rk_mbase_s1;
+    rk_pair_diff_s2 <= rk_pair_diff_s1;
+    rk_early_rec_s2 <= rk_early_rec_s1;
   end
 
   // ==========================================================================
-  // Stage 2: limit checks and slot update
+  // Stage 2: order checks
   // ==========================================================================
-  wire rk_hit_res_s2 = rk_res_valid_q && (rk_res_slot_q == rk_slot_s2);
-  wire [SLOT_DATA_W-1:0] rk_value_s2 = rk_hit_res_s2 ? rk_res_value_q : rk_base_s2;
+  wire [ORD_W-1:0] rk_ord_now_s2 = snoop(rk_ord_s2, vd_valid_i, vd_i);
+
+  wire [SLOT_DATA_W-1:0] rk_value_s2 =
+      (rk_mres_valid_q && (rk_mres_slot_q == rk_slot_s2)) ? rk_mres_value_q :
+      (rk_ores_valid_q && (rk_ores_slot_q == rk_slot_s2)) ? rk_ores_value_q : rk_base_s2;
   wire [QTY_W-1:0] rk_exp_s2 = rk_value_s2[31:0];
   wire [31:0] rk_pos_s2 = rk_value_s2[63:32];
-  wire rk_order_s2 = rk_valid_s2 && (rk_op_s2 == OP_ORDER);
 
   // notional as a sign of limit minus product, one carry chain
   /* verilator lint_off UNUSEDSIGNAL */  // only the borrow is used
   wire [64:0] rk_notional_margin = {1'b0, max_notional_i} - {1'b0, rk_prod_hi_s2, 16'd0} -
       {17'd0, rk_prod_lo_s2} - {33'd0, rk_neg_s2 ? rk_qty_s2 : {QTY_W{1'b0}}};
-
   /* verilator lint_on UNUSEDSIGNAL */
+
   wire rk_notional_over = rk_notional_margin[64];
   wire rk_band_over = rk_band_abs_s2 > {1'b0, band_i};
   wire rk_exp_over = $signed({2'b00, rk_exp_s2}) > rk_exp_room_s2;
@@ -447,9 +555,15 @@ module ut_risk_gate #(
   reg [LEVEL_W-1:0] rk_level_q;
   wire rk_bucket_empty = (rk_level_q[LEVEL_W-1:16] == 16'd0);
 
+  // scheduler queue credits
+  reg [CREDIT_W-1:0] rk_credit_q;
+  wire rk_credit_none = (rk_credit_q == {CREDIT_W{1'b0}});
+
   reg [3:0] rk_reason_s2;
   always @(*) begin
-    if (rk_kill_s2) begin
+    if (frame_bad(rk_ord_now_s2)) begin
+      rk_reason_s2 = RJ_FRAME_BAD;
+    end else if (rk_kill_s2) begin
       rk_reason_s2 = RJ_KILL;
     end else if (rk_qty_bad_s2) begin
       rk_reason_s2 = RJ_MAX_QTY;
@@ -463,6 +577,8 @@ module ut_risk_gate #(
       rk_reason_s2 = RJ_POSITION;
     end else if (rk_bucket_empty) begin
       rk_reason_s2 = RJ_BUCKET;
+    end else if (rk_credit_none) begin
+      rk_reason_s2 = RJ_QUEUE;
     end else begin
       rk_reason_s2 = 4'd0;
     end
@@ -470,36 +586,68 @@ module ut_risk_gate #(
 
   wire rk_pass_s2 = rk_order_s2 && (rk_reason_s2 == 4'd0);
   wire rk_reject_s2 = rk_order_s2 && (rk_reason_s2 != 4'd0);
-
-  // slot update
-  wire [QTY_W:0] rk_exp_less = {1'b0, rk_exp_s2} - {1'b0, rk_qty_s2};
-  wire [QTY_W-1:0] rk_exp_floor = rk_exp_less[QTY_W] ? {QTY_W{1'b0}} : rk_exp_less[QTY_W-1:0];
   wire [QTY_W-1:0] rk_exp_more = rk_exp_s2 + rk_qty_s2;
-  wire [31:0] rk_pos_fill = rk_side_s2 ? rk_pos_s2 - rk_qty_s2 : rk_pos_s2 + rk_qty_s2;
 
-  reg [SLOT_DATA_W-1:0] rk_new_s2;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rk_credit_q <= QUEUE_CREDITS;
+    end else begin
+      rk_credit_q <= rk_credit_q - {{(CREDIT_W - 1) {1'b0}}, rk_pass_s2} +
+          {{(CREDIT_W - 1) {1'b0}}, sq_credit_i};
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: maintenance operation
+  // ==========================================================================
+  // Both outcomes of a same-slot order are worked out in parallel and the
+  // order's verdict picks one, to keep the chain to a single add.
+  wire [SLOT_DATA_W-1:0] rk_mvalue_s2 =
+      (rk_mres_valid_q && (rk_mres_slot_q == rk_mslot_s2)) ? rk_mres_value_q :
+      (rk_ores_valid_q && (rk_ores_slot_q == rk_mslot_s2)) ? rk_ores_value_q : rk_mbase_s2;
+  wire [QTY_W-1:0] rk_mexp_s2 = rk_mvalue_s2[31:0];
+  wire [31:0] rk_mpos_now_s2 = rk_mvalue_s2[63:32];
+
+  wire [QTY_W:0] rk_mless = {1'b0, rk_mexp_s2} - {1'b0, rk_mqty_s2};
+  wire [QTY_W-1:0] rk_mfloor = rk_mless[QTY_W] ? {QTY_W{1'b0}} : rk_mless[QTY_W-1:0];
+  // after a passing order the exposure is exp + order qty - release qty
+  /* verilator lint_off UNUSEDSIGNAL */  // the top bit only gives the sign
+  wire signed [QTY_W+1:0] rk_mless_pair = $signed(
+      {2'b00, rk_mexp_s2}
+  ) - $signed(
+      {rk_pair_diff_s2[QTY_W], rk_pair_diff_s2}
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [QTY_W-1:0] rk_mfloor_pair = rk_mless_pair[QTY_W+1] ? {QTY_W{1'b0}} :
+      rk_mless_pair[QTY_W-1:0];
+  wire [31:0] rk_mpos_fill = rk_mside_s2 ? rk_mpos_now_s2 - rk_mqty_s2 :
+      rk_mpos_now_s2 + rk_mqty_s2;
+
+  reg [SLOT_DATA_W-1:0] rk_mnew_alone;
+  reg [SLOT_DATA_W-1:0] rk_mnew_pair;
   always @(*) begin
-    rk_new_s2 = rk_value_s2;
-    case (rk_op_s2)
-      OP_ORDER: begin
-        if (rk_pass_s2) begin
-          rk_new_s2[31:0] = rk_exp_more;
-        end
-      end
+    case (rk_mop_s2)
       OP_FILL: begin
-        rk_new_s2 = {rk_pos_fill, rk_exp_floor};
+        rk_mnew_alone = {rk_mpos_fill, rk_mfloor};
+        rk_mnew_pair  = {rk_mpos_fill, rk_mfloor_pair};
       end
       OP_CANCEL: begin
-        rk_new_s2[31:0] = rk_exp_floor;
+        rk_mnew_alone = {rk_mpos_now_s2, rk_mfloor};
+        rk_mnew_pair  = {rk_mpos_now_s2, rk_mfloor_pair};
       end
       OP_SET: begin
-        rk_new_s2 = {rk_pos_arg_s2, rk_qty_s2};
+        rk_mnew_alone = {rk_mpos_s2, rk_mqty_s2};
+        rk_mnew_pair  = {rk_mpos_s2, rk_mqty_s2};
       end
       default: begin
-        rk_new_s2 = rk_value_s2;
+        rk_mnew_alone = rk_mvalue_s2;
+        rk_mnew_pair  = {rk_mpos_now_s2, rk_exp_more};
       end
     endcase
   end
+
+  wire rk_pair_pass_s2 = rk_pair_s2 && rk_pass_s2;
+  wire [SLOT_DATA_W-1:0] rk_mnew_s2 = rk_pair_pass_s2 ? rk_mnew_pair : rk_mnew_alone;
 
   // ==========================================================================
   // Token bucket
@@ -563,84 +711,38 @@ module ut_risk_gate #(
   // ==========================================================================
   // Write-back and forwarding registers
   // ==========================================================================
+  // A passing order whose slot is also in the maintenance lane is not
+  // written, because the maintenance result already holds it.
+  wire rk_owrite_s2 = rk_pass_s2 && !rk_pair_s2;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rk_res_valid_q  <= 1'b0;
-      rk_res_slot_q   <= {SLOT_W{1'b0}};
-      rk_res2_valid_q <= 1'b0;
-      rk_res2_slot_q  <= {SLOT_W{1'b0}};
+      rk_ores_valid_q  <= 1'b0;
+      rk_ores_slot_q   <= {SLOT_W{1'b0}};
+      rk_mres_valid_q  <= 1'b0;
+      rk_mres_slot_q   <= {SLOT_W{1'b0}};
+      rk_ores2_valid_q <= 1'b0;
+      rk_ores2_slot_q  <= {SLOT_W{1'b0}};
+      rk_mres2_valid_q <= 1'b0;
+      rk_mres2_slot_q  <= {SLOT_W{1'b0}};
     end else begin
-      rk_res_valid_q  <= rk_valid_s2;
-      rk_res_slot_q   <= rk_slot_s2;
-      rk_res2_valid_q <= rk_res_valid_q;
-      rk_res2_slot_q  <= rk_res_slot_q;
+      rk_ores_valid_q  <= rk_owrite_s2;
+      rk_ores_slot_q   <= rk_slot_s2;
+      rk_mres_valid_q  <= rk_maint_s2;
+      rk_mres_slot_q   <= rk_mslot_s2;
+      rk_ores2_valid_q <= rk_ores_valid_q;
+      rk_ores2_slot_q  <= rk_ores_slot_q;
+      rk_mres2_valid_q <= rk_mres_valid_q;
+      rk_mres2_slot_q  <= rk_mres_slot_q;
     end
   end
 
   always @(posedge clk) begin
-    rk_res_value_q  <= rk_new_s2;
-    rk_res2_value_q <= rk_res_value_q;
+    rk_ores_value_q  <= {rk_pos_s2, rk_exp_more};
+    rk_mres_value_q  <= rk_mnew_s2;
+    rk_ores2_value_q <= rk_ores_value_q;
+    rk_mres2_value_q <= rk_mres_value_q;
   end
-
-  // ==========================================================================
-  // Queue rejects
-  // ==========================================================================
-  // Queue rejects leave in cycles where the pipeline has no reject.
-  /* verilator lint_off UNUSEDSIGNAL */  // write readies are for the checker
-  wire rk_qa_ready;
-  wire rk_qb_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire rk_qa_valid;
-  wire [QUEUE_W-1:0] rk_qa_data;
-  wire rk_qb_valid;
-  wire [QUEUE_W-1:0] rk_qb_data;
-  wire rk_qa_pop = rk_qa_valid && !rk_reject_s2;
-
-  ut_fifo #(
-      .WIDTH(QUEUE_W),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_queue_a (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .wr_valid_i(rk_queue_a),
-      .wr_ready_o(rk_qa_ready),
-      .wr_data_i (rk_queue_a_data),
-      .rd_valid_o(rk_qa_valid),
-      .rd_ready_i(rk_qa_pop),
-      .rd_data_o (rk_qa_data),
-      /* verilator lint_off PINCONNECTEMPTY */  // level is not needed
-      .level_o   ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  generate
-    if (UT_FEEDS > 1) begin : g_queue_b
-      wire queue_b_pop = rk_qb_valid && !rk_qa_valid && !rk_reject_s2;
-
-      ut_fifo #(
-          .WIDTH(QUEUE_W),
-          .DEPTH(QUEUE_DEPTH)
-      ) u_queue_b (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .wr_valid_i(rk_queue_b),
-          .wr_ready_o(rk_qb_ready),
-          .wr_data_i (rk_queue_b_data),
-          .rd_valid_o(rk_qb_valid),
-          .rd_ready_i(queue_b_pop),
-          .rd_data_o (rk_qb_data),
-          /* verilator lint_off PINCONNECTEMPTY */  // level is not needed
-          .level_o   ()
-          /* verilator lint_on PINCONNECTEMPTY */
-      );
-    end else begin : g_no_queue_b
-      assign rk_qb_ready = 1'b1;
-      assign rk_qb_valid = 1'b0;
-      assign rk_qb_data  = rk_queue_b_data;
-    end
-  endgenerate
-
-  wire [QUEUE_W-1:0] rk_queue_out = rk_qa_valid ? rk_qa_data : rk_qb_data;
 
   // ==========================================================================
   // Outputs
@@ -650,13 +752,16 @@ module ut_risk_gate #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pass_valid_o   <= 1'b0;
-      rj_valid_o     <= 1'b0;
+      rj_valid_o     <= {RJ_LANES{1'b0}};
       host_done_o    <= 1'b0;
       rk_host_busy_q <= 1'b0;
     end else begin
-      pass_valid_o <= rk_pass_s2;
-      rj_valid_o   <= rk_reject_s2 || rk_qa_valid || rk_qb_valid;
-      host_done_o  <= rk_valid_s2 && rk_host_s2;
+      pass_valid_o  <= rk_pass_s2;
+      rj_valid_o[0] <= rk_reject_s2;
+      if (RJ_LANES > 1) begin
+        rj_valid_o[RJ_LANES-1] <= rk_early_rj_s2;
+      end
+      host_done_o <= rk_maint_s2 && rk_mhost_s2;
       if (rk_host_take) begin
         rk_host_busy_q <= 1'b1;
       end else if (host_done_o) begin
@@ -666,20 +771,12 @@ module ut_risk_gate #(
   end
 
   always @(posedge clk) begin
-    pass_o <= rk_ord_s2;
+    pass_o                         <= rk_ord_now_s2;
     pass_o[ORD_RSLOT_LSB+:RSLOT_W] <= rk_global_slot;
-    host_rdata_o <= rk_new_s2;
-    rj_o[RJ_STRAT_LSB+:STRAT_W] <= STRAT_ID;
-    if (rk_reject_s2) begin
-      rj_o[RJ_REASON_LSB+:4]      <= rk_reason_s2;
-      rj_o[RJ_SEQ_LSB+:SEQ_W]     <= rk_ord_s2[ORD_SEQ_LSB+:SEQ_W];
-      rj_o[RJ_QTY_LSB+:QTY_W]     <= rk_ord_s2[ORD_QTY_LSB+:QTY_W];
-      rj_o[RJ_PRICE_LSB+:PRICE_W] <= rk_ord_s2[ORD_PRICE_LSB+:PRICE_W];
-    end else begin
-      rj_o[RJ_REASON_LSB+:4]      <= RJ_QUEUE;
-      rj_o[RJ_SEQ_LSB+:SEQ_W]     <= rk_queue_out[0+:SEQ_W];
-      rj_o[RJ_QTY_LSB+:QTY_W]     <= rk_queue_out[SEQ_W+:QTY_W];
-      rj_o[RJ_PRICE_LSB+:PRICE_W] <= rk_queue_out[SEQ_W+QTY_W+:PRICE_W];
+    host_rdata_o                   <= rk_mnew_s2;
+    rj_o[0+:RJ_W]                  <= reject_record(rk_ord_now_s2, rk_reason_s2);
+    if (RJ_LANES > 1) begin
+      rj_o[(RJ_LANES-1)*RJ_W+:RJ_W] <= rk_early_rec_s2;
     end
   end
 
