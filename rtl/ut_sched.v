@@ -1,5 +1,5 @@
 // ============================================================================
-// ut_sched.v : strategy order queues and port arbiters
+// ut_sched.v : strategy order queues and port schedulers
 // ============================================================================
 
 module ut_sched (
@@ -8,13 +8,30 @@ module ut_sched (
     pass_valid_i,
     pass_i,
     session_i,
+    weight_i,
+    ttl_i,
+    share_rate_i,
+    share_depth_i,
+    sess_rate_i,
+    sess_depth_i,
+    sess_hold_i,
+    kill_i,
+    stamp_i,
+    vd_valid_i,
+    vd_i,
+    host_req_i,
+    host_on_session_i,
+    host_retx_i,
+    host_session_i,
     txb_ready_i,
     gr_valid_o,
     gr_o,
     rj_valid_o,
     rj_o,
     rel_valid_o,
-    rel_o
+    rel_o,
+    rel_ready_i,
+    sq_credit_o
 );
 
   `include "ut_build.vh"
@@ -23,152 +40,293 @@ module ut_sched (
   // --------------------------------------------------------------------------
   // Constants
   // --------------------------------------------------------------------------
+  localparam N = UT_STRATS;
+  localparam O = UT_ORDER_PORTS;
   localparam SESSIONS_PER_PORT = UT_SESSIONS / UT_ORDER_PORTS;
   localparam PORT_SHIFT = $clog2(SESSIONS_PER_PORT);
   localparam OPORT_W = SESSION_W - PORT_SHIFT;
-  localparam ENTRY_W = ORD_W + SESSION_W;
-  localparam QUEUE_DEPTH = 4;
-  localparam REL_DEPTH = 4;
-  localparam STRAT_SEL_W = $clog2(UT_STRATS);
+  localparam ROUNDS = 4;
+  localparam CREDIT_W = 3;
+  localparam GAIN_W = 8;
+  localparam [CREDIT_W-1:0] CREDIT_FRAME = 3'd4;
 
   input wire clk;
   input wire rst_n;
-  input wire [UT_STRATS-1:0] pass_valid_i;
-  input wire [UT_STRATS*ORD_W-1:0] pass_i;
-  input wire [UT_STRATS*SESSION_W-1:0] session_i;
-  input wire [UT_ORDER_PORTS-1:0] txb_ready_i;
-  output reg [UT_ORDER_PORTS-1:0] gr_valid_o;
-  output reg [UT_ORDER_PORTS*GR_W-1:0] gr_o;
-  output reg [UT_STRATS-1:0] rj_valid_o;
-  output reg [UT_STRATS*RJ_W-1:0] rj_o;
+  input wire [N-1:0] pass_valid_i;
+  input wire [N*ORD_W-1:0] pass_i;
+  input wire [N*SESSION_W-1:0] session_i;
+  input wire [N*3-1:0] weight_i;
+  input wire [N*16-1:0] ttl_i;
+  input wire [N*32-1:0] share_rate_i;
+  input wire [N*16-1:0] share_depth_i;
+  input wire [UT_SESSIONS*32-1:0] sess_rate_i;
+  input wire [UT_SESSIONS*16-1:0] sess_depth_i;
+  input wire [UT_SESSIONS-1:0] sess_hold_i;
+  input wire [N-1:0] kill_i;
+  input wire [STAMP_W-1:0] stamp_i;
+  input wire [UT_PORTS-1:0] vd_valid_i;
+  input wire [UT_PORTS*VD_W-1:0] vd_i;
+  input wire [O-1:0] host_req_i;
+  input wire [O-1:0] host_on_session_i;
+  input wire [O-1:0] host_retx_i;
+  input wire [O*SESSION_W-1:0] host_session_i;
+  input wire [O-1:0] txb_ready_i;
+  output reg [O-1:0] gr_valid_o;
+  output reg [O*GR_W-1:0] gr_o;
+  output reg [N-1:0] rj_valid_o;
+  output reg [N*RJ_W-1:0] rj_o;
   output reg rel_valid_o;
   output reg [REL_W-1:0] rel_o;
+  input wire rel_ready_i;
+  output reg [N-1:0] sq_credit_o;
+
+  // quantum in quarters of a maximum frame
+  function automatic [2:0] quantum;
+    input [2:0] weight;
+    begin
+      if (weight == 3'd0) begin
+        quantum = 3'd1;
+      end else if (weight > 3'd4) begin
+        quantum = 3'd4;
+      end else begin
+        quantum = weight;
+      end
+    end
+  endfunction
+
+  // visits until the credit covers a frame, one-hot 1 to 4
+  function automatic [ROUNDS-1:0] rounds;
+    input [CREDIT_W-1:0] credit;
+    input [2:0] quarters;
+    reg [2:0] need;
+    begin
+      need = (credit >= CREDIT_FRAME) ? 3'd0 : CREDIT_FRAME - credit;
+      if (need <= {1'b0, quarters[1:0]} || quarters[2]) begin
+        rounds = 4'b0001;
+      end else if (need <= {quarters[1:0], 1'b0}) begin
+        rounds = 4'b0010;
+      end else if (need <= 3'd3 && quarters == 3'd1) begin
+        rounds = 4'b0100;
+      end else begin
+        rounds = 4'b1000;
+      end
+    end
+  endfunction
+
+  // flag of one session
+  function automatic session_flag;
+    input [UT_SESSIONS-1:0] flags;
+    input [SESSION_W-1:0] session;
+    integer index;
+    begin
+      session_flag = 1'b0;
+      for (index = 0; index < UT_SESSIONS; index = index + 1) begin
+        if (session == index[SESSION_W-1:0]) begin
+          session_flag = flags[index];
+        end
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Session throttles and share buckets
+  // ==========================================================================
+  wire [UT_SESSIONS-1:0] sess_ok;
+  wire [UT_SESSIONS-1:0] sess_take;
+  wire [N-1:0] share_ok;
+  reg [N-1:0] sc_granted_q;
+
+  genvar sess;
+  generate
+    for (sess = 0; sess < UT_SESSIONS; sess = sess + 1) begin : g_sess
+      ut_sched_bucket u_throttle (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .rate_i (sess_rate_i[sess*32+:32]),
+          .depth_i(sess_depth_i[sess*16+:16]),
+          .take_i (sess_take[sess]),
+          .ok_o   (sess_ok[sess])
+      );
+    end
+  endgenerate
+
+  wire [UT_SESSIONS-1:0] sess_ready = sess_ok & ~sess_hold_i;
 
   // ==========================================================================
   // Strategy queues
   // ==========================================================================
-  wire [UT_STRATS-1:0] sc_head_valid;
-  wire [UT_STRATS*ENTRY_W-1:0] sc_head;
-  wire [UT_STRATS*OPORT_W-1:0] sc_head_port;
-  wire [UT_STRATS-1:0] sc_granted;
-  wire [UT_STRATS-1:0] sc_full;
-  wire [UT_STRATS-1:0] sc_rel_valid;
-  /* verilator lint_off UNUSEDSIGNAL */  // write readies are for the checker
-  wire [UT_STRATS-1:0] sc_rel_ready;
+  /* verilator lint_off UNUSEDSIGNAL */  // queue state is for the checker
+  wire [N-1:0] sc_empty;
+  wire [N-1:0] sc_full;
+  wire [N-1:0] sc_head_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [UT_STRATS*REL_W-1:0] sc_rel_data;
-  reg [UT_STRATS-1:0] sc_rel_pop;
+  wire [N-1:0] sc_head_drop;
+  wire [N*ORD_W-1:0] sc_head_ord;
+  wire [N*4-1:0] sc_head_reason;
+  wire [N-1:0] sc_cand_ok;
+  wire [N*ORD_W-1:0] sc_cand_ord;
+  wire [N*SESSION_W-1:0] sc_cand_session;
+  wire [N-1:0] sc_granted;
+  wire [N-1:0] sc_release;
+  wire [N*O-1:0] sc_req;
 
   genvar strat;
+  genvar port;
   generate
-    for (strat = 0; strat < UT_STRATS; strat = strat + 1) begin : g_strat
-      wire [ORD_W-1:0] arrive_ord = pass_i[strat*ORD_W+:ORD_W];
-      wire [ENTRY_W-1:0] arrive = {session_i[strat*SESSION_W+:SESSION_W], arrive_ord};
-      wire queue_ready;
-      wire queue_valid;
-      wire [ENTRY_W-1:0] queue_head;
-
-      // An order that finds its queue empty bids in the cycle it arrives and
-      // is written only if it loses.
-      wire bypass = pass_valid_i[strat] && !queue_valid;
-      wire push = pass_valid_i[strat] && queue_ready && !(bypass && sc_granted[strat]);
-
-      /* verilator lint_off PINCONNECTEMPTY */  // level is not needed
-      ut_fifo #(
-          .WIDTH(ENTRY_W),
-          .DEPTH(QUEUE_DEPTH)
-      ) u_queue (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .wr_valid_i(push),
-          .wr_ready_o(queue_ready),
-          .wr_data_i (arrive),
-          .rd_valid_o(queue_valid),
-          .rd_ready_i(sc_granted[strat] && queue_valid),
-          .rd_data_o (queue_head),
-          .level_o   ()
+    for (strat = 0; strat < N; strat = strat + 1) begin : g_strat
+      ut_sched_bucket u_share (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .rate_i (share_rate_i[strat*32+:32]),
+          .depth_i(share_depth_i[strat*16+:16]),
+          .take_i (sc_granted_q[strat]),
+          .ok_o   (share_ok[strat])
       );
-      /* verilator lint_on PINCONNECTEMPTY */
 
-      wire [ENTRY_W-1:0] head = queue_valid ? queue_head : arrive;
-
-      assign sc_head_valid[strat] = queue_valid || bypass;
-      assign sc_head[strat*ENTRY_W+:ENTRY_W] = head;
-      assign sc_head_port[strat*OPORT_W+:OPORT_W] = head[ORD_W+PORT_SHIFT+:OPORT_W];
-      assign sc_full[strat] = pass_valid_i[strat] && !queue_ready;
-
-      // exposure release of a refused order
-      wire [REL_W-1:0] release_rec;
-      assign release_rec[REL_STRAT_LSB+:STRAT_W] = arrive_ord[ORD_STRAT_LSB+:STRAT_W];
-      assign release_rec[REL_RSLOT_LSB+:RSLOT_W] = arrive_ord[ORD_RSLOT_LSB+:RSLOT_W];
-      assign release_rec[REL_SIDE] = arrive_ord[ORD_SIDE];
-      assign release_rec[REL_QTY_LSB+:QTY_W] = arrive_ord[ORD_QTY_LSB+:QTY_W];
-
-      /* verilator lint_off PINCONNECTEMPTY */  // level is not needed
-      ut_fifo #(
-          .WIDTH(REL_W),
-          .DEPTH(REL_DEPTH)
-      ) u_release (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .wr_valid_i(sc_full[strat]),
-          .wr_ready_o(sc_rel_ready[strat]),
-          .wr_data_i (release_rec),
-          .rd_valid_o(sc_rel_valid[strat]),
-          .rd_ready_i(sc_rel_pop[strat]),
-          .rd_data_o (sc_rel_data[strat*REL_W+:REL_W]),
-          .level_o   ()
+      ut_sched_queue u_queue (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .arrive_valid_i  (pass_valid_i[strat]),
+          .arrive_i        (pass_i[strat*ORD_W+:ORD_W]),
+          .arrive_session_i(session_i[strat*SESSION_W+:SESSION_W]),
+          .stamp_i         (stamp_i),
+          .ttl_i           (ttl_i[strat*16+:16]),
+          .kill_i          (kill_i[strat]),
+          .vd_valid_i      (vd_valid_i),
+          .vd_i            (vd_i),
+          .grant_i         (sc_granted[strat]),
+          .release_i       (sc_release[strat]),
+          .empty_o         (sc_empty[strat]),
+          .full_o          (sc_full[strat]),
+          .head_ready_o    (sc_head_ready[strat]),
+          .head_drop_o     (sc_head_drop[strat]),
+          .head_ord_o      (sc_head_ord[strat*ORD_W+:ORD_W]),
+          .head_reason_o   (sc_head_reason[strat*4+:4]),
+          .cand_ok_o       (sc_cand_ok[strat]),
+          .cand_ord_o      (sc_cand_ord[strat*ORD_W+:ORD_W]),
+          .cand_session_o  (sc_cand_session[strat*SESSION_W+:SESSION_W])
       );
-      /* verilator lint_on PINCONNECTEMPTY */
+
+      // A strategy granted in the last cycle sits out one cycle, because its
+      // share bucket takes the frame only now.
+      wire [SESSION_W-1:0] cand_session = sc_cand_session[strat*SESSION_W+:SESSION_W];
+      wire [OPORT_W-1:0] cand_port = cand_session[SESSION_W-1:PORT_SHIFT];
+      wire bid = sc_cand_ok[strat] && share_ok[strat] && !sc_granted_q[strat] && session_flag(
+          sess_ready, cand_session
+      );
+
+      for (port = 0; port < O; port = port + 1) begin : g_req
+        assign sc_req[port*N+strat] = bid && (cand_port == port);
+      end
     end
   endgenerate
+
+  // ==========================================================================
+  // Deficit credits
+  // ==========================================================================
+  reg [N*CREDIT_W-1:0] sc_credit_q;
+  reg [N*ROUNDS-1:0] sc_rounds_q;
+
+  wire [O-1:0] arb_decided;
+  wire [O*N-1:0] arb_won;
+  wire [O*N-1:0] arb_passed;
+  wire [O*2-1:0] arb_extra;
+
+  reg [N*CREDIT_W-1:0] sc_credit_d;
+  reg [N*ROUNDS-1:0] sc_rounds_d;
+  reg [GAIN_W-1:0] sc_sum;
+  reg [2:0] sc_visits;
+  reg [2:0] sc_quarters;
+  reg sc_won_any;
+  integer s;
+  integer p;
+
+  always @(*) begin
+    sc_visits  = 3'd0;
+    sc_won_any = 1'b0;
+    for (s = 0; s < N; s = s + 1) begin
+      sc_quarters = quantum(weight_i[s*3+:3]);
+      sc_sum = {{(GAIN_W - CREDIT_W) {1'b0}}, sc_credit_q[s*CREDIT_W+:CREDIT_W]};
+      sc_won_any = 1'b0;
+      for (p = 0; p < O; p = p + 1) begin
+        if (arb_decided[p] && (arb_won[p*N+s] ||
+                               session_i[s*SESSION_W+PORT_SHIFT+:OPORT_W] == p[OPORT_W-1:0])) begin
+          sc_visits = {1'b0, arb_extra[p*2+:2]} + {2'b00, (arb_won[p*N+s] || arb_passed[p*N+s])};
+          sc_sum = sc_sum + {{(GAIN_W - 6) {1'b0}}, {3'd0, sc_visits} * {3'd0, sc_quarters}};
+        end
+        sc_won_any = sc_won_any || arb_won[p*N+s];
+      end
+      if (sc_won_any) begin
+        sc_sum = (sc_sum >= {{(GAIN_W - CREDIT_W) {1'b0}}, CREDIT_FRAME}) ?
+            sc_sum - {{(GAIN_W - CREDIT_W) {1'b0}}, CREDIT_FRAME} : {GAIN_W{1'b0}};
+      end
+      sc_credit_d[s*CREDIT_W+:CREDIT_W] =
+          (sc_sum > {{(GAIN_W - CREDIT_W) {1'b0}}, CREDIT_FRAME}) ? CREDIT_FRAME : sc_sum[CREDIT_W-1:0];
+      sc_rounds_d[s*ROUNDS+:ROUNDS] = rounds(sc_credit_d[s*CREDIT_W+:CREDIT_W], sc_quarters);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sc_credit_q <= {(N * CREDIT_W) {1'b0}};
+      sc_rounds_q <= {N{4'b1000}};
+    end else begin
+      sc_credit_q <= sc_credit_d;
+      sc_rounds_q <= sc_rounds_d;
+    end
+  end
 
   // ==========================================================================
   // Port arbiters
   // ==========================================================================
-  wire [UT_ORDER_PORTS*UT_STRATS-1:0] sc_grant;
-  wire [UT_ORDER_PORTS-1:0] sc_grant_valid;
+  wire [O*N-1:0] arb_grant;
+  wire [  O-1:0] arb_grant_valid;
+  wire [  O-1:0] arb_host_grant;
+  wire [  O-1:0] host_valid;
 
-  genvar port;
-  genvar bidder;
   generate
-    for (port = 0; port < UT_ORDER_PORTS; port = port + 1) begin : g_port
-      localparam [OPORT_W-1:0] PORT_ID = port;
-      wire [UT_STRATS-1:0] port_req;
+    for (port = 0; port < O; port = port + 1) begin : g_port
+      wire [SESSION_W-1:0] host_session = host_session_i[port*SESSION_W+:SESSION_W];
 
-      for (bidder = 0; bidder < UT_STRATS; bidder = bidder + 1) begin : g_req
-        assign port_req[bidder] = sc_head_valid[bidder] &&
-            (sc_head_port[bidder*OPORT_W+:OPORT_W] == PORT_ID);
-      end
+      assign host_valid[port] = host_req_i[port] && (!host_on_session_i[port] || session_flag(
+          sess_ready, host_session
+      ));
 
-      // A grant stays off for the cycle in which the port still shows ready
-      // for the grant before.
       ut_sched_arb #(
-          .N(UT_STRATS)
+          .N(N)
       ) u_arb (
           .clk          (clk),
           .rst_n        (rst_n),
-          .req_i        (port_req),
           .enable_i     (txb_ready_i[port] && !gr_valid_o[port]),
-          .grant_o      (sc_grant[port*UT_STRATS+:UT_STRATS]),
-          .grant_valid_o(sc_grant_valid[port])
+          .req_i        (sc_req[port*N+:N]),
+          .rounds_i     (sc_rounds_q),
+          .host_valid_i (host_valid[port]),
+          .grant_o      (arb_grant[port*N+:N]),
+          .grant_valid_o(arb_grant_valid[port]),
+          .host_grant_o (arb_host_grant[port]),
+          .decided_o    (arb_decided[port]),
+          .won_o        (arb_won[port*N+:N]),
+          .passed_o     (arb_passed[port*N+:N]),
+          .extra_o      (arb_extra[port*2+:2])
       );
     end
   endgenerate
 
-  reg [UT_STRATS-1:0] sc_granted_any;
-  reg [UT_ORDER_PORTS*ENTRY_W-1:0] sc_winner;
-  integer p;
-  integer s;
+  reg [N-1:0] sc_granted_any;
+  reg [O*ORD_W-1:0] sc_winner_ord;
+  reg [O*SESSION_W-1:0] sc_winner_session;
 
   always @(*) begin
-    sc_granted_any = {UT_STRATS{1'b0}};
-    sc_winner = {(UT_ORDER_PORTS * ENTRY_W) {1'b0}};
-    for (p = 0; p < UT_ORDER_PORTS; p = p + 1) begin
-      sc_granted_any = sc_granted_any | sc_grant[p*UT_STRATS+:UT_STRATS];
-      for (s = 0; s < UT_STRATS; s = s + 1) begin
-        if (sc_grant[p*UT_STRATS+s]) begin
-          sc_winner[p*ENTRY_W+:ENTRY_W] = sc_winner[p*ENTRY_W+:ENTRY_W] | sc_head[s*ENTRY_W+:ENTRY_W];
+    sc_granted_any = {N{1'b0}};
+    sc_winner_ord = {(O * ORD_W) {1'b0}};
+    sc_winner_session = {(O * SESSION_W) {1'b0}};
+    for (p = 0; p < O; p = p + 1) begin
+      sc_granted_any = sc_granted_any | arb_grant[p*N+:N];
+      for (s = 0; s < N; s = s + 1) begin
+        if (arb_grant[p*N+s]) begin
+          sc_winner_ord[p*ORD_W+:ORD_W] = sc_winner_ord[p*ORD_W+:ORD_W] | sc_cand_ord[s*ORD_W+:ORD_W];
+          sc_winner_session[p*SESSION_W+:SESSION_W] = sc_winner_session[p*SESSION_W+:SESSION_W] |
+              sc_cand_session[s*SESSION_W+:SESSION_W];
         end
       end
     end
@@ -177,64 +335,158 @@ module ut_sched (
   assign sc_granted = sc_granted_any;
 
   // ==========================================================================
-  // Release drain, one a cycle in rotation
+  // Grant registers
   // ==========================================================================
-  reg [STRAT_SEL_W-1:0] sc_rel_ptr_q;
-  reg [STRAT_SEL_W-1:0] sc_rel_sel;
-  reg sc_rel_found;
-  integer offset;
-  integer index;
+  // A grant stays until the transmit unit is ready for it. While it waits,
+  // an order keeps taking the verdicts of its frames.
+  wire [O*ORD_W-1:0] gr_held_ord;
+  /* verilator lint_off UNUSEDSIGNAL */  // bad flag is carried in the record
+  wire [O-1:0] gr_held_bad;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [O-1:0] gr_new_q;
+  reg [O-1:0] gr_on_session_q;
 
-  always @(*) begin
-    sc_rel_sel   = sc_rel_ptr_q;
-    sc_rel_found = 1'b0;
-    for (offset = UT_STRATS - 1; offset >= 0; offset = offset - 1) begin
-      index = offset + {{(32 - STRAT_SEL_W) {1'b0}}, sc_rel_ptr_q};
-      if (index >= UT_STRATS) begin
-        index = index - UT_STRATS;
-      end
-      if (sc_rel_valid[index]) begin
-        sc_rel_sel   = index[STRAT_SEL_W-1:0];
-        sc_rel_found = 1'b1;
-      end
+  generate
+    for (port = 0; port < O; port = port + 1) begin : g_grant
+      ut_sched_snoop u_snoop (
+          .ord_i     (gr_o[port*GR_W+GR_ORD_LSB+:ORD_W]),
+          .vd_valid_i(vd_valid_i),
+          .vd_i      (vd_i),
+          .ord_o     (gr_held_ord[port*ORD_W+:ORD_W]),
+          .bad_o     (gr_held_bad[port])
+      );
     end
-    sc_rel_pop = {UT_STRATS{1'b0}};
-    sc_rel_pop[sc_rel_sel] = sc_rel_found;
-  end
+  endgenerate
 
-  // ==========================================================================
-  // Outputs
-  // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gr_valid_o   <= {UT_ORDER_PORTS{1'b0}};
-      rj_valid_o   <= {UT_STRATS{1'b0}};
-      rel_valid_o  <= 1'b0;
-      sc_rel_ptr_q <= {STRAT_SEL_W{1'b0}};
+      gr_valid_o      <= {O{1'b0}};
+      gr_new_q        <= {O{1'b0}};
+      gr_on_session_q <= {O{1'b0}};
     end else begin
-      gr_valid_o  <= sc_grant_valid;
-      rj_valid_o  <= sc_full;
-      rel_valid_o <= sc_rel_found;
-      if (sc_rel_found) begin
-        sc_rel_ptr_q <= sc_rel_sel + 1'b1;
+      gr_valid_o      <= arb_grant_valid | arb_host_grant | (gr_valid_o & ~txb_ready_i);
+      gr_new_q        <= arb_grant_valid | arb_host_grant;
+      gr_on_session_q <= arb_grant_valid | (arb_host_grant & host_on_session_i);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (p = 0; p < O; p = p + 1) begin
+      if (arb_grant_valid[p]) begin
+        gr_o[p*GR_W+GR_ORD_LSB+:ORD_W]         <= sc_winner_ord[p*ORD_W+:ORD_W];
+        gr_o[p*GR_W+GR_SESSION_LSB+:SESSION_W] <= sc_winner_session[p*SESSION_W+:SESSION_W];
+        gr_o[p*GR_W+GR_KIND_LSB+:2]            <= KIND_ORDER;
+      end else if (arb_host_grant[p]) begin
+        gr_o[p*GR_W+GR_ORD_LSB+:ORD_W]         <= {ORD_W{1'b0}};
+        gr_o[p*GR_W+GR_SESSION_LSB+:SESSION_W] <= host_session_i[p*SESSION_W+:SESSION_W];
+        gr_o[p*GR_W+GR_KIND_LSB+:2]            <= host_retx_i[p] ? KIND_RETX : KIND_HOST;
+      end else if (gr_valid_o[p] && gr_o[p*GR_W+GR_KIND_LSB+:2] == KIND_ORDER) begin
+        gr_o[p*GR_W+GR_ORD_LSB+:ORD_W] <= gr_held_ord[p*ORD_W+:ORD_W];
+      end
+    end
+  end
+
+  // Throttle tokens are taken a cycle after the decision, while the port's
+  // grant register is still full. Retransmissions take one as well, since
+  // the exchange counts every message on the session.
+  reg [UT_SESSIONS-1:0] sc_sess_take;
+
+  always @(*) begin
+    sc_sess_take = {UT_SESSIONS{1'b0}};
+    for (p = 0; p < O; p = p + 1) begin
+      for (s = 0; s < UT_SESSIONS; s = s + 1) begin
+        if (gr_new_q[p] && gr_on_session_q[p] &&
+            gr_o[p*GR_W+GR_SESSION_LSB+:SESSION_W] == s[SESSION_W-1:0]) begin
+          sc_sess_take[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign sess_take = sc_sess_take;
+
+  // ==========================================================================
+  // Release lane, one record at a time in rotation
+  // ==========================================================================
+  reg [N-1:0] rel_owner_q;
+  reg [N-1:0] rel_loaded_q;
+  reg [N-1:0] rel_ahead_q;
+
+  wire rel_take = rel_valid_o && rel_ready_i;
+  wire rel_free = !rel_valid_o || rel_ready_i;
+  wire [N-1:0] rel_req = sc_head_drop & ~rel_loaded_q;
+  wire [N-1:0] rel_upper = rel_req & rel_ahead_q;
+  wire [N-1:0] rel_range = (rel_upper != {N{1'b0}}) ? rel_upper : rel_req;
+  wire [N-1:0] rel_pick = rel_range & (~rel_range + 1'b1);
+  wire rel_load = rel_free && (rel_req != {N{1'b0}});
+  wire [N-1:0] rel_pick_below = rel_pick - 1'b1;
+
+  assign sc_release = rel_take ? rel_owner_q : {N{1'b0}};
+
+  reg [ORD_W-1:0] rel_ord;
+
+  always @(*) begin
+    rel_ord = {ORD_W{1'b0}};
+    for (s = 0; s < N; s = s + 1) begin
+      if (rel_pick[s]) begin
+        rel_ord = rel_ord | sc_head_ord[s*ORD_W+:ORD_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_valid_o  <= 1'b0;
+      rel_owner_q  <= {N{1'b0}};
+      rel_loaded_q <= {N{1'b0}};
+      rel_ahead_q  <= {N{1'b1}};
+    end else begin
+      rel_loaded_q <= (rel_loaded_q & ~sc_release) | (rel_load ? rel_pick : {N{1'b0}});
+      if (rel_free) begin
+        rel_valid_o <= rel_load;
+        rel_owner_q <= rel_pick;
+      end
+      if (rel_load) begin
+        rel_ahead_q <= rel_pick[N-1] ? {N{1'b1}} : ~(rel_pick_below | rel_pick);
       end
     end
   end
 
   always @(posedge clk) begin
-    for (p = 0; p < UT_ORDER_PORTS; p = p + 1) begin
-      gr_o[p*GR_W+GR_ORD_LSB+:ORD_W] <= sc_winner[p*ENTRY_W+:ORD_W];
-      gr_o[p*GR_W+GR_SESSION_LSB+:SESSION_W] <= sc_winner[p*ENTRY_W+ORD_W+:SESSION_W];
-      gr_o[p*GR_W+GR_KIND_LSB+:2] <= KIND_ORDER;
+    if (rel_load) begin
+      rel_o[REL_STRAT_LSB+:STRAT_W] <= rel_ord[ORD_STRAT_LSB+:STRAT_W];
+      rel_o[REL_RSLOT_LSB+:RSLOT_W] <= rel_ord[ORD_RSLOT_LSB+:RSLOT_W];
+      rel_o[REL_SIDE]               <= rel_ord[ORD_SIDE];
+      rel_o[REL_QTY_LSB+:QTY_W]     <= rel_ord[ORD_QTY_LSB+:QTY_W];
     end
-    for (s = 0; s < UT_STRATS; s = s + 1) begin
-      rj_o[s*RJ_W+RJ_STRAT_LSB+:STRAT_W] <= pass_i[s*ORD_W+ORD_STRAT_LSB+:STRAT_W];
-      rj_o[s*RJ_W+RJ_REASON_LSB+:4] <= RJ_QUEUE;
-      rj_o[s*RJ_W+RJ_SEQ_LSB+:SEQ_W] <= pass_i[s*ORD_W+ORD_SEQ_LSB+:SEQ_W];
-      rj_o[s*RJ_W+RJ_QTY_LSB+:QTY_W] <= pass_i[s*ORD_W+ORD_QTY_LSB+:QTY_W];
-      rj_o[s*RJ_W+RJ_PRICE_LSB+:PRICE_W] <= pass_i[s*ORD_W+ORD_PRICE_LSB+:PRICE_W];
+  end
+
+  // ==========================================================================
+  // Rejects and queue credits
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rj_valid_o   <= {N{1'b0}};
+      sq_credit_o  <= {N{1'b0}};
+      sc_granted_q <= {N{1'b0}};
+    end else begin
+      rj_valid_o   <= sc_release;
+      sq_credit_o  <= sc_granted | sc_release;
+      sc_granted_q <= sc_granted;
     end
-    rel_o <= sc_rel_data[sc_rel_sel*REL_W+:REL_W];
+  end
+
+  always @(posedge clk) begin
+    for (s = 0; s < N; s = s + 1) begin
+      if (sc_release[s]) begin
+        rj_o[s*RJ_W+RJ_STRAT_LSB+:STRAT_W] <= sc_head_ord[s*ORD_W+ORD_STRAT_LSB+:STRAT_W];
+        rj_o[s*RJ_W+RJ_REASON_LSB+:4]      <= sc_head_reason[s*4+:4];
+        rj_o[s*RJ_W+RJ_SEQ_LSB+:SEQ_W]     <= sc_head_ord[s*ORD_W+ORD_SEQ_LSB+:SEQ_W];
+        rj_o[s*RJ_W+RJ_QTY_LSB+:QTY_W]     <= sc_head_ord[s*ORD_W+ORD_QTY_LSB+:QTY_W];
+        rj_o[s*RJ_W+RJ_PRICE_LSB+:PRICE_W] <= sc_head_ord[s*ORD_W+ORD_PRICE_LSB+:PRICE_W];
+        rj_o[s*RJ_W+RJ_SOF_LSB+:16]        <= sc_head_ord[s*ORD_W+ORD_SOF_LSB+:16];
+      end
+    end
   end
 
 endmodule

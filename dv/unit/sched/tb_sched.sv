@@ -10,11 +10,14 @@ module tb_sched;
   // --------------------------------------------------------------------------
   // Constants
   // --------------------------------------------------------------------------
-  localparam int SPP = UT_SESSIONS / UT_ORDER_PORTS;
+  localparam int N = UT_STRATS;
+  localparam int O = UT_ORDER_PORTS;
+  localparam int K = UT_SESSIONS;
+  localparam int SPP = K / O;
   localparam int QUEUE_DEPTH = 4;
-  localparam int REL_DEPTH = 4;
-  localparam int ENTRY_W = ORD_W + SESSION_W;
-  localparam int WATCHDOG = 200000;
+  localparam int FRAME_CREDIT = 4;
+  localparam int REACTION_AGE = 12;
+  localparam int unsigned ONE_FRAME = 65536;
 
   // --------------------------------------------------------------------------
   // Clock, reset and ports
@@ -23,413 +26,1132 @@ module tb_sched;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  logic [UT_STRATS-1:0] pass_valid;
-  logic [UT_STRATS*ORD_W-1:0] pass;
-  logic [UT_STRATS*SESSION_W-1:0] session;
-  logic [UT_ORDER_PORTS-1:0] txb_ready;
-  logic [UT_ORDER_PORTS-1:0] gr_valid;
-  logic [UT_ORDER_PORTS*GR_W-1:0] gr;
-  logic [UT_STRATS-1:0] rj_valid;
-  logic [UT_STRATS*RJ_W-1:0] rj;
+  logic [N-1:0] pass_valid = '0;
+  logic [N*ORD_W-1:0] pass = '0;
+  logic [N*SESSION_W-1:0] session = '0;
+  logic [N*3-1:0] weight = '0;
+  logic [N*16-1:0] ttl = '0;
+  logic [N*32-1:0] share_rate = '0;
+  logic [N*16-1:0] share_depth = '0;
+  logic [K*32-1:0] sess_rate = '0;
+  logic [K*16-1:0] sess_depth = '0;
+  logic [K-1:0] sess_hold = '0;
+  logic [N-1:0] kill = '0;
+  logic [STAMP_W-1:0] stamp = '0;
+  logic [UT_PORTS-1:0] vd_valid = '0;
+  logic [UT_PORTS*VD_W-1:0] vd = '0;
+  logic [O-1:0] host_req = '0;
+  logic [O-1:0] host_on_session = '0;
+  logic [O-1:0] host_retx = '0;
+  logic [O*SESSION_W-1:0] host_session = '0;
+  logic [O-1:0] txb_ready = '0;
+  logic [O-1:0] gr_valid;
+  logic [O*GR_W-1:0] gr;
+  logic [N-1:0] rj_valid;
+  logic [N*RJ_W-1:0] rj;
   logic rel_valid;
   logic [REL_W-1:0] rel;
+  logic rel_ready = 1'b1;
+  logic [N-1:0] sq_credit;
 
   ut_sched dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .pass_valid_i(pass_valid),
-      .pass_i      (pass),
-      .session_i   (session),
-      .txb_ready_i (txb_ready),
-      .gr_valid_o  (gr_valid),
-      .gr_o        (gr),
-      .rj_valid_o  (rj_valid),
-      .rj_o        (rj),
-      .rel_valid_o (rel_valid),
-      .rel_o       (rel)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pass_valid_i     (pass_valid),
+      .pass_i           (pass),
+      .session_i        (session),
+      .weight_i         (weight),
+      .ttl_i            (ttl),
+      .share_rate_i     (share_rate),
+      .share_depth_i    (share_depth),
+      .sess_rate_i      (sess_rate),
+      .sess_depth_i     (sess_depth),
+      .sess_hold_i      (sess_hold),
+      .kill_i           (kill),
+      .stamp_i          (stamp),
+      .vd_valid_i       (vd_valid),
+      .vd_i             (vd),
+      .host_req_i       (host_req),
+      .host_on_session_i(host_on_session),
+      .host_retx_i      (host_retx),
+      .host_session_i   (host_session),
+      .txb_ready_i      (txb_ready),
+      .gr_valid_o       (gr_valid),
+      .gr_o             (gr),
+      .rj_valid_o       (rj_valid),
+      .rj_o             (rj),
+      .rel_valid_o      (rel_valid),
+      .rel_o            (rel),
+      .rel_ready_i      (rel_ready),
+      .sq_credit_o      (sq_credit)
   );
 
   // ==========================================================================
-  // Transmit port stand-ins
+  // Bookkeeping
   // ==========================================================================
-  // Ready drops in the cycle after a grant is seen and returns after a frame.
-  int tx_busy[UT_ORDER_PORTS];
-  int frame_min = 6;
-  int frame_max = 30;
-  bit prev_ready[UT_ORDER_PORTS];
-  bit prev_grant[UT_ORDER_PORTS];
+  typedef struct {
+    int unsigned seq;
+    logic [ORD_W-1:0] ord;
+    int session;
+    int sent;
+    int bad_cycle;     // first cycle a bad verdict of its frames was on the bus
+    int kill_cycle;    // first cycle its strategy's kill was seen while held
+    int good_cycle;    // cycle a good verdict of the deciding frame was on the bus
+    int age;           // age on entry
+    int bad_at_entry;  // 1: deciding frame, 2: leg frame found bad on entry
+    int want_reason;   // 0: granted, else the reason the test expects
+    bit released;
+    bit granted;
+  } order_t;
 
-  // ==========================================================================
-  // Reference model
-  // ==========================================================================
-  logic [ENTRY_W-1:0] m_queue[UT_STRATS][$];
-  logic [REL_W-1:0] m_rel[UT_STRATS][$];
-  int m_port_ptr[UT_ORDER_PORTS];
-  int m_rel_ptr;
+  order_t pend[N][$];
+  order_t manual[N][$];
 
-  bit m_gr_valid[UT_ORDER_PORTS];
-  logic [GR_W-1:0] m_gr[UT_ORDER_PORTS];
-  bit m_rj_valid[UT_STRATS];
-  logic [RJ_W-1:0] m_rj[UT_STRATS];
-  bit m_rel_valid;
-  logic [REL_W-1:0] m_rel_out;
-
-  int grants[UT_STRATS];
-  int grant_log[$];
-  int rejects;
-  int releases;
-  int bypass_grants;
+  int errors;
   int cycle;
+  int unsigned next_seq;
+  int credit[N];
+  int mode[N];  // 0 manual, 1 saturating, 2 periodic
+  int period[N];
+  int frame_len[O];
+  int block_tx[O];
+  int busy[O];
+  int rel_ready_pct;
+  int tx_ready_pct;
 
-  // grant latency probes, by sequence number
-  int arrive_cycle[int unsigned];
-  int latency_one;
+  // results
+  int grants[N];
+  int host_grants[O];
+  int drops[N];
+  int reason_count[16];
+  int port_log[O][$];  // strategy of each grant, -1 for a host frame
+  int last_latency;
+  int last_grant_seq;
+  int first_cycle[O];
+  bit prev_gr_valid[O];
+  logic [REL_W-1:0] prev_rel;
+  bit prev_rel_wait;
+  int grant_cycles[$];  // decision cycles of the grants of the throttle probe
 
-  function automatic logic [REL_W-1:0] make_rel(logic [ORD_W-1:0] o);
-    logic [REL_W-1:0] r;
-    r = '0;
-    r[REL_STRAT_LSB+:STRAT_W] = o[ORD_STRAT_LSB+:STRAT_W];
-    r[REL_RSLOT_LSB+:RSLOT_W] = o[ORD_RSLOT_LSB+:RSLOT_W];
-    r[REL_SIDE] = o[ORD_SIDE];
-    r[REL_QTY_LSB+:QTY_W] = o[ORD_QTY_LSB+:QTY_W];
-    return r;
+  // deficit round robin of port 0, visit by visit, in quarters of a frame
+  bit drr_on;
+  int drr_credit[N];
+  int drr_ptr;
+  int drr_checked;
+
+  function automatic int quantum_of(int s);
+    int w = int'(weight[s*3+:3]);
+    return (w == 0) ? 1 : (w > 4) ? 4 : w;
   endfunction
 
-  function automatic logic [RJ_W-1:0] make_rj(logic [ORD_W-1:0] o);
-    logic [RJ_W-1:0] r;
-    r = '0;
-    r[RJ_STRAT_LSB+:STRAT_W] = o[ORD_STRAT_LSB+:STRAT_W];
-    r[RJ_REASON_LSB+:4] = RJ_QUEUE;
-    r[RJ_SEQ_LSB+:SEQ_W] = o[ORD_SEQ_LSB+:SEQ_W];
-    r[RJ_QTY_LSB+:QTY_W] = o[ORD_QTY_LSB+:QTY_W];
-    r[RJ_PRICE_LSB+:PRICE_W] = o[ORD_PRICE_LSB+:PRICE_W];
-    return r;
-  endfunction
-
-  task automatic model_step();
-    logic [ENTRY_W-1:0] head[UT_STRATS];
-    bit head_valid[UT_STRATS];
-    bit bypass[UT_STRATS];
-    bit granted[UT_STRATS];
-    int queue_start[UT_STRATS];
-    int rel_start[UT_STRATS];
-
-    for (int s = 0; s < UT_STRATS; s++) begin
-      queue_start[s] = m_queue[s].size();
-      rel_start[s] = m_rel[s].size();
-      granted[s] = 0;
-      bypass[s] = 0;
-      head_valid[s] = 0;
-      if (m_queue[s].size() > 0) begin
-        head[s] = m_queue[s][0];
-        head_valid[s] = 1;
-      end else if (pass_valid[s]) begin
-        head[s] = {session[s*SESSION_W+:SESSION_W], pass[s*ORD_W+:ORD_W]};
-        head_valid[s] = 1;
-        bypass[s] = 1;
-      end
-    end
-
-    // one arbiter per port, rotating from its pointer
-    for (int p = 0; p < UT_ORDER_PORTS; p++) begin
-      bit enable = txb_ready[p] && !m_gr_valid[p];
-      int winner = -1;
-      for (int k = 0; k < UT_STRATS && enable; k++) begin
-        int s = (m_port_ptr[p] + k) % UT_STRATS;
-        if (head_valid[s] && int'(head[s][ORD_W+:SESSION_W]) / SPP == p) begin
-          winner = s;
-          break;
+  function automatic int drr_pick(int decided);
+    bit req[N];
+    bit member[N];
+    bit any = 0;
+    for (int s = 0; s < N; s++) begin
+      req[s] = 0;
+      member[s] = (int'(session[s*SESSION_W+:SESSION_W]) / SPP == 0);
+      for (int i = pend[s].size() - 1; i >= 0; i--) begin
+        if (!pend[s][i].granted && !pend[s][i].released && pend[s][i].sent <= decided) begin
+          req[s] = (pend[s][i].session / SPP == 0);
         end
       end
-      m_gr_valid[p] = (winner >= 0);
-      if (winner >= 0) begin
-        granted[winner] = 1;
-        m_port_ptr[p] = (winner + 1) % UT_STRATS;
-        m_gr[p] = '0;
-        m_gr[p][GR_ORD_LSB+:ORD_W] = head[winner][0+:ORD_W];
-        m_gr[p][GR_SESSION_LSB+:SESSION_W] = head[winner][ORD_W+:SESSION_W];
-        m_gr[p][GR_KIND_LSB+:2] = KIND_ORDER;
-        if (!bypass[winner]) void'(m_queue[winner].pop_front());
+      any |= req[s];
+    end
+    if (!any) begin
+      return -1;
+    end
+    for (int visit = 0; visit < 8 * N; visit++) begin
+      int s;
+      s = drr_ptr;
+      drr_ptr = (drr_ptr + 1) % N;
+      if (member[s] || req[s]) begin
+        drr_credit[s] += quantum_of(s);
+        if (req[s] && drr_credit[s] >= FRAME_CREDIT) begin
+          drr_credit[s] -= FRAME_CREDIT;
+          return s;
+        end
+        if (!req[s] && drr_credit[s] > FRAME_CREDIT) drr_credit[s] = FRAME_CREDIT;
       end
     end
+    return -1;
+  endfunction
 
-    // release drain from the queues as they stood at the start of the cycle
-    m_rel_valid = 0;
-    for (int k = 0; k < UT_STRATS; k++) begin
-      int s = (m_rel_ptr + k) % UT_STRATS;
-      if (rel_start[s] > 0) begin
-        m_rel_valid = 1;
-        m_rel_out = m_rel[s].pop_front();
-        m_rel_ptr = (s + 1) % UT_STRATS;
-        break;
-      end
-    end
+  task automatic fail(input string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
+  endtask
 
-    // arrivals
-    for (int s = 0; s < UT_STRATS; s++) begin
-      m_rj_valid[s] = 0;
-      if (pass_valid[s]) begin
-        if (queue_start[s] == QUEUE_DEPTH) begin
-          m_rj_valid[s] = 1;
-          m_rj[s] = make_rj(pass[s*ORD_W+:ORD_W]);
-          if (rel_start[s] == REL_DEPTH) $fatal(1, "release queue overflow in the model");
-          m_rel[s].push_back(make_rel(pass[s*ORD_W+:ORD_W]));
-        end else if (!(bypass[s] && granted[s])) begin
-          m_queue[s].push_back({session[s*SESSION_W+:SESSION_W], pass[s*ORD_W+:ORD_W]});
-        end else begin
-          bypass_grants++;
+  function automatic int age_at(logic [ORD_W-1:0] o, int unsigned st);
+    return int'(16'(st - o[ORD_STAMP_LSB+:STAMP_W]));
+  endfunction
+
+  function automatic int ttl_of(int s);
+    return int'(ttl[s*16+:16]);
+  endfunction
+
+  // ==========================================================================
+  // Orders
+  // ==========================================================================
+  function automatic order_t make_order(int s);
+    order_t r;
+    logic [ORD_W-1:0] o;
+    o = '0;
+    for (int w = 0; w < ORD_W; w += 32) o[w+:32] = $urandom();
+    o[ORD_STRAT_LSB+:STRAT_W] = STRAT_W'(s);
+    o[ORD_SEQ_LSB+:SEQ_W] = next_seq;
+    o[ORD_PORT_LSB+:PORT_W] = PORT_W'(next_seq % UT_PORTS);
+    o[ORD_TAG_LSB+:TAG_W] = TAG_W'(next_seq / UT_PORTS);
+    o[ORD_LEG_PORT_LSB+:PORT_W] = PORT_W'((next_seq + 1) % UT_PORTS);
+    o[ORD_LEG_TAG_LSB+:TAG_W] = TAG_W'(next_seq / UT_PORTS + 128);
+    o[ORD_VD_KNOWN] = 1'b0;
+    o[ORD_VD_BAD] = 1'b0;
+    o[ORD_LEG_DEP] = 1'b0;
+    o[ORD_LEG_KNOWN] = 1'b0;
+    o[ORD_LEG_BAD] = 1'b0;
+    o[ORD_STAMP_LSB+:STAMP_W] = stamp - STAMP_W'(REACTION_AGE);
+    next_seq++;
+    r.seq = o[ORD_SEQ_LSB+:SEQ_W];
+    r.ord = o;
+    r.session = int'(session[s*SESSION_W+:SESSION_W]);
+    r.sent = -1;
+    r.bad_cycle = -1;
+    r.kill_cycle = -1;
+    r.good_cycle = -1;
+    r.age = REACTION_AGE;
+    r.bad_at_entry = 0;
+    r.want_reason = 0;
+    r.released = 0;
+    r.granted = 0;
+    return r;
+  endfunction
+
+  // one verdict slot per port and cycle, driven with the stimulus
+  bit vd_pend_valid[UT_PORTS];
+  logic [VD_W-1:0] vd_pend[UT_PORTS];
+
+  task automatic post_verdict(int port, int tag, bit good);
+    vd_pend_valid[port] = 1;
+    vd_pend[port] = '0;
+    vd_pend[port][VD_GOOD] = good;
+    vd_pend[port][VD_TAG_LSB+:TAG_W] = TAG_W'(tag);
+  endtask
+
+  // marks every held order whose deciding or leg frame the verdict names
+  task automatic note_verdict(int port, int tag, bit good, int at);
+    for (int s = 0; s < N; s++) begin
+      for (int i = 0; i < pend[s].size(); i++) begin
+        logic [ORD_W-1:0] o;
+        o = pend[s][i].ord;
+        if (int'(o[ORD_PORT_LSB+:PORT_W]) == port && int'(o[ORD_TAG_LSB+:TAG_W]) == tag &&
+            !o[ORD_VD_KNOWN] && pend[s][i].good_cycle < 0 && pend[s][i].bad_cycle < 0) begin
+          if (good) pend[s][i].good_cycle = at;
+          else pend[s][i].bad_cycle = at;
+        end
+        if (o[ORD_LEG_DEP] && int'(o[ORD_LEG_PORT_LSB+:PORT_W]) == port &&
+            int'(o[ORD_LEG_TAG_LSB+:TAG_W]) == tag && !good && pend[s][i].bad_cycle < 0) begin
+          pend[s][i].bad_cycle = at;
         end
       end
     end
   endtask
 
   // ==========================================================================
-  // Per-cycle compare, port stand-ins and model step
+  // Stimulus, at the falling edge
   // ==========================================================================
+  always @(negedge clk) begin
+    pass_valid <= '0;
+    vd_valid <= '0;
+    stamp <= stamp + 1'b1;
+    if (rst_n) begin
+      for (int s = 0; s < N; s++) begin
+        order_t r;
+        bit go;
+        go = 0;
+        if (manual[s].size() > 0 && credit[s] > 0) begin
+          r = manual[s].pop_front();
+          go = 1;
+        end else if (credit[s] > 0 && (mode[s] == 1 || (mode[s] == 2 && (cycle % period[s]) == s % period[s]))) begin
+          r = make_order(s);
+          go = 1;
+        end
+        if (go) begin
+          r.ord[ORD_STAMP_LSB+:STAMP_W] = stamp + 1'b1 - STAMP_W'(r.age);
+          r.sent = cycle + 1;
+          if (r.bad_at_entry == 1)
+            post_verdict(int'(r.ord[ORD_PORT_LSB+:PORT_W]), int'(r.ord[ORD_TAG_LSB+:TAG_W]), 1'b0);
+          if (r.bad_at_entry == 2)
+            post_verdict(int'(r.ord[ORD_LEG_PORT_LSB+:PORT_W]), int'(r.ord[ORD_LEG_TAG_LSB+:TAG_W]), 1'b0);
+          pass_valid[s] <= 1'b1;
+          pass[s*ORD_W+:ORD_W] <= r.ord;
+          credit[s]--;
+          if (r.ord[ORD_VD_KNOWN] && r.ord[ORD_VD_BAD]) r.bad_cycle = cycle + 1;
+          if (r.ord[ORD_VD_KNOWN] && !r.ord[ORD_VD_BAD]) r.good_cycle = cycle + 1;
+          pend[s].push_back(r);
+        end
+      end
+      for (int p = 0; p < UT_PORTS; p++) begin
+        if (vd_pend_valid[p]) begin
+          vd_valid[p] <= 1'b1;
+          vd[p*VD_W+:VD_W] <= vd_pend[p];
+          vd_pend_valid[p] = 0;
+          note_verdict(p, int'(vd_pend[p][VD_TAG_LSB+:TAG_W]), vd_pend[p][VD_GOOD], cycle + 1);
+        end
+      end
+      for (int p = 0; p < O; p++) begin
+        txb_ready[p] <= (busy[p] == 0) && !block_tx[p] && ($urandom_range(99) < tx_ready_pct);
+      end
+      rel_ready <= ($urandom_range(99) < rel_ready_pct);
+    end else begin
+      txb_ready <= '0;
+    end
+  end
+
+  // ==========================================================================
+  // Monitor, at the rising edge
+  // ==========================================================================
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      cycle <= 0;
+      for (int p = 0; p < O; p++) begin
+        prev_gr_valid[p] = 0;
+        busy[p] = 0;
+      end
+      prev_rel_wait = 0;
     end else begin
-      cycle <= cycle + 1;
-      if (cycle > WATCHDOG) $fatal(1, "watchdog: test did not finish");
+      cycle++;
 
-      for (int p = 0; p < UT_ORDER_PORTS; p++) begin
-        if (gr_valid[p] !== m_gr_valid[p]) begin
-          $fatal(1, "cycle %0d port %0d: gr_valid %b, expected %b", cycle, p, gr_valid[p],
-                 m_gr_valid[p]);
-        end
-        if (gr_valid[p]) begin
-          int unsigned seq;
-          int s;
-          seq = gr[p*GR_W+GR_ORD_LSB+ORD_SEQ_LSB+:SEQ_W];
-          s = int'(gr[p*GR_W+GR_ORD_LSB+ORD_STRAT_LSB+:STRAT_W]);
-          if (gr[p*GR_W+:GR_W] !== m_gr[p]) $fatal(1, "port %0d: grant record differs", p);
-          // a grant needs a ready port that had no grant in flight
-          if (!prev_ready[p] || prev_grant[p]) $fatal(1, "port %0d: grant to a busy port", p);
-          if (tx_busy[p] != 0) $fatal(1, "port %0d: grant during a frame", p);
-          grants[s]++;
-          grant_log.push_back(s);
-          if (arrive_cycle.exists(seq) && cycle - arrive_cycle[seq] == 1) latency_one++;
-        end
-      end
-      for (int s = 0; s < UT_STRATS; s++) begin
-        if (rj_valid[s] !== m_rj_valid[s]) $fatal(1, "cycle %0d strat %0d: rj_valid", cycle, s);
-        if (m_rj_valid[s] && rj[s*RJ_W+:RJ_W] !== m_rj[s]) $fatal(1, "strat %0d: reject differs", s);
-        if (m_rj_valid[s]) rejects++;
-      end
-      if (rel_valid !== m_rel_valid) $fatal(1, "cycle %0d: rel_valid %b", cycle, rel_valid);
-      if (m_rel_valid && rel !== m_rel_out) $fatal(1, "cycle %0d: release record differs", cycle);
-      if (m_rel_valid) releases++;
-
-      // port stand-ins see this cycle's grants
-      for (int p = 0; p < UT_ORDER_PORTS; p++) begin
-        prev_ready[p] = txb_ready[p];
-        prev_grant[p] = gr_valid[p];
-        if (gr_valid[p]) begin
-          tx_busy[p] = $urandom_range(frame_min, frame_max);
-        end else if (tx_busy[p] > 0) begin
-          tx_busy[p]--;
+      // kill seen while held
+      for (int s = 0; s < N; s++) begin
+        if (kill[s]) begin
+          for (int i = 0; i < pend[s].size(); i++) begin
+            if (pend[s][i].kill_cycle < 0) pend[s][i].kill_cycle = cycle;
+          end
         end
       end
 
-      for (int s = 0; s < UT_STRATS; s++) begin
-        if (pass_valid[s]) arrive_cycle[pass[s*ORD_W+ORD_SEQ_LSB+:SEQ_W]] = cycle;
+      // grants: rules of the decision on the first cycle, the record at the take
+      for (int p = 0; p < O; p++) begin
+        automatic logic [GR_W-1:0] g;
+        automatic int kind;
+        automatic int gs;
+        automatic int s;
+        automatic int unsigned seq;
+        automatic int decided;
+        g = gr[p*GR_W+:GR_W];
+        kind = int'(g[GR_KIND_LSB+:2]);
+        gs = int'(g[GR_SESSION_LSB+:SESSION_W]);
+        s = int'(g[GR_ORD_LSB+ORD_STRAT_LSB+:STRAT_W]);
+        seq = g[GR_ORD_LSB+ORD_SEQ_LSB+:SEQ_W];
+        decided = cycle - 1;
+        if (gr_valid[p] && !prev_gr_valid[p]) begin
+          first_cycle[p] = cycle;
+          if (gs / SPP != p) fail($sformatf("port %0d: grant for session %0d", p, gs));
+          if (kind == KIND_ORDER) begin
+            automatic int i;
+            i = 0;
+            while (i < pend[s].size() && (pend[s][i].granted || pend[s][i].released)) i++;
+            if (i == pend[s].size() || pend[s][i].seq != seq) begin
+              fail($sformatf("strategy %0d: granted seq %0d is not its oldest held order", s, seq));
+            end else begin
+              automatic order_t r;
+              r = pend[s][i];
+              if (r.session != gs) fail($sformatf("seq %0d: session %0d, expected %0d", seq, gs, r.session));
+              if (r.want_reason != 0) fail($sformatf("seq %0d: granted, expected reject %0d", seq, r.want_reason));
+              if (r.bad_cycle >= 0 && r.bad_cycle <= decided)
+                fail($sformatf("seq %0d: granted after a bad verdict", seq));
+              if (r.kill_cycle >= 0 && r.kill_cycle <= decided)
+                fail($sformatf("seq %0d: granted after its kill", seq));
+              if (ttl_of(s) != 0 && age_at(r.ord, stamp - 1'b1) > ttl_of(s))
+                fail($sformatf("seq %0d: granted at age %0d past TTL %0d", seq, age_at(r.ord, stamp - 1'b1),
+                               ttl_of(s)));
+              if (drr_on && p == 0) begin
+                int expect_strat;
+                expect_strat = drr_pick(decided);
+                drr_checked++;
+                if (expect_strat != s)
+                  fail($sformatf("port 0: strategy %0d granted, round robin expects %0d", s, expect_strat));
+              end
+              pend[s][i].granted = 1;
+              last_latency = cycle - r.sent;
+              last_grant_seq = int'(seq);
+            end
+          end
+          grant_cycles.push_back(decided);
+        end
+        if (gr_valid[p] && txb_ready[p]) begin
+          if (kind == KIND_ORDER) begin
+            automatic int i;
+            i = 0;
+            while (i < pend[s].size() && !(pend[s][i].granted && pend[s][i].seq == seq)) i++;
+            if (i == pend[s].size()) begin
+              fail($sformatf("port %0d: take of seq %0d, never granted", p, seq));
+            end else begin
+              automatic order_t r;
+              r = pend[s][i];
+              pend[s].delete(i);
+              if (g[GR_ORD_LSB+ORD_PRICE_LSB+:PRICE_W] !== r.ord[ORD_PRICE_LSB+:PRICE_W] ||
+                  g[GR_ORD_LSB+ORD_QTY_LSB+:QTY_W] !== r.ord[ORD_QTY_LSB+:QTY_W] ||
+                  g[GR_ORD_LSB+ORD_RSLOT_LSB+:RSLOT_W] !== r.ord[ORD_RSLOT_LSB+:RSLOT_W] ||
+                  g[GR_ORD_LSB+ORD_SOF_LSB+:16] !== r.ord[ORD_SOF_LSB+:16])
+                fail($sformatf("seq %0d: grant fields differ", seq));
+              if (r.good_cycle >= 0 && r.good_cycle < cycle && !g[GR_ORD_LSB+ORD_VD_KNOWN])
+                fail($sformatf("seq %0d: good verdict not carried", seq));
+              if (g[GR_ORD_LSB+ORD_VD_KNOWN] && g[GR_ORD_LSB+ORD_VD_BAD] && r.bad_cycle < 0)
+                fail($sformatf("seq %0d: bad verdict that was never sent", seq));
+              grants[s]++;
+              port_log[p].push_back(s);
+            end
+          end else begin
+            if (!host_req[p]) fail($sformatf("port %0d: host grant without a request", p));
+            if (gs != int'(host_session[p*SESSION_W+:SESSION_W])) fail("host grant session");
+            if (kind != (host_retx[p] ? KIND_RETX : KIND_HOST)) fail("host grant kind");
+            host_grants[p]++;
+            port_log[p].push_back(-1);
+          end
+          busy[p] = frame_len[p];
+        end else if (busy[p] > 0) begin
+          busy[p]--;
+        end
+        prev_gr_valid[p] = gr_valid[p] && !txb_ready[p];
       end
-      model_step();
+
+      // releases
+      if (prev_rel_wait && (!rel_valid || rel !== prev_rel)) fail("release changed while waiting");
+      prev_rel_wait = rel_valid && !rel_ready;
+      prev_rel = rel;
+      for (int s = 0; s < N; s++) begin
+        if (rj_valid[s]) begin
+          automatic logic [RJ_W-1:0] j;
+          automatic int reason;
+          automatic int i;
+          j = rj[s*RJ_W+:RJ_W];
+          reason = int'(j[RJ_REASON_LSB+:4]);
+          i = 0;
+          while (i < pend[s].size() && !pend[s][i].released) i++;
+          if (i == pend[s].size()) begin
+            fail($sformatf("strategy %0d: reject without a release", s));
+          end else begin
+            automatic order_t r;
+            r = pend[s][i];
+            pend[s].delete(i);
+            if (j[RJ_SEQ_LSB+:SEQ_W] != r.seq || int'(j[RJ_STRAT_LSB+:STRAT_W]) != s ||
+                j[RJ_QTY_LSB+:QTY_W] !== r.ord[ORD_QTY_LSB+:QTY_W] ||
+                j[RJ_PRICE_LSB+:PRICE_W] !== r.ord[ORD_PRICE_LSB+:PRICE_W] ||
+                j[RJ_SOF_LSB+:16] !== r.ord[ORD_SOF_LSB+:16])
+              fail($sformatf("strategy %0d: reject record of seq %0d differs", s, r.seq));
+            if (r.want_reason != 0 && reason != r.want_reason)
+              fail($sformatf("seq %0d: reason %0d, expected %0d", r.seq, reason, r.want_reason));
+            case (reason)
+              RJ_FRAME_BAD: if (r.bad_cycle < 0) fail($sformatf("seq %0d: reason 10 without a bad verdict", r.seq));
+              RJ_KILL: if (r.kill_cycle < 0) fail($sformatf("seq %0d: reason 7 without a kill", r.seq));
+              RJ_TTL:
+              if (ttl_of(s) == 0 || age_at(r.ord, stamp) <= ttl_of(s))
+                fail($sformatf("seq %0d: reason 9 at age %0d", r.seq, age_at(r.ord, stamp)));
+              default: fail($sformatf("seq %0d: reason %0d", r.seq, reason));
+            endcase
+            drops[s]++;
+            reason_count[reason]++;
+          end
+        end
+      end
+      if (rel_valid && rel_ready) begin
+        automatic int s;
+        automatic int i;
+        s = int'(rel[REL_STRAT_LSB+:STRAT_W]);
+        i = 0;
+        while (i < pend[s].size() && (pend[s][i].granted || pend[s][i].released)) i++;
+        if (i == pend[s].size()) begin
+          fail($sformatf("strategy %0d: release with nothing held", s));
+        end else begin
+          automatic logic [ORD_W-1:0] o;
+          o = pend[s][i].ord;
+          if (rel[REL_RSLOT_LSB+:RSLOT_W] !== o[ORD_RSLOT_LSB+:RSLOT_W] || rel[REL_SIDE] !== o[ORD_SIDE] ||
+              rel[REL_QTY_LSB+:QTY_W] !== o[ORD_QTY_LSB+:QTY_W])
+            fail($sformatf("strategy %0d: release record of seq %0d differs", s, pend[s][i].seq));
+          pend[s][i].released = 1;
+        end
+      end
+
+      // queue credits
+      for (int s = 0; s < N; s++) begin
+        if (sq_credit[s]) begin
+          credit[s]++;
+          if (credit[s] > QUEUE_DEPTH) fail($sformatf("strategy %0d: credit above %0d", s, QUEUE_DEPTH));
+        end
+      end
     end
   end
 
-  always @(negedge clk) begin
-    for (int p = 0; p < UT_ORDER_PORTS; p++) txb_ready[p] <= rst_n && (tx_busy[p] == 0);
-  end
-
   // ==========================================================================
-  // Stimulus
+  // Test steps
   // ==========================================================================
-  int unsigned seq_next = 1;
+  // returns just after a rising edge, so that changes apply to the whole cycle
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
 
-  function automatic logic [ORD_W-1:0] make_ord(int strat);
-    logic [ORD_W-1:0] o;
-    o = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
-    o[ORD_STRAT_LSB+:STRAT_W] = strat[STRAT_W-1:0];
-    o[ORD_SEQ_LSB+:SEQ_W] = seq_next;
-    seq_next++;
-    return o;
+  task automatic start(string name);
+    rst_n = 1'b0;
+    wait_cycles(3);
+    for (int s = 0; s < N; s++) begin
+      pend[s].delete();
+      manual[s].delete();
+      credit[s] = QUEUE_DEPTH;
+      mode[s] = 0;
+      period[s] = 1;
+      grants[s] = 0;
+      drops[s] = 0;
+      session[s*SESSION_W+:SESSION_W] = '0;
+      weight[s*3+:3] = 3'd1;
+      ttl[s*16+:16] = '0;
+      share_rate[s*32+:32] = '0;
+      share_depth[s*16+:16] = '0;
+      kill[s] = 1'b0;
+    end
+    for (int k = 0; k < K; k++) begin
+      sess_rate[k*32+:32] = '0;
+      sess_depth[k*16+:16] = '0;
+      sess_hold[k] = 1'b0;
+    end
+    for (int p = 0; p < O; p++) begin
+      frame_len[p] = 4;
+      block_tx[p] = 0;
+      host_grants[p] = 0;
+      host_req[p] = 1'b0;
+      host_on_session[p] = 1'b0;
+      host_retx[p] = 1'b0;
+      host_session[p*SESSION_W+:SESSION_W] = SESSION_W'(p * SPP);
+      port_log[p].delete();
+    end
+    for (int r = 0; r < 16; r++) reason_count[r] = 0;
+    for (int s = 0; s < N; s++) drr_credit[s] = 0;
+    drr_ptr = 0;
+    drr_on = 0;
+    drr_checked = 0;
+    grant_cycles.delete();
+    rel_ready_pct = 100;
+    tx_ready_pct = 100;
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_cycles(2);
+    $display("-- %s", name);
+  endtask
+
+  // stop the generators, open every gate and wait until nothing is held
+  task automatic drain(int limit);
+    int held;
+    for (int s = 0; s < N; s++) mode[s] = 0;
+    for (int p = 0; p < O; p++) begin
+      block_tx[p] = 0;
+      host_req[p] = 1'b0;
+    end
+    rel_ready_pct = 100;
+    tx_ready_pct = 100;
+    sess_hold = '0;
+    for (int n = 0; n < limit; n++) begin
+      @(posedge clk);
+      held = 0;
+      for (int s = 0; s < N; s++) held += pend[s].size() + manual[s].size() + (QUEUE_DEPTH - credit[s]);
+      if (held == 0) break;
+    end
+    wait_cycles(4);
+    held = 0;
+    for (int s = 0; s < N; s++) held += pend[s].size() + manual[s].size() + (QUEUE_DEPTH - credit[s]);
+    if (held != 0) fail($sformatf("%0d orders or credits still held after the drain", held));
+  endtask
+
+  task automatic send(int s, order_t r);
+    manual[s].push_back(r);
+  endtask
+
+  function automatic order_t order_of(int s);
+    return make_order(s);
   endfunction
 
-  task automatic step();
-    @(posedge clk);
-    #1;
-    pass_valid = '0;
-  endtask
-
-  task automatic put_pass(int s);
-    pass_valid[s] = 1'b1;
-    pass[s*ORD_W+:ORD_W] = make_ord(s);
-  endtask
-
-  task automatic map_all_to(int port);
-    for (int s = 0; s < UT_STRATS; s++) session[s*SESSION_W+:SESSION_W] = port * SPP + s % SPP;
-  endtask
-
-  task automatic wait_idle();
-    int guard = 0;
-    step();
-    while (guard < 2000) begin
-      bit busy = 0;
-      foreach (m_queue[s]) if (m_queue[s].size() > 0 || m_rel[s].size() > 0) busy = 1;
-      for (int p = 0; p < UT_ORDER_PORTS; p++) if (tx_busy[p] != 0 || !txb_ready[p]) busy = 1;
-      if (!busy) break;
-      step();
-      guard++;
+  // share of each strategy against its expected fraction
+  task automatic check_shares(string name, real expect_share[N], bit used[N], real tolerance);
+    int total = 0;
+    real worst = 0.0;
+    for (int s = 0; s < N; s++) total += grants[s];
+    for (int s = 0; s < N; s++) begin
+      if (used[s]) begin
+        real share;
+        real error;
+        share = real'(grants[s]) / real'(total);
+        error = (share - expect_share[s]) / expect_share[s];
+        if (error > tolerance || error < -tolerance)
+          fail($sformatf("%s: strategy %0d share %f, expected %f", name, s, share, expect_share[s]));
+        if (error > worst) worst = error;
+        if (-error > worst) worst = -error;
+      end
     end
-    step();
+    $display("   %s: %0d grants, largest share error %.2f%% (limit %.0f%%), %0d decisions as the model", name,
+             total, worst * 100.0, tolerance * 100.0, drr_checked);
   endtask
 
   // ==========================================================================
-  // Directed cases
+  // Tests
   // ==========================================================================
   task automatic test_idle_grant();
-    int earlier = latency_one;
-    map_all_to(0);
-    wait_idle();
-    put_pass(3);
-    step();
-    wait_idle();
-    if (latency_one != earlier + 1) $fatal(1, "order on an idle port was not granted next cycle");
+    start("same-cycle grant on an idle port");
+    for (int s = 0; s < N; s++) session[s*SESSION_W+:SESSION_W] = SESSION_W'(s % K);
+    for (int s = 0; s < N; s++) begin
+      order_t r;
+      r = order_of(s);
+      send(s, r);
+      wait_cycles(12);
+      if (last_grant_seq != int'(r.seq) || last_latency != 1)
+        fail($sformatf("strategy %0d: grant latency %0d cycles, expected 1", s, last_latency));
+    end
+    // one port busy does not delay another
+    block_tx[0] = 1;
+    begin
+      int s;
+      order_t r;
+      s = N - 1;
+      session[s*SESSION_W+:SESSION_W] = SESSION_W'(K - 1);
+      r = order_of(s);
+      send(s, r);
+      wait_cycles(12);
+      if (O > 1 && (last_grant_seq != int'(r.seq) || last_latency != 1))
+        fail("grant latency with another port busy");
+    end
+    drain(1000);
   endtask
 
-  // three strategies fire together once per frame time, so ties recur
-  task automatic test_ties();
-    int count[UT_STRATS];
-    map_all_to(UT_ORDER_PORTS - 1);
-    frame_min = 20;
-    frame_max = 20;
-    wait_idle();
-    grant_log.delete();
-    for (int round = 0; round < 12; round++) begin
-      put_pass(1);
-      put_pass(2);
-      put_pass(5);
-      repeat (22) step();
+  // orders of several strategies arriving in one cycle
+  task automatic test_same_cycle();
+    start("orders arriving in one cycle");
+    drr_on = 1;
+    frame_len[0] = 3;
+    for (int round = 0; round < 6; round++) begin
+      for (int s = 0; s < N; s++) begin
+        if (((s + round) % 3) != 0 || round == 0) send(s, order_of(s));
+      end
+      wait_cycles(10 * N);
     end
-    wait_idle();
-    frame_min = 6;
-    frame_max = 30;
-    foreach (grant_log[k]) begin
-      count[grant_log[k]]++;
-      if (k > 0 && grant_log[k] == grant_log[k-1]) $fatal(1, "tie winner repeated: %p", grant_log);
-    end
-    if (count[1] < 4 || count[2] < 4 || count[5] < 4 || count[1] - count[5] > 1 ||
-        count[5] - count[1] > 1) begin
-      $fatal(1, "tied strategies not served alike: %p", grant_log);
-    end
+    if (drr_checked < 4 * N) fail($sformatf("same cycle: %0d decisions checked", drr_checked));
+    drain(1000);
   endtask
 
-  // every strategy saturates one port
-  task automatic test_fairness();
-    int g[UT_STRATS];
-    int lo = 1 << 30;
-    int hi = 0;
-    int h[UT_STRATS];
-    map_all_to(0);
-    wait_idle();
-    // queues stay full while refusals stay below one a cycle; shares are
-    // counted only once every queue has filled
-    for (int i = 0; i < 5000; i++) begin
-      if (i == 1000) g = grants;
-      for (int s = 0; s < UT_STRATS; s++) if ($urandom_range(0, 2 * UT_STRATS - 1) == 0) put_pass(s);
-      step();
+  task automatic test_fair(int grant_slots);
+    real expect_share[N];
+    bit used[N];
+    start("equal strategies on one session");
+    drr_on = 1;
+    frame_len[0] = 2;
+    for (int s = 0; s < N; s++) begin
+      mode[s] = 1;
+      expect_share[s] = 1.0 / N;
+      used[s] = 1;
     end
-    h = grants;
-    wait_idle();
-    for (int s = 0; s < UT_STRATS; s++) begin
-      int n = h[s] - g[s];
-      lo = (n < lo) ? n : lo;
-      hi = (n > hi) ? n : hi;
-    end
-    if (hi - lo > 1 || lo < 10) $fatal(1, "round robin shares %0d to %0d", lo, hi);
+    while (port_log[0].size() < grant_slots) wait_cycles(100);
+    for (int s = 0; s < N; s++) mode[s] = 0;
+    for (int s = 0; s < N; s++) grants[s] = 0;
+    for (int i = 0; i < grant_slots; i++) grants[port_log[0][i]]++;
+    check_shares("equal", expect_share, used, 0.02);
+    drain(1000);
   endtask
 
-  task automatic test_random(int cycles);
-    for (int i = 0; i < cycles; i++) begin
-      if (i % 500 == 0) begin
-        for (int s = 0; s < UT_STRATS; s++) begin
-          session[s*SESSION_W+:SESSION_W] = $urandom_range(0, UT_SESSIONS - 1);
+  task automatic test_weights(int grant_slots);
+    real expect_share[N];
+    bit used[N];
+    int sum = 0;
+    start("weights 1 to 4");
+    drr_on = 1;
+    frame_len[0] = 2;
+    for (int s = 0; s < N; s++) begin
+      weight[s*3+:3] = 3'(s % 4 + 1);
+      sum += s % 4 + 1;
+      used[s] = 1;
+    end
+    wait_cycles(2);
+    for (int s = 0; s < N; s++) mode[s] = 1;
+    for (int s = 0; s < N; s++) expect_share[s] = real'(s % 4 + 1) / real'(sum);
+    while (port_log[0].size() < grant_slots) wait_cycles(100);
+    for (int s = 0; s < N; s++) mode[s] = 0;
+    for (int s = 0; s < N; s++) grants[s] = 0;
+    for (int i = 0; i < grant_slots; i++) grants[port_log[0][i]]++;
+    check_shares("weighted", expect_share, used, 0.03);
+    drain(1000);
+  endtask
+
+  // weight 0 counts as 1 and weights above 4 as 4
+  task automatic test_weight_limits();
+    real expect_share[N];
+    bit used[N];
+    start("weights 0 and above 4");
+    drr_on = 1;
+    frame_len[0] = 2;
+    weight[0*3+:3] = 3'd0;
+    weight[1*3+:3] = 3'd7;
+    weight[2*3+:3] = 3'd2;
+    wait_cycles(2);
+    for (int s = 0; s < 3; s++) mode[s] = 1;
+    for (int s = 0; s < N; s++) used[s] = (s < 3);
+    expect_share[0] = 1.0 / 7.0;
+    expect_share[1] = 4.0 / 7.0;
+    expect_share[2] = 2.0 / 7.0;
+    while (port_log[0].size() < 7000) wait_cycles(100);
+    check_shares("limits", expect_share, used, 0.03);
+    drain(1000);
+  endtask
+
+  // A fires once per frame time, B always has orders queued
+  task automatic test_idle_credit();
+    real expect_share[N];
+    bit used[N];
+    int slots = 20000;
+    start("idle credit (S3)");
+    drr_on = 1;
+    frame_len[0] = 6;
+    mode[0] = 2;
+    period[0] = frame_len[0] + 2;
+    mode[1] = 1;
+    for (int s = 0; s < N; s++) used[s] = (s < 2);
+    expect_share[0] = 0.5;
+    expect_share[1] = 0.5;
+    while (port_log[0].size() < slots) wait_cycles(100);
+    for (int s = 0; s < N; s++) grants[s] = 0;
+    for (int i = 0; i < slots; i++) grants[port_log[0][i]]++;
+    check_shares("S3", expect_share, used, 0.03);
+    drain(1000);
+
+    // A idle for a long time banks at most one frame, so it gets no burst
+    // against a heavier B
+    start("idle credit after a long idle period");
+    drr_on = 1;
+    frame_len[0] = 2;
+    weight[1*3+:3] = 3'd4;
+    wait_cycles(2);
+    mode[1] = 1;
+    wait_cycles(4000);
+    begin
+      int first;
+      int a_count;
+      first = port_log[0].size();
+      a_count = 0;
+      mode[0] = 1;
+      while (port_log[0].size() < first + 100) wait_cycles(1);
+      for (int i = first; i < first + 100; i++) a_count += (port_log[0][i] == 0);
+      if (a_count > 21 || a_count < 19) fail($sformatf("S3 after idle: A has %0d of 100 grants", a_count));
+      $display("   S3 after idle: A has %0d of the first 100 grants", a_count);
+    end
+    drain(1000);
+  endtask
+
+  // weight 4 against weight 1: one frame per visit
+  task automatic test_visits();
+    real expect_share[N];
+    bit used[N];
+    int run = 0;
+    int longest = 0;
+    start("one frame per visit (R12)");
+    drr_on = 1;
+    frame_len[0] = 2;
+    weight[0*3+:3] = 3'd4;
+    weight[1*3+:3] = 3'd1;
+    weight[2*3+:3] = 3'd4;
+    wait_cycles(2);
+    for (int s = 0; s < 3; s++) mode[s] = 1;
+    for (int s = 0; s < N; s++) used[s] = (s < 3);
+    expect_share[0] = 4.0 / 9.0;
+    expect_share[1] = 1.0 / 9.0;
+    expect_share[2] = 4.0 / 9.0;
+    while (port_log[0].size() < 9000) wait_cycles(100);
+    check_shares("R12", expect_share, used, 0.03);
+    // the two weight-4 strategies alternate, never two frames in a row
+    for (int i = 1; i < port_log[0].size(); i++) begin
+      if (port_log[0][i] == port_log[0][i-1]) begin
+        run++;
+        if (run > longest) longest = run;
+      end else begin
+        run = 0;
+      end
+    end
+    if (longest != 0) fail($sformatf("R12: %0d frames in a row from one strategy", longest + 1));
+    drain(1000);
+  endtask
+
+  // session throttle and share bucket rates
+  task automatic test_buckets();
+    int cycles = 20000;
+    int rate_div = 10;
+    int start_cycle;
+    int total;
+    int expected;
+    start("session throttle");
+    frame_len[0] = 1;
+    sess_rate[0*32+:32] = ONE_FRAME / rate_div;
+    sess_depth[0*16+:16] = 16'd2;
+    mode[0] = 1;
+    mode[1] = 1;
+    wait_cycles(cycles);
+    total = grants[0] + grants[1];
+    expected = cycles * (ONE_FRAME / rate_div) / ONE_FRAME;
+    if (total > expected + 2 || total < expected - 3)
+      fail($sformatf("throttle: %0d grants in %0d cycles, expected %0d", total, cycles, expected));
+    // no window passes the depth plus the rate
+    for (int i = 0; i < grant_cycles.size(); i++) begin
+      for (int j = i + 1; j < grant_cycles.size() && j < i + 8; j++) begin
+        int span;
+        int allowed;
+        span = grant_cycles[j] - grant_cycles[i] + 1;
+        allowed = 2 + (span * int'(ONE_FRAME / rate_div) + ONE_FRAME - 1) / ONE_FRAME;
+        if (j - i + 1 > allowed) fail($sformatf("throttle: %0d grants in %0d cycles", j - i + 1, span));
+      end
+    end
+    $display("   throttle: %0d grants, expected %0d", total, expected);
+    drain(1000);
+
+    start("share bucket");
+    frame_len[0] = 1;
+    share_rate[0*32+:32] = ONE_FRAME / 20;
+    share_depth[0*16+:16] = 16'd2;
+    mode[0] = 1;
+    mode[1] = 1;
+    start_cycle = cycle;
+    wait_cycles(cycles);
+    expected = cycles / 20;
+    if (grants[0] > expected + 1 || grants[0] < expected - 3)
+      fail($sformatf("share: %0d grants in %0d cycles, expected %0d", grants[0], cycles, expected));
+    // the waiting strategy never holds the port: every other slot is used
+    if (grants[0] + grants[1] < (cycles / 3) - 4)
+      fail($sformatf("share: port used for %0d of %0d slots", grants[0] + grants[1], cycles / 3));
+    $display("   share: %0d and %0d grants in %0d cycles", grants[0], grants[1], cycle - start_cycle);
+    drain(1000);
+
+    // one share token, two orders of one strategy on two ports
+    start("share bucket across ports");
+    share_rate[0*32+:32] = ONE_FRAME / 1000;
+    share_depth[0*16+:16] = 16'd1;
+    block_tx[0] = 1;
+    block_tx[1] = 1;
+    send(0, order_of(0));
+    wait_cycles(3);
+    session[0*SESSION_W+:SESSION_W] = SESSION_W'(SPP);
+    send(0, order_of(0));
+    wait_cycles(1100);
+    grant_cycles.delete();
+    block_tx[0] = 0;
+    block_tx[1] = 0;
+    wait_cycles(600);
+    if (grant_cycles.size() != 1) fail($sformatf("share across ports: %0d grants on one token", grant_cycles.size()));
+    wait_cycles(600);
+    if (grant_cycles.size() != 2) fail("share across ports: second order not sent");
+    drain(1000);
+
+    start("depth 0 turns both off");
+    frame_len[0] = 1;
+    sess_rate[0*32+:32] = 32'd1;
+    share_rate[0*32+:32] = 32'd1;
+    mode[0] = 1;
+    wait_cycles(3000);
+    if (grants[0] < 3000 / 3 - 4) fail($sformatf("depth 0: %0d grants", grants[0]));
+    drain(1000);
+  endtask
+
+  task automatic test_ttl();
+    order_t r;
+    int limit = 40;
+    start("time-to-live");
+    ttl[0*16+:16] = 16'(limit);
+    block_tx[0] = 1;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      r = order_of(0);
+      r.want_reason = int'(RJ_TTL);
+      send(0, r);
+      wait_cycles(5);
+    end
+    wait_cycles(limit + 10);
+    if (drops[0] != QUEUE_DEPTH) fail($sformatf("ttl: %0d drops, expected %0d", drops[0], QUEUE_DEPTH));
+    if (reason_count[RJ_TTL] != QUEUE_DEPTH) fail("ttl: reason counts");
+    block_tx[0] = 0;
+    // at the limit the order is still sent, one cycle later it is not
+    r = order_of(0);
+    r.age = limit;
+    manual[0].push_back(r);
+    wait_cycles(10);
+    if (grants[0] != 1) fail("ttl: order at its limit not granted");
+    r = order_of(0);
+    r.age = limit + 1;
+    r.want_reason = int'(RJ_TTL);
+    manual[0].push_back(r);
+    wait_cycles(10);
+    if (grants[0] != 1 || drops[0] != QUEUE_DEPTH + 1) fail("ttl: order past its limit");
+    // TTL 0 never drops
+    ttl[0*16+:16] = '0;
+    block_tx[0] = 1;
+    r = order_of(0);
+    send(0, r);
+    wait_cycles(2000);
+    block_tx[0] = 0;
+    wait_cycles(10);
+    if (grants[0] != 2) fail("ttl 0: order dropped");
+    drain(1000);
+  endtask
+
+  task automatic test_kill();
+    order_t r;
+    start("kill flush");
+    block_tx[0] = 1;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      r = order_of(1);
+      r.want_reason = int'(RJ_KILL);
+      send(1, r);
+    end
+    r = order_of(2);
+    send(2, r);
+    wait_cycles(10);
+    kill[1] = 1'b1;
+    wait_cycles(10);
+    if (drops[1] != QUEUE_DEPTH || reason_count[RJ_KILL] != QUEUE_DEPTH)
+      fail($sformatf("kill: %0d drops", drops[1]));
+    if (drops[2] != 0) fail("kill: another strategy dropped");
+    // an order arriving while killed finds the port idle and is still dropped
+    block_tx[0] = 0;
+    wait_cycles(10);
+    r = order_of(1);
+    r.want_reason = int'(RJ_KILL);
+    send(1, r);
+    wait_cycles(10);
+    if (grants[1] != 0 || drops[1] != QUEUE_DEPTH + 1) fail("kill: order sent while killed");
+    kill[1] = 1'b0;
+    r = order_of(1);
+    send(1, r);
+    wait_cycles(10);
+    if (grants[1] != 1) fail("kill: order after the kill cleared");
+    drain(1000);
+  endtask
+
+  task automatic test_verdicts();
+    order_t r;
+    order_t held[3];
+    start("frame verdicts");
+
+    // known bad before entry
+    r = order_of(0);
+    r.ord[ORD_VD_KNOWN] = 1'b1;
+    r.ord[ORD_VD_BAD] = 1'b1;
+    r.want_reason = int'(RJ_FRAME_BAD);
+    send(0, r);
+    wait_cycles(10);
+
+    // bad verdict in the cycle the order enters, on an idle port
+    r = order_of(0);
+    r.want_reason = int'(RJ_FRAME_BAD);
+    r.bad_at_entry = 1;
+    send(0, r);
+    wait_cycles(10);
+
+    // bad leg verdict in the entry cycle
+    r = order_of(0);
+    r.ord[ORD_LEG_DEP] = 1'b1;
+    r.want_reason = int'(RJ_FRAME_BAD);
+    r.bad_at_entry = 2;
+    send(0, r);
+    wait_cycles(10);
+    if (grants[0] != 0 || drops[0] != 3) fail($sformatf("verdict at entry: %0d grants, %0d drops", grants[0], drops[0]));
+
+    // bad while queued, behind a good head
+    block_tx[0] = 1;
+    for (int i = 0; i < 3; i++) begin
+      held[i] = order_of(0);
+      if (i == 1) held[i].want_reason = int'(RJ_FRAME_BAD);
+      send(0, held[i]);
+    end
+    wait_cycles(10);
+    post_verdict(int'(held[1].ord[ORD_PORT_LSB+:PORT_W]), int'(held[1].ord[ORD_TAG_LSB+:TAG_W]), 1'b0);
+    wait_cycles(5);
+    // good verdict while queued, then the tag comes back bad
+    post_verdict(int'(held[2].ord[ORD_PORT_LSB+:PORT_W]), int'(held[2].ord[ORD_TAG_LSB+:TAG_W]), 1'b1);
+    wait_cycles(5);
+    post_verdict(int'(held[2].ord[ORD_PORT_LSB+:PORT_W]), int'(held[2].ord[ORD_TAG_LSB+:TAG_W]), 1'b0);
+    wait_cycles(5);
+    block_tx[0] = 0;
+    wait_cycles(40);
+    if (grants[0] != 2 || drops[0] != 4) fail($sformatf("verdict while queued: %0d grants, %0d drops", grants[0], drops[0]));
+
+    // known good on entry, then the tag comes back bad
+    r = order_of(0);
+    r.ord[ORD_VD_KNOWN] = 1'b1;
+    block_tx[0] = 1;
+    send(0, r);
+    wait_cycles(5);
+    post_verdict(int'(r.ord[ORD_PORT_LSB+:PORT_W]), int'(r.ord[ORD_TAG_LSB+:TAG_W]), 1'b0);
+    wait_cycles(5);
+    block_tx[0] = 0;
+    wait_cycles(10);
+    if (grants[0] != 3) fail("known verdict taken again");
+
+    // good verdict while the grant waits for the port
+    block_tx[0] = 1;
+    r = order_of(0);
+    send(0, r);
+    wait_cycles(5);
+    block_tx[0] = 0;
+    wait_cycles(1);
+    block_tx[0] = 1;
+    if (!gr_valid[0]) fail("held grant: no grant");
+    post_verdict(int'(r.ord[ORD_PORT_LSB+:PORT_W]), int'(r.ord[ORD_TAG_LSB+:TAG_W]), 1'b1);
+    wait_cycles(5);
+    if (!gr_valid[0] || grants[0] != 3) fail("held grant: not held");
+    block_tx[0] = 0;
+    wait_cycles(10);
+    if (grants[0] != 4) fail("held grant not taken");
+    drain(1000);
+  endtask
+
+  task automatic test_host();
+    int window = 0;
+    int longest = 0;
+    start("host frames");
+    frame_len[0] = 2;
+    for (int s = 0; s < N; s++) mode[s] = 1;
+    host_req[0] = 1'b1;
+    host_on_session[0] = 1'b1;
+    host_session[0*SESSION_W+:SESSION_W] = SESSION_W'(1);
+    wait_cycles(4000);
+    for (int i = 0; i < port_log[0].size(); i++) begin
+      if (port_log[0][i] >= 0) begin
+        window++;
+        if (window > longest) longest = window;
+      end else begin
+        window = 0;
+      end
+    end
+    if (longest > 3) fail($sformatf("host: %0d order grants in a row", longest));
+    if (host_grants[0] < port_log[0].size() / 4) fail("host: fewer than one grant in four");
+    host_retx[0] = 1'b1;
+    wait_cycles(200);
+    for (int s = 0; s < N; s++) mode[s] = 0;
+    drain(1000);
+
+    // host frames take a throttle token, retransmissions too
+    start("host frames and the throttle");
+    frame_len[0] = 1;
+    sess_rate[1*32+:32] = ONE_FRAME / 8;
+    sess_depth[1*16+:16] = 16'd1;
+    host_req[0] = 1'b1;
+    host_on_session[0] = 1'b1;
+    host_retx[0] = 1'b1;
+    host_session[0*SESSION_W+:SESSION_W] = SESSION_W'(1);
+    wait_cycles(8000);
+    if (host_grants[0] > 1001 || host_grants[0] < 996) fail($sformatf("host throttle: %0d grants", host_grants[0]));
+    // a frame not on a session ignores the throttle
+    host_on_session[0] = 1'b0;
+    host_grants[0] = 0;
+    wait_cycles(3000);
+    if (host_grants[0] < 3000 / 3 - 4) fail($sformatf("host off session: %0d grants", host_grants[0]));
+    drain(1000);
+  endtask
+
+  task automatic test_hold();
+    int count_at_hold;
+    start("session hold");
+    frame_len[0] = 2;
+    session[0*SESSION_W+:SESSION_W] = 0;
+    session[1*SESSION_W+:SESSION_W] = 1;
+    mode[0] = 1;
+    mode[1] = 1;
+    wait_cycles(200);
+    sess_hold[0] = 1'b1;
+    wait_cycles(2);
+    count_at_hold = grants[0];
+    wait_cycles(1000);
+    if (grants[0] > count_at_hold + 1) fail($sformatf("hold: %0d grants while held", grants[0] - count_at_hold));
+    if (grants[1] < 1000 / 4 - 2) fail("hold: other session stalled");
+    // host frame on the held session waits too
+    mode[1] = 0;
+    wait_cycles(20);
+    host_req[0] = 1'b1;
+    host_on_session[0] = 1'b1;
+    host_session[0*SESSION_W+:SESSION_W] = '0;
+    wait_cycles(100);
+    if (host_grants[0] != 0) fail("hold: host frame granted on a held session");
+    host_req[0] = 1'b0;
+    sess_hold[0] = 1'b0;
+    wait_cycles(100);
+    if (grants[0] == count_at_hold) fail("hold: session did not resume");
+    mode[0] = 0;
+    drain(1000);
+  endtask
+
+  // every strategy busy, drops of every kind, slow release lane
+  task automatic test_overload(int cycles);
+    start("release backpressure under overload");
+    for (int s = 0; s < N; s++) begin
+      session[s*SESSION_W+:SESSION_W] = SESSION_W'((s * SPP) % K + (s / O) % SPP);
+      weight[s*3+:3] = 3'($urandom_range(4));
+      ttl[s*16+:16] = 16'($urandom_range(30, 200));
+      mode[s] = 1;
+    end
+    for (int p = 0; p < O; p++) frame_len[p] = 20;
+    rel_ready_pct = 15;
+    tx_ready_pct = 70;
+    for (int n = 0; n < cycles; n++) begin
+      wait_cycles(1);
+      if ($urandom_range(999) < 3) begin
+        int s;
+        s = $urandom_range(N - 1);
+        kill[s] = !kill[s];
+      end
+      if ($urandom_range(99) < 10) begin
+        int s;
+        s = $urandom_range(N - 1);
+        if (pend[s].size() > 0) begin
+          int i;
+          logic [ORD_W-1:0] o;
+          i = $urandom_range(pend[s].size() - 1);
+          o = pend[s][i].ord;
+          post_verdict(int'(o[ORD_PORT_LSB+:PORT_W]), int'(o[ORD_TAG_LSB+:TAG_W]), 1'($urandom_range(1)));
         end
       end
-      for (int s = 0; s < UT_STRATS; s++) begin
-        if ($urandom_range(0, 99) < 4) put_pass(s);
+      if ($urandom_range(999) < 2) sess_hold[$urandom_range(K - 1)] ^= 1'b1;
+    end
+    kill = '0;
+    drain(20000);
+    begin
+      int total_grants;
+      int total_drops;
+      total_grants = 0;
+      total_drops = 0;
+      for (int s = 0; s < N; s++) begin
+        total_grants += grants[s];
+        total_drops += drops[s];
       end
-      step();
+      $display("   overload: %0d grants, %0d drops (kill %0d, ttl %0d, bad %0d)", total_grants, total_drops,
+               reason_count[RJ_KILL], reason_count[RJ_TTL], reason_count[RJ_FRAME_BAD]);
+      if (reason_count[RJ_KILL] == 0 || reason_count[RJ_TTL] == 0 || reason_count[RJ_FRAME_BAD] == 0)
+        fail("overload: a drop reason was never exercised");
     end
-    wait_idle();
-  endtask
-
-  // reset in mid-traffic, then an order in the first cycle after it
-  task automatic test_reset();
-    int earlier;
-    for (int i = 0; i < 300; i++) begin
-      for (int s = 0; s < UT_STRATS; s++) if ($urandom_range(0, 99) < 5) put_pass(s);
-      step();
-    end
-    rst_n = 1'b0;
-    model_reset();
-    repeat (3) step();
-    rst_n = 1'b1;
-    earlier = latency_one;
-    put_pass(0);
-    step();
-    step();
-    if (latency_one != earlier + 1) $fatal(1, "first order after reset was not granted at once");
-    wait_idle();
-  endtask
-
-  task automatic model_reset();
-    for (int p = 0; p < UT_ORDER_PORTS; p++) begin
-      tx_busy[p] = 0;
-      m_port_ptr[p] = 0;
-      m_gr_valid[p] = 0;
-      prev_ready[p] = 0;
-      prev_grant[p] = 0;
-    end
-    for (int s = 0; s < UT_STRATS; s++) begin
-      m_queue[s].delete();
-      m_rel[s].delete();
-      m_rj_valid[s] = 0;
-    end
-    m_rel_ptr = 0;
-    m_rel_valid = 0;
   endtask
 
   // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
-    pass_valid = '0;
-    pass = '0;
-    session = '0;
-    model_reset();
-
-    repeat (4) @(posedge clk);
-    #1;
-    rst_n = 1'b1;
-
+    errors = 0;
+    cycle = 0;
+    next_seq = 1;
     test_idle_grant();
-    test_ties();
-    test_fairness();
-    frame_min = 1;
-    frame_max = 3;
-    test_random(5000);
-    frame_min = 6;
-    frame_max = 30;
-    test_random(5000);
-    if (rejects == 0 || releases != rejects) $fatal(1, "rejects %0d releases %0d", rejects, releases);
-    test_reset();
-
-    if (bypass_grants == 0) $fatal(1, "no order was granted in its arrival cycle");
-    $display("PASS tb_sched grants=%0d rejects=%0d bypass=%0d", grants.sum(), rejects,
-             bypass_grants);
+    test_same_cycle();
+    test_fair(100000);
+    test_weights(100000);
+    test_weight_limits();
+    test_idle_credit();
+    test_visits();
+    test_buckets();
+    test_ttl();
+    test_kill();
+    test_verdicts();
+    test_host();
+    test_hold();
+    test_overload(200000);
+    if (errors == 0) $display("PASS tb_sched");
+    else $display("FAIL tb_sched: %0d errors", errors);
     $finish;
   end
 
