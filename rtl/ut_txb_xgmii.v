@@ -6,6 +6,7 @@ module ut_txb_xgmii (
     clk,
     rst_n,
     soft_rst_i,
+    kill_i,
     take_i,
     word_i,
     last_word_i,
@@ -14,6 +15,7 @@ module ut_txb_xgmii (
     xg_txd_o,
     xg_txc_o,
     xg_tx_ready_i,
+    start_o,
     abort_o,
     done_o,
     idle_o
@@ -28,6 +30,7 @@ module ut_txb_xgmii (
   input wire clk;
   input wire rst_n;
   input wire soft_rst_i;
+  input wire kill_i;
   input wire take_i;
   input wire [BT_DATA_W-1:0] word_i;
   input wire [WORD_IDX_W-1:0] last_word_i;
@@ -36,6 +39,7 @@ module ut_txb_xgmii (
   output reg [BT_DATA_W-1:0] xg_txd_o;
   output reg [LANES-1:0] xg_txc_o;
   input wire xg_tx_ready_i;
+  output wire start_o;
   output wire abort_o;
   output wire done_o;
   output wire idle_o;
@@ -80,7 +84,10 @@ module ut_txb_xgmii (
   reg txb_term_due_q;
   reg [1:0] txb_gap_q;
 
-  wire txb_abort_req = (soft_rst_i || txb_abort_pending_q) && (txb_in_frame_q || txb_pending_q);
+  // A frame stopped in its grant cycle or while it waits for the PCS leaves
+  // no Start character, so it counts as aborted before the wire.
+  wire txb_stop = soft_rst_i || kill_i || txb_abort_pending_q;
+  wire txb_abort_req = txb_stop && (txb_in_frame_q || txb_pending_q || take_i);
   wire txb_abort_now = txb_advance && txb_abort_req;
   wire txb_start_now = txb_advance && !txb_abort_req && (take_i || txb_pending_q);
   wire txb_tail_now = txb_advance && !txb_abort_req && (txb_rest_count_q != 0);
@@ -174,7 +181,7 @@ module ut_txb_xgmii (
 
       if (txb_abort_now) begin
         txb_abort_pending_q <= 1'b0;
-      end else if (soft_rst_i && (txb_in_frame_q || txb_pending_q)) begin
+      end else if (txb_abort_req) begin
         txb_abort_pending_q <= 1'b1;
       end
 
@@ -250,6 +257,7 @@ module ut_txb_xgmii (
   // ==========================================================================
   // Events
   // ==========================================================================
+  assign start_o = txb_start_now;
   assign abort_o = txb_abort_now;
   assign done_o = txb_tail_now;
   assign idle_o = !(take_i || txb_pending_q) && !txb_in_frame_q && !txb_run_q && !txb_valid_s1 &&

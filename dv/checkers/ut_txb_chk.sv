@@ -22,8 +22,17 @@ module ut_txb_chk #(
     stx_o,
     rel_valid_o,
     tx_frame_o,
+    lf_valid_o,
+    lf_o,
+    host_req_o,
+    hs_ready_o,
     txb_reserve_open_q,
-    txb_take
+    txb_take,
+    txb_busy_q,
+    txb_list_full,
+    txb_session_write,
+    txb_commit,
+    txb_rollback
 );
 
   `include "ut_build.vh"
@@ -46,13 +55,24 @@ module ut_txb_chk #(
   input logic [STX_W-1:0] stx_o;
   input logic rel_valid_o;
   input logic tx_frame_o;
+  input logic lf_valid_o;
+  input logic [EV_W-1:0] lf_o;
+  input logic host_req_o;
+  input logic hs_ready_o;
   input logic txb_reserve_open_q;
   input logic txb_take;
+  input logic txb_busy_q;
+  input logic txb_list_full;
+  input logic txb_session_write;
+  input logic txb_commit;
+  input logic txb_rollback;
 
   localparam SPP = UT_SESSIONS / UT_ORDER_PORTS;
   localparam SBASE = (PORT >= UT_FEED_PORTS) ? (PORT - UT_FEED_PORTS) * SPP : 0;
 
   wire [SESSION_W-1:0] chk_session = gr_i[GR_SESSION_LSB+:SESSION_W];
+  wire chk_host_grant = gr_valid_i && (gr_i[GR_KIND_LSB+:2] != KIND_ORDER);
+  wire chk_order_record = stx_valid_o && (stx_o[STX_KIND_LSB+:2] == KIND_ORDER);
 
   // --------------------------------------------------------------------------
   // Grant handshake
@@ -66,17 +86,48 @@ module ut_txb_chk #(
 
   a_grant_session :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gr_valid_i |-> (chk_session >= SBASE) && (chk_session < SBASE + SPP));
+      gr_valid_i && !chk_host_grant |-> (chk_session >= SBASE) && (chk_session < SBASE + SPP));
 
+  // ready is a register, so it falls in the second cycle of a soft reset
   a_ready_soft_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) soft_rst_i |-> !ready_o);
+  assert property (@(posedge clk) disable iff (!rst_n) soft_rst_i |=> !ready_o);
+
+  a_ready_list_full :
+  assert property (@(posedge clk) disable iff (!rst_n) txb_list_full |=> !ready_o);
 
   generate
     if (PORT < UT_FEED_PORTS) begin : g_feed_port
       a_ready_feed_port :
-      assert property (@(posedge clk) disable iff (!rst_n) !ready_o);
+      assert property (@(posedge clk) disable iff (!rst_n) !ready_o && !host_req_o);
+
+      a_feed_no_records :
+      assert property (@(posedge clk) disable iff (!rst_n) !stx_valid_o && !lf_valid_o);
     end
   endgenerate
+
+  // --------------------------------------------------------------------------
+  // Host frames
+  // --------------------------------------------------------------------------
+  a_host_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_host_grant |-> host_req_o);
+
+  a_host_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_req_o && !chk_host_grant |=> host_req_o);
+
+  // a waiting frame holds the buffer, so the stream slice is stalled
+  a_host_buffer_full :
+  assert property (@(posedge clk) disable iff (!rst_n) host_req_o |-> !hs_ready_o);
+
+  // --------------------------------------------------------------------------
+  // Session state
+  // --------------------------------------------------------------------------
+  a_session_write_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txb_session_write |-> !txb_busy_q && !txb_take && !txb_commit && !txb_rollback);
+
+  a_commit_rollback :
+  assert property (@(posedge clk) disable iff (!rst_n) !(txb_commit && txb_rollback));
 
   // one reservation open at a time
   a_one_reservation :
@@ -110,14 +161,19 @@ module ut_txb_chk #(
   // --------------------------------------------------------------------------
   a_release_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rel_valid_o |-> stx_valid_o && stx_o[STX_ABORT]);
+      rel_valid_o |-> chk_order_record && stx_o[STX_ABORT]);
 
   a_frame_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_frame_o |-> stx_valid_o && !stx_o[STX_ABORT]);
+      stx_valid_o |-> (tx_frame_o != stx_o[STX_ABORT]));
 
   a_record_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) stx_valid_o |-> (rel_valid_o != tx_frame_o));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_order_record |-> (rel_valid_o != tx_frame_o));
+
+  a_late_fail_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lf_valid_o |-> (lf_o[EV_TYPE_LSB+:4] == EV_LATEFAIL));
 
   // --------------------------------------------------------------------------
   // Configuration bus
@@ -154,6 +210,15 @@ bind ut_txb ut_txb_chk #(
     .stx_o             (stx_o),
     .rel_valid_o       (rel_valid_o),
     .tx_frame_o        (tx_frame_o),
+    .lf_valid_o        (lf_valid_o),
+    .lf_o              (lf_o),
+    .host_req_o        (host_req_o),
+    .hs_ready_o        (hs_ready_o),
     .txb_reserve_open_q(txb_reserve_open_q),
-    .txb_take          (txb_take)
+    .txb_take          (txb_take),
+    .txb_busy_q        (txb_busy_q),
+    .txb_list_full     (txb_list_full),
+    .txb_session_write (txb_session_write),
+    .txb_commit        (txb_commit),
+    .txb_rollback      (txb_rollback)
 );

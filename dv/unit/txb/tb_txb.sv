@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_txb.sv : order frame builder unit test
+// tb_txb.sv : order and host frame transmit unit test
 // ============================================================================
 
 module tb_txb;
@@ -15,21 +15,57 @@ module tb_txb;
   localparam SPP = UT_SESSIONS / UT_ORDER_PORTS;
   localparam SBASE = (PORT - UT_FEED_PORTS) * SPP;
   localparam MAXF = 1024;
-  localparam WATCHDOG = 400000;
+  localparam WATCHDOG = 600000;
   localparam MIN_IPG = 12;
+  localparam LIST_DEPTH = 32;
+
+  // frame kinds as the testbench sees them
+  localparam FK_ORDER = 0;
+  localparam FK_HOST = 1;
+  localparam FK_RETX = 2;
+  localparam FK_PLAIN = 3;
+
+  // host frame shapes
+  localparam HF_TCP = 0;
+  localparam HF_RETX = 1;
+  localparam HF_ARP = 2;
+  localparam HF_UDP = 3;
+  localparam HF_PLAIN = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic soft_rst = 1'b0;
+  logic [STAMP_W-1:0] stamp = '0;
   logic gr_valid = 1'b0;
   logic [GR_W-1:0] gr = '0;
   logic tx_ready = 1'b1;
   logic cfg_req = 1'b0;
   logic [CFG_W-1:0] cfg = '0;
+  logic [UT_PORTS-1:0] vd_valid = '0;
+  logic [UT_PORTS*VD_W-1:0] vd = '0;
+
+  logic s_tvalid = 1'b0;
+  logic [63:0] s_tdata = '0;
+  logic [7:0] s_tkeep = '0;
+  logic s_tlast = 1'b0;
+  logic [15:0] s_tuser = '0;
+  wire s_tready;
+  wire [UT_PORTS-1:0] hs_valid;
+  wire [63:0] hs_data;
+  wire [7:0] hs_keep;
+  wire hs_last;
+  wire [HT_W-1:0] hs_user;
+  wire [UT_PORTS-1:0] hs_ready;
 
   wire ready;
   wire [31:0] txd;
   wire [3:0] txc;
+  wire dut_hs_ready;
+  wire host_req;
+  wire [SESSION_W-1:0] host_session;
+  wire host_on_session;
+  wire host_retx;
+  wire refused;
   wire cfg_ack;
   wire cfg_err;
   wire [CFG_DATA_W-1:0] cfg_rdata;
@@ -37,39 +73,80 @@ module tb_txb;
   wire [STX_W-1:0] stx;
   wire rel_valid;
   wire [REL_W-1:0] rel;
+  wire lf_valid;
+  wire [EV_W-1:0] lf;
   wire tx_frame;
 
   always #5 clk = ~clk;
 
+  ut_host_tx u_host_tx (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tvalid(s_tvalid),
+      .s_axis_tready(s_tready),
+      .s_axis_tdata (s_tdata),
+      .s_axis_tkeep (s_tkeep),
+      .s_axis_tlast (s_tlast),
+      .s_axis_tuser (s_tuser),
+      .hs_valid_o   (hs_valid),
+      .hs_data_o    (hs_data),
+      .hs_keep_o    (hs_keep),
+      .hs_last_o    (hs_last),
+      .hs_user_o    (hs_user),
+      .hs_ready_i   (hs_ready)
+  );
+
   ut_txb #(
       .PORT(PORT)
   ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .soft_rst_i   (soft_rst),
-      .gr_valid_i   (gr_valid),
-      .gr_i         (gr),
-      .ready_o      (ready),
-      .xg_txd_o     (txd),
-      .xg_txc_o     (txc),
-      .xg_tx_ready_i(tx_ready),
-      .cfg_req_i    (cfg_req),
-      .cfg_i        (cfg),
-      .cfg_ack_o    (cfg_ack),
-      .cfg_err_o    (cfg_err),
-      .cfg_rdata_o  (cfg_rdata),
-      .stx_valid_o  (stx_valid),
-      .stx_o        (stx),
-      .rel_valid_o  (rel_valid),
-      .rel_o        (rel),
-      .tx_frame_o   (tx_frame)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .soft_rst_i       (soft_rst),
+      .stamp_i          (stamp),
+      .gr_valid_i       (gr_valid),
+      .gr_i             (gr),
+      .ready_o          (ready),
+      .vd_valid_i       (vd_valid),
+      .vd_i             (vd),
+      .xg_txd_o         (txd),
+      .xg_txc_o         (txc),
+      .xg_tx_ready_i    (tx_ready),
+      .hs_valid_i       (hs_valid[PORT]),
+      .hs_ready_o       (dut_hs_ready),
+      .hs_data_i        (hs_data),
+      .hs_keep_i        (hs_keep),
+      .hs_last_i        (hs_last),
+      .hs_user_i        (hs_user),
+      .host_req_o       (host_req),
+      .host_session_o   (host_session),
+      .host_on_session_o(host_on_session),
+      .host_retx_o      (host_retx),
+      .refused_o        (refused),
+      .cfg_req_i        (cfg_req),
+      .cfg_i            (cfg),
+      .cfg_ack_o        (cfg_ack),
+      .cfg_err_o        (cfg_err),
+      .cfg_rdata_o      (cfg_rdata),
+      .stx_valid_o      (stx_valid),
+      .stx_o            (stx),
+      .rel_valid_o      (rel_valid),
+      .rel_o            (rel),
+      .lf_valid_o       (lf_valid),
+      .lf_o             (lf),
+      .tx_frame_o       (tx_frame)
   );
 
   // A feed line port on the same configuration bus holds no templates or
-  // sessions and stays idle.
+  // sessions and sends only host frames, without a scheduler.
   wire feed_ready;
   wire [31:0] feed_txd;
   wire [3:0] feed_txc;
+  wire feed_hs_ready;
+  wire feed_host_req;
+  wire [SESSION_W-1:0] feed_host_session;
+  wire feed_host_on_session;
+  wire feed_host_retx;
+  wire feed_refused_pulse;
   wire feed_cfg_ack;
   wire feed_cfg_err;
   wire [CFG_DATA_W-1:0] feed_cfg_rdata;
@@ -77,31 +154,63 @@ module tb_txb;
   wire [STX_W-1:0] feed_stx;
   wire feed_rel_valid;
   wire [REL_W-1:0] feed_rel;
+  wire feed_lf_valid;
+  wire [EV_W-1:0] feed_lf;
   wire feed_tx_frame;
 
   ut_txb #(
       .PORT(0)
   ) feed_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .soft_rst_i   (1'b0),
-      .gr_valid_i   (1'b0),
-      .gr_i         (gr),
-      .ready_o      (feed_ready),
-      .xg_txd_o     (feed_txd),
-      .xg_txc_o     (feed_txc),
-      .xg_tx_ready_i(tx_ready),
-      .cfg_req_i    (cfg_req),
-      .cfg_i        (cfg),
-      .cfg_ack_o    (feed_cfg_ack),
-      .cfg_err_o    (feed_cfg_err),
-      .cfg_rdata_o  (feed_cfg_rdata),
-      .stx_valid_o  (feed_stx_valid),
-      .stx_o        (feed_stx),
-      .rel_valid_o  (feed_rel_valid),
-      .rel_o        (feed_rel),
-      .tx_frame_o   (feed_tx_frame)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .soft_rst_i       (1'b0),
+      .stamp_i          (stamp),
+      .gr_valid_i       (1'b0),
+      .gr_i             (gr),
+      .ready_o          (feed_ready),
+      .vd_valid_i       (vd_valid),
+      .vd_i             (vd),
+      .xg_txd_o         (feed_txd),
+      .xg_txc_o         (feed_txc),
+      .xg_tx_ready_i    (tx_ready),
+      .hs_valid_i       (hs_valid[0]),
+      .hs_ready_o       (feed_hs_ready),
+      .hs_data_i        (hs_data),
+      .hs_keep_i        (hs_keep),
+      .hs_last_i        (hs_last),
+      .hs_user_i        (hs_user),
+      .host_req_o       (feed_host_req),
+      .host_session_o   (feed_host_session),
+      .host_on_session_o(feed_host_on_session),
+      .host_retx_o      (feed_host_retx),
+      .refused_o        (feed_refused_pulse),
+      .cfg_req_i        (cfg_req),
+      .cfg_i            (cfg),
+      .cfg_ack_o        (feed_cfg_ack),
+      .cfg_err_o        (feed_cfg_err),
+      .cfg_rdata_o      (feed_cfg_rdata),
+      .stx_valid_o      (feed_stx_valid),
+      .stx_o            (feed_stx),
+      .rel_valid_o      (feed_rel_valid),
+      .rel_o            (feed_rel),
+      .lf_valid_o       (feed_lf_valid),
+      .lf_o             (feed_lf),
+      .tx_frame_o       (feed_tx_frame)
   );
+
+  // every other port of the stream is a sink that counts its beats
+  genvar hp;
+  generate
+    for (hp = 0; hp < UT_PORTS; hp++) begin : g_hs_ready
+      if (hp == PORT) begin : g_dut
+        assign hs_ready[hp] = dut_hs_ready;
+      end else if (hp == 0) begin : g_feed
+        assign hs_ready[hp] = feed_hs_ready;
+      end else begin : g_sink
+        assign hs_ready[hp] = 1'b1;
+      end
+    end
+  endgenerate
 
   // ==========================================================================
   // Reference arithmetic
@@ -156,10 +265,25 @@ module tb_txb;
     return sum[15:0];
   endfunction
 
-  // ==========================================================================
-  // Templates
-  // ==========================================================================
-  logic [7:0] tmpl_mem[0:UT_TEMPLATES-1][0:UT_TEMPLATE_BYTES-1];
+  // IPv4 header checksum from scratch, field zeroed first
+  task automatic ip_checksum_fill();
+    logic [15:0] sum;
+    frame_buf[IP_SUM_OFF] = 8'h00;
+    frame_buf[IP_SUM_OFF+1] = 8'h00;
+    sum = ~buf_sum(0, 14, 20);
+    frame_buf[IP_SUM_OFF] = sum[15:8];
+    frame_buf[IP_SUM_OFF+1] = sum[7:0];
+  endtask
+
+  // TCP checksum from scratch over pseudo header and segment
+  task automatic tcp_checksum_fill(input int tcp_len);
+    logic [15:0] sum;
+    frame_buf[TCP_SUM_OFF] = 8'h00;
+    frame_buf[TCP_SUM_OFF+1] = 8'h00;
+    sum = ~buf_sum({16'd0, pseudo_sum(tcp_len)}, 34, tcp_len);
+    frame_buf[TCP_SUM_OFF] = sum[15:8];
+    frame_buf[TCP_SUM_OFF+1] = sum[7:0];
+  endtask
 
   task automatic put32(input int offset, input logic [31:0] value);
     frame_buf[offset]   = value[31:24];
@@ -168,6 +292,21 @@ module tb_txb;
     frame_buf[offset+3] = value[7:0];
   endtask
 
+  function automatic logic [31:0] get32(input int offset);
+    return {frame_buf[offset], frame_buf[offset+1], frame_buf[offset+2], frame_buf[offset+3]};
+  endfunction
+
+  function automatic logic [15:0] stamp_of(input int c);
+    return 16'(c * 3 + 11);
+  endfunction
+
+  // ==========================================================================
+  // Templates
+  // ==========================================================================
+  logic [7:0] tmpl_mem[0:UT_TEMPLATES-1][0:UT_TEMPLATE_BYTES-1];
+
+  // The identification bytes are random and the checksum fields hold the
+  // partial sums, so the builder must overwrite and complete them.
   task automatic build_template(input int t, input int len, input int price_off, input int qty_off,
                                 input int clord_off);
     logic [15:0] sum;
@@ -184,19 +323,12 @@ module tb_txb;
     frame_buf[15] = 8'h00;
     frame_buf[16] = 8'((len - 14) >> 8);
     frame_buf[17] = 8'(len - 14);
-    frame_buf[18] = 8'h12;
-    frame_buf[19] = 8'(t);
     frame_buf[20] = 8'h40;
     frame_buf[21] = 8'h00;
     frame_buf[22] = 8'h40;
     frame_buf[23] = 8'h06;
-    frame_buf[24] = 8'h00;
-    frame_buf[25] = 8'h00;
     put32(26, {8'd10, 8'd0, 8'd0, 8'(PORT)});
     put32(30, {8'd10, 8'd1, 8'(t), 8'd1});
-    sum = buf_sum(0, 14, 20);
-    frame_buf[24] = ~sum[15:8];
-    frame_buf[25] = ~sum[7:0];
     frame_buf[34] = 8'h40;
     frame_buf[35] = 8'(t);
     frame_buf[36] = 8'h1F;
@@ -211,8 +343,16 @@ module tb_txb;
     frame_buf[TD_CLORD_OFF] = 8'(clord_off);
     for (int i = 0; i < UT_TEMPLATE_BYTES; i++) tmpl_mem[t][i] = frame_buf[i];
 
-    // Partial sum with the patched fields as zero. The template itself keeps
-    // random bytes there, which the builder must overwrite.
+    // IPv4 partial sum with identification and checksum as zero
+    frame_buf[IP_ID_OFF] = 8'h00;
+    frame_buf[IP_ID_OFF+1] = 8'h00;
+    frame_buf[IP_SUM_OFF] = 8'h00;
+    frame_buf[IP_SUM_OFF+1] = 8'h00;
+    sum = buf_sum(0, 14, 20);
+    tmpl_mem[t][IP_SUM_OFF] = sum[15:8];
+    tmpl_mem[t][IP_SUM_OFF+1] = sum[7:0];
+
+    // TCP partial sum with the patched fields as zero
     put32(TCP_SEQ_OFF, 0);
     put32(TCP_ACK_OFF, 0);
     frame_buf[TCP_WIN_OFF]   = 8'h00;
@@ -234,14 +374,24 @@ module tb_txb;
   logic [31:0] m_ack[0:UT_SESSIONS-1];
   logic [15:0] m_win[0:UT_SESSIONS-1];
   logic [31:0] m_clord[0:UT_SESSIONS-1];
+  logic [15:0] m_ipid[0:UT_SESSIONS-1];
 
-  logic [7:0] exp_bytes[0:MAXF-1][0:131];
+  logic [7:0] exp_bytes[0:MAXF-1][0:135];
+  int exp_kind[MAXF];
+  bit exp_record[MAXF];
+  bit exp_check_ip[MAXF];
+  int exp_tcp_len[MAXF];
   int exp_len[MAXF];
   int exp_session[MAXF];
   logic [31:0] exp_seq[MAXF];
+  int exp_rec_len[MAXF];
   logic [31:0] exp_clord[MAXF];
   logic [31:0] exp_price[MAXF];
   logic [31:0] exp_qty[MAXF];
+  logic [31:0] exp_msg_seq[MAXF];
+  logic [15:0] exp_sof[MAXF];
+  logic [15:0] exp_dec[MAXF];
+  logic [15:0] exp_txc[MAXF];
   int exp_strat[MAXF];
   int exp_rslot[MAXF];
   bit exp_side[MAXF];
@@ -249,65 +399,77 @@ module tb_txb;
   bit exp_no_start[MAXF];
   int exp_error_cycle[MAXF];
   bit exp_dropped[MAXF];
+  logic [31:0] before_snd[MAXF];
+  logic [31:0] before_clord[MAXF];
+  logic [15:0] before_ipid[MAXF];
+  int rec_cycle[MAXF];
   int n_grants = 0;
   int grant_cycle[MAXF];
 
+  task automatic save_before(input int g, input int session);
+    exp_session[g]  = session;
+    before_snd[g]   = m_snd[session];
+    before_clord[g] = m_clord[session];
+    before_ipid[g]  = m_ipid[session];
+    rec_cycle[g]    = -1;
+    exp_txc[g]      = 16'd0;
+  endtask
+
+  task automatic store_expected(input int g, input int len);
+    logic [31:0] fcs;
+    fcs = fcs_of(len);
+    for (int i = 0; i < len; i++) exp_bytes[g][i] = frame_buf[i];
+    for (int i = 0; i < 4; i++) exp_bytes[g][len+i] = fcs[8*i+:8];
+    exp_len[g] = len;
+  endtask
+
   task automatic build_expected(input int g, input int t, input int session);
     int len;
-    int price_off;
-    int qty_off;
-    int clord_off;
-    logic [15:0] sum;
-    logic [31:0] fcs;
     len = tmpl_mem[t][TD_LEN];
-    price_off = tmpl_mem[t][TD_PRICE_OFF];
-    qty_off = tmpl_mem[t][TD_QTY_OFF];
-    clord_off = tmpl_mem[t][TD_CLORD_OFF];
+    save_before(g, session);
     for (int i = 0; i < len; i++) frame_buf[i] = tmpl_mem[t][i];
+    frame_buf[IP_ID_OFF]   = m_ipid[session][15:8];
+    frame_buf[IP_ID_OFF+1] = m_ipid[session][7:0];
+    ip_checksum_fill();
     put32(TCP_SEQ_OFF, m_snd[session]);
     put32(TCP_ACK_OFF, m_ack[session]);
     frame_buf[TCP_WIN_OFF]   = m_win[session][15:8];
     frame_buf[TCP_WIN_OFF+1] = m_win[session][7:0];
-    put32(price_off, exp_price[g]);
-    put32(qty_off, exp_qty[g]);
-    put32(clord_off, m_clord[session]);
-
-    // TCP checksum from scratch over pseudo header and the whole segment
-    frame_buf[TCP_SUM_OFF] = 8'h00;
-    frame_buf[TCP_SUM_OFF+1] = 8'h00;
-    sum = ~buf_sum({16'd0, pseudo_sum(len - 34)}, 34, len - 34);
-    frame_buf[TCP_SUM_OFF] = sum[15:8];
-    frame_buf[TCP_SUM_OFF+1] = sum[7:0];
-    fcs = fcs_of(len);
-    for (int i = 0; i < len; i++) exp_bytes[g][i] = frame_buf[i];
-    for (int i = 0; i < 4; i++) exp_bytes[g][len+i] = fcs[8*i+:8];
-    exp_len[g]       = len;
-    exp_session[g]   = session;
+    put32(tmpl_mem[t][TD_PRICE_OFF], exp_price[g]);
+    put32(tmpl_mem[t][TD_QTY_OFF], exp_qty[g]);
+    put32(tmpl_mem[t][TD_CLORD_OFF], m_clord[session]);
+    tcp_checksum_fill(len - 34);
+    store_expected(g, len);
+    exp_kind[g]      = FK_ORDER;
+    exp_record[g]    = 1;
+    exp_check_ip[g]  = 1;
+    exp_tcp_len[g]   = len - 34;
     exp_seq[g]       = m_snd[session];
+    exp_rec_len[g]   = len - TCP_PAYLOAD_OFF;
     exp_clord[g]     = m_clord[session];
 
     // reservation
     m_snd[session]   = m_snd[session] + 32'(len - TCP_PAYLOAD_OFF);
     m_clord[session] = m_clord[session] + 1;
+    m_ipid[session]  = m_ipid[session] + 1;
   endtask
 
   // ==========================================================================
   // Cycle driver
   // ==========================================================================
-  // Every input is driven at the falling edge. ready_o is read after the
-  // soft reset of the cycle is applied.
+  // Every input is driven at the falling edge. ready_o is a register, so a
+  // grant is taken whenever it shows high.
   int cyc = 0;
   int ready_mode = 0;  // 0 always, 1 random, 2 held low
   int ready_low_pct = 25;
   int soft_from = -1;
   int soft_until = -1;
   bit req_pending = 0;
-  int req_tmpl;
-  int req_session;
+  bit req_host = 0;
   logic [GR_W-1:0] req_gr;
   int req_cycle;
-  bit req_ready;
   bit prev_tx_ready = 1'b1;
+  bit prev_soft_rst = 1'b0;
   logic [31:0] prev_txd;
   logic [3:0] prev_txc;
   int start_wait_grant = -1;
@@ -315,14 +477,32 @@ module tb_txb;
   int first_cycle_after_reset = -1;
   bit prev_rst_n = 1'b0;
 
+  // verdicts to drive: one per port and cycle
+  int vd_cycle_q[$];
+  int vd_port_q[$];
+  logic [7:0] vd_tag_q[$];
+  bit vd_good_q[$];
+  bit vd_at_grant = 0;
+  int vd_at_grant_port;
+  logic [7:0] vd_at_grant_tag;
+
   task automatic fail(input string msg);
     $display("FAIL tb_txb cycle %0d: %s", cyc, msg);
     $fatal(1, msg);
   endtask
 
+  task automatic send_verdict(input int at_cycle, input int port, input logic [7:0] tag,
+                              input bit good);
+    vd_cycle_q.push_back(at_cycle);
+    vd_port_q.push_back(port);
+    vd_tag_q.push_back(tag);
+    vd_good_q.push_back(good);
+  endtask
+
   always @(negedge clk) begin
     cyc++;
     if (cyc > WATCHDOG) fail("watchdog");
+    stamp <= stamp_of(cyc);
     soft_rst <= (cyc >= soft_from) && (cyc < soft_until);
     case (ready_mode)
       0: tx_ready <= 1'b1;
@@ -337,28 +517,77 @@ module tb_txb;
     // pins hold while the PCS is not ready
     if (rst_n && !prev_tx_ready && (txd !== prev_txd || txc !== prev_txc))
       fail("word changed while not taken");
-    if (soft_rst && ready) fail("ready during soft reset");
-    if (!rst_n && ready) fail("ready during reset");
+    if (soft_rst && prev_soft_rst && ready) fail("ready in the second cycle of a soft reset");
+    if (!rst_n && (ready || host_req)) fail("ready or request during reset");
     if (!rst_n && (txd !== 32'h0707_0707 || txc !== 4'hF)) fail("pins not idle in reset");
-    if (feed_ready || feed_stx_valid || feed_rel_valid || feed_tx_frame ||
-        feed_txd !== 32'h0707_0707 || feed_txc !== 4'hF)
-      fail("feed port not idle");
+    if (!rst_n && (s_tready || hs_valid != '0)) fail("stream ready during reset");
+    if (feed_ready || feed_host_req || feed_stx_valid || feed_rel_valid || feed_lf_valid)
+      fail("feed port shows order activity");
+    if (feed_host_on_session) fail("feed port frame on a session");
+    prev_soft_rst = soft_rst;
+
+    // verdicts
+    vd_valid <= '0;
+    for (int i = vd_cycle_q.size() - 1; i >= 0; i--) begin
+      if (vd_cycle_q[i] == cyc) begin
+        vd_valid[vd_port_q[i]] <= 1'b1;
+        vd[vd_port_q[i]*VD_W+VD_GOOD] <= vd_good_q[i];
+        vd[vd_port_q[i]*VD_W+VD_TAG_LSB+:TAG_W] <= vd_tag_q[i];
+        vd_cycle_q.delete(i);
+        vd_port_q.delete(i);
+        vd_tag_q.delete(i);
+        vd_good_q.delete(i);
+      end
+    end
 
     // grant
     gr_valid <= 1'b0;
-    if (req_pending && ready && rst_n) begin
+    if (req_pending && ready && rst_n && (!req_host || host_req)) begin
       gr_valid <= 1'b1;
       gr       <= req_gr;
       req_cycle   = cyc;
-      req_ready   = tx_ready;
       req_pending = 0;
       adv_count   = 0;
+      if (vd_at_grant) begin
+        vd_valid[vd_at_grant_port] <= 1'b1;
+        vd[vd_at_grant_port*VD_W+VD_GOOD] <= 1'b0;
+        vd[vd_at_grant_port*VD_W+VD_TAG_LSB+:TAG_W] <= vd_at_grant_tag;
+        vd_at_grant = 0;
+      end
     end
     monitor_word();
     prev_tx_ready = tx_ready;
     prev_txd = txd;
     prev_txc = txc;
   end
+
+  // verdict fields of the next order grant
+  bit nv_known = 1;
+  bit nv_bad = 0;
+  int nv_port = 0;
+  logic [7:0] nv_tag = 0;
+  bit nv_leg = 0;
+  int nv_leg_port = 0;
+  logic [7:0] nv_leg_tag = 0;
+  bit nv_leg_known = 0;
+  bit nv_leg_bad = 0;
+
+  task automatic nv_default();
+    nv_known = 1;
+    nv_bad = 0;
+    nv_port = $urandom_range(UT_PORTS - 1);
+    nv_tag = 8'($urandom);
+    nv_leg = 0;
+    nv_leg_known = 0;
+    nv_leg_bad = 0;
+  endtask
+
+  task automatic wait_grant(input int g);
+    req_pending = 1;
+    while (req_pending) @(posedge clk);
+    grant_cycle[g]   = req_cycle;
+    start_wait_grant = g;
+  endtask
 
   task automatic do_grant(input int t, input int session, output int g);
     g = n_grants;
@@ -368,6 +597,9 @@ module tb_txb;
     exp_strat[g] = $urandom_range(UT_STRATS - 1);
     exp_rslot[g] = $urandom_range(UT_RISK_SLOTS - 1);
     exp_side[g] = 1'($urandom);
+    exp_msg_seq[g] = 32'h4000_0000 + 32'(g);
+    exp_sof[g] = 16'($urandom);
+    exp_dec[g] = 16'($urandom);
     exp_abort[g] = 0;
     exp_no_start[g] = 0;
     exp_error_cycle[g] = -1;
@@ -380,21 +612,49 @@ module tb_txb;
     req_gr[GR_ORD_LSB+ORD_QTY_LSB+:QTY_W] = exp_qty[g];
     req_gr[GR_ORD_LSB+ORD_RSLOT_LSB+:RSLOT_W] = 10'(exp_rslot[g]);
     req_gr[GR_ORD_LSB+ORD_INSTR_LSB+:INSTR_W] = 14'($urandom);
+    req_gr[GR_ORD_LSB+ORD_MID_LSB+:32] = $urandom;
+    req_gr[GR_ORD_LSB+ORD_SEQ_LSB+:SEQ_W] = exp_msg_seq[g];
+    req_gr[GR_ORD_LSB+ORD_STAMP_LSB+:STAMP_W] = exp_dec[g];
+    req_gr[GR_ORD_LSB+ORD_SOF_LSB+:STAMP_W] = exp_sof[g];
+    req_gr[GR_ORD_LSB+ORD_PORT_LSB+:PORT_W] = 3'(nv_port);
+    req_gr[GR_ORD_LSB+ORD_TAG_LSB+:TAG_W] = nv_tag;
+    req_gr[GR_ORD_LSB+ORD_VD_KNOWN] = nv_known;
+    req_gr[GR_ORD_LSB+ORD_VD_BAD] = nv_bad;
+    req_gr[GR_ORD_LSB+ORD_LEG_DEP] = nv_leg;
+    req_gr[GR_ORD_LSB+ORD_LEG_PORT_LSB+:PORT_W] = 3'(nv_leg_port);
+    req_gr[GR_ORD_LSB+ORD_LEG_TAG_LSB+:TAG_W] = nv_leg_tag;
+    req_gr[GR_ORD_LSB+ORD_LEG_KNOWN] = nv_leg_known;
+    req_gr[GR_ORD_LSB+ORD_LEG_BAD] = nv_leg_bad;
     req_gr[GR_SESSION_LSB+:SESSION_W] = 4'(session);
     req_gr[GR_KIND_LSB+:2] = KIND_ORDER;
+    req_host = 0;
     build_expected(g, t, session);
-    req_pending = 1;
-    while (req_pending) @(posedge clk);
-    grant_cycle[g]   = req_cycle;
-    start_wait_grant = g;
+    wait_grant(g);
+    if ($test$plusargs("trace"))
+      $display(
+          "grant %0d cycle %0d tmpl %0d session %0d seq %08x len %0d",
+          g,
+          grant_cycle[g],
+          t,
+          session,
+          exp_seq[g],
+          exp_len[g]
+      );
   endtask
 
   // roll the model back for an aborted frame
   task automatic expect_abort(input int g, input int error_cycle);
     exp_abort[g] = 1;
     exp_error_cycle[g] = error_cycle;
-    m_snd[exp_session[g]] = exp_seq[g];
-    m_clord[exp_session[g]] = exp_clord[g];
+    m_snd[exp_session[g]] = before_snd[g];
+    m_clord[exp_session[g]] = before_clord[g];
+    m_ipid[exp_session[g]] = before_ipid[g];
+  endtask
+
+  // a known bad verdict at the grant: no Start, nothing reserved
+  task automatic expect_no_start(input int g);
+    exp_no_start[g] = 1;
+    expect_abort(g, -1);
   endtask
 
   // ==========================================================================
@@ -407,7 +667,7 @@ module tb_txb;
   int ipg_count = 100;
   int frames_good = 0;
   int frames_aborted = 0;
-  int start_cycle;
+  int start_first = -1;
 
   function automatic int next_wire_frame(input int from);
     int g = from;
@@ -436,11 +696,14 @@ module tb_txb;
         fail($sformatf(
              "frame %0d byte %0d is %02x, expected %02x", g, i, rx_bytes[i], exp_bytes[g][i]));
 
-      // the received segment must also check out on its own
+      // the received headers must also check out on their own
       for (int i = 0; i < rx_len; i++) frame_buf[i] = rx_bytes[i];
-      if (buf_sum({16'd0, pseudo_sum(exp_len[g] - 34)}, 34, exp_len[g] - 34) != 16'hFFFF)
+      if (exp_tcp_len[g] > 0 && buf_sum(
+              {16'd0, pseudo_sum(exp_tcp_len[g])}, 34, exp_tcp_len[g]
+          ) != 16'hFFFF)
         fail($sformatf("frame %0d TCP checksum does not verify", g));
-      if (buf_sum(0, 14, 20) != 16'hFFFF) fail("IPv4 checksum does not verify");
+      if (exp_check_ip[g] && buf_sum(0, 14, 20) != 16'hFFFF)
+        fail($sformatf("frame %0d IPv4 checksum does not verify", g));
       frames_good++;
     end
     rx_frame = g + 1;
@@ -449,17 +712,27 @@ module tb_txb;
   task automatic monitor_word();
     logic [7:0] lane_byte;
     bit lane_ctrl;
+    int g;
     if (!rst_n) begin
-      mon_state = 0;
-      ipg_count = 100;
+      mon_state   = 0;
+      ipg_count   = 100;
+      start_first = -1;
       return;
     end
 
     // start character due one cycle after the grant was taken
-    if (start_wait_grant >= 0 && mon_state == 0 && prev_tx_ready && cyc > grant_cycle[start_wait_grant] &&
-        !exp_no_start[start_wait_grant] && !exp_dropped[start_wait_grant]) begin
+    if (start_wait_grant >= 0 && mon_state == 0 && prev_tx_ready &&
+        cyc > grant_cycle[start_wait_grant] && !exp_no_start[start_wait_grant] &&
+        !exp_dropped[start_wait_grant]) begin
       if (!(txc[0] && txd[7:0] == XG_START))
         fail($sformatf("start of grant %0d missing in cycle %0d", start_wait_grant, cyc));
+    end
+
+    // the transmit stamp is that of the first cycle the Start is on the pins
+    if (mon_state == 0 && txc[0] && txd[7:0] == XG_START && start_first < 0) begin
+      start_first = cyc;
+      g = next_wire_frame(rx_frame);
+      if (g < n_grants) exp_txc[g] = stamp_of(cyc);
     end
     if (!tx_ready) return;
 
@@ -476,7 +749,6 @@ module tb_txb;
           if (ipg_count < MIN_IPG) fail($sformatf("gap of %0d bytes", ipg_count));
           mon_state = 1;
           rx_len = 0;
-          start_cycle = cyc;
           start_wait_grant = -1;
         end else begin
           for (int lane = 0; lane < 4; lane++) begin
@@ -487,6 +759,7 @@ module tb_txb;
         end
       end
       1: begin
+        start_first = -1;
         if (txc == 4'hF && txd[7:0] == XG_ERROR) begin
           frame_end(1);
           mon_state = 0;
@@ -526,30 +799,103 @@ module tb_txb;
   endtask
 
   // ==========================================================================
+  // Feed port pins
+  // ==========================================================================
+  logic [7:0] feed_exp[0:15][0:135];
+  int feed_exp_len[16];
+  int feed_expected = 0;
+  int feed_seen = 0;
+  int feed_state = 0;
+  logic [7:0] feed_bytes[0:255];
+  int feed_len;
+
+  always @(negedge clk) begin
+    #1;
+    if (rst_n && tx_ready) begin
+      case (feed_state)
+        0: begin
+          if (feed_txc[0] && feed_txd[7:0] == XG_START) feed_state = 1;
+          else if (feed_txc != 4'hF) fail("feed port data outside a frame");
+        end
+        1: begin
+          if (feed_txc != 4'h0 || feed_txd != 32'hD555_5555) fail("feed port preamble");
+          feed_state = 2;
+          feed_len   = 0;
+        end
+        default: begin
+          for (int lane = 0; lane < 4; lane++) begin
+            if (feed_state == 2 && !feed_txc[lane]) begin
+              feed_bytes[feed_len] = feed_txd[8*lane+:8];
+              feed_len++;
+            end else if (feed_state == 2) begin
+              if (feed_txd[8*lane+:8] != XG_TERM) fail("feed port frame not terminated");
+              if (feed_seen >= feed_expected) fail("feed port frame not expected");
+              if (feed_len != feed_exp_len[feed_seen] + 4) fail("feed port frame length");
+              for (int i = 0; i < feed_len; i++)
+              if (feed_bytes[i] !== feed_exp[feed_seen][i])
+                fail($sformatf("feed port frame %0d byte %0d", feed_seen, i));
+              feed_seen++;
+              feed_state = 3;
+            end
+          end
+          if (feed_state == 3) feed_state = 0;
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
   // Record monitor
   // ==========================================================================
+  int stx_next = 0;
   int stx_count = 0;
   int rel_count = 0;
   int tx_frame_count = 0;
 
+  function automatic int next_record(input int from);
+    int g = from;
+    while (g < n_grants && (exp_dropped[g] || !exp_record[g])) g++;
+    return g;
+  endfunction
+
   always @(negedge clk) begin
     int g;
+    logic [1:0] kind;
     if (rst_n && stx_valid) begin
-      g = stx_count;
-      while (g < n_grants && exp_dropped[g]) g++;
+      g = next_record(stx_next);
       if (g >= n_grants) fail("session record without a grant");
+      kind = (exp_kind[g] == FK_ORDER) ? KIND_ORDER : (exp_kind[g] == FK_RETX) ? KIND_RETX :
+          KIND_HOST;
       if (stx[STX_SESSION_LSB+:SESSION_W] != 4'(exp_session[g])) fail("record session");
       if (stx[STX_SEQ_LSB+:SEQ_W] != exp_seq[g])
         fail($sformatf(
              "record %0d sequence %08x, expected %08x", g, stx[STX_SEQ_LSB+:SEQ_W], exp_seq[g]));
-      if (stx[STX_LEN_LSB+:16] != 16'(exp_len[g] - TCP_PAYLOAD_OFF)) fail("record length");
-      if (stx[STX_STRAT_LSB+:STRAT_W] != 4'(exp_strat[g])) fail("record strategy");
-      if (stx[STX_KIND_LSB+:2] != KIND_ORDER) fail("record kind");
+      if (stx[STX_LEN_LSB+:16] != 16'(exp_rec_len[g])) fail($sformatf("record %0d length", g));
+      if (stx[STX_KIND_LSB+:2] != kind) fail($sformatf("record %0d kind", g));
       if (stx[STX_ABORT] != exp_abort[g]) fail($sformatf("record %0d abort flag", g));
-      if (stx[STX_PRICE_LSB+:PRICE_W] != exp_price[g]) fail("record price");
-      if (stx[STX_QTY_LSB+:QTY_W] != exp_qty[g]) fail("record quantity");
-      if (stx[STX_CLORD_LSB+:32] != exp_clord[g]) fail("record client order ID");
-      if (rel_valid != exp_abort[g]) fail("release does not match the abort flag");
+      if (exp_kind[g] == FK_ORDER) begin
+        if (stx[STX_STRAT_LSB+:STRAT_W] != 4'(exp_strat[g])) fail("record strategy");
+        if (stx[STX_PRICE_LSB+:PRICE_W] != exp_price[g]) fail("record price");
+        if (stx[STX_QTY_LSB+:QTY_W] != exp_qty[g]) fail("record quantity");
+        if (stx[STX_CLORD_LSB+:32] != exp_clord[g]) fail("record client order ID");
+        if (stx[STX_SOF_LSB+:STAMP_W] != exp_sof[g]) fail("record receive stamp");
+        if (stx[STX_DEC_LSB+:STAMP_W] != exp_dec[g]) fail("record decision stamp");
+      end else begin
+        if (stx[STX_STRAT_LSB+:STRAT_W] != 0 || stx[STX_PRICE_LSB+:PRICE_W] != 0 ||
+            stx[STX_QTY_LSB+:QTY_W] != 0 || stx[STX_CLORD_LSB+:32] != 0 ||
+            stx[STX_SOF_LSB+:STAMP_W] != 0 || stx[STX_DEC_LSB+:STAMP_W] != 0)
+          fail($sformatf("host record %0d carries order fields", g));
+      end
+      if (stx[STX_TXC_LSB+:STAMP_W] != (exp_no_start[g] ? 16'd0 : exp_txc[g]))
+        fail($sformatf(
+             "record %0d transmit stamp %04x, expected %04x",
+             g,
+             stx[STX_TXC_LSB+:STAMP_W],
+             exp_txc[g]
+             ));
+      if (stx[STX_W-1:STX_TXC_LSB+STAMP_W] != 0) fail("record upper bits");
+      if (rel_valid != (exp_abort[g] && exp_kind[g] == FK_ORDER))
+        fail("release does not match the abort flag");
       if (tx_frame == exp_abort[g]) fail("frame pulse does not match the abort flag");
       if (rel_valid) begin
         if (rel[REL_STRAT_LSB+:STRAT_W] != 4'(exp_strat[g])) fail("release strategy");
@@ -558,12 +904,49 @@ module tb_txb;
         if (rel[REL_QTY_LSB+:QTY_W] != exp_qty[g]) fail("release quantity");
         rel_count++;
       end
-      stx_count = g + 1;
-    end else if (rst_n && (rel_valid || tx_frame)) begin
-      fail("release or frame pulse without a record");
+      rec_cycle[g] = cyc;
+      stx_next = g + 1;
+      stx_count++;
+    end else if (rst_n && rel_valid) begin
+      fail("release without a record");
     end
     if (rst_n && tx_frame) tx_frame_count++;
   end
+
+  // ==========================================================================
+  // Late-fail monitor
+  // ==========================================================================
+  // Several entries may fail on one verdict, and they leave in entry order,
+  // so expected events are matched by message sequence number.
+  bit lf_expected [int];
+  int lf_seen = 0;
+
+  always @(negedge clk) begin
+    int g;
+    if (rst_n && lf_valid) begin
+      g = int'(lf[EV_SEQ_LSB+:SEQ_W] - 32'h4000_0000);
+      if (g < 0 || g >= n_grants || !lf_expected.exists(g))
+        fail($sformatf("late fail for message %08x not expected", lf[EV_SEQ_LSB+:SEQ_W]));
+      lf_expected.delete(g);
+      if (lf[EV_TYPE_LSB+:4] != EV_LATEFAIL) fail("late fail type");
+      if (lf[EV_STRAT_LSB+:4] != 4'(exp_strat[g])) fail("late fail strategy");
+      if (lf[EV_AUX_LSB+:32] != exp_seq[g]) fail("late fail TCP sequence");
+      if (lf[EV_SOF_LSB+:16] != exp_sof[g]) fail("late fail receive stamp");
+      if (lf[EV_TXC_LSB+:16] != exp_txc[g]) fail("late fail transmit stamp");
+      if (lf[EV_REASON_LSB+:4] != 0 || lf[EV_COUNT_LSB+:16] != 0 || lf[EV_AUX_LSB+32+:32] != 0)
+        fail("late fail unused fields");
+      lf_seen++;
+    end
+  end
+
+  task automatic wait_late_fails();
+    int guard = 0;
+    while (lf_expected.size() != 0) begin
+      @(posedge clk);
+      if (++guard > 500) fail($sformatf("%0d late fails missing", lf_expected.size()));
+    end
+    repeat (8) @(posedge clk);
+  endtask
 
   // ==========================================================================
   // Host configuration
@@ -587,7 +970,7 @@ module tb_txb;
       @(negedge clk);
       #2;
       wait_cycles++;
-      if (wait_cycles > 300) begin
+      if (wait_cycles > 600) begin
         if (!expect_ack) begin
           cfg_req <= 1'b0;
           err   = 0;
@@ -616,7 +999,7 @@ module tb_txb;
   end
 
   // every request to the feed port is refused
-  task automatic feed_refused(input bit write, input logic [3:0] table_id, input int index);
+  task automatic feed_cfg_refused(input bit write, input logic [3:0] table_id, input int index);
     int wait_cycles = 0;
     @(negedge clk);
     cfg <= '0;
@@ -660,9 +1043,9 @@ module tb_txb;
     end
   endtask
 
-  task automatic write_session(input int s, input logic [3:0] mask, input logic [31:0] snd,
+  task automatic write_session(input int s, input logic [4:0] mask, input logic [31:0] snd,
                                input logic [31:0] ack, input logic [15:0] win,
-                               input logic [31:0] clord);
+                               input logic [31:0] clord, input logic [15:0] ipid);
     bit err;
     logic [CFG_DATA_W-1:0] data = '0;
     logic [CFG_DATA_W-1:0] rdata;
@@ -670,30 +1053,37 @@ module tb_txb;
     data[SS_ACK_LSB+:32] = ack;
     data[SS_WINDOW_LSB+:16] = win;
     data[SS_CLORD_LSB+:32] = clord;
-    data[SS_MASK_LSB+:4] = mask;
+    data[SS_IPID_LSB+:16] = ipid;
+    data[SS_MASK_LSB+:SS_MASK_W] = mask;
     cfg_access(1, TBL_TXB_SESSION, s, 1, CFG_UNIT_TXB + PORT, data, err, rdata);
     if (err) fail("session write refused");
     if (mask[0]) m_snd[s] = snd;
     if (mask[1]) m_ack[s] = ack;
     if (mask[2]) m_win[s] = win;
     if (mask[3]) m_clord[s] = clord;
+    if (mask[4]) m_ipid[s] = ipid;
   endtask
 
   task automatic check_session(input int s);
     bit err;
     logic [CFG_DATA_W-1:0] rdata;
+    logic [CFG_DATA_W-1:0] expect_data = '0;
     cfg_access(0, TBL_TXB_SESSION, s, 1, CFG_UNIT_TXB + PORT, '0, err, rdata);
     if (err) fail("session read refused");
-    if (rdata[SS_SND_NXT_LSB+:32] != m_snd[s] || rdata[SS_ACK_LSB+:32] != m_ack[s] ||
-        rdata[SS_WINDOW_LSB+:32] != {16'd0, m_win[s]} || rdata[SS_CLORD_LSB+:32] != m_clord[s] ||
-        rdata[CFG_DATA_W-1:128] != '0)
+    expect_data[SS_SND_NXT_LSB+:32] = m_snd[s];
+    expect_data[SS_ACK_LSB+:32] = m_ack[s];
+    expect_data[SS_WINDOW_LSB+:16] = m_win[s];
+    expect_data[SS_CLORD_LSB+:32] = m_clord[s];
+    expect_data[SS_IPID_LSB+:16] = m_ipid[s];
+    if (rdata != expect_data)
       fail($sformatf(
-           "session %0d read back %08x %08x %04x %08x",
+           "session %0d read back %08x %08x %04x %08x %04x",
            s,
            rdata[31:0],
            rdata[63:32],
            rdata[79:64],
-           rdata[127:96]
+           rdata[127:96],
+           rdata[159:144]
            ));
   endtask
 
@@ -707,6 +1097,221 @@ module tb_txb;
   endtask
 
   // ==========================================================================
+  // Host frames
+  // ==========================================================================
+  logic [7:0] hf_bytes[0:255];
+  int hf_len;
+  logic [15:0] hf_user;
+  int hf_shape;
+  int stream_target = -1;
+  int sink_beats[UT_PORTS];
+  int refused_count = 0;
+  int feed_refused_count = 0;
+  int stream_gap_pct = 0;
+
+  // A TCP or UDP frame over IPv4 with correct checksums, or an ARP request.
+  task automatic build_host(input int shape, input int session, input int payload,
+                            input int options, input int line_port);
+    int tcp_len;
+    int total;
+    hf_shape = shape;
+    for (int i = 0; i < 256; i++) frame_buf[i] = 8'($urandom);
+    put32(0, 32'h0200_0000 | (32'(session) << 8));
+    frame_buf[4] = 8'h11;
+    frame_buf[5] = 8'h22;
+    put32(6, 32'h02CC_DDEE);
+    frame_buf[10] = 8'h01;
+    frame_buf[11] = 8'h02;
+    if (shape == HF_ARP) begin
+      frame_buf[12] = 8'h08;
+      frame_buf[13] = 8'h06;
+      hf_len = 42;
+    end else begin
+      tcp_len = (shape == HF_UDP) ? 8 + payload : 20 + 4 * options + payload;
+      total = 20 + tcp_len;
+      frame_buf[12] = 8'h08;
+      frame_buf[13] = 8'h00;
+      frame_buf[14] = 8'h45;
+      frame_buf[15] = 8'h00;
+      frame_buf[16] = 8'(total >> 8);
+      frame_buf[17] = 8'(total);
+      frame_buf[20] = 8'h40;
+      frame_buf[21] = 8'h00;
+      frame_buf[22] = 8'h40;
+      frame_buf[23] = (shape == HF_UDP) ? 8'h11 : 8'h06;
+      put32(26, 32'h0A00_0001);
+      put32(30, 32'h0A01_0002);
+      ip_checksum_fill();
+      if (shape == HF_UDP) begin
+        frame_buf[38] = 8'(tcp_len >> 8);
+        frame_buf[39] = 8'(tcp_len);
+        frame_buf[40] = 8'h00;
+        frame_buf[41] = 8'h00;
+      end else begin
+        frame_buf[46] = {4'(5 + options), 4'h0};
+        tcp_checksum_fill(tcp_len);
+      end
+      hf_len = 14 + total;
+    end
+    for (int i = 0; i < hf_len; i++) hf_bytes[i] = frame_buf[i];
+    hf_user = '0;
+    if (shape == HF_PLAIN) begin
+      hf_user[HT_PORT_LSB+:3] = 3'(line_port);
+      hf_user[HT_SESSION_LSB+:4] = 4'($urandom);
+    end else begin
+      hf_user[HT_SESSION_LSB+:4] = 4'(session);
+      hf_user[HT_ON_SESSION] = 1'b1;
+      hf_user[HT_RETX] = (shape == HF_RETX);
+      hf_user[HT_PORT_LSB+:3] = 3'($urandom);
+    end
+  endtask
+
+  // a frame of any length and content for routing and refusal tests
+  task automatic build_raw(input int len, input logic [15:0] user);
+    for (int i = 0; i < len; i++) hf_bytes[i] = 8'($urandom);
+    hf_len   = len;
+    hf_user  = user;
+    hf_shape = HF_PLAIN;
+  endtask
+
+  task automatic send_stream(input int target);
+    int beats;
+    beats = (hf_len + 7) / 8;
+    stream_target = target;
+    for (int b = 0; b < beats; b++) begin
+      @(negedge clk);
+      while ($urandom_range(
+          99
+      ) < stream_gap_pct) begin
+        s_tvalid <= 1'b0;
+        s_tuser  <= 16'($urandom);
+        @(negedge clk);
+      end
+      s_tvalid <= 1'b1;
+      s_tlast  <= (b == beats - 1);
+      s_tuser  <= (b == 0) ? hf_user : 16'($urandom);
+      for (int i = 0; i < 8; i++) begin
+        s_tdata[8*i+:8] <= (8 * b + i < hf_len) ? hf_bytes[8*b+i] : 8'($urandom);
+        s_tkeep[i] <= (8 * b + i < hf_len);
+      end
+      #2;
+      while (!s_tready) begin
+        @(negedge clk);
+        #2;
+      end
+    end
+    @(negedge clk);
+    s_tvalid <= 1'b0;
+    s_tlast  <= 1'b0;
+    @(posedge clk);
+    stream_target = -1;
+  endtask
+
+  // beats reach exactly the port the frame names
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < UT_PORTS; p++) begin
+        if (hs_valid[p] && p != stream_target) fail($sformatf("stream beat on port %0d", p));
+        if (hs_valid[p] && hs_ready[p] && p != PORT && p != 0) sink_beats[p]++;
+      end
+      if (s_tvalid && s_tready && stream_target >= 0 && !hs_valid[stream_target])
+        fail("stream beat taken but not delivered");
+      if (refused) refused_count++;
+      if (feed_refused_pulse) feed_refused_count++;
+    end
+  end
+
+  // expected frame of a host grant, applied to the session model
+  task automatic build_host_expected(input int g, input int session);
+    int len;
+    int tcp_len;
+    int payload;
+    bit ipv4;
+    bit tcp;
+    bit retx;
+    len = hf_len;
+    save_before(g, session);
+    for (int i = 0; i < 256; i++) frame_buf[i] = (i < hf_len) ? hf_bytes[i] : 8'h00;
+    ipv4 = hf_user[HT_ON_SESSION] && hf_shape != HF_ARP;
+    tcp = ipv4 && hf_shape != HF_UDP;
+    retx = hf_user[HT_RETX];
+    tcp_len = {frame_buf[16], frame_buf[17]} - 20;
+    payload = tcp ? tcp_len - 4 * frame_buf[46][7:4] : 0;
+    exp_seq[g] = m_snd[session];
+    if (ipv4) begin
+      frame_buf[IP_ID_OFF]   = m_ipid[session][15:8];
+      frame_buf[IP_ID_OFF+1] = m_ipid[session][7:0];
+      ip_checksum_fill();
+      m_ipid[session] = m_ipid[session] + 1;
+    end
+    if (tcp && retx) exp_seq[g] = get32(TCP_SEQ_OFF);
+    if (tcp && !retx) begin
+      put32(TCP_SEQ_OFF, m_snd[session]);
+      tcp_checksum_fill(tcp_len);
+      m_snd[session] = m_snd[session] + 32'(payload);
+    end
+    if (len < 60) len = 60;
+    store_expected(g, len);
+    exp_kind[g] = !ipv4 ? FK_PLAIN : retx ? FK_RETX : FK_HOST;
+    exp_record[g] = ipv4;
+    exp_check_ip[g] = ipv4;
+    exp_tcp_len[g] = tcp ? tcp_len : 0;
+    exp_rec_len[g] = payload;
+    exp_clord[g] = 0;
+    exp_strat[g] = 0;
+    exp_price[g] = 0;
+    exp_qty[g] = 0;
+    exp_sof[g] = 0;
+    exp_dec[g] = 0;
+  endtask
+
+  // Send the frame in hf_* through the stream and grant it as the scheduler
+  // would, once the port requests.
+  task automatic host_frame(input int session, output int g);
+    int guard = 0;
+    send_stream(PORT);
+    while (!host_req) begin
+      @(posedge clk);
+      if (++guard > 3000) fail("host frame never requested");
+    end
+    if (host_on_session != hf_user[HT_ON_SESSION] || host_retx != hf_user[HT_RETX] ||
+        host_session != hf_user[HT_SESSION_LSB+:4])
+      fail("host request fields");
+    g = n_grants;
+    n_grants++;
+    exp_abort[g] = 0;
+    exp_no_start[g] = 0;
+    exp_error_cycle[g] = -1;
+    exp_dropped[g] = 0;
+    exp_msg_seq[g] = 32'hFFFF_FFFF;
+    build_host_expected(g, session);
+    req_gr = '0;
+    req_gr[GR_ORD_LSB+ORD_VD_KNOWN] = 1'b1;
+    req_gr[GR_ORD_LSB+ORD_VD_BAD] = 1'b1;
+    req_gr[GR_SESSION_LSB+:SESSION_W] = hf_user[HT_SESSION_LSB+:4];
+    req_gr[GR_KIND_LSB+:2] = hf_user[HT_RETX] ? KIND_RETX : KIND_HOST;
+    req_host = 1;
+    wait_grant(g);
+    req_host = 0;
+  endtask
+
+  // a host frame on the feed port goes out without a grant
+  task automatic feed_frame();
+    int len;
+    for (int i = 0; i < 136; i++) frame_buf[i] = (i < hf_len) ? hf_bytes[i] : 8'h00;
+    len = (hf_len < 60) ? 60 : hf_len;
+    begin
+      logic [31:0] fcs;
+      fcs = fcs_of(len);
+      for (int i = 0; i < len; i++) feed_exp[feed_expected][i] = frame_buf[i];
+      for (int i = 0; i < 4; i++) feed_exp[feed_expected][len+i] = fcs[8*i+:8];
+    end
+    feed_exp_len[feed_expected] = len;
+    feed_expected++;
+    send_stream(0);
+  endtask
+
+  // ==========================================================================
   // Scenarios
   // ==========================================================================
   localparam NT = 5;
@@ -715,15 +1320,20 @@ module tb_txb;
 
   task automatic wait_idle();
     int guard = 0;
-    while (stx_count < n_grants || req_pending) begin
+    while (next_record(
+        stx_next
+    ) < n_grants || req_pending || next_wire_frame(
+        rx_frame
+    ) < n_grants) begin
       @(posedge clk);
       guard++;
       if (guard > 5000) fail("frames did not drain");
     end
-    repeat (6) @(posedge clk);
+    repeat (8) @(posedge clk);
   endtask
 
   task automatic random_grant(output int g);
+    nv_default();
     do_grant(tmpl_ids[$urandom_range(NT-2)], sessions[$urandom_range(1)], g);
   endtask
 
@@ -742,8 +1352,7 @@ module tb_txb;
     #2;
     if (cyc != from) fail("soft reset scheduling");
     if (adv_count == 0) begin
-      exp_no_start[g] = 1;
-      expect_abort(g, -1);
+      expect_no_start(g);
     end else if (adv_count <= words + 2) begin
       expect_abort(g, ready_mode == 0 ? from + 1 : -2);
     end
@@ -755,19 +1364,72 @@ module tb_txb;
                      60 + 2 * $urandom_range(0, 1), 66 + 2 * $urandom_range(0, 1));
       write_template(100);
       check_template(100);
-      write_session(SBASE + 1, 4'($urandom), $urandom, $urandom, 16'($urandom), $urandom);
+      write_session(SBASE + 1, 5'($urandom), $urandom, $urandom, 16'($urandom), $urandom,
+                    16'($urandom));
       check_session(SBASE + 1);
+    end
+  endtask
+
+  // A bad verdict k cycles after the grant, on the deciding frame or on the
+  // leg frame. With the PCS always ready the frame ends with its tail word
+  // W+2 cycles after the grant (W data words), so a verdict up to W+1 cycles
+  // after the grant aborts it and a later one is a late fail.
+  task automatic verdict_sweep(input bit leg);
+    int g;
+    int words;
+    int base;
+    for (int k = 0; k < 32; k++) begin
+      nv_default();
+      if (leg) begin
+        nv_leg = 1;
+        nv_leg_port = $urandom_range(UT_PORTS - 1);
+        nv_leg_tag = 8'(k + 100);
+      end else begin
+        nv_known = 0;
+        nv_tag   = 8'(k);
+      end
+      if (k == 0) begin
+        vd_at_grant = 1;
+        vd_at_grant_port = leg ? nv_leg_port : nv_port;
+        vd_at_grant_tag = leg ? nv_leg_tag : nv_tag;
+      end
+      do_grant(tmpl_ids[k%4], sessions[k%2], g);
+      if (k > 0)
+        send_verdict(grant_cycle[g] + k, leg ? nv_leg_port : nv_port, leg ? nv_leg_tag : nv_tag, 0);
+      words = (exp_len[g] + 3) / 4;
+      if (k <= words + 1) begin
+        expect_abort(g, grant_cycle[g] + k + 2);
+      end else begin
+        lf_expected[g] = 1;
+      end
+      wait_idle();
+      wait_late_fails();
+
+      // the next frame reuses an aborted frame's numbers
+      base = g;
+      nv_default();
+      do_grant(tmpl_ids[(k+1)%4], exp_session[base], g);
+      if (exp_abort[base] && (exp_seq[g] != exp_seq[base] || exp_clord[g] != exp_clord[base] ||
+                              before_ipid[g] != before_ipid[base]))
+        fail("frame after an abort does not reuse its numbers");
+      wait_idle();
     end
   endtask
 
   initial begin
     int g;
+    int g2;
     int no_start_count;
+    int orders_aborted;
     int off;
     int dur;
     int words;
+    int ack_cycle;
+    int held_port;
     bit err;
     logic [CFG_DATA_W-1:0] rdata;
+    logic [31:0] write_snd;
+    int list_g[LIST_DEPTH];
 
     // reference self-test: CRC-32 of "123456789"
     for (int i = 0; i < 9; i++) frame_buf[i] = 8'h31 + 8'(i);
@@ -778,7 +1440,9 @@ module tb_txb;
       m_ack[s]   = 0;
       m_win[s]   = 0;
       m_clord[s] = 0;
+      m_ipid[s]  = 0;
     end
+    for (int p = 0; p < UT_PORTS; p++) sink_beats[p] = 0;
 
     // frame lengths cover every end lane, fields aligned and straddling
     build_template(tmpl_ids[0], 66, 54, 58, 62);
@@ -796,9 +1460,11 @@ module tb_txb;
 
     for (int i = 0; i < NT; i++) write_template(tmpl_ids[i]);
     for (int i = 0; i < NT; i++) check_template(tmpl_ids[i]);
-    write_session(sessions[0], 4'hF, 32'hFFFF_FFC0, 32'h1234_5678, 16'hFFFF, 32'd1000);
-    write_session(sessions[1], 4'hF, 32'h0000_1000, 32'h8765_4321, 16'h0200, 32'hFFFF_FFFE);
-    write_session(SBASE + 1, 4'b0101, 32'hAAAA_5555, 32'h0, 16'h1234, 32'h0);
+    write_session(sessions[0], 5'h1F, 32'hFFFF_FFC0, 32'h1234_5678, 16'hFFFF, 32'd1000, 16'hFFFE);
+    write_session(sessions[1], 5'h1F, 32'h0000_1000, 32'h8765_4321, 16'h0200, 32'hFFFF_FFFE,
+                  16'h1234);
+    write_session(SBASE + 1, 5'b00101, 32'hAAAA_5555, 32'h0, 16'h1234, 32'h0, 16'h0);
+    write_session(SBASE + 2, 5'b10000, 32'h0, 32'h0, 16'h0, 32'h0, 16'h8000);
     for (int s = SBASE; s < SBASE + SPP; s++) check_session(s);
 
     // refused requests
@@ -809,10 +1475,10 @@ module tb_txb;
     expect_refused(0, 4'd7, 0, 1);
     cfg_access(0, TBL_TXB_SESSION, SBASE, 1, CFG_UNIT_TXB + PORT + 1, '0, err, rdata, 0);
     for (int s = SBASE; s < SBASE + SPP; s++) check_session(s);
-    feed_refused(0, TBL_TXB_TEMPLATE, 0);
-    feed_refused(1, TBL_TXB_SESSION, 0);
+    feed_cfg_refused(0, TBL_TXB_TEMPLATE, 0);
+    feed_cfg_refused(1, TBL_TXB_SESSION, 0);
 
-    // back-to-back grants, PCS always ready
+    // back-to-back grants, PCS always ready, identification wraps
     for (int i = 0; i < 40; i++) random_grant(g);
     wait_idle();
     if (frames_good != 40) fail("back-to-back frames lost");
@@ -837,11 +1503,173 @@ module tb_txb;
     join
     wait_idle();
     ready_mode = 0;
-    for (int i = 0; i < 6; i++) do_grant(100, sessions[i%2], g);
+    for (int i = 0; i < 6; i++) begin
+      nv_default();
+      do_grant(100, sessions[i%2], g);
+    end
     wait_idle();
+    for (int s = SBASE; s < SBASE + SPP; s++) check_session(s);
 
+    // ------------------------------------------------------------------------
+    // Verdicts
+    // ------------------------------------------------------------------------
+    // known bad at the grant: no Start, nothing reserved, exposure released
+    nv_default();
+    nv_known = 1;
+    nv_bad   = 1;
+    do_grant(tmpl_ids[1], sessions[0], g);
+    expect_no_start(g);
+    wait_idle();
+    nv_default();
+    nv_leg = 1;
+    nv_leg_known = 1;
+    nv_leg_bad = 1;
+    do_grant(tmpl_ids[2], sessions[1], g);
+    expect_no_start(g);
+    wait_idle();
+    for (int s = SBASE; s < SBASE + SPP; s++) check_session(s);
+
+    // bad while the grant waits for the PCS: still before the Start
+    ready_mode = 2;
+    nv_default();
+    nv_known = 0;
+    nv_tag   = 8'hC3;
+    do_grant(tmpl_ids[0], sessions[0], g);
+    expect_no_start(g);
+    send_verdict(grant_cycle[g] + 3, nv_port, 8'hC3, 0);
+    repeat (8) @(posedge clk);
+    ready_mode = 0;
+    wait_idle();
+    check_session(sessions[0]);
+
+    // bad on the wire and after the end, deciding frame and leg frame
+    verdict_sweep(0);
+    verdict_sweep(1);
+    for (int s = SBASE; s < SBASE + SPP; s++) check_session(s);
+
+    // A known good verdict is kept: the same tag turning bad later (a reused
+    // tag) changes nothing, on the wire or in the late-fail list.
+    nv_default();
+    nv_port = 1;
+    nv_tag  = 8'h55;
+    do_grant(tmpl_ids[1], sessions[0], g);
+    for (int k = 1; k < 30; k += 4) send_verdict(grant_cycle[g] + k, 1, 8'h55, 0);
+    wait_idle();
+    nv_default();
+    nv_known = 0;
+    nv_port = 2;
+    nv_tag = 8'h66;
+    nv_leg = 1;
+    nv_leg_port = 3;
+    nv_leg_tag = 8'h77;
+    do_grant(tmpl_ids[0], sessions[1], g);
+    send_verdict(grant_cycle[g] + 60, 2, 8'h66, 1);
+    send_verdict(grant_cycle[g] + 70, 2, 8'h66, 0);
+    send_verdict(grant_cycle[g] + 80, 3, 8'h77, 1);
+    send_verdict(grant_cycle[g] + 90, 3, 8'h77, 0);
+    repeat (120) @(posedge clk);
+    wait_idle();
+    wait_late_fails();
+    if (lf_seen == 0) fail("no late fail seen in the sweeps");
+
+    // Late-fail list: 32 sent orders with open verdicts, four sharing one
+    // deciding frame. The 33rd grant waits until a verdict frees an entry.
+    for (int i = 0; i < LIST_DEPTH; i++) begin
+      nv_default();
+      nv_known = 0;
+      nv_port  = 3;
+      nv_tag   = (i < 4) ? 8'hA0 : 8'(i);
+      do_grant(tmpl_ids[i%4], sessions[i%2], g);
+      list_g[i] = g;
+    end
+    wait_idle();
+    nv_default();
+    fork
+      do_grant(tmpl_ids[0], sessions[0], g2);
+      begin
+        repeat (200) @(posedge clk);
+        if (!req_pending || ready) fail("grant taken with the late-fail list full");
+        send_verdict(cyc + 2, 3, 8'(10), 1);
+      end
+    join
+    wait_idle();
+    for (int i = 0; i < 4; i++) lf_expected[list_g[i]] = 1;
+    send_verdict(cyc + 3, 3, 8'hA0, 0);
+    for (int i = 4; i < LIST_DEPTH; i++) begin
+      if (i == 10) continue;
+      if (i % 5 == 0) lf_expected[list_g[i]] = 1;
+      send_verdict(cyc + 5 + i, 3, 8'(i), i % 5 != 0);
+    end
+    repeat (60) @(posedge clk);
+    wait_late_fails();
+
+    // the list is empty again: 32 more open orders are taken without a stall
+    for (int i = 0; i < LIST_DEPTH; i++) begin
+      nv_default();
+      nv_known = 0;
+      nv_port  = 0;
+      nv_tag   = 8'(i + 64);
+      do_grant(tmpl_ids[i%4], sessions[i%2], g);
+    end
+    wait_idle();
+    for (int i = 0; i < LIST_DEPTH; i++) send_verdict(cyc + 3 + i, 0, 8'(i + 64), 1);
+    repeat (50) @(posedge clk);
+
+    // open verdicts that turn out good at random times, with PCS gaps
+    ready_mode = 1;
+    for (int i = 0; i < 80; i++) begin
+      nv_default();
+      nv_known = 0;
+      nv_tag   = 8'(i + 128);
+      if (i % 3 == 0) begin
+        nv_known = 1;
+        nv_leg = 1;
+        nv_leg_port = $urandom_range(UT_PORTS - 1);
+        nv_leg_tag = 8'(i + 128);
+      end
+      do_grant(tmpl_ids[i%4], sessions[i%2], g);
+      send_verdict(grant_cycle[g] + $urandom_range(1, 90), (i % 3 == 0) ? nv_leg_port : nv_port,
+                   8'(i + 128), 1);
+    end
+    ready_mode = 0;
+    wait_idle();
+    repeat (100) @(posedge clk);
+
+    // ------------------------------------------------------------------------
+    // Session writes during a frame
+    // ------------------------------------------------------------------------
+    // The write waits for the frame's record, so a rollback never overwrites
+    // it. Once with the frame sent and once with the frame aborted on a bad
+    // verdict.
+    for (int r = 0; r < 2; r++) begin
+      nv_default();
+      nv_known = (r == 0);
+      nv_port  = 2;
+      nv_tag   = 8'hE0 + 8'(r);
+      do_grant(tmpl_ids[1], sessions[0], g);
+      if (r == 1) begin
+        send_verdict(grant_cycle[g] + 12, 2, nv_tag, 0);
+        expect_abort(g, grant_cycle[g] + 14);
+      end
+      write_snd = 32'h7000_0000 + 32'(r);
+      write_session(sessions[0], 5'b11001, write_snd, 0, 0, 32'h5000 + 32'(r), 16'h0F0F);
+      ack_cycle = cyc - 1;
+      if (rec_cycle[g] < 0 || ack_cycle <= rec_cycle[g])
+        fail("session write not held until the frame ended");
+      wait_idle();
+      check_session(sessions[0]);
+      nv_default();
+      do_grant(tmpl_ids[0], sessions[0], g);
+      if (exp_seq[g] != write_snd) fail("frame after a session write");
+      wait_idle();
+    end
+
+    // ------------------------------------------------------------------------
+    // Soft resets
+    // ------------------------------------------------------------------------
     // soft reset inside a frame at every word position, PCS ready
     for (int i = 0; i < 40; i++) begin
+      nv_default();
       do_grant(tmpl_ids[i%4], sessions[i%2], g);
       words = (exp_len[g] + 3) / 4;
       off   = i % (words + 2);
@@ -849,17 +1677,30 @@ module tb_txb;
       soft_reset_at(g, grant_cycle[g] + 1 + off, dur);
       if (!exp_abort[g]) fail("soft reset scenario expected an abort");
       if (dur >= 6) begin
-        // grant in the first cycle after the soft reset falls
+        // ready returns in the first cycle after the soft reset falls
         while (cyc < soft_until - 1) @(posedge clk);
+        nv_default();
         do_grant(tmpl_ids[(i+1)%4], sessions[i%2], g);
-        if (grant_cycle[g] != soft_until)
+        if (grant_cycle[g] != soft_until + 1)
           fail($sformatf(
-               "grant after soft reset taken in cycle %0d, not %0d", grant_cycle[g], soft_until));
+               "grant after soft reset taken in cycle %0d, not %0d", grant_cycle[g], soft_until + 1
+               ));
       end
       wait_idle();
     end
 
+    // a grant in the first cycle of a soft reset never starts
+    @(posedge clk);
+    soft_from  = cyc + 1;
+    soft_until = cyc + 4;
+    nv_default();
+    do_grant(tmpl_ids[2], sessions[1], g);
+    if (grant_cycle[g] != soft_from) fail("grant in the first soft reset cycle not taken");
+    expect_no_start(g);
+    wait_idle();
+
     // soft reset while the tail word leaves: no abort
+    nv_default();
     do_grant(tmpl_ids[0], sessions[0], g);
     words = (exp_len[g] + 3) / 4;
     soft_reset_at(g, grant_cycle[g] + 3 + words, 2);
@@ -868,6 +1709,7 @@ module tb_txb;
 
     // soft reset while the grant waits for the PCS: nothing reaches the wire
     ready_mode = 2;
+    nv_default();
     do_grant(tmpl_ids[1], sessions[1], g);
     fork
       soft_reset_at(g, grant_cycle[g] + 1, 8);
@@ -888,8 +1730,113 @@ module tb_txb;
       wait_idle();
     end
     ready_mode = 0;
+    for (int s = SBASE; s < SBASE + SPP; s++) check_session(s);
 
-    // hard reset in mid-frame, then a grant in the first cycle after it
+    // ------------------------------------------------------------------------
+    // Host frames
+    // ------------------------------------------------------------------------
+    // new TCP frames are patched, a retransmission keeps its sequence number
+    for (int i = 0; i < 6; i++) begin
+      build_host(HF_TCP, sessions[i%2], $urandom_range(0, 60), i % 3, 0);
+      host_frame(sessions[i%2], g);
+    end
+    wait_idle();
+    build_host(HF_RETX, sessions[0], 20, 0, 0);
+    host_frame(sessions[0], g);
+    wait_idle();
+    build_host(HF_RETX, sessions[1], 0, 2, 0);
+    host_frame(sessions[1], g);
+    wait_idle();
+
+    // ARP on a session and a frame off any session pass unpatched
+    build_host(HF_ARP, sessions[0], 0, 0, 0);
+    host_frame(sessions[0], g);
+    build_host(HF_PLAIN, sessions[0], 30, 0, PORT);
+    host_frame(sessions[0], g);
+    build_host(HF_UDP, sessions[1], 17, 0, 0);
+    host_frame(sessions[1], g);
+    wait_idle();
+    if (exp_record[g] != 1 || exp_rec_len[g] != 0) fail("UDP host frame expectation");
+
+    // exactly 128 bytes is taken, 129 bytes is refused whole
+    build_host(HF_TCP, sessions[0], 128 - 54, 0, 0);
+    if (hf_len != 128) fail("128-byte frame build");
+    host_frame(sessions[0], g);
+    wait_idle();
+    build_raw(129, 16'(PORT) << HT_PORT_LSB);
+    send_stream(PORT);
+    repeat (10) @(posedge clk);
+    if (refused_count != 1 || host_req) fail("129-byte frame not refused");
+    build_raw(HOST_FRAME_MAX + 40, 16'h0010 | 16'(SBASE + 2));
+    send_stream(PORT);
+    repeat (10) @(posedge clk);
+    if (refused_count != 2 || host_req) fail("168-byte frame not refused");
+    build_host(HF_TCP, sessions[1], 10, 1, 0);
+    host_frame(sessions[1], g);
+    wait_idle();
+
+    // orders and host frames interleaved, with PCS gaps and stream gaps
+    ready_mode = 1;
+    stream_gap_pct = 30;
+    for (int i = 0; i < 20; i++) begin
+      random_grant(g);
+      build_host((i % 4 == 3) ? HF_RETX : HF_TCP, sessions[i%2], $urandom_range(0, 70), 0, 0);
+      host_frame(sessions[i%2], g);
+    end
+    wait_idle();
+    ready_mode = 0;
+    stream_gap_pct = 0;
+    for (int s = SBASE; s < SBASE + SPP; s++) check_session(s);
+
+    // soft reset on the wire aborts a host frame and rolls its numbers back
+    for (int i = 0; i < 4; i++) begin
+      build_host((i == 3) ? HF_RETX : HF_TCP, sessions[0], 40, 0, 0);
+      host_frame(sessions[0], g);
+      soft_reset_at(g, grant_cycle[g] + 4 + 3 * i, 3);
+      if (!exp_abort[g]) fail("host soft reset scenario expected an abort");
+      wait_idle();
+      build_host(HF_TCP, sessions[0], 12, 0, 0);
+      host_frame(sessions[0], g2);
+      if (exp_seq[g2] != exp_seq[g] && i != 3) fail("host frame after an abort");
+      wait_idle();
+    end
+    check_session(sessions[0]);
+
+    // feed port: sent as soon as the port is idle, unpatched, no records
+    for (int i = 0; i < 3; i++) begin
+      build_raw(40 + 30 * i, 16'h0000);
+      feed_frame();
+    end
+    build_raw(130, 16'h0000);
+    send_stream(0);
+    repeat (300) @(posedge clk);
+    if (feed_seen != 3) fail("feed port host frames not sent");
+    if (feed_refused_count != 1) fail("feed port long frame not refused");
+
+    // stream routing to the other line ports, and to a port that does not exist
+    for (int p = 1; p < UT_PORTS; p++) begin
+      if (p == PORT) continue;
+      held_port = sink_beats[p];
+      build_raw(50, 16'(p) << HT_PORT_LSB);
+      send_stream(p);
+      if (sink_beats[p] != held_port + 7) fail($sformatf("stream to port %0d", p));
+    end
+    if (UT_SESSIONS / SPP + UT_FEED_PORTS > UT_PORTS || UT_PORTS < 8) begin
+      build_raw(64, (UT_PORTS < 8) ? (16'(UT_PORTS) << HT_PORT_LSB) : 16'h0);
+      send_stream(-1);
+    end
+    if (UT_SESSIONS < 16) begin
+      build_raw(64, 16'h0010 | 16'(UT_SESSIONS));
+      send_stream(-1);
+    end
+    repeat (20) @(posedge clk);
+    if (host_req) fail("dropped stream frame reached the order port");
+
+    // ------------------------------------------------------------------------
+    // Hard reset
+    // ------------------------------------------------------------------------
+    // hard reset in mid-frame, then a grant as soon as ready returns
+    nv_default();
     do_grant(tmpl_ids[1], sessions[0], g);
     repeat (12) @(negedge clk);
     #2;
@@ -900,28 +1847,39 @@ module tb_txb;
       m_ack[s]   = 0;
       m_win[s]   = 0;
       m_clord[s] = 0;
+      m_ipid[s]  = 0;
     end
-    stx_count = g + 1;
+    stx_next = g + 1;
     rx_frame = g + 1;
     start_wait_grant = -1;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    #2;
+    if (!s_tready) fail("stream not ready in the first cycle after reset");
+    nv_default();
     do_grant(tmpl_ids[2], sessions[1], g);
-    if (grant_cycle[g] != first_cycle_after_reset)
-      fail("grant not taken in the first cycle after reset");
+    if (grant_cycle[g] != first_cycle_after_reset + 1)
+      fail("grant not taken in the second cycle after reset");
     wait_idle();
     for (int i = 0; i < 5; i++) random_grant(g);
+    build_host(HF_TCP, sessions[1], 33, 0, 0);
+    host_frame(sessions[1], g);
     wait_idle();
 
     // final session state
     no_start_count = 0;
-    for (int i = 0; i < n_grants; i++) no_start_count += int'(exp_no_start[i]);
+    for (int i = 0; i < n_grants; i++) no_start_count += int'(exp_no_start[i] && !exp_dropped[i]);
     for (int s = SBASE; s < SBASE + SPP; s++) check_session(s);
     if (tx_frame_count != frames_good) fail("frame pulses do not match frames");
-    if (rel_count != frames_aborted + no_start_count) fail("release count");
+    orders_aborted = 0;
+    for (int i = 0; i < n_grants; i++)
+    orders_aborted += int'(exp_abort[i] && !exp_dropped[i] && exp_kind[i] == FK_ORDER);
+    if (rel_count != orders_aborted) fail("release count");
+    if (lf_expected.size() != 0) fail("late fails missing");
 
-    $display("PASS tb_txb frames %0d aborted %0d records %0d releases %0d cycles %0d", frames_good,
-             frames_aborted, stx_count, rel_count, cyc);
+    $display(
+        "PASS tb_txb frames %0d aborted %0d no-start %0d records %0d releases %0d late-fails %0d feed %0d cycles %0d",
+        frames_good, frames_aborted, no_start_count, stx_count, rel_count, lf_seen, feed_seen, cyc);
     $finish;
   end
 

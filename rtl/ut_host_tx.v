@@ -1,0 +1,100 @@
+// ============================================================================
+// ut_host_tx.v : host transmit stream split by line port
+// ============================================================================
+
+module ut_host_tx (
+    clk,
+    rst_n,
+    s_axis_tvalid,
+    s_axis_tready,
+    s_axis_tdata,
+    s_axis_tkeep,
+    s_axis_tlast,
+    s_axis_tuser,
+    hs_valid_o,
+    hs_data_o,
+    hs_keep_o,
+    hs_last_o,
+    hs_user_o,
+    hs_ready_i
+);
+
+  `include "ut_build.vh"
+  `include "ut_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire s_axis_tvalid;
+  output wire s_axis_tready;
+  input wire [63:0] s_axis_tdata;
+  input wire [7:0] s_axis_tkeep;
+  input wire s_axis_tlast;
+  input wire [15:0] s_axis_tuser;
+  output reg [UT_PORTS-1:0] hs_valid_o;
+  output wire [63:0] hs_data_o;
+  output wire [7:0] hs_keep_o;
+  output wire hs_last_o;
+  output wire [HT_W-1:0] hs_user_o;
+  input wire [UT_PORTS-1:0] hs_ready_i;
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam SESSIONS_PER_PORT = UT_SESSIONS / UT_ORDER_PORTS;
+  localparam SESSION_SHIFT = $clog2(SESSIONS_PER_PORT);
+  localparam ORDER_SEL_W = SESSION_W - SESSION_SHIFT;
+  localparam SEL_W = PORT_W + 1;
+  localparam [SEL_W-1:0] FIRST_ORDER_PORT = UT_FEED_PORTS;
+  localparam [SEL_W-1:0] PORT_COUNT = UT_PORTS;
+
+  // ==========================================================================
+  // Port select
+  // ==========================================================================
+  // The port is taken from the first beat and held to the frame's last beat.
+  reg ht_in_frame_q;
+  reg [SEL_W-1:0] ht_port_q;
+
+  wire [ORDER_SEL_W-1:0] ht_order_index = s_axis_tuser[HT_SESSION_LSB+SESSION_SHIFT+:ORDER_SEL_W];
+  wire [SEL_W-1:0] ht_session_port = FIRST_ORDER_PORT +
+      {{(SEL_W - ORDER_SEL_W) {1'b0}}, ht_order_index};
+  wire [SEL_W-1:0] ht_line_port = {1'b0, s_axis_tuser[HT_PORT_LSB+:PORT_W]};
+  wire [SEL_W-1:0] ht_first_port = s_axis_tuser[HT_ON_SESSION] ? ht_session_port : ht_line_port;
+  wire [SEL_W-1:0] ht_port = ht_in_frame_q ? ht_port_q : ht_first_port;
+  wire ht_exists = (ht_port < PORT_COUNT);
+  wire ht_accept = s_axis_tvalid && s_axis_tready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ht_in_frame_q <= 1'b0;
+      ht_port_q     <= {SEL_W{1'b0}};
+    end else if (ht_accept) begin
+      ht_in_frame_q <= !s_axis_tlast;
+      ht_port_q     <= ht_port;
+    end
+  end
+
+  // ==========================================================================
+  // Handshake
+  // ==========================================================================
+  // A frame for a port that does not exist is taken and dropped.
+  reg ht_port_ready;
+  integer port;
+
+  always @(*) begin
+    ht_port_ready = 1'b1;
+    hs_valid_o    = {UT_PORTS{1'b0}};
+    for (port = 0; port < UT_PORTS; port = port + 1) begin
+      if (ht_port == port[SEL_W-1:0]) begin
+        ht_port_ready    = hs_ready_i[port];
+        hs_valid_o[port] = s_axis_tvalid && rst_n;
+      end
+    end
+  end
+
+  assign s_axis_tready = rst_n && (!ht_exists || ht_port_ready);
+  assign hs_data_o     = s_axis_tdata;
+  assign hs_keep_o     = s_axis_tkeep;
+  assign hs_last_o     = s_axis_tlast;
+  assign hs_user_o     = s_axis_tuser[HT_W-1:0];
+
+endmodule
