@@ -1,5 +1,5 @@
 // ============================================================================
-// ut_host.v : host registers, firewall and configuration bus
+// ut_host.v : host registers, event rings and configuration bus
 // ============================================================================
 
 module ut_host (
@@ -24,6 +24,22 @@ module ut_host (
     s_axil_rready,
     s_axil_rdata,
     s_axil_rresp,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_bid,
+    m_axi_bresp,
     cfg_req_o,
     cfg_o,
     cfg_ack_i,
@@ -36,6 +52,8 @@ module ut_host (
     port_match_en_o,
     feed_next_seq_wr_o,
     feed_next_seq_o,
+    feed_clear_valid_o,
+    feed_clear_o,
     feed_age_limit_o,
     feed_hole_timeout_o,
     strat_session_o,
@@ -50,6 +68,12 @@ module ut_host (
     strat_bucket_rate_o,
     strat_bucket_depth_o,
     strat_kill_o,
+    strat_ttl_o,
+    strat_share_rate_o,
+    strat_share_depth_o,
+    sess_rate_o,
+    sess_depth_o,
+    sess_hold_o,
     bank_req_o,
     time_incr_o,
     time_adjust_valid_o,
@@ -64,8 +88,27 @@ module ut_host (
     feed_msg_i,
     feed_dup_i,
     feed_oor_i,
-    strat_sent_i,
-    strat_reject_i,
+    feed_stale_i,
+    feed_gen_i,
+    feed_dead_i,
+    feed_gap_i,
+    feed_gap_first_i,
+    feed_gap_last_i,
+    feed_unknown_i,
+    feed_trunc_i,
+    feed_age_i,
+    feed_ev_valid_i,
+    feed_ev_i,
+    port_rx_drop_i,
+    port_tx_refused_i,
+    risk_rj_valid_i,
+    risk_rj_i,
+    sched_rj_valid_i,
+    sched_rj_i,
+    stx_valid_i,
+    stx_i,
+    lf_valid_i,
+    lf_i,
     strat_extra_i,
     strat_leg_miss_i
 );
@@ -75,6 +118,8 @@ module ut_host (
 
   localparam WIN_W = AXIL_ADDR_W - WINDOW_SHIFT;
   localparam WORD_W = WINDOW_SHIFT - 2;
+  localparam RINGS = UT_STRATS + UT_SESSIONS;
+  localparam DROP_W = 5;
 
   // ==========================================================================
   // Ports
@@ -102,6 +147,23 @@ module ut_host (
   output wire [31:0] s_axil_rdata;
   output wire [1:0] s_axil_rresp;
 
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [3:0] m_axi_awid;
+  output wire [63:0] m_axi_awaddr;
+  output wire [7:0] m_axi_awlen;
+  output wire [2:0] m_axi_awsize;
+  output wire [1:0] m_axi_awburst;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  output wire [127:0] m_axi_wdata;
+  output wire [15:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
+  input wire [3:0] m_axi_bid;
+  input wire [1:0] m_axi_bresp;
+
   output wire cfg_req_o;
   output wire [CFG_W-1:0] cfg_o;
   input wire cfg_ack_i;
@@ -115,6 +177,8 @@ module ut_host (
   output wire [UT_PORTS-1:0] port_match_en_o;
   output wire [UT_FEEDS-1:0] feed_next_seq_wr_o;
   output wire [SEQ_W-1:0] feed_next_seq_o;
+  output wire [UT_FEEDS-1:0] feed_clear_valid_o;
+  output wire [31:0] feed_clear_o;
   output wire [UT_FEEDS*16-1:0] feed_age_limit_o;
   output wire [UT_FEEDS*32-1:0] feed_hole_timeout_o;
   output wire [UT_STRATS*SESSION_W-1:0] strat_session_o;
@@ -129,6 +193,12 @@ module ut_host (
   output wire [UT_STRATS*32-1:0] strat_bucket_rate_o;
   output wire [UT_STRATS*16-1:0] strat_bucket_depth_o;
   output wire [UT_STRATS-1:0] strat_kill_o;
+  output wire [UT_STRATS*16-1:0] strat_ttl_o;
+  output wire [UT_STRATS*32-1:0] strat_share_rate_o;
+  output wire [UT_STRATS*16-1:0] strat_share_depth_o;
+  output wire [UT_SESSIONS*32-1:0] sess_rate_o;
+  output wire [UT_SESSIONS*16-1:0] sess_depth_o;
+  output wire [UT_SESSIONS-1:0] sess_hold_o;
   output wire [UT_STRATS-1:0] bank_req_o;
   output wire [31:0] time_incr_o;
   output wire time_adjust_valid_o;
@@ -145,28 +215,59 @@ module ut_host (
   input wire [UT_FEEDS-1:0] feed_msg_i;
   input wire [UT_FEEDS-1:0] feed_dup_i;
   input wire [UT_FEEDS-1:0] feed_oor_i;
-  input wire [UT_STRATS-1:0] strat_sent_i;
-  input wire [UT_STRATS-1:0] strat_reject_i;
+  input wire [UT_FEEDS-1:0] feed_stale_i;
+  input wire [UT_FEEDS*GEN_W-1:0] feed_gen_i;
+  input wire [UT_FEEDS*2-1:0] feed_dead_i;
+  input wire [UT_FEEDS-1:0] feed_gap_i;
+  input wire [UT_FEEDS*SEQ_W-1:0] feed_gap_first_i;
+  input wire [UT_FEEDS*SEQ_W-1:0] feed_gap_last_i;
+  input wire [UT_FEEDS-1:0] feed_unknown_i;
+  input wire [UT_FEEDS-1:0] feed_trunc_i;
+  input wire [UT_FEEDS-1:0] feed_age_i;
+  input wire [UT_FEEDS-1:0] feed_ev_valid_i;
+  input wire [UT_FEEDS*EV_W-1:0] feed_ev_i;
+  input wire [UT_PORTS-1:0] port_rx_drop_i;
+  input wire [UT_PORTS-1:0] port_tx_refused_i;
+  input wire [UT_STRATS-1:0] risk_rj_valid_i;
+  input wire [UT_STRATS*RJ_W-1:0] risk_rj_i;
+  input wire [UT_STRATS-1:0] sched_rj_valid_i;
+  input wire [UT_STRATS*RJ_W-1:0] sched_rj_i;
+  input wire [UT_PORTS-1:0] stx_valid_i;
+  input wire [UT_PORTS*STX_W-1:0] stx_i;
+  input wire [UT_PORTS-1:0] lf_valid_i;
+  input wire [UT_PORTS*EV_W-1:0] lf_i;
   input wire [UT_STRATS-1:0] strat_extra_i;
   input wire [UT_STRATS-1:0] strat_leg_miss_i;
 
   // ==========================================================================
   // Internal access bus
   // ==========================================================================
-  wire                 host_wr_en;
-  wire [    WIN_W-1:0] host_wr_window;
-  wire [   WORD_W-1:0] host_wr_word;
-  wire [         31:0] host_wr_data;
-  wire [          3:0] host_wr_strb;
-  wire                 host_wr_err;
-  wire                 host_rd_en;
-  wire [    WIN_W-1:0] host_rd_window;
-  wire [   WORD_W-1:0] host_rd_word;
-  wire [         31:0] host_regs_rd_data_s1;
-  wire [         31:0] host_cmd_rd_data_s1;
-  wire [          1:0] host_fw_refused;
-  wire [UT_STRATS-1:0] host_strat_pending;
-  wire [UT_STRATS-1:0] host_strat_slot_busy;
+  wire                        host_wr_en;
+  wire [           WIN_W-1:0] host_wr_window;
+  wire [          WORD_W-1:0] host_wr_word;
+  wire [                31:0] host_wr_data;
+  wire [                 3:0] host_wr_strb;
+  wire                        host_wr_err;
+  wire                        host_rd_en;
+  wire [           WIN_W-1:0] host_rd_window;
+  wire [          WORD_W-1:0] host_rd_word;
+  wire [                31:0] host_regs_rd_data_s1;
+  wire [                31:0] host_cmd_rd_data_s1;
+  wire [                31:0] host_cnt_rd_data_s1;
+  wire [                31:0] host_ring_rd_data_s1;
+  wire [       UT_STRATS-1:0] host_strat_late_fail;
+  wire [UT_STRATS*DROP_W-1:0] host_ring_drop;
+  wire [           RINGS-1:0] host_ring_retire;
+  wire [           RINGS-1:0] host_ring_error_set;
+  wire [           RINGS-1:0] host_ring_full;
+  wire [        RINGS*64-1:0] host_ring_base;
+  wire [         RINGS*5-1:0] host_ring_log2;
+  wire [        RINGS*16-1:0] host_ring_tail;
+  wire [           RINGS-1:0] host_ring_enable;
+  wire [           RINGS-1:0] host_ring_error;
+  wire [                 1:0] host_fw_refused;
+  wire [       UT_STRATS-1:0] host_strat_pending;
+  wire [       UT_STRATS-1:0] host_strat_slot_busy;
 
   // ==========================================================================
   // AXI4-Lite slave and firewall
@@ -202,7 +303,8 @@ module ut_host (
       .rd_en_o(host_rd_en),
       .rd_window_o(host_rd_window),
       .rd_word_o(host_rd_word),
-      .rd_data_i(host_regs_rd_data_s1 | host_cmd_rd_data_s1),
+      .rd_data_i(host_regs_rd_data_s1 | host_cmd_rd_data_s1 | host_cnt_rd_data_s1 |
+                 host_ring_rd_data_s1),
       .fw_refused_o(host_fw_refused)
   );
 
@@ -231,6 +333,8 @@ module ut_host (
       .port_match_en_o(port_match_en_o),
       .feed_next_seq_wr_o(feed_next_seq_wr_o),
       .feed_next_seq_o(feed_next_seq_o),
+      .feed_clear_valid_o(feed_clear_valid_o),
+      .feed_clear_o(feed_clear_o),
       .feed_age_limit_o(feed_age_limit_o),
       .feed_hole_timeout_o(feed_hole_timeout_o),
       .strat_session_o(strat_session_o),
@@ -245,6 +349,9 @@ module ut_host (
       .strat_bucket_rate_o(strat_bucket_rate_o),
       .strat_bucket_depth_o(strat_bucket_depth_o),
       .strat_kill_o(strat_kill_o),
+      .strat_ttl_o(strat_ttl_o),
+      .strat_share_rate_o(strat_share_rate_o),
+      .strat_share_depth_o(strat_share_depth_o),
       .bank_req_o(bank_req_o),
       .time_incr_o(time_incr_o),
       .time_adjust_valid_o(time_adjust_valid_o),
@@ -259,10 +366,116 @@ module ut_host (
       .feed_msg_i(feed_msg_i),
       .feed_dup_i(feed_dup_i),
       .feed_oor_i(feed_oor_i),
-      .strat_sent_i(strat_sent_i),
-      .strat_reject_i(strat_reject_i),
-      .strat_extra_i(strat_extra_i),
-      .strat_leg_miss_i(strat_leg_miss_i)
+      .feed_stale_i(feed_stale_i),
+      .feed_gen_i(feed_gen_i),
+      .feed_dead_i(feed_dead_i),
+      .feed_gap_i(feed_gap_i),
+      .feed_gap_first_i(feed_gap_first_i),
+      .feed_gap_last_i(feed_gap_last_i),
+      .feed_unknown_i(feed_unknown_i),
+      .feed_trunc_i(feed_trunc_i),
+      .feed_age_i(feed_age_i),
+      .port_rx_drop_i(port_rx_drop_i),
+      .port_tx_refused_i(port_tx_refused_i),
+      .strat_late_fail_i(host_strat_late_fail)
+  );
+
+  // ==========================================================================
+  // Strategy counters
+  // ==========================================================================
+  ut_host_cnt u_cnt (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rd_en_i          (host_rd_en),
+      .rd_window_i      (host_rd_window),
+      .rd_word_i        (host_rd_word),
+      .rd_data_o        (host_cnt_rd_data_s1),
+      .stx_valid_i      (stx_valid_i),
+      .stx_i            (stx_i),
+      .lf_valid_i       (lf_valid_i),
+      .lf_i             (lf_i),
+      .risk_rj_valid_i  (risk_rj_valid_i),
+      .risk_rj_i        (risk_rj_i),
+      .sched_rj_valid_i (sched_rj_valid_i),
+      .sched_rj_i       (sched_rj_i),
+      .strat_extra_i    (strat_extra_i),
+      .strat_leg_miss_i (strat_leg_miss_i),
+      .ring_drop_i      (host_ring_drop),
+      .strat_late_fail_o(host_strat_late_fail)
+  );
+
+  // ==========================================================================
+  // Ring and session registers
+  // ==========================================================================
+  ut_host_evt_regs u_evt_regs (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_en_i      (host_wr_en),
+      .wr_window_i  (host_wr_window),
+      .wr_word_i    (host_wr_word),
+      .wr_data_i    (host_wr_data),
+      .wr_strb_i    (host_wr_strb),
+      .rd_en_i      (host_rd_en),
+      .rd_window_i  (host_rd_window),
+      .rd_word_i    (host_rd_word),
+      .rd_data_o    (host_ring_rd_data_s1),
+      .ring_retire_i(host_ring_retire),
+      .ring_error_i (host_ring_error_set),
+      .ring_full_i  (host_ring_full),
+      .ring_base_o  (host_ring_base),
+      .ring_log2_o  (host_ring_log2),
+      .ring_tail_o  (host_ring_tail),
+      .ring_enable_o(host_ring_enable),
+      .ring_error_o (host_ring_error),
+      .sess_rate_o  (sess_rate_o),
+      .sess_depth_o (sess_depth_o)
+  );
+
+  // ==========================================================================
+  // Event master
+  // ==========================================================================
+  ut_host_evt u_evt (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .m_axi_awvalid   (m_axi_awvalid),
+      .m_axi_awready   (m_axi_awready),
+      .m_axi_awid      (m_axi_awid),
+      .m_axi_awaddr    (m_axi_awaddr),
+      .m_axi_awlen     (m_axi_awlen),
+      .m_axi_awsize    (m_axi_awsize),
+      .m_axi_awburst   (m_axi_awburst),
+      .m_axi_wvalid    (m_axi_wvalid),
+      .m_axi_wready    (m_axi_wready),
+      .m_axi_wdata     (m_axi_wdata),
+      .m_axi_wstrb     (m_axi_wstrb),
+      .m_axi_wlast     (m_axi_wlast),
+      .m_axi_bvalid    (m_axi_bvalid),
+      .m_axi_bready    (m_axi_bready),
+      .m_axi_bid       (m_axi_bid),
+      .m_axi_bresp     (m_axi_bresp),
+      .risk_rj_valid_i (risk_rj_valid_i),
+      .risk_rj_i       (risk_rj_i),
+      .sched_rj_valid_i(sched_rj_valid_i),
+      .sched_rj_i      (sched_rj_i),
+      .stx_valid_i     (stx_valid_i),
+      .stx_i           (stx_i),
+      .lf_valid_i      (lf_valid_i),
+      .lf_i            (lf_i),
+      .feed_ev_valid_i (feed_ev_valid_i),
+      .feed_ev_i       (feed_ev_i),
+      .time_now_i      (time_now_i),
+      .time_stamp_i    (time_stamp_i),
+      .time_incr_i     (time_incr_o),
+      .ring_base_i     (host_ring_base),
+      .ring_log2_i     (host_ring_log2),
+      .ring_tail_i     (host_ring_tail),
+      .ring_enable_i   (host_ring_enable),
+      .ring_error_i    (host_ring_error),
+      .ring_retire_o   (host_ring_retire),
+      .ring_error_o    (host_ring_error_set),
+      .ring_full_o     (host_ring_full),
+      .ring_drop_o     (host_ring_drop),
+      .sess_hold_o     (sess_hold_o)
   );
 
   // ==========================================================================

@@ -24,6 +24,8 @@ module ut_host_regs (
     port_match_en_o,
     feed_next_seq_wr_o,
     feed_next_seq_o,
+    feed_clear_valid_o,
+    feed_clear_o,
     feed_age_limit_o,
     feed_hole_timeout_o,
     strat_session_o,
@@ -38,6 +40,9 @@ module ut_host_regs (
     strat_bucket_rate_o,
     strat_bucket_depth_o,
     strat_kill_o,
+    strat_ttl_o,
+    strat_share_rate_o,
+    strat_share_depth_o,
     bank_req_o,
     time_incr_o,
     time_adjust_valid_o,
@@ -52,10 +57,18 @@ module ut_host_regs (
     feed_msg_i,
     feed_dup_i,
     feed_oor_i,
-    strat_sent_i,
-    strat_reject_i,
-    strat_extra_i,
-    strat_leg_miss_i
+    feed_stale_i,
+    feed_gen_i,
+    feed_dead_i,
+    feed_gap_i,
+    feed_gap_first_i,
+    feed_gap_last_i,
+    feed_unknown_i,
+    feed_trunc_i,
+    feed_age_i,
+    port_rx_drop_i,
+    port_tx_refused_i,
+    strat_late_fail_i
 );
 
   `include "ut_build.vh"
@@ -81,19 +94,17 @@ module ut_host_regs (
   localparam MISC_WORDS = 4;
   localparam MISC_SPAN = 4;
   localparam PORT_WORDS = PORT_STRIDE / 4;
-  localparam PORT_USED = PR_TX_FRAMES + 4;
+  localparam PORT_USED = PR_TX_REFUSED + 4;
   localparam PORT_SPAN = $clog2(PORT_STRIDE * UT_PORTS);
   localparam FEED_WORDS = FEED_STRIDE / 4;
-  localparam FEED_USED = FR_DUP_COUNT + 4;
+  localparam FEED_USED = FR_GAP_LAST + 4;
   localparam FEED_SPAN = $clog2(FEED_STRIDE * FEED_SLOTS);
   localparam STRAT_WORDS = STRAT_STRIDE / 4;
-  localparam STRAT_USED = SR_KILL + 4;
+  localparam STRAT_USED = SR_SHARE_DEPTH + 4;
   localparam STRAT_SPAN = $clog2(STRAT_STRIDE * UT_STRATS);
   localparam TIME_WORDS = 8;
   localparam TIME_USED = TR_CYCLE + 4;
   localparam TIME_SPAN = 5;
-  localparam SWIN_WORDS = 8;
-  localparam SWIN_SPAN = 4;
 
   // REG_BUILD fields
   localparam [31:0] BUILD_VALUE = (UT_FEEDS & 15) | ((UT_ORDER_PORTS & 15) << 4) |
@@ -125,6 +136,8 @@ module ut_host_regs (
   output wire [UT_PORTS-1:0] port_match_en_o;
   output wire [UT_FEEDS-1:0] feed_next_seq_wr_o;
   output wire [SEQ_W-1:0] feed_next_seq_o;
+  output wire [UT_FEEDS-1:0] feed_clear_valid_o;
+  output wire [31:0] feed_clear_o;
   output wire [UT_FEEDS*16-1:0] feed_age_limit_o;
   output wire [UT_FEEDS*32-1:0] feed_hole_timeout_o;
   output wire [UT_STRATS*SESSION_W-1:0] strat_session_o;
@@ -139,6 +152,9 @@ module ut_host_regs (
   output wire [UT_STRATS*32-1:0] strat_bucket_rate_o;
   output wire [UT_STRATS*16-1:0] strat_bucket_depth_o;
   output wire [UT_STRATS-1:0] strat_kill_o;
+  output wire [UT_STRATS*16-1:0] strat_ttl_o;
+  output wire [UT_STRATS*32-1:0] strat_share_rate_o;
+  output wire [UT_STRATS*16-1:0] strat_share_depth_o;
   output wire [UT_STRATS-1:0] bank_req_o;
   output wire [31:0] time_incr_o;
   output wire time_adjust_valid_o;
@@ -155,10 +171,18 @@ module ut_host_regs (
   input wire [UT_FEEDS-1:0] feed_msg_i;
   input wire [UT_FEEDS-1:0] feed_dup_i;
   input wire [UT_FEEDS-1:0] feed_oor_i;
-  input wire [UT_STRATS-1:0] strat_sent_i;
-  input wire [UT_STRATS-1:0] strat_reject_i;
-  input wire [UT_STRATS-1:0] strat_extra_i;
-  input wire [UT_STRATS-1:0] strat_leg_miss_i;
+  input wire [UT_FEEDS-1:0] feed_stale_i;
+  input wire [UT_FEEDS*GEN_W-1:0] feed_gen_i;
+  input wire [UT_FEEDS*2-1:0] feed_dead_i;
+  input wire [UT_FEEDS-1:0] feed_gap_i;
+  input wire [UT_FEEDS*SEQ_W-1:0] feed_gap_first_i;
+  input wire [UT_FEEDS*SEQ_W-1:0] feed_gap_last_i;
+  input wire [UT_FEEDS-1:0] feed_unknown_i;
+  input wire [UT_FEEDS-1:0] feed_trunc_i;
+  input wire [UT_FEEDS-1:0] feed_age_i;
+  input wire [UT_PORTS-1:0] port_rx_drop_i;
+  input wire [UT_PORTS-1:0] port_tx_refused_i;
+  input wire [UT_STRATS-1:0] strat_late_fail_i;
 
   // ==========================================================================
   // Helpers
@@ -247,6 +271,8 @@ module ut_host_regs (
       reg  [             31:0] rx_frames_q;
       reg  [             31:0] rx_bad_q;
       reg  [             31:0] tx_frames_q;
+      reg  [             31:0] rx_drop_q;
+      reg  [             31:0] tx_refused_q;
       wire [PORT_WORDS*32-1:0] view;
 
       // settings
@@ -274,6 +300,8 @@ module ut_host_regs (
           rx_frames_q <= 32'd0;
           rx_bad_q    <= 32'd0;
           tx_frames_q <= 32'd0;
+          rx_drop_q <= 32'd0;
+          tx_refused_q <= 32'd0;
         end else begin
           if (rx_frame_i[p]) begin
             rx_frames_q <= rx_frames_q + 1'b1;
@@ -283,6 +311,12 @@ module ut_host_regs (
           end
           if (tx_frame_i[p]) begin
             tx_frames_q <= tx_frames_q + 1'b1;
+          end
+          if (port_rx_drop_i[p]) begin
+            rx_drop_q <= rx_drop_q + 1'b1;
+          end
+          if (port_tx_refused_i[p]) begin
+            tx_refused_q <= tx_refused_q + 1'b1;
           end
         end
       end
@@ -298,7 +332,8 @@ module ut_host_regs (
       assign view[PR_RX_FRAMES*8+:32] = rx_frames_q;
       assign view[PR_RX_BAD*8+:32] = rx_bad_q;
       assign view[PR_TX_FRAMES*8+:32] = tx_frames_q;
-      assign view[PORT_WORDS*32-1:PORT_USED*8] = {(PORT_WORDS * 32 - PORT_USED * 8) {1'b0}};
+      assign view[PR_RX_DROP*8+:32] = rx_drop_q;
+      assign view[PR_TX_REFUSED*8+:32] = tx_refused_q;
 
       assign host_port_view[p*PORT_WORDS*32+:PORT_WORDS*32] = view;
     end
@@ -309,6 +344,9 @@ module ut_host_regs (
   // ==========================================================================
   wire [FEED_SLOTS*FEED_WORDS*32-1:0] host_feed_view;
   wire [                UT_FEEDS-1:0] host_seq_hit;
+  wire [                UT_FEEDS-1:0] host_clear_hit;
+  reg  [                UT_FEEDS-1:0] host_clear_valid_q;
+  reg  [                        31:0] host_clear_q;
   reg  [                UT_FEEDS-1:0] host_next_seq_wr_q;
   reg  [                   SEQ_W-1:0] host_next_seq_q;
 
@@ -322,6 +360,13 @@ module ut_host_regs (
       reg  [             31:0] oor_count_q;
       reg  [             31:0] msg_count_q;
       reg  [             31:0] dup_count_q;
+      reg  [             31:0] gap_count_q;
+      reg  [             31:0] unknown_q;
+      reg  [             31:0] trunc_q;
+      reg  [             31:0] age_count_q;
+      reg  [        SEQ_W-1:0] gap_first_q;
+      reg  [        SEQ_W-1:0] gap_last_q;
+      reg  [             31:0] status;
       wire [FEED_WORDS*32-1:0] view;
 
       // settings
@@ -347,6 +392,12 @@ module ut_host_regs (
           oor_count_q <= 32'd0;
           msg_count_q <= 32'd0;
           dup_count_q <= 32'd0;
+          gap_count_q <= 32'd0;
+          unknown_q   <= 32'd0;
+          trunc_q     <= 32'd0;
+          age_count_q <= 32'd0;
+          gap_first_q <= {SEQ_W{1'b0}};
+          gap_last_q  <= {SEQ_W{1'b0}};
         end else begin
           if (feed_oor_i[f]) begin
             oor_count_q <= oor_count_q + 1'b1;
@@ -357,14 +408,36 @@ module ut_host_regs (
           if (feed_dup_i[f]) begin
             dup_count_q <= dup_count_q + 1'b1;
           end
+          if (feed_gap_i[f]) begin
+            gap_count_q <= gap_count_q + 1'b1;
+            gap_first_q <= feed_gap_first_i[f*SEQ_W+:SEQ_W];
+            gap_last_q  <= feed_gap_last_i[f*SEQ_W+:SEQ_W];
+          end
+          if (feed_unknown_i[f]) begin
+            unknown_q <= unknown_q + 1'b1;
+          end
+          if (feed_trunc_i[f]) begin
+            trunc_q <= trunc_q + 1'b1;
+          end
+          if (feed_age_i[f]) begin
+            age_count_q <= age_count_q + 1'b1;
+          end
         end
       end
 
       assign feed_hole_timeout_o[f*32+:32] = hole_timeout_q;
       assign feed_age_limit_o[f*16+:16] = age_limit_q;
 
-      // FR_STATUS reads 0 until the arbiter reports stale and dead.
-      assign view[FR_STATUS*8+:32] = 32'd0;
+      always @* begin
+        status = 32'd0;
+        status[FS_STALE] = feed_stale_i[f];
+        status[FS_GEN_LSB+:GEN_W] = feed_gen_i[f*GEN_W+:GEN_W];
+        status[FS_DEAD_LSB+:2] = feed_dead_i[f*2+:2];
+      end
+
+      assign host_clear_hit[f] = host_wr_global && (wr_word_i == word_at(BASE, FR_CLEAR));
+
+      assign view[FR_STATUS*8+:32] = status;
       assign view[FR_CLEAR*8+:32] = 32'd0;
       assign view[FR_NEXT_SEQ*8+:32] = feed_next_seq_i[f*SEQ_W+:SEQ_W];
       assign view[FR_HOLE_TIMEOUT*8+:32] = hole_timeout_q;
@@ -372,6 +445,12 @@ module ut_host_regs (
       assign view[FR_OOR_COUNT*8+:32] = oor_count_q;
       assign view[FR_MSG_COUNT*8+:32] = msg_count_q;
       assign view[FR_DUP_COUNT*8+:32] = dup_count_q;
+      assign view[FR_GAP_COUNT*8+:32] = gap_count_q;
+      assign view[FR_UNKNOWN*8+:32] = unknown_q;
+      assign view[FR_TRUNC*8+:32] = trunc_q;
+      assign view[FR_AGE_COUNT*8+:32] = age_count_q;
+      assign view[FR_GAP_FIRST*8+:32] = gap_first_q;
+      assign view[FR_GAP_LAST*8+:32] = gap_last_q;
       assign view[FEED_WORDS*32-1:FEED_USED*8] = {(FEED_WORDS * 32 - FEED_USED * 8) {1'b0}};
 
       assign host_feed_view[f*FEED_WORDS*32+:FEED_WORDS*32] = view;
@@ -402,11 +481,27 @@ module ut_host_regs (
   assign feed_next_seq_wr_o = host_next_seq_wr_q;
   assign feed_next_seq_o    = host_next_seq_q;
 
+  // clear request pulse, bytes left out of the write read as 0
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_clear_valid_q <= {UT_FEEDS{1'b0}};
+      host_clear_q       <= 32'd0;
+    end else begin
+      host_clear_valid_q <= host_clear_hit;
+      if (|host_clear_hit) begin
+        host_clear_q <= wr_data_i & host_wr_mask;
+      end
+    end
+  end
+
+  assign feed_clear_valid_o = host_clear_valid_q;
+  assign feed_clear_o       = host_clear_q;
+
   // ==========================================================================
   // Strategy limits and banks
   // ==========================================================================
   wire [UT_STRATS*STRAT_WORDS*32-1:0] host_strat_view;
-  wire [ UT_STRATS*SWIN_WORDS*32-1:0] host_swin_view;
+  wire [            UT_STRATS*32-1:0] host_status_view;
 
   genvar s;
   generate
@@ -429,17 +524,16 @@ module ut_host_regs (
       reg  [              31:0] position_q;
       reg  [              31:0] bucket_rate_q;
       reg  [              15:0] bucket_depth_q;
-      reg                       kill_q;
+      reg  [              15:0] ttl_q;
+      reg  [              31:0] share_rate_q;
+      reg  [              15:0] share_depth_q;
+      reg  [               1:0] kill_q;
       reg                       bank_req_q;
-      reg  [              31:0] sent_q;
-      reg  [              31:0] reject_q;
-      reg  [              31:0] extra_q;
-      reg  [              31:0] leg_miss_q;
       reg  [              31:0] status;
       wire [      UT_FEEDS-1:0] bank_differs;
       wire                      switch_hit;
+      wire                      kill_hit;
       wire [STRAT_WORDS*32-1:0] view;
-      wire [ SWIN_WORDS*32-1:0] window_view;
 
       // limits
       always @(posedge clk or negedge rst_n) begin
@@ -455,7 +549,9 @@ module ut_host_regs (
           position_q     <= 32'd0;
           bucket_rate_q  <= 32'd0;
           bucket_depth_q <= 16'd0;
-          kill_q         <= 1'b0;
+          ttl_q          <= 16'd0;
+          share_rate_q   <= 32'd0;
+          share_depth_q  <= 16'd0;
         end else if (host_wr_global) begin
           if (wr_word_i == word_at(BASE, SR_SESSION)) begin
             session_q <= (session_q & ~host_wr_mask[SESSION_W-1:0]) |
@@ -497,8 +593,32 @@ module ut_host_regs (
             bucket_depth_q <= (bucket_depth_q & ~host_wr_mask[15:0]) |
                 (wr_data_i[15:0] & host_wr_mask[15:0]);
           end
-          if (wr_word_i == word_at(BASE, SR_KILL) && wr_strb_i[0]) begin
-            kill_q <= wr_data_i[0];
+          if (wr_word_i == word_at(BASE, SR_TTL)) begin
+            ttl_q <= (ttl_q & ~host_wr_mask[15:0]) | (wr_data_i[15:0] & host_wr_mask[15:0]);
+          end
+          if (wr_word_i == word_at(BASE, SR_SHARE_RATE)) begin
+            share_rate_q <= (share_rate_q & ~host_wr_mask) | (wr_data_i & host_wr_mask);
+          end
+          if (wr_word_i == word_at(BASE, SR_SHARE_DEPTH)) begin
+            share_depth_q <= (share_depth_q & ~host_wr_mask[15:0]) |
+                (wr_data_i[15:0] & host_wr_mask[15:0]);
+          end
+        end
+      end
+
+      // A late fail sets the kill switch even when a host write clears it
+      // in the same cycle, so that the kill is never lost.
+      assign kill_hit = host_wr_global && (wr_word_i == word_at(BASE, SR_KILL)) && wr_strb_i[0];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          kill_q <= 2'b00;
+        end else begin
+          if (kill_hit) begin
+            kill_q <= wr_data_i[1:0];
+          end
+          if (strat_late_fail_i[s] && kill_q[KILL_LATE_FAIL]) begin
+            kill_q[KILL_ON] <= 1'b1;
           end
         end
       end
@@ -524,29 +644,6 @@ module ut_host_regs (
         end
       end
 
-      // order counters
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          sent_q     <= 32'd0;
-          reject_q   <= 32'd0;
-          extra_q    <= 32'd0;
-          leg_miss_q <= 32'd0;
-        end else begin
-          if (strat_sent_i[s]) begin
-            sent_q <= sent_q + 1'b1;
-          end
-          if (strat_reject_i[s]) begin
-            reject_q <= reject_q + 1'b1;
-          end
-          if (strat_extra_i[s]) begin
-            extra_q <= extra_q + 1'b1;
-          end
-          if (strat_leg_miss_i[s]) begin
-            leg_miss_q <= leg_miss_q + 1'b1;
-          end
-        end
-      end
-
       assign strat_session_o[s*SESSION_W+:SESSION_W] = session_q;
       assign strat_weight_o[s*3+:3] = weight_q;
       assign strat_row_base_o[s*ROW_W+:ROW_W] = row_base_q;
@@ -558,7 +655,10 @@ module ut_host_regs (
       assign strat_max_position_o[s*32+:32] = position_q;
       assign strat_bucket_rate_o[s*32+:32] = bucket_rate_q;
       assign strat_bucket_depth_o[s*16+:16] = bucket_depth_q;
-      assign strat_kill_o[s] = kill_q;
+      assign strat_kill_o[s] = kill_q[KILL_ON];
+      assign strat_ttl_o[s*16+:16] = ttl_q;
+      assign strat_share_rate_o[s*32+:32] = share_rate_q;
+      assign strat_share_depth_o[s*16+:16] = share_depth_q;
       assign bank_req_o[s] = bank_req_q;
 
       // admin view
@@ -574,29 +674,22 @@ module ut_host_regs (
       assign view[SR_MAX_POSITION*8+:32] = position_q;
       assign view[SR_BUCKET_RATE*8+:32] = bucket_rate_q;
       assign view[SR_BUCKET_DEPTH*8+:32] = {16'd0, bucket_depth_q};
-      assign view[SR_KILL*8+:32] = {31'd0, kill_q};
-      assign view[STRAT_WORDS*32-1:STRAT_USED*8] = {(STRAT_WORDS * 32 - STRAT_USED * 8) {1'b0}};
+      assign view[SR_KILL*8+:32] = {30'd0, kill_q};
+      assign view[SR_TTL*8+:32] = {16'd0, ttl_q};
+      assign view[SR_SHARE_RATE*8+:32] = share_rate_q;
+      assign view[SR_SHARE_DEPTH*8+:32] = {16'd0, share_depth_q};
 
       assign host_strat_view[s*STRAT_WORDS*32+:STRAT_WORDS*32] = view;
 
-      // strategy window view
+      // strategy window status
       always @* begin
         status             = 32'd0;
         status[SS_BANK]    = bank_req_q;
         status[SS_PENDING] = strat_pending_o[s];
-        status[SS_KILLED]  = kill_q;
+        status[SS_KILLED]  = kill_q[KILL_ON];
       end
 
-      assign window_view[0+:32] = status;
-      assign window_view[32+:32] = 32'd0;
-      assign window_view[64+:32] = 32'd0;
-      assign window_view[96+:32] = 32'd0;
-      assign window_view[128+:32] = sent_q;
-      assign window_view[160+:32] = reject_q;
-      assign window_view[192+:32] = extra_q;
-      assign window_view[224+:32] = leg_miss_q;
-
-      assign host_swin_view[s*SWIN_WORDS*32+:SWIN_WORDS*32] = window_view;
+      assign host_status_view[s*32+:32] = status;
     end
   endgenerate
 
@@ -675,11 +768,8 @@ module ut_host_regs (
       end
     end
     if (host_rd_swin) begin
-      if (rd_word_i[WORD_W-1:SWIN_SPAN-2] == REG_S_STATUS[OFFSET_W-1:SWIN_SPAN]) begin
-        host_rd_view = host_swin_view[{host_rd_strat, 1'b0, rd_word_i[SWIN_SPAN-3:0]}*32+:32];
-      end
-      if (rd_word_i[WORD_W-1:SWIN_SPAN-2] == REG_S_ORDERS[OFFSET_W-1:SWIN_SPAN]) begin
-        host_rd_view = host_swin_view[{host_rd_strat, 1'b1, rd_word_i[SWIN_SPAN-3:0]}*32+:32];
+      if (rd_word_i == word_of(REG_S_STATUS)) begin
+        host_rd_view = host_status_view[host_rd_strat*32+:32];
       end
     end
   end

@@ -64,8 +64,9 @@ module ut_host_chk (
     feed_msg_i,
     feed_dup_i,
     feed_oor_i,
-    strat_sent_i,
-    strat_reject_i,
+    feed_clear_valid_o,
+    lf_valid_i,
+    lf_i,
     strat_extra_i,
     strat_leg_miss_i,
     host_wr_en,
@@ -144,8 +145,9 @@ module ut_host_chk (
   input logic [UT_FEEDS-1:0] feed_msg_i;
   input logic [UT_FEEDS-1:0] feed_dup_i;
   input logic [UT_FEEDS-1:0] feed_oor_i;
-  input logic [UT_STRATS-1:0] strat_sent_i;
-  input logic [UT_STRATS-1:0] strat_reject_i;
+  input logic [UT_FEEDS-1:0] feed_clear_valid_o;
+  input logic [UT_PORTS-1:0] lf_valid_i;
+  input logic [UT_PORTS*EV_W-1:0] lf_i;
   input logic [UT_STRATS-1:0] strat_extra_i;
   input logic [UT_STRATS-1:0] strat_leg_miss_i;
 
@@ -310,6 +312,32 @@ module ut_host_chk (
   a_next_seq_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) |feed_next_seq_wr_o |=> feed_next_seq_wr_o == '0)
   else $error("ut_host: next sequence write held for more than one cycle");
+
+  a_clear_one_feed :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(feed_clear_valid_o))
+  else $error("ut_host: feed clear sent to two feeds");
+
+  a_clear_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) |feed_clear_valid_o |=> feed_clear_valid_o == '0)
+  else $error("ut_host: feed clear held for more than one cycle");
+
+  // ==========================================================================
+  // Kill on late fail
+  // ==========================================================================
+  for (genvar s = 0; s < UT_STRATS; s++) begin : g_kill
+    logic late;
+    always_comb begin
+      late = 1'b0;
+      for (int p = UT_FEED_PORTS; p < UT_PORTS; p++) begin
+        if (lf_valid_i[p] && int'(lf_i[p*EV_W+EV_STRAT_LSB+:STRAT_W]) == s) late = 1'b1;
+      end
+    end
+
+    a_kill_on_late_fail :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        late && ut_host.u_regs.g_strat[s].kill_q[KILL_LATE_FAIL] |=> strat_kill_o[s])
+    else $error("ut_host: late fail with kill on late fail left strategy %0d running", s);
+  end
 
 endmodule
 

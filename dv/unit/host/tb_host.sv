@@ -18,6 +18,10 @@ module tb_host;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam logic [3:0] FAKE_BAD_TABLE = 4'hF;
+  localparam int RINGS = UT_STRATS + UT_SESSIONS;
+  localparam int FP = UT_FEED_PORTS;
+  localparam int OP = UT_ORDER_PORTS;
+  localparam int SESS_PER_PORT = UT_SESSIONS / UT_ORDER_PORTS;
 
   // ==========================================================================
   // Clock, reset and watchdog
@@ -71,6 +75,8 @@ module tb_host;
   logic [                  UT_PORTS-1:0] port_match_en_o;
   logic [                  UT_FEEDS-1:0] feed_next_seq_wr_o;
   logic [                     SEQ_W-1:0] feed_next_seq_o;
+  logic [                  UT_FEEDS-1:0] feed_clear_valid_o;
+  logic [                          31:0] feed_clear_o;
   logic [               UT_FEEDS*16-1:0] feed_age_limit_o;
   logic [               UT_FEEDS*32-1:0] feed_hole_timeout_o;
   logic [       UT_STRATS*SESSION_W-1:0] strat_session_o;
@@ -85,6 +91,12 @@ module tb_host;
   logic [              UT_STRATS*32-1:0] strat_bucket_rate_o;
   logic [              UT_STRATS*16-1:0] strat_bucket_depth_o;
   logic [                 UT_STRATS-1:0] strat_kill_o;
+  logic [              UT_STRATS*16-1:0] strat_ttl_o;
+  logic [              UT_STRATS*32-1:0] strat_share_rate_o;
+  logic [              UT_STRATS*16-1:0] strat_share_depth_o;
+  logic [            UT_SESSIONS*32-1:0] sess_rate_o;
+  logic [            UT_SESSIONS*16-1:0] sess_depth_o;
+  logic [               UT_SESSIONS-1:0] sess_hold_o;
   logic [                 UT_STRATS-1:0] bank_req_o;
   logic [                          31:0] time_incr_o;
   logic                                  time_adjust_valid_o;
@@ -101,10 +113,46 @@ module tb_host;
   logic [                  UT_FEEDS-1:0] feed_msg_i = '0;
   logic [                  UT_FEEDS-1:0] feed_dup_i = '0;
   logic [                  UT_FEEDS-1:0] feed_oor_i = '0;
-  logic [                 UT_STRATS-1:0] strat_sent_i = '0;
-  logic [                 UT_STRATS-1:0] strat_reject_i = '0;
+  logic [                  UT_FEEDS-1:0] feed_stale_i = '0;
+  logic [            UT_FEEDS*GEN_W-1:0] feed_gen_i = '0;
+  logic [                UT_FEEDS*2-1:0] feed_dead_i = '0;
+  logic [                  UT_FEEDS-1:0] feed_gap_i = '0;
+  logic [            UT_FEEDS*SEQ_W-1:0] feed_gap_first_i = '0;
+  logic [            UT_FEEDS*SEQ_W-1:0] feed_gap_last_i = '0;
+  logic [                  UT_FEEDS-1:0] feed_unknown_i = '0;
+  logic [                  UT_FEEDS-1:0] feed_trunc_i = '0;
+  logic [                  UT_FEEDS-1:0] feed_age_i = '0;
+  logic [                  UT_FEEDS-1:0] feed_ev_valid_i = '0;
+  logic [             UT_FEEDS*EV_W-1:0] feed_ev_i = '0;
+  logic [                  UT_PORTS-1:0] port_rx_drop_i = '0;
+  logic [                  UT_PORTS-1:0] port_tx_refused_i = '0;
+  logic [                 UT_STRATS-1:0] risk_rj_valid_i = '0;
+  logic [            UT_STRATS*RJ_W-1:0] risk_rj_i = '0;
+  logic [                 UT_STRATS-1:0] sched_rj_valid_i = '0;
+  logic [            UT_STRATS*RJ_W-1:0] sched_rj_i = '0;
+  logic [                  UT_PORTS-1:0] stx_valid_i = '0;
+  logic [            UT_PORTS*STX_W-1:0] stx_i = '0;
+  logic [                  UT_PORTS-1:0] lf_valid_i = '0;
+  logic [             UT_PORTS*EV_W-1:0] lf_i = '0;
   logic [                 UT_STRATS-1:0] strat_extra_i = '0;
   logic [                 UT_STRATS-1:0] strat_leg_miss_i = '0;
+
+  logic                                  m_axi_awvalid;
+  logic                                  m_axi_awready = 1'b0;
+  logic [                           3:0] m_axi_awid;
+  logic [                          63:0] m_axi_awaddr;
+  logic [                           7:0] m_axi_awlen;
+  logic [                           2:0] m_axi_awsize;
+  logic [                           1:0] m_axi_awburst;
+  logic                                  m_axi_wvalid;
+  logic                                  m_axi_wready = 1'b0;
+  logic [                         127:0] m_axi_wdata;
+  logic [                          15:0] m_axi_wstrb;
+  logic                                  m_axi_wlast;
+  logic                                  m_axi_bvalid = 1'b0;
+  logic                                  m_axi_bready;
+  logic [                           3:0] m_axi_bid = '0;
+  logic [                           1:0] m_axi_bresp = '0;
 
   ut_host dut (
       .clk                 (clk),
@@ -128,6 +176,22 @@ module tb_host;
       .s_axil_rready       (s_axil_rready),
       .s_axil_rdata        (s_axil_rdata),
       .s_axil_rresp        (s_axil_rresp),
+      .m_axi_awvalid       (m_axi_awvalid),
+      .m_axi_awready       (m_axi_awready),
+      .m_axi_awid          (m_axi_awid),
+      .m_axi_awaddr        (m_axi_awaddr),
+      .m_axi_awlen         (m_axi_awlen),
+      .m_axi_awsize        (m_axi_awsize),
+      .m_axi_awburst       (m_axi_awburst),
+      .m_axi_wvalid        (m_axi_wvalid),
+      .m_axi_wready        (m_axi_wready),
+      .m_axi_wdata         (m_axi_wdata),
+      .m_axi_wstrb         (m_axi_wstrb),
+      .m_axi_wlast         (m_axi_wlast),
+      .m_axi_bvalid        (m_axi_bvalid),
+      .m_axi_bready        (m_axi_bready),
+      .m_axi_bid           (m_axi_bid),
+      .m_axi_bresp         (m_axi_bresp),
       .cfg_req_o           (cfg_req_o),
       .cfg_o               (cfg_o),
       .cfg_ack_i           (cfg_ack_i),
@@ -140,6 +204,8 @@ module tb_host;
       .port_match_en_o     (port_match_en_o),
       .feed_next_seq_wr_o  (feed_next_seq_wr_o),
       .feed_next_seq_o     (feed_next_seq_o),
+      .feed_clear_valid_o  (feed_clear_valid_o),
+      .feed_clear_o        (feed_clear_o),
       .feed_age_limit_o    (feed_age_limit_o),
       .feed_hole_timeout_o (feed_hole_timeout_o),
       .strat_session_o     (strat_session_o),
@@ -154,6 +220,12 @@ module tb_host;
       .strat_bucket_rate_o (strat_bucket_rate_o),
       .strat_bucket_depth_o(strat_bucket_depth_o),
       .strat_kill_o        (strat_kill_o),
+      .strat_ttl_o         (strat_ttl_o),
+      .strat_share_rate_o  (strat_share_rate_o),
+      .strat_share_depth_o (strat_share_depth_o),
+      .sess_rate_o         (sess_rate_o),
+      .sess_depth_o        (sess_depth_o),
+      .sess_hold_o         (sess_hold_o),
       .bank_req_o          (bank_req_o),
       .time_incr_o         (time_incr_o),
       .time_adjust_valid_o (time_adjust_valid_o),
@@ -168,8 +240,27 @@ module tb_host;
       .feed_msg_i          (feed_msg_i),
       .feed_dup_i          (feed_dup_i),
       .feed_oor_i          (feed_oor_i),
-      .strat_sent_i        (strat_sent_i),
-      .strat_reject_i      (strat_reject_i),
+      .feed_stale_i        (feed_stale_i),
+      .feed_gen_i          (feed_gen_i),
+      .feed_dead_i         (feed_dead_i),
+      .feed_gap_i          (feed_gap_i),
+      .feed_gap_first_i    (feed_gap_first_i),
+      .feed_gap_last_i     (feed_gap_last_i),
+      .feed_unknown_i      (feed_unknown_i),
+      .feed_trunc_i        (feed_trunc_i),
+      .feed_age_i          (feed_age_i),
+      .feed_ev_valid_i     (feed_ev_valid_i),
+      .feed_ev_i           (feed_ev_i),
+      .port_rx_drop_i      (port_rx_drop_i),
+      .port_tx_refused_i   (port_tx_refused_i),
+      .risk_rj_valid_i     (risk_rj_valid_i),
+      .risk_rj_i           (risk_rj_i),
+      .sched_rj_valid_i    (sched_rj_valid_i),
+      .sched_rj_i          (sched_rj_i),
+      .stx_valid_i         (stx_valid_i),
+      .stx_i               (stx_i),
+      .lf_valid_i          (lf_valid_i),
+      .lf_i                (lf_i),
       .strat_extra_i       (strat_extra_i),
       .strat_leg_miss_i    (strat_leg_miss_i)
   );
@@ -198,6 +289,9 @@ module tb_host;
   logic [31:0] now_hi_model;
   logic [31:0] cmd_model[WINDOWS];
   logic [2:0] status_model[WINDOWS];
+  bit ring_enable_model[RINGS];
+  bit ring_error_model[RINGS];
+  logic [15:0] ring_head_model[RINGS];
 
   function automatic int key(int window, int offset);
     return (window << 16) | offset;
@@ -221,6 +315,10 @@ module tb_host;
 
   function automatic int strat_reg(int s, int r);
     return int'(REG_STRAT_BASE) + s * STRAT_STRIDE + r;
+  endfunction
+
+  function automatic int sess_reg(int k, int r);
+    return int'(REG_SESS_BASE) + k * SESS_STRIDE + r;
   endfunction
 
   function automatic int time_reg(int r);
@@ -254,6 +352,8 @@ module tb_host;
       count_value[key(0, port_reg(p, PR_RX_FRAMES))] = 0;
       count_value[key(0, port_reg(p, PR_RX_BAD))] = 0;
       count_value[key(0, port_reg(p, PR_TX_FRAMES))] = 0;
+      count_value[key(0, port_reg(p, PR_RX_DROP))] = 0;
+      count_value[key(0, port_reg(p, PR_TX_REFUSED))] = 0;
     end
     for (int f = 0; f < UT_FEEDS; f++) begin
       add_rw(0, feed_reg(f, FR_HOLE_TIMEOUT), 0, 32'hFFFF_FFFF);
@@ -261,6 +361,12 @@ module tb_host;
       count_value[key(0, feed_reg(f, FR_OOR_COUNT))] = 0;
       count_value[key(0, feed_reg(f, FR_MSG_COUNT))] = 0;
       count_value[key(0, feed_reg(f, FR_DUP_COUNT))] = 0;
+      count_value[key(0, feed_reg(f, FR_GAP_COUNT))] = 0;
+      count_value[key(0, feed_reg(f, FR_UNKNOWN))] = 0;
+      count_value[key(0, feed_reg(f, FR_TRUNC))] = 0;
+      count_value[key(0, feed_reg(f, FR_AGE_COUNT))] = 0;
+      count_value[key(0, feed_reg(f, FR_GAP_FIRST))] = 0;
+      count_value[key(0, feed_reg(f, FR_GAP_LAST))] = 0;
     end
     for (int s = 0; s < UT_STRATS; s++) begin
       add_rw(0, strat_reg(s, SR_SESSION), s, 32'h0000_000F);
@@ -275,11 +381,35 @@ module tb_host;
       add_rw(0, strat_reg(s, SR_MAX_POSITION), 0, 32'hFFFF_FFFF);
       add_rw(0, strat_reg(s, SR_BUCKET_RATE), 0, 32'hFFFF_FFFF);
       add_rw(0, strat_reg(s, SR_BUCKET_DEPTH), 0, 32'h0000_FFFF);
-      add_rw(0, strat_reg(s, SR_KILL), 0, 32'h0000_0001);
+      add_rw(0, strat_reg(s, SR_KILL), 0, 32'h0000_0003);
+      add_rw(0, strat_reg(s, SR_TTL), 0, 32'h0000_FFFF);
+      add_rw(0, strat_reg(s, SR_SHARE_RATE), 0, 32'hFFFF_FFFF);
+      add_rw(0, strat_reg(s, SR_SHARE_DEPTH), 0, 32'h0000_FFFF);
       count_value[key(s + 1, REG_S_ORDERS)] = 0;
       count_value[key(s + 1, REG_S_REJECTS)] = 0;
       count_value[key(s + 1, REG_S_EXTRA)] = 0;
       count_value[key(s + 1, REG_S_LEG_MISS)] = 0;
+      count_value[key(s + 1, REG_S_ABORTED)] = 0;
+      count_value[key(s + 1, REG_S_LATE_FAIL)] = 0;
+      count_value[key(s + 1, REG_S_RING_DROP)] = 0;
+      for (int r = 1; r <= 10; r++) count_value[key(s + 1, REG_S_REASON0 + 4 * r)] = 0;
+      add_rw(s + 1, REG_S_RING_LO, 0, 32'hFFFF_FFC0);
+      add_rw(s + 1, REG_S_RING_HI, 0, 32'hFFFF_FFFF);
+      add_rw(s + 1, REG_S_RING_SIZE, 0, 32'h0000_001F);
+      add_rw(s + 1, REG_S_RING_TAIL, 0, 32'h0000_FFFF);
+    end
+    for (int k = 0; k < UT_SESSIONS; k++) begin
+      add_rw(0, sess_reg(k, SE_RATE), 0, 32'hFFFF_FFFF);
+      add_rw(0, sess_reg(k, SE_DEPTH), 0, 32'h0000_FFFF);
+      add_rw(0, sess_reg(k, SE_RING_LO), 0, 32'hFFFF_FFC0);
+      add_rw(0, sess_reg(k, SE_RING_HI), 0, 32'hFFFF_FFFF);
+      add_rw(0, sess_reg(k, SE_RING_SIZE), 0, 32'h0000_001F);
+      add_rw(0, sess_reg(k, SE_RING_TAIL), 0, 32'h0000_FFFF);
+    end
+    for (int r = 0; r < RINGS; r++) begin
+      ring_enable_model[r] = 0;
+      ring_error_model[r] = 0;
+      ring_head_model[r] = 0;
     end
     add_rw(0, time_reg(TR_INCR), nominal_incr(), 32'hFFFF_FFFF);
     add_rw(0, time_reg(TR_ADJUST_LO), 0, 32'hFFFF_FFFF);
@@ -310,9 +440,35 @@ module tb_host;
     return 0;
   endfunction
 
+  // ring r is strategy r below UT_STRATS and session r - UT_STRATS above
+  function automatic int ring_key(int r, int word);
+    if (r < UT_STRATS) return key(r + 1, REG_S_RING_LO + 4 * word);
+    return key(0, sess_reg(r - UT_STRATS, SE_RING_LO + 4 * word));
+  endfunction
+
+  function automatic int ring_log2(int r);
+    int size = rw_value[ring_key(r, 2)] & 32'h1F;
+    if (size == 0) return 1;
+    if (size > 16) return 16;
+    return size;
+  endfunction
+
+  function automatic bit ring_full_model(int r);
+    logic [15:0] used = ring_head_model[r] - 16'(rw_value[ring_key(r, 4)]);
+    return (int'(used) >= (1 << ring_log2(r))) || (used == 16'hFFFF);
+  endfunction
+
+  function automatic logic [31:0] ring_status_model(int r);
+    return 32'(ring_enable_model[r]) | (32'(ring_error_model[r]) << 1) | (32'(ring_full_model(r)) << 2);
+  endfunction
+
   // expected read data of an allowed access
   function automatic logic [31:0] expect_read(int window, int offset);
     int k = key(window, offset);
+    for (int r = 0; r < RINGS; r++) begin
+      if (k == ring_key(r, 3)) return 32'(ring_head_model[r]);
+      if (k == ring_key(r, 5)) return ring_status_model(r);
+    end
     if (rw_value.exists(k)) return rw_value[k];
     if (count_value.exists(k)) return count_value[k];
     if (offset == REG_CMD) return cmd_model[window];
@@ -323,6 +479,10 @@ module tb_host;
       if (offset == REG_FW_COUNT) return fw_count_model;
       for (int f = 0; f < UT_FEEDS; f++) begin
         if (offset == feed_reg(f, FR_NEXT_SEQ)) return feed_next_seq_i[f*SEQ_W+:SEQ_W];
+        if (offset == feed_reg(f, FR_STATUS)) begin
+          return 32'(feed_stale_i[f]) | (32'(feed_gen_i[f*GEN_W+:GEN_W]) << FS_GEN_LSB) |
+              (32'(feed_dead_i[f*2+:2]) << FS_DEAD_LSB);
+        end
       end
       if (offset == time_reg(TR_NOW_HI)) return now_hi_model;
       if (offset == time_reg(TR_CYCLE)) return 32'(time_stamp_i);
@@ -332,7 +492,7 @@ module tb_host;
       logic [31:0] status = 0;
       status[SS_BANK] = bank_model[window-1];
       status[SS_PENDING] = pending_model(window - 1);
-      status[SS_KILLED] = rw_value[key(0, strat_reg(window - 1, SR_KILL))][0];
+      status[SS_KILLED] = rw_value[key(0, strat_reg(window - 1, SR_KILL))][KILL_ON];
       return status;
     end
     return 0;
@@ -545,44 +705,1016 @@ module tb_host;
   end
 
   always @(posedge clk) begin
-    logic [UT_PORTS-1:0] rf, rb, tf;
-    logic [UT_FEEDS-1:0] fm, fd, fo;
-    logic [UT_STRATS-1:0] ss, sr, se, sl;
+    logic [UT_PORTS-1:0] rf, rb, tf, rd, tr;
+    logic [UT_FEEDS-1:0] fm, fd, fo, fg, fu, ft, fa;
+    logic [UT_STRATS-1:0] se, sl;
+    logic [UT_FEEDS*SEQ_W-1:0] gap_first, gap_last;
     if (count_enable) begin
       rf = UT_PORTS'($urandom); rb = UT_PORTS'($urandom); tf = UT_PORTS'($urandom);
+      rd = UT_PORTS'($urandom); tr = UT_PORTS'($urandom);
       fm = UT_FEEDS'($urandom); fd = UT_FEEDS'($urandom); fo = UT_FEEDS'($urandom);
-      ss = UT_STRATS'($urandom); sr = UT_STRATS'($urandom);
+      fg = UT_FEEDS'($urandom); fu = UT_FEEDS'($urandom); ft = UT_FEEDS'($urandom);
+      fa = UT_FEEDS'($urandom);
       se = UT_STRATS'($urandom); sl = UT_STRATS'($urandom);
+      for (int f = 0; f < UT_FEEDS; f++) begin
+        gap_first[f*SEQ_W+:SEQ_W] = $urandom;
+        gap_last[f*SEQ_W+:SEQ_W] = $urandom;
+      end
     end else begin
-      rf = '0; rb = '0; tf = '0; fm = '0; fd = '0; fo = '0; ss = '0; sr = '0; se = '0; sl = '0;
+      rf = '0; rb = '0; tf = '0; rd = '0; tr = '0; fm = '0; fd = '0; fo = '0;
+      fg = '0; fu = '0; ft = '0; fa = '0; se = '0; sl = '0;
+      gap_first = feed_gap_first_i; gap_last = feed_gap_last_i;
     end
     rx_frame_i <= rf;
     rx_bad_i <= rb;
     tx_frame_i <= tf;
+    port_rx_drop_i <= rd;
+    port_tx_refused_i <= tr;
     feed_msg_i <= fm;
     feed_dup_i <= fd;
     feed_oor_i <= fo;
-    strat_sent_i <= ss;
-    strat_reject_i <= sr;
+    feed_gap_i <= fg;
+    feed_gap_first_i <= gap_first;
+    feed_gap_last_i <= gap_last;
+    feed_unknown_i <= fu;
+    feed_trunc_i <= ft;
+    feed_age_i <= fa;
     strat_extra_i <= se;
     strat_leg_miss_i <= sl;
     for (int p = 0; p < UT_PORTS; p++) begin
       if (rf[p]) count_value[key(0, port_reg(p, PR_RX_FRAMES))]++;
       if (rb[p]) count_value[key(0, port_reg(p, PR_RX_BAD))]++;
       if (tf[p]) count_value[key(0, port_reg(p, PR_TX_FRAMES))]++;
+      if (rd[p]) count_value[key(0, port_reg(p, PR_RX_DROP))]++;
+      if (tr[p]) count_value[key(0, port_reg(p, PR_TX_REFUSED))]++;
     end
     for (int f = 0; f < UT_FEEDS; f++) begin
       if (fm[f]) count_value[key(0, feed_reg(f, FR_MSG_COUNT))]++;
       if (fd[f]) count_value[key(0, feed_reg(f, FR_DUP_COUNT))]++;
       if (fo[f]) count_value[key(0, feed_reg(f, FR_OOR_COUNT))]++;
+      if (fu[f]) count_value[key(0, feed_reg(f, FR_UNKNOWN))]++;
+      if (ft[f]) count_value[key(0, feed_reg(f, FR_TRUNC))]++;
+      if (fa[f]) count_value[key(0, feed_reg(f, FR_AGE_COUNT))]++;
+      if (fg[f]) begin
+        count_value[key(0, feed_reg(f, FR_GAP_COUNT))]++;
+        count_value[key(0, feed_reg(f, FR_GAP_FIRST))] = gap_first[f*SEQ_W+:SEQ_W];
+        count_value[key(0, feed_reg(f, FR_GAP_LAST))] = gap_last[f*SEQ_W+:SEQ_W];
+      end
     end
     for (int s = 0; s < UT_STRATS; s++) begin
-      if (ss[s]) count_value[key(s + 1, REG_S_ORDERS)]++;
-      if (sr[s]) count_value[key(s + 1, REG_S_REJECTS)]++;
       if (se[s]) count_value[key(s + 1, REG_S_EXTRA)]++;
       if (sl[s]) count_value[key(s + 1, REG_S_LEG_MISS)]++;
     end
   end
+
+  // ==========================================================================
+  // Event sources
+  // ==========================================================================
+  // Items wait in one queue per source and are driven in the first cycle at
+  // or after their due cycle. Stamps are given as ages in cycles, so the
+  // absolute cycle of every stamp is known.
+  typedef struct {
+    longint due;
+    logic [EV_W-1:0] ev;
+    logic [STX_W-1:0] stx;
+    logic [RJ_W-1:0] rj;
+    int sof_age;
+    int txc_age;
+  } src_t;
+
+  typedef struct {
+    int port;
+    longint sof;
+    longint txc;
+    logic [EV_W-1:0] ev;
+    logic [STX_W-1:0] stx;
+    logic [RJ_W-1:0] rj;
+  } seen_t;
+
+  src_t lf_q[OP][$];
+  src_t stx_q[OP][$];
+  src_t risk_q[UT_STRATS][$];
+  src_t sched_q[UT_STRATS][$];
+  src_t fev_q[UT_FEEDS][$];
+  seen_t lf_seen[$];
+  seen_t stx_seen[$];
+  seen_t rj_seen[UT_STRATS][$];
+  seen_t fev_seen[$];
+
+  function automatic bit sources_busy();
+    for (int o = 0; o < OP; o++) if (lf_q[o].size() || stx_q[o].size()) return 1;
+    for (int s = 0; s < UT_STRATS; s++) if (risk_q[s].size() || sched_q[s].size()) return 1;
+    for (int f = 0; f < UT_FEEDS; f++) if (fev_q[f].size()) return 1;
+    return 0;
+  endfunction
+
+  function automatic void count_reject(logic [RJ_W-1:0] rj, int s);
+    int r = int'(rj[RJ_REASON_LSB+:4]);
+    count_value[key(s + 1, REG_S_REJECTS)]++;
+    count_value[key(s + 1, REG_S_REASON0 + 4 * r)]++;
+  endfunction
+
+  always @(posedge clk) begin
+    longint now;
+    now = longint'(cycle) + 1;
+    for (int o = 0; o < OP; o++) begin
+      if (rst_n && lf_q[o].size() && lf_q[o][0].due <= longint'(cycle)) begin
+        src_t item;
+        seen_t seen;
+        int s;
+        item = lf_q[o].pop_front();
+        s = int'(item.ev[EV_STRAT_LSB+:STRAT_W]);
+        item.ev[EV_SOF_LSB+:16] = 16'(now - item.sof_age);
+        item.ev[EV_TXC_LSB+:16] = 16'(now - item.txc_age);
+        lf_valid_i[FP+o] <= 1'b1;
+        lf_i[(FP+o)*EV_W+:EV_W] <= item.ev;
+        seen.sof = now - item.sof_age;
+        seen.txc = now - item.txc_age;
+        seen.ev = item.ev;
+        lf_seen.push_back(seen);
+        count_value[key(s + 1, REG_S_LATE_FAIL)]++;
+        if (rw_value[key(0, strat_reg(s, SR_KILL))][KILL_LATE_FAIL]) begin
+          rw_value[key(0, strat_reg(s, SR_KILL))][KILL_ON] = 1'b1;
+        end
+      end else begin
+        lf_valid_i[FP+o] <= 1'b0;
+      end
+      if (rst_n && stx_q[o].size() && stx_q[o][0].due <= longint'(cycle)) begin
+        src_t item;
+        seen_t seen;
+        int s;
+        item = stx_q[o].pop_front();
+        s = int'(item.stx[STX_STRAT_LSB+:STRAT_W]);
+        item.stx[STX_SOF_LSB+:16] = 16'(now - item.sof_age);
+        item.stx[STX_TXC_LSB+:16] = 16'(now - item.txc_age);
+        stx_valid_i[FP+o] <= 1'b1;
+        stx_i[(FP+o)*STX_W+:STX_W] <= item.stx;
+        seen.sof = now - item.sof_age;
+        seen.txc = now - item.txc_age;
+        seen.stx = item.stx;
+        stx_seen.push_back(seen);
+        if (item.stx[STX_KIND_LSB+:2] == KIND_ORDER) begin
+          if (item.stx[STX_ABORT]) count_value[key(s + 1, REG_S_ABORTED)]++;
+          else count_value[key(s + 1, REG_S_ORDERS)]++;
+        end
+      end else begin
+        stx_valid_i[FP+o] <= 1'b0;
+      end
+    end
+    for (int s = 0; s < UT_STRATS; s++) begin
+      if (rst_n && risk_q[s].size() && risk_q[s][0].due <= longint'(cycle)) begin
+        src_t item;
+        seen_t seen;
+        item = risk_q[s].pop_front();
+        item.rj[RJ_SOF_LSB+:16] = 16'(now - item.sof_age);
+        risk_rj_valid_i[s] <= 1'b1;
+        risk_rj_i[s*RJ_W+:RJ_W] <= item.rj;
+        seen.sof = now - item.sof_age;
+        seen.rj = item.rj;
+        rj_seen[s].push_back(seen);
+        count_reject(item.rj, s);
+      end else begin
+        risk_rj_valid_i[s] <= 1'b0;
+      end
+      if (rst_n && sched_q[s].size() && sched_q[s][0].due <= longint'(cycle)) begin
+        src_t item;
+        seen_t seen;
+        item = sched_q[s].pop_front();
+        item.rj[RJ_SOF_LSB+:16] = 16'(now - item.sof_age);
+        sched_rj_valid_i[s] <= 1'b1;
+        sched_rj_i[s*RJ_W+:RJ_W] <= item.rj;
+        seen.sof = now - item.sof_age;
+        seen.rj = item.rj;
+        rj_seen[s].push_back(seen);
+        count_reject(item.rj, s);
+      end else begin
+        sched_rj_valid_i[s] <= 1'b0;
+      end
+    end
+    for (int f = 0; f < UT_FEEDS; f++) begin
+      if (rst_n && fev_q[f].size() && fev_q[f][0].due <= longint'(cycle)) begin
+        src_t item;
+        seen_t seen;
+        item = fev_q[f].pop_front();
+        item.ev[EV_SOF_LSB+:16] = 16'(now - item.sof_age);
+        feed_ev_valid_i[f] <= 1'b1;
+        feed_ev_i[f*EV_W+:EV_W] <= item.ev;
+        seen.port = f;
+        seen.sof = now - item.sof_age;
+        seen.ev = item.ev;
+        fev_seen.push_back(seen);
+      end else begin
+        feed_ev_valid_i[f] <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Linear time for stamp checks
+  // ==========================================================================
+  bit time_linear = 0;
+  longint unsigned time_base_ns = 64'h0000_0123_0000_0000;
+  logic [31:0] time_incr_tb = 32'h0300_0000;
+
+  always @(posedge clk) begin
+    if (time_linear) begin
+      longint unsigned next;
+      next = longint'(cycle) + 1;
+      time_stamp_i <= 16'(next);
+      time_now_i <= time_base_ns + ((next * longint'(time_incr_tb)) >> 24);
+    end
+  end
+
+  function automatic logic [63:0] ns_at(longint stamp_cycle);
+    return time_base_ns + ((longint'(stamp_cycle) * longint'(time_incr_tb)) >> 24);
+  endfunction
+
+  // ==========================================================================
+  // AXI4 slave memory
+  // ==========================================================================
+  typedef struct {
+    logic [63:0] addr;
+    int beats;
+    logic [511:0] data;
+  } burst_t;
+
+  typedef struct {
+    logic [1:0] resp;
+    longint due;
+  } bresp_t;
+
+  burst_t aw_pend[$];
+  bresp_t b_pend[$];
+  logic [127:0] mem[longint];
+  int aw_stall = 30;
+  int w_stall = 30;
+  int b_stall = 30;
+  logic [63:0] err_lo = '1;
+  logic [63:0] err_hi = '0;
+  int bursts_ok = 0;
+  int bursts_failed = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_pend.delete();
+      b_pend.delete();
+      m_axi_awready <= 1'b0;
+      m_axi_wready <= 1'b0;
+      m_axi_bvalid <= 1'b0;
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        burst_t b;
+        b.addr = m_axi_awaddr;
+        b.beats = 0;
+        b.data = '0;
+        aw_pend.push_back(b);
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        if (aw_pend.size() == 0) $fatal(1, "tb_host: write data before its address");
+        aw_pend[0].data[aw_pend[0].beats*128+:128] = m_axi_wdata;
+        aw_pend[0].beats++;
+        if (m_axi_wlast != (aw_pend[0].beats == 4)) $fatal(1, "tb_host: wlast on beat %0d", aw_pend[0].beats);
+        if (aw_pend[0].beats == 4) begin
+          burst_t b;
+          bresp_t r;
+          b = aw_pend.pop_front();
+          r.due = longint'(cycle) + $urandom_range(5);
+          r.resp = (b.addr >= err_lo && b.addr < err_hi) ? SLVERR : OKAY;
+          if (r.resp == OKAY) begin
+            for (int i = 0; i < 4; i++) mem[longint'(b.addr >> 4) + i] = b.data[i*128+:128];
+            bursts_ok++;
+          end else begin
+            bursts_failed++;
+          end
+          b_pend.push_back(r);
+        end
+      end
+      if (m_axi_bvalid && m_axi_bready) void'(b_pend.pop_front());
+      m_axi_awready <= ($urandom_range(99) >= aw_stall);
+      m_axi_wready <= ($urandom_range(99) >= w_stall);
+      if (m_axi_bvalid && !m_axi_bready) begin
+        m_axi_bvalid <= 1'b1;
+      end else if (b_pend.size() && b_pend[0].due <= longint'(cycle) && $urandom_range(99) >= b_stall) begin
+        m_axi_bvalid <= 1'b1;
+        m_axi_bresp <= b_pend[0].resp;
+      end else begin
+        m_axi_bvalid <= 1'b0;
+      end
+    end
+  end
+
+  // quiet when no source, burst or staged record has moved for a while
+  task automatic wait_quiet();
+    int idle = 0;
+    while (idle < 80) begin
+      @(posedge clk);
+      if (sources_busy() || m_axi_awvalid || m_axi_wvalid || m_axi_bvalid || aw_pend.size() ||
+          b_pend.size()) idle = 0;
+      else idle++;
+    end
+  endtask
+
+  // ==========================================================================
+  // Ring helpers
+  // ==========================================================================
+  logic [63:0] ring_base[RINGS];
+
+  function automatic int ring_window(int r);
+    return (r < UT_STRATS) ? r + 1 : 0;
+  endfunction
+
+  function automatic int ring_offset(int r, int word);
+    if (r < UT_STRATS) return REG_S_RING_LO + 4 * word;
+    return sess_reg(r - UT_STRATS, SE_RING_LO + 4 * word);
+  endfunction
+
+  task automatic ring_status_write(int r, logic [31:0] value);
+    write_ok(ring_window(r), ring_offset(r, 5), value);
+    ring_enable_model[r] = value[RG_ENABLE];
+    if (value[RG_ERROR]) ring_error_model[r] = 0;
+  endtask
+
+  task automatic ring_tail_write(int r, logic [15:0] tail);
+    write_ok(ring_window(r), ring_offset(r, 4), {16'd0, tail});
+  endtask
+
+  task automatic ring_head_read(int r, output logic [15:0] head);
+    logic [31:0] data;
+    read_value(ring_window(r), ring_offset(r, 3), data);
+    head = data[15:0];
+  endtask
+
+  // program a ring empty at its current head and enable it
+  task automatic ring_setup(int r, int log2);
+    logic [63:0] base = {32'($urandom_range(15)), $urandom} & ~64'h3F;
+    logic [15:0] head;
+    ring_base[r] = base;
+    write_ok(ring_window(r), ring_offset(r, 0), base[31:0]);
+    write_ok(ring_window(r), ring_offset(r, 1), base[63:32]);
+    write_ok(ring_window(r), ring_offset(r, 2), 32'(log2));
+    ring_head_read(r, head);
+    expect_eq($sformatf("ring %0d head before setup", r), head, ring_head_model[r]);
+    ring_tail_write(r, head);
+    ring_status_write(r, 32'h1);
+  endtask
+
+  function automatic logic [511:0] ring_record(int r, int index);
+    logic [511:0] data;
+    int log2 = ring_log2(r);
+    longint slot = longint'(index) & ((longint'(1) << log2) - 1);
+    longint line = longint'((ring_base[r] + 64 * slot) >> 4);
+    for (int i = 0; i < 4; i++) begin
+      data[i*128+:128] = mem.exists(line + i) ? mem[line+i] : 'x;
+    end
+    return data;
+  endfunction
+
+  function automatic bit ring_phase(int r, int index);
+    return !((index >> ring_log2(r)) & 1);
+  endfunction
+
+  function automatic logic [511:0] strat_rec(bit phase, int kind, int reason, int strat, int count,
+                                             logic [31:0] first, logic [31:0] last, int session,
+                                             bit feed, bit line, logic [63:0] rx, logic [63:0] tx,
+                                             logic [31:0] price, logic [31:0] qty,
+                                             logic [31:0] clord, logic [31:0] tcp_seq);
+    logic [511:0] rec = '0;
+    rec[0] = phase;
+    rec[7:4] = 4'(kind);
+    rec[11:8] = 4'(reason);
+    rec[15:12] = 4'(strat);
+    rec[31:16] = 16'(count);
+    rec[63:32] = first;
+    rec[95:64] = last;
+    rec[99:96] = 4'(session);
+    rec[104] = feed;
+    rec[105] = line;
+    rec[191:128] = rx;
+    rec[255:192] = tx;
+    rec[287:256] = price;
+    rec[319:288] = qty;
+    rec[351:320] = clord;
+    rec[383:352] = tcp_seq;
+    return rec;
+  endfunction
+
+  function automatic logic [511:0] sess_rec(bit phase, int frame_kind, bit aborted, int strat, int length,
+                                            logic [31:0] tcp_seq, logic [31:0] clord, int session,
+                                            logic [63:0] tx, logic [63:0] rx, logic [31:0] price,
+                                            logic [31:0] qty);
+    logic [511:0] rec = '0;
+    rec[0] = phase;
+    rec[5:4] = 2'(frame_kind);
+    rec[8] = aborted;
+    rec[15:12] = 4'(strat);
+    rec[31:16] = 16'(length);
+    rec[63:32] = tcp_seq;
+    rec[95:64] = clord;
+    rec[99:96] = 4'(session);
+    rec[191:128] = tx;
+    rec[255:192] = rx;
+    rec[287:256] = price;
+    rec[319:288] = qty;
+    return rec;
+  endfunction
+
+  function automatic void expect_record(string what, logic [511:0] got, logic [511:0] want);
+    checks++;
+    if (got !== want) begin
+      $fatal(1, "tb_host: %s:\n  got  %h\n  want %h", what, got, want);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Source items
+  // ==========================================================================
+  function automatic src_t late_fail_item(int s, int session, longint due);
+    src_t item;
+    item.due = due;
+    item.ev = '0;
+    item.ev[EV_TYPE_LSB+:4] = EV_LATEFAIL;
+    item.ev[EV_STRAT_LSB+:4] = 4'(s);
+    item.ev[EV_REASON_LSB+:4] = 4'(session);
+    item.ev[EV_SEQ_LSB+:32] = $urandom;
+    item.ev[EV_AUX_LSB+:64] = {$urandom, $urandom};
+    item.sof_age = $urandom_range(40, 3000);
+    item.txc_age = $urandom_range(0, 30);
+    item.stx = '0;
+    item.rj = '0;
+    return item;
+  endfunction
+
+  function automatic logic [511:0] late_fail_rec(seen_t seen, bit phase);
+    int s = int'(seen.ev[EV_STRAT_LSB+:4]);
+    return strat_rec(phase, EV_LATEFAIL, 0, s, 0, seen.ev[EV_SEQ_LSB+:32], 0,
+                     int'(seen.ev[EV_REASON_LSB+:4]), 0, 0, ns_at(seen.sof), ns_at(seen.txc), 0, 0,
+                     seen.ev[EV_AUX_LSB+:32], seen.ev[EV_AUX_LSB+32+:32]);
+  endfunction
+
+  task automatic wait_head(int r, int want);
+    logic [15:0] head;
+    int tries = 0;
+    do begin
+      ring_head_read(r, head);
+      tries++;
+      if (tries > 200) $fatal(1, "tb_host: ring %0d head stuck at %0d, expected %0d", r, head, want);
+    end while (head != 16'(want));
+  endtask
+
+  task automatic use_linear_time(logic [31:0] incr);
+    time_incr_tb = incr;
+    write_ok(0, time_reg(TR_INCR), incr);
+    time_linear = 1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Event tests
+  // ==========================================================================
+  // Kill bit 0 follows a late fail only when bit 1 is set.
+  task automatic kill_test();
+    int s = $urandom_range(UT_STRATS - 1);
+    int o = $urandom_range(OP - 1);
+    logic [UT_STRATS-1:0] others;
+    write_ok(0, strat_reg(s, SR_KILL), 32'h0);
+    lf_q[o].push_back(late_fail_item(s, 0, 0));
+    wait_quiet();
+    read_check(0, strat_reg(s, SR_KILL));
+    expect_eq("no kill without bit 1", strat_kill_o[s], 1'b0);
+    others = strat_kill_o;
+    write_ok(0, strat_reg(s, SR_KILL), 32'h2);
+    lf_q[o].push_back(late_fail_item(s, 0, 0));
+    wait_quiet();
+    read_check(0, strat_reg(s, SR_KILL));
+    expect_eq("kill on late fail", rw_value[key(0, strat_reg(s, SR_KILL))], 32'h3);
+    expect_eq("strat_kill_o after late fail", strat_kill_o[s], 1'b1);
+    expect_eq("other strategies not killed", strat_kill_o & ~(1 << s), others & ~(1 << s));
+    read_check(s + 1, REG_S_STATUS);
+    read_check(s + 1, REG_S_LATE_FAIL);
+    write_ok(0, strat_reg(s, SR_KILL), 32'h0);
+    read_check(s + 1, REG_S_STATUS);
+
+    // the ring is off, so both records were dropped
+    count_value[key(s + 1, REG_S_RING_DROP)] += 2;
+    read_check(s + 1, REG_S_RING_DROP);
+  endtask
+
+  // wrap with the phase bit, then fill the ring and count the drops
+  task automatic ring_wrap_test();
+    int s = $urandom_range(UT_STRATS - 1);
+    int o = $urandom_range(OP - 1);
+    int log2 = 2;
+    int start;
+    ring_setup(s, log2);
+    start = ring_head_model[s];
+    for (int i = 0; i < 11; i++) begin
+      seen_t seen;
+      lf_q[o].push_back(late_fail_item(s, $urandom_range(15), 0));
+      wait_head(s, start + i + 1);
+      seen = lf_seen[$];
+      ring_head_model[s]++;
+      expect_record($sformatf("late-fail record %0d", i), ring_record(s, start + i),
+                    late_fail_rec(seen, ring_phase(s, start + i)));
+      ring_tail_write(s, 16'(start + i + 1));
+    end
+    read_check(s + 1, REG_S_RING_STAT);
+
+    // four fit, two are dropped
+    for (int i = 0; i < 6; i++) lf_q[o].push_back(late_fail_item(s, 1, longint'(cycle) + 30 * i));
+    wait_quiet();
+    ring_head_model[s] += 4;
+    count_value[key(s + 1, REG_S_RING_DROP)] += 2;
+    read_check(s + 1, REG_S_RING_HEAD);
+    read_check(s + 1, REG_S_RING_STAT);
+    expect_eq("ring full bit", ring_full_model(s), 1'b1);
+    read_check(s + 1, REG_S_RING_DROP);
+    for (int i = 0; i < 4; i++) begin
+      seen_t seen = lf_seen[lf_seen.size()-6+i];
+      expect_record($sformatf("fill record %0d", i), ring_record(s, start + 11 + i),
+                    late_fail_rec(seen, ring_phase(s, start + 11 + i)));
+    end
+    ring_tail_write(s, ring_head_model[s]);
+    ring_status_write(s, 32'h0);
+  endtask
+
+  // an error response disables a strategy ring and holds a session
+  task automatic error_test();
+    int s = $urandom_range(UT_STRATS - 1);
+    int t = (s + 1 + $urandom_range(UT_STRATS - 2)) % UT_STRATS;
+    int k = $urandom_range(UT_SESSIONS - 1);
+    int r = UT_STRATS + k;
+    int o = k / SESS_PER_PORT;
+    seen_t seen;
+    src_t item;
+    ring_setup(s, 4);
+    ring_setup(t, 4);
+    err_lo = ring_base[s];
+    err_hi = ring_base[s] + 64 * 16;
+    lf_q[0].push_back(late_fail_item(s, 2, 0));
+    lf_q[OP-1].push_back(late_fail_item(t, 3, 0));
+    wait_quiet();
+    ring_head_model[s]++;
+    ring_head_model[t]++;
+    ring_error_model[s] = 1;
+    ring_enable_model[s] = 0;
+    count_value[key(s + 1, REG_S_RING_DROP)]++;
+    read_check(s + 1, REG_S_RING_STAT);
+    read_check(s + 1, REG_S_RING_HEAD);
+    read_check(s + 1, REG_S_RING_DROP);
+    read_check(t + 1, REG_S_RING_STAT);
+    read_check(t + 1, REG_S_RING_DROP);
+    seen = (int'(lf_seen[$].ev[EV_STRAT_LSB+:4]) == t) ? lf_seen[$] : lf_seen[lf_seen.size()-2];
+    expect_record("record of the healthy ring", ring_record(t, ring_head_model[t] - 1),
+                  late_fail_rec(seen, ring_phase(t, ring_head_model[t] - 1)));
+
+    // a disabled ring drops without a write
+    lf_q[0].push_back(late_fail_item(s, 2, 0));
+    wait_quiet();
+    count_value[key(s + 1, REG_S_RING_DROP)]++;
+    read_check(s + 1, REG_S_RING_DROP);
+    read_check(s + 1, REG_S_RING_HEAD);
+
+    // cleared and enabled again, the ring takes records
+    err_lo = '1;
+    err_hi = '0;
+    ring_tail_write(s, ring_head_model[s]);
+    ring_status_write(s, 32'h3);
+    read_check(s + 1, REG_S_RING_STAT);
+    lf_q[0].push_back(late_fail_item(s, 2, 0));
+    wait_head(s, ring_head_model[s] + 1);
+    ring_head_model[s]++;
+    expect_record("record after recovery", ring_record(s, ring_head_model[s] - 1),
+                  late_fail_rec(lf_seen[$], ring_phase(s, ring_head_model[s] - 1)));
+
+    // session ring: the error holds the session until it is cleared
+    ring_setup(r, 4);
+    err_lo = ring_base[r];
+    err_hi = ring_base[r] + 64 * 16;
+    item = session_item(k, KIND_HOST, s, 0);
+    stx_q[o].push_back(item);
+    wait_quiet();
+    ring_head_model[r]++;
+    ring_error_model[r] = 1;
+    read_check(0, sess_reg(k, SE_RING_STATUS));
+    read_check(0, sess_reg(k, SE_RING_HEAD));
+    expect_eq("session held after write error", sess_hold_o[k], 1'b1);
+    err_lo = '1;
+    err_hi = '0;
+    ring_tail_write(r, ring_head_model[r]);
+    ring_status_write(r, 32'h3);
+    repeat (3) @(posedge clk);
+    expect_eq("session released after clear", sess_hold_o[k], 1'b0);
+    ring_status_write(r, 32'h0);
+    ring_status_write(s, 32'h0);
+    ring_status_write(t, 32'h0);
+  endtask
+
+  // rejects from both sources of every strategy in every cycle
+  task automatic coalesce_test();
+    int cycles = 150;
+    int start[UT_STRATS];
+    int first_seen[UT_STRATS];
+    longint begin_cycle;
+    for (int s = 0; s < UT_STRATS; s++) begin
+      ring_setup(s, 10);
+      start[s] = ring_head_model[s];
+      first_seen[s] = rj_seen[s].size();
+    end
+    begin_cycle = longint'(cycle) + 4;
+    for (int c = 0; c < cycles; c++) begin
+      for (int s = 0; s < UT_STRATS; s++) begin
+        for (int source = 0; source < 2; source++) begin
+          src_t item;
+          item.due = begin_cycle + c;
+          item.ev = '0;
+          item.stx = '0;
+          item.rj = '0;
+          item.rj[RJ_STRAT_LSB+:4] = 4'(s);
+          item.rj[RJ_REASON_LSB+:4] = 4'((c % 7 == 3) ? $urandom_range(1, 10) : $urandom_range(1, 3));
+          item.rj[RJ_SEQ_LSB+:32] = 32'(1000 + 2 * c + source);
+          item.rj[RJ_QTY_LSB+:32] = $urandom;
+          item.rj[RJ_PRICE_LSB+:32] = $urandom;
+          item.sof_age = $urandom_range(5, 500);
+          item.txc_age = 0;
+          if (source == 0) risk_q[s].push_back(item);
+          else sched_q[s].push_back(item);
+        end
+      end
+    end
+    wait_quiet();
+
+    for (int s = 0; s < UT_STRATS; s++) begin
+      logic [15:0] head;
+      int position[11];
+      seen_t by_reason[11][$];
+      for (int i = first_seen[s]; i < rj_seen[s].size(); i++) begin
+        by_reason[int'(rj_seen[s][i].rj[RJ_REASON_LSB+:4])].push_back(rj_seen[s][i]);
+      end
+      foreach (position[r]) position[r] = 0;
+      ring_head_read(s, head);
+      for (int index = start[s]; index != int'(head); index = (index + 1) & 16'hFFFF) begin
+        logic [511:0] rec = ring_record(s, index);
+        int reason = int'(rec[11:8]);
+        int count = int'(rec[31:16]);
+        seen_t first;
+        expect_eq("reject record kind", rec[7:4], EV_REJECT);
+        expect_eq("reject record phase", rec[0], ring_phase(s, index));
+        if (reason < 1 || reason > 10 || count < 1 ||
+            position[reason] + count > by_reason[reason].size()) begin
+          $fatal(1, "tb_host: strategy %0d reason %0d record of %0d rejects past the %0d sent",
+                 s, reason, count, by_reason[reason].size());
+        end
+        first = by_reason[reason][position[reason]];
+        expect_record($sformatf("coalesced record s%0d r%0d", s, reason), rec,
+                      strat_rec(ring_phase(s, index), EV_REJECT, reason, s, count,
+                                first.rj[RJ_SEQ_LSB+:32],
+                                by_reason[reason][position[reason]+count-1].rj[RJ_SEQ_LSB+:32],
+                                0, 0, 0, ns_at(first.sof), 0, first.rj[RJ_PRICE_LSB+:32],
+                                first.rj[RJ_QTY_LSB+:32], 0, 0));
+        position[reason] += count;
+      end
+      for (int r = 1; r <= 10; r++) begin
+        expect_eq($sformatf("every reject of s%0d r%0d in a record", s, r), position[r],
+                  by_reason[r].size());
+      end
+      ring_head_model[s] = head;
+      read_check(s + 1, REG_S_REJECTS);
+      for (int r = 1; r <= 10; r++) read_check(s + 1, REG_S_REASON0 + 4 * r);
+      read_check(s + 1, REG_S_RING_DROP);
+    end
+  endtask
+
+  // gap, stale and dead events reach every strategy
+  task automatic feed_event_test();
+    int start[UT_STRATS];
+    int first_seen = fev_seen.size();
+    for (int s = 0; s < UT_STRATS; s++) start[s] = ring_head_model[s];
+    for (int f = 0; f < UT_FEEDS; f++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        src_t item;
+        item.due = longint'(cycle) + 2 + kind;
+        item.ev = '0;
+        item.stx = '0;
+        item.rj = '0;
+        item.ev[EV_TYPE_LSB+:4] = (kind == 0) ? EV_GAP : (kind == 1) ? EV_STALE : EV_DEAD;
+        item.ev[EV_REASON_LSB+:4] = (kind == 0) ? GC_TIMEOUT : 4'd0;
+        item.ev[EV_COUNT_LSB+:16] = (kind == 1) ? 16'($urandom_range(255)) : 16'd0;
+        item.ev[EV_SEQ_LSB+:32] = (kind == 0) ? $urandom : 32'd0;
+        item.ev[EV_AUX_LSB+:32] = (kind == 0) ? $urandom : 32'd0;
+        item.ev[EV_AUX_LSB+32] = (kind == 2) ? 1'($urandom) : 1'b0;
+        item.sof_age = $urandom_range(1, 100);
+        item.txc_age = 0;
+        fev_q[f].push_back(item);
+      end
+    end
+    wait_quiet();
+    for (int s = 0; s < UT_STRATS; s++) begin
+      logic [15:0] head;
+      bit found[$];
+      ring_head_read(s, head);
+      expect_eq($sformatf("feed records of s%0d", s), 16'(head - start[s]), 16'(3 * UT_FEEDS));
+      for (int e = first_seen; e < fev_seen.size(); e++) found.push_back(0);
+      for (int index = start[s]; index != int'(head); index = (index + 1) & 16'hFFFF) begin
+        logic [511:0] rec = ring_record(s, index);
+        bit matched = 0;
+        for (int e = first_seen; e < fev_seen.size(); e++) begin
+          seen_t seen = fev_seen[e];
+          int f = seen.port;
+          logic [511:0] want = strat_rec(ring_phase(s, index), int'(seen.ev[EV_TYPE_LSB+:4]),
+                                         int'(seen.ev[EV_REASON_LSB+:4]), s,
+                                         int'(seen.ev[EV_COUNT_LSB+:16]), seen.ev[EV_SEQ_LSB+:32],
+                                         seen.ev[EV_AUX_LSB+:32], 0, f[0], seen.ev[EV_AUX_LSB+32],
+                                         ns_at(seen.sof), 0, 0, 0, 0, 0);
+          if (!found[e-first_seen] && rec === want) begin
+            found[e-first_seen] = 1;
+            matched = 1;
+          end
+        end
+        checks++;
+        if (!matched) $fatal(1, "tb_host: s%0d feed record %h matches no event", s, rec);
+      end
+      ring_head_model[s] = head;
+      ring_tail_write(s, head);
+      ring_status_write(s, 32'h0);
+    end
+  endtask
+
+  // a full ring that is flooded drops its own records and delays nobody
+  task automatic isolation_test();
+    int a = $urandom_range(UT_STRATS - 1);
+    int b = (a + 1 + $urandom_range(UT_STRATS - 2)) % UT_STRATS;
+    int start_b;
+    int n;
+    int floods = 60;
+    ring_setup(a, 1);
+    ring_setup(b, 8);
+    start_b = ring_head_model[b];
+    for (int i = 0; i < floods; i++) lf_q[0].push_back(late_fail_item(a, 0, longint'(cycle) + 2 + i));
+    for (int i = 0; i < 5; i++) lf_q[OP-1].push_back(late_fail_item(b, 5, longint'(cycle) + 3 + 12 * i));
+    wait_quiet();
+    ring_head_model[a] += 2;
+    ring_head_model[b] += 5;
+    count_value[key(a + 1, REG_S_RING_DROP)] += floods - 2;
+    read_check(a + 1, REG_S_RING_DROP);
+    read_check(b + 1, REG_S_RING_DROP);
+    read_check(a + 1, REG_S_RING_HEAD);
+    read_check(b + 1, REG_S_RING_HEAD);
+    n = 0;
+    for (int i = 0; i < lf_seen.size() && n < 5; i++) begin
+      if (int'(lf_seen[lf_seen.size()-1-i].ev[EV_STRAT_LSB+:4]) == b) begin
+        int index = start_b + 4 - n;
+        expect_record("record beside a flooded ring", ring_record(b, index),
+                      late_fail_rec(lf_seen[lf_seen.size()-1-i], ring_phase(b, index)));
+        n++;
+      end
+    end
+    ring_tail_write(a, ring_head_model[a]);
+    ring_status_write(a, 32'h0);
+    ring_status_write(b, 32'h0);
+  endtask
+
+  // fractional increment: stamps within a nanosecond of the exact time
+  task automatic stamp_fraction_test();
+    int s = $urandom_range(UT_STRATS - 1);
+    use_linear_time(nominal_incr());
+    ring_setup(s, 6);
+    for (int i = 0; i < 8; i++) begin
+      logic [511:0] rec;
+      seen_t seen;
+      real exact_rx, exact_tx;
+      lf_q[i % OP].push_back(late_fail_item(s, 0, 0));
+      wait_head(s, ring_head_model[s] + 1);
+      ring_head_model[s]++;
+      seen = lf_seen[$];
+      rec = ring_record(s, ring_head_model[s] - 1);
+      exact_rx = real'(time_base_ns) + real'(seen.sof) * real'(time_incr_tb) / 16777216.0;
+      exact_tx = real'(time_base_ns) + real'(seen.txc) * real'(time_incr_tb) / 16777216.0;
+      expect_eq("rx stamp within 1 ns", (real'(rec[191:128]) > exact_rx - 1.5) && (real'(rec[191:128]) < exact_rx + 1.0), 1'b1);
+      expect_eq("tx stamp within 1 ns", (real'(rec[255:192]) > exact_tx - 1.5) && (real'(rec[255:192]) < exact_tx + 1.0), 1'b1);
+    end
+    ring_tail_write(s, ring_head_model[s]);
+    ring_status_write(s, 32'h0);
+    use_linear_time(32'h0300_0000);
+  endtask
+
+  // ==========================================================================
+  // Session rings
+  // ==========================================================================
+  function automatic src_t session_item(int k, int frame_kind, int strat, longint due);
+    src_t item;
+    item.due = due;
+    item.ev = '0;
+    item.rj = '0;
+    item.stx = '0;
+    item.stx[STX_SESSION_LSB+:4] = 4'(k);
+    item.stx[STX_SEQ_LSB+:32] = $urandom;
+    item.stx[STX_LEN_LSB+:16] = 16'($urandom_range(0, 1400));
+    item.stx[STX_STRAT_LSB+:4] = 4'(strat);
+    item.stx[STX_KIND_LSB+:2] = 2'(frame_kind);
+    item.stx[STX_ABORT] = ($urandom_range(9) == 0);
+    item.stx[STX_PRICE_LSB+:32] = $urandom;
+    item.stx[STX_QTY_LSB+:32] = $urandom;
+    item.stx[STX_CLORD_LSB+:32] = $urandom;
+    item.stx[STX_DEC_LSB+:16] = 16'($urandom);
+    item.sof_age = $urandom_range(20, 2000);
+    item.txc_age = $urandom_range(5, 15);
+    return item;
+  endfunction
+
+  function automatic logic [511:0] session_rec(seen_t seen, bit phase);
+    logic [STX_W-1:0] stx = seen.stx;
+    bit order = (stx[STX_KIND_LSB+:2] == KIND_ORDER);
+    return sess_rec(phase, int'(stx[STX_KIND_LSB+:2]), stx[STX_ABORT], int'(stx[STX_STRAT_LSB+:4]),
+                    int'(stx[STX_LEN_LSB+:16]), stx[STX_SEQ_LSB+:32], stx[STX_CLORD_LSB+:32],
+                    int'(stx[STX_SESSION_LSB+:4]), ns_at(seen.txc), order ? ns_at(seen.sof) : 64'd0,
+                    stx[STX_PRICE_LSB+:32], stx[STX_QTY_LSB+:32]);
+  endfunction
+
+  // The testbench grants frames of session k while sess_hold_o is low, one
+  // at a time on the port, with the record up to 30 cycles after the grant
+  // and the port free again up to three cycles before that record.
+  task automatic session_test();
+    int k = $urandom_range(UT_SESSIONS - 1);
+    int r = UT_STRATS + k;
+    int o = k / SESS_PER_PORT;
+    int other = (k + SESS_PER_PORT) % UT_SESSIONS;
+    int strat = $urandom_range(UT_STRATS - 1);
+    int run = 4000;
+    int granted = 0;
+    int checked = 0;
+    int orders = 0;
+    int first_seen = stx_seen.size();
+    int start;
+    bit hold_seen = 0;
+    bit free_seen = 0;
+    longint port_free = 0;
+    longint stop_cycle;
+    logic [15:0] tail;
+    ring_tail_write(strat, ring_head_model[strat]);
+    ring_status_write(strat, 32'h0);
+    ring_setup(r, 3);
+    start = ring_head_model[r];
+    tail = 16'(start);
+    stop_cycle = longint'(cycle) + run;
+    fork
+      // scheduler of session k's port
+      while (longint'(cycle) < stop_cycle) begin
+        @(posedge clk);
+        if (sess_hold_o[k]) hold_seen = 1;
+        else free_seen = 1;
+        if (!sess_hold_o[k] && longint'(cycle) >= port_free) begin
+          int delay = $urandom_range(2, 30);
+          int kind = $urandom_range(2);
+          src_t item = session_item(k, kind, strat, longint'(cycle) + delay);
+          stx_q[o].push_back(item);
+          if (kind == KIND_ORDER) orders++;
+          port_free = longint'(cycle) + delay - $urandom_range(0, 3);
+          granted++;
+        end
+      end
+      // records of a session with no ring, on another port when there is one
+      for (int i = 0; i < 20; i++) begin
+        int other_port = other / SESS_PER_PORT;
+        src_t item;
+        repeat ($urandom_range(60, 150)) @(posedge clk);
+        if (other_port == o) continue;
+        item = session_item(other, KIND_HOST, strat, 0);
+        stx_q[other_port].push_back(item);
+      end
+      // host reading the ring now and then
+      while (longint'(cycle) < stop_cycle + 200) begin
+        logic [15:0] head;
+        repeat ($urandom_range(100, 300)) @(posedge clk);
+        ring_head_read(r, head);
+        expect_eq("session ring within its size", (16'(head - tail) <= 16'd8), 1'b1);
+        while (tail != head) begin
+          int index = int'(tail);
+          seen_t seen;
+          while (first_seen < stx_seen.size() &&
+                 int'(stx_seen[first_seen].stx[STX_SESSION_LSB+:4]) != k) first_seen++;
+          seen = stx_seen[first_seen];
+          first_seen++;
+          expect_record($sformatf("session record %0d", checked), ring_record(r, index),
+                        session_rec(seen, ring_phase(r, index)));
+          tail++;
+          checked++;
+        end
+        ring_tail_write(r, tail);
+      end
+    join
+    wait_quiet();
+    ring_head_model[r] = 16'(start + checked);
+    expect_eq("every granted frame has its record", checked, granted);
+    expect_eq("session was held", hold_seen, 1'b1);
+    expect_eq("session was released", free_seen, 1'b1);
+    read_check(0, sess_reg(k, SE_RING_HEAD));
+    read_check(0, sess_reg(k, SE_RING_STATUS));
+    count_value[key(strat + 1, REG_S_RING_DROP)] += orders;
+    read_check(strat + 1, REG_S_ORDERS);
+    read_check(strat + 1, REG_S_ABORTED);
+    read_check(strat + 1, REG_S_RING_DROP);
+    ring_status_write(r, 32'h0);
+  endtask
+
+  // strategy record of every sent and aborted order
+  task automatic order_record_test();
+    int k = $urandom_range(UT_SESSIONS - 1);
+    int o = k / SESS_PER_PORT;
+    int s = $urandom_range(UT_STRATS - 1);
+    int start;
+    ring_setup(s, 5);
+    start = ring_head_model[s];
+    for (int i = 0; i < 6; i++) begin
+      stx_q[o].push_back(session_item(k, KIND_ORDER, s, longint'(cycle) + 25 * i));
+    end
+    wait_quiet();
+    for (int i = 0; i < 6; i++) begin
+      seen_t seen = stx_seen[stx_seen.size()-6+i];
+      logic [STX_W-1:0] stx = seen.stx;
+      expect_record($sformatf("order record %0d", i), ring_record(s, start + i),
+                    strat_rec(ring_phase(s, start + i), stx[STX_ABORT] ? EV_ABORT : EV_SENT, 0, s, 0, 0,
+                              0, k, 0, 0, ns_at(seen.sof), ns_at(seen.txc), stx[STX_PRICE_LSB+:32],
+                              stx[STX_QTY_LSB+:32], stx[STX_CLORD_LSB+:32], stx[STX_SEQ_LSB+:32]));
+    end
+    ring_head_model[s] += 6;
+    read_check(s + 1, REG_S_RING_HEAD);
+    read_check(s + 1, REG_S_ORDERS);
+    read_check(s + 1, REG_S_ABORTED);
+    ring_tail_write(s, ring_head_model[s]);
+    ring_status_write(s, 32'h0);
+  endtask
+
+  // reset with bursts and staged records in flight, then a record in the
+  // first cycles after it
+  task automatic event_reset_test();
+    int s = $urandom_range(UT_STRATS - 1);
+    int k = $urandom_range(UT_SESSIONS - 1);
+    ring_setup(s, 4);
+    ring_setup(UT_STRATS + k, 4);
+    for (int i = 0; i < 20; i++) begin
+      lf_q[i % OP].push_back(late_fail_item(s, 0, longint'(cycle) + 2 + 3 * i));
+      if (i % 4 == 0) stx_q[k / SESS_PER_PORT].push_back(session_item(k, KIND_HOST, s, longint'(cycle) + 2 + 3 * i));
+    end
+    repeat (25) @(posedge clk);
+    expect_eq("bursts in flight at reset", (aw_pend.size() + b_pend.size() > 0) || m_axi_awvalid || m_axi_wvalid, 1'b1);
+    #0.5 rst_n = 1'b0;
+    for (int o = 0; o < OP; o++) begin
+      lf_q[o].delete();
+      stx_q[o].delete();
+    end
+    repeat (2) @(posedge clk);
+    expect_eq("no burst in reset", m_axi_awvalid || m_axi_wvalid || m_axi_bready, 1'b0);
+    expect_eq("no hold in reset", sess_hold_o, '0);
+    reset_with_access();
+    time_linear = 0;
+    repeat (2) @(posedge clk);
+    check_all_reads();
+    check_outputs();
+    use_linear_time(time_incr_tb);
+    ring_setup(s, 4);
+    lf_q[0].push_back(late_fail_item(s, 0, 0));
+    wait_head(s, 1);
+    ring_head_model[s] = 1;
+    expect_record("first record after reset", ring_record(s, 0), late_fail_rec(lf_seen[$], 1'b1));
+    read_check(s + 1, REG_S_LATE_FAIL);
+    ring_status_write(s, 32'h0);
+    time_linear = 0;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // feed status, clear requests and the feed counters
+  task automatic feed_status_test();
+    int clear_pulses[UT_FEEDS];
+    for (int f = 0; f < UT_FEEDS; f++) begin
+      feed_stale_i[f] <= 1'($urandom);
+      feed_gen_i[f*GEN_W+:GEN_W] <= GEN_W'($urandom);
+      feed_dead_i[f*2+:2] <= 2'($urandom);
+    end
+    @(posedge clk);
+    for (int f = 0; f < UT_FEEDS; f++) read_check(0, feed_reg(f, FR_STATUS));
+    for (int f = 0; f < UT_FEEDS; f++) begin
+      logic [31:0] value = $urandom;
+      int pulses = 0;
+      logic [31:0] seen;
+      fork
+        write_ok(0, feed_reg(f, FR_CLEAR), value, 4'b0011);
+        while (pulses == 0) begin
+          @(posedge clk);
+          for (int g = 0; g < UT_FEEDS; g++) begin
+            if (feed_clear_valid_o[g]) begin
+              expect_eq("clear goes to its feed", g, f);
+              pulses++;
+              seen = feed_clear_o;
+            end
+          end
+        end
+      join
+      repeat (2) @(posedge clk);
+      expect_eq("one clear pulse", pulses, 1);
+      expect_eq("clear data", seen, value & 32'h0000_FFFF);
+      read_check(0, feed_reg(f, FR_CLEAR));
+    end
+  endtask
 
   // ==========================================================================
   // Reset
@@ -669,10 +1801,12 @@ module tb_host;
       for (int r = 0; r < 16'h20; r += 4) begin
         if (r != TR_NOW_LO) all_offsets.push_back(time_reg(r));
       end
-      all_offsets.push_back(16'h2000);
+      for (int k = 0; k < UT_SESSIONS + 1; k++) begin
+        for (int r = 0; r < SESS_STRIDE; r += 4) all_offsets.push_back(sess_reg(k, r));
+      end
     end else begin
-      for (int o = 0; o < 16'h10; o += 4) all_offsets.push_back(o);
-      for (int o = 16'h200; o < 16'h214; o += 4) all_offsets.push_back(o);
+      for (int o = 0; o < 16'h40; o += 4) all_offsets.push_back(o);
+      for (int o = 16'h200; o < 16'h280; o += 4) all_offsets.push_back(o);
       all_offsets.push_back(REG_STRAT_BASE + 16'h10);
     end
   endfunction
@@ -710,6 +1844,17 @@ module tb_host;
       expect_eq("strat_bucket_rate_o", strat_bucket_rate_o[s*32+:32], rw_value[key(0, strat_reg(s, SR_BUCKET_RATE))]);
       expect_eq("strat_bucket_depth_o", strat_bucket_depth_o[s*16+:16], rw_value[key(0, strat_reg(s, SR_BUCKET_DEPTH))]);
       expect_eq("strat_kill_o", strat_kill_o[s], rw_value[key(0, strat_reg(s, SR_KILL))][0]);
+      expect_eq("strat_ttl_o", strat_ttl_o[s*16+:16], rw_value[key(0, strat_reg(s, SR_TTL))]);
+      expect_eq("strat_share_rate_o", strat_share_rate_o[s*32+:32], rw_value[key(0, strat_reg(s, SR_SHARE_RATE))]);
+      expect_eq("strat_share_depth_o", strat_share_depth_o[s*16+:16], rw_value[key(0, strat_reg(s, SR_SHARE_DEPTH))]);
+    end
+    for (int k = 0; k < UT_SESSIONS; k++) begin
+      int r = UT_STRATS + k;
+      logic [15:0] used = ring_head_model[r] - 16'(rw_value[ring_key(r, 4)]);
+      bit hold = ring_enable_model[r] && (ring_error_model[r] || (int'(used) + 3 > (1 << ring_log2(r))));
+      expect_eq("sess_rate_o", sess_rate_o[k*32+:32], rw_value[key(0, sess_reg(k, SE_RATE))]);
+      expect_eq("sess_depth_o", sess_depth_o[k*16+:16], rw_value[key(0, sess_reg(k, SE_DEPTH))]);
+      expect_eq($sformatf("sess_hold_o %0d at rest", k), sess_hold_o[k], hold);
     end
     expect_eq("bank_req_o", bank_req_o, bank_model);
     expect_eq("time_incr_o", time_incr_o, rw_value[key(0, time_reg(TR_INCR))]);
@@ -733,7 +1878,7 @@ module tb_host;
 
   // read-only and absent registers take the write and keep their value
   task automatic write_read_only();
-    int offsets[$] = '{REG_ID, REG_BUILD, REG_FW_COUNT, 16'h0010, 16'h2000, 16'hFFFC};
+    int offsets[$] = '{REG_ID, REG_BUILD, REG_FW_COUNT, 16'h0010, 16'h2400, 16'hFFFC};
     for (int p = 0; p < UT_PORTS; p++) begin
       offsets.push_back(port_reg(p, PR_RX_FRAMES));
       offsets.push_back(port_reg(p, PR_TX_FRAMES));
@@ -742,7 +1887,9 @@ module tb_host;
       offsets.push_back(feed_reg(f, FR_STATUS));
       offsets.push_back(feed_reg(f, FR_CLEAR));
       offsets.push_back(feed_reg(f, FR_MSG_COUNT));
+      offsets.push_back(feed_reg(f, FR_GAP_FIRST));
     end
+    for (int k = 0; k < UT_SESSIONS; k++) offsets.push_back(sess_reg(k, SE_RING_HEAD));
     offsets.push_back(time_reg(TR_NOW_HI));
     offsets.push_back(time_reg(TR_CYCLE));
     offsets.push_back(REG_CMD_STATUS);
@@ -752,6 +1899,9 @@ module tb_host;
     end
     for (int s = 0; s < UT_STRATS; s++) begin
       write_ok(s + 1, REG_S_ORDERS, 32'hFFFF_FFFF);
+      write_ok(s + 1, REG_S_RING_HEAD, 32'hFFFF_FFFF);
+      write_ok(s + 1, REG_S_REASON0 + 4 * $urandom_range(1, 10), 32'hFFFF_FFFF);
+      read_check(s + 1, REG_S_RING_HEAD);
       write_ok(s + 1, REG_S_STATUS, 32'hFFFF_FFFF);
       write_ok(s + 1, REG_CMD_STATUS, 32'hFFFF_FFFF);
       read_check(s + 1, REG_S_ORDERS);
@@ -787,6 +1937,9 @@ module tb_host;
       refused_write(0, REG_CMD, user(id, 0));
       refused_read(0, REG_ID, user(id, 0));
       refused_read(0, strat_reg(id % UT_STRATS, SR_MAX_QTY), user(id, 0));
+      refused_read(0, sess_reg(id % UT_SESSIONS, SE_RING_HEAD), user(id, 0));
+      refused_write(0, sess_reg(id % UT_SESSIONS, SE_RING_STATUS), user(id, 0));
+      refused_write(0, feed_reg(0, FR_CLEAR), user(id, 0));
     end
     // strategy windows with every wrong ID, admin bit or not
     for (int w = 1; w < WINDOWS; w++) begin
@@ -796,6 +1949,11 @@ module tb_host;
         refused_write(w, REG_S_SWITCH, user(id, 1));
         refused_read(w, REG_DATA0, user(id, !id[0]));
         refused_read(w, REG_S_ORDERS, user(id, 1));
+        refused_read(w, REG_S_RING_LO, user(id, id[1]));
+        refused_read(w, REG_S_RING_DROP, user(id, 1));
+        refused_read(w, REG_S_REASON0 + 4 * (1 + id % 10), user(id, 0));
+        refused_write(w, REG_S_RING_STAT, user(id, 1));
+        refused_write(w, REG_S_RING_TAIL, user(id, 0));
       end
       refused_write(w, REG_CMD, user((w % 16), 1));
     end
@@ -1274,6 +2432,7 @@ module tb_host;
     count_enable = 0;
     repeat (3) @(posedge clk);
     check_all_reads();
+    feed_status_test();
 
     firewall_test();
     firewall_same_cycle();
@@ -1287,11 +2446,56 @@ module tb_host;
     check_all_reads();
     firewall_saturation();
 
+    use_linear_time(32'h0300_0000);
+    $display("tb_host: event tests at cycle %0d", cycle);
+    $display("tb_host: kill_test at cycle %0d", cycle);
+    kill_test();
+    $display("tb_host: ring_wrap_test at cycle %0d", cycle);
+    ring_wrap_test();
+    $display("tb_host: error_test at cycle %0d", cycle);
+    error_test();
+    $display("tb_host: order_record_test at cycle %0d", cycle);
+    order_record_test();
+    $display("tb_host: isolation_test at cycle %0d", cycle);
+    isolation_test();
+    $display("tb_host: coalesce_test at cycle %0d", cycle);
+    coalesce_test();
+    $display("tb_host: feed_event_test at cycle %0d", cycle);
+    feed_event_test();
+    $display("tb_host: session_test at cycle %0d", cycle);
+    session_test();
+    aw_stall = 0;
+    w_stall = 0;
+    b_stall = 0;
+    $display("tb_host: coalesce_test at cycle %0d", cycle);
+    coalesce_test();
+    aw_stall = 80;
+    w_stall = 60;
+    b_stall = 70;
+    $display("tb_host: ring_wrap_test at cycle %0d", cycle);
+    ring_wrap_test();
+    $display("tb_host: session_test at cycle %0d", cycle);
+    session_test();
+    aw_stall = 30;
+    w_stall = 30;
+    b_stall = 30;
+    $display("tb_host: stamp_fraction_test at cycle %0d", cycle);
+    stamp_fraction_test();
+    time_linear = 0;
+    repeat (2) @(posedge clk);
+    check_all_reads();
+    check_outputs();
+
     mid_traffic_reset();
     check_all_reads();
     check_outputs();
 
+    use_linear_time(time_incr_tb);
+    $display("tb_host: event_reset_test at cycle %0d", cycle);
+    event_reset_test();
+
     expect_eq("AW/W orders used", (order_seen[0] > 0) && (order_seen[1] > 0) && (order_seen[2] > 0), 1'b1);
+    expect_eq("error responses injected", bursts_failed > 0, 1'b1);
     $display("PASS tb_host: %0d checks, %0d commands, %0d cycles", checks, request_log.size(), cycle);
     $finish;
   end

@@ -1,0 +1,624 @@
+// ============================================================================
+// ut_host_evt.v : AXI4 event master for strategy and session rings
+// ============================================================================
+
+module ut_host_evt (
+    clk,
+    rst_n,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_bid,
+    m_axi_bresp,
+    risk_rj_valid_i,
+    risk_rj_i,
+    sched_rj_valid_i,
+    sched_rj_i,
+    stx_valid_i,
+    stx_i,
+    lf_valid_i,
+    lf_i,
+    feed_ev_valid_i,
+    feed_ev_i,
+    time_now_i,
+    time_stamp_i,
+    time_incr_i,
+    ring_base_i,
+    ring_log2_i,
+    ring_tail_i,
+    ring_enable_i,
+    ring_error_i,
+    ring_retire_o,
+    ring_error_o,
+    ring_full_o,
+    ring_drop_o,
+    sess_hold_o
+);
+
+  `include "ut_build.vh"
+  `include "ut_defs.vh"
+
+  // ==========================================================================
+  // Record held between staging and the event master
+  // ==========================================================================
+  localparam RC_KIND_LSB = 0;
+  localparam RC_REASON_LSB = 4;
+  localparam RC_STRAT_LSB = 8;
+  localparam RC_COUNT_LSB = 12;
+  localparam RC_FIRST_LSB = 28;
+  localparam RC_LAST_LSB = 60;
+  localparam RC_SESSION_LSB = 92;
+  localparam RC_FEED = 96;
+  localparam RC_LINE = 97;
+  localparam RC_SOF_LSB = 98;
+  localparam RC_SOF_EN = 114;
+  localparam RC_TXC_LSB = 115;
+  localparam RC_TXC_EN = 131;
+  localparam RC_PRICE_LSB = 132;
+  localparam RC_QTY_LSB = 164;
+  localparam RC_CLORD_LSB = 196;
+  localparam RC_TCPSEQ_LSB = 228;
+  localparam RC_LEN_LSB = 260;
+  localparam RC_ABORT = 276;
+  localparam RC_FKIND_LSB = 277;
+  localparam RC_W = 279;
+
+  // ==========================================================================
+  // Parameters
+  // ==========================================================================
+  localparam S = UT_STRATS;
+  localparam K = UT_SESSIONS;
+  localparam F = UT_FEEDS;
+  localparam OP = UT_ORDER_PORTS;
+  localparam FP = UT_FEED_PORTS;
+  localparam RINGS = S + K;
+  localparam RING_IDX_W = $clog2(RINGS);
+  localparam STRAT_IDX_W = $clog2(S);
+  localparam SESS_IDX_W = $clog2(K);
+  localparam PORT_IDX_W = (OP > 1) ? $clog2(OP) : 1;
+  localparam SESS_PER_PORT = K / OP;
+  localparam DROP_W = 5;
+
+  // Bursts from capture to write response, and the entries that hold them.
+  localparam OUTSTANDING = 4;
+  localparam ENT_IDX_W = 2;
+  localparam PTR_W = ENT_IDX_W + 1;
+
+  // Session records wait in one queue per order port. A port can have two
+  // frames granted before their records arrive, and the hold reaches the
+  // scheduler a cycle late, so three places are kept free.
+  localparam SESS_QUEUE = 4;
+  localparam SESS_MARGIN = 3;
+
+  // capture to stamp written into the entry
+  localparam STAMP_LAT = 5;
+  localparam DONE_LAT = STAMP_LAT + 1;
+
+  localparam [3:0] AXI_ID = 4'd0;
+  localparam [7:0] AXI_LEN = 8'd3;
+  localparam [2:0] AXI_SIZE = 3'd4;
+  localparam [1:0] AXI_INCR = 2'b01;
+  localparam [1:0] RESP_OKAY = 2'b00;
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  input wire clk;
+  input wire rst_n;
+
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [3:0] m_axi_awid;
+  output wire [63:0] m_axi_awaddr;
+  output wire [7:0] m_axi_awlen;
+  output wire [2:0] m_axi_awsize;
+  output wire [1:0] m_axi_awburst;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  output wire [127:0] m_axi_wdata;
+  output wire [15:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  input wire m_axi_bvalid;
+  output reg m_axi_bready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [3:0] m_axi_bid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [1:0] m_axi_bresp;
+
+  input wire [S-1:0] risk_rj_valid_i;
+  input wire [S*RJ_W-1:0] risk_rj_i;
+  input wire [S-1:0] sched_rj_valid_i;
+  input wire [S*RJ_W-1:0] sched_rj_i;
+  input wire [UT_PORTS-1:0] stx_valid_i;
+  input wire [UT_PORTS*STX_W-1:0] stx_i;
+  input wire [UT_PORTS-1:0] lf_valid_i;
+  input wire [UT_PORTS*EV_W-1:0] lf_i;
+  input wire [F-1:0] feed_ev_valid_i;
+  input wire [F*EV_W-1:0] feed_ev_i;
+
+  input wire [63:0] time_now_i;
+  input wire [STAMP_W-1:0] time_stamp_i;
+  input wire [31:0] time_incr_i;
+
+  input wire [RINGS*64-1:0] ring_base_i;
+  input wire [RINGS*5-1:0] ring_log2_i;
+  input wire [RINGS*16-1:0] ring_tail_i;
+  input wire [RINGS-1:0] ring_enable_i;
+  input wire [RINGS-1:0] ring_error_i;
+  output reg [RINGS-1:0] ring_retire_o;
+  output reg [RINGS-1:0] ring_error_o;
+  output wire [RINGS-1:0] ring_full_o;
+  output wire [S*DROP_W-1:0] ring_drop_o;
+  output reg [K-1:0] sess_hold_o;
+
+  integer i;
+  genvar g;
+
+  // ==========================================================================
+  // Ring occupancy
+  // ==========================================================================
+  // The allocation pointer counts records taken for writing; bit 16 is kept
+  // for the phase of a 65,536-record ring, which then holds 65,535 at most.
+  reg  [RINGS*17-1:0] evt_alloc_q;
+  wire [RINGS*16-1:0] evt_used;
+  wire [RINGS*17-1:0] evt_size;
+  wire [   RINGS-1:0] evt_full;
+
+  generate
+    for (g = 0; g < RINGS; g = g + 1) begin : g_ring
+      wire [4:0] log2 = ring_log2_i[g*5+:5];
+      assign evt_size[g*17+:17] = 17'd1 << log2;
+      assign evt_used[g*16+:16] = evt_alloc_q[g*17+:16] - ring_tail_i[g*16+:16];
+      assign evt_full[g] = ({1'b0, evt_used[g*16+:16]} >= evt_size[g*17+:17]) ||
+          (&evt_used[g*16+:16]);
+    end
+  endgenerate
+
+  assign ring_full_o = evt_full;
+
+  // ==========================================================================
+  // Strategy staging
+  // ==========================================================================
+  wire [          S-1:0] evt_cand_valid;
+  wire [          S-1:0] evt_ring_ok = ring_enable_i[S-1:0] & ~evt_full[S-1:0];
+  reg  [          S-1:0] evt_error_drop;
+  reg                    evt_take;
+  reg  [STRAT_IDX_W-1:0] evt_take_strat;
+  wire                   evt_take_ok;
+  wire [       RC_W-1:0] evt_strat_rec;
+
+  ut_host_evt_stage u_stage (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .risk_rj_valid_i (risk_rj_valid_i),
+      .risk_rj_i       (risk_rj_i),
+      .sched_rj_valid_i(sched_rj_valid_i),
+      .sched_rj_i      (sched_rj_i),
+      .stx_valid_i     (stx_valid_i),
+      .stx_i           (stx_i),
+      .lf_valid_i      (lf_valid_i),
+      .lf_i            (lf_i),
+      .feed_ev_valid_i (feed_ev_valid_i),
+      .feed_ev_i       (feed_ev_i),
+      .ring_ok_i       (evt_ring_ok),
+      .error_drop_i    (evt_error_drop),
+      .take_i          (evt_take),
+      .take_strat_i    (evt_take_strat),
+      .cand_valid_o    (evt_cand_valid),
+      .take_ok_o       (evt_take_ok),
+      .rec_o           (evt_strat_rec),
+      .drop_o          (ring_drop_o)
+  );
+
+  // ==========================================================================
+  // Session record queues, one per order port
+  // ==========================================================================
+  wire [      OP-1:0] evt_sq_valid;
+  wire [OP*STX_W-1:0] evt_sq_data;
+  // The hold keeps every queue from filling, which the bound checker asserts.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [      OP-1:0] evt_sq_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [    OP*3-1:0] evt_sq_level;
+  reg  [      OP-1:0] evt_sq_pop;
+
+  generate
+    for (g = 0; g < OP; g = g + 1) begin : g_sq
+      ut_fifo #(
+          .WIDTH(STX_W),
+          .DEPTH(SESS_QUEUE)
+      ) u_queue (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .wr_valid_i(stx_valid_i[FP+g]),
+          .wr_ready_o(evt_sq_ready[g]),
+          .wr_data_i (stx_i[(FP+g)*STX_W+:STX_W]),
+          .rd_valid_o(evt_sq_valid[g]),
+          .rd_ready_i(evt_sq_pop[g]),
+          .rd_data_o (evt_sq_data[g*STX_W+:STX_W]),
+          .level_o   (evt_sq_level[g*3+:3])
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Capture: session records first, then strategies round robin
+  // ==========================================================================
+  reg  [      PTR_W-1:0] evt_cap_ptr_q;
+  reg  [      PTR_W-1:0] evt_b_ptr_q;
+  wire [      PTR_W-1:0] evt_inflight = evt_cap_ptr_q - evt_b_ptr_q;
+  wire                   evt_can_capture = (evt_inflight < OUTSTANDING);
+  reg  [ PORT_IDX_W-1:0] evt_sq_ptr_q;
+  reg  [STRAT_IDX_W-1:0] evt_st_ptr_q;
+  reg  [         OP-1:0] evt_sq_ready_to_go;
+  reg                    evt_sq_any;
+  reg  [ PORT_IDX_W-1:0] evt_sq_pick;
+  reg  [      STX_W-1:0] evt_sq_head;
+  reg  [ SESS_IDX_W-1:0] evt_sq_session;
+  reg                    evt_sq_write;
+  reg                    evt_st_any;
+  reg                    evt_capture;
+  reg  [ RING_IDX_W-1:0] evt_cap_ring;
+  reg  [       RC_W-1:0] evt_cap_rec;
+  reg                    evt_cap_session;
+
+  // a session head goes when its ring has room, or is discarded when its
+  // ring is off
+  always @* begin : p_sq_ready
+    reg [SESS_IDX_W-1:0] session;
+    for (i = 0; i < OP; i = i + 1) begin
+      session = evt_sq_data[i*STX_W+STX_SESSION_LSB+:SESS_IDX_W];
+      evt_sq_ready_to_go[i] = evt_sq_valid[i] && (!ring_enable_i[S+session] ||
+          (!evt_full[S+session] && evt_can_capture));
+    end
+  end
+
+  always @* begin : p_sq_pick
+    reg [PORT_IDX_W-1:0] port;
+    evt_sq_any  = 1'b0;
+    evt_sq_pick = {PORT_IDX_W{1'b0}};
+    for (i = OP - 1; i >= 0; i = i - 1) begin
+      port = i[PORT_IDX_W-1:0] + evt_sq_ptr_q;
+      if (evt_sq_ready_to_go[port]) begin
+        evt_sq_any  = 1'b1;
+        evt_sq_pick = port;
+      end
+    end
+    evt_sq_head             = evt_sq_data[evt_sq_pick*STX_W+:STX_W];
+    evt_sq_session          = evt_sq_head[STX_SESSION_LSB+:SESS_IDX_W];
+    evt_sq_write            = evt_sq_any && ring_enable_i[S+evt_sq_session];
+    evt_sq_pop              = {OP{1'b0}};
+    evt_sq_pop[evt_sq_pick] = evt_sq_any;
+  end
+
+  always @* begin : p_st_pick
+    reg [STRAT_IDX_W-1:0] strat;
+    evt_st_any     = 1'b0;
+    evt_take_strat = {STRAT_IDX_W{1'b0}};
+    for (i = S - 1; i >= 0; i = i - 1) begin
+      strat = i[STRAT_IDX_W-1:0] + evt_st_ptr_q;
+      if (evt_cand_valid[strat] && evt_ring_ok[strat]) begin
+        evt_st_any     = 1'b1;
+        evt_take_strat = strat;
+      end
+    end
+    evt_take = evt_st_any && !evt_sq_any && evt_can_capture;
+  end
+
+  // session record in the common layout
+  always @* begin
+    evt_cap_rec = {RC_W{1'b0}};
+    evt_cap_rec[RC_FKIND_LSB+:2] = evt_sq_head[STX_KIND_LSB+:2];
+    evt_cap_rec[RC_ABORT] = evt_sq_head[STX_ABORT];
+    evt_cap_rec[RC_STRAT_LSB+:4] = evt_sq_head[STX_STRAT_LSB+:4];
+    evt_cap_rec[RC_LEN_LSB+:16] = evt_sq_head[STX_LEN_LSB+:16];
+    evt_cap_rec[RC_TCPSEQ_LSB+:32] = evt_sq_head[STX_SEQ_LSB+:32];
+    evt_cap_rec[RC_CLORD_LSB+:32] = evt_sq_head[STX_CLORD_LSB+:32];
+    evt_cap_rec[RC_SESSION_LSB+:4] = evt_sq_head[STX_SESSION_LSB+:4];
+    evt_cap_rec[RC_TXC_LSB+:16] = evt_sq_head[STX_TXC_LSB+:16];
+    evt_cap_rec[RC_TXC_EN] = 1'b1;
+    evt_cap_rec[RC_SOF_LSB+:16] = evt_sq_head[STX_SOF_LSB+:16];
+    evt_cap_rec[RC_SOF_EN] = (evt_sq_head[STX_KIND_LSB+:2] == KIND_ORDER);
+    evt_cap_rec[RC_PRICE_LSB+:32] = evt_sq_head[STX_PRICE_LSB+:32];
+    evt_cap_rec[RC_QTY_LSB+:32] = evt_sq_head[STX_QTY_LSB+:32];
+
+    evt_capture = evt_sq_write || evt_take_ok;
+    evt_cap_session = evt_sq_write;
+    if (evt_sq_write) begin
+      evt_cap_ring = S[RING_IDX_W-1:0] + {{(RING_IDX_W - SESS_IDX_W) {1'b0}}, evt_sq_session};
+    end else begin
+      evt_cap_ring = {{(RING_IDX_W - STRAT_IDX_W) {1'b0}}, evt_take_strat};
+      evt_cap_rec  = evt_strat_rec;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_sq_ptr_q <= {PORT_IDX_W{1'b0}};
+      evt_st_ptr_q <= {STRAT_IDX_W{1'b0}};
+    end else begin
+      if (evt_sq_any) begin
+        evt_sq_ptr_q <= evt_sq_pick + 1'b1;
+      end
+      if (evt_take) begin
+        evt_st_ptr_q <= evt_take_strat + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Session hold
+  // ==========================================================================
+  reg [K*4-1:0] evt_pend_q;
+
+  generate
+    for (g = 0; g < K; g = g + 1) begin : g_hold
+      localparam integer PORT = g / SESS_PER_PORT;
+      reg [3:0] arrive;
+      wire leave = evt_sq_any && (evt_sq_session == g);
+      wire [3:0] pend = evt_pend_q[g*4+:4];
+      wire [17:0] need = {2'd0, evt_used[(S+g)*16+:16]} + {14'd0, pend} + SESS_MARGIN;
+      wire ring_hold = ring_enable_i[S+g] && (ring_error_i[S+g] || (need > {1'b0, evt_size[(S+g)*17+:17]}));
+      wire queue_hold = ({1'b0, evt_sq_level[PORT*3+:3]} + SESS_MARGIN) > SESS_QUEUE;
+
+      always @* begin
+        arrive = 4'd0;
+        for (i = 0; i < OP; i = i + 1) begin
+          if (stx_valid_i[FP+i] && stx_i[(FP+i)*STX_W+STX_SESSION_LSB+:SESS_IDX_W] == g) begin
+            arrive = arrive + 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          evt_pend_q[g*4+:4] <= 4'd0;
+          sess_hold_o[g]     <= 1'b0;
+        end else begin
+          evt_pend_q[g*4+:4] <= pend + arrive - {3'd0, leave};
+          sess_hold_o[g]     <= ring_hold || queue_hold;
+        end
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Entries: record, address and stamps of each burst in flight
+  // ==========================================================================
+  reg [OUTSTANDING*RC_W-1:0] ent_rec_q;
+  reg [OUTSTANDING*RING_IDX_W-1:0] ent_ring_q;
+  reg [OUTSTANDING-1:0] ent_session_q;
+  reg [OUTSTANDING-1:0] ent_phase_q;
+  reg [OUTSTANDING*16-1:0] ent_slot_q;
+  reg [OUTSTANDING*64-1:0] ent_addr_q;
+  reg [OUTSTANDING*64-1:0] ent_rx_ns_q;
+  reg [OUTSTANDING*64-1:0] ent_tx_ns_q;
+  reg [OUTSTANDING-1:0] ent_ready_q;
+
+  wire [ENT_IDX_W-1:0] ent_cap_idx = evt_cap_ptr_q[ENT_IDX_W-1:0];
+  wire [16:0] evt_cap_alloc = evt_alloc_q[evt_cap_ring*17+:17];
+  wire [4:0] evt_cap_log2 = ring_log2_i[evt_cap_ring*5+:5];
+  wire [15:0] evt_cap_mask = evt_size[evt_cap_ring*17+:16] - 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_cap_ptr_q <= {PTR_W{1'b0}};
+      evt_alloc_q   <= {(RINGS * 17) {1'b0}};
+    end else if (evt_capture) begin
+      evt_cap_ptr_q <= evt_cap_ptr_q + 1'b1;
+      evt_alloc_q[evt_cap_ring*17+:17] <= evt_cap_alloc + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (evt_capture) begin
+      ent_rec_q[ent_cap_idx*RC_W+:RC_W] <= evt_cap_rec;
+      ent_ring_q[ent_cap_idx*RING_IDX_W+:RING_IDX_W] <= evt_cap_ring;
+      ent_session_q[ent_cap_idx] <= evt_cap_session;
+      ent_phase_q[ent_cap_idx] <= !evt_cap_alloc[evt_cap_log2];
+      ent_slot_q[ent_cap_idx*16+:16] <= evt_cap_alloc[15:0] & evt_cap_mask;
+    end
+  end
+
+  // capture to completion, one step a cycle
+  reg [DONE_LAT-1:0] pipe_valid_q;
+  reg [DONE_LAT*ENT_IDX_W-1:0] pipe_idx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid_q <= {DONE_LAT{1'b0}};
+      pipe_idx_q   <= {(DONE_LAT * ENT_IDX_W) {1'b0}};
+    end else begin
+      pipe_valid_q <= {pipe_valid_q[DONE_LAT-2:0], evt_capture};
+      pipe_idx_q   <= {pipe_idx_q[(DONE_LAT-1)*ENT_IDX_W-1:0], ent_cap_idx};
+    end
+  end
+
+  // stamps, read from the entry in the cycle after capture
+  wire [ENT_IDX_W-1:0] pipe_idx_s1 = pipe_idx_q[0+:ENT_IDX_W];
+  wire [RC_W-1:0] pipe_rec_s1 = ent_rec_q[pipe_idx_s1*RC_W+:RC_W];
+  wire [63:0] pipe_rx_ns;
+  wire [63:0] pipe_tx_ns;
+
+  ut_host_evt_stamp u_rx_stamp (
+      .clk     (clk),
+      .enable_i(pipe_rec_s1[RC_SOF_EN]),
+      .stamp_i (pipe_rec_s1[RC_SOF_LSB+:16]),
+      .cycle_i (time_stamp_i),
+      .now_i   (time_now_i),
+      .incr_i  (time_incr_i),
+      .ns_o    (pipe_rx_ns)
+  );
+
+  ut_host_evt_stamp u_tx_stamp (
+      .clk     (clk),
+      .enable_i(pipe_rec_s1[RC_TXC_EN]),
+      .stamp_i (pipe_rec_s1[RC_TXC_LSB+:16]),
+      .cycle_i (time_stamp_i),
+      .now_i   (time_now_i),
+      .incr_i  (time_incr_i),
+      .ns_o    (pipe_tx_ns)
+  );
+
+  // address, low half then high half
+  wire [RING_IDX_W-1:0] pipe_ring_s1 = ent_ring_q[pipe_idx_s1*RING_IDX_W+:RING_IDX_W];
+  wire [63:0] pipe_base_s1 = ring_base_i[pipe_ring_s1*64+:64];
+  reg [32:0] pipe_addr_lo_s2;
+  reg [31:0] pipe_base_hi_s2;
+  reg [31:0] pipe_addr_lo_s3;
+  reg [31:0] pipe_addr_hi_s3;
+
+  always @(posedge clk) begin
+    pipe_addr_lo_s2 <= {1'b0, pipe_base_s1[31:0]} + {11'd0, ent_slot_q[pipe_idx_s1*16+:16], 6'd0};
+    pipe_base_hi_s2 <= pipe_base_s1[63:32];
+    pipe_addr_lo_s3 <= pipe_addr_lo_s2[31:0];
+    pipe_addr_hi_s3 <= pipe_base_hi_s2 + {31'd0, pipe_addr_lo_s2[32]};
+  end
+
+  wire [ENT_IDX_W-1:0] pipe_done_idx = pipe_idx_q[(DONE_LAT-1)*ENT_IDX_W+:ENT_IDX_W];
+  wire pipe_done = pipe_valid_q[DONE_LAT-1];
+
+  // the address waits in the entry's own register until the stamps arrive
+  always @(posedge clk) begin
+    if (pipe_valid_q[2]) begin
+      ent_addr_q[pipe_idx_q[2*ENT_IDX_W+:ENT_IDX_W]*64+:64] <= {pipe_addr_hi_s3, pipe_addr_lo_s3};
+    end
+    if (pipe_done) begin
+      ent_rx_ns_q[pipe_done_idx*64+:64] <= pipe_rx_ns;
+      ent_tx_ns_q[pipe_done_idx*64+:64] <= pipe_tx_ns;
+    end
+  end
+
+  // ==========================================================================
+  // AXI4 write address, data and response
+  // ==========================================================================
+  reg  [    PTR_W-1:0] evt_aw_ptr_q;
+  reg  [    PTR_W-1:0] evt_w_ptr_q;
+  reg  [          1:0] evt_beat_q;
+  wire [ENT_IDX_W-1:0] evt_aw_idx = evt_aw_ptr_q[ENT_IDX_W-1:0];
+  wire [ENT_IDX_W-1:0] evt_w_idx = evt_w_ptr_q[ENT_IDX_W-1:0];
+  wire [ENT_IDX_W-1:0] evt_b_idx = evt_b_ptr_q[ENT_IDX_W-1:0];
+  wire                 evt_aw_fire = m_axi_awvalid && m_axi_awready;
+  wire                 evt_w_fire = m_axi_wvalid && m_axi_wready;
+  wire                 evt_b_fire = m_axi_bvalid && m_axi_bready;
+
+  assign m_axi_awvalid = (evt_aw_ptr_q != evt_cap_ptr_q) && ent_ready_q[evt_aw_idx];
+  assign m_axi_awid    = AXI_ID;
+  assign m_axi_awaddr  = ent_addr_q[evt_aw_idx*64+:64];
+  assign m_axi_awlen   = AXI_LEN;
+  assign m_axi_awsize  = AXI_SIZE;
+  assign m_axi_awburst = AXI_INCR;
+  assign m_axi_wvalid  = (evt_w_ptr_q != evt_aw_ptr_q);
+  assign m_axi_wstrb   = 16'hFFFF;
+  assign m_axi_wlast   = (evt_beat_q == 2'd3);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_aw_ptr_q <= {PTR_W{1'b0}};
+      evt_w_ptr_q  <= {PTR_W{1'b0}};
+      evt_b_ptr_q  <= {PTR_W{1'b0}};
+      evt_beat_q   <= 2'd0;
+      ent_ready_q  <= {OUTSTANDING{1'b0}};
+      m_axi_bready <= 1'b0;
+    end else begin
+      m_axi_bready <= 1'b1;
+      if (evt_aw_fire) begin
+        evt_aw_ptr_q <= evt_aw_ptr_q + 1'b1;
+      end
+      if (evt_w_fire) begin
+        evt_beat_q <= evt_beat_q + 1'b1;
+        if (m_axi_wlast) begin
+          evt_w_ptr_q <= evt_w_ptr_q + 1'b1;
+        end
+      end
+      if (evt_b_fire) begin
+        evt_b_ptr_q <= evt_b_ptr_q + 1'b1;
+        ent_ready_q[evt_b_idx] <= 1'b0;
+      end
+      if (pipe_done) begin
+        ent_ready_q[pipe_done_idx] <= 1'b1;
+      end
+    end
+  end
+
+  // retire in order, with the ring of the oldest burst
+  wire [RING_IDX_W-1:0] evt_b_ring = ent_ring_q[evt_b_idx*RING_IDX_W+:RING_IDX_W];
+  wire evt_b_error = (m_axi_bresp != RESP_OKAY);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_retire_o  <= {RINGS{1'b0}};
+      ring_error_o   <= {RINGS{1'b0}};
+      evt_error_drop <= {S{1'b0}};
+    end else begin
+      ring_retire_o  <= {RINGS{1'b0}};
+      ring_error_o   <= {RINGS{1'b0}};
+      evt_error_drop <= {S{1'b0}};
+      if (evt_b_fire) begin
+        ring_retire_o[evt_b_ring] <= 1'b1;
+        ring_error_o[evt_b_ring]  <= evt_b_error;
+        if (evt_b_ring < S) begin
+          evt_error_drop[evt_b_ring[STRAT_IDX_W-1:0]] <= evt_b_error;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Record layout
+  // ==========================================================================
+  wire [RC_W-1:0] evt_w_rec = ent_rec_q[evt_w_idx*RC_W+:RC_W];
+  wire evt_w_phase = ent_phase_q[evt_w_idx];
+  wire [63:0] evt_w_rx = ent_rx_ns_q[evt_w_idx*64+:64];
+  wire [63:0] evt_w_tx = ent_tx_ns_q[evt_w_idx*64+:64];
+  reg [511:0] evt_w_record;
+
+  always @* begin
+    evt_w_record = 512'd0;
+    if (ent_session_q[evt_w_idx]) begin
+      evt_w_record[0] = evt_w_phase;
+      evt_w_record[5:4] = evt_w_rec[RC_FKIND_LSB+:2];
+      evt_w_record[8] = evt_w_rec[RC_ABORT];
+      evt_w_record[15:12] = evt_w_rec[RC_STRAT_LSB+:4];
+      evt_w_record[31:16] = evt_w_rec[RC_LEN_LSB+:16];
+      evt_w_record[63:32] = evt_w_rec[RC_TCPSEQ_LSB+:32];
+      evt_w_record[95:64] = evt_w_rec[RC_CLORD_LSB+:32];
+      evt_w_record[99:96] = evt_w_rec[RC_SESSION_LSB+:4];
+      evt_w_record[191:128] = evt_w_tx;
+      evt_w_record[255:192] = evt_w_rx;
+      evt_w_record[287:256] = evt_w_rec[RC_PRICE_LSB+:32];
+      evt_w_record[319:288] = evt_w_rec[RC_QTY_LSB+:32];
+    end else begin
+      evt_w_record[0] = evt_w_phase;
+      evt_w_record[7:4] = evt_w_rec[RC_KIND_LSB+:4];
+      evt_w_record[11:8] = evt_w_rec[RC_REASON_LSB+:4];
+      evt_w_record[15:12] = evt_w_rec[RC_STRAT_LSB+:4];
+      evt_w_record[31:16] = evt_w_rec[RC_COUNT_LSB+:16];
+      evt_w_record[63:32] = evt_w_rec[RC_FIRST_LSB+:32];
+      evt_w_record[95:64] = evt_w_rec[RC_LAST_LSB+:32];
+      evt_w_record[99:96] = evt_w_rec[RC_SESSION_LSB+:4];
+      evt_w_record[104] = evt_w_rec[RC_FEED];
+      evt_w_record[105] = evt_w_rec[RC_LINE];
+      evt_w_record[191:128] = evt_w_rx;
+      evt_w_record[255:192] = evt_w_tx;
+      evt_w_record[287:256] = evt_w_rec[RC_PRICE_LSB+:32];
+      evt_w_record[319:288] = evt_w_rec[RC_QTY_LSB+:32];
+      evt_w_record[351:320] = evt_w_rec[RC_CLORD_LSB+:32];
+      evt_w_record[383:352] = evt_w_rec[RC_TCPSEQ_LSB+:32];
+    end
+  end
+
+  assign m_axi_wdata = evt_w_record[evt_beat_q*128+:128];
+
+endmodule

@@ -1,0 +1,505 @@
+// ============================================================================
+// ut_host_evt_stage.v : per-strategy event staging and reject coalescing
+// ============================================================================
+
+module ut_host_evt_stage (
+    clk,
+    rst_n,
+    risk_rj_valid_i,
+    risk_rj_i,
+    sched_rj_valid_i,
+    sched_rj_i,
+    stx_valid_i,
+    stx_i,
+    lf_valid_i,
+    lf_i,
+    feed_ev_valid_i,
+    feed_ev_i,
+    ring_ok_i,
+    error_drop_i,
+    take_i,
+    take_strat_i,
+    cand_valid_o,
+    take_ok_o,
+    rec_o,
+    drop_o
+);
+
+  `include "ut_build.vh"
+  `include "ut_defs.vh"
+
+  // ==========================================================================
+  // Record held between staging and the event master
+  // ==========================================================================
+  localparam RC_KIND_LSB = 0;
+  localparam RC_REASON_LSB = 4;
+  localparam RC_STRAT_LSB = 8;
+  localparam RC_COUNT_LSB = 12;
+  localparam RC_FIRST_LSB = 28;
+  localparam RC_LAST_LSB = 60;
+  localparam RC_SESSION_LSB = 92;
+  localparam RC_FEED = 96;
+  localparam RC_LINE = 97;
+  localparam RC_SOF_LSB = 98;
+  localparam RC_SOF_EN = 114;
+  localparam RC_TXC_LSB = 115;
+  localparam RC_TXC_EN = 131;
+  localparam RC_PRICE_LSB = 132;
+  localparam RC_QTY_LSB = 164;
+  localparam RC_CLORD_LSB = 196;
+  localparam RC_TCPSEQ_LSB = 228;
+  localparam RC_LEN_LSB = 260;
+  localparam RC_ABORT = 276;
+  localparam RC_FKIND_LSB = 277;
+  localparam RC_W = 279;
+
+  // ==========================================================================
+  // Sources
+  // ==========================================================================
+  localparam S = UT_STRATS;
+  localparam F = UT_FEEDS;
+  localparam OP = UT_ORDER_PORTS;
+  localparam FP = UT_FEED_PORTS;
+  localparam REASONS = 10;
+  localparam FEED_KINDS = 3;
+  localparam FEED_SLOTS = F * FEED_KINDS;
+  localparam SRC_LF = FEED_SLOTS;
+  localparam SRC_STX = SRC_LF + OP;
+  localparam SRC_REASON = SRC_STX + OP;
+  localparam SOURCES = SRC_REASON + REASONS;
+  localparam SRC_W = $clog2(SOURCES);
+  localparam STRAT_IDX_W = $clog2(S);
+  localparam DROP_W = 5;
+  localparam [15:0] COUNT_MAX = 16'hFFFF;
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  input wire clk;
+  input wire rst_n;
+
+  input wire [S-1:0] risk_rj_valid_i;
+  input wire [S*RJ_W-1:0] risk_rj_i;
+  input wire [S-1:0] sched_rj_valid_i;
+  input wire [S*RJ_W-1:0] sched_rj_i;
+  // Feed ports carry no session frames, so only order-port bits are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [UT_PORTS-1:0] stx_valid_i;
+  input wire [UT_PORTS*STX_W-1:0] stx_i;
+  input wire [UT_PORTS-1:0] lf_valid_i;
+  input wire [UT_PORTS*EV_W-1:0] lf_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [F-1:0] feed_ev_valid_i;
+  input wire [F*EV_W-1:0] feed_ev_i;
+  input wire [S-1:0] ring_ok_i;
+  input wire [S-1:0] error_drop_i;
+  input wire take_i;
+  input wire [STRAT_IDX_W-1:0] take_strat_i;
+  output reg [S-1:0] cand_valid_o;
+  output wire take_ok_o;
+  output reg [RC_W-1:0] rec_o;
+  output reg [S*DROP_W-1:0] drop_o;
+
+  integer i;
+  integer j;
+  genvar s;
+  genvar r;
+  genvar k;
+
+  // ==========================================================================
+  // Candidate selection
+  // ==========================================================================
+  reg [S*SRC_W-1:0] stg_src_q;
+  wire [S*SOURCES-1:0] stg_live;
+  wire [S-1:0] stg_act;
+  wire [S-1:0] stg_local_drop;
+  reg [SRC_W-1:0] stg_take_src;
+  wire [31:0] stg_take_index = {{(32 - SRC_W) {1'b0}}, stg_take_src};
+
+  // A candidate is one cycle old, so it is checked against the live sources
+  // before it is taken or dropped.
+  generate
+    for (s = 0; s < S; s = s + 1) begin : g_act
+      wire [SRC_W-1:0] src = stg_src_q[s*SRC_W+:SRC_W];
+      wire still = stg_live[s*SOURCES+src];
+      assign stg_local_drop[s] = cand_valid_o[s] && !ring_ok_i[s] && still;
+      assign stg_act[s] = stg_local_drop[s] || (take_i && take_strat_i == s && still);
+    end
+  endgenerate
+
+  always @* begin
+    stg_take_src = stg_src_q[take_strat_i*SRC_W+:SRC_W];
+  end
+
+  assign take_ok_o = take_i && stg_live[take_strat_i*SOURCES+stg_take_src];
+
+  // lowest live source of each strategy
+  reg [S*SRC_W-1:0] stg_src_d;
+  reg [S-1:0] stg_any_d;
+
+  always @* begin
+    stg_src_d = {(S * SRC_W) {1'b0}};
+    stg_any_d = {S{1'b0}};
+    for (i = 0; i < S; i = i + 1) begin
+      for (j = SOURCES - 1; j >= 0; j = j - 1) begin
+        if (stg_live[i*SOURCES+j]) begin
+          stg_src_d[i*SRC_W+:SRC_W] = j[SRC_W-1:0];
+          stg_any_d[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stg_src_q    <= {(S * SRC_W) {1'b0}};
+      cand_valid_o <= {S{1'b0}};
+    end else begin
+      stg_src_q    <= stg_src_d;
+      cand_valid_o <= stg_any_d & ~stg_act;
+    end
+  end
+
+  // clear strobes, one per strategy and source
+  wire [S*SOURCES-1:0] stg_clear;
+
+  generate
+    for (s = 0; s < S; s = s + 1) begin : g_clear
+      for (k = 0; k < SOURCES; k = k + 1) begin : g_src
+        assign stg_clear[s*SOURCES+k] = stg_act[s] && (stg_src_q[s*SRC_W+:SRC_W] == k);
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Feed event slots
+  // ==========================================================================
+  reg [FEED_SLOTS*EV_W-1:0] stg_feed_q;
+  reg [FEED_SLOTS*S-1:0] stg_feed_pend_q;
+  reg [FEED_SLOTS*S-1:0] stg_feed_drop;
+
+  // gap, stale and dead slot of an event type, or none
+  function automatic [1:0] feed_kind;
+    input [3:0] ev_type;
+    begin
+      case (ev_type)
+        EV_GAP:   feed_kind = 2'd0;
+        EV_STALE: feed_kind = 2'd1;
+        EV_DEAD:  feed_kind = 2'd2;
+        default:  feed_kind = 2'd3;
+      endcase
+    end
+  endfunction
+
+  generate
+    for (k = 0; k < FEED_SLOTS; k = k + 1) begin : g_feed
+      localparam integer FEED = k / FEED_KINDS;
+      localparam integer KIND = k % FEED_KINDS;
+
+      wire arrive = feed_ev_valid_i[FEED] && (feed_kind(
+          feed_ev_i[FEED*EV_W+EV_TYPE_LSB+:4]
+      ) == KIND[1:0]);
+      reg [S-1:0] clear;
+
+      always @* begin
+        for (i = 0; i < S; i = i + 1) begin
+          clear[i] = stg_clear[i*SOURCES+k];
+        end
+      end
+
+      always @* begin
+        stg_feed_drop[k*S+:S] = arrive ? (stg_feed_pend_q[k*S+:S] & ~clear) : {S{1'b0}};
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          stg_feed_q[k*EV_W+:EV_W] <= {EV_W{1'b0}};
+          stg_feed_pend_q[k*S+:S]  <= {S{1'b0}};
+        end else if (arrive) begin
+          stg_feed_q[k*EV_W+:EV_W] <= feed_ev_i[FEED*EV_W+:EV_W];
+          stg_feed_pend_q[k*S+:S]  <= {S{1'b1}};
+        end else begin
+          stg_feed_pend_q[k*S+:S] <= stg_feed_pend_q[k*S+:S] & ~clear;
+        end
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Late-fail and transmit slots, one of each per order port
+  // ==========================================================================
+  reg [OP*EV_W-1:0] stg_lf_q;
+  reg [OP-1:0] stg_lf_valid_q;
+  reg [OP*STX_W-1:0] stg_stx_q;
+  reg [OP-1:0] stg_stx_valid_q;
+  reg [OP*S-1:0] stg_lf_drop;
+  reg [OP*S-1:0] stg_stx_drop;
+
+  generate
+    for (k = 0; k < OP; k = k + 1) begin : g_port
+      wire lf_arrive = lf_valid_i[FP+k];
+      wire stx_arrive = stx_valid_i[FP+k] && (stx_i[(FP+k)*STX_W+STX_KIND_LSB+:2] == KIND_ORDER);
+      wire [STRAT_W-1:0] lf_owner = stg_lf_q[k*EV_W+EV_STRAT_LSB+:STRAT_W];
+      wire [STRAT_W-1:0] stx_owner = stg_stx_q[k*STX_W+STX_STRAT_LSB+:STRAT_W];
+      wire lf_clear = stg_clear[lf_owner[STRAT_IDX_W-1:0]*SOURCES+SRC_LF+k];
+      wire stx_clear = stg_clear[stx_owner[STRAT_IDX_W-1:0]*SOURCES+SRC_STX+k];
+
+      // an unread record of the same port is lost to its own strategy
+      always @* begin
+        for (i = 0; i < S; i = i + 1) begin
+          stg_lf_drop[k*S+i]  = lf_arrive && stg_lf_valid_q[k] && !lf_clear && (lf_owner == i[STRAT_W-1:0]);
+          stg_stx_drop[k*S+i] = stx_arrive && stg_stx_valid_q[k] && !stx_clear && (stx_owner == i[STRAT_W-1:0]);
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          stg_lf_q[k*EV_W+:EV_W]    <= {EV_W{1'b0}};
+          stg_lf_valid_q[k]         <= 1'b0;
+          stg_stx_q[k*STX_W+:STX_W] <= {STX_W{1'b0}};
+          stg_stx_valid_q[k]        <= 1'b0;
+        end else begin
+          if (lf_arrive) begin
+            stg_lf_q[k*EV_W+:EV_W] <= lf_i[(FP+k)*EV_W+:EV_W];
+            stg_lf_valid_q[k]      <= 1'b1;
+          end else if (lf_clear) begin
+            stg_lf_valid_q[k] <= 1'b0;
+          end
+          if (stx_arrive) begin
+            stg_stx_q[k*STX_W+:STX_W] <= stx_i[(FP+k)*STX_W+:STX_W];
+            stg_stx_valid_q[k]        <= 1'b1;
+          end else if (stx_clear) begin
+            stg_stx_valid_q[k] <= 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Reject coalescing, one slot per strategy and reason
+  // ==========================================================================
+  localparam CO_COUNT_LSB = 0;
+  localparam CO_FIRST_LSB = 16;
+  localparam CO_LAST_LSB = 48;
+  localparam CO_SOF_LSB = 80;
+  localparam CO_PRICE_LSB = 96;
+  localparam CO_QTY_LSB = 128;
+  localparam CO_W = 160;
+
+  wire [S*REASONS*CO_W-1:0] stg_co_q;
+  wire [S*REASONS-1:0] stg_co_valid_q;
+  reg [S*2-1:0] stg_co_drop;
+
+  generate
+    for (s = 0; s < S; s = s + 1) begin : g_co_strat
+      // The strategy field repeats the vector position and is not read.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [RJ_W-1:0] risk = risk_rj_i[s*RJ_W+:RJ_W];
+      wire [RJ_W-1:0] sched = sched_rj_i[s*RJ_W+:RJ_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [REASONS-1:0] overflow;
+
+      for (r = 0; r < REASONS; r = r + 1) begin : g_reason
+        localparam integer SLOT = s * REASONS + r;
+        localparam [3:0] REASON = r + 1;
+
+        reg valid_q;
+        reg [15:0] count_q;
+        reg [31:0] first_q;
+        reg [31:0] last_q;
+        reg [15:0] sof_q;
+        reg [31:0] price_q;
+        reg [31:0] qty_q;
+
+        wire risk_hit = risk_rj_valid_i[s] && (risk[RJ_REASON_LSB+:4] == REASON);
+        wire sched_hit = sched_rj_valid_i[s] && (sched[RJ_REASON_LSB+:4] == REASON);
+        wire keep = valid_q && !stg_clear[s*SOURCES+SRC_REASON+r];
+        wire [1:0] adds = {1'b0, risk_hit} + {1'b0, sched_hit};
+
+        // Rejects that would carry the count past 16 bits are dropped and
+        // counted, so the slot never wraps.
+        assign overflow[r] = keep && (count_q > COUNT_MAX - {14'd0, adds});
+
+        wire take_risk = risk_hit && !overflow[r];
+        wire take_sched = sched_hit && !overflow[r];
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            valid_q <= 1'b0;
+            count_q <= 16'd0;
+          end else begin
+            valid_q <= keep || take_risk || take_sched;
+            count_q <= (keep ? count_q : 16'd0) + {15'd0, take_risk} + {15'd0, take_sched};
+          end
+        end
+
+        // the first reject of a new record sets its stamp, price and quantity
+        always @(posedge clk) begin
+          if (!keep && take_risk) begin
+            first_q <= risk[RJ_SEQ_LSB+:32];
+            sof_q   <= risk[RJ_SOF_LSB+:16];
+            price_q <= risk[RJ_PRICE_LSB+:32];
+            qty_q   <= risk[RJ_QTY_LSB+:32];
+          end else if (!keep && take_sched) begin
+            first_q <= sched[RJ_SEQ_LSB+:32];
+            sof_q   <= sched[RJ_SOF_LSB+:16];
+            price_q <= sched[RJ_PRICE_LSB+:32];
+            qty_q   <= sched[RJ_QTY_LSB+:32];
+          end
+          if (take_sched) begin
+            last_q <= sched[RJ_SEQ_LSB+:32];
+          end else if (take_risk) begin
+            last_q <= risk[RJ_SEQ_LSB+:32];
+          end
+        end
+
+        assign stg_co_valid_q[SLOT] = valid_q;
+        assign stg_co_q[SLOT*CO_W+:CO_W] = {qty_q, price_q, sof_q, last_q, first_q, count_q};
+      end
+
+      // one reason per source in a cycle, so two drops at most
+      always @* begin
+        stg_co_drop[s*2+:2] = 2'b00;
+        for (i = 0; i < REASONS; i = i + 1) begin
+          if (overflow[i] && risk_rj_valid_i[s] && {28'd0, risk[RJ_REASON_LSB+:4]} == i + 1) begin
+            stg_co_drop[s*2] = 1'b1;
+          end
+          if (overflow[i] && sched_rj_valid_i[s] && {28'd0, sched[RJ_REASON_LSB+:4]} == i + 1) begin
+            stg_co_drop[s*2+1] = 1'b1;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Live sources per strategy
+  // ==========================================================================
+  generate
+    for (s = 0; s < S; s = s + 1) begin : g_live
+      for (k = 0; k < FEED_SLOTS; k = k + 1) begin : g_feed_live
+        assign stg_live[s*SOURCES+k] = stg_feed_pend_q[k*S+s];
+      end
+      for (k = 0; k < OP; k = k + 1) begin : g_port_live
+        assign stg_live[s*SOURCES+SRC_LF+k] = stg_lf_valid_q[k] &&
+            (stg_lf_q[k*EV_W+EV_STRAT_LSB+:STRAT_W] == s);
+        assign stg_live[s*SOURCES+SRC_STX+k] = stg_stx_valid_q[k] &&
+            (stg_stx_q[k*STX_W+STX_STRAT_LSB+:STRAT_W] == s);
+      end
+      for (r = 0; r < REASONS; r = r + 1) begin : g_reason_live
+        assign stg_live[s*SOURCES+SRC_REASON+r] = stg_co_valid_q[s*REASONS+r];
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Dropped records per strategy
+  // ==========================================================================
+  reg [S*DROP_W-1:0] stg_drop_sum;
+
+  always @* begin
+    for (i = 0; i < S; i = i + 1) begin
+      stg_drop_sum[i*DROP_W+:DROP_W] = {{(DROP_W - 1) {1'b0}}, stg_local_drop[i]} +
+          {{(DROP_W - 1) {1'b0}}, error_drop_i[i]} +
+          {{(DROP_W - 1) {1'b0}}, stg_co_drop[i*2]} +
+          {{(DROP_W - 1) {1'b0}}, stg_co_drop[i*2+1]};
+      for (j = 0; j < FEED_SLOTS; j = j + 1) begin
+        stg_drop_sum[i*DROP_W+:DROP_W] = stg_drop_sum[i*DROP_W+:DROP_W] +
+            {{(DROP_W - 1) {1'b0}}, stg_feed_drop[j*S+i]};
+      end
+      for (j = 0; j < OP; j = j + 1) begin
+        stg_drop_sum[i*DROP_W+:DROP_W] = stg_drop_sum[i*DROP_W+:DROP_W] +
+            {{(DROP_W - 1) {1'b0}}, stg_lf_drop[j*S+i]} +
+            {{(DROP_W - 1) {1'b0}}, stg_stx_drop[j*S+i]};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_o <= {(S * DROP_W) {1'b0}};
+    end else begin
+      drop_o <= stg_drop_sum;
+    end
+  end
+
+  // ==========================================================================
+  // Record of the taken candidate
+  // ==========================================================================
+  always @* begin : p_record
+    reg [ EV_W-1:0] ev;
+    reg [STX_W-1:0] stx;
+    reg [ CO_W-1:0] co;
+    rec_o = {RC_W{1'b0}};
+    rec_o[RC_STRAT_LSB+:4] = {{(4 - STRAT_IDX_W) {1'b0}}, take_strat_i};
+    ev = {EV_W{1'b0}};
+    stx = {STX_W{1'b0}};
+    co = {CO_W{1'b0}};
+    for (i = 0; i < FEED_SLOTS; i = i + 1) begin
+      if (stg_take_index == i) begin
+        ev = stg_feed_q[i*EV_W+:EV_W];
+        rec_o[RC_FEED] = (i >= FEED_KINDS);
+      end
+    end
+    for (i = 0; i < OP; i = i + 1) begin
+      if (stg_take_index == SRC_LF + i) begin
+        ev = stg_lf_q[i*EV_W+:EV_W];
+      end
+      if (stg_take_index == SRC_STX + i) begin
+        stx = stg_stx_q[i*STX_W+:STX_W];
+      end
+    end
+    if (stg_take_index >= SRC_REASON) begin
+      co = stg_co_q[({{(32 - STRAT_IDX_W) {1'b0}}, take_strat_i} * REASONS +
+                     stg_take_index - SRC_REASON)*CO_W+:CO_W];
+    end
+
+    if (stg_take_src < SRC_LF) begin
+      // gap, stale or dead, copied for every strategy
+      rec_o[RC_KIND_LSB+:4]   = ev[EV_TYPE_LSB+:4];
+      rec_o[RC_REASON_LSB+:4] = ev[EV_REASON_LSB+:4];
+      rec_o[RC_COUNT_LSB+:16] = ev[EV_COUNT_LSB+:16];
+      rec_o[RC_FIRST_LSB+:32] = ev[EV_SEQ_LSB+:32];
+      rec_o[RC_LAST_LSB+:32]  = ev[EV_AUX_LSB+:32];
+      rec_o[RC_LINE]          = ev[EV_AUX_LSB+32];
+      rec_o[RC_SOF_LSB+:16]   = ev[EV_SOF_LSB+:16];
+      rec_o[RC_SOF_EN]        = 1'b1;
+    end else if (stg_take_src < SRC_STX) begin
+      // late fail, with the session in the reason field
+      rec_o[RC_KIND_LSB+:4]    = ev[EV_TYPE_LSB+:4];
+      rec_o[RC_FIRST_LSB+:32]  = ev[EV_SEQ_LSB+:32];
+      rec_o[RC_SESSION_LSB+:4] = ev[EV_REASON_LSB+:4];
+      rec_o[RC_SOF_LSB+:16]    = ev[EV_SOF_LSB+:16];
+      rec_o[RC_SOF_EN]         = 1'b1;
+      rec_o[RC_TXC_LSB+:16]    = ev[EV_TXC_LSB+:16];
+      rec_o[RC_TXC_EN]         = 1'b1;
+      rec_o[RC_CLORD_LSB+:32]  = ev[EV_AUX_LSB+:32];
+      rec_o[RC_TCPSEQ_LSB+:32] = ev[EV_AUX_LSB+32+:32];
+    end else if (stg_take_src < SRC_REASON) begin
+      // sent or aborted order
+      rec_o[RC_KIND_LSB+:4]    = stx[STX_ABORT] ? EV_ABORT : EV_SENT;
+      rec_o[RC_SESSION_LSB+:4] = stx[STX_SESSION_LSB+:4];
+      rec_o[RC_SOF_LSB+:16]    = stx[STX_SOF_LSB+:16];
+      rec_o[RC_SOF_EN]         = 1'b1;
+      rec_o[RC_TXC_LSB+:16]    = stx[STX_TXC_LSB+:16];
+      rec_o[RC_TXC_EN]         = 1'b1;
+      rec_o[RC_PRICE_LSB+:32]  = stx[STX_PRICE_LSB+:32];
+      rec_o[RC_QTY_LSB+:32]    = stx[STX_QTY_LSB+:32];
+      rec_o[RC_CLORD_LSB+:32]  = stx[STX_CLORD_LSB+:32];
+      rec_o[RC_TCPSEQ_LSB+:32] = stx[STX_SEQ_LSB+:32];
+    end else begin
+      // coalesced rejects of one reason
+      rec_o[RC_KIND_LSB+:4]   = EV_REJECT;
+      rec_o[RC_REASON_LSB+:4] = stg_take_src[3:0] - SRC_REASON[3:0] + 4'd1;
+      rec_o[RC_COUNT_LSB+:16] = co[CO_COUNT_LSB+:16];
+      rec_o[RC_FIRST_LSB+:32] = co[CO_FIRST_LSB+:32];
+      rec_o[RC_LAST_LSB+:32]  = co[CO_LAST_LSB+:32];
+      rec_o[RC_SOF_LSB+:16]   = co[CO_SOF_LSB+:16];
+      rec_o[RC_SOF_EN]        = 1'b1;
+      rec_o[RC_PRICE_LSB+:32] = co[CO_PRICE_LSB+:32];
+      rec_o[RC_QTY_LSB+:32]   = co[CO_QTY_LSB+:32];
+    end
+  end
+
+endmodule
