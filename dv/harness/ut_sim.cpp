@@ -36,12 +36,17 @@ constexpr int kReactionTarget = 16;
 // may reach the scheduler in either order, because the trigger stage that
 // emits them depends on the field that decided.
 constexpr uint64_t kFeedOrderWindow = 3;
+// Cycles from the last FCS byte of a feed frame within which its verdict
+// reaches every order that depends on it, and after which the outcome of
+// an order with a bad verdict is settled.
+constexpr uint64_t kVerdictSlack = 12;
+constexpr uint64_t kOutcomeSettle = 300;
 constexpr uint8_t kAdmin = 0x10;
 
 // feed addressing of std.cfg, which gen:burst16 must match
 constexpr uint32_t kStdGroup = 0xEF010101;
 constexpr uint16_t kStdUdpPort = 30001;
-constexpr int kStdInstruments = 32;
+constexpr int kStdInstruments = 576;
 
 struct Options {
   std::string feed;
@@ -49,7 +54,10 @@ struct Options {
   std::string pcap_out;
   std::string name = "ut_sim";
   uint64_t seed = 1;
+  double drop_a = 0.0;
   double drop_b = 0.0;
+  double bad_a = 0.0;                 // feed frames with a corrupt FCS, per line
+  double bad_b = 0.0;
   double rx_gap_rate = 0.0;
   double tx_gap_rate = 0.0;
   double axi_ready = 0.75;
@@ -125,7 +133,8 @@ class Harness {
   void enqueue_packets(const std::vector<PcapPacket>& packets, const std::string& lines, uint64_t skew,
                        const std::map<int, int>& bad_fcs, const std::map<int, std::vector<int>>& gaps,
                        const std::map<int, int>& errors);
-  void generate_burst16();
+  void generate_burst16(int instruments, int packets, int most, int skew_max);
+  void check_orders_pcap();
   void push_frame(int port, const std::vector<uint8_t>& bytes, uint64_t not_before, bool corrupt, int error_at,
                   const std::vector<int>& gaps, bool ghost = false);
 
@@ -139,7 +148,8 @@ class Harness {
   bool parse_line(const std::string& line);
 
   // checks
-  void match_orders();
+  void match_orders(bool final);
+  void settle_verdicts(bool final);
   void final_reads();
   void close_orders(bool void_them);
   uint64_t first_decide(size_t order);
@@ -176,6 +186,15 @@ class Harness {
   std::vector<SeenFrame> seen_;
   size_t matched_orders_ = 0;
   std::vector<char> order_done_;
+  struct Sent {
+    bool on_wire = false, aborted = false;
+    uint64_t start = 0, end = 0;
+  };
+  std::vector<Sent> sent_;
+  std::vector<int> open_[kOrderPorts];
+  size_t orders_indexed_ = 0;
+  uint64_t horizon_ = 0;
+  size_t seen_tried_ = ~size_t(0), orders_tried_ = 0;
   std::vector<uint64_t> decide_cache_;
   std::vector<uint64_t> port_last_end_;
 
@@ -191,10 +210,58 @@ class Harness {
   int expect_resp_ = 0;
   uint32_t expect_data_ = 0, expect_mask_ = 0;
 
+  // event master slave side: host memory with the rings
+  struct Burst {
+    int id = 0;
+    uint64_t addr = 0;
+    int len = 0, size = 0, burst = 0;
+  };
+  struct Response {
+    uint64_t ready = 0;
+    int id = 0, resp = 0;
+  };
+  struct Record {
+    uint64_t cycle = 0;
+    std::array<uint8_t, 64> bytes{};
+    uint32_t word(int i) const {
+      return uint32_t(bytes[4 * i]) | uint32_t(bytes[4 * i + 1]) << 8 | uint32_t(bytes[4 * i + 2]) << 16 |
+             uint32_t(bytes[4 * i + 3]) << 24;
+    }
+  };
+  struct RingSeen {
+    uint64_t head = 0;                // records written so far
+    bool was_full = false;
+    std::vector<Record> records;
+  };
+  struct SessionFrame {
+    int strat = 0;
+    uint32_t seq = 0, clord = 0, length = 0, price = 0, qty = 0;
+    bool aborted = false;
+  };
+  void axi_drive();
+  void axi_sample();
+  void ring_record(uint64_t addr, const Record& record);
+  void check_rings();
+  std::deque<Burst> aw_waiting_;
+  std::deque<Record> w_done_;
+  std::vector<uint8_t> w_data_;
+  int w_beats_ = 0;
+  std::deque<Response> b_queue_;
+  int bursts_open_ = 0;
+  std::map<int, RingSeen> strat_seen_, session_seen_;
+  std::vector<SessionFrame> session_frames_[kSessions];
+  std::vector<std::vector<int>> strat_sent_;    // per strategy, sent orders in order
+  uint64_t records_ = 0;
+
   std::vector<std::string> failures_;
+  std::string orders_pcap_;
+  uint64_t generated_[kFeeds] = {};
+  uint32_t gen_seq_ = 0;
+  bool lost_on_both_ = false;
   int reaction_max_ = 0;
   int reaction_all_max_ = 0;
   uint64_t orders_sent_ = 0, orders_queue_rejected_ = 0, orders_aborted_ = 0, orders_void_ = 0;
+  uint64_t orders_bad_dropped_ = 0, orders_late_failed_ = 0, orders_killed_ = 0;
   PcapWriter pcap_out_;
 };
 
@@ -209,7 +276,10 @@ Harness::Harness(const Options& options) : opt_(options), rng_(options.seed) {
     tx_[p].setup(rng_, opt_.tx_gap_rate);
   }
   port_last_end_.assign(kPorts, 0);
-  if (!opt_.pcap_out.empty() && !pcap_out_.open(opt_.pcap_out)) fail("cannot write " + opt_.pcap_out);
+  if (!opt_.pcap_out.empty()) {
+    if (!pcap_out_.open(opt_.pcap_out)) fail("cannot write " + opt_.pcap_out);
+    orders_pcap_ = opt_.pcap_out;
+  }
 }
 
 // With --rx-aligned every receive port has the same gap phase, so frames
@@ -266,12 +336,7 @@ void Harness::drive_inputs() {
   top_->s_axil_rready = axil_pins_.rready;
 
   // event master slave side and host streams, with backpressure
-  std::uniform_real_distribution<double> chance(0.0, 1.0);
-  top_->m_axi_awready = chance(rng_) < opt_.axi_ready;
-  top_->m_axi_wready = chance(rng_) < opt_.axi_ready;
-  top_->m_axi_bvalid = 0;
-  top_->m_axi_bid = 0;
-  top_->m_axi_bresp = 0;
+  axi_drive();
   top_->m_axis_tready = (rng_() & 1);
   top_->s_axis_tvalid = 0;
   top_->s_axis_tdata = 0;
@@ -284,10 +349,8 @@ void Harness::sample_outputs() {
   // outputs mean nothing before the first clock edges of the power-up reset
   if (cycle_ < 2) return;
 
-  // interfaces that must stay idle in this release
-  if (top_->m_axi_awvalid || top_->m_axi_wvalid) fail("event master became active without a test");
-  if (top_->m_axis_tvalid) fail("host receive stream became active without a test");
-  if (top_->s_axis_tready) fail("host transmit stream accepts without a test");
+  // event master, and host streams that must stay idle
+  axi_sample();
 
   if (in_reset_) hold_reset_checks();
 
@@ -378,6 +441,23 @@ void Harness::sample_outputs() {
     model_.rx_frame(frame);
     to_model_.erase(to_model_.begin());
   }
+  uint64_t horizon = cycle_;
+  for (const auto& waiting : to_model_) horizon = std::min(horizon, waiting.first);
+  horizon = std::min(horizon, oldest_open);
+  if (horizon > horizon_) {
+    horizon_ = horizon;
+    model_.advance(horizon_);
+  }
+
+  // orders on the wire are matched once the model has every order decided
+  // before their Start
+  if (!seen_.empty() && (seen_.size() != seen_tried_ || model_.orders.size() != orders_tried_ ||
+                         cycle_ % 64 == 0)) {
+    seen_tried_ = seen_.size();
+    orders_tried_ = model_.orders.size();
+    match_orders(false);
+  }
+  if (cycle_ % 64 == 0) settle_verdicts(false);
 }
 
 void Harness::hold_reset_checks() {
@@ -437,15 +517,27 @@ void Harness::enqueue_packets(const std::vector<PcapPacket>& packets, const std:
     int index = int(i);
     std::vector<int> gap_list = gaps.count(index) ? gaps.at(index) : std::vector<int>();
     int error_at = errors.count(index) ? errors.at(index) : -1;
-    bool corrupt = bad_fcs.count(index) != 0;
+    int corrupt_lines = bad_fcs.count(index) ? bad_fcs.at(index) : 0;
+    std::uniform_real_distribution<double> chance(0.0, 1.0);
+    int lost = 0, carried = 0;
     for (char line : lines) {
       int port = line == 'a' ? 0 : line == 'b' ? 1 : line == 'c' ? 2 : 3;
       if (port >= kFeedPorts) continue;
-      if (port % 2 == 1 && opt_.drop_b > 0.0 &&
-          std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < opt_.drop_b)
+      carried++;
+      double drop = port % 2 ? opt_.drop_b : opt_.drop_a;
+      double bad = port % 2 ? opt_.bad_b : opt_.bad_a;
+      if (drop > 0.0 && chance(rng_) < drop) {
+        if (opt_.verbose) std::printf("packet %zu dropped on port %d\n", i, port);
+        lost++;
         continue;
+      }
+      bool corrupt = ((corrupt_lines >> (port % 2)) & 1) || (bad > 0.0 && chance(rng_) < bad);
+      if (corrupt) lost++;
+      if (corrupt && opt_.verbose)
+        std::printf("frame %zu on port %d gets a corrupt FCS\n", driven_.size(), port);
       push_frame(port, packets[i].data, at + (port % 2 ? skew : 0), corrupt, error_at, gap_list);
     }
+    if (carried > 0 && lost == carried) lost_on_both_ = true;
   }
 }
 
@@ -470,16 +562,18 @@ static std::vector<uint8_t> udp_frame(const std::vector<uint8_t>& payload, uint3
   return frame;
 }
 
-// Back-to-back Layout A packets of 16-byte quotes and trades at line rate
-void Harness::generate_burst16() {
-  uint32_t seq = 0;
-  std::uniform_int_distribution<int> messages(1, 20);
-  std::uniform_int_distribution<int> instrument(0, kStdInstruments - 1);
+// Back-to-back Layout A packets of 16-byte quotes and trades at line rate,
+// from one message a packet up to `most`
+void Harness::generate_burst16(int instruments, int packet_count, int most, int skew_max) {
+  uint32_t seq = gen_seq_;
+  std::uniform_int_distribution<int> messages(1, std::max(1, most));
+  std::uniform_int_distribution<int> instrument(0, instruments - 1);
   std::uniform_int_distribution<int> size(0, 65535);
   std::uniform_int_distribution<int> move(-40, 40);
   std::vector<PcapPacket> packets[kFeeds];
-  for (int n = 0; n < opt_.packets; n++) {
-    int count = messages(rng_);
+  for (int n = 0; n < packet_count; n++) {
+    // a third of the packets hold one message, the highest packet rate
+    int count = (rng_() % 3 == 0) ? 1 : messages(rng_);
     std::vector<uint8_t> payload(16, 0);
     for (int i = 0; i < 4; i++) payload[4 + i] = uint8_t(seq >> (8 * i));
     payload[8] = uint8_t(count);
@@ -517,10 +611,255 @@ void Harness::generate_burst16() {
       packets[f].push_back(packet);
     }
   }
+  for (int f = 0; f < kFeeds; f++) generated_[f] += seq - gen_seq_;
+  gen_seq_ = seq;
 
-  // line B lags line A by a few cycles
-  uint64_t skew = rng_() % 24;
-  for (int f = 0; f < kFeeds; f++) enqueue_packets(packets[f], f == 0 ? "ab" : "cd", skew, {}, {}, {});
+  // line B lags line A, each feed by its own amount
+  for (int f = 0; f < kFeeds; f++) {
+    uint64_t skew = rng_() % uint64_t(skew_max);
+    enqueue_packets(packets[f], f == 0 ? "ab" : "cd", skew, {}, {}, {});
+  }
+}
+
+// Every order frame written to the pcap must pass tshark's IPv4 and TCP
+// checksum checks.
+void Harness::check_orders_pcap() {
+  pcap_out_.close();
+  std::string command = "tshark -r '" + orders_pcap_ +
+                        "' -o ip.check_checksum:TRUE -o tcp.check_checksum:TRUE -T fields "
+                        "-e ip.checksum.status -e tcp.checksum.status 2>/dev/null";
+  FILE* pipe = popen(command.c_str(), "r");
+  if (!pipe) {
+    fail("cannot run tshark");
+    return;
+  }
+  char line[256];
+  uint64_t frames = 0, bad = 0;
+  while (std::fgets(line, sizeof line, pipe)) {
+    frames++;
+    std::string text(line);
+    if (text != "1\t1\n") {
+      if (bad++ < 5) fail("tshark on " + orders_pcap_ + ": " + text.substr(0, text.find('\n')));
+    }
+  }
+  int status = pclose(pipe);
+  if (status != 0) fail("tshark on " + orders_pcap_ + " exited with status " + std::to_string(status));
+  if (frames != orders_sent_)
+    fail("tshark read " + std::to_string(frames) + " frames from " + orders_pcap_ + ", " +
+         std::to_string(orders_sent_) + " orders were sent");
+  std::printf("tshark: %llu order frames, %llu with a bad checksum\n", (unsigned long long)frames,
+              (unsigned long long)bad);
+}
+
+// ----------------------------------------------------------------------------
+// Event master: host memory
+// ----------------------------------------------------------------------------
+// Ready signals are random, and a write response comes 2 to 20 cycles after
+// the burst is complete.
+void Harness::axi_drive() {
+  std::uniform_real_distribution<double> chance(0.0, 1.0);
+  top_->m_axi_awready = chance(rng_) < opt_.axi_ready;
+  top_->m_axi_wready = chance(rng_) < opt_.axi_ready;
+  bool respond = !b_queue_.empty() && b_queue_.front().ready <= cycle_;
+  top_->m_axi_bvalid = respond;
+  top_->m_axi_bid = respond ? b_queue_.front().id : 0;
+  top_->m_axi_bresp = respond ? b_queue_.front().resp : 0;
+}
+
+void Harness::axi_sample() {
+  if (in_reset_) {
+    if (top_->m_axi_awvalid || top_->m_axi_wvalid) fail("event master active during reset");
+    return;
+  }
+  bool any_ring = false;
+  for (int st = 0; st < kStrats; st++) any_ring = any_ring || model_.strat_ring(st).enabled();
+  for (int k = 0; k < kSessions; k++) any_ring = any_ring || model_.session_ring(k).enabled();
+  if ((top_->m_axi_awvalid || top_->m_axi_wvalid) && !any_ring && records_ == 0)
+    fail("event master active with no ring enabled");
+
+  // write response taken
+  if (top_->m_axi_bvalid && top_->m_axi_bready) {
+    b_queue_.pop_front();
+    bursts_open_--;
+  }
+
+  if (top_->m_axi_awvalid && top_->m_axi_awready) {
+    Burst burst;
+    burst.id = top_->m_axi_awid;
+    burst.addr = top_->m_axi_awaddr;
+    burst.len = top_->m_axi_awlen;
+    burst.size = top_->m_axi_awsize;
+    burst.burst = top_->m_axi_awburst;
+    if (burst.len != 3 || burst.size != 4 || burst.burst != 1 || (burst.addr & 0x3F))
+      fail("event burst at " + hex32(uint32_t(burst.addr)) + " with awlen " + std::to_string(burst.len) +
+           ", awsize " + std::to_string(burst.size) + ", awburst " + std::to_string(burst.burst));
+    aw_waiting_.push_back(burst);
+    if (++bursts_open_ > 4) fail("more than four event bursts outstanding");
+  }
+
+  if (top_->m_axi_wvalid && top_->m_axi_wready) {
+    for (int i = 0; i < 4; i++) {
+      uint32_t word = top_->m_axi_wdata[i];
+      for (int b = 0; b < 4; b++) w_data_.push_back(uint8_t(word >> (8 * b)));
+    }
+    if (top_->m_axi_wstrb != 0xFFFF) fail("event write beat with wstrb " + hex32(top_->m_axi_wstrb));
+    w_beats_++;
+    bool last = top_->m_axi_wlast;
+    if (last != (w_beats_ == 4)) fail("event write wlast on beat " + std::to_string(w_beats_));
+    if (last || w_beats_ == 4) {
+      Record record;
+      record.cycle = cycle_;
+      for (size_t i = 0; i < 64 && i < w_data_.size(); i++) record.bytes[i] = w_data_[i];
+      w_done_.push_back(record);
+      w_data_.clear();
+      w_beats_ = 0;
+    }
+  }
+
+  // data may come before its address
+  while (!aw_waiting_.empty() && !w_done_.empty()) {
+    Burst burst = aw_waiting_.front();
+    Record record = w_done_.front();
+    aw_waiting_.pop_front();
+    w_done_.pop_front();
+    b_queue_.push_back({cycle_ + 2 + rng_() % 19, burst.id, kOkay});
+    records_++;
+    ring_record(burst.addr, record);
+  }
+}
+
+// A record must land at the ring's next slot with the phase of its pass.
+void Harness::ring_record(uint64_t addr, const Record& record) {
+  auto place = [&](RingConfig& ring, RingSeen& seen, const std::string& name) {
+    uint64_t records = ring.records();
+    if (!ring.enabled() || records == 0 || addr < ring.base() || addr >= ring.base() + 64 * records) return false;
+    uint64_t slot = (addr - ring.base()) / 64;
+    if (slot != seen.head % records)
+      fail(name + " record at slot " + std::to_string(slot) + ", expected slot " +
+           std::to_string(seen.head % records));
+    int phase = int((seen.head / records) % 2 == 0);
+    if (int(record.bytes[0] & 1) != phase)
+      fail(name + " record " + std::to_string(seen.head) + " with phase " + std::to_string(record.bytes[0] & 1));
+    if (((seen.head - ring.tail) & 0xFFFF) >= records)
+      fail(name + " record written into a full ring (head " + std::to_string(seen.head) + ", tail " +
+           std::to_string(ring.tail) + ")");
+    seen.head++;
+    seen.records.push_back(record);
+    if (((seen.head - ring.tail) & 0xFFFF) >= records) seen.was_full = true;
+    return true;
+  };
+  for (int k = 0; k < kSessions; k++)
+    if (place(model_.session_ring(k), session_seen_[k], "session " + std::to_string(k))) return;
+  for (int st = 0; st < kStrats; st++)
+    if (place(model_.strat_ring(st), strat_seen_[st], "strategy " + std::to_string(st))) return;
+  fail("event record at " + hex32(uint32_t(addr >> 32)) + hex32(uint32_t(addr)).substr(2) + " outside every ring");
+}
+
+// Session rings hold one record per frame sent, in order. Strategy rings hold
+// one sent record per order frame, in order, and reject records whose counts
+// add up to the rejects of each reason.
+void Harness::check_rings() {
+  for (auto& entry : session_seen_) {
+    int k = entry.first;
+    const RingSeen& seen = entry.second;
+    const std::vector<SessionFrame>& frames = session_frames_[k];
+    if (seen.records.size() != frames.size())
+      fail("session " + std::to_string(k) + " ring holds " + std::to_string(seen.records.size()) + " records for " +
+           std::to_string(frames.size()) + " frames");
+    for (size_t i = 0; i < std::min(seen.records.size(), frames.size()); i++) {
+      const Record& r = seen.records[i];
+      const SessionFrame& want = frames[i];
+      uint32_t w0 = r.word(0);
+      bool same = ((w0 >> 4) & 3) == 0 && bool((w0 >> 8) & 1) == want.aborted && int((w0 >> 12) & 0xF) == want.strat &&
+                  (w0 >> 16) == want.length && r.word(1) == want.seq && r.word(2) == want.clord &&
+                  (r.word(3) & 0xF) == uint32_t(k) && r.word(8) == want.price && r.word(9) == want.qty;
+      for (int b = 40; b < 64; b++) same = same && r.bytes[size_t(b)] == 0;
+      if (!same) {
+        char text[200];
+        std::snprintf(text, sizeof text,
+                      "session %d record %zu: word0 %08x seq %08x clord %08x price %08x qty %08x, frame seq %08x "
+                      "clord %08x length %u%s",
+                      k, i, w0, r.word(1), r.word(2), r.word(8), r.word(9), want.seq, want.clord, want.length,
+                      want.aborted ? " aborted" : "");
+        fail(text);
+      }
+    }
+  }
+
+  for (int st = 0; st < kStrats; st++) {
+    RingConfig& ring = model_.strat_ring(st);
+    if (!ring.enabled() && strat_seen_.count(st) == 0) continue;
+    const RingSeen& seen = strat_seen_[st];
+    std::vector<const Record*> sent;
+    uint64_t rejected[16] = {};
+    uint64_t others = 0;
+    for (const Record& r : seen.records) {
+      int kind = int((r.word(0) >> 4) & 0xF);
+      if (int((r.word(0) >> 12) & 0xF) != st && kind <= 3)
+        fail("strategy " + std::to_string(st) + " ring holds a record of strategy " +
+             std::to_string((r.word(0) >> 12) & 0xF));
+      if (kind == 1) sent.push_back(&r);
+      else if (kind == 2) rejected[(r.word(0) >> 8) & 0xF] += r.word(0) >> 16;
+      else others++;
+    }
+
+    // records the block owes this strategy, when it rejected nothing
+    const std::vector<int>& orders = st < int(strat_sent_.size()) ? strat_sent_[st] : std::vector<int>();
+    size_t compare = std::min(sent.size(), orders.size());
+    for (size_t i = 0; i < compare; i++) {
+      const Record& r = *sent[i];
+      const ModelOrder& order = model_.orders[size_t(orders[i])];
+      bool same = r.word(1) == order.msg_seq && r.word(8) == order.price && r.word(9) == order.qty &&
+                  (r.word(3) & 0xF) == uint32_t(order.session) && ((r.word(3) >> 8) & 1) == uint32_t(order.feed);
+      if (!same)
+        fail("strategy " + std::to_string(st) + " sent record " + std::to_string(i) + ": message " +
+             std::to_string(r.word(1)) + " price " + std::to_string(int32_t(r.word(8))) + " qty " +
+             std::to_string(r.word(9)) + ", order on message " + std::to_string(order.msg_seq) + " price " +
+             std::to_string(int32_t(order.price)) + " qty " + std::to_string(order.qty));
+    }
+    uint64_t rejects = 0, reject_records = 0;
+    for (int reason = 1; reason < 16; reason++) {
+      uint32_t want = 0, mask = 0;
+      model_.axil_read(uint32_t(1 + st) << 16 | uint32_t(0x0240 + 4 * reason), uint8_t(st), want, mask);
+      rejects += reason <= 10 ? want : 0;
+      reject_records += rejected[reason];
+    }
+    uint64_t owed = orders.size() + others;
+    uint64_t written = sent.size() + others;
+    if (reject_records == 0 && rejects == 0) {
+      if (written > owed) fail("strategy " + std::to_string(st) + " ring holds more records than it is owed");
+      ring.drops = uint32_t(owed - std::min(owed, written));
+    } else if (!seen.was_full && reject_records != rejects) {
+      fail("strategy " + std::to_string(st) + " reject records count " + std::to_string(reject_records) +
+           " rejects, the strategy rejected " + std::to_string(rejects));
+    }
+    // gap and bad range reports, in order, and a stale record after the first
+    std::vector<const Record*> gap_records, stale_records;
+    for (const Record& r : seen.records) {
+      int kind = int((r.word(0) >> 4) & 0xF);
+      if (kind == 4) gap_records.push_back(&r);
+      if (kind == 5) stale_records.push_back(&r);
+    }
+    if (!seen.was_full) {
+      if (gap_records.size() != model_.gaps.size())
+        fail("strategy " + std::to_string(st) + " ring holds " + std::to_string(gap_records.size()) +
+             " gap records, the model reported " + std::to_string(model_.gaps.size()));
+      for (size_t i = 0; i < std::min(gap_records.size(), model_.gaps.size()); i++) {
+        const Record& r = *gap_records[i];
+        const ModelGap& gap = model_.gaps[i];
+        if (int((r.word(0) >> 8) & 0xF) != gap.cause || r.word(1) != gap.first || r.word(2) != gap.last ||
+            int((r.word(3) >> 8) & 1) != gap.feed)
+          fail("strategy " + std::to_string(st) + " gap record " + std::to_string(i) + ": cause " +
+               std::to_string((r.word(0) >> 8) & 0xF) + " range " + std::to_string(r.word(1)) + " to " +
+               std::to_string(r.word(2)) + ", model cause " + std::to_string(gap.cause) + " range " +
+               std::to_string(gap.first) + " to " + std::to_string(gap.last));
+      }
+      if (!model_.gaps.empty() && stale_records.empty())
+        fail("strategy " + std::to_string(st) + " ring holds no stale record");
+    }
+    std::printf("strategy %d ring: %zu records, %zu sent, %llu rejects in records, %llu other\n", st,
+                seen.records.size(), sent.size(), (unsigned long long)reject_records, (unsigned long long)others);
+  }
 }
 
 // ----------------------------------------------------------------------------
@@ -550,6 +889,8 @@ void Harness::access(bool write, uint32_t addr, uint32_t data, uint8_t user, int
           fail(what + ": read " + hex32(rdata) + ", model " + hex32(expect_data_) + " mask " + hex32(expect_mask_));
         if (!write && has_value && rdata != want_value)
           fail(what + ": read " + hex32(rdata) + ", test expects " + hex32(want_value));
+        if (!write && has_value && compare && ((want_value ^ expect_data_) & expect_mask_))
+          fail(what + ": model gives " + hex32(expect_data_) + ", test expects " + hex32(want_value));
       };
       axil_.push(a);
     }
@@ -728,6 +1069,7 @@ bool Harness::parse_line(const std::string& line) {
     }
     std::string lines = keys.count("lines") ? keys["lines"] : "ab";
     uint64_t skew = uint64_t(key("skew", 0));
+    uint64_t delay = uint64_t(key("delay", 0));
     std::map<int, int> bad_fcs, errors;
     std::map<int, std::vector<int>> gaps;
     auto pairs = [&](const std::string& name, std::function<void(int, int)> add) {
@@ -739,10 +1081,13 @@ bool Harness::parse_line(const std::string& line) {
             colon == std::string::npos ? 0 : int(number(item.substr(colon + 1))));
       }
     };
-    pairs("badfcs", [&](int i, int) { bad_fcs[i] = 1; });
+    pairs("badfcs", [&](int i, int) { bad_fcs[i] |= 3; });
+    pairs("bada", [&](int i, int) { bad_fcs[i] |= 1; });
+    pairs("badb", [&](int i, int) { bad_fcs[i] |= 2; });
     pairs("gap", [&](int i, int b) { gaps[i].push_back(b); });
     pairs("err", [&](int i, int b) { errors[i] = b; });
     bool after_write = keys.count("after") && keys["after"] == "write";
+    auto until = std::make_shared<uint64_t>(0);
     steps_.push_back([=]() {
       std::vector<PcapPacket> packets;
       std::string error;
@@ -751,17 +1096,107 @@ bool Harness::parse_line(const std::string& line) {
         return true;
       }
       // with after=write the frames start in the cycle after the next write is accepted
-      if (after_write)
+      if (after_write) {
         on_next_write_.push_back([=]() { enqueue_packets(packets, lines, skew, bad_fcs, gaps, errors); });
-      else
-        enqueue_packets(packets, lines, skew, bad_fcs, gaps, errors);
+        return true;
+      }
+      if (*until == 0) *until = cycle_ + delay;
+      if (cycle_ < *until) return false;
+      enqueue_packets(packets, lines, skew, bad_fcs, gaps, errors);
       return true;
     });
   } else if (op == "gen" && words.size() == 2 && words[1] == "burst16") {
+    int instruments = int(key("instruments", kStdInstruments));
+    int packets = int(key("packets", opt_.packets));
+    int most = int(key("most", 91));
+    int skew_max = std::max(1, int(key("skew", 300)));
     steps_.push_back([=]() {
-      generate_burst16();
+      generate_burst16(instruments, packets, most, skew_max);
       return true;
     });
+  } else if (op == "clear" && words.size() == 2) {
+    // The host's clear: read STATUS, then write CLEAR naming the generation
+    // read (old=1 names the one before it), with dead=a, b or ab returning
+    // lines to service.
+    int f = int(number(words[1]));
+    bool old = key("old", 0) != 0;
+    bool stale_bit = key("stale", 1) != 0;
+    std::string dead = keys.count("dead") ? keys["dead"] : "";
+    uint32_t lines = (dead.find('a') != std::string::npos ? 1u << 16 : 0) |
+                     (dead.find('b') != std::string::npos ? 1u << 17 : 0);
+    uint32_t base = 0x0800 + 64 * uint32_t(f);
+    auto state = std::make_shared<int>(0);
+    auto generation = std::make_shared<uint32_t>(0);
+    steps_.push_back([=]() {
+      if (*state == 0) {
+        *state = 1;
+        AxilAccess a;
+        a.addr = base;
+        a.user = kAdmin;
+        a.done = [=](int resp, uint32_t rdata, uint64_t) {
+          if (resp != kOkay || ((rdata ^ expect_data_) & expect_mask_))
+            fail("STATUS of feed " + std::to_string(f) + " read " + hex32(rdata) + ", model " + hex32(expect_data_));
+          *generation = (rdata >> 8) & 0xFF;
+          *state = 2;
+        };
+        axil_.push(a);
+      } else if (*state == 2) {
+        *state = 3;
+        AxilAccess a;
+        a.write = true;
+        a.addr = base + 4;
+        a.data = ((*generation - (old ? 1 : 0)) & 0xFF) | (stale_bit ? 0x100u : 0) | lines;
+        a.user = kAdmin;
+        a.done = [=](int resp, uint32_t, uint64_t) {
+          if (resp != kOkay) fail("CLEAR of feed " + std::to_string(f) + " refused");
+          *state = 4;
+        };
+        axil_.push(a);
+      }
+      return *state == 4;
+    });
+  } else if (op == "ring-tail" && words.size() == 3) {
+    // the host reads the records written so far and moves the tail past them
+    bool session = words[1] == "session";
+    int index = int(number(words[2]));
+    steps_.push_back([=]() {
+      RingSeen& seen = session ? session_seen_[index] : strat_seen_[index];
+      uint32_t addr = session ? 0x2000 + 32 * uint32_t(index) + 0x18 : uint32_t(1 + index) << 16 | 0x30;
+      uint8_t user = session ? kAdmin : uint8_t(index);
+      AxilAccess a;
+      a.write = true;
+      a.addr = addr;
+      a.data = uint32_t(seen.head & 0xFFFF);
+      a.user = user;
+      axil_.push(a);
+      return true;
+    });
+  } else if (op == "rings" && words.size() == 1) {
+    steps_.push_back([=]() {
+      check_rings();
+      return true;
+    });
+  } else if (op == "lossless" && words.size() == 1) {
+    // every generated message delivered, unless a packet was lost on both lines
+    steps_.push_back([=]() {
+      for (int f = 0; f < kFeeds; f++) {
+        if (lost_on_both_) continue;
+        uint32_t addr = 0x0800 + 64 * uint32_t(f) + 0x18;
+        access(false, addr, 0, kAdmin, kOkay, true, uint32_t(generated_[f]), true);
+        std::printf("line rate: feed %d, %llu messages sent on each line\n", f, (unsigned long long)generated_[f]);
+      }
+      return true;
+    });
+  } else if (op == "orders-pcap" && words.size() == 2) {
+    std::string path = words[1];
+    if (path.find('/') == std::string::npos && !opt_.config.empty()) {
+      size_t slash = opt_.config.rfind('/');
+      if (slash != std::string::npos) path = opt_.config.substr(0, slash + 1) + path;
+    }
+    if (!pcap_out_.is_open()) {
+      if (!pcap_out_.open(path)) fail("cannot write " + path);
+      orders_pcap_ = path;
+    }
   } else if (op == "drain") {
     steps_.push_back([=]() {
       for (int p = 0; p < kPorts; p++)
@@ -769,7 +1204,9 @@ bool Harness::parse_line(const std::string& line) {
       if (!axil_.idle() || !to_model_.empty()) return false;
       if (cycle_ < last_tx_activity_ + kDrainQuietCycles || cycle_ < last_rx_activity_ + kDrainQuietCycles)
         return false;
-      match_orders();
+      model_.advance(cycle_);
+      match_orders(true);
+      settle_verdicts(true);
       close_orders(false);
       return true;
     });
@@ -804,9 +1241,12 @@ bool Harness::parse_line(const std::string& line) {
           seen_.clear();
           close_orders(true);
         } else {
-          match_orders();
+          model_.advance(cycle_);
+          match_orders(true);
+          settle_verdicts(true);
           close_orders(false);
         }
+        horizon_ = 0;
         for (int p = 0; p < kPorts; p++) {
           tx_[p] = XgmiiMonitor();
           tx_[p].setup(rng_, opt_.tx_gap_rate);
@@ -980,11 +1420,35 @@ bool Harness::parse_line(const std::string& line) {
 // ----------------------------------------------------------------------------
 // Order matching
 // ----------------------------------------------------------------------------
-void Harness::match_orders() {
+void Harness::match_orders(bool final) {
   order_done_.resize(model_.orders.size(), 0);
+  sent_.resize(model_.orders.size());
   std::stable_sort(seen_.begin(), seen_.end(),
                    [](const SeenFrame& a, const SeenFrame& b) { return a.frame.start_cycle < b.frame.start_cycle; });
 
+  // An order whose verdict was bad well before a frame started cannot be
+  // that frame.
+  auto known_bad_before = [&](const ModelOrder& order, uint64_t cycle) {
+    uint64_t verdict = kNever;
+    if (order.bad) verdict = order.verdict_cycle;
+    if (order.leg_bad) verdict = std::min(verdict, order.leg_verdict_cycle);
+    return verdict != kNever && verdict + kVerdictSlack < cycle;
+  };
+
+  // open orders by order port, in model order
+  for (; orders_indexed_ < model_.orders.size(); orders_indexed_++) {
+    const ModelOrder& order = model_.orders[orders_indexed_];
+    if (order.reason == kPass) open_[size_t(order.order_port)].push_back(int(orders_indexed_));
+  }
+  for (std::vector<int>& list : open_) {
+    size_t kept = 0;
+    for (int i : list)
+      if (!order_done_[size_t(i)] && model_.orders[size_t(i)].reason == kPass) list[kept++] = i;
+    list.resize(kept);
+  }
+
+  std::vector<SeenFrame> later;
+  std::vector<char> port_waits(kPorts, 0);
   for (const SeenFrame& seen : seen_) {
     const TxFrame& frame = seen.frame;
     int order_port = seen.port - kFeedPorts;
@@ -992,19 +1456,27 @@ void Harness::match_orders() {
     std::snprintf(where, sizeof where, "order port %d frame at cycle %llu", order_port,
                   (unsigned long long)frame.start_cycle);
     if (order_port < 0) continue;
-    if (!frame.problem.empty()) fail(std::string(where) + ": " + frame.problem);
-    if (!frame.aborted && !frame.fcs_ok) fail(std::string(where) + ": bad FCS");
-    if (!frame.aborted && pcap_out_.is_open())
-      pcap_out_.write(uint64_t(double(frame.start_cycle) * kClockPeriodNs), frame.bytes);
+    if (!final && (port_waits[size_t(seen.port)] || frame.start_cycle >= horizon_)) {
+      port_waits[size_t(seen.port)] = 1;
+      later.push_back(seen);
+      continue;
+    }
 
     // The oldest open order of each strategy and feed, or any open one if
     // queues may overflow. Across feeds the earlier deciding byte goes first,
     // and on a tie with the same deciding offset feed 0 goes first.
-    int found = -1;
-    std::vector<std::vector<int>> head(kStrats, std::vector<int>(kFeeds, -1));
-    for (size_t i = 0; i < model_.orders.size(); i++) {
+    auto open_for = [&](size_t i) {
       const ModelOrder& order = model_.orders[i];
-      if (order_done_[i] || order.reason != kPass || order.order_port != order_port) continue;
+      return !order_done_[i] && order.reason == kPass && order.order_port == order_port &&
+             !known_bad_before(order, frame.start_cycle);
+    };
+    int found = -1;
+    const std::vector<int>& open = open_[size_t(order_port)];
+    std::vector<std::vector<int>> head(kStrats, std::vector<int>(kFeeds, -1));
+    for (int index : open) {
+      size_t i = size_t(index);
+      const ModelOrder& order = model_.orders[i];
+      if (!open_for(i)) continue;
       if (head[order.strat][order.feed] < 0) head[order.strat][order.feed] = int(i);
     }
     auto in_turn = [&](size_t i) {
@@ -1021,21 +1493,33 @@ void Harness::match_orders() {
       }
       return true;
     };
-    for (size_t i = 0; i < model_.orders.size(); i++) {
-      const ModelOrder& order = model_.orders[i];
-      if (order_done_[i] || order.reason != kPass || order.order_port != order_port) continue;
+
+    // IPv4 ident and checksum are checked on their own below
+    auto differs = [](size_t at) { return at != 18 && at != 19 && at != 24 && at != 25 && at != 50 && at != 51; };
+    for (int index : open) {
+      size_t i = size_t(index);
+      if (!open_for(i)) continue;
       if (!opt_.allow_queue_full && !in_turn(i)) continue;
-      std::vector<uint8_t> want = model_.patch_session(order);
+      std::vector<uint8_t> want = model_.patch_session(model_.orders[i]);
       size_t compare = frame.aborted ? std::min(frame.bytes.size(), want.size()) : want.size();
       if (!frame.aborted && frame.bytes.size() != want.size()) continue;
       bool same = true;
       for (size_t b = 0; b < compare && same; b++)
-        if (b != 50 && b != 51 && frame.bytes[b] != want[b]) same = false;
+        if (differs(b) && frame.bytes[b] != want[b]) same = false;
       if (same) {
         found = int(i);
         break;
       }
     }
+    if (found < 0 && !final) {
+      port_waits[size_t(seen.port)] = 1;
+      later.push_back(seen);
+      continue;
+    }
+    if (!frame.problem.empty()) fail(std::string(where) + ": " + frame.problem);
+    if (!frame.aborted && !frame.fcs_ok) fail(std::string(where) + ": bad FCS");
+    if (!frame.aborted && pcap_out_.is_open())
+      pcap_out_.write(uint64_t(double(frame.start_cycle) * kClockPeriodNs), frame.bytes);
     if (found < 0) {
       uint32_t seq = frame.bytes.size() >= 42 ? uint32_t(frame.bytes[38]) << 24 | frame.bytes[39] << 16 |
                                                     frame.bytes[40] << 8 | frame.bytes[41]
@@ -1051,12 +1535,16 @@ void Harness::match_orders() {
       continue;
     }
 
-    // orders of that strategy passed over were rejected for a full queue
+    // orders of that strategy passed over were rejected for a full queue,
+    // unless their verdict turned out bad, which settles them on its own
     const ModelOrder& order = model_.orders[size_t(found)];
-    for (size_t i = 0; i < size_t(found); i++) {
+    for (int index : open) {
+      size_t i = size_t(index);
+      if (index >= found) break;
       ModelOrder& skipped = model_.orders[i];
       if (order_done_[i] || skipped.reason != kPass || skipped.strat != order.strat) continue;
       if (skipped.feed != order.feed && first_decide(i) + kFeedOrderWindow >= first_decide(size_t(found))) continue;
+      if (skipped.bad || skipped.leg_bad) continue;
       order_done_[i] = 1;
       skipped.reason = kRejQueue;
       model_.add_reject(skipped.strat);
@@ -1064,15 +1552,62 @@ void Harness::match_orders() {
       orders_queue_rejected_++;
     }
     order_done_[size_t(found)] = 1;
+    Sent& sent = sent_[size_t(found)];
+    sent.on_wire = true;
+    sent.aborted = frame.aborted;
+    sent.start = frame.start_cycle;
+    sent.end = frame.end_cycle;
+
+    // A frame is cut only for a bad verdict or a soft reset of its port.
+    {
+      std::vector<uint8_t> want = model_.patch_session(order);
+      auto word = [&](size_t at) {
+        return uint32_t(want[at]) << 24 | uint32_t(want[at + 1]) << 16 | uint32_t(want[at + 2]) << 8 | want[at + 3];
+      };
+      SessionFrame record;
+      record.strat = order.strat;
+      record.seq = word(38);
+      record.length = uint32_t(want.size() - 54);
+      record.clord = model_.session_clord(order.session);
+      record.price = order.price;
+      record.qty = order.qty;
+      record.aborted = frame.aborted;
+      session_frames_[order.session].push_back(record);
+      if (!frame.aborted) {
+        if (strat_sent_.size() < size_t(kStrats)) strat_sent_.resize(kStrats);
+        strat_sent_[size_t(order.strat)].push_back(found);
+      }
+    }
 
     if (frame.aborted) {
+      bool in_reset = false;
+      for (const auto& span : reset_spans_[seen.port])
+        if (span.first <= frame.end_cycle && span.second >= frame.start_cycle) in_reset = true;
+      std::vector<uint8_t> want = model_.patch_session(order);
+      if (frame.bytes.size() > 19 && (frame.bytes[18] != want[18] || frame.bytes[19] != want[19]))
+        fail(std::string(where) + ": aborted frame with IPv4 ident " + std::to_string(frame.bytes[18] << 8 | frame.bytes[19]) +
+             ", session IPID " + std::to_string(want[18] << 8 | want[19]));
+      if (!order.bad && !order.leg_bad && !in_reset)
+        fail(std::string(where) + ": order of strategy " + std::to_string(order.strat) +
+             " ended with an Error character although its verdict is good and its port was not reset");
       model_.release(order.risk_slot, order.qty);
+      model_.add_aborted(order.strat);
       orders_aborted_++;
       continue;
     }
 
-    // TCP checksum over the pseudo header must verify
+    // IPv4 ident from the session and a header checksum that verifies
     const std::vector<uint8_t>& b = frame.bytes;
+    std::vector<uint8_t> want = model_.patch_session(order);
+    if (b[18] != want[18] || b[19] != want[19])
+      fail(std::string(where) + ": IPv4 ident " + std::to_string(b[18] << 8 | b[19]) + ", session IPID " +
+           std::to_string(want[18] << 8 | want[19]));
+    uint32_t ip_sum = 0;
+    for (size_t i = 14; i < 34; i += 2) ip_sum += uint32_t(b[i]) << 8 | b[i + 1];
+    while (ip_sum >> 16) ip_sum = (ip_sum & 0xFFFF) + (ip_sum >> 16);
+    if (ip_sum != 0xFFFF) fail(std::string(where) + ": IPv4 header checksum does not verify");
+
+    // TCP checksum over the pseudo header must verify
     size_t ip_len = size_t(b[16]) << 8 | b[17];
     uint32_t sum = 6 + uint32_t(ip_len - 20);
     for (size_t i = 26; i < 34; i += 2) sum += uint32_t(b[i]) << 8 | b[i + 1];
@@ -1086,6 +1621,8 @@ void Harness::match_orders() {
     uint64_t abs_price = uint64_t(price < 0 ? -price : price);
     if (limit.kill || order.qty == 0 || order.qty > limit.max_qty || abs_price * order.qty > limit.notional)
       fail(std::string(where) + ": order of strategy " + std::to_string(order.strat) + " breaks a limit");
+    if (model_.killed_at(order.strat, order.risk_cycle))
+      fail(std::string(where) + ": order of strategy " + std::to_string(order.strat) + " sent after its kill");
     Bucket& bucket = bucket_[order.strat];
     uint64_t full = uint64_t(limit.depth) << 16;
     bucket.level = std::min(full, bucket.level + uint64_t(limit.rate) * (frame.start_cycle - bucket.cycle));
@@ -1116,9 +1653,9 @@ void Harness::match_orders() {
     for (int id : copies_[payload]) {
       const DrivenFrame& copy = driven_[size_t(id)];
       if (copy.ghost || copy.ignored) continue;
-      for (const RxSent& sent : rx_[copy.port].sent) {
-        if (sent.id != id) continue;
-        uint64_t at = sent.byte_cycle(copy.payload_off + order.decide_offset);
+      for (const RxSent& rx_sent : rx_[copy.port].sent) {
+        if (rx_sent.id != id) continue;
+        uint64_t at = rx_sent.byte_cycle(copy.payload_off + order.decide_offset);
         decide = std::min(decide, at);
         copy_cycles += " port " + std::to_string(copy.port) + " at " + std::to_string(at);
       }
@@ -1137,7 +1674,57 @@ void Harness::match_orders() {
     if (opt_.verbose) std::printf("  deciding byte on%s\n", copy_cycles.c_str());
     port_last_end_[size_t(seen.port)] = frame.end_cycle;
   }
-  seen_.clear();
+  seen_ = later;
+}
+
+// Orders whose deciding or leg frame turned out bad: sent whole before the
+// verdict (late fail), cut on the wire (aborted) or never sent (dropped with
+// reason 10).
+void Harness::settle_verdicts(bool final) {
+  order_done_.resize(model_.orders.size(), 0);
+  sent_.resize(model_.orders.size());
+  for (size_t i = 0; i < model_.orders.size(); i++) {
+    ModelOrder& order = model_.orders[i];
+    if (!(order.bad || order.leg_bad) || model_.outcome[i] != kOutcomeNone) continue;
+    uint64_t verdict = kNever;
+    if (order.bad) verdict = order.verdict_cycle;
+    if (order.leg_bad) verdict = std::min(verdict, order.leg_verdict_cycle);
+    if (!final && (cycle_ < verdict + kOutcomeSettle || horizon_ < verdict + kOutcomeSettle)) continue;
+    if (order.reason != kPass) {
+      model_.outcome[i] = kOutcomeDropped;
+      continue;
+    }
+    char what[160];
+    std::snprintf(what, sizeof what, "order of strategy %d on message %u with a bad verdict at cycle %llu",
+                  order.strat, order.msg_seq, (unsigned long long)verdict);
+    const Sent& sent = sent_[i];
+    if (sent.on_wire && sent.aborted) {
+      model_.outcome[i] = kOutcomeAborted;
+      if (sent.end < verdict) fail(std::string(what) + " was cut at cycle " + std::to_string(sent.end) +
+                                   ", before its frame ended");
+      if (sent.start > verdict + kVerdictSlack)
+        fail(std::string(what) + " was started at cycle " + std::to_string(sent.start) + ", after the verdict");
+    } else if (sent.on_wire) {
+      model_.outcome[i] = kOutcomeLateFail;
+      orders_late_failed_++;
+      if (sent.end > verdict + kVerdictSlack)
+        fail(std::string(what) + " was sent whole to cycle " + std::to_string(sent.end) + " instead of aborted");
+      for (int killed : model_.late_fail(int(i), verdict)) {
+        orders_killed_++;
+        if (sent_[size_t(killed)].on_wire && !sent_[size_t(killed)].aborted)
+          fail("order " + std::to_string(killed) + " of strategy " + std::to_string(order.strat) +
+               " was sent after a late fail killed its strategy");
+        order_done_[size_t(killed)] = 1;
+      }
+    } else {
+      model_.outcome[i] = kOutcomeDropped;
+      order_done_[i] = 1;
+      order.reason = kRejFrameBad;
+      model_.add_reject(order.strat, kRejFrameBad);
+      model_.release(order.risk_slot, order.qty);
+      orders_bad_dropped_++;
+    }
+  }
 }
 
 // Pin cycle of the deciding byte on the earliest copy of the deciding frame
@@ -1171,6 +1758,11 @@ void Harness::close_orders(bool void_them) {
     order_done_[i] = 1;
     if (void_them) {
       orders_void_++;
+    } else if (model_.killed_at(order.strat, kNever - 1) && !model_.killed_at(order.strat, order.risk_cycle)) {
+      order.reason = kRejKill;
+      model_.add_reject(order.strat, kRejKill);
+      model_.release(order.risk_slot, order.qty);
+      orders_killed_++;
     } else if (opt_.allow_queue_full) {
       order.reason = kRejQueue;
       model_.add_reject(order.strat);
@@ -1190,11 +1782,20 @@ void Harness::final_reads() {
   for (int p = 0; p < kPorts; p++)
     for (uint32_t offset : {0x0Cu, 0x10u, 0x14u}) access(false, 0x0400 + 32 * p + offset, 0, kAdmin, kOkay, true);
   for (int f = 0; f < kFeeds; f++)
-    for (uint32_t offset : {0x14u, 0x18u, 0x1Cu}) access(false, 0x0800 + 64 * f + offset, 0, kAdmin, kOkay, true);
+    for (uint32_t offset : {0x00u, 0x14u, 0x18u, 0x1Cu, 0x20u, 0x30u, 0x34u})
+      access(false, 0x0800 + 64 * f + offset, 0, kAdmin, kOkay, true);
   access(false, 0x000C, 0, kAdmin, kOkay, true);
-  for (int s = 0; s < kStrats; s++)
-    for (uint32_t offset : {0x200u, 0x204u, 0x208u, 0x20Cu})
+  // Where queues may overflow, an order with a bad verdict that the wire
+  // never carried may have been rejected for a full queue or for its
+  // verdict, so only the total of rejects is compared.
+  bool any_bad = false;
+  for (const ModelOrder& order : model_.orders) any_bad = any_bad || order.bad || order.leg_bad;
+  for (int s = 0; s < kStrats; s++) {
+    for (uint32_t offset : {0x000u, 0x200u, 0x204u, 0x208u, 0x20Cu, 0x210u, 0x214u})
       access(false, uint32_t(1 + s) << 16 | offset, 0, uint8_t(s), kOkay, true);
+    if (!opt_.allow_queue_full || !any_bad)
+      for (uint32_t offset : {0x25Cu, 0x268u}) access(false, uint32_t(1 + s) << 16 | offset, 0, uint8_t(s), kOkay, true);
+  }
 }
 
 // ----------------------------------------------------------------------------
@@ -1224,6 +1825,8 @@ int Harness::run() {
   if (!opt_.feed.empty()) {
     if (opt_.feed == "gen:burst16") {
       parse_line("gen burst16");
+      parse_line("drain");
+      parse_line("lossless");
     } else {
       parse_line("feed " + opt_.feed);
     }
@@ -1248,6 +1851,7 @@ int Harness::run() {
                   order.side, order.reason, order.decide_offset, (unsigned long long)order.decide_cycle);
   if (orders_sent_ == 0 && !opt_.allow_no_orders) fail("no order was sent, so no order was checked");
   if (axil_.late_accepts) fail("register access in the first cycle after reset was not accepted at once");
+  if (!orders_pcap_.empty()) check_orders_pcap();
   for (const std::string& error : model_.errors) fail("model: " + error);
   top_->final();
 
@@ -1256,6 +1860,12 @@ int Harness::run() {
               (unsigned long long)model_.stats.fires, (unsigned long long)orders_sent_,
               (unsigned long long)orders_queue_rejected_, (unsigned long long)orders_aborted_,
               (unsigned long long)orders_void_);
+  std::printf("%s: %llu dropped for a bad verdict, %llu late-failed, %llu killed, %llu gaps, %llu bad ranges, "
+              "%llu dead lines, %llu messages on a stale feed\n",
+              opt_.name.c_str(), (unsigned long long)orders_bad_dropped_, (unsigned long long)orders_late_failed_,
+              (unsigned long long)orders_killed_, (unsigned long long)model_.stats.gaps,
+              (unsigned long long)model_.stats.bad_ranges, (unsigned long long)model_.stats.dead,
+              (unsigned long long)model_.stats.stale_fires);
   std::printf("reaction max %d cycles\n", reaction_max_);
   if (reaction_all_max_ != reaction_max_)
     std::printf("reaction max %d cycles including orders that waited for the port\n", reaction_all_max_);
@@ -1284,7 +1894,10 @@ int main(int argc, char** argv) {
     else if (arg == "--pcap-out") opt.pcap_out = next();
     else if (arg == "--name") opt.name = next();
     else if (arg == "--seed") opt.seed = number(next());
+    else if (arg == "--drop-a") opt.drop_a = std::atof(next().c_str());
     else if (arg == "--drop-b") opt.drop_b = std::atof(next().c_str());
+    else if (arg == "--bad-a") opt.bad_a = std::atof(next().c_str());
+    else if (arg == "--bad-b") opt.bad_b = std::atof(next().c_str());
     else if (arg == "--rx-gaps") opt.rx_gap_rate = std::atof(next().c_str());
     else if (arg == "--tx-gaps") opt.tx_gap_rate = std::atof(next().c_str());
     else if (arg == "--axi-ready") opt.axi_ready = std::atof(next().c_str());

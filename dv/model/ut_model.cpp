@@ -2,58 +2,11 @@
 // ut_model.cpp : transaction-level model of the whole path
 // ============================================================================
 #include "ut_model.h"
+#include "ut_model_util.h"
 
 #include <algorithm>
 #include <cstdio>
 
-// ----------------------------------------------------------------------------
-// Constants of the specification
-// ----------------------------------------------------------------------------
-namespace {
-
-constexpr uint32_t kIdValue = 0x55540001;
-constexpr uint32_t kTimeIncrReset = 0x031A6032;
-constexpr int kBookRoleFirst = 2;
-constexpr int kOpdZero = 31;
-constexpr int kCmpTrue = 0;
-constexpr int kCmpFalse = 7;
-constexpr uint64_t kBucketUnit = 65536;
-
-// The risk gate sees an order about ten cycles after its deciding byte. Only
-// the token bucket depends on this, and the bucket tests leave many cycles of
-// margin on each side.
-constexpr uint64_t kRiskDelay = 10;
-
-uint64_t get_bytes(const std::vector<uint8_t>& bytes, size_t at, int width, bool big) {
-  uint64_t value = 0;
-  for (int i = 0; i < width; i++) {
-    uint64_t byte = bytes[at + i];
-    if (big)
-      value = (value << 8) | byte;
-    else
-      value |= byte << (8 * i);
-  }
-  return value;
-}
-
-int64_t sign_extend(uint64_t value, int bits) {
-  if (bits >= 64) return int64_t(value);
-  uint64_t sign = 1ull << (bits - 1);
-  value &= (1ull << bits) - 1;
-  return int64_t((value ^ sign) - sign);
-}
-
-uint16_t csum_add(uint32_t sum, const std::vector<uint8_t>& bytes, size_t from, size_t to) {
-  for (size_t i = from; i < to; i += 2) {
-    uint32_t word = uint32_t(bytes[i]) << 8;
-    if (i + 1 < to) word |= bytes[i + 1];
-    sum += word;
-  }
-  while (sum >> 16) sum = (sum & 0xFFFF) + (sum >> 16);
-  return uint16_t(sum);
-}
-
-}  // namespace
 
 // ----------------------------------------------------------------------------
 // Staging data
@@ -97,12 +50,26 @@ void Model::reset() {
     port_reset_[p] = false;
   }
   for (Feed& feed : feed_) {
-    feed.next_seq = feed.hole_timeout = feed.age_limit = 0;
+    feed.hole_timeout = feed.age_limit = 0;
     feed.oor = feed.msgs = feed.dups = 0;
-    feed.held[0].clear();
-    feed.busy_until = 0;
-    feed.held[1].clear();
+    feed.h = feed.h_commit = 0;
+    feed.pending.reset();
+    feed.decoding.reset();
+    feed.dropped.clear();
+    for (int line = 0; line < 2; line++) {
+      feed.position[line] = 0;
+      feed.dead[line] = feed.full[line] = false;
+      feed.buffer[line].clear();
+      feed.buffer_bytes[line] = 0;
+    }
+    feed.stale = false;
+    feed.generation = 0;
+    feed.stale_spans.clear();
+    feed.gap_count = feed.gap_first = feed.gap_last = 0;
+    feed.timer_on = false;
+    feed.decoder_free = 0;
   }
+  events_.clear();
   for (int s = 0; s < kStrats; s++) {
     strat_[s] = Strat();
     strat_[s].session = uint32_t(s);
@@ -118,6 +85,9 @@ void Model::reset() {
     for (auto& entry : feed.arm) entry.second.pair_known = false;
   }
   for (Window& window : window_) window = Window();
+  for (RingConfig& ring : strat_ring_) ring = RingConfig();
+  for (RingConfig& ring : session_ring_) ring = RingConfig();
+  for (Session& session : session_) session.rate = session.depth = 0;
   fw_count_ = 0;
   time_incr_ = kTimeIncrReset;
 }
@@ -205,7 +175,12 @@ bool Model::global_read(uint32_t offset, uint32_t& data, uint32_t& mask) {
   } else if (offset >= 0x0800 && offset < 0x0800 + 64u * kFeeds) {
     const Feed& feed = feed_[(offset - 0x800) / 64];
     switch (offset % 64) {
-      case 0x08: data = feed.next_seq; mask = 0; break;  // moves with traffic
+      case 0x00: data = uint32_t(feed.stale) | feed.generation << 8 | uint32_t(feed.dead[0]) << 16 |
+                        uint32_t(feed.dead[1]) << 17; break;
+      case 0x08: data = feed.h_commit; mask = 0; break;  // moves with traffic
+      case 0x20: data = feed.gap_count; break;
+      case 0x30: data = feed.gap_first; break;
+      case 0x34: data = feed.gap_last; break;
       case 0x0C: data = feed.hole_timeout; break;
       case 0x10: data = feed.age_limit; break;
       case 0x14: data = feed.oor; break;
@@ -228,6 +203,23 @@ bool Model::global_read(uint32_t offset, uint32_t& data, uint32_t& mask) {
       case 0x28: data = s.bucket_rate; break;
       case 0x2C: data = s.bucket_depth; break;
       case 0x30: data = s.kill; break;
+      case 0x34: data = s.ttl; break;
+      case 0x38: data = s.share_rate; break;
+      case 0x3C: data = s.share_depth; break;
+    }
+    if (offset % 64 == 0x30 && killed_at(int((offset - 0x1000) / 64), now_)) data |= 1;
+  } else if (offset >= 0x2000 && offset < 0x2000 + 32u * kSessions) {
+    int k = int((offset - 0x2000) / 32);
+    const RingConfig& ring = session_ring_[k];
+    switch (offset % 32) {
+      case 0x00: data = session_[k].rate; break;
+      case 0x04: data = session_[k].depth; break;
+      case 0x08: data = ring.lo & ~0x3Fu; break;
+      case 0x0C: data = ring.hi; break;
+      case 0x10: data = ring.size; break;
+      case 0x14: mask = 0; break;  // the ring checks follow the head
+      case 0x18: data = ring.tail; break;
+      case 0x1C: data = ring.status; mask = 0x3; break;
     }
   } else if (offset == 0x3008) {
     data = time_incr_;
@@ -255,12 +247,15 @@ bool Model::global_write(uint32_t offset, uint32_t data, uint64_t cycle) {
       case 0x08: port.udp = data & 0x1FFFF; break;
     }
   } else if (offset >= 0x0800 && offset < 0x0800 + 64u * kFeeds) {
-    Feed& feed = feed_[(offset - 0x800) / 64];
-    switch (offset % 64) {
-      case 0x08: feed.next_seq = data; break;
-      case 0x0C: feed.hole_timeout = data; break;
-      case 0x10: feed.age_limit = data & 0xFFFF; break;
-    }
+    // arbiter registers act in cycle order with the traffic
+    int f = int((offset - 0x800) / 64);
+    Event event;
+    event.kind = Event::kHost;
+    event.feed = f;
+    event.offset = offset % 64;
+    event.data = data;
+    if (event.offset == 0x04 || event.offset == 0x08 || event.offset == 0x0C) schedule(cycle, event);
+    if (event.offset == 0x10) feed_[f].age_limit = data & 0xFFFF;
   } else if (offset >= 0x1000 && offset < 0x1000 + 64u * kStrats) {
     Strat& s = strat_[(offset - 0x1000) / 64];
 
@@ -283,7 +278,25 @@ bool Model::global_write(uint32_t offset, uint32_t data, uint64_t cycle) {
       case 0x24: s.max_position = data; break;
       case 0x28: s.bucket_rate = data; break;
       case 0x2C: s.bucket_depth = data & 0xFFFF; break;
-      case 0x30: s.kill = data & 1; break;
+      case 0x30:
+        s.kill = data & 3;
+        if (!(data & 1)) s.late_kill = kNever;
+        break;
+      case 0x34: s.ttl = data & 0xFFFF; break;
+      case 0x38: s.share_rate = data; break;
+      case 0x3C: s.share_depth = data & 0xFFFF; break;
+    }
+  } else if (offset >= 0x2000 && offset < 0x2000 + 32u * kSessions) {
+    int k = int((offset - 0x2000) / 32);
+    RingConfig& ring = session_ring_[k];
+    switch (offset % 32) {
+      case 0x00: session_[k].rate = data; break;
+      case 0x04: session_[k].depth = data & 0xFFFF; break;
+      case 0x08: ring.lo = data & ~0x3Fu; break;
+      case 0x0C: ring.hi = data; break;
+      case 0x10: ring.size = data & 0x1F; break;
+      case 0x18: ring.tail = data & 0xFFFF; break;
+      case 0x1C: ring.status = (data & 1) | (ring.status & 2 & ~data); break;
     }
   } else if (offset == 0x3008) {
     time_incr_ = data;
@@ -301,7 +314,7 @@ bool Model::strat_read(int s, uint32_t offset, uint32_t& data, uint32_t& mask) {
   const Strat& st = strat_[s];
   if (offset == 0x0000) {
     // the pending bit clears at a packet start that the model does not time
-    data = uint32_t(st.requested) | st.kill << 2;
+    data = uint32_t(st.requested) | uint32_t(killed_at(s, now_)) << 2;
     mask = ~0x2u;
   } else if (offset >= 0x0100 && offset < 0x0128) {
     data = w.data.word[(offset - 0x100) / 4];
@@ -317,6 +330,24 @@ bool Model::strat_read(int s, uint32_t offset, uint32_t& data, uint32_t& mask) {
     data = st.extra;
   } else if (offset == 0x020C) {
     data = st.leg_miss;
+  } else if (offset == 0x0210) {
+    data = st.aborted;
+  } else if (offset == 0x0214) {
+    data = st.late_fail;
+  } else if (offset >= 0x0244 && offset <= 0x0268) {
+    data = st.reason_count[(offset - 0x0240) / 4];
+  } else if (offset == 0x0218) {
+    data = strat_ring_[s].drops;
+  } else if (offset >= 0x0020 && offset <= 0x0034) {
+    const RingConfig& ring = strat_ring_[s];
+    switch (offset) {
+      case 0x20: data = ring.lo & ~0x3Fu; break;
+      case 0x24: data = ring.hi; break;
+      case 0x28: data = ring.size; break;
+      case 0x2C: mask = 0; break;  // the ring checks follow the head
+      case 0x30: data = ring.tail; break;
+      case 0x34: data = ring.status; mask = 0x3; break;
+    }
   }
   return true;
 }
@@ -335,6 +366,15 @@ bool Model::strat_write(int s, uint32_t offset, uint32_t data, uint64_t cycle) {
     w.index = data & 0xFFFF;
   } else if (offset == 0x0144) {
     return command(1 + s, data);
+  } else if (offset >= 0x0020 && offset <= 0x0034) {
+    RingConfig& ring = strat_ring_[s];
+    switch (offset) {
+      case 0x20: ring.lo = data & ~0x3Fu; break;
+      case 0x24: ring.hi = data; break;
+      case 0x28: ring.size = data & 0x1F; break;
+      case 0x30: ring.tail = data & 0xFFFF; break;
+      case 0x34: ring.status = (data & 1) | (ring.status & 2 & ~data); break;
+    }
   }
   return true;
 }
@@ -598,19 +638,21 @@ bool Model::table_txb(int o, int table, bool write, Window& w) {
     if (w.index >= uint32_t(kSessions) || int(w.index) / kSessionsPerPort != o) return false;
     Session& session = session_[w.index];
     if (write) {
-      uint64_t select = w.data.get(128, 4);
-      if (select != 0xF && !session.known) errors.push_back("partial session write over an unknown session");
+      uint64_t select = w.data.get(128, 5);
+      if (select != 0x1F && !session.known) errors.push_back("partial session write over an unknown session");
       if (select & 1) session.snd_nxt = uint32_t(w.data.get(0, 32));
       if (select & 2) session.ack = uint32_t(w.data.get(32, 32));
       if (select & 4) session.window = uint32_t(w.data.get(64, 16));
       if (select & 8) session.clord = uint32_t(w.data.get(96, 32));
-      if (select == 0xF) session.known = true;
+      if (select & 16) session.ipid = uint32_t(w.data.get(144, 16));
+      if (select == 0x1F) session.known = true;
     } else {
       Wide out;
       out.set(0, 32, session.snd_nxt);
       out.set(32, 32, session.ack);
       out.set(64, 16, session.window);
       out.set(96, 32, session.clord);
+      out.set(144, 16, session.ipid);
       w.data = out;
     }
     return true;
@@ -630,7 +672,48 @@ void Model::session_advance(int session, uint32_t payload, bool aborted) {
   if (aborted) return;
   session_[session].snd_nxt += payload;
   session_[session].clord += 1;
+  session_[session].ipid = (session_[session].ipid + 1) & 0xFFFF;
 }
+
+bool Model::killed_at(int strat, uint64_t cycle) const {
+  return (strat_[strat].kill & 1) || strat_[strat].late_kill <= cycle;
+}
+
+std::vector<int> Model::late_fail(int number, uint64_t cycle) {
+  std::vector<int> killed;
+  const ModelOrder& failed = orders[size_t(number)];
+  Strat& s = strat_[failed.strat];
+  s.late_fail++;
+  if (!(s.kill & 2) || s.late_kill <= cycle) return killed;
+  s.late_kill = cycle;
+
+  // orders the kill rejects, decided after the verdict under the old state
+  for (ModelOrder& order : orders) {
+    if (order.strat != failed.strat || order.risk_cycle <= cycle) continue;
+    if (order.reason == kPass) {
+      release(order.risk_slot, order.qty);
+      s.bucket_level = std::min(uint64_t(s.bucket_depth) * 65536, s.bucket_level + 65536);
+    } else {
+      s.rejects--;
+      s.reason_count[order.reason]--;
+    }
+    order.reason = kRejKill;
+    s.rejects++;
+    s.reason_count[kRejKill]++;
+    killed.push_back(order.number);
+  }
+  return killed;
+}
+
+namespace {
+
+constexpr uint32_t kDeadBehind = 4096;
+constexpr size_t kBufferBytes = size_t(UT_EBUF_BYTES);
+
+// a is at or past b in sequence space
+bool seq_ge(uint32_t a, uint32_t b) { return int32_t(a - b) >= 0; }
+
+}  // namespace
 
 // ----------------------------------------------------------------------------
 // Receive and parse
@@ -686,80 +769,349 @@ void Model::parse(const ModelFrame& frame) {
     return;
   }
   const Layout& l = feed.layout;
-  Packet packet;
-  packet.line = frame.port % 2;
-  packet.frame = frame;
-  packet.payload_off = l3 + 28;
-  packet.payload_len = udp_len - 8;
+  PacketRef packet = std::make_shared<Packet>();
+  packet->line = frame.port % 2;
+  packet->frame = frame;
+  packet->frame.bad = bad;
+  packet->payload_off = l3 + 28;
+  packet->payload_len = udp_len - 8;
   size_t need = size_t(std::max({l.hdr_len, l.seq_off + l.seq_w, l.cnt_off + l.cnt_w}));
-  if (packet.payload_len < need) return;
-  packet.seq = uint32_t(get_bytes(b, packet.payload_off + l.seq_off, l.seq_w, l.seq_big));
-  packet.count = uint32_t(get_bytes(b, packet.payload_off + l.cnt_off, l.cnt_w, l.cnt_big));
-  packet.arrival = frame.cycle_of(packet.payload_off + l.cnt_off + l.cnt_w - 1);
+  if (packet->payload_len < need) return;
+  packet->seq = uint32_t(get_bytes(b, packet->payload_off + l.seq_off, l.seq_w, l.seq_big));
+  packet->count = uint32_t(get_bytes(b, packet->payload_off + l.cnt_off, l.cnt_w, l.cnt_big));
+  packet->arrival = frame.cycle_of(packet->payload_off + l.cnt_off + l.cnt_w - 1);
+  packet->verdict_at = frame.end_cycle() + kVerdictDelay;
   stats.packets++;
-  arbitrate(f, packet);
+
+  Event event;
+  event.feed = f;
+  event.packet = packet;
+  event.kind = Event::kCount;
+  schedule(packet->arrival, event);
+  event.kind = Event::kVerdict;
+  schedule(packet->verdict_at, event);
+}
+
+// ----------------------------------------------------------------------------
+// Event queue
+// ----------------------------------------------------------------------------
+// Every feed event is kept in cycle order across feeds: count fields,
+// verdicts, messages reaching the book and triggers, and host writes of the
+// arbiter registers. Events before the horizon are final, because no frame
+// that the model has not seen can start before it.
+void Model::schedule(uint64_t cycle, const Event& event) {
+  events_.insert({{std::max(cycle, now_), int(event.kind)}, event});
+}
+
+void Model::advance(uint64_t horizon) {
+  for (;;) {
+    uint64_t timer_at = kNever;
+    int timer_feed = -1;
+    for (int f = 0; f < kFeeds; f++) {
+      uint64_t at = timer_expiry(f);
+      if (at < timer_at) {
+        timer_at = at;
+        timer_feed = f;
+      }
+    }
+    uint64_t event_at = events_.empty() ? kNever : events_.begin()->first.first;
+    if (timer_feed >= 0 && timer_at <= event_at && timer_at < horizon) {
+      now_ = std::max(now_, timer_at);
+      if (!check_gap(timer_feed, now_, true)) {
+        feed_[timer_feed].timer_on = false;
+        continue;
+      }
+      settle(timer_feed, now_);
+      while (check_gap(timer_feed, now_, false)) settle(timer_feed, now_);
+      continue;
+    }
+    if (events_.empty() || event_at >= horizon) break;
+    Event event = events_.begin()->second;
+    events_.erase(events_.begin());
+    now_ = std::max(now_, event_at);
+    handle(now_, event);
+  }
+}
+
+void Model::handle(uint64_t cycle, const Event& event) {
+  int f = event.feed;
+  switch (event.kind) {
+    case Event::kCount: count_arrived(f, event.packet, cycle); break;
+    case Event::kVerdict: verdict_arrived(f, event.packet, cycle); break;
+    case Event::kMessage:
+      message(f, event.packet, event.start, event.length, event.type_index, event.seq);
+      return;
+    case Event::kHost: host_event(f, event.offset, event.data, cycle); break;
+  }
+  settle(f, cycle);
+  while (check_gap(f, cycle, false)) settle(f, cycle);
+
+  // the hole timer runs while a good packet past H waits at a buffer head
+  Feed& feed = feed_[f];
+  bool hole = false;
+  for (int line = 0; line < 2; line++) {
+    if (feed.buffer[line].empty()) continue;
+    const Packet& head = *feed.buffer[line].front();
+    if (head.count != 0 && !seq_ge(feed.h, head.seq + 1) && head.verdict == 1) hole = true;
+  }
+  if (!hole) feed.timer_on = false;
+  if (hole && !feed.timer_on && !feed.pending) {
+    feed.timer_on = true;
+    feed.timer_start = cycle;
+  }
+}
+
+uint64_t Model::timer_expiry(int f) const {
+  const Feed& feed = feed_[f];
+  if (!feed.timer_on || feed.hole_timeout == 0 || feed.pending) return kNever;
+  return feed.timer_start + feed.hole_timeout;
+}
+
+bool Model::stale_at(int f, uint64_t cycle) const {
+  for (const auto& span : feed_[f].stale_spans)
+    if (span.first <= cycle && cycle < span.second) return true;
+  return false;
 }
 
 // ----------------------------------------------------------------------------
 // A/B arbitration
 // ----------------------------------------------------------------------------
-// Frames reach the model at their end, so two copies of one packet are taken
-// in the order their frames end. Messages and orders do not depend on which
-// copy wins, and the harness measures reaction against the earlier copy.
-void Model::arbitrate(int f, Packet& packet) {
+void Model::count_arrived(int f, const PacketRef& packet, uint64_t cycle) {
   Feed& feed = feed_[f];
-  feed.held[packet.line].push_back(packet);
+  int line = packet->line;
+  if (feed.dead[line]) {
+    drop_packet(f, packet);
+    return;
+  }
 
-  for (bool progress = true; progress;) {
-    progress = false;
+  // a packet holding H with nothing ahead of it bypasses the buffer
+  bool holds = packet->count != 0 && seq_ge(feed.h, packet->seq) && !seq_ge(feed.h, packet->seq + packet->count);
+  bool bypass = holds && !feed.pending && feed.buffer[line].empty();
+  if (!bypass && feed.buffer_bytes[line] + packet->payload_len > kBufferBytes) {
+    feed.full[line] = true;
+    drop_packet(f, packet);
+    return;
+  }
+  feed.buffer[line].push_back(packet);
+  feed.buffer_bytes[line] += packet->payload_len;
+}
+
+void Model::drop_packet(int f, const PacketRef& packet) {
+  Feed& feed = feed_[f];
+  if (packet->verdict < 0) {
+    feed.dropped.push_back(packet);
+    return;
+  }
+  int line = packet->line;
+  if (packet->verdict == 1 && !feed.dead[line] && seq_ge(packet->seq + packet->count, feed.position[line]))
+    feed.position[line] = packet->seq + packet->count;
+}
+
+void Model::verdict_arrived(int f, const PacketRef& packet, uint64_t cycle) {
+  Feed& feed = feed_[f];
+  int line = packet->line;
+  packet->verdict = packet->frame.bad ? 0 : 1;
+
+  if (packet == feed.pending) {
+    feed.pending.reset();
+    if (packet->verdict == 1) {
+      feed.h_commit = feed.h;
+      if (seq_ge(feed.h, feed.position[line])) feed.position[line] = feed.h;
+      feed.timer_start = cycle;
+      dead_check(f, cycle);
+    } else {
+      report(f, kGapBad, feed.pending_old_h, packet->seq + packet->count, cycle);
+      feed.h = feed.pending_old_h;
+      new_cause(f, cycle);
+      stats.bad_ranges++;
+    }
+    return;
+  }
+
+  std::deque<PacketRef>& buffer = feed.buffer[line];
+  auto held = std::find(buffer.begin(), buffer.end(), packet);
+  if (held != buffer.end()) {
+    if (packet->verdict == 0) {
+      feed.buffer_bytes[line] -= packet->payload_len;
+      feed.full[line] = false;
+      buffer.erase(held);
+    }
+    return;
+  }
+
+  auto gone = std::find(feed.dropped.begin(), feed.dropped.end(), packet);
+  if (gone != feed.dropped.end()) {
+    feed.dropped.erase(gone);
+    drop_packet(f, packet);
+  }
+}
+
+void Model::settle(int f, uint64_t cycle) {
+  Feed& feed = feed_[f];
+  while (!feed.pending) {
     int pick = -1;
     for (int line = 0; line < 2; line++) {
-      if (feed.held[line].empty()) continue;
-      const Packet& head = feed.held[line].front();
-      if (head.seq > feed.next_seq && head.count != 0 && uint32_t(head.seq + head.count) > feed.next_seq) continue;
-      if (pick < 0 || head.arrival < feed.held[pick].front().arrival) pick = line;
+      if (feed.buffer[line].empty()) continue;
+      const Packet& head = *feed.buffer[line].front();
+      if (head.count != 0 && !seq_ge(feed.h, head.seq)) continue;
+      if (pick < 0 || head.arrival < feed.buffer[pick].front()->arrival) pick = line;
     }
-    if (pick < 0) break;
-    Packet head = feed.held[pick].front();
-    feed.held[pick].erase(feed.held[pick].begin());
-    progress = true;
-    bool held = head.frame.id != packet.frame.id;
-    if (head.count == 0 || int32_t(head.seq + head.count - feed.next_seq) <= 0) {
-      feed.dups++;
-      continue;
-    }
-    // A packet that arrives while the decoder is still busy, with the other
-    // line or with packets released from a buffer, waits as well. A released
-    // packet keeps the decoder busy for about one cycle per 4 bytes after the
-    // packet that released it. This decides which orders count for the
-    // reaction figure and when a held packet samples the bank bits, so tests
-    // keep bank switches well away from the estimate.
-    uint64_t start = head.frame.cycle_of(head.payload_off);
-    uint64_t end = head.frame.cycle_of(head.frame.bytes.size() - 1);
-    if (start < feed.busy_until) held = true;
-    head.decode_start = held ? std::max(feed.busy_until, packet.frame.cycle_of(packet.frame.bytes.size() - 1)) : start;
-    if (held)
-      feed.busy_until = std::max(feed.busy_until, packet.frame.cycle_of(packet.frame.bytes.size() - 1)) +
-                        head.payload_len / 4 + 4;
-    else
-      feed.busy_until = std::max(feed.busy_until, end);
+    if (pick < 0) return;
+    serve(f, pick, cycle);
+  }
+}
 
-    uint32_t first = feed.next_seq - head.seq;
-    feed.next_seq = head.seq + head.count;
-    decode(f, head, first, held);
+void Model::serve(int f, int line, uint64_t cycle) {
+  Feed& feed = feed_[f];
+  PacketRef packet = feed.buffer[line].front();
+  feed.buffer[line].pop_front();
+  feed.buffer_bytes[line] -= packet->payload_len;
+  feed.full[line] = false;
+
+  if (packet->count == 0 || seq_ge(feed.h, packet->seq + packet->count)) {
+    feed.dups++;
+    drop_packet(f, packet);
+    return;
+  }
+
+  // a packet that waited, or that finds the decoder still reading a buffer,
+  // is read from its elastic buffer
+  uint32_t first = feed.h - packet->seq;
+  packet->held = cycle > packet->arrival || packet->frame.cycle_of(packet->payload_off) < feed.decoder_free;
+  decode(f, packet, first, cycle);
+  if (packet->verdict == 1) {
+    feed.h = feed.h_commit = packet->seq + packet->count;
+    if (seq_ge(feed.h, feed.position[line])) feed.position[line] = feed.h;
+    feed.timer_start = cycle;
+    dead_check(f, cycle);
+  } else {
+    feed.pending = packet;
+    feed.pending_old_h = feed.h;
+    feed.h = packet->seq + packet->count;
+  }
+}
+
+// A hole becomes a gap only on a held packet with a good verdict, and never
+// while a decoded packet waits for its verdict.
+bool Model::check_gap(int f, uint64_t cycle, bool timeout) {
+  Feed& feed = feed_[f];
+  if (feed.pending) return false;
+  auto waits = [&](int line) {
+    if (feed.buffer[line].empty()) return false;
+    const Packet& head = *feed.buffer[line].front();
+    return head.count != 0 && !seq_ge(feed.h, head.seq + 1) && head.verdict == 1;
+  };
+  int cause = 0;
+  for (int line = 0; line < 2 && !cause; line++) {
+    if (!waits(line)) continue;
+    if (waits(1 - line))
+      cause = kGapPassed;
+    else if (feed.dead[1 - line])
+      cause = kGapDead;
+    else if (timeout && feed.timer_on && feed.hole_timeout != 0 && cycle >= feed.timer_start + feed.hole_timeout)
+      cause = kGapTimeout;
+    else if (feed.full[line])
+      cause = kGapFull;
+  }
+  if (!cause) return false;
+
+  uint32_t lowest = 0;
+  bool have = false;
+  for (int line = 0; line < 2; line++) {
+    if (!waits(line)) continue;
+    uint32_t seq = feed.buffer[line].front()->seq;
+    if (!have || !seq_ge(seq, lowest)) lowest = seq;
+    have = true;
+  }
+  report(f, cause, feed.h, lowest, cycle);
+  feed.h = feed.h_commit = lowest;
+  feed.timer_on = false;
+  new_cause(f, cycle);
+  stats.gaps++;
+  dead_check(f, cycle);
+  return true;
+}
+
+void Model::report(int f, int cause, uint32_t first, uint32_t fin, uint64_t cycle) {
+  Feed& feed = feed_[f];
+  feed.gap_count++;
+  feed.gap_first = first;
+  feed.gap_last = fin - 1;
+  gaps.push_back({f, cause, first, fin - 1, cycle});
+}
+
+void Model::new_cause(int f, uint64_t cycle) {
+  Feed& feed = feed_[f];
+  feed.stale = true;
+  feed.generation = (feed.generation + 1) & 0xFF;
+  if (feed.stale_spans.empty() || feed.stale_spans.back().second != kNever)
+    feed.stale_spans.push_back({cycle, kNever});
+}
+
+void Model::dead_check(int f, uint64_t cycle) {
+  Feed& feed = feed_[f];
+  for (int line = 0; line < 2; line++) {
+    if (feed.dead[line] || int32_t(feed.h_commit - feed.position[line]) < int32_t(kDeadBehind)) continue;
+    feed.dead[line] = true;
+    stats.dead++;
+    for (const PacketRef& packet : feed.buffer[line])
+      if (packet->verdict < 0) feed.dropped.push_back(packet);
+    feed.buffer[line].clear();
+    feed.buffer_bytes[line] = 0;
+    feed.full[line] = false;
+  }
+}
+
+// Host writes of the arbiter registers. NEXT_SEQ also sets both line
+// positions, so that a feed started past sequence 4,096 has no dead line.
+void Model::host_event(int f, uint32_t offset, uint32_t data, uint64_t cycle) {
+  Feed& feed = feed_[f];
+  if (offset == 0x04) {
+    if (((data >> 8) & 1) && (data & 0xFF) == feed.generation && feed.stale) {
+      feed.stale = false;
+      if (!feed.stale_spans.empty() && feed.stale_spans.back().second == kNever)
+        feed.stale_spans.back().second = cycle;
+    }
+    for (int line = 0; line < 2; line++) {
+      if (!((data >> (16 + line)) & 1) || !feed.dead[line]) continue;
+      feed.dead[line] = false;
+      feed.position[line] = feed.h_commit;
+    }
+  } else if (offset == 0x08) {
+    feed.h = feed.h_commit = data;
+    feed.position[0] = feed.position[1] = data;
+  } else if (offset == 0x0C) {
+    feed.hole_timeout = data;
+    feed.timer_start = cycle;
   }
 }
 
 // ----------------------------------------------------------------------------
 // Decoder
 // ----------------------------------------------------------------------------
-void Model::decode(int f, const Packet& packet, uint32_t first, bool held) {
+// A packet decoded as it arrives delivers each message when its last byte
+// is at the pins. A packet from an elastic buffer is read at about four
+// bytes a cycle from its decision, after the packets before it, and never
+// ahead of its own bytes.
+void Model::decode(int f, const PacketRef& packet_ref, uint32_t first, uint64_t cycle) {
   Feed& feed = feed_[f];
+  Packet& packet = *packet_ref;
   const Layout& l = feed.layout;
   const std::vector<uint8_t>& b = packet.frame.bytes;
   size_t base = packet.payload_off;
   size_t end = packet.payload_len;
   size_t pos = size_t(l.hdr_len);
+
+  uint64_t pin_start = packet.frame.cycle_of(base);
+  if (packet.held) {
+    packet.decode_start = std::max(cycle, feed.decoder_free);
+    feed.decoder_free = std::max(packet.decode_start + end / 4 + 4, packet.frame.end_cycle());
+  } else {
+    packet.decode_start = pin_start;
+    feed.decoder_free = std::max(feed.decoder_free, packet.frame.end_cycle());
+  }
+  packet.decode_end = feed.decoder_free;
+  feed.decoding = packet_ref;
 
   for (uint32_t i = 0; i < packet.count; i++) {
     size_t need = size_t(std::max(l.len_off + l.len_w, l.type_off + 1));
@@ -784,7 +1136,18 @@ void Model::decode(int f, const Packet& packet, uint32_t first, bool held) {
     if (i >= first && type_index >= 0) {
       feed.msgs++;
       stats.messages++;
-      message(f, packet, pos, std::min(length, end - pos), type_index, packet.seq + i, held);
+      size_t avail = std::min(length, end - pos);
+      uint64_t at = packet.frame.cycle_of(base + pos + avail - 1);
+      if (packet.held) at = std::max(at, packet.decode_start + (pos + avail) / 4);
+      Event event;
+      event.kind = Event::kMessage;
+      event.feed = f;
+      event.packet = packet_ref;
+      event.start = pos;
+      event.length = avail;
+      event.type_index = type_index;
+      event.seq = packet.seq + i;
+      schedule(at, event);
     }
     if (cut) break;
     pos += length;
@@ -798,9 +1161,10 @@ int Model::bank_at(int strat, uint64_t cycle) const {
   return bank;
 }
 
-void Model::message(int f, const Packet& packet, size_t start, size_t avail, int type_index, uint32_t seq,
-                    bool held) {
+void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t avail, int type_index, uint32_t seq) {
   Feed& feed = feed_[f];
+  const Packet& packet = *packet_ref;
+  bool held = packet.held;
   const Type& type = feed.type[type_index];
   const std::vector<uint8_t>& b = packet.frame.bytes;
   size_t base = packet.payload_off;
@@ -849,7 +1213,11 @@ void Model::message(int f, const Packet& packet, size_t start, size_t avail, int
     feed.book[int(instr)] = after;
   }
 
-  // no trigger for an aged message
+  // no trigger while the feed is stale, nor for an aged message
+  if (feed.stale) {
+    stats.stale_fires++;
+    return;
+  }
   if (held && feed.age_limit != 0) {
     errors.push_back("held packet with AGE_LIMIT set: trigger outcome depends on cycles");
     return;
@@ -900,6 +1268,7 @@ void Model::message(int f, const Packet& packet, size_t start, size_t avail, int
     // operand values and the byte each one waits for
     bool ready = true;
     bool leg_miss = false;
+    bool leg_read = false;
     size_t decide = std::max(type_byte, last[instr_field]);
     auto operand = [&](int opd, int64_t& out, bool& valid) {
       valid = true;
@@ -945,7 +1314,12 @@ void Model::message(int f, const Packet& packet, size_t start, size_t avail, int
           valid = false;
           return;
         }
-        const BookEntry& other = feed_[1 - f].book[arm.pair];
+        if (stale_at(kFeeds - 1 - f, packet.frame.cycle_of(base + decide))) {
+          valid = false;
+          return;
+        }
+        leg_read = true;
+        const BookEntry& other = feed_[kFeeds - 1 - f].book[arm.pair];
         int64_t leg_bid = int32_t(other.v[0]), leg_ask = int32_t(other.v[2]);
         if (opd >= 26) {
           if (!book_done) {
@@ -997,6 +1371,15 @@ void Model::message(int f, const Packet& packet, size_t start, size_t avail, int
     if (!ready || !fire || owner >= kStrats) continue;
     if (!price_valid) errors.push_back("order priced from an operand that is not a price source");
     ModelOrder order;
+    order.bad = packet.frame.bad;
+    order.verdict_cycle = packet.frame.end_cycle();
+    uint64_t decided = packet.frame.cycle_of(base + decide);
+    PacketRef leg_packet = kFeeds > 1 && leg_read ? feed_[kFeeds - 1 - f].decoding : PacketRef();
+    if (leg_packet && leg_packet->decode_start <= decided && leg_packet->frame.end_cycle() >= decided) {
+      order.leg_frame_id = leg_packet->frame.id;
+      order.leg_bad = leg_packet->frame.bad;
+      order.leg_verdict_cycle = leg_packet->frame.end_cycle();
+    }
     order.feed = f;
     order.msg_seq = seq;
     order.packet_seq = packet.seq;
@@ -1032,8 +1415,9 @@ void Model::message(int f, const Packet& packet, size_t start, size_t avail, int
     ModelOrder order = fired[s][best];
     order.number = int(orders.size());
     stats.fires++;
-    risk(order, order.decide_cycle + kRiskDelay);
+    risk(order, std::max(order.decide_cycle, now_) + kRiskDelay);
     orders.push_back(order);
+    outcome.push_back(kOutcomeNone);
   }
 }
 
@@ -1058,7 +1442,8 @@ void Model::risk(ModelOrder& order, uint64_t cycle) {
   int64_t band = int64_t(price) - order.mid;
   int64_t position = int64_t(slot.position) + (order.side ? -int64_t(order.qty) : int64_t(order.qty));
 
-  if (s.kill)
+  order.risk_cycle = cycle;
+  if (killed_at(order.strat, cycle))
     order.reason = kRejKill;
   else if (order.qty == 0 || order.qty > s.max_qty)
     order.reason = kRejQty;
@@ -1077,6 +1462,7 @@ void Model::risk(ModelOrder& order, uint64_t cycle) {
 
   if (order.reason != kPass) {
     s.rejects++;
+    s.reason_count[order.reason]++;
     return;
   }
   s.bucket_level -= kBucketUnit;
@@ -1121,6 +1507,14 @@ std::vector<uint8_t> Model::patch_session(const ModelOrder& order) const {
     if (at + bytes > frame.size()) return;
     for (int i = 0; i < bytes; i++) frame[at + i] = uint8_t(value >> (8 * (bytes - 1 - i)));
   };
+  // IPv4 ident and header checksum from the template's partial sum
+  if (frame.size() >= 34) {
+    uint32_t partial = uint32_t(frame[24]) << 8 | frame[25];
+    uint32_t sum = partial + session.ipid;
+    while (sum >> 16) sum = (sum & 0xFFFF) + (sum >> 16);
+    put(18, session.ipid, 2);
+    put(24, uint16_t(~sum), 2);
+  }
   put(38, session.snd_nxt, 4);
   put(42, session.ack, 4);
   put(48, session.window, 2);

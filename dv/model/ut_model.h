@@ -5,8 +5,10 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <map>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -43,7 +45,15 @@ constexpr int kUnitTxb = 16;
 
 // reject reasons
 enum Reason { kPass = 0, kRejQty = 1, kRejNotional = 2, kRejBand = 3, kRejExposure = 4,
-              kRejPosition = 5, kRejBucket = 6, kRejKill = 7, kRejQueue = 8 };
+              kRejPosition = 5, kRejBucket = 6, kRejKill = 7, kRejQueue = 8, kRejTtl = 9, kRejFrameBad = 10 };
+
+// gap causes of the event record
+enum GapCause { kGapPassed = 1, kGapDead = 2, kGapTimeout = 3, kGapFull = 4, kGapBad = 5 };
+
+// cycles from a frame's last FCS byte at the pins to its verdict at the
+// arbiter, as the model orders events
+constexpr uint64_t kVerdictDelay = 4;
+constexpr uint64_t kNever = ~0ull;
 
 // ----------------------------------------------------------------------------
 // 320-bit staging data
@@ -63,6 +73,7 @@ struct ModelFrame {
   std::vector<uint8_t> bytes;         // without FCS
   bool bad = false;                   // FCS, runt, oversize or error character
   std::function<uint64_t(size_t)> cycle_of;  // pin cycle of a frame byte
+  uint64_t end_cycle() const { return cycle_of(bytes.size() + 3); }
 };
 
 // ----------------------------------------------------------------------------
@@ -90,12 +101,44 @@ struct ModelOrder {
   int reason = kPass;
   int64_t mid = 0;
   std::vector<uint8_t> frame;         // expected frame before sequence patching
+  uint64_t risk_cycle = 0;
+
+  // verdicts of the deciding frame and of the leg frame, if any
+  bool bad = false;
+  uint64_t verdict_cycle = 0;         // last FCS byte of the first bad frame
+  int leg_frame_id = -1;
+  bool leg_bad = false;
+  uint64_t leg_verdict_cycle = 0;
 };
+
+// outcome of an order whose verdict turned out bad
+enum Outcome { kOutcomeNone = 0, kOutcomeDropped, kOutcomeAborted, kOutcomeLateFail };
 
 struct ModelStats {
   uint64_t messages = 0;
   uint64_t packets = 0;
   uint64_t fires = 0;
+  uint64_t gaps = 0;
+  uint64_t bad_ranges = 0;
+  uint64_t dead = 0;
+  uint64_t stale_fires = 0;           // messages of a stale feed, which fire nothing
+};
+
+// event ring of a strategy or transmit ring of a session
+struct RingConfig {
+  uint32_t lo = 0, hi = 0, size = 0, tail = 0, status = 0;
+  uint32_t drops = 0;                 // records the model knows were dropped
+  bool enabled() const { return status & 1; }
+  uint64_t base() const { return uint64_t(hi) << 32 | (lo & ~0x3Fu); }
+  uint64_t records() const { return size >= 1 && size <= 16 ? 1ull << size : 0; }
+};
+
+// one reported gap or bad range
+struct ModelGap {
+  int feed = 0;
+  int cause = 0;
+  uint32_t first = 0, last = 0;
+  uint64_t cycle = 0;
 };
 
 // ----------------------------------------------------------------------------
@@ -110,12 +153,21 @@ class Model {
   int axil_write(uint32_t addr, uint32_t data, uint8_t strb, uint8_t user, uint64_t cycle);
   int axil_read(uint32_t addr, uint8_t user, uint32_t& data, uint32_t& mask);
 
-  // feed side, called once a frame has ended at the pins
+  // feed side, called once a frame has ended at the pins, then the events
+  // before the horizon (the earliest Start not yet given to the model)
   void rx_frame(const ModelFrame& frame);
+  void advance(uint64_t horizon);
 
   // checker hooks
   void release(int risk_slot, uint32_t qty);
-  void add_reject(int strat) { strat_[strat].rejects++; }
+  void add_reject(int strat, int reason = kRejQueue) {
+    strat_[strat].rejects++;
+    strat_[strat].reason_count[reason]++;
+  }
+  void add_aborted(int strat) { strat_[strat].aborted++; }
+  // a sent order whose verdict was bad; kills the strategy at the verdict when
+  // KILL bit 1 is set and returns the orders that the kill rejects after it
+  std::vector<int> late_fail(int order, uint64_t cycle);
   bool port_in_reset(int port) const { return port_reset_[port]; }
   void order_sent(int strat, int port) {
     strat_[strat].orders++;
@@ -130,11 +182,17 @@ class Model {
   };
   Limits limits(int strat) const {
     const Strat& s = strat_[strat];
-    return {s.max_qty, s.kill, s.bucket_rate, s.bucket_depth, uint64_t(s.notional_hi) << 32 | s.notional_lo};
+    return {s.max_qty, s.kill & 1, s.bucket_rate, s.bucket_depth, uint64_t(s.notional_hi) << 32 | s.notional_lo};
   }
+  bool killed_at(int strat, uint64_t cycle) const;
+  RingConfig& strat_ring(int strat) { return strat_ring_[strat]; }
+  uint32_t session_clord(int session) const { return session_[session].clord; }
+  RingConfig& session_ring(int session) { return session_ring_[session]; }
 
   std::vector<ModelOrder> orders;     // every fired order, passed or rejected
   std::vector<std::string> errors;    // set-up faults the model cannot predict through
+  std::vector<ModelGap> gaps;
+  std::vector<int> outcome;           // per order, for bad verdicts
   ModelStats stats;
 
  private:
@@ -177,19 +235,50 @@ class Model {
     uint32_t seq = 0, count = 0;
     ModelFrame frame;
     size_t payload_off = 0, payload_len = 0;
-    uint64_t arrival = 0;
-    uint64_t decode_start = 0;  // pin cycle at which the decoder starts it
+    uint64_t arrival = 0;       // count field at the pins
+    uint64_t verdict_at = 0;    // verdict at the arbiter
+    int verdict = -1;           // -1 pending, 0 bad, 1 good
+    uint64_t decode_start = 0;  // cycle at which the decoder starts it
+    uint64_t decode_end = 0;
+    bool held = false;
   };
+  using PacketRef = std::shared_ptr<Packet>;
   struct Feed {
-    uint32_t next_seq = 0, hole_timeout = 0, age_limit = 0;
+    uint32_t hole_timeout = 0, age_limit = 0;
     uint32_t oor = 0, msgs = 0, dups = 0;
-    uint64_t busy_until = 0;
     Layout layout;
     Type type[32];
     std::map<int, BookEntry> book;
     std::map<int, ArmEntry> arm;
     std::vector<std::array<Slot, 2>> slot;  // way * rows + row
-    std::vector<Packet> held[2];
+
+    // arbiter
+    uint32_t h = 0, h_commit = 0;
+    PacketRef pending;
+    uint32_t pending_old_h = 0;
+    uint32_t position[2] = {0, 0};
+    bool dead[2] = {false, false};
+    bool full[2] = {false, false};
+    std::deque<PacketRef> buffer[2];
+    size_t buffer_bytes[2] = {0, 0};
+    std::vector<PacketRef> dropped;   // dropped or duplicate, verdict to come
+    bool stale = false;
+    uint32_t generation = 0;
+    std::vector<std::pair<uint64_t, uint64_t>> stale_spans;
+    uint32_t gap_count = 0, gap_first = 0, gap_last = 0;
+    bool timer_on = false;
+    uint64_t timer_start = 0;
+    uint64_t decoder_free = 0;
+    PacketRef decoding;               // packet the decoder holds, for leg verdicts
+  };
+  struct Event {
+    enum Kind { kVerdict, kCount, kMessage, kHost } kind;
+    int feed = 0;
+    PacketRef packet;
+    size_t start = 0, length = 0;     // message
+    int type_index = 0;
+    uint32_t seq = 0;
+    uint32_t offset = 0, data = 0;    // host write
   };
   struct Strat {
     uint32_t session = 0, weight = 1, row_base = 0, row_count = 0;
@@ -197,8 +286,11 @@ class Model {
     uint32_t max_exposure = 0, max_position = 0, bucket_rate = 0, bucket_depth = 0, kill = 0;
     int requested = 0;
     std::vector<std::pair<uint64_t, int>> switches;  // request cycle, bank
-    uint32_t orders = 0, rejects = 0, extra = 0, leg_miss = 0;
+    uint32_t orders = 0, rejects = 0, extra = 0, leg_miss = 0, aborted = 0, late_fail = 0;
+    uint32_t reason_count[16] = {};
     uint64_t bucket_level = 0, bucket_cycle = 0;
+    uint64_t late_kill = kNever;      // KILL bit 0 set by a late fail
+    uint32_t ttl = 0, share_rate = 0, share_depth = 0;
   };
   struct RiskSlot {
     bool known = false;
@@ -207,7 +299,8 @@ class Model {
   };
   struct Session {
     bool known = false;
-    uint32_t snd_nxt = 0, ack = 0, window = 0, clord = 0;
+    uint32_t snd_nxt = 0, ack = 0, window = 0, clord = 0, ipid = 0;
+    uint32_t rate = 0, depth = 0;
   };
   struct OrderPort {
     std::vector<std::array<uint8_t, 128>> tmpl;
@@ -233,10 +326,22 @@ class Model {
 
   // datapath
   void parse(const ModelFrame& frame);
-  void arbitrate(int feed, Packet& packet);
-  void decode(int feed, const Packet& packet, uint32_t first_index, bool held);
-  void message(int feed, const Packet& packet, size_t start, size_t length, int type_index, uint32_t seq,
-               bool held);
+  void schedule(uint64_t cycle, const Event& event);
+  void handle(uint64_t cycle, const Event& event);
+  void count_arrived(int feed, const PacketRef& packet, uint64_t cycle);
+  void verdict_arrived(int feed, const PacketRef& packet, uint64_t cycle);
+  void host_event(int feed, uint32_t offset, uint32_t data, uint64_t cycle);
+  void settle(int feed, uint64_t cycle);
+  void serve(int feed, int line, uint64_t cycle);
+  bool check_gap(int feed, uint64_t cycle, bool timeout);
+  void report(int feed, int cause, uint32_t first, uint32_t fin, uint64_t cycle);
+  void new_cause(int feed, uint64_t cycle);
+  void dead_check(int feed, uint64_t cycle);
+  void drop_packet(int feed, const PacketRef& packet);
+  uint64_t timer_expiry(int feed) const;
+  bool stale_at(int feed, uint64_t cycle) const;
+  void decode(int feed, const PacketRef& packet, uint32_t first_index, uint64_t cycle);
+  void message(int feed, const PacketRef& packet, size_t start, size_t length, int type_index, uint32_t seq);
   int bank_at(int strat, uint64_t cycle) const;
   void risk(ModelOrder& order, uint64_t cycle);
   void build_frame(ModelOrder& order);
@@ -251,4 +356,8 @@ class Model {
   Window window_[1 + kStrats];
   uint32_t fw_count_ = 0;
   uint32_t time_incr_ = 0x031A6032;
+  std::multimap<std::pair<uint64_t, int>, Event> events_;  // (cycle, kind) -> event
+  RingConfig strat_ring_[kStrats];
+  RingConfig session_ring_[kSessions];
+  uint64_t now_ = 0;
 };

@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from scapy.all import UDP, Ether
 
-from ut_case import (CMP_EQ, CMP_GE, CMP_GT, CMP_LT, CMP_LE, LAYOUT_A, LAYOUT_B, OPD_ASK_PX, OPD_BID_PX,
+from ut_case import (ROWS, WAYS, CMP_EQ, CMP_GE, CMP_GT, CMP_LT, CMP_LE, LAYOUT_A, LAYOUT_B, OPD_ASK_PX, OPD_BID_PX,
                      OPD_BID_SZ, OPD_EDGE_BUY, OPD_EDGE_SELL, OPD_LEG_ASK, OPD_LEG_BID, OPD_SPREAD, OPD_TRD_PX,
                      OPD_TRD_SZ, OPD_ZERO, R_INSTR, R_TRD_PX, R_TRD_SZ, RISK_SLOTS, TBL_ARM, TBL_PAIR, TBL_SLOT,
                      UNIT_BOOK, UNIT_DEC, UNIT_RISK, UNIT_TRG, UNIT_TXB, Bits, Script, book_word, feed_frame,
@@ -42,7 +42,7 @@ def field(layout, tname, fname):
 # ----------------------------------------------------------------------------
 @case
 def std(s, out):
-    standard(s, "A")
+    full_arming(s)
 
 
 # ----------------------------------------------------------------------------
@@ -128,7 +128,7 @@ def main_b(s, out):
 @case
 def burst16(s, out):
     standard(s, "A")
-    s.emit("gen burst16")
+    s.emit("gen burst16 instruments=32 most=20 skew=24")
     s.emit("drain")
 
 
@@ -490,8 +490,10 @@ def risk_rejects(s, out):
 # ----------------------------------------------------------------------------
 @case
 def rx_checks(s, out):
-    # Frames that parse must drop carry a price of 7777. The good copy of the
-    # same packet follows with 8888, so taking a dropped frame shows in the order.
+    # Frames that parse must drop, or that fail a frame check, carry a price
+    # of 7777. A good copy of the same packet follows with 8888 and up, so
+    # taking a dropped frame shows in the orders. A bad verdict of a decoded
+    # packet makes the feed stale, and the host clears it before the repair.
     from scapy.all import IP as IPv4, IPOption
     layout = LAYOUT_A
 
@@ -509,37 +511,43 @@ def rx_checks(s, out):
         msgs += [message(layout, "beat")] * extra
         return packet_payload(layout, seq, msgs)
 
-    frames = []
-    frames.append(feed_frame(payload(0, 8000)))
-    frames.append(feed_frame(payload(1, 8001)))
-    frames.append(feed_frame(payload(2, 8002)))
-    frames.append(feed_frame(payload(3, 8003), vlan=5))
     options = feed_frame(payload(4, 7777))
     options[IPv4].options = [IPOption(b"\x01\x01\x01\x00")]
-    frames.append(options)
-    frames.append(feed_frame(payload(4, 8888)))
     fragment = feed_frame(payload(5, 7777))
     fragment[IPv4].flags = "MF"
-    frames.append(fragment)
-    frames.append(feed_frame(payload(5, 8889)))
     bad_header = bytearray(bytes(feed_frame(payload(6, 7777))))
     bad_header[24] ^= 0x01
-    frames.append(Ether(bytes(bad_header)))
-    frames.append(feed_frame(payload(6, 8890)))
     other_port = feed_frame(payload(7, 7777))
     other_port[UDP].dport = 40000
-    frames.append(other_port)
-    frames.append(feed_frame(payload(7, 8891)))
-    bad_udp = feed_frame(payload(8, 8892))
+    bad_udp = feed_frame(payload(8, 7777))
     bad_udp[UDP].chksum = 0x1234
-    frames.append(bad_udp)
-    frames.append(feed_frame(payload(9, 8893, extra=70)))
-    frames.append(Ether(bytes(feed_frame(payload(10, 8894)))[:40]))
-    frames.append(feed_frame(payload(10, 8895)))
-    write_pcap(os.path.join(out, "rx_checks.pcap"), frames, PACKET_SPACING_NS)
-    s.comment("bad FCS on packet 1 and an Error character in the FCS of packet 2")
-    s.emit("feed rx_checks.pcap badfcs=1 err=2:%d" % (len(bytes(frames[2])) + 1))
-    s.emit("drain")
+    error_frame = feed_frame(payload(2, 7777))
+
+    # frames, feed options, clear afterwards
+    groups = [
+        ([feed_frame(payload(0, 8000))], "", False),
+        ([feed_frame(payload(1, 7777))], " lines=a badfcs=0", True),
+        ([feed_frame(payload(1, 8001))], "", False),
+        ([error_frame], " lines=a err=0:%d" % (len(bytes(error_frame)) + 1), True),
+        ([feed_frame(payload(2, 8002)), feed_frame(payload(3, 8003), vlan=5), options, feed_frame(payload(4, 8888)),
+          fragment, feed_frame(payload(5, 8889)), Ether(bytes(bad_header)), feed_frame(payload(6, 8890)),
+          other_port, feed_frame(payload(7, 8891))], "", False),
+        ([bad_udp], " lines=a", True),
+        ([feed_frame(payload(8, 8892))], "", False),
+        ([feed_frame(payload(9, 7777, extra=70))], " lines=a", True),
+        ([feed_frame(payload(9, 8893)), Ether(bytes(feed_frame(payload(10, 7777)))[:40]),
+          feed_frame(payload(10, 8894))], "", False),
+    ]
+    for n, (frames, options_text, clear) in enumerate(groups):
+        name = "rx_checks_%d.pcap" % n
+        write_pcap(os.path.join(out, name), frames, PACKET_SPACING_NS)
+        s.emit("feed %s%s" % (name, options_text))
+        s.emit("drain")
+        if clear:
+            s.emit("clear 0")
+    s.read(Script.feed_reg(0, 0x00), val=0x400)
+    s.read(Script.strat_window(0, 0x200), val=12)
+    s.read(Script.strat_window(0, 0x214), val=1)
 
 
 # ----------------------------------------------------------------------------
@@ -780,7 +788,7 @@ def soft_order_mid(s, out):
     s.emit("wait 1400")
     s.emit("quiet 300")
     s.emit("wait 100")
-    s.emit("start-within %d 3" % port)
+    s.emit("start-within %d 4" % port)
     s.write(0x0008, 0)
     s.emit("drain")
 
@@ -1024,6 +1032,605 @@ def sp_bank_quiet(s, out):
     for f in range(2):
         s.table(0, UNIT_TRG + f, TBL_SLOT, row, slot_at(300), err=0)
     s.emit("drain")
+
+
+# ----------------------------------------------------------------------------
+# Frame verdicts
+# ----------------------------------------------------------------------------
+def quote_at(instr, bid, size):
+    return message(LAYOUT_A, "quote", instr=instr, bid_px=bid, ask_px=bid + 50, bid_sz=size, ask_sz=1)
+
+
+def firing_slot(st, instr, size=99, tmpl=None, qty=1):
+    return slot_word(st, type_index(LAYOUT_A, "quote"), instr, [(field(LAYOUT_A, "quote", "bid_sz"), CMP_EQ, size)],
+                     tmpl=st if tmpl is None else tmpl, psrc=field(LAYOUT_A, "quote", "bid_px"), poff=0, qty=qty)
+
+
+def long_template(s, st):
+    """A 124-byte order, so that the frame spans a feed frame's verdict."""
+    port = s.build["feed_ports"] + st // (s.build["sessions"] // s.build["order_ports"])
+    template = order_template(st, length=124)
+    for chunk in range(4):
+        b = Bits()
+        b.value = int.from_bytes(template[32 * chunk:32 * chunk + 32], "little")
+        s.table(None, UNIT_TXB + port, 0, st * 4 + chunk, b)
+
+
+def counters(s, st, **want):
+    offsets = dict(orders=0x200, rejects=0x204, aborted=0x210, late_fail=0x214, reason7=0x25C, reason8=0x260,
+                   reason10=0x268)
+    for name, value in want.items():
+        s.read(Script.strat_window(st, offsets[name]), val=value)
+
+
+def verdict_setup(s, limits=None):
+    standard(s, LAYOUT_A, instruments=2, slot_for=lambda st, instr: firing_slot(0, instr) if st == 0 else None,
+             limits=limits)
+    long_template(s, 0)
+
+
+def pcap_of(out, name, payloads, spacing=PACKET_SPACING_NS):
+    write_pcap(os.path.join(out, name + ".pcap"), [feed_frame(p) for p in payloads], spacing)
+    return name + ".pcap"
+
+
+@case
+def r6_fcs_on_wire(s, out):
+    # The deciding quote is followed by seven more, so the feed frame's FCS
+    # ends about 30 cycles after the deciding byte, while the 124-byte order
+    # is on the wire. The order ends with an Error character and the session
+    # numbers roll back for the repaired copy's order.
+    verdict_setup(s)
+    tail = [quote_at(0, 9000 + m, 5) for m in range(7)]
+    s.emit("feed %s lines=a" % pcap_of(out, "r6_fcs_on_wire_0", [packet_payload(LAYOUT_A, 0, [quote_at(0, 10000, 99)])]))
+    s.emit("drain")
+    bad = pcap_of(out, "r6_fcs_on_wire_1", [packet_payload(LAYOUT_A, 1, [quote_at(0, 10001, 99)] + tail)])
+    s.emit("feed %s lines=a bada=0" % bad)
+    s.emit("drain")
+    s.read(Script.feed_reg(0, 0x00), val=0x101)
+    s.read(Script.feed_reg(0, 0x30), val=1)
+    s.read(Script.feed_reg(0, 0x34), val=8)
+    s.table(None, UNIT_TXB + s.build["feed_ports"], 1, 0, read=True)
+    s.emit("clear 0")
+    s.emit("feed %s lines=a" % pcap_of(out, "r6_fcs_on_wire_2",
+                                       [packet_payload(LAYOUT_A, 1, [quote_at(0, 10002, 99)] + tail)]))
+    s.emit("drain")
+    s.read(Script.feed_reg(0, 0x00), val=0x100)
+    counters(s, 0, orders=2, aborted=1, late_fail=0, reason10=0)
+
+
+def late_fail_case(s, out, name, kill):
+    # The deciding quote is followed by 60 more, so the 124-byte order has
+    # ended long before the feed frame's bad FCS.
+    verdict_setup(s, limits={0: dict(kill=kill)})
+    tail = [quote_at(0, 9000 + m, 5) for m in range(60)]
+    s.emit("feed %s lines=a" % pcap_of(out, name + "_0", [packet_payload(LAYOUT_A, 0, [quote_at(0, 10000, 99)])]))
+    s.emit("drain")
+    s.emit("feed %s lines=a bada=0" % pcap_of(out, name + "_1",
+                                              [packet_payload(LAYOUT_A, 1, [quote_at(0, 10001, 99)] + tail)]))
+    s.emit("drain")
+    s.emit("wait 1000")
+    s.read(Script.strat_reg(0, 0x30), val=kill | (kill >> 1))
+    s.read(Script.strat_window(0, 0x0000), val=(kill >> 1) << 2)
+    s.emit("clear 0")
+    s.comment("the repaired copy fires again, and a killed strategy rejects it")
+    s.emit("feed %s lines=a" % pcap_of(out, name + "_2",
+                                       [packet_payload(LAYOUT_A, 1, [quote_at(0, 10002, 99)] + tail)]))
+    s.emit("drain")
+    s.write(Script.strat_reg(0, 0x30), kill & 2)
+    s.emit("feed %s lines=a" % pcap_of(out, name + "_3", [packet_payload(LAYOUT_A, 62, [quote_at(0, 10003, 99)])]))
+    s.emit("drain")
+    if kill:
+        counters(s, 0, orders=3, late_fail=1, aborted=0, rejects=1, reason7=1)
+    else:
+        counters(s, 0, orders=4, late_fail=1, aborted=0, rejects=0)
+
+
+@case
+def r6_fcs_late(s, out):
+    late_fail_case(s, out, "r6_fcs_late", 0)
+
+
+@case
+def r6_fcs_late_kill(s, out):
+    late_fail_case(s, out, "r6_fcs_late_kill", 2)
+
+
+@case
+def r6_bad_queued(s, out):
+    # Four quotes in a row fire strategy 0. The first order is on the wire
+    # when the frame's bad FCS arrives and is aborted, and the three behind
+    # it in the queue are dropped with reason 10.
+    verdict_setup(s)
+    burst = [quote_at(0, 10000 + m, 99) for m in range(4)] + [quote_at(0, 9000, 5)]
+    s.emit("feed %s lines=a bada=0" % pcap_of(out, "r6_bad_queued_0", [packet_payload(LAYOUT_A, 0, burst)]))
+    s.emit("drain")
+    s.emit("clear 0")
+    s.emit("feed %s lines=a" % pcap_of(out, "r6_bad_queued_1", [packet_payload(LAYOUT_A, 0, burst)]))
+    s.emit("drain")
+    counters(s, 0, orders=4, aborted=1, rejects=3, reason10=3)
+
+
+@case
+def s6_tag_reuse(s, out):
+    # The order waits in its queue while order port 0 is in soft reset, and
+    # line A carries 270 duplicate frames. The frames around the 256th,
+    # which reuse the order's frame tag, fail their FCS. The order keeps its
+    # good verdict and is sent whole once the port returns.
+    verdict_setup(s)
+    order_port = s.build["feed_ports"]
+    s.write(0x0008, 1 << order_port)
+    s.emit("feed %s lines=a" % pcap_of(out, "s6_tag_reuse_0", [packet_payload(LAYOUT_A, 0, [quote_at(0, 10000, 99)])]))
+    s.emit("wait 200")
+    dups = [packet_payload(LAYOUT_A, 0, [message(LAYOUT_A, "beat")]) for _ in range(270)]
+    s.emit("feed %s lines=a bada=%s" % (pcap_of(out, "s6_tag_reuse_1", dups, spacing=None),
+                                        ",".join(str(i) for i in range(245, 266))))
+    s.emit("quiet 100")
+    s.emit("wait 100")
+    s.write(0x0008, 0)
+    s.emit("drain")
+    s.read(Script.feed_reg(0, 0x00), val=0)
+    s.read(Script.feed_reg(0, 0x1C), val=270)
+    counters(s, 0, orders=1, aborted=0, late_fail=0, reason10=0)
+
+
+@spread_case
+def s1_leg_bad(s, out):
+    # Strategy 0 on feed 0 reads the leg bid of instrument 4 on feed 1. The
+    # feed 1 frame that set it is still arriving when the feed 0 quote
+    # decides, and it fails its FCS five cycles later, so the order is
+    # dropped with reason 10 before its Start (or cut, if granted already).
+    layouts = [LAYOUT_A, LAYOUT_A]
+
+    def feed_slots(f, st, instr):
+        if f != 0 or st != 0 or instr != 0:
+            return None
+        return slot_word(0, type_index(LAYOUT_A, "quote"), 0,
+                         [(OPD_LEG_BID, CMP_GT, 10050), (field(LAYOUT_A, "quote", "bid_sz"), CMP_EQ, 99)],
+                         tmpl=0, psrc=field(LAYOUT_A, "quote", "bid_px"), poff=0, qty=1, leg=4)
+    standard(s, layouts, instruments=8, feed_slots=feed_slots)
+    s.table(None, UNIT_TRG + 0, TBL_PAIR, 0, Bits().set(0, 14, 4).set(14, 1, 1))
+    leg = [feed_frame(packet_payload(LAYOUT_A, 0, [quote_at(4, 10100, 5)] + [message(LAYOUT_A, "beat")] * 12),
+                      feed=1)]
+    write_pcap(os.path.join(out, "s1_leg_bad_1.pcap"), leg)
+    own = [feed_frame(packet_payload(LAYOUT_A, 0, [quote_at(0, 10000, 99)]), feed=0)]
+    write_pcap(os.path.join(out, "s1_leg_bad_0.pcap"), own)
+    s.emit("feed s1_leg_bad_1.pcap lines=c bada=0")
+    s.emit("feed s1_leg_bad_0.pcap lines=a delay=10")
+    s.emit("drain")
+    s.read(Script.feed_reg(1, 0x00), val=0x101)
+    s.read(Script.strat_window(0, 0x200), val=0)
+    s.comment("with feed 1 stale the leg term is false")
+    own = [feed_frame(packet_payload(LAYOUT_A, 1, [quote_at(0, 10001, 99)]), feed=0)]
+    write_pcap(os.path.join(out, "s1_leg_bad_2.pcap"), own)
+    s.emit("feed s1_leg_bad_2.pcap lines=a")
+    s.emit("drain")
+    s.emit("clear 1")
+    leg = [feed_frame(packet_payload(LAYOUT_A, 0, [quote_at(4, 10100, 5)]), feed=1)]
+    write_pcap(os.path.join(out, "s1_leg_bad_3.pcap"), leg)
+    own = [feed_frame(packet_payload(LAYOUT_A, 2, [quote_at(0, 10002, 99)]), feed=0)]
+    write_pcap(os.path.join(out, "s1_leg_bad_4.pcap"), own)
+    s.emit("feed s1_leg_bad_3.pcap lines=c")
+    s.emit("drain")
+    s.emit("feed s1_leg_bad_4.pcap lines=a")
+    s.emit("drain")
+    s.read(Script.strat_window(0, 0x200), val=1)
+
+
+# ----------------------------------------------------------------------------
+# Gaps, stale state and dead lines
+# ----------------------------------------------------------------------------
+def arb_setup(s, hole_timeout=0):
+    standard(s, LAYOUT_A, instruments=2, slot_for=lambda st, instr: firing_slot(0, instr) if st == 0 else None)
+    if hole_timeout:
+        s.write(Script.feed_reg(0, 0x0C), hole_timeout)
+
+
+def four_quotes(first, count, price=9000):
+    """Packets of four quotes from sequence `first`; the second of each fires."""
+    frames = []
+    for n in range(count):
+        seq = first + 4 * n
+        msgs = [quote_at(0, price + seq + m, 99 if m == 1 else 5) for m in range(4)]
+        frames.append(packet_payload(LAYOUT_A, seq, msgs))
+    return frames
+
+
+def gap_regs(s, status, count, first=None, last=None):
+    s.read(Script.feed_reg(0, 0x00), val=status)
+    s.read(Script.feed_reg(0, 0x20), val=count)
+    if first is not None:
+        s.read(Script.feed_reg(0, 0x30), val=first)
+        s.read(Script.feed_reg(0, 0x34), val=last)
+
+
+@case
+def ab_lost_both(s, out):
+    # Packet 3 (messages 12 to 15) is lost on both lines. Line B's packet 4
+    # passes the hole, the feed goes stale with generation 1 and nothing
+    # fires until the host clears that generation. A clear naming
+    # generation 0 is ignored.
+    arb_setup(s)
+    frames = four_quotes(0, 12)
+    s.emit("feed %s lines=ab skew=100" % pcap_of(out, "ab_lost_both_0", frames[:3] + frames[4:8]))
+    s.emit("drain")
+    gap_regs(s, 0x101, 1, 12, 15)
+    s.emit("clear 0 old=1")
+    s.emit("feed %s lines=ab skew=100" % pcap_of(out, "ab_lost_both_1", frames[8:10]))
+    s.emit("drain")
+    s.read(Script.feed_reg(0, 0x00), val=0x101)
+    s.emit("clear 0")
+    s.read(Script.feed_reg(0, 0x00), val=0x100)
+    s.emit("feed %s lines=ab skew=100" % pcap_of(out, "ab_lost_both_2", frames[10:]))
+    s.emit("drain")
+    s.read(Script.feed_reg(0, 0x18), val=44)
+    counters(s, 0, orders=5)
+
+
+@case
+def ab_stale_gen(s, out):
+    # Two gaps before the host reads STATUS. A clear naming the first
+    # generation leaves the feed stale, one naming the second clears it.
+    arb_setup(s)
+    frames = four_quotes(0, 10)
+    s.emit("feed %s lines=ab skew=100" % pcap_of(out, "ab_stale_gen_0", frames[:2] + frames[3:5] + frames[6:8]))
+    s.emit("drain")
+    gap_regs(s, 0x201, 2, 20, 23)
+    s.emit("clear 0 old=1")
+    s.read(Script.feed_reg(0, 0x00), val=0x201)
+    s.emit("clear 0")
+    s.emit("feed %s lines=ab skew=100" % pcap_of(out, "ab_stale_gen_1", frames[8:]))
+    s.emit("drain")
+    s.read(Script.feed_reg(0, 0x00), val=0x200)
+    counters(s, 0, orders=4)
+
+
+@case
+def ab_hole_timeout(s, out):
+    # Line A alone, packet 3 missing. The hole turns into a gap when
+    # HOLE_TIMEOUT (5,000 cycles) has run from packet 4's verdict.
+    arb_setup(s, hole_timeout=5000)
+    frames = four_quotes(0, 7)
+    s.emit("feed %s lines=a" % pcap_of(out, "ab_hole_timeout", frames[:3] + frames[4:]))
+    s.emit("wait 6500")
+    s.read(Script.feed_reg(0, 0x00), val=0)
+    s.emit("wait 3000")
+    gap_regs(s, 0x101, 1, 12, 15)
+    s.emit("drain")
+    s.read(Script.feed_reg(0, 0x18), val=24)
+    counters(s, 0, orders=3)
+
+
+@case
+def ab_hole_wait(s, out):
+    # With HOLE_TIMEOUT at 0 the hole waits for line B, however long.
+    arb_setup(s)
+    frames = four_quotes(0, 7)
+    s.emit("feed %s lines=a" % pcap_of(out, "ab_hole_wait_a", frames[:3] + frames[4:]))
+    s.emit("wait 30000")
+    s.read(Script.feed_reg(0, 0x00), val=0)
+    s.read(Script.feed_reg(0, 0x18), val=12)
+    s.emit("feed %s lines=b" % pcap_of(out, "ab_hole_wait_b", frames[3:4]))
+    s.emit("drain")
+    gap_regs(s, 0, 0)
+    s.read(Script.feed_reg(0, 0x18), val=28)
+    counters(s, 0, orders=7)
+
+
+@case
+def ab_buffer_full(s, out):
+    # Line A alone, packet 0 missing, then packets of 86 quotes (1,392 bytes).
+    # Five fit line A's 8 KiB buffer and the sixth does not: it is dropped
+    # and the hole becomes a gap. The packet after it opens a hole that the
+    # timer closes.
+    arb_setup(s, hole_timeout=3000)
+    frames, seq = [], 0
+    for n in range(8):
+        msgs = [quote_at(0, 9000 + seq + m, 99 if m == 1 else 5) for m in range(86)]
+        frames.append(packet_payload(LAYOUT_A, seq, msgs))
+        seq += 86
+    s.emit("feed %s lines=a" % pcap_of(out, "ab_buffer_full", frames[1:], spacing=None))
+    s.emit("wait 8000")
+    s.emit("drain")
+    gap_regs(s, 0x201, 2, 6 * 86, 7 * 86 - 1)
+    s.read(Script.feed_reg(0, 0x18), val=6 * 86)
+
+
+@case
+def ab_dead_line(s, out):
+    # Line B is silent while line A carries 46 packets of 91 messages, so B
+    # falls 4,096 messages behind and is dead. A packet lost on A is then a
+    # gap at once. The host returns B to service, and B alone carries on.
+    arb_setup(s)
+    frames, seq = [], 0
+    for n in range(50):
+        msgs = [quote_at(0, 9000 + m, 5) for m in range(91)]
+        frames.append(packet_payload(LAYOUT_A, seq, msgs))
+        seq += 91
+    s.emit("feed %s lines=a" % pcap_of(out, "ab_dead_line_0", frames[:46], spacing=None))
+    s.emit("drain")
+    s.read(Script.feed_reg(0, 0x00), val=1 << 17)
+    s.emit("feed %s lines=a" % pcap_of(out, "ab_dead_line_1", frames[47:48]))
+    s.emit("drain")
+    gap_regs(s, (1 << 17) | 0x101, 1, 46 * 91, 47 * 91 - 1)
+    s.emit("clear 0 dead=b")
+    s.read(Script.feed_reg(0, 0x00), val=0x100)
+    s.emit("feed %s lines=b" % pcap_of(out, "ab_dead_line_2", four_quotes(48 * 91, 3)))
+    s.emit("drain")
+    s.read(Script.feed_reg(0, 0x00), val=0x100)
+    s.read(Script.feed_reg(0, 0x18), val=47 * 91 + 12)
+    counters(s, 0, orders=3)
+
+
+@case
+def ab_bad_decoded(s, out):
+    # Packet 3 fails its FCS on line A after it was decoded: H returns to
+    # 12, messages 12 to 15 are reported as a bad range, and line B's copy
+    # repairs the feed, which stays stale until cleared.
+    arb_setup(s)
+    frames = four_quotes(0, 10)
+    s.emit("feed %s lines=ab skew=150 bada=3" % pcap_of(out, "ab_bad_decoded_0", frames[:6]))
+    s.emit("drain")
+    gap_regs(s, 0x101, 1, 12, 15)
+    s.emit("clear 0")
+    s.emit("feed %s lines=ab skew=150" % pcap_of(out, "ab_bad_decoded_1", frames[6:]))
+    s.emit("drain")
+    s.read(Script.feed_reg(0, 0x18), val=44)
+    counters(s, 0, orders=7)
+
+
+@case
+def ab_corrupt_seq(s, out):
+    # Line A's copy of packet 5 carries sequence 1,000 and a bad FCS. It is
+    # held with its verdict pending for the length of a long frame while a
+    # 50-cycle hole timer could run, and must cause no gap. Line B's copy is
+    # decoded and the feed never goes stale.
+    arb_setup(s, hole_timeout=50)
+    frames = four_quotes(0, 8)
+    corrupt = bytearray(packet_payload(LAYOUT_A, 1000, [quote_at(0, 7000 + m, 5) for m in range(85)]))
+    a_line = frames[:5] + [bytes(corrupt)] + frames[6:]
+    b_line = frames
+    write_pcap(os.path.join(out, "ab_corrupt_seq_a.pcap"), [feed_frame(p) for p in a_line], PACKET_SPACING_NS)
+    write_pcap(os.path.join(out, "ab_corrupt_seq_b.pcap"), [feed_frame(p) for p in b_line], PACKET_SPACING_NS)
+    s.emit("feed ab_corrupt_seq_a.pcap lines=a bada=5")
+    s.emit("feed ab_corrupt_seq_b.pcap lines=b skew=150")
+    s.emit("drain")
+    gap_regs(s, 0, 0)
+    s.read(Script.feed_reg(0, 0x18), val=32)
+    counters(s, 0, orders=8)
+
+
+@case
+def ab_held_bad(s, out):
+    # Line A misses packet 3, and its held packet 4 fails its FCS: it is
+    # discarded with no gap. Line B, 150 cycles behind, fills both.
+    arb_setup(s)
+    frames = four_quotes(0, 8)
+    write_pcap(os.path.join(out, "ab_held_bad_a.pcap"), [feed_frame(p) for p in frames[:3] + frames[4:]],
+               PACKET_SPACING_NS)
+    s.emit("feed ab_held_bad_a.pcap lines=a bada=3")
+    s.emit("feed %s lines=b skew=150" % pcap_of(out, "ab_held_bad_b", frames))
+    s.emit("drain")
+    gap_regs(s, 0, 0)
+    s.read(Script.feed_reg(0, 0x18), val=32)
+    counters(s, 0, orders=8)
+
+
+@case
+def ab_held_rollback(s, out):
+    # Line A misses packet 3 and holds packet 4. Line B's packet 3 is decoded
+    # and fails its FCS, so H returns to 12 and A's packet 4 stays held. B's
+    # good packet 4 then passes the hole: a bad range and a gap, generation 2.
+    arb_setup(s)
+    frames = four_quotes(0, 8)
+    s.emit("feed %s lines=a" % pcap_of(out, "ab_held_rollback_a", frames[:3] + frames[4:]))
+    s.emit("feed %s lines=b skew=300 badb=3" % pcap_of(out, "ab_held_rollback_b", frames))
+    s.emit("drain")
+    gap_regs(s, 0x201, 2, 12, 15)
+    s.read(Script.feed_reg(0, 0x18), val=32)
+
+
+@case
+def ab_reorder(s, out):
+    # Line A sends packet 4 before packet 3 and line B is silent. Packet 3
+    # waits behind packet 4 in A's buffer, the hole timer turns the hole into
+    # a gap, and packet 3 is then a duplicate.
+    arb_setup(s, hole_timeout=2000)
+    frames = four_quotes(0, 6)
+    s.emit("feed %s lines=a" % pcap_of(out, "ab_reorder", frames[:3] + [frames[4], frames[3]] + frames[5:]))
+    s.emit("wait 6000")
+    s.emit("drain")
+    gap_regs(s, 0x101, 1, 12, 15)
+    s.read(Script.feed_reg(0, 0x1C), val=1)
+    s.read(Script.feed_reg(0, 0x18), val=20)
+
+
+@case
+def ab_timer_rollback(s, out):
+    # Line A misses packet 4 and holds packet 5 with a 1,500-cycle hole timer
+    # running. Line B's packet 4 is decoded and fails its FCS, which rolls H
+    # back without moving committed H, so the timer keeps its start and
+    # expires about 1,500 cycles after packet 5, not after the rollback.
+    arb_setup(s, hole_timeout=1500)
+    frames = four_quotes(0, 7)
+    s.emit("feed %s lines=a" % pcap_of(out, "ab_timer_rollback_a", frames[:4] + frames[5:]))
+    s.emit("feed %s lines=b skew=3300 badb=0" % pcap_of(out, "ab_timer_rollback_b", frames[4:5]))
+    s.emit("wait 4500")
+    gap_regs(s, 0x201, 2, 16, 19)
+    s.emit("drain")
+    s.read(Script.feed_reg(0, 0x18), val=28)
+
+
+# ----------------------------------------------------------------------------
+# Event and session rings
+# ----------------------------------------------------------------------------
+STRAT_RING_BASE = 0x100000000
+SESSION_RING_BASE = 0x200000000
+
+
+def strat_ring(s, st, log2_size, base=None):
+    base = STRAT_RING_BASE + 0x100000 * st if base is None else base
+    s.write(Script.strat_window(st, 0x20), base & 0xFFFFFFFF)
+    s.write(Script.strat_window(st, 0x24), base >> 32)
+    s.write(Script.strat_window(st, 0x28), log2_size)
+    s.write(Script.strat_window(st, 0x34), 1)
+
+
+def session_ring(s, session, log2_size):
+    base = SESSION_RING_BASE + 0x100000 * session
+    reg = 0x2000 + 32 * session
+    s.write(reg + 0x08, base & 0xFFFFFFFF)
+    s.write(reg + 0x0C, base >> 32)
+    s.write(reg + 0x10, log2_size)
+    s.write(reg + 0x1C, 1)
+
+
+@case
+def ring_wrap(s, out):
+    # Strategy 0 sends 40 orders into a 16-record ring and strategy 1, killed,
+    # rejects the same 40 triggers. The host moves both tails every few
+    # packets, so each ring wraps and its phase bit flips on every pass.
+    standard(s, LAYOUT_A, instruments=2, limits={1: dict(kill=1)},
+             slot_for=lambda st, instr: firing_slot(st, instr) if st in (0, 1) else None)
+    strat_ring(s, 0, 4)
+    strat_ring(s, 1, 4)
+    session_ring(s, 0, 4)
+    frames = [packet_payload(LAYOUT_A, n, [quote_at(0, 10000 + n, 99)]) for n in range(40)]
+    s.emit("feed %s lines=a" % pcap_of(out, "ring_wrap", frames))
+    for _ in range(12):
+        s.emit("wait 2500")
+        s.emit("ring-tail strategy 0")
+        s.emit("ring-tail strategy 1")
+        s.emit("ring-tail session 0")
+    s.emit("drain")
+    s.emit("rings")
+    s.read(Script.strat_window(0, 0x218), val=0)
+    s.read(Script.strat_window(0, 0x2C), val=40)
+    s.read(0x2000 + 0x14, val=40)
+    counters(s, 1, rejects=40, reason7=40)
+
+
+@case
+def ring_full(s, out):
+    # Strategy 0's ring holds 8 records and the host never reads it: the
+    # first 8 sent records are written and the other 12 dropped and counted.
+    # The orders themselves go out untouched.
+    standard(s, LAYOUT_A, instruments=2, slot_for=lambda st, instr: firing_slot(st, instr) if st == 0 else None)
+    strat_ring(s, 0, 3)
+    session_ring(s, 0, 6)
+    frames = [packet_payload(LAYOUT_A, n, [quote_at(0, 10000 + n, 99)]) for n in range(20)]
+    s.emit("feed %s lines=a" % pcap_of(out, "ring_full", frames))
+    s.emit("drain")
+    s.emit("rings")
+    s.read(Script.strat_window(0, 0x218), val=12)
+    s.read(Script.strat_window(0, 0x2C), val=8)
+    counters(s, 0, orders=20)
+
+
+@case
+def ring_session_full(s, out):
+    # Session 0's ring holds 4 records and is not read, so after 4 frames the
+    # session gets no grant. Orders 5 to 8 wait in strategy 0's queue and
+    # orders 9 and 10 find it full. Once the host moves the tail the queued
+    # orders go out, and the ring holds one record for each of the 8 frames.
+    standard(s, LAYOUT_A, instruments=2, slot_for=lambda st, instr: firing_slot(st, instr) if st == 0 else None)
+    s.emit("allow queue_full")
+    session_ring(s, 0, 2)
+    frames = [packet_payload(LAYOUT_A, n, [quote_at(0, 10000 + n, 99)]) for n in range(10)]
+    s.emit("feed %s lines=a" % pcap_of(out, "ring_session_full", frames))
+    s.emit("wait 8000")
+    s.read(Script.strat_window(0, 0x200), val=4)
+    s.read(0x2000 + 0x14, val=4)
+    s.emit("ring-tail session 0")
+    s.emit("drain")
+    s.emit("rings")
+    s.read(0x2000 + 0x14, val=8)
+    counters(s, 0, orders=8, rejects=2, reason8=2)
+
+
+@case
+def ring_gap(s, out):
+    # A packet lost on both lines: every strategy with a ring gets the gap
+    # record (cause 1, messages 12 to 15) and a stale record.
+    arb_setup(s)
+    strat_ring(s, 0, 5)
+    strat_ring(s, 3, 5)
+    frames = four_quotes(0, 8)
+    s.emit("feed %s lines=ab skew=100" % pcap_of(out, "ring_gap", frames[:3] + frames[4:]))
+    s.emit("drain")
+    s.emit("rings")
+    gap_regs(s, 0x101, 1, 12, 15)
+
+
+# ----------------------------------------------------------------------------
+# Random loss and bit errors, and line rate with every slot armed
+# ----------------------------------------------------------------------------
+@case
+def ab_random(s, out):
+    # Six bursts with random loss and bit errors on both lines. The host
+    # clears a stale feed between bursts.
+    standard(s, "A")
+    for f in range(s.build["feeds"]):
+        s.write(Script.feed_reg(f, 0x0C), 4000)
+    s.emit("orders-pcap ab_random_orders.pcap")
+    for _ in range(6):
+        s.emit("gen burst16 packets=200 skew=200")
+        s.emit("wait 5000")
+        s.emit("drain")
+        for f in range(s.build["feeds"]):
+            s.emit("clear %d" % f)
+
+
+def full_slot(build, way, row, instr):
+    """Fires on about one quote or trade in 60, from a size field."""
+    owner = row // (ROWS // build["strats"])
+    quote = (row + way) % 2 == 0
+    tname = "quote" if quote else "trade"
+    size_field = field(LAYOUT_A, tname, "bid_sz" if quote else "size")
+    price_field = field(LAYOUT_A, tname, "bid_px" if quote else "price")
+    return slot_word(owner, type_index(LAYOUT_A, tname), instr, [(size_field, CMP_GT, 65535 - 1100)], tmpl=owner,
+                     psrc=price_field, poff=way, qty=1 + way, side=way & 1)
+
+
+ARMED_INSTRUMENTS = ROWS
+UNARMED_INSTRUMENTS = 64
+
+
+def full_arming(s):
+    """Every one of the 4,096 slots armed, on instruments 0 to 511.
+
+    Instrument i uses row (i + 64k) mod 512 in way k, so each row of each way
+    fires on exactly one instrument. Instruments 512 to 575 are not armed.
+    """
+    build = s.build
+    armed, unarmed = ARMED_INSTRUMENTS, UNARMED_INSTRUMENTS
+    standard(s, "A", instruments=0)
+    for f in range(build["feeds"]):
+        for instr in range(armed + unarmed):
+            s.table(None, UNIT_BOOK + f, 0, instr, book_word(9990, 10, 10010, 10, 10000, 1, 0))
+            s.table(None, UNIT_TRG + f, TBL_PAIR, instr, Bits())
+            for way in range(WAYS):
+                row = (instr + 64 * way) % ROWS
+                s.table(None, UNIT_TRG + f, TBL_ARM, instr,
+                        Bits().set(0, 1, int(instr < armed)).set(1, 3, way).set(4, 9, row))
+        for instr in range(armed):
+            for way in range(WAYS):
+                row = (instr + 64 * way) % ROWS
+                s.table(None, UNIT_TRG + f, TBL_SLOT, way << 9 | row, full_slot(build, way, row, instr))
+    for st in range(build["strats"]):
+        s.emit("switch %d" % st)
+
+
+@case
+def line_rate(s, out):
+    # Packets of 1 to 91 messages over armed and unarmed instruments, line B
+    # up to 300 cycles behind line A.
+    s.emit("allow queue_full")
+    full_arming(s)
+    s.emit("orders-pcap line_rate_orders.pcap")
+    s.emit("gen burst16 instruments=%d packets=1000 most=91 skew=300" % (ARMED_INSTRUMENTS + UNARMED_INSTRUMENTS))
+    s.emit("drain")
+    s.emit("lossless")
 
 
 # ----------------------------------------------------------------------------

@@ -187,8 +187,9 @@ def risk_word(op, qty=0, side=0, position=0):
     return Bits().set(0, 32, qty).set(32, 2, op).set(34, 1, side).set(64, 32, position)
 
 
-def session_word(snd_nxt, ack, window, clord, select=0xF):
-    return Bits().set(0, 32, snd_nxt).set(32, 32, ack).set(64, 16, window).set(96, 32, clord).set(128, 4, select)
+def session_word(snd_nxt, ack, window, clord, ipid=0, select=0x1F):
+    return (Bits().set(0, 32, snd_nxt).set(32, 32, ack).set(64, 16, window).set(96, 32, clord)
+            .set(128, 5, select).set(144, 16, ipid))
 
 
 def ones_sum(data):
@@ -203,7 +204,7 @@ def ones_sum(data):
 
 
 def order_template(strat, length=78, port=0):
-    """Frame with final IPv4 checksum, the partial TCP sum and the descriptor bytes."""
+    """Frame with the partial IPv4 and TCP sums and the descriptor bytes."""
     payload_len = length - 54
     price_off, qty_off, clord_off = 56, 60, 64
     payload = bytearray(payload_len)
@@ -214,6 +215,11 @@ def order_template(strat, length=78, port=0):
     tcp = TCP(sport=40000 + strat, dport=9000, flags="PA", seq=0, ack=0, window=0, chksum=0)
     frame = bytearray(bytes(ether / ip / tcp / Raw(bytes(payload))))
     assert len(frame) == length
+
+    # IPv4 header sum with the ident and checksum taken as zero, not inverted
+    frame[18:20] = bytes(2)
+    frame[24:26] = bytes(2)
+    frame[24:26] = struct.pack(">H", ones_sum(bytes(frame[14:34])))
 
     # partial sum with the patched fields taken as zero
     for offset, width in [(38, 4), (42, 4), (48, 2), (50, 2), (price_off, 4), (qty_off, 4), (clord_off, 4)]:
@@ -328,7 +334,8 @@ def sessions(s):
     build = s.build
     for sess in range(build["sessions"]):
         unit = UNIT_TXB + build["feed_ports"] + order_port_of(build, sess)
-        s.table(None, unit, 1, sess, session_word(0x10000000 * (sess + 1), 0x2000 + sess, 0x4000 + sess, 1000 * sess))
+        s.table(None, unit, 1, sess, session_word(0x10000000 * (sess + 1), 0x2000 + sess, 0x4000 + sess, 1000 * sess,
+                                                 ipid=0xFFF0 + 3 * sess))
 
 
 def default_slot(build, layout, strat, instr):
