@@ -12,7 +12,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-UNITS := wrap rxmac parse arb dec book trg risk sched txb time host
+UNITS := wrap rxmac parse arb dec book trg risk sched txb time host hostrx
 
 # waivers: the shared include files define more records than one module uses
 LINT_WAIVERS := -Wno-UNUSEDPARAM

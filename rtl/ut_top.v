@@ -68,6 +68,8 @@ module ut_top (
   localparam O = UT_ORDER_PORTS;
   localparam S = UT_STRATS;
   localparam FW = UT_FEEDS * UT_WAYS;
+  localparam SES = UT_SESSIONS;
+  localparam RJL = UT_FEEDS;
 
   // ==========================================================================
   // Ports
@@ -102,9 +104,6 @@ module ut_top (
   output wire [31:0] s_axil_rdata;
   output wire [1:0] s_axil_rresp;
 
-  // The event master and host streams belong to a later release, so their
-  // inputs are not read yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   output wire m_axi_awvalid;
   input wire m_axi_awready;
   output wire [3:0] m_axi_awid;
@@ -135,7 +134,6 @@ module ut_top (
   input wire [7:0] s_axis_tkeep;
   input wire s_axis_tlast;
   input wire [15:0] s_axis_tuser;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Reset and time
@@ -154,6 +152,19 @@ module ut_top (
   wire [       63:0] time_now;
   wire [STAMP_W-1:0] time_stamp;
 
+  wire               cfg_req;
+  wire [  CFG_W-1:0] cfg;
+  wire               cfg_ack;
+  wire               cfg_err;
+  wire [CFG_DATA_W-1:0] cfg_rdata;
+
+  wire               time_cfg_ack;
+  wire               time_cfg_err;
+  wire [CFG_DATA_W-1:0] time_cfg_rdata;
+
+  wire [      P-1:0] stx_valid;
+  wire [P*STX_W-1:0] stx;
+
   ut_time u_time (
       .clk           (clk),
       .rst_n         (top_rst_n),
@@ -161,18 +172,19 @@ module ut_top (
       .adjust_valid_i(host_time_adjust_valid),
       .adjust_i      (host_time_adjust),
       .now_o         (time_now),
-      .stamp_o       (time_stamp)
+      .stamp_o       (time_stamp),
+      .cfg_req_i     (cfg_req),
+      .cfg_i         (cfg),
+      .cfg_ack_o     (time_cfg_ack),
+      .cfg_err_o     (time_cfg_err),
+      .cfg_rdata_o   (time_cfg_rdata),
+      .stx_valid_i   (stx_valid),
+      .stx_i         (stx)
   );
 
   // ==========================================================================
   // Host registers and configuration bus
   // ==========================================================================
-  wire                   cfg_req;
-  wire [      CFG_W-1:0] cfg;
-  wire                   cfg_ack;
-  wire                   cfg_err;
-  wire [ CFG_DATA_W-1:0] cfg_rdata;
-
   wire [          P-1:0] host_port_soft_rst;
   wire [       P*16-1:0] host_port_max_len;
   wire [       P*32-1:0] host_port_group;
@@ -180,12 +192,11 @@ module ut_top (
   wire [          P-1:0] host_port_match_en;
   wire [          F-1:0] host_feed_next_seq_wr;
   wire [      SEQ_W-1:0] host_feed_next_seq;
+  wire [          F-1:0] host_feed_clear_valid;
+  wire [           31:0] host_feed_clear;
   wire [       F*16-1:0] host_feed_age_limit;
-  // hole timeout and weights are read by the next arbiter and scheduler step
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [       F*32-1:0] host_feed_hole_timeout;
   wire [        S*3-1:0] host_strat_weight;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [S*SESSION_W-1:0] host_strat_session;
   wire [    S*ROW_W-1:0] host_strat_row_base;
   wire [S*(ROW_W+1)-1:0] host_strat_row_count;
@@ -197,19 +208,42 @@ module ut_top (
   wire [       S*32-1:0] host_strat_bucket_rate;
   wire [       S*16-1:0] host_strat_bucket_depth;
   wire [          S-1:0] host_strat_kill;
+  wire [       S*16-1:0] host_strat_ttl;
+  wire [       S*32-1:0] host_strat_share_rate;
+  wire [       S*16-1:0] host_strat_share_depth;
+  wire [      SES*32-1:0] host_sess_rate;
+  wire [      SES*16-1:0] host_sess_depth;
+  wire [        SES-1:0] host_sess_hold;
   wire [          S-1:0] host_bank_req;
 
-  // status and counter pulses
+  // status, counters and events
   wire [        F*S-1:0] trg_bank;
   wire [    F*SEQ_W-1:0] arb_next_seq;
   wire [          P-1:0] rx_frame;
   wire [          P-1:0] rx_bad;
   wire [          P-1:0] tx_frame;
   wire [          F-1:0] dec_msg;
+  wire [          F-1:0] dec_unknown;
+  wire [          F-1:0] dec_trunc;
+  wire [          F-1:0] dec_age;
   wire [          F-1:0] arb_dup;
+  wire [          F-1:0] arb_stale;
+  wire [    F*GEN_W-1:0] arb_stale_gen;
+  wire [        F*2-1:0] arb_dead;
+  wire [          F-1:0] arb_gap;
+  wire [    F*SEQ_W-1:0] arb_gap_first;
+  wire [    F*SEQ_W-1:0] arb_gap_last;
+  wire [          F-1:0] arb_ev_valid;
+  wire [     F*EV_W-1:0] arb_ev;
   wire [          F-1:0] book_oor;
-  wire [          S-1:0] strat_sent;
-  wire [          S-1:0] strat_reject;
+  wire [          P-1:0] hrx_drop;
+  wire [          P-1:0] txb_refused;
+  wire [    S*RJL-1:0] risk_rj_valid;
+  wire [S*RJL*RJ_W-1:0] risk_rj;
+  wire [          S-1:0] sched_rj_valid;
+  wire [     S*RJ_W-1:0] sched_rj;
+  wire [          P-1:0] lf_valid;
+  wire [     P*EV_W-1:0] lf;
   wire [        F*S-1:0] trg_extra;
   wire [        F*S-1:0] trg_leg_miss;
   reg  [          S-1:0] strat_extra;
@@ -237,6 +271,22 @@ module ut_top (
       .s_axil_rready       (s_axil_rready),
       .s_axil_rdata        (s_axil_rdata),
       .s_axil_rresp        (s_axil_rresp),
+      .m_axi_awvalid       (m_axi_awvalid),
+      .m_axi_awready       (m_axi_awready),
+      .m_axi_awid          (m_axi_awid),
+      .m_axi_awaddr        (m_axi_awaddr),
+      .m_axi_awlen         (m_axi_awlen),
+      .m_axi_awsize        (m_axi_awsize),
+      .m_axi_awburst       (m_axi_awburst),
+      .m_axi_wvalid        (m_axi_wvalid),
+      .m_axi_wready        (m_axi_wready),
+      .m_axi_wdata         (m_axi_wdata),
+      .m_axi_wstrb         (m_axi_wstrb),
+      .m_axi_wlast         (m_axi_wlast),
+      .m_axi_bvalid        (m_axi_bvalid),
+      .m_axi_bready        (m_axi_bready),
+      .m_axi_bid           (m_axi_bid),
+      .m_axi_bresp         (m_axi_bresp),
       .cfg_req_o           (cfg_req),
       .cfg_o               (cfg),
       .cfg_ack_i           (cfg_ack),
@@ -249,6 +299,8 @@ module ut_top (
       .port_match_en_o     (host_port_match_en),
       .feed_next_seq_wr_o  (host_feed_next_seq_wr),
       .feed_next_seq_o     (host_feed_next_seq),
+      .feed_clear_valid_o  (host_feed_clear_valid),
+      .feed_clear_o        (host_feed_clear),
       .feed_age_limit_o    (host_feed_age_limit),
       .feed_hole_timeout_o (host_feed_hole_timeout),
       .strat_session_o     (host_strat_session),
@@ -263,6 +315,12 @@ module ut_top (
       .strat_bucket_rate_o (host_strat_bucket_rate),
       .strat_bucket_depth_o(host_strat_bucket_depth),
       .strat_kill_o        (host_strat_kill),
+      .strat_ttl_o         (host_strat_ttl),
+      .strat_share_rate_o  (host_strat_share_rate),
+      .strat_share_depth_o (host_strat_share_depth),
+      .sess_rate_o         (host_sess_rate),
+      .sess_depth_o        (host_sess_depth),
+      .sess_hold_o         (host_sess_hold),
       .bank_req_o          (host_bank_req),
       .time_incr_o         (host_time_incr),
       .time_adjust_valid_o (host_time_adjust_valid),
@@ -277,8 +335,27 @@ module ut_top (
       .feed_msg_i          (dec_msg),
       .feed_dup_i          (arb_dup),
       .feed_oor_i          (book_oor),
-      .strat_sent_i        (strat_sent),
-      .strat_reject_i      (strat_reject),
+      .feed_stale_i        (arb_stale),
+      .feed_gen_i          (arb_stale_gen),
+      .feed_dead_i         (arb_dead),
+      .feed_gap_i          (arb_gap),
+      .feed_gap_first_i    (arb_gap_first),
+      .feed_gap_last_i     (arb_gap_last),
+      .feed_unknown_i      (dec_unknown),
+      .feed_trunc_i        (dec_trunc),
+      .feed_age_i          (dec_age),
+      .feed_ev_valid_i     (arb_ev_valid),
+      .feed_ev_i           (arb_ev),
+      .port_rx_drop_i      (hrx_drop),
+      .port_tx_refused_i   (txb_refused),
+      .risk_rj_valid_i     (risk_rj_valid),
+      .risk_rj_i           (risk_rj),
+      .sched_rj_valid_i    (sched_rj_valid),
+      .sched_rj_i          (sched_rj),
+      .stx_valid_i         (stx_valid),
+      .stx_i               (stx),
+      .lf_valid_i          (lf_valid),
+      .lf_i                (lf),
       .strat_extra_i       (strat_extra),
       .strat_leg_miss_i    (strat_leg_miss)
   );
@@ -306,9 +383,9 @@ module ut_top (
   integer                    cfg_index;
 
   always @(*) begin
-    cfg_ack_any   = risk_cfg_ack;
-    cfg_err_any   = risk_cfg_err;
-    cfg_rdata_any = risk_cfg_rdata;
+    cfg_ack_any   = risk_cfg_ack | time_cfg_ack;
+    cfg_err_any   = risk_cfg_err | time_cfg_err;
+    cfg_rdata_any = risk_cfg_rdata | time_cfg_rdata;
     for (cfg_index = 0; cfg_index < F; cfg_index = cfg_index + 1) begin
       cfg_ack_any   = cfg_ack_any | dec_cfg_ack[cfg_index] | book_cfg_ack[cfg_index] |
                       trg_cfg_ack[cfg_index];
@@ -336,23 +413,24 @@ module ut_top (
   wire [     P*BT_W-1:0] rx_beat;
   wire [          P-1:0] rx_vd_valid;
   wire [     P*VD_W-1:0] rx_vd;
-  // start stamps of each port's last four frames, by tag
+  // start stamps of each port's last four frames, by tag; order ports carry
+  // no feed, so theirs are not read
   /* verilator lint_off UNUSEDSIGNAL */
   wire [P*4*STAMP_W-1:0] rx_sof_stamp;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Order ports never carry a feed, and the host receive path and drop
-  // counter follow in a later release.
+  // Order ports never carry a feed, and frames that fail the IPv4 checks
+  // are counted as bad by their verdict already.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [          P-1:0] pa_feed_valid;
   wire [     P*BT_W-1:0] pa_feed_beat;
+  wire [          P-1:0] pa_drop;
+  wire [          P-1:0] rxmac_bad;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [          P-1:0] pa_host_valid;
   wire [     P*BT_W-1:0] pa_host_beat;
   wire [          P-1:0] pa_vd_valid;
   wire [     P*VD_W-1:0] pa_vd;
-  wire [          P-1:0] pa_drop;
-  wire [          P-1:0] rxmac_bad;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar port;
   generate
@@ -407,6 +485,39 @@ module ut_top (
     end
   endgenerate
 
+  // --------------------------------------------------------------------------
+  // Verdict bus and frame starts
+  // --------------------------------------------------------------------------
+  // One register stage, so that the verdict of every port reaches every
+  // order holder from a flop.
+  reg  [          P-1:0] vd_bus_valid;
+  reg  [     P*VD_W-1:0] vd_bus;
+
+  always @(posedge clk or negedge top_rst_n) begin
+    if (!top_rst_n) begin
+      vd_bus_valid <= {P{1'b0}};
+      vd_bus       <= {(P * VD_W) {1'b0}};
+    end else begin
+      vd_bus_valid <= pa_vd_valid;
+      vd_bus       <= pa_vd;
+    end
+  end
+
+  wire [UT_FEED_PORTS-1:0]       fr_sof_valid;
+  wire [UT_FEED_PORTS*TAG_W-1:0] fr_sof_tag;
+  wire [UT_FEED_PORTS*STAMP_W-1:0] ln_sof_stamp;
+
+  generate
+    for (port = 0; port < UT_FEED_PORTS; port = port + 1) begin : g_sof
+      wire [1:0] beat_slot = pa_feed_beat[port*BT_W+BT_TAG_LSB+:2];
+      wire [4*STAMP_W-1:0] port_stamps = rx_sof_stamp[port*4*STAMP_W+:4*STAMP_W];
+
+      assign fr_sof_valid[port] = rx_valid[port] && rx_beat[port*BT_W+BT_SOF];
+      assign fr_sof_tag[port*TAG_W+:TAG_W] = rx_beat[port*BT_W+BT_TAG_LSB+:TAG_W];
+      assign ln_sof_stamp[port*STAMP_W+:STAMP_W] = port_stamps[beat_slot*STAMP_W+:STAMP_W];
+    end
+  endgenerate
+
   // ==========================================================================
   // Feeds: arbitration, decode, book, triggers
   // ==========================================================================
@@ -423,14 +534,11 @@ module ut_top (
   wire [F*LANES*FL_W-1:0] fl;
   wire [           F-1:0] me_valid;
   wire [      F*ME_W-1:0] me;
-  // counters and events of the event rings, a later release
+  // overflow pulses are covered by the gap events and refused book writes
+  // by the command status
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [           F-1:0] dec_unknown;
-  wire [           F-1:0] dec_trunc;
   wire [           F-1:0] book_refused;
   wire [           F-1:0] arb_ovf;
-  wire [      S*RJ_W-1:0] risk_rj;
-  wire [      S*RJ_W-1:0] sched_rj;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [           F-1:0] br_valid;
   wire [      F*BE_W-1:0] br;
@@ -448,25 +556,42 @@ module ut_top (
       // the other feed's leg mirror answers this feed's leg reads
       localparam OTHER = (F > 1) ? (F - 1 - feed) : feed;
 
+      // the quote build has no other feed for legs
+      wire leg_stale = (F > 1) ? arb_stale[OTHER] : 1'b0;
+      wire leg_mh_valid = (F > 1) ? mh_valid[OTHER] : 1'b0;
+      wire leg_dec_idle = (F > 1) ? dec_idle[OTHER] : 1'b1;
+
       ut_arb #(
           .FEED(feed)
       ) u_arb (
-          .clk          (clk),
-          .rst_n        (top_rst_n),
-          .ln_valid_i   (pa_feed_valid[2*feed+:2]),
-          .ln_beat_i    (pa_feed_beat[2*feed*BT_W+:2*BT_W]),
-          .ln_vd_valid_i(pa_vd_valid[2*feed+:2]),
-          .ln_vd_i      (pa_vd[2*feed*VD_W+:2*VD_W]),
-          .frame_i      (dec_frame[feed*DF_W+:DF_W]),
-          .stamp_i      (time_stamp),
-          .next_seq_wr_i(host_feed_next_seq_wr[feed]),
-          .next_seq_i   (host_feed_next_seq),
-          .ad_valid_o   (ad_valid[feed]),
-          .ad_ready_i   (ad_ready[feed]),
-          .ad_o         (ad[feed*AD_W+:AD_W]),
-          .next_seq_o   (arb_next_seq[feed*SEQ_W+:SEQ_W]),
-          .dup_o        (arb_dup[feed]),
-          .ovf_o        (arb_ovf[feed])
+          .clk           (clk),
+          .rst_n         (top_rst_n),
+          .ln_valid_i    (pa_feed_valid[2*feed+:2]),
+          .ln_beat_i     (pa_feed_beat[2*feed*BT_W+:2*BT_W]),
+          .ln_sof_stamp_i(ln_sof_stamp[2*feed*STAMP_W+:2*STAMP_W]),
+          .ln_vd_valid_i (pa_vd_valid[2*feed+:2]),
+          .ln_vd_i       (pa_vd[2*feed*VD_W+:2*VD_W]),
+          .frame_i       (dec_frame[feed*DF_W+:DF_W]),
+          .stamp_i       (time_stamp),
+          .next_seq_wr_i (host_feed_next_seq_wr[feed]),
+          .next_seq_i    (host_feed_next_seq),
+          .hole_timeout_i(host_feed_hole_timeout[feed*32+:32]),
+          .clear_valid_i (host_feed_clear_valid[feed]),
+          .clear_i       (host_feed_clear),
+          .ad_valid_o    (ad_valid[feed]),
+          .ad_ready_i    (ad_ready[feed]),
+          .ad_o          (ad[feed*AD_W+:AD_W]),
+          .next_seq_o    (arb_next_seq[feed*SEQ_W+:SEQ_W]),
+          .dup_o         (arb_dup[feed]),
+          .ovf_o         (arb_ovf[feed]),
+          .stale_o       (arb_stale[feed]),
+          .stale_gen_o   (arb_stale_gen[feed*GEN_W+:GEN_W]),
+          .dead_o        (arb_dead[feed*2+:2]),
+          .gap_o         (arb_gap[feed]),
+          .gap_first_o   (arb_gap_first[feed*SEQ_W+:SEQ_W]),
+          .gap_last_o    (arb_gap_last[feed*SEQ_W+:SEQ_W]),
+          .ev_valid_o    (arb_ev_valid[feed]),
+          .ev_o          (arb_ev[feed*EV_W+:EV_W])
       );
 
       ut_dec #(
@@ -496,7 +621,8 @@ module ut_top (
           .me_o       (me[feed*ME_W+:ME_W]),
           .msg_o      (dec_msg[feed]),
           .unknown_o  (dec_unknown[feed]),
-          .trunc_o    (dec_trunc[feed])
+          .trunc_o    (dec_trunc[feed]),
+          .age_o      (dec_age[feed])
       );
 
       ut_book #(
@@ -528,8 +654,6 @@ module ut_top (
           .refused_o     (book_refused[feed])
       );
 
-      // The stale state comes with the arbiter's gap rules; until then no
-      // feed is ever stale.
       ut_trg #(
           .FEED(feed)
       ) u_trg (
@@ -551,8 +675,15 @@ module ut_top (
           .leg_rd_valid_o(leg_rd_valid[feed]),
           .leg_rd_instr_o(leg_rd_instr[feed*INSTR_W+:INSTR_W]),
           .leg_rd_data_i (leg_rd_data[OTHER*LEG_W+:LEG_W]),
-          .leg_stale_i   (1'b0),
-          .stale_i       (1'b0),
+          .leg_stale_i   (leg_stale),
+          .stale_i       (arb_stale[feed]),
+          .fr_sof_valid_i(fr_sof_valid),
+          .fr_sof_tag_i  (fr_sof_tag),
+          .vd_valid_i    (vd_bus_valid),
+          .vd_i          (vd_bus),
+          .leg_mh_valid_i(leg_mh_valid),
+          .leg_mh_i      (mh[OTHER*MH_W+:MH_W]),
+          .leg_dec_idle_i(leg_dec_idle),
           .bank_req_i    (host_bank_req),
           .bank_o        (trg_bank[feed*S+:S]),
           .row_base_i    (host_strat_row_base),
@@ -585,13 +716,17 @@ module ut_top (
   // ==========================================================================
   wire [          S-1:0] pass_valid;
   wire [    S*ORD_W-1:0] pass;
-  wire [          S-1:0] risk_rj_valid;
   wire [            O:0] rel_valid;
   wire [(O+1)*REL_W-1:0] rel;
+  wire                   rel_ready;
+  wire [          S-1:0] sq_credit;
   wire [          O-1:0] txb_ready;
   wire [          O-1:0] gr_valid;
   wire [     O*GR_W-1:0] gr;
-  wire [          S-1:0] sched_rj_valid;
+  wire [          O-1:0] host_req;
+  wire [          O-1:0] host_on_session;
+  wire [          O-1:0] host_retx;
+  wire [O*SESSION_W-1:0] host_session;
 
   ut_risk u_risk (
       .clk           (clk),
@@ -606,8 +741,12 @@ module ut_top (
       .bucket_rate_i (host_strat_bucket_rate),
       .bucket_depth_i(host_strat_bucket_depth),
       .kill_i        (host_strat_kill),
+      .vd_valid_i    (vd_bus_valid),
+      .vd_i          (vd_bus),
+      .sq_credit_i   (sq_credit),
       .rel_valid_i   (rel_valid),
       .rel_i         (rel),
+      .rel_ready_o   (rel_ready),
       .cfg_req_i     (cfg_req),
       .cfg_i         (cfg),
       .cfg_ack_o     (risk_cfg_ack),
@@ -620,32 +759,91 @@ module ut_top (
   );
 
   ut_sched u_sched (
-      .clk         (clk),
-      .rst_n       (top_rst_n),
-      .pass_valid_i(pass_valid),
-      .pass_i      (pass),
-      .session_i   (host_strat_session),
-      .txb_ready_i (txb_ready),
-      .gr_valid_o  (gr_valid),
-      .gr_o        (gr),
-      .rj_valid_o  (sched_rj_valid),
-      .rj_o        (sched_rj),
-      .rel_valid_o (rel_valid[O]),
-      .rel_o       (rel[O*REL_W+:REL_W])
+      .clk              (clk),
+      .rst_n            (top_rst_n),
+      .pass_valid_i     (pass_valid),
+      .pass_i           (pass),
+      .session_i        (host_strat_session),
+      .weight_i         (host_strat_weight),
+      .ttl_i            (host_strat_ttl),
+      .share_rate_i     (host_strat_share_rate),
+      .share_depth_i    (host_strat_share_depth),
+      .sess_rate_i      (host_sess_rate),
+      .sess_depth_i     (host_sess_depth),
+      .sess_hold_i      (host_sess_hold),
+      .kill_i           (host_strat_kill),
+      .stamp_i          (time_stamp),
+      .vd_valid_i       (vd_bus_valid),
+      .vd_i             (vd_bus),
+      .host_req_i       (host_req),
+      .host_on_session_i(host_on_session),
+      .host_retx_i      (host_retx),
+      .host_session_i   (host_session),
+      .txb_ready_i      (txb_ready),
+      .gr_valid_o       (gr_valid),
+      .gr_o             (gr),
+      .rj_valid_o       (sched_rj_valid),
+      .rj_o             (sched_rj),
+      .rel_valid_o      (rel_valid[O]),
+      .rel_o            (rel[O*REL_W+:REL_W]),
+      .rel_ready_i      (rel_ready),
+      .sq_credit_o      (sq_credit)
   );
 
-  assign strat_reject = risk_rj_valid | sched_rj_valid;
+  // ==========================================================================
+  // Transmit and host frame streams
+  // ==========================================================================
+  wire [      P-1:0] hs_valid;
+  wire [      P-1:0] hs_ready;
+  wire [       63:0] hs_data;
+  wire [        7:0] hs_keep;
+  wire               hs_last;
+  wire [   HT_W-1:0] hs_user;
 
-  // ==========================================================================
-  // Transmit
-  // ==========================================================================
-  wire [      P-1:0] stx_valid;
-  wire [P*STX_W-1:0] stx;
-  // feed ports send no orders, so their release and ready are not read
+  ut_host_tx u_host_tx (
+      .clk          (clk),
+      .rst_n        (top_rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tkeep (s_axis_tkeep),
+      .s_axis_tlast (s_axis_tlast),
+      .s_axis_tuser (s_axis_tuser),
+      .hs_valid_o   (hs_valid),
+      .hs_data_o    (hs_data),
+      .hs_keep_o    (hs_keep),
+      .hs_last_o    (hs_last),
+      .hs_user_o    (hs_user),
+      .hs_ready_i   (hs_ready)
+  );
+
+  ut_host_rx u_host_rx (
+      .clk          (clk),
+      .rst_n        (top_rst_n),
+      .soft_rst_i   (host_port_soft_rst),
+      .hrx_valid_i  (pa_host_valid),
+      .hrx_beat_i   (pa_host_beat),
+      .vd_valid_i   (pa_vd_valid),
+      .vd_i         (pa_vd),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tkeep (m_axis_tkeep),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tuser (m_axis_tuser),
+      .drop_o       (hrx_drop)
+  );
+
+  // feed ports send host frames only, so their release, request and ready
+  // are not read
   /* verilator lint_off UNUSEDSIGNAL */
   wire [      P-1:0] txb_rel_valid;
   wire [P*REL_W-1:0] txb_rel;
   wire [      P-1:0] txb_ready_all;
+  wire [      P-1:0] txb_host_req;
+  wire [      P-1:0] txb_host_on_session;
+  wire [      P-1:0] txb_host_retx;
+  wire [P*SESSION_W-1:0] txb_host_session;
   /* verilator lint_on UNUSEDSIGNAL */
 
   generate
@@ -654,11 +852,18 @@ module ut_top (
       wire [GR_W-1:0] port_gr;
 
       if (port >= UT_FEED_PORTS) begin : g_order
-        assign port_gr_valid                          = gr_valid[port-UT_FEED_PORTS];
-        assign port_gr                                = gr[(port-UT_FEED_PORTS)*GR_W+:GR_W];
-        assign txb_ready[port-UT_FEED_PORTS]          = txb_ready_all[port];
-        assign rel_valid[port-UT_FEED_PORTS]          = txb_rel_valid[port];
-        assign rel[(port-UT_FEED_PORTS)*REL_W+:REL_W] = txb_rel[port*REL_W+:REL_W];
+        localparam ORDER = port - UT_FEED_PORTS;
+
+        assign port_gr_valid                     = gr_valid[ORDER];
+        assign port_gr                           = gr[ORDER*GR_W+:GR_W];
+        assign txb_ready[ORDER]                  = txb_ready_all[port];
+        assign rel_valid[ORDER]                  = txb_rel_valid[port];
+        assign rel[ORDER*REL_W+:REL_W]           = txb_rel[port*REL_W+:REL_W];
+        assign host_req[ORDER]                   = txb_host_req[port];
+        assign host_on_session[ORDER]            = txb_host_on_session[port];
+        assign host_retx[ORDER]                  = txb_host_retx[port];
+        assign host_session[ORDER*SESSION_W+:SESSION_W] =
+            txb_host_session[port*SESSION_W+:SESSION_W];
       end else begin : g_feed_line
         assign port_gr_valid = 1'b0;
         assign port_gr       = {GR_W{1'b0}};
@@ -667,70 +872,43 @@ module ut_top (
       ut_txb #(
           .PORT(port)
       ) u_txb (
-          .clk          (clk),
-          .rst_n        (top_rst_n),
-          .soft_rst_i   (host_port_soft_rst[port]),
-          .gr_valid_i   (port_gr_valid),
-          .gr_i         (port_gr),
-          .ready_o      (txb_ready_all[port]),
-          .xg_txd_o     (xgmii_txd[port*32+:32]),
-          .xg_txc_o     (xgmii_txc[port*4+:4]),
-          .xg_tx_ready_i(xgmii_tx_ready[port]),
-          .cfg_req_i    (cfg_req),
-          .cfg_i        (cfg),
-          .cfg_ack_o    (txb_cfg_ack[port]),
-          .cfg_err_o    (txb_cfg_err[port]),
-          .cfg_rdata_o  (txb_cfg_rdata[port*CFG_DATA_W+:CFG_DATA_W]),
-          .stx_valid_o  (stx_valid[port]),
-          .stx_o        (stx[port*STX_W+:STX_W]),
-          .rel_valid_o  (txb_rel_valid[port]),
-          .rel_o        (txb_rel[port*REL_W+:REL_W]),
-          .tx_frame_o   (tx_frame[port])
+          .clk              (clk),
+          .rst_n            (top_rst_n),
+          .soft_rst_i       (host_port_soft_rst[port]),
+          .stamp_i          (time_stamp),
+          .gr_valid_i       (port_gr_valid),
+          .gr_i             (port_gr),
+          .ready_o          (txb_ready_all[port]),
+          .vd_valid_i       (vd_bus_valid),
+          .vd_i             (vd_bus),
+          .xg_txd_o         (xgmii_txd[port*32+:32]),
+          .xg_txc_o         (xgmii_txc[port*4+:4]),
+          .xg_tx_ready_i    (xgmii_tx_ready[port]),
+          .hs_valid_i       (hs_valid[port]),
+          .hs_ready_o       (hs_ready[port]),
+          .hs_data_i        (hs_data),
+          .hs_keep_i        (hs_keep),
+          .hs_last_i        (hs_last),
+          .hs_user_i        (hs_user),
+          .host_req_o       (txb_host_req[port]),
+          .host_session_o   (txb_host_session[port*SESSION_W+:SESSION_W]),
+          .host_on_session_o(txb_host_on_session[port]),
+          .host_retx_o      (txb_host_retx[port]),
+          .refused_o        (txb_refused[port]),
+          .cfg_req_i        (cfg_req),
+          .cfg_i            (cfg),
+          .cfg_ack_o        (txb_cfg_ack[port]),
+          .cfg_err_o        (txb_cfg_err[port]),
+          .cfg_rdata_o      (txb_cfg_rdata[port*CFG_DATA_W+:CFG_DATA_W]),
+          .stx_valid_o      (stx_valid[port]),
+          .stx_o            (stx[port*STX_W+:STX_W]),
+          .rel_valid_o      (txb_rel_valid[port]),
+          .rel_o            (txb_rel[port*REL_W+:REL_W]),
+          .lf_valid_o       (lf_valid[port]),
+          .lf_o             (lf[port*EV_W+:EV_W]),
+          .tx_frame_o       (tx_frame[port])
       );
     end
   endgenerate
-
-  // sent orders per strategy, from the session transmit records
-  reg     [S-1:0] strat_sent_any;
-  integer         stx_index;
-  integer         sent_strat;
-
-  always @(*) begin
-    strat_sent_any = {S{1'b0}};
-    for (stx_index = 0; stx_index < P; stx_index = stx_index + 1) begin
-      for (sent_strat = 0; sent_strat < S; sent_strat = sent_strat + 1) begin
-        if (stx_valid[stx_index] && !stx[stx_index*STX_W+STX_ABORT] &&
-            (stx[stx_index*STX_W+STX_KIND_LSB+:2] == KIND_ORDER) &&
-            (stx[stx_index*STX_W+STX_STRAT_LSB+:STRAT_W] == sent_strat[STRAT_W-1:0])) begin
-          strat_sent_any[sent_strat] = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign strat_sent = strat_sent_any;
-
-  // ==========================================================================
-  // Event master and host frame streams
-  // ==========================================================================
-  // Event rings and host frame paths follow in a later release; the ports
-  // stay idle and responses are taken.
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_awid    = 4'd0;
-  assign m_axi_awaddr  = 64'd0;
-  assign m_axi_awlen   = 8'd0;
-  assign m_axi_awsize  = 3'd4;
-  assign m_axi_awburst = 2'b01;
-  assign m_axi_wvalid  = 1'b0;
-  assign m_axi_wdata   = 128'd0;
-  assign m_axi_wstrb   = 16'd0;
-  assign m_axi_wlast   = 1'b0;
-  assign m_axi_bready  = 1'b1;
-  assign m_axis_tvalid = 1'b0;
-  assign m_axis_tdata  = 64'd0;
-  assign m_axis_tkeep  = 8'd0;
-  assign m_axis_tlast  = 1'b0;
-  assign m_axis_tuser  = 8'd0;
-  assign s_axis_tready = 1'b0;
 
 endmodule
