@@ -120,7 +120,7 @@ AXI ready outputs are low, ``s_axis_tready`` is low and XGMII receive data is
 ignored. Transmit lanes carry Idle.
 
 Reset clears every control register and every queue. Table memories (book,
-arm lists, slots, templates, risk slots) are not cleared and must be loaded by
+arm lists, slots, templates, risk slots, reaction histograms) are not cleared and must be loaded by
 the host before use. The registers return to the reset values of
 the register map.
 
@@ -132,7 +132,10 @@ number and client order ID are rolled back, the session transmit record is
 marked aborted and the order's exposure is released. The bit takes effect in
 the cycle after its write is accepted. After the bit is cleared the port
 accepts a Start character in any later cycle, and the scheduler may grant the
-port again. A soft reset changes no register, table or other port.
+port again. The transmit unit takes a grant again from the second cycle after
+the bit is cleared. A grant taken in the first cycle of a soft reset ends
+before its Start character, with an aborted record. A soft reset changes no
+register, table or other port.
 
 Receive path
 ============
@@ -240,9 +243,23 @@ When both lines start a packet, the first Start seen wins, and line A wins a
 tie. A packet that ends before its header is complete is dropped and not
 counted as a duplicate.
 
-Each line has an elastic buffer of 8 KiB. A packet that holds H when its
-count field arrives bypasses the buffer with no added delay, whichever line
-carries it. A packet that does not fit the buffer is dropped.
+Each line has an elastic buffer of 8 KiB, which holds at most 32 packets. A
+packet takes the output at its first beat, before its header is known, when
+the output is idle and no decided packet waits. The first Start seen wins,
+except on a line expected to carry a duplicate, which is a line whose last
+decided packet was a duplicate, or ended short of H while the other line has
+delivered fewer than two packets since. A packet that holds H when its count
+field arrives and has the output passes with no added delay. A packet that
+holds H but started on a line expected to carry a duplicate is taken from the
+other line's copy when that copy passes first, and otherwise read from its
+buffer, which adds up to 6 cycles. This happens to the packet after a loss
+when the line that lost it keeps arriving first. A packet that does not fit
+the buffer, or starts on a dead line, is dropped.
+
+A write of ``NEXT_SEQ`` sets H and committed H, sets the position of every
+line that is not dead to the written value and restarts the hole timer. A
+decoded packet still waiting for its verdict then commits nothing, and its
+good verdict only raises its line's position.
 
 Gaps, stale state and dead lines
 --------------------------------
@@ -255,13 +272,18 @@ lowest held packet, the range from the old H to the message before it is
 reported in ``GAP_FIRST`` and ``GAP_LAST`` and as a gap event to every
 strategy, ``GAP_COUNT`` is incremented and the feed becomes stale.
 ``HOLE_TIMEOUT`` must be non-zero, and 0 stops the timer, so that a hole waits
-for the other line.
+for the other line. When several causes hold at once the lowest cause number
+is reported. A buffer is full when it holds 32 packets or has room for less
+than a packet of 1,536 bytes. A gap is taken only while no decoded packet waits
+for its verdict, no other packet is being decided and the event records of
+the previous cause have been queued.
 
 Every cause of stale (a gap, or a bad verdict of a decoded packet) increments
 the feed's 8-bit stale generation, which ``STATUS`` shows with the stale bit.
 A write of ``CLEAR`` with bit 8 set names a generation in bits 7:0 and clears
 stale only when that generation is the current one, so a cause that arrived
-after the host read ``STATUS`` is never cleared unseen. While a feed is stale
+after the host read ``STATUS`` is never cleared unseen. A cause in the cycle
+of a ``CLEAR`` wins, so stale stays set. While a feed is stale
 no trigger of that feed fires and every leg term that reads it is false. The
 book keeps updating.
 
@@ -270,7 +292,9 @@ messages behind committed H is dead. Its buffer is flushed, its packets are
 dropped, ``STATUS`` shows it and a dead event goes to every strategy. A dead
 line does not make the feed stale. A write of ``CLEAR`` with bit 16 (line A)
 or bit 17 (line B) set returns the line to service with its position set to
-committed H.
+committed H. The bit for a line that is not dead changes nothing. A packet
+held in the buffer of a line that turns dead is dropped when it reaches the
+head of its queue.
 
 The commit of arbiter state on the frame verdict and the outcome of each
 event follow the arbitration rules of section 13.1.
@@ -281,7 +305,8 @@ Decoder
 The decoder frames messages with its feed's programmed layout. A message is
 delivered with its type, sequence number, the port and tag of the frame its
 bytes came from, and each of its fields. A field is complete in the cycle its
-last byte reaches the decoder, also when a PCS gap cycle falls inside it.
+last byte reaches the decoder, also when a PCS gap cycle falls inside it, and
+its record leaves the decoder two cycles later.
 
 Up to 32 message types can be programmed per feed. Each type has a code and
 up to 12 fields, each with an offset, a width of 1 to 8 bytes, a byte order, a
@@ -617,6 +642,15 @@ sent                                    late-fail event, ``LATE_FAIL`` increment
                                         and ``KILL`` bit 0 set when ``KILL`` bit 1 is
 ======================================= =============================================
 
+A verdict reaches every order holder within 8 cycles of the frame's last FCS
+byte at the pins, and acts on a granted order from the next cycle. An order
+frame has ended when its Terminate word is placed in the output register, and
+a bad verdict that acts in that cycle or later is a late fail. An order's leg
+frame is the frame the leg feed's decoder holds from its first payload byte
+to its last byte. A late-fail event carries the strategy, the message
+sequence number, the TCP sequence number sent and both stamps. Entries that
+fail on one verdict are reported one per cycle.
+
 A frame on the wire is never cut for any other reason than a bad verdict or
 a soft reset of its port. Each order port keeps the sent orders whose verdict
 is still pending, up to 32, and grants nothing while that list is full.
@@ -638,6 +672,18 @@ sequence field, advances ``SND_NXT`` by the payload length and updates the TCP
 checksum incrementally, unless bit 5 marks a retransmission, which keeps its
 own sequence number. Every frame on a session writes a session transmit
 record. Other frames pass unpatched.
+
+A host frame shorter than 60 bytes is padded with zeros to 60 bytes. The TCP
+fields are patched only when the IPv4 header length is 5 words and the frame
+holds at least 54 bytes. The payload length is the IPv4 total length minus 20
+minus four times the TCP data offset. An IPv4 frame on a session that is not
+TCP gets its identification patched and writes a record with payload length 0
+and the current ``SND_NXT``. A retransmission's record carries its own
+sequence number. A granted host frame that is aborted, before its Start
+character or on the wire, is consumed and its record is marked aborted. An
+abort on the wire returns ``IPID`` to the value the frame reserved, also for
+a retransmission. A frame is accepted while its port is in soft reset and
+waits until the bit is cleared.
 
 All host-path traffic of every line port goes to ``m_axis``. Each port stores
 up to two frames of at most 2,048 bytes, and a frame is forwarded whole after
@@ -706,7 +752,10 @@ Bytes   Bits      Field
 ======= ========= ==============================================================
 
 The gap causes are 1 the other line passed the hole, 2 the other line is
-dead, 3 hole timeout, 4 buffer full and 5 a bad verdict after decode.
+dead, 3 hole timeout, 4 buffer full and 5 a bad verdict after decode. Every
+stale cause writes a gap record and, in the next cycle, a stale record with
+the same cause and the generation after it. A dead record carries cause 6,
+the line and committed H at the moment the line turned dead.
 
 Rejects of one strategy with one reason are coalesced: while a record of
 that reason waits to be written, a further reject adds to its count and sets
@@ -751,8 +800,8 @@ Stamps and histograms
 ---------------------
 
 The receive stamp is the clock's value at the Start character of the
-deciding frame, and the transmit stamp its value at the Start character of
-the order frame. The block keeps the receive time as a 16-bit cycle count and
+deciding frame, and the transmit stamp its value in the first cycle in which
+the order frame's Start character is on ``xgmii_txd``. The block keeps the receive time as a 16-bit cycle count and
 converts it when the record is written, so the stamp is exact when the record
 is written within 65,536 cycles of the Start and no ``TIME_ADJUST`` or
 ``TIME_INCR`` write fell in between.
@@ -760,8 +809,8 @@ is written within 65,536 cycles of the Start and no ``TIME_ADJUST`` or
 Each strategy has a reaction histogram of 32 bins, read and written through
 the ``HIST`` table. Bin b (0 to 30) counts the sent orders with a reaction of
 b cycles, as defined in section 17, and bin 31 those of 31 cycles or more.
-Bins are 32-bit and wrap. A write sets the bin to ``DATA0``, so the host
-clears a bin by writing 0.
+Only order frames that were not aborted count. Bins are 32-bit and wrap. A
+write sets the bin to ``DATA0``, so the host clears a bin by writing 0.
 
 Model-checked rules
 ===================
@@ -795,6 +844,7 @@ Bad verdict of a decoded packet                 H returns to its value before th
 Duplicate (S+C <= H)                            dropped when decided, a good verdict still
                                                 raises the line position and a bad verdict
                                                 changes nothing
+Held packet (S > H) with a good verdict         stays held, line position raised to S+C
 Held packet (S > H) with a bad verdict          discarded, no gap and no position change
 Held packet when the other line's packet        stays held, and the hole rules apply again
 holding H turns out bad                         from the old H
@@ -830,6 +880,16 @@ which covers every value of ``HOLE_TIMEOUT``. With a timer that never expires
 the model deadlocks: a hole that opens after the last packet of a burst stays
 open until the other line sends again. ``HOLE_TIMEOUT`` must therefore be
 programmed to a non-zero value.
+
+In the arbiter a good verdict raises the position of a line that is not dead
+for every packet with a whole header, whether it was decoded, held, a
+duplicate or dropped at a full buffer. The model raises a held packet's
+position only when the packet is served, which only delays dead decisions.
+The hole timer counts the cycles in which a good held packet past H waits at
+the head of a buffer. It holds its count while a decoded packet waits for its
+verdict, returns to 0 when no such packet is at a head, and restarts when
+committed H moves or ``NEXT_SEQ`` is written. The gap is taken when the count
+reaches ``HOLE_TIMEOUT``.
 
 Session sequence rules
 ----------------------
@@ -1001,7 +1061,8 @@ Offset       Name                     Type  Reset        Fields
 0x080C+64f   feed f HOLE_TIMEOUT      RW    0            cycles, 0 stops the timer
 0x0810+64f   feed f AGE_LIMIT         RW    0            15:0 cycles, 0 disables
 0x0814+64f   feed f OOR_COUNT         RO    0            instruments out of range
-0x0818+64f   feed f MSG_COUNT         RO    0            messages delivered
+0x0818+64f   feed f MSG_COUNT         RO    0            messages delivered, also from a packet
+                                                         that a bad verdict later rolls back
 0x081C+64f   feed f DUP_COUNT         RO    0            duplicate packets dropped
 0x0820+64f   feed f GAP_COUNT         RO    0            gaps and bad ranges reported
 0x0824+64f   feed f UNKNOWN           RO    0            messages of a type not programmed
@@ -1062,8 +1123,8 @@ Offset       Name           Type  Reset  Fields
 0x0140       INDEX          RW    0      15:0 table index
 0x0144       CMD            RW    0      3:0 table, 8:4 unit, 12 write
 0x0148       CMD_STATUS     RO    0      0 busy, 1 error, 2 done
-0x0200       ORDERS         RO    0      orders sent
-0x0204       REJECTS        RO    0      orders rejected
+0x0200       ORDERS         RO    0      order frames sent whole, late-failed ones too
+0x0204       REJECTS        RO    0      orders rejected or dropped (reasons 1 to 10)
 0x0208       EXTRA          RO    0      firing ways beyond the first per message
 0x020C       LEG_MISS       RO    0      leg terms false for a pair mismatch
 0x0210       ABORTED        RO    0      granted orders not sent or ended with an Error
@@ -1232,6 +1293,7 @@ Two strategies write one arm-list way                  the first command served 
 Commands of two windows                                one at a time, round robin; the order is free
 Configuration write and a message reading the entry    the message sees the entry wholly before or
                                                        wholly after the write; the order is free
+Histogram write and a sent order on one bin            applied one after the other; the order is free
 ====================================================== ==============================================
 
 Reaction
