@@ -228,8 +228,8 @@ module ut_host (
   input wire [UT_FEEDS*EV_W-1:0] feed_ev_i;
   input wire [UT_PORTS-1:0] port_rx_drop_i;
   input wire [UT_PORTS-1:0] port_tx_refused_i;
-  input wire [UT_STRATS-1:0] risk_rj_valid_i;
-  input wire [UT_STRATS*RJ_W-1:0] risk_rj_i;
+  input wire [UT_STRATS*UT_FEEDS-1:0] risk_rj_valid_i;
+  input wire [UT_STRATS*UT_FEEDS*RJ_W-1:0] risk_rj_i;
   input wire [UT_STRATS-1:0] sched_rj_valid_i;
   input wire [UT_STRATS*RJ_W-1:0] sched_rj_i;
   input wire [UT_PORTS-1:0] stx_valid_i;

@@ -33,6 +33,7 @@ module ut_host_cnt (
   localparam OP = UT_ORDER_PORTS;
   localparam FP = UT_FEED_PORTS;
   localparam DROP_W = 5;
+  localparam RJL = UT_FEEDS;
   localparam REASONS = 10;
   localparam CNT_WORDS = 32;
   localparam CNT_SPAN = 7;
@@ -64,10 +65,10 @@ module ut_host_cnt (
   input wire [UT_PORTS*STX_W-1:0] stx_i;
   input wire [UT_PORTS-1:0] lf_valid_i;
   input wire [UT_PORTS*EV_W-1:0] lf_i;
-  input wire [UT_STRATS*RJ_W-1:0] risk_rj_i;
+  input wire [UT_STRATS*RJL*RJ_W-1:0] risk_rj_i;
   input wire [UT_STRATS*RJ_W-1:0] sched_rj_i;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire [UT_STRATS-1:0] risk_rj_valid_i;
+  input wire [UT_STRATS*RJL-1:0] risk_rj_valid_i;
   input wire [UT_STRATS-1:0] sched_rj_valid_i;
   input wire [UT_STRATS-1:0] strat_extra_i;
   input wire [UT_STRATS-1:0] strat_leg_miss_i;
@@ -93,16 +94,21 @@ module ut_host_cnt (
       reg     [             3:0] sent_n;
       reg     [             3:0] aborted_n;
       reg     [             3:0] late_n;
-      wire    [             3:0] risk_reason = risk_rj_i[s*RJ_W+RJ_REASON_LSB+:4];
+      reg     [             1:0] risk_n;
       wire    [             3:0] sched_reason = sched_rj_i[s*RJ_W+RJ_REASON_LSB+:4];
       wire    [CNT_WORDS*32-1:0] view;
       integer                    o;
+      integer                    lane;
 
       // frames and late fails of this strategy on every order port
       always @* begin
         sent_n    = 4'd0;
         aborted_n = 4'd0;
         late_n    = 4'd0;
+        risk_n    = 2'd0;
+        for (lane = 0; lane < RJL; lane = lane + 1) begin
+          risk_n = risk_n + {1'b0, risk_rj_valid_i[s*RJL+lane]};
+        end
         for (o = 0; o < OP; o = o + 1) begin
           if (stx_valid_i[FP+o] && stx_i[(FP+o)*STX_W+STX_KIND_LSB+:2] == KIND_ORDER &&
               stx_i[(FP+o)*STX_W+STX_STRAT_LSB+:STRAT_W] == s) begin
@@ -131,7 +137,7 @@ module ut_host_cnt (
           orders_q    <= orders_q + {28'd0, sent_n};
           aborted_q   <= aborted_q + {28'd0, aborted_n};
           late_fail_q <= late_fail_q + {28'd0, late_n};
-          rejects_q   <= rejects_q + {31'd0, risk_rj_valid_i[s]} + {31'd0, sched_rj_valid_i[s]};
+          rejects_q   <= rejects_q + {30'd0, risk_n} + {31'd0, sched_rj_valid_i[s]};
           ring_drop_q <= ring_drop_q + {{(32 - DROP_W) {1'b0}}, ring_drop_i[s*DROP_W+:DROP_W]};
           if (strat_extra_i[s]) begin
             extra_q <= extra_q + 1'b1;
@@ -146,15 +152,26 @@ module ut_host_cnt (
 
       // rejects by reason
       for (r = 1; r <= REASONS; r = r + 1) begin : g_reason
-        reg  [31:0] count_q;
-        wire        risk_hit = risk_rj_valid_i[s] && (risk_reason == r);
-        wire        sched_hit = sched_rj_valid_i[s] && (sched_reason == r);
+        reg     [31:0] count_q;
+        reg     [ 1:0] risk_hits;
+        wire           sched_hit = sched_rj_valid_i[s] && (sched_reason == r);
+        integer        hit_lane;
+
+        always @* begin
+          risk_hits = 2'd0;
+          for (hit_lane = 0; hit_lane < RJL; hit_lane = hit_lane + 1) begin
+            if (risk_rj_valid_i[s*RJL+hit_lane] &&
+                risk_rj_i[(s*RJL+hit_lane)*RJ_W+RJ_REASON_LSB+:4] == r) begin
+              risk_hits = risk_hits + 1'b1;
+            end
+          end
+        end
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             count_q <= 32'd0;
           end else begin
-            count_q <= count_q + {31'd0, risk_hit} + {31'd0, sched_hit};
+            count_q <= count_q + {30'd0, risk_hits} + {31'd0, sched_hit};
           end
         end
 

@@ -136,8 +136,8 @@ module ut_host_evt (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [1:0] m_axi_bresp;
 
-  input wire [S-1:0] risk_rj_valid_i;
-  input wire [S*RJ_W-1:0] risk_rj_i;
+  input wire [S*UT_FEEDS-1:0] risk_rj_valid_i;
+  input wire [S*UT_FEEDS*RJ_W-1:0] risk_rj_i;
   input wire [S-1:0] sched_rj_valid_i;
   input wire [S*RJ_W-1:0] sched_rj_i;
   input wire [UT_PORTS-1:0] stx_valid_i;

@@ -61,6 +61,8 @@ module ut_host_evt_stage (
   localparam OP = UT_ORDER_PORTS;
   localparam FP = UT_FEED_PORTS;
   localparam REASONS = 10;
+  localparam RJL = UT_FEEDS;
+  localparam NRJ = RJL + 1;
   localparam FEED_KINDS = 3;
   localparam FEED_SLOTS = F * FEED_KINDS;
   localparam SRC_LF = FEED_SLOTS;
@@ -78,8 +80,8 @@ module ut_host_evt_stage (
   input wire clk;
   input wire rst_n;
 
-  input wire [S-1:0] risk_rj_valid_i;
-  input wire [S*RJ_W-1:0] risk_rj_i;
+  input wire [S*RJL-1:0] risk_rj_valid_i;
+  input wire [S*RJL*RJ_W-1:0] risk_rj_i;
   input wire [S-1:0] sched_rj_valid_i;
   input wire [S*RJ_W-1:0] sched_rj_i;
   // Feed ports carry no session frames, so only order-port bits are read.
@@ -289,15 +291,17 @@ module ut_host_evt_stage (
 
   wire [S*REASONS*CO_W-1:0] stg_co_q;
   wire [S*REASONS-1:0] stg_co_valid_q;
-  reg [S*2-1:0] stg_co_drop;
+  reg [S*NRJ-1:0] stg_co_drop;
 
   generate
     for (s = 0; s < S; s = s + 1) begin : g_co_strat
-      // The strategy field repeats the vector position and is not read.
+      // Reject lanes in order: the risk lanes of every feed, then the
+      // scheduler. The strategy field repeats the vector position and is not
+      // read.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [RJ_W-1:0] risk = risk_rj_i[s*RJ_W+:RJ_W];
-      wire [RJ_W-1:0] sched = sched_rj_i[s*RJ_W+:RJ_W];
+      wire [NRJ*RJ_W-1:0] lanes = {sched_rj_i[s*RJ_W+:RJ_W], risk_rj_i[s*RJL*RJ_W+:RJL*RJ_W]};
       /* verilator lint_on UNUSEDSIGNAL */
+      wire [NRJ-1:0] lane_valid = {sched_rj_valid_i[s], risk_rj_valid_i[s*RJL+:RJL]};
       wire [REASONS-1:0] overflow;
 
       for (r = 0; r < REASONS; r = r + 1) begin : g_reason
@@ -312,45 +316,61 @@ module ut_host_evt_stage (
         reg [31:0] price_q;
         reg [31:0] qty_q;
 
-        wire risk_hit = risk_rj_valid_i[s] && (risk[RJ_REASON_LSB+:4] == REASON);
-        wire sched_hit = sched_rj_valid_i[s] && (sched[RJ_REASON_LSB+:4] == REASON);
+        reg [NRJ-1:0] hit;
+        reg [1:0] adds;
+        // the record keeps the sequence, stamp, price and quantity only
+        /* verilator lint_off UNUSEDSIGNAL */
+        reg [RJ_W-1:0] first_rj;
+        reg [RJ_W-1:0] last_rj;
+        /* verilator lint_on UNUSEDSIGNAL */
+        integer lane;
+
+        always @* begin
+          adds = 2'd0;
+          first_rj = {RJ_W{1'b0}};
+          last_rj = {RJ_W{1'b0}};
+          for (lane = NRJ - 1; lane >= 0; lane = lane - 1) begin
+            hit[lane] = lane_valid[lane] && (lanes[lane*RJ_W+RJ_REASON_LSB+:4] == REASON);
+            if (hit[lane]) begin
+              adds     = adds + 1'b1;
+              first_rj = lanes[lane*RJ_W+:RJ_W];
+            end
+          end
+          for (lane = 0; lane < NRJ; lane = lane + 1) begin
+            if (hit[lane]) begin
+              last_rj = lanes[lane*RJ_W+:RJ_W];
+            end
+          end
+        end
+
         wire keep = valid_q && !stg_clear[s*SOURCES+SRC_REASON+r];
-        wire [1:0] adds = {1'b0, risk_hit} + {1'b0, sched_hit};
 
         // Rejects that would carry the count past 16 bits are dropped and
         // counted, so the slot never wraps.
         assign overflow[r] = keep && (count_q > COUNT_MAX - {14'd0, adds});
 
-        wire take_risk = risk_hit && !overflow[r];
-        wire take_sched = sched_hit && !overflow[r];
+        wire take = (adds != 2'd0) && !overflow[r];
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             valid_q <= 1'b0;
             count_q <= 16'd0;
           end else begin
-            valid_q <= keep || take_risk || take_sched;
-            count_q <= (keep ? count_q : 16'd0) + {15'd0, take_risk} + {15'd0, take_sched};
+            valid_q <= keep || take;
+            count_q <= (keep ? count_q : 16'd0) + (take ? {14'd0, adds} : 16'd0);
           end
         end
 
         // the first reject of a new record sets its stamp, price and quantity
         always @(posedge clk) begin
-          if (!keep && take_risk) begin
-            first_q <= risk[RJ_SEQ_LSB+:32];
-            sof_q   <= risk[RJ_SOF_LSB+:16];
-            price_q <= risk[RJ_PRICE_LSB+:32];
-            qty_q   <= risk[RJ_QTY_LSB+:32];
-          end else if (!keep && take_sched) begin
-            first_q <= sched[RJ_SEQ_LSB+:32];
-            sof_q   <= sched[RJ_SOF_LSB+:16];
-            price_q <= sched[RJ_PRICE_LSB+:32];
-            qty_q   <= sched[RJ_QTY_LSB+:32];
+          if (!keep && take) begin
+            first_q <= first_rj[RJ_SEQ_LSB+:32];
+            sof_q   <= first_rj[RJ_SOF_LSB+:16];
+            price_q <= first_rj[RJ_PRICE_LSB+:32];
+            qty_q   <= first_rj[RJ_QTY_LSB+:32];
           end
-          if (take_sched) begin
-            last_q <= sched[RJ_SEQ_LSB+:32];
-          end else if (take_risk) begin
-            last_q <= risk[RJ_SEQ_LSB+:32];
+          if (take) begin
+            last_q <= last_rj[RJ_SEQ_LSB+:32];
           end
         end
 
@@ -358,15 +378,14 @@ module ut_host_evt_stage (
         assign stg_co_q[SLOT*CO_W+:CO_W] = {qty_q, price_q, sof_q, last_q, first_q, count_q};
       end
 
-      // one reason per source in a cycle, so two drops at most
+      // one reason per lane in a cycle, so one drop per lane at most
       always @* begin
-        stg_co_drop[s*2+:2] = 2'b00;
+        stg_co_drop[s*NRJ+:NRJ] = {NRJ{1'b0}};
         for (i = 0; i < REASONS; i = i + 1) begin
-          if (overflow[i] && risk_rj_valid_i[s] && {28'd0, risk[RJ_REASON_LSB+:4]} == i + 1) begin
-            stg_co_drop[s*2] = 1'b1;
-          end
-          if (overflow[i] && sched_rj_valid_i[s] && {28'd0, sched[RJ_REASON_LSB+:4]} == i + 1) begin
-            stg_co_drop[s*2+1] = 1'b1;
+          for (j = 0; j < NRJ; j = j + 1) begin
+            if (overflow[i] && lane_valid[j] && {28'd0, lanes[j*RJ_W+RJ_REASON_LSB+:4]} == i + 1) begin
+              stg_co_drop[s*NRJ+j] = 1'b1;
+            end
           end
         end
       end
@@ -401,9 +420,11 @@ module ut_host_evt_stage (
   always @* begin
     for (i = 0; i < S; i = i + 1) begin
       stg_drop_sum[i*DROP_W+:DROP_W] = {{(DROP_W - 1) {1'b0}}, stg_local_drop[i]} +
-          {{(DROP_W - 1) {1'b0}}, error_drop_i[i]} +
-          {{(DROP_W - 1) {1'b0}}, stg_co_drop[i*2]} +
-          {{(DROP_W - 1) {1'b0}}, stg_co_drop[i*2+1]};
+          {{(DROP_W - 1) {1'b0}}, error_drop_i[i]};
+      for (j = 0; j < NRJ; j = j + 1) begin
+        stg_drop_sum[i*DROP_W+:DROP_W] = stg_drop_sum[i*DROP_W+:DROP_W] +
+            {{(DROP_W - 1) {1'b0}}, stg_co_drop[i*NRJ+j]};
+      end
       for (j = 0; j < FEED_SLOTS; j = j + 1) begin
         stg_drop_sum[i*DROP_W+:DROP_W] = stg_drop_sum[i*DROP_W+:DROP_W] +
             {{(DROP_W - 1) {1'b0}}, stg_feed_drop[j*S+i]};

@@ -146,24 +146,24 @@ module ut_top (
       .rst_n_o(top_rst_n)
   );
 
-  wire [       31:0] host_time_incr;
-  wire               host_time_adjust_valid;
-  wire [       63:0] host_time_adjust;
-  wire [       63:0] time_now;
-  wire [STAMP_W-1:0] time_stamp;
+  wire [          31:0] host_time_incr;
+  wire                  host_time_adjust_valid;
+  wire [          63:0] host_time_adjust;
+  wire [          63:0] time_now;
+  wire [   STAMP_W-1:0] time_stamp;
 
-  wire               cfg_req;
-  wire [  CFG_W-1:0] cfg;
-  wire               cfg_ack;
-  wire               cfg_err;
+  wire                  cfg_req;
+  wire [     CFG_W-1:0] cfg;
+  wire                  cfg_ack;
+  wire                  cfg_err;
   wire [CFG_DATA_W-1:0] cfg_rdata;
 
-  wire               time_cfg_ack;
-  wire               time_cfg_err;
+  wire                  time_cfg_ack;
+  wire                  time_cfg_err;
   wire [CFG_DATA_W-1:0] time_cfg_rdata;
 
-  wire [      P-1:0] stx_valid;
-  wire [P*STX_W-1:0] stx;
+  wire [         P-1:0] stx_valid;
+  wire [   P*STX_W-1:0] stx;
 
   ut_time u_time (
       .clk           (clk),
@@ -211,8 +211,8 @@ module ut_top (
   wire [       S*16-1:0] host_strat_ttl;
   wire [       S*32-1:0] host_strat_share_rate;
   wire [       S*16-1:0] host_strat_share_depth;
-  wire [      SES*32-1:0] host_sess_rate;
-  wire [      SES*16-1:0] host_sess_depth;
+  wire [     SES*32-1:0] host_sess_rate;
+  wire [     SES*16-1:0] host_sess_depth;
   wire [        SES-1:0] host_sess_hold;
   wire [          S-1:0] host_bank_req;
 
@@ -238,8 +238,8 @@ module ut_top (
   wire [          F-1:0] book_oor;
   wire [          P-1:0] hrx_drop;
   wire [          P-1:0] txb_refused;
-  wire [    S*RJL-1:0] risk_rj_valid;
-  wire [S*RJL*RJ_W-1:0] risk_rj;
+  wire [      S*RJL-1:0] risk_rj_valid;
+  wire [ S*RJL*RJ_W-1:0] risk_rj;
   wire [          S-1:0] sched_rj_valid;
   wire [     S*RJ_W-1:0] sched_rj;
   wire [          P-1:0] lf_valid;
@@ -490,8 +490,8 @@ module ut_top (
   // --------------------------------------------------------------------------
   // One register stage, so that the verdict of every port reaches every
   // order holder from a flop.
-  reg  [          P-1:0] vd_bus_valid;
-  reg  [     P*VD_W-1:0] vd_bus;
+  reg [     P-1:0] vd_bus_valid;
+  reg [P*VD_W-1:0] vd_bus;
 
   always @(posedge clk or negedge top_rst_n) begin
     if (!top_rst_n) begin
@@ -503,8 +503,8 @@ module ut_top (
     end
   end
 
-  wire [UT_FEED_PORTS-1:0]       fr_sof_valid;
-  wire [UT_FEED_PORTS*TAG_W-1:0] fr_sof_tag;
+  wire [        UT_FEED_PORTS-1:0] fr_sof_valid;
+  wire [  UT_FEED_PORTS*TAG_W-1:0] fr_sof_tag;
   wire [UT_FEED_PORTS*STAMP_W-1:0] ln_sof_stamp;
 
   generate
@@ -793,12 +793,12 @@ module ut_top (
   // ==========================================================================
   // Transmit and host frame streams
   // ==========================================================================
-  wire [      P-1:0] hs_valid;
-  wire [      P-1:0] hs_ready;
-  wire [       63:0] hs_data;
-  wire [        7:0] hs_keep;
-  wire               hs_last;
-  wire [   HT_W-1:0] hs_user;
+  wire [   P-1:0] hs_valid;
+  wire [   P-1:0] hs_ready;
+  wire [    63:0] hs_data;
+  wire [     7:0] hs_keep;
+  wire            hs_last;
+  wire [HT_W-1:0] hs_user;
 
   ut_host_tx u_host_tx (
       .clk          (clk),
@@ -837,12 +837,12 @@ module ut_top (
   // feed ports send host frames only, so their release, request and ready
   // are not read
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [      P-1:0] txb_rel_valid;
-  wire [P*REL_W-1:0] txb_rel;
-  wire [      P-1:0] txb_ready_all;
-  wire [      P-1:0] txb_host_req;
-  wire [      P-1:0] txb_host_on_session;
-  wire [      P-1:0] txb_host_retx;
+  wire [          P-1:0] txb_rel_valid;
+  wire [    P*REL_W-1:0] txb_rel;
+  wire [          P-1:0] txb_ready_all;
+  wire [          P-1:0] txb_host_req;
+  wire [          P-1:0] txb_host_on_session;
+  wire [          P-1:0] txb_host_retx;
   wire [P*SESSION_W-1:0] txb_host_session;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -854,14 +854,14 @@ module ut_top (
       if (port >= UT_FEED_PORTS) begin : g_order
         localparam ORDER = port - UT_FEED_PORTS;
 
-        assign port_gr_valid                     = gr_valid[ORDER];
-        assign port_gr                           = gr[ORDER*GR_W+:GR_W];
-        assign txb_ready[ORDER]                  = txb_ready_all[port];
-        assign rel_valid[ORDER]                  = txb_rel_valid[port];
-        assign rel[ORDER*REL_W+:REL_W]           = txb_rel[port*REL_W+:REL_W];
-        assign host_req[ORDER]                   = txb_host_req[port];
-        assign host_on_session[ORDER]            = txb_host_on_session[port];
-        assign host_retx[ORDER]                  = txb_host_retx[port];
+        assign port_gr_valid = gr_valid[ORDER];
+        assign port_gr = gr[ORDER*GR_W+:GR_W];
+        assign txb_ready[ORDER] = txb_ready_all[port];
+        assign rel_valid[ORDER] = txb_rel_valid[port];
+        assign rel[ORDER*REL_W+:REL_W] = txb_rel[port*REL_W+:REL_W];
+        assign host_req[ORDER] = txb_host_req[port];
+        assign host_on_session[ORDER] = txb_host_on_session[port];
+        assign host_retx[ORDER] = txb_host_retx[port];
         assign host_session[ORDER*SESSION_W+:SESSION_W] =
             txb_host_session[port*SESSION_W+:SESSION_W];
       end else begin : g_feed_line

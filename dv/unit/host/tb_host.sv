@@ -128,6 +128,18 @@ module tb_host;
   logic [                  UT_PORTS-1:0] port_tx_refused_i = '0;
   logic [                 UT_STRATS-1:0] risk_rj_valid_i = '0;
   logic [            UT_STRATS*RJ_W-1:0] risk_rj_i = '0;
+
+  // each strategy's rejects on its first risk lane, the other lanes idle
+  logic [         UT_STRATS*UT_FEEDS-1:0] risk_lane_valid;
+  logic [    UT_STRATS*UT_FEEDS*RJ_W-1:0] risk_lane;
+  always_comb begin
+    risk_lane_valid = '0;
+    risk_lane       = '0;
+    for (int s = 0; s < UT_STRATS; s++) begin
+      risk_lane_valid[s*UT_FEEDS] = risk_rj_valid_i[s];
+      risk_lane[s*UT_FEEDS*RJ_W+:RJ_W] = risk_rj_i[s*RJ_W+:RJ_W];
+    end
+  end
   logic [                 UT_STRATS-1:0] sched_rj_valid_i = '0;
   logic [            UT_STRATS*RJ_W-1:0] sched_rj_i = '0;
   logic [                  UT_PORTS-1:0] stx_valid_i = '0;
@@ -253,8 +265,8 @@ module tb_host;
       .feed_ev_i           (feed_ev_i),
       .port_rx_drop_i      (port_rx_drop_i),
       .port_tx_refused_i   (port_tx_refused_i),
-      .risk_rj_valid_i     (risk_rj_valid_i),
-      .risk_rj_i           (risk_rj_i),
+      .risk_rj_valid_i     (risk_lane_valid),
+      .risk_rj_i           (risk_lane),
       .sched_rj_valid_i    (sched_rj_valid_i),
       .sched_rj_i          (sched_rj_i),
       .stx_valid_i         (stx_valid_i),
