@@ -240,14 +240,29 @@ module ut_top (
   wire [          P-1:0] txb_refused;
   wire [      S*RJL-1:0] risk_rj_valid;
   wire [ S*RJL*RJ_W-1:0] risk_rj;
-  wire [          S-1:0] sched_rj_valid;
-  wire [     S*RJ_W-1:0] sched_rj;
-  wire [          P-1:0] lf_valid;
-  wire [     P*EV_W-1:0] lf;
-  wire [        F*S-1:0] trg_extra;
-  wire [        F*S-1:0] trg_leg_miss;
-  reg  [          S-1:0] strat_extra;
-  reg  [          S-1:0] strat_leg_miss;
+  wire [      S*RJL-1:0] host_rj_valid;
+  wire [ S*RJL*RJ_W-1:0] host_rj;
+
+  // the risk unit groups its reject lanes by feed, the host by strategy
+  genvar rj_strat;
+  genvar rj_lane;
+  generate
+    for (rj_strat = 0; rj_strat < S; rj_strat = rj_strat + 1) begin : g_rj_strat
+      for (rj_lane = 0; rj_lane < RJL; rj_lane = rj_lane + 1) begin : g_rj_lane
+        assign host_rj_valid[rj_strat*RJL+rj_lane] = risk_rj_valid[rj_lane*S+rj_strat];
+        assign host_rj[(rj_strat*RJL+rj_lane)*RJ_W+:RJ_W] =
+            risk_rj[(rj_lane*S+rj_strat)*RJ_W+:RJ_W];
+      end
+    end
+  endgenerate
+  wire [     S-1:0] sched_rj_valid;
+  wire [S*RJ_W-1:0] sched_rj;
+  wire [     P-1:0] lf_valid;
+  wire [P*EV_W-1:0] lf;
+  wire [   F*S-1:0] trg_extra;
+  wire [   F*S-1:0] trg_leg_miss;
+  reg  [     S-1:0] strat_extra;
+  reg  [     S-1:0] strat_leg_miss;
 
   ut_host u_host (
       .clk                 (clk),
@@ -348,8 +363,8 @@ module ut_top (
       .feed_ev_i           (arb_ev),
       .port_rx_drop_i      (hrx_drop),
       .port_tx_refused_i   (txb_refused),
-      .risk_rj_valid_i     (risk_rj_valid),
-      .risk_rj_i           (risk_rj),
+      .risk_rj_valid_i     (host_rj_valid),
+      .risk_rj_i           (host_rj),
       .sched_rj_valid_i    (sched_rj_valid),
       .sched_rj_i          (sched_rj),
       .stx_valid_i         (stx_valid),
