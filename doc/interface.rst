@@ -484,11 +484,14 @@ Risk
 
 Every order passes the risk gate of its strategy, which decides in exactly 3
 cycles. The checks are made in the order listed below, and a rejected order
-reports the first failing check.
+reports the first failing check. A rejected order takes no exposure, no
+bucket token and no queue credit.
 
 ====== ============ ===============================================================
 Reason Name         Rejected when
 ====== ============ ===============================================================
+10     frame        the deciding frame, or the leg frame of a trigger that read a
+                    leg, is known bad by the decision cycle (section 11.3)
 7      kill         ``KILL`` is set
 1      quantity     quantity is 0 or above ``MAX_QTY``
 2      notional     abs(price) times quantity is above ``NOTIONAL`` (64 bits)
@@ -497,6 +500,7 @@ Reason Name         Rejected when
 5      position     abs(position plus quantity) for a buy, abs(position minus
                     quantity) for a sell, is above ``MAX_POSITION``
 6      bucket       the order token bucket holds less than one order
+8      queue        the strategy holds no queue credit (section 10)
 ====== ============ ===============================================================
 
 The mid is (bid price + ask price)/2, rounded towards minus infinity, of the
@@ -513,6 +517,15 @@ position plus or minus quantity by side) and cancels (exposure minus
 quantity) through the ``RISK_SLOT`` table. Exposure never goes below 0. Orders
 that are dropped or aborted after passing release their exposure.
 
+Releases and host operations on the risk slots run beside the orders. Each
+gate takes at most one order and one release or host operation per cycle.
+When both name one slot, the order is applied first and the other operation
+sees its result, so a host read returns the slot after that order. Releases
+from the order ports are always taken. A gate holds two releases per order
+port and serves them first, in turn. A scheduler release is taken in a cycle
+in which its gate serves no order port release and no host operation, and
+the scheduler holds it until then.
+
 The order token bucket of a strategy holds a level in 1/65536 orders. Each
 cycle it adds ``BUCKET_RATE`` up to ``BUCKET_DEPTH`` orders. A passing order
 takes one order. The level resets to 0.
@@ -522,8 +535,10 @@ Scheduling
 
 A passing order enters its strategy's queue of 4 orders, with the session the
 strategy maps to at that time (``SESSION``). The risk gate holds one credit
-per free queue entry, and an order that finds no credit is rejected with
-reason 8 before it takes exposure. Each order port grants
+per free entry of each strategy's queue, 4 after reset. A passing order takes
+one. The scheduler returns one each time an order leaves the queue, granted
+or dropped, also an order granted in the cycle it arrives. An order that
+finds no credit is rejected with reason 8. Each order port grants
 one frame at a time among the strategies whose next order is for one of its
 sessions, round robin with a rotating pointer that also breaks ties among
 orders arriving in the same cycle. An order that finds its port idle and no
@@ -642,7 +657,9 @@ sent                                    late-fail event, ``LATE_FAIL`` increment
                                         and ``KILL`` bit 0 set when ``KILL`` bit 1 is
 ======================================= =============================================
 
-A verdict reaches every order holder within 8 cycles of the frame's last FCS
+In the risk gate an order takes a verdict in any cycle from its arrival to
+its decision cycle, and a verdict in the cycle a passing order leaves the
+gate is taken by the scheduler. A verdict reaches every order holder within 8 cycles of the frame's last FCS
 byte at the pins, and acts on a granted order from the next cycle. An order
 frame has ended when its Terminate word is placed in the output register, and
 a bad verdict that acts in that cycle or later is a late fail. An order's leg
@@ -685,12 +702,19 @@ abort on the wire returns ``IPID`` to the value the frame reserved, also for
 a retransmission. A frame is accepted while its port is in soft reset and
 waits until the bit is cleared.
 
-All host-path traffic of every line port goes to ``m_axis``. Each port stores
-up to two frames of at most 2,048 bytes, and a frame is forwarded whole after
-its verdict, with the port and the verdict in ``tuser``. A frame that finds no
-free buffer, or is longer, is dropped and counted in ``RX_DROP``. The host
-receive path never stalls a port or the feed path. Ports are served round
-robin, one frame at a time.
+All host-path traffic of every line port goes to ``m_axis``. A frame carries
+the received bytes from the destination MAC address to the end of the FCS, 8
+bytes a beat with byte 0 in bits 7:0, and ``tkeep`` marks the bytes of the
+last beat. A frame without bytes is sent as one beat with ``tkeep`` 0. Each
+port stores up to two frames of at most 2,048 bytes. A frame is forwarded
+whole once it has ended and its verdict is known, with the port and the
+verdict in ``tuser``. The frames of one port leave in the order they arrived,
+and ports are served round robin, one frame at a time. A frame that finds
+both buffers of its port taken at its first byte, or grows past 2,048 bytes,
+is dropped whole and counted in ``RX_DROP``. The host receive path never
+stalls a port or the feed path. A soft reset of a port discards its stored
+frames and the frame it is receiving, without counting them. The frame
+already being sent on ``m_axis`` is completed.
 
 Events, counters and time
 =========================
@@ -1287,7 +1311,8 @@ Bank switch and a firing trigger                       the message uses the bank
                                                        packet's start
 Two feeds fire one strategy in one cycle (spread)      feed 0's order first, feed 1's a cycle later;
                                                        a third order finding the wait register full
-                                                       is rejected as queue full
+                                                       is rejected as queue full, or with reason 10
+                                                       when its frame is known bad
 Two strategies write one arm-list way                  the first command served wins, the second finds
                                                        the way taken and is refused
 Commands of two windows                                one at a time, round robin; the order is free
@@ -1327,7 +1352,7 @@ Time-to-live, kill or bad verdict while queued  order dropped, exposure released
 Firewall violation                              SLVERR, no change (``FW_COUNT``)
 Port soft reset during an order                 Error character, sequence rolled back, aborted
 Host frame over 128 bytes                       dropped, counted (``TX_REFUSED``)
-Host receive buffer full                        frame dropped, counted (``RX_DROP``)
+Host receive buffers full, or frame over 2 KiB  frame dropped whole, counted (``RX_DROP``)
 Strategy ring full or write error               record dropped, counted (``RING_DROP``)
 Session ring full or write error                session grants held, nothing dropped
 ``CLEAR`` naming an old generation              ignored
