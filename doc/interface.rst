@@ -784,10 +784,18 @@ the line and committed H at the moment the line turned dead.
 Rejects of one strategy with one reason are coalesced: while a record of
 that reason waits to be written, a further reject adds to its count and sets
 its last sequence, so every rejected order is accounted for at any firing
-rate. A full ring drops new records and counts each in ``RING_DROP``. An
-error response on a write disables the ring, sets ``RING_STATUS`` bit 1 and
-counts the record as dropped. A strategy's full, slow or disabled ring never
-delays another strategy's records, a session record or any order.
+rate. The first reject of a record gives its receive stamp, price and
+quantity. A reject that would carry the count past 65,535 is dropped and
+counted in ``RING_DROP``. A record that finds its ring full or disabled is
+dropped and counted, and so is an unwritten gap, stale, dead, sent, aborted
+or late-fail record that a newer one of the same kind from the same feed or
+port replaces. ``RING_HEAD`` advances when a record's write response returns.
+An error response clears bit 0 of ``RING_STATUS``, sets bit 1 and counts the
+record as dropped. Bit 2 reads 1 while the ring is full. A ``RING_SIZE`` of 0
+counts as 1 and one above 16 as 16, and a ring of 65,536 records holds at
+most 65,535. The message sequence of sent and aborted records is 0. A
+strategy's full, slow or disabled ring never delays another strategy's
+records, a session record or any order.
 
 Session transmit rings
 ----------------------
@@ -814,11 +822,15 @@ Bytes   Bits      Field
 40..63            zero
 ======= ========= ==============================================================
 
-A session ring never drops. While it has no room for the record of one more
-frame, the session gets no grant. A write error holds the session the same
-way and sets ``RING_STATUS`` bit 1. The event master serves session records
-first, then strategy records round robin, with at most four bursts
-outstanding. Records of one ring are written in order.
+A session ring never drops. The session gets no grant while the ring's
+records (written, in flight or queued) plus three exceed its size, so a
+session ring must hold at least four records, or while its order port's
+record queue holds two or more. A write error sets ``RING_STATUS`` bit 1 and
+holds the session until the host clears it, and the ring stays enabled.
+Records of a session whose ring is disabled are discarded, and the session is
+not held. The event master uses ``awid`` 0, serves session records first,
+then strategy records round robin, with at most four bursts outstanding.
+Records of one ring are written in order.
 
 Stamps and histograms
 ---------------------
@@ -828,7 +840,9 @@ deciding frame, and the transmit stamp its value in the first cycle in which
 the order frame's Start character is on ``xgmii_txd``. The block keeps the receive time as a 16-bit cycle count and
 converts it when the record is written, so the stamp is exact when the record
 is written within 65,536 cycles of the Start and no ``TIME_ADJUST`` or
-``TIME_INCR`` write fell in between.
+``TIME_INCR`` write fell in between. A stamp is converted to now minus
+floor(((cycle now minus stamp) mod 65,536) times ``TIME_INCR`` / 2^24), with
+both values taken in the same cycle.
 
 Each strategy has a reaction histogram of 32 bins, read and written through
 the ``HIST`` table. Bin b (0 to 30) counts the sent orders with a reaction of
@@ -1106,7 +1120,8 @@ Offset       Name                     Type  Reset        Fields
 0x1024+64s   strat s MAX_POSITION     RW    0            maximum absolute position per slot
 0x1028+64s   strat s BUCKET_RATE      RW    0            1/65536 orders per cycle
 0x102C+64s   strat s BUCKET_DEPTH     RW    0            15:0 orders
-0x1030+64s   strat s KILL             RW    0            0 kill switch, 1 kill on late fail
+0x1030+64s   strat s KILL             RW    0            0 kill switch (also set by a late fail
+                                                         when bit 1 is set), 1 kill on late fail
 0x1034+64s   strat s TTL              RW    0            15:0 time-to-live in cycles, 0 off
 0x1038+64s   strat s SHARE_RATE       RW    0            1/65536 frames per cycle
 0x103C+64s   strat s SHARE_DEPTH      RW    0            15:0 frames, 0 turns the bucket off
@@ -1117,7 +1132,7 @@ Offset       Name                     Type  Reset        Fields
 0x2010+32k   sess k RING_SIZE         RW    0            4:0 log2 of the size in records, 1 to 16
 0x2014+32k   sess k RING_HEAD         RO    0            15:0 next record the block writes
 0x2018+32k   sess k RING_TAIL         RW    0            15:0 next record the host reads
-0x201C+32k   sess k RING_STATUS       RW    0            0 enable, 1 write error (write 1 to clear)
+0x201C+32k   sess k RING_STATUS       RW    0            0 enable, 1 write error (write 1 to clear), 2 full
 0x3000       TIME_NOW_LO              RO    0            nanoseconds, bits 31:0; latches bits 63:32
 0x3004       TIME_NOW_HI              RO    0            latched bits 63:32
 0x3008       TIME_INCR                RW    0x031A6032   nanoseconds per cycle, 8.24 fixed point
@@ -1142,7 +1157,7 @@ Offset       Name           Type  Reset  Fields
 0x0028       RING_SIZE      RW    0      4:0 log2 of the size in records, 1 to 16
 0x002C       RING_HEAD      RO    0      15:0 next record the block writes
 0x0030       RING_TAIL      RW    0      15:0 next record the host reads
-0x0034       RING_STATUS    RW    0      0 enable, 1 write error (write 1 to clear)
+0x0034       RING_STATUS    RW    0      0 enable, 1 write error (write 1 to clear), 2 full
 0x0100+4i    DATA0..DATA9   RW    0      staging data
 0x0140       INDEX          RW    0      15:0 table index
 0x0144       CMD            RW    0      3:0 table, 8:4 unit, 12 write
