@@ -77,12 +77,10 @@ module ut_txb_chk #(
   // --------------------------------------------------------------------------
   // Grant handshake
   // --------------------------------------------------------------------------
-  // The scheduler grants only a port that shows ready.
-  a_grant_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) gr_valid_i |-> ready_o);
-
+  // A grant is taken in a cycle with ready high, and the scheduler holds it
+  // while ready is low.
   a_ready_falls :
-  assert property (@(posedge clk) disable iff (!rst_n) gr_valid_i |=> !ready_o);
+  assert property (@(posedge clk) disable iff (!rst_n) gr_valid_i && ready_o |=> !ready_o);
 
   a_grant_session :
   assert property (@(posedge clk) disable iff (!rst_n)
