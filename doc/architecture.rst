@@ -77,8 +77,12 @@ trg to risk                  ORD        order request                          o
                                                                                strategy
 risk to sched                ORD        passed order                           none
 risk, sched to host          RJ         reject with reason                     none
-sched to txb                 GR         one frame to send                      txb ready
-txb, sched to risk           REL        exposure release                       queued
+sched to txb                 GR         one frame to send                      txb ready,
+                                                                               held until
+                                                                               taken
+txb, sched to risk           REL        exposure release                       queued; valid,
+                                                                               ready from
+                                                                               sched
 txb to host, time            STX        session transmit record                none
 arb, txb to host             EV         gap, stale, dead and late-fail events  none
 parse to every order holder  VD         verdict bus, registered once           none

@@ -560,23 +560,35 @@ allowance, and each strategy a share bucket carved from its session's rate.
 Both hold a level in 1/65536 frames, which grows by the rate each cycle up to
 the depth. A frame needs one frame in its session's bucket and, for an order,
 one in its strategy's share bucket, and takes one from each when granted. A
-depth of 0 turns the bucket off. A strategy waiting on its share bucket never
-holds the port for another.
+host frame on a session, a retransmission included, also takes a frame from
+the session's throttle, because the exchange counts every message. A depth of
+0 turns the bucket off. A strategy waiting on its share bucket never holds the
+port for another. A strategy's credit never exceeds one maximum frame.
 
-An order older than its strategy's ``TTL`` (cycles since the deciding byte,
-0 turns the check off) is dropped when it reaches the head of the queue or
-while it waits there, with reason 9 and its exposure released. When a
-strategy's kill switch is set, its queued orders are dropped with reason 7
-and their exposure released.
+The age of an order is the cycle stamp minus the order's stamp (the cycle of
+its deciding byte), modulo 65,536. An order whose age is above its
+strategy's ``TTL`` (0 turns the check off) is never granted. It is dropped
+with reason 9 and its exposure released, also when it arrives at an empty
+queue. An order queued while its strategy's kill switch is set, or arriving
+while it is set, is dropped with reason 7 and its exposure released, even if
+the switch clears before the order reaches the head. When several causes
+meet an order in one cycle, reason 10 comes before 7 and 7 before 9.
+
+A grant is held until the transmit unit takes it in a cycle with its ready
+high, and a grant is decided only for a port that is ready and holds no
+grant. While a grant waits, its order keeps taking the verdicts of its
+frames.
 
 Host frames queued for an order port (section 11.4) take part in the port's
 arbitration. When orders and a host frame are waiting, the host frame is
 granted at least once in every four grants of the port. A session whose
 transmit ring has no room (section 12.2) gets no grant until it has.
 
-The release and reject paths never lose a record. A drop by the scheduler
-waits in the queue until its release is taken, and an order that will find
-its queue full is rejected by the risk gate before it takes exposure.
+The release and reject paths never lose a record. A dropped order stays at
+the head of its queue until its release is taken, and its reject record
+follows in the next cycle. The strategies share one release lane, served
+round robin. An order that would find its queue full is rejected by the risk
+gate before it takes exposure.
 
 Order frames
 ============
