@@ -107,7 +107,7 @@ def draw(unit, control, data):
         keyed = ["%s:%d" % (c[1], c[2]) for c in pool if c[0] == kind]
         picks += shuf(keyed, share)
     lookup = {"%s:%d" % (c[1], c[2]): c for c in pool}
-    next_id = len(rows) + 1
+    next_id = max([int(row[0][1:]) for row in rows] + [0]) + 1
     with open(TABLE, "a") as handle:
         if handle.tell() == 0:
             handle.write(HEADER)
