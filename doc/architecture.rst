@@ -156,21 +156,24 @@ Stage Unit      Work                                                  Cycle
 1     rxmac     input register, control decode                        1
 2     parse     offset tracking, match tag                            2
 3     arb       bypass register                                       3
-4     dec       field completed and registered                        4
-5     book, trg book and arm-list reads                               5
-6     book, trg slot and leg reads, entry before the message          6
-7     book, trg merge, entry after the message, condition terms       7
-8     trg       way select per strategy, price add                    8
-9     trg       order request registered                              9
-10-12 risk      notional multiply, limit checks, verdict              12
-13    sched     grant                                                 13
-14    txb       Start character in the output register                14
+4     dec       lane compaction, message boundary, type lookup        4
+5     dec       field match and value, field registered               5
+6     book, trg book and arm-list reads                               6
+7     book, trg slot and leg reads, entry before the message          7
+8     book, trg merge, entry after the message, condition terms       8
+9     trg       way select per strategy, price add                    9
+10    trg       order request registered                              10
+11-13 risk      notional multiply, limit checks, verdict              13
+14    sched     grant                                                 14
+15    txb       Start character in the output register                15
 ===== ========= ===================================================== =======
 
-That is 14 cycles against the target of 16, leaving 2 for a transmit PCS gap.
-A way whose last field completes after the slot read is evaluated in the
-cycle the field is visible at ``ut_trg``, so its path is stages 1 to 4 and
-then two trigger stages, risk, scheduler and transmit, 11 cycles in all. The
+That is 15 cycles against the target of 16, leaving 1 for a transmit PCS gap.
+The decoder takes two stages because message framing, type lookup and field
+extraction in one stage missed the clock at the slow corner. A way whose
+last field completes after the slot read is evaluated in the cycle the field
+is visible at ``ut_trg``, so its path is stages 1 to 5 and then two trigger
+stages, risk, scheduler and transmit, 12 cycles in all. The
 figures measured by ``make test-top`` are in the README.
 
 Decisions taken on the plan

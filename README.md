@@ -9,11 +9,12 @@ all on one 322.265625 MHz clock.
 ```
  XGMII rx ──► ut_rxmac ──► ut_parse ──┬─► ut_arb ──► ut_dec ──┬─► ut_book ──┐
  (A and B)                            │   (A/B)                └─► ut_trg ◄──┘
-                                      └─► host path                   │
+                                      └─► ut_host_rx ──► m_axis       │
                                                                       ▼
  XGMII tx ◄── ut_txb ◄── ut_sched ◄── ut_risk ◄──────────────── order requests
-                 ▲
+                 ▲   ◄── ut_host_tx ◄── s_axis
  AXI4-Lite ──► ut_host ── configuration bus to every unit     ut_time
+               └──► m_axi event and session rings
 ```
 
 ## Documents
