@@ -45,6 +45,7 @@ module ut_host_cmd (
   localparam integer UNIT_BOOK = {27'd0, CFG_UNIT_BOOK};
   localparam integer UNIT_TRG = {27'd0, CFG_UNIT_TRG};
   localparam integer UNIT_RISK = {27'd0, CFG_UNIT_RISK};
+  localparam integer UNIT_TIME = {27'd0, CFG_UNIT_TIME};
   localparam integer UNIT_TXB = {27'd0, CFG_UNIT_TXB};
 
   // staging region, 32 words from REG_DATA0
@@ -116,7 +117,7 @@ module ut_host_cmd (
       unit_exists = (number >= UNIT_DEC && number < UNIT_DEC + UT_FEEDS) ||
           (number >= UNIT_BOOK && number < UNIT_BOOK + UT_FEEDS) ||
           (number >= UNIT_TRG && number < UNIT_TRG + UT_FEEDS) || (number == UNIT_RISK) ||
-          (number >= UNIT_TXB + UT_FEED_PORTS && number < UNIT_TXB + UT_PORTS);
+          (number == UNIT_TIME) || (number >= UNIT_TXB + UT_FEED_PORTS && number < UNIT_TXB + UT_PORTS);
     end
   endfunction
 
@@ -212,6 +213,10 @@ module ut_host_cmd (
             end
           end else if (cmd_next[CMD_UNIT_LSB+:UNIT_W] == CFG_UNIT_RISK) begin
             if (cmd_next[CMD_TABLE_LSB+:TABLE_W] != TBL_RISK_SLOT) begin
+              refuse = 1'b1;
+            end
+          end else if (cmd_next[CMD_UNIT_LSB+:UNIT_W] == CFG_UNIT_TIME) begin
+            if (cmd_next[CMD_TABLE_LSB+:TABLE_W] != TBL_TIME_HIST) begin
               refuse = 1'b1;
             end
           end else begin
