@@ -4,6 +4,7 @@
 #include <verilated.h>
 
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -32,6 +33,10 @@ constexpr double kClockPeriodNs = 3.103;
 constexpr uint64_t kDrainQuietCycles = 400;
 constexpr uint64_t kPollLimit = 20000;
 constexpr int kReactionTarget = 16;
+// An order granted just before its TTL runs out starts a few cycles later.
+constexpr uint64_t kTtlSlack = 6;
+// A kill takes queued orders, not one granted just before it.
+constexpr uint64_t kKillSlack = 8;
 // Orders of one strategy from two feeds whose deciding bytes are this close
 // may reach the scheduler in either order, because the trigger stage that
 // emits them depends on the field that decided.
@@ -198,6 +203,46 @@ class Harness {
   std::vector<uint64_t> decide_cache_;
   std::vector<uint64_t> port_last_end_;
 
+  // host streams
+  struct HostFrame {
+    std::vector<uint8_t> bytes;
+    int port = 0;
+    int session = -1;
+    bool retx = false;
+  };
+  struct HostRx {
+    std::vector<uint8_t> bytes;
+    bool good = true;
+  };
+  void drive_host_tx();
+  void sample_host_streams();
+  bool take_host_frame(const SeenFrame& seen);
+  void check_host_rx(uint64_t min_drops);
+  std::deque<HostFrame> host_out_;
+  size_t host_beat_ = 0;
+  std::deque<HostFrame> host_wait_[kPorts];
+  std::vector<HostRx> host_rx_want_[kPorts], host_rx_seen_[kPorts];
+  std::vector<uint8_t> host_rx_bytes_;
+  int host_rx_user_ = -1;
+  bool host_rx_on_ = false;
+  uint64_t host_rx_hold_until_ = 0;
+  uint64_t host_frames_sent_ = 0, host_pcap_frames_ = 0;
+  uint64_t host_rx_last_beat_ = 0;
+
+  // scheduler figures
+  void check_share(int order_port, size_t from, size_t count, double tolerance, const std::string& label);
+  std::vector<int> wire_strats_[kOrderPorts];
+  std::vector<uint64_t> session_starts_[kSessions], strat_starts_[kStrats];
+  void check_bucket(const std::string& what, const std::vector<uint64_t>& starts, uint32_t rate, uint32_t depth,
+                    double tolerance);
+  uint32_t strat_ttl(int strat) {
+    uint32_t ttl = 0, mask = 0;
+    model_.axil_read(0x1034 + 64 * uint32_t(strat), kAdmin, ttl, mask);
+    return ttl & 0xFFFF;
+  }
+  std::vector<std::pair<uint64_t, std::string>> phases_;
+  std::map<std::string, std::vector<int>> phase_reaction_;
+
   struct Bucket {
     uint64_t level = 0, cycle = 0;
   };
@@ -234,7 +279,8 @@ class Harness {
     std::vector<Record> records;
   };
   struct SessionFrame {
-    int strat = 0;
+    int strat = 0, kind = 0;
+    bool tcp = true;
     uint32_t seq = 0, clord = 0, length = 0, price = 0, qty = 0;
     bool aborted = false;
   };
@@ -261,7 +307,7 @@ class Harness {
   int reaction_max_ = 0;
   int reaction_all_max_ = 0;
   uint64_t orders_sent_ = 0, orders_queue_rejected_ = 0, orders_aborted_ = 0, orders_void_ = 0;
-  uint64_t orders_bad_dropped_ = 0, orders_late_failed_ = 0, orders_killed_ = 0;
+  uint64_t orders_bad_dropped_ = 0, orders_late_failed_ = 0, orders_killed_ = 0, orders_ttl_ = 0;
   PcapWriter pcap_out_;
 };
 
@@ -337,20 +383,78 @@ void Harness::drive_inputs() {
 
   // event master slave side and host streams, with backpressure
   axi_drive();
-  top_->m_axis_tready = (rng_() & 1);
+  top_->m_axis_tready = cycle_ < host_rx_hold_until_ ? 0 : (rng_() & 1);
+  drive_host_tx();
+}
+
+// Beats carry frame byte 8i+j in tdata bits 8j+7:8j, and every beat of a
+// frame carries its sideband.
+void Harness::drive_host_tx() {
   top_->s_axis_tvalid = 0;
   top_->s_axis_tdata = 0;
   top_->s_axis_tkeep = 0;
   top_->s_axis_tlast = 0;
   top_->s_axis_tuser = 0;
+  if (host_out_.empty() || !top_->rst_n) return;
+  const HostFrame& frame = host_out_.front();
+  size_t at = host_beat_ * 8;
+  uint64_t data = 0;
+  uint8_t keep = 0;
+  for (size_t j = 0; j < 8 && at + j < frame.bytes.size(); j++) {
+    data |= uint64_t(frame.bytes[at + j]) << (8 * j);
+    keep |= uint8_t(1u << j);
+  }
+  uint16_t user = frame.session >= 0 ? uint16_t(frame.session | 1 << 4 | int(frame.retx) << 5)
+                                     : uint16_t(frame.port << 8);
+  top_->s_axis_tvalid = 1;
+  top_->s_axis_tdata = data;
+  top_->s_axis_tkeep = keep;
+  top_->s_axis_tlast = at + 8 >= frame.bytes.size();
+  top_->s_axis_tuser = user;
+}
+
+void Harness::sample_host_streams() {
+  // frames taken from the host
+  if (top_->s_axis_tvalid && top_->s_axis_tready && !host_out_.empty()) {
+    HostFrame& frame = host_out_.front();
+    host_beat_++;
+    if (host_beat_ * 8 >= frame.bytes.size()) {
+      model_.host_taken(frame.port, frame.bytes.size());
+      if (frame.bytes.size() <= kHostFrameMax) host_wait_[frame.port].push_back(frame);
+      host_out_.pop_front();
+      host_beat_ = 0;
+    }
+  }
+
+  // frames delivered to the host
+  if (top_->m_axis_tvalid) host_rx_last_beat_ = cycle_;
+  if (top_->m_axis_tvalid && top_->m_axis_tready) {
+    int user = int(top_->m_axis_tuser);
+    if (host_rx_bytes_.empty()) host_rx_user_ = user;
+    else if (user != host_rx_user_)
+      fail("m_axis tuser " + std::to_string(user) + " inside a frame that began with " + std::to_string(host_rx_user_));
+    uint64_t data = top_->m_axis_tdata;
+    uint8_t keep = uint8_t(top_->m_axis_tkeep);
+    for (int j = 0; j < 8; j++)
+      if (keep >> j & 1) host_rx_bytes_.push_back(uint8_t(data >> (8 * j)));
+    if (top_->m_axis_tlast) {
+      int port = host_rx_user_ & 7;
+      HostRx rx;
+      rx.bytes.swap(host_rx_bytes_);
+      rx.good = (host_rx_user_ >> 3) & 1;
+      if (port < kPorts) host_rx_seen_[port].push_back(rx);
+      else fail("m_axis frame with port " + std::to_string(port));
+    }
+  }
 }
 
 void Harness::sample_outputs() {
   // outputs mean nothing before the first clock edges of the power-up reset
   if (cycle_ < 2) return;
 
-  // event master, and host streams that must stay idle
+  // event master and host streams
   axi_sample();
+  sample_host_streams();
 
   if (in_reset_) hold_reset_checks();
 
@@ -368,7 +472,10 @@ void Harness::sample_outputs() {
     tx_[p].sample(cycle_, data, control);
     for (; tx_seen_[p] < tx_[p].frames.size(); tx_seen_[p]++) {
       const TxFrame& frame = tx_[p].frames[tx_seen_[p]];
-      if (p < kFeedPorts) fail("frame sent on feed port " + std::to_string(p));
+      if (p < kFeedPorts) {
+        if (!take_host_frame({p, frame})) fail("frame sent on feed port " + std::to_string(p) + " is no host frame");
+        continue;
+      }
       seen_.push_back({p, frame});
     }
     for (const std::string& fault : tx_[p].faults) fail("port " + std::to_string(p) + ": " + fault);
@@ -506,6 +613,12 @@ void Harness::push_frame(int port, const std::vector<uint8_t>& bytes, uint64_t n
   }
   rx_[port].push(driven.frame);
   driven_.push_back(driven);
+  if (host_rx_on_ && !ghost && model_.rx_path(port, bytes) == 1) {
+    HostRx want;
+    want.bytes = bytes;
+    want.good = !corrupt && error_at < 0 && bytes.size() >= 60;
+    host_rx_want_[port].push_back(want);
+  }
 }
 
 void Harness::enqueue_packets(const std::vector<PcapPacket>& packets, const std::string& lines, uint64_t skew,
@@ -644,11 +757,203 @@ void Harness::check_orders_pcap() {
   }
   int status = pclose(pipe);
   if (status != 0) fail("tshark on " + orders_pcap_ + " exited with status " + std::to_string(status));
-  if (frames != orders_sent_)
+  if (frames != orders_sent_ + host_pcap_frames_)
     fail("tshark read " + std::to_string(frames) + " frames from " + orders_pcap_ + ", " +
-         std::to_string(orders_sent_) + " orders were sent");
+         std::to_string(orders_sent_) + " orders and " + std::to_string(host_pcap_frames_) +
+         " host TCP frames were sent");
   std::printf("tshark: %llu order frames, %llu with a bad checksum\n", (unsigned long long)frames,
               (unsigned long long)bad);
+}
+
+// ----------------------------------------------------------------------------
+// Scheduler shares and buckets
+// ----------------------------------------------------------------------------
+// No frame may start without a whole frame in the bucket, taking the bucket
+// as full at the first frame. The rate over the run must also reach the
+// programmed rate within the tolerance, so the run must saturate it.
+void Harness::check_bucket(const std::string& what, const std::vector<uint64_t>& starts, uint32_t rate,
+                           uint32_t depth, double tolerance) {
+  if (starts.size() < 2 || rate == 0 || depth == 0) {
+    fail(what + ": " + std::to_string(starts.size()) + " frames, rate " + std::to_string(rate) + ", depth " +
+         std::to_string(depth) + ", nothing to check");
+    return;
+  }
+  uint64_t full = uint64_t(depth) << 16;
+  uint64_t level = full;
+  size_t over = 0;
+  for (size_t i = 0; i < starts.size(); i++) {
+    if (i > 0) level = std::min(full, level + uint64_t(rate) * (starts[i] - starts[i - 1]));
+    if (level < 0x10000) {
+      if (over++ < 5) fail(what + ": frame " + std::to_string(i) + " at cycle " + std::to_string(starts[i]) +
+                           " starts with " + std::to_string(level) + "/65536 frames in the bucket");
+      level = 0x10000;
+    }
+    level -= 0x10000;
+  }
+  // the first depth frames may go at once
+  size_t skip = std::min(starts.size() - 1, size_t(depth));
+  double span = double(starts.back() - starts[skip]);
+  double achieved = span > 0 ? double(starts.size() - 1 - skip) / span : 0.0;
+  double target = double(rate) / 65536.0;
+  double deviation = std::abs(achieved - target) / target * 100.0;
+  std::printf("%s: %zu frames, rate %.3f frames per 1000 cycles, target %.3f, deviation %.2f %%\n", what.c_str(),
+              starts.size(), achieved * 1000, target * 1000, deviation);
+  if (deviation > tolerance)
+    fail(what + ": rate deviates by " + std::to_string(deviation) + " %, limit " + std::to_string(tolerance) + " %");
+}
+// Frames [from, from + count) of the port, per strategy, against the share
+// its weight gives among every strategy that sent on the port.
+void Harness::check_share(int order_port, size_t from, size_t count, double tolerance, const std::string& label) {
+  const std::vector<int>& wire = wire_strats_[size_t(order_port)];
+  if (wire.size() < from + count) {
+    fail(label + ": " + std::to_string(wire.size()) + " frames on order port " + std::to_string(order_port) +
+         ", the window needs " + std::to_string(from + count));
+    return;
+  }
+  std::vector<uint64_t> sent(kStrats, 0);
+  std::vector<char> present(kStrats, 0);
+  for (size_t i = from; i < from + count; i++) sent[size_t(wire[i])]++;
+  for (int st : wire) present[size_t(st)] = 1;
+  double weights = 0;
+  std::vector<double> weight(kStrats, 0);
+  for (int st = 0; st < kStrats; st++) {
+    if (!present[size_t(st)]) continue;
+    uint32_t w = 0, mask = 0;
+    model_.axil_read(0x1004 + 64 * uint32_t(st), kAdmin, w, mask);
+    weight[size_t(st)] = double(std::min(4u, std::max(1u, w & 7)));
+    weights += weight[size_t(st)];
+  }
+  double worst = 0;
+  for (int st = 0; st < kStrats; st++) {
+    if (!present[size_t(st)]) continue;
+    double want = weight[size_t(st)] / weights;
+    double got = double(sent[size_t(st)]) / double(count);
+    double deviation = std::abs(got - want) / want * 100.0;
+    worst = std::max(worst, deviation);
+    std::printf("%s: strategy %d weight %.0f sent %llu, share %.4f, target %.4f, deviation %.2f %%\n", label.c_str(),
+                st, weight[size_t(st)], (unsigned long long)sent[size_t(st)], got, want, deviation);
+  }
+  std::printf("%s max deviation %.2f %% over %zu grants\n", label.c_str(), worst, count);
+  if (worst > tolerance)
+    fail(label + ": max deviation " + std::to_string(worst) + " % over the limit of " + std::to_string(tolerance) + " %");
+}
+
+// ----------------------------------------------------------------------------
+// Host frames
+// ----------------------------------------------------------------------------
+// A frame on the wire that is its port's next host frame. Session frames are
+// checked against the model's patching, and the session moves on past them.
+bool Harness::take_host_frame(const SeenFrame& seen) {
+  std::deque<HostFrame>& waiting = host_wait_[seen.port];
+  if (waiting.empty()) return false;
+  const HostFrame host = waiting.front();
+  const TxFrame& frame = seen.frame;
+  bool on_session = host.session >= 0;
+  std::vector<uint8_t> want = on_session ? model_.patch_host(host.session, host.bytes, host.retx, false) : host.bytes;
+  if (!frame.aborted && frame.bytes.size() != want.size()) return false;
+  size_t compare = std::min(frame.bytes.size(), want.size());
+  for (size_t b = 0; b < compare; b++) {
+    bool patched = b == 18 || b == 19 || b == 24 || b == 25 || (b >= 38 && b < 42) || b == 50 || b == 51;
+    if (!(on_session && patched) && frame.bytes[b] != want[b]) return false;
+  }
+  waiting.pop_front();
+  if (opt_.verbose)
+    std::printf("host frame of %zu bytes on port %d session %d%s at %llu\n", host.bytes.size(), seen.port,
+                host.session, host.retx ? " (retransmission)" : "", (unsigned long long)frame.start_cycle);
+
+  std::string where = "port " + std::to_string(seen.port) + " host frame at cycle " + std::to_string(frame.start_cycle);
+  auto field = [](const std::vector<uint8_t>& bytes, size_t at, int width) {
+    uint32_t value = 0;
+    for (int i = 0; i < width; i++) value = value << 8 | (at + i < bytes.size() ? bytes[at + i] : 0);
+    return value;
+  };
+  if (!frame.problem.empty()) fail(where + ": " + frame.problem);
+  if (frame.aborted) {
+    bool in_reset = false;
+    for (const auto& span : reset_spans_[seen.port])
+      if (span.first <= frame.end_cycle && span.second >= frame.start_cycle) in_reset = true;
+    if (!in_reset) fail(where + ": ended with an Error character outside a soft reset");
+  } else {
+    if (!frame.fcs_ok) fail(where + ": bad FCS");
+    if (frame.bytes != want)
+      fail(where + ": IPv4 ident " + hex32(field(frame.bytes, 18, 2)) + " checksum " + hex32(field(frame.bytes, 24, 2)) +
+           " TCP sequence " + hex32(field(frame.bytes, 38, 4)) + " checksum " + hex32(field(frame.bytes, 50, 2)) +
+           ", model " + hex32(field(want, 18, 2)) + " " + hex32(field(want, 24, 2)) + " " + hex32(field(want, 38, 4)) +
+           " " + hex32(field(want, 50, 2)));
+  }
+
+  if (on_session) {
+    uint32_t payload = 0;
+    model_.patch_host(host.session, host.bytes, host.retx, !frame.aborted, &payload);
+    bool tcp = want.size() >= 54 && want[12] == 0x08 && want[13] == 0x00 && want[23] == 6;
+    uint32_t tcp_seq = field(frame.bytes, 38, 4);
+    if (tcp && !host.retx && !frame.aborted) {
+      auto next = next_seq_.find(host.session);
+      if (next != next_seq_.end() && next->second != tcp_seq)
+        fail(where + ": session " + std::to_string(host.session) + " sequence " + hex32(tcp_seq) + " after " +
+             hex32(next->second));
+      next_seq_[host.session] = tcp_seq + payload;
+    }
+    if (tcp && host.retx && next_seq_.count(host.session) && int32_t(tcp_seq - next_seq_[host.session]) >= 0)
+      fail(where + ": retransmission at " + hex32(tcp_seq) + " is not below SND_NXT " +
+           hex32(next_seq_[host.session]));
+    SessionFrame record;
+    record.kind = host.retx ? 2 : 1;
+    record.tcp = tcp;
+    record.seq = tcp ? field(want, 38, 4) : 0;
+    record.length = payload;
+    record.aborted = frame.aborted;
+    session_frames_[host.session].push_back(record);
+    if (tcp && !frame.aborted && pcap_out_.is_open()) {
+      pcap_out_.write(uint64_t(double(frame.start_cycle) * kClockPeriodNs), frame.bytes);
+      host_pcap_frames_++;
+    }
+  }
+  if (!frame.aborted) model_.host_sent(seen.port);
+  host_frames_sent_++;
+  port_last_end_[size_t(seen.port)] = std::max(port_last_end_[size_t(seen.port)], frame.end_cycle);
+  return true;
+}
+
+// Every host-path frame reaches m_axis whole and in order with its port and
+// verdict, or is dropped and counted in RX_DROP.
+void Harness::check_host_rx(uint64_t min_drops) {
+  uint64_t total_dropped = 0;
+  for (int p = 0; p < kPorts; p++) {
+    const std::vector<HostRx>& want = host_rx_want_[p];
+    const std::vector<HostRx>& seen = host_rx_seen_[p];
+    size_t next = 0, delivered = 0;
+    for (size_t i = 0; i < seen.size(); i++) {
+      const HostRx& rx = seen[i];
+      size_t from = next;
+      auto same = [&](const HostRx& w) {
+        size_t size = rx.bytes.size();
+        if (size != w.bytes.size() && size != w.bytes.size() + 4) return false;
+        return std::equal(w.bytes.begin(), w.bytes.end(), rx.bytes.begin());
+      };
+      while (next < want.size() && !same(want[next])) next++;
+      if (next == want.size()) {
+        fail("port " + std::to_string(p) + " m_axis frame " + std::to_string(i) + " of " +
+             std::to_string(rx.bytes.size()) + " bytes is no host-path frame of the port, in order");
+        next = from;
+        continue;
+      }
+      if (rx.good != want[next].good)
+        fail("port " + std::to_string(p) + " m_axis frame " + std::to_string(i) + " with verdict " +
+             std::to_string(rx.good) + ", expected " + std::to_string(want[next].good));
+      next++;
+      delivered++;
+    }
+    if (!want.empty() && delivered == 0)
+      fail("port " + std::to_string(p) + ": none of " + std::to_string(want.size()) + " host-path frames reached m_axis");
+    uint32_t dropped = uint32_t(want.size() - delivered);
+    std::printf("port %d host path: %zu frames, %zu delivered, %u dropped\n", p, want.size(), delivered, dropped);
+    access(false, 0x0418 + 32 * uint32_t(p), 0, kAdmin, kOkay, false, dropped, true);
+    total_dropped += dropped;
+  }
+  if (total_dropped < min_drops)
+    fail("host path dropped " + std::to_string(total_dropped) + " frames, the stall should drop at least " +
+         std::to_string(min_drops));
 }
 
 // ----------------------------------------------------------------------------
@@ -762,6 +1067,7 @@ void Harness::check_rings() {
   for (auto& entry : session_seen_) {
     int k = entry.first;
     const RingSeen& seen = entry.second;
+    if (!model_.session_ring(k).enabled() && seen.records.empty()) continue;
     const std::vector<SessionFrame>& frames = session_frames_[k];
     if (seen.records.size() != frames.size())
       fail("session " + std::to_string(k) + " ring holds " + std::to_string(seen.records.size()) + " records for " +
@@ -770,9 +1076,12 @@ void Harness::check_rings() {
       const Record& r = seen.records[i];
       const SessionFrame& want = frames[i];
       uint32_t w0 = r.word(0);
-      bool same = ((w0 >> 4) & 3) == 0 && bool((w0 >> 8) & 1) == want.aborted && int((w0 >> 12) & 0xF) == want.strat &&
-                  (w0 >> 16) == want.length && r.word(1) == want.seq && r.word(2) == want.clord &&
-                  (r.word(3) & 0xF) == uint32_t(k) && r.word(8) == want.price && r.word(9) == want.qty;
+      bool same = int((w0 >> 4) & 3) == want.kind && bool((w0 >> 8) & 1) == want.aborted &&
+                  (r.word(3) & 0xF) == uint32_t(k);
+      if (want.tcp) same = same && (w0 >> 16) == want.length && r.word(1) == want.seq;
+      if (want.kind == 0)
+        same = same && int((w0 >> 12) & 0xF) == want.strat && r.word(2) == want.clord && r.word(8) == want.price &&
+               r.word(9) == want.qty;
       for (int b = 40; b < 64; b++) same = same && r.bytes[size_t(b)] == 0;
       if (!same) {
         char text[200];
@@ -788,7 +1097,7 @@ void Harness::check_rings() {
 
   for (int st = 0; st < kStrats; st++) {
     RingConfig& ring = model_.strat_ring(st);
-    if (!ring.enabled() && strat_seen_.count(st) == 0) continue;
+    if (!ring.enabled() && (strat_seen_.count(st) == 0 || strat_seen_[st].records.empty())) continue;
     const RingSeen& seen = strat_seen_[st];
     std::vector<const Record*> sent;
     uint64_t rejected[16] = {};
@@ -1202,12 +1511,194 @@ bool Harness::parse_line(const std::string& line) {
       for (int p = 0; p < kPorts; p++)
         if (!rx_[p].idle()) return false;
       if (!axil_.idle() || !to_model_.empty()) return false;
+      if (!host_out_.empty()) return false;
       if (cycle_ < last_tx_activity_ + kDrainQuietCycles || cycle_ < last_rx_activity_ + kDrainQuietCycles)
         return false;
       model_.advance(cycle_);
       match_orders(true);
       settle_verdicts(true);
       close_orders(false);
+      for (int p = 0; p < kPorts; p++) {
+        if (!host_wait_[p].empty())
+          fail("port " + std::to_string(p) + ": " + std::to_string(host_wait_[p].size()) +
+               " host frames taken from s_axis were never sent");
+        host_wait_[p].clear();
+      }
+      return true;
+    });
+  } else if (op == "host" && words.size() == 2) {
+    // host frames from a pcap, for a session or a line port
+    std::string path = words[1];
+    if (path.find('/') == std::string::npos && !opt_.config.empty()) {
+      size_t slash = opt_.config.rfind('/');
+      if (slash != std::string::npos) path = opt_.config.substr(0, slash + 1) + path;
+    }
+    std::vector<PcapPacket> packets;
+    std::string error;
+    if (!pcap_read(path, packets, error)) {
+      fail(error);
+      return true;
+    }
+    int session = int(key("session", -1));
+    bool retx = key("retx", 0) != 0;
+    int port = session >= 0 ? kFeedPorts + session / kSessionsPerPort : int(key("port", 0));
+    steps_.push_back([=]() {
+      for (const PcapPacket& packet : packets) {
+        HostFrame frame;
+        frame.bytes = packet.data;
+        frame.port = port;
+        frame.session = session;
+        frame.retx = retx;
+        host_out_.push_back(frame);
+      }
+      return true;
+    });
+  } else if (op == "rx" && words.size() == 2) {
+    // frames on one line port, outside the feed set-up, with bad=i,j for a
+    // corrupt FCS
+    std::string path = words[1];
+    if (path.find('/') == std::string::npos && !opt_.config.empty()) {
+      size_t slash = opt_.config.rfind('/');
+      if (slash != std::string::npos) path = opt_.config.substr(0, slash + 1) + path;
+    }
+    std::vector<PcapPacket> packets;
+    std::string error;
+    if (!pcap_read(path, packets, error) || packets.empty()) {
+      fail(error.empty() ? path + " holds no frame" : error);
+      return true;
+    }
+    int port = int(key("port", 0));
+    std::vector<int> bad;
+    if (keys.count("bad")) {
+      std::stringstream list(keys["bad"]);
+      for (std::string item; std::getline(list, item, ',');) bad.push_back(int(number(item)));
+    }
+    steps_.push_back([=]() {
+      uint64_t base_time = packets.front().time_ns;
+      for (size_t i = 0; i < packets.size(); i++) {
+        uint64_t at = cycle_ + uint64_t(double(packets[i].time_ns - base_time) / kClockPeriodNs);
+        bool corrupt = std::find(bad.begin(), bad.end(), int(i)) != bad.end();
+        push_frame(port, packets[i].data, at, corrupt, -1, {});
+      }
+      return true;
+    });
+  } else if (op == "share" && words.size() == 1) {
+    // shares of the order frames sent on one port, against the weights
+    int port = int(key("port", 0));
+    size_t from = size_t(key("from", 0)), count = size_t(key("count", 0));
+    double tolerance = double(key("tol10", 20)) / 10.0;
+    std::string label = keys.count("label") ? keys["label"] : "share";
+    for (char& c : label)
+      if (c == '_') c = ' ';
+    steps_.push_back([=]() {
+      check_share(port, from, count, tolerance, label);
+      return true;
+    });
+  } else if (op == "bucket" && words.size() == 1) {
+    // frame starts of a session (throttle) or a strategy (share bucket)
+    // against the token bucket programmed for it
+    bool session = keys.count("session") != 0;
+    int index = int(session ? key("session", 0) : key("strat", 0));
+    double tolerance = double(key("tol10", 30)) / 10.0;
+    steps_.push_back([=]() {
+      uint32_t rate = 0, depth = 0, mask = 0;
+      uint32_t base = session ? 0x2000 + 32 * uint32_t(index) : 0x1038 + 64 * uint32_t(index);
+      model_.axil_read(base, kAdmin, rate, mask);
+      model_.axil_read(base + 4, kAdmin, depth, mask);
+      std::string what = (session ? "session " : "strategy ") + std::to_string(index) +
+                         (session ? " throttle" : " share bucket");
+      check_bucket(what, session ? session_starts_[index] : strat_starts_[index], rate, depth & 0xFFFF, tolerance);
+      return true;
+    });
+  } else if (op == "ttl-count" && words.size() == 1) {
+    int st = int(key("st", 0));
+    uint64_t least = uint64_t(key("least", 1));
+    steps_.push_back([=]() {
+      uint32_t dropped = 0, mask = 0;
+      model_.axil_read(uint32_t(1 + st) << 16 | (0x0240 + 4 * kRejTtl), uint8_t(st), dropped, mask);
+      std::printf("strategy %d: %u orders dropped for their TTL, %zu sent\n", st, dropped, strat_starts_[st].size());
+      if (dropped < least)
+        fail("strategy " + std::to_string(st) + ": " + std::to_string(dropped) + " TTL drops, the test needs " +
+             std::to_string(least));
+      return true;
+    });
+  } else if (op == "phase" && words.size() == 2) {
+    std::string name = words[1];
+    steps_.push_back([=]() {
+      phases_.push_back({cycle_, name});
+      return true;
+    });
+  } else if (op == "isolation" && words.size() == 1) {
+    // a victim's worst reaction with an aggressor against the same run
+    // without it
+    int victim = int(key("victim", 0));
+    int limit = int(key("limit", 0));
+    std::string alone = keys["alone"], with = keys["with"];
+    steps_.push_back([=]() {
+      auto worst = [&](const std::string& phase) {
+        auto found = phase_reaction_.find(phase);
+        return found == phase_reaction_.end() ? -1 : found->second[size_t(victim)];
+      };
+      int before = worst(alone), after = worst(with);
+      std::printf("isolation: strategy %d reaction max %d cycles alone, %d cycles with the aggressor, rise %d "
+                  "cycles, limit %d\n", victim, before, after, after - before, limit);
+      if (before < 0 || after < 0) fail("isolation: the victim sent no order in one of the phases");
+      else if (after - before > limit)
+        fail("isolation: strategy " + std::to_string(victim) + " reaction rises by " + std::to_string(after - before) +
+             " cycles, limit " + std::to_string(limit));
+      return true;
+    });
+  } else if (op == "hist-check" && words.size() == 1) {
+    // the 32 bins of a strategy's histogram, read in its own window, add up
+    // to its sent orders
+    int st = int(key("st", 0));
+    auto total = std::make_shared<uint64_t>(0);
+    for (int bin = 0; bin < 32; bin++) {
+      table(1 + st, kUnitTime, 0, uint32_t(bin), Wide(), false, false, 0);
+      auto issued = std::make_shared<bool>(false), finished = std::make_shared<bool>(false);
+      steps_.push_back([=]() {
+        if (!*issued) {
+          *issued = true;
+          AxilAccess a;
+          a.addr = uint32_t(1 + st) << 16 | 0x100;
+          a.user = uint8_t(st);
+          a.done = [=](int, uint32_t rdata, uint64_t) {
+            *finished = true;
+            *total += rdata;
+          };
+          axil_.push(a);
+        }
+        return *finished;
+      });
+    }
+    steps_.push_back([=]() {
+      uint32_t sent = 0, mask = 0;
+      model_.axil_read(uint32_t(1 + st) << 16 | 0x200, uint8_t(st), sent, mask);
+      std::printf("strategy %d histogram total %llu, orders sent %u\n", st, (unsigned long long)*total, sent);
+      if (sent == 0) fail("strategy " + std::to_string(st) + " sent no order, so its histogram was not checked");
+      if (*total != sent)
+        fail("strategy " + std::to_string(st) + " histogram holds " + std::to_string(*total) + " orders, " +
+             std::to_string(sent) + " were sent");
+      return true;
+    });
+  } else if (op == "host-rx" && words.size() == 2 && words[1] == "on") {
+    steps_.push_back([=]() {
+      host_rx_on_ = true;
+      return true;
+    });
+  } else if (op == "host-rx" && words.size() == 1 && keys.count("hold")) {
+    uint64_t hold = uint64_t(key("hold", 0));
+    steps_.push_back([=]() {
+      host_rx_hold_until_ = cycle_ + hold;
+      return true;
+    });
+  } else if (op == "host-rx" && words.size() == 2 && words[1] == "check") {
+    uint64_t drops = uint64_t(key("drops", 0));
+    steps_.push_back([=]() {
+      // stored frames drain after a stall
+      if (cycle_ < host_rx_hold_until_ + kDrainQuietCycles || cycle_ < host_rx_last_beat_ + kDrainQuietCycles)
+        return false;
+      check_host_rx(drops);
       return true;
     });
   } else if (op == "reset" || op == "reset-now") {
@@ -1461,6 +1952,7 @@ void Harness::match_orders(bool final) {
       later.push_back(seen);
       continue;
     }
+    if (take_host_frame(seen)) continue;
 
     // The oldest open order of each strategy and feed, or any open one if
     // queues may overflow. Across feeds the earlier deciding byte goes first,
@@ -1499,7 +1991,7 @@ void Harness::match_orders(bool final) {
     for (int index : open) {
       size_t i = size_t(index);
       if (!open_for(i)) continue;
-      if (!opt_.allow_queue_full && !in_turn(i)) continue;
+      if (!opt_.allow_queue_full && strat_ttl(model_.orders[i].strat) == 0 && !in_turn(i)) continue;
       std::vector<uint8_t> want = model_.patch_session(model_.orders[i]);
       size_t compare = frame.aborted ? std::min(frame.bytes.size(), want.size()) : want.size();
       if (!frame.aborted && frame.bytes.size() != want.size()) continue;
@@ -1546,6 +2038,13 @@ void Harness::match_orders(bool final) {
       if (skipped.feed != order.feed && first_decide(i) + kFeedOrderWindow >= first_decide(size_t(found))) continue;
       if (skipped.bad || skipped.leg_bad) continue;
       order_done_[i] = 1;
+      if (strat_ttl(skipped.strat) != 0) {
+        skipped.reason = kRejTtl;
+        model_.add_reject(skipped.strat, kRejTtl);
+        model_.release(skipped.risk_slot, skipped.qty);
+        orders_ttl_++;
+        continue;
+      }
       skipped.reason = kRejQueue;
       model_.add_reject(skipped.strat);
       model_.release(skipped.risk_slot, skipped.qty);
@@ -1593,6 +2092,7 @@ void Harness::match_orders(bool final) {
       model_.release(order.risk_slot, order.qty);
       model_.add_aborted(order.strat);
       orders_aborted_++;
+      port_last_end_[size_t(seen.port)] = std::max(port_last_end_[size_t(seen.port)], frame.end_cycle);
       continue;
     }
 
@@ -1623,6 +2123,9 @@ void Harness::match_orders(bool final) {
       fail(std::string(where) + ": order of strategy " + std::to_string(order.strat) + " breaks a limit");
     if (model_.killed_at(order.strat, order.risk_cycle))
       fail(std::string(where) + ": order of strategy " + std::to_string(order.strat) + " sent after its kill");
+    else if (frame.start_cycle > kKillSlack && model_.killed_at(order.strat, frame.start_cycle - kKillSlack))
+      fail(std::string(where) + ": queued order of strategy " + std::to_string(order.strat) +
+           " starts after its kill switch was set");
     Bucket& bucket = bucket_[order.strat];
     uint64_t full = uint64_t(limit.depth) << 16;
     bucket.level = std::min(full, bucket.level + uint64_t(limit.rate) * (frame.start_cycle - bucket.cycle));
@@ -1642,9 +2145,13 @@ void Harness::match_orders(bool final) {
 
     model_.session_advance(order.session, uint32_t(b.size() - 54), false);
     model_.order_sent(order.strat, seen.port);
+    wire_strats_[size_t(order_port)].push_back(order.strat);
+    session_starts_[order.session].push_back(frame.start_cycle);
+    strat_starts_[order.strat].push_back(frame.start_cycle);
     orders_sent_++;
 
-    // reaction from the earliest copy of the deciding byte
+    // Reaction runs from the earliest good copy of the deciding byte. A bad
+    // copy with the same payload fired an order of its own.
     const DrivenFrame& decider = driven_[size_t(order.frame_id)];
     std::vector<uint8_t> payload(1, uint8_t(decider.port / 2));
     payload.insert(payload.end(), decider.frame.bytes.begin() + long(decider.payload_off), decider.frame.bytes.end());
@@ -1652,7 +2159,7 @@ void Harness::match_orders(bool final) {
     std::string copy_cycles;
     for (int id : copies_[payload]) {
       const DrivenFrame& copy = driven_[size_t(id)];
-      if (copy.ghost || copy.ignored) continue;
+      if (copy.ghost || copy.ignored || copy.frame.corrupt_fcs || copy.frame.error_at >= 0) continue;
       for (const RxSent& rx_sent : rx_[copy.port].sent) {
         if (rx_sent.id != id) continue;
         uint64_t at = rx_sent.byte_cycle(copy.payload_off + order.decide_offset);
@@ -1663,9 +2170,28 @@ void Harness::match_orders(bool final) {
     int reaction = int(frame.start_cycle - decide);
     reaction_all_max_ = std::max(reaction_all_max_, reaction);
     bool idle_port = port_last_end_[size_t(seen.port)] + 4 <= decide;
+    {
+      // a throttle or share bucket may hold an otherwise idle session
+      uint32_t depth = 0, share = 0, mask = 0;
+      model_.axil_read(0x2004 + 32 * uint32_t(order.session), kAdmin, depth, mask);
+      model_.axil_read(0x103C + 64 * uint32_t(order.strat), kAdmin, share, mask);
+      if ((depth & 0xFFFF) || (share & 0xFFFF)) idle_port = false;
+    }
     for (const auto& span : reset_spans_[seen.port])
       if (span.first <= frame.start_cycle && span.second >= decide) idle_port = false;
     if (idle_port && !order.held) reaction_max_ = std::max(reaction_max_, reaction);
+    uint32_t ttl = strat_ttl(order.strat);
+    if (ttl != 0 && frame.start_cycle > decide + ttl + kTtlSlack)
+      fail(std::string(where) + ": order of strategy " + std::to_string(order.strat) + " starts " +
+           std::to_string(frame.start_cycle - decide) + " cycles after its deciding byte, TTL " + std::to_string(ttl));
+    if (!phases_.empty()) {
+      std::string phase = phases_.front().second;
+      for (const auto& mark : phases_)
+        if (mark.first <= decide) phase = mark.second;
+      std::vector<int>& worst = phase_reaction_[phase];
+      worst.resize(kStrats, -1);
+      worst[size_t(order.strat)] = std::max(worst[size_t(order.strat)], reaction);
+    }
     if (opt_.verbose)
       std::printf("order strat %d message %u price %d qty %u decide byte %zu at %llu start %llu reaction %d%s\n",
                   order.strat, order.msg_seq, int32_t(order.price), order.qty, order.decide_offset,
@@ -1763,6 +2289,12 @@ void Harness::close_orders(bool void_them) {
       model_.add_reject(order.strat, kRejKill);
       model_.release(order.risk_slot, order.qty);
       orders_killed_++;
+    } else if (strat_ttl(order.strat) != 0) {
+      // never sent, so dropped at the head of its queue
+      order.reason = kRejTtl;
+      model_.add_reject(order.strat, kRejTtl);
+      model_.release(order.risk_slot, order.qty);
+      orders_ttl_++;
     } else if (opt_.allow_queue_full) {
       order.reason = kRejQueue;
       model_.add_reject(order.strat);

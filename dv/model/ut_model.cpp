@@ -158,6 +158,7 @@ bool Model::global_read(uint32_t offset, uint32_t& data, uint32_t& mask) {
     data = fw_count_;
   } else if (offset >= 0x0100 && offset < 0x0128) {
     data = w.data.word[(offset - 0x100) / 4];
+    if (w.data_unknown) mask = 0;
   } else if (offset == 0x0140) {
     data = w.index;
   } else if (offset == 0x0148) {
@@ -171,6 +172,8 @@ bool Model::global_read(uint32_t offset, uint32_t& data, uint32_t& mask) {
       case 0x0C: data = port.rx_frames; break;
       case 0x10: data = port.rx_bad; break;
       case 0x14: data = port.tx_frames; break;
+      case 0x18: data = 0; mask = 0; break;  // the testbench counts host drops itself
+      case 0x1C: data = port.tx_refused; break;
     }
   } else if (offset >= 0x0800 && offset < 0x0800 + 64u * kFeeds) {
     const Feed& feed = feed_[(offset - 0x800) / 64];
@@ -235,6 +238,7 @@ bool Model::global_write(uint32_t offset, uint32_t data, uint64_t cycle) {
     for (int p = 0; p < kPorts; p++) port_reset_[p] = (data >> p) & 1;
   } else if (offset >= 0x0100 && offset < 0x0128) {
     w.data.word[(offset - 0x100) / 4] = data;
+    w.data_unknown = false;
   } else if (offset == 0x0140) {
     w.index = data & 0xFFFF;
   } else if (offset == 0x0144) {
@@ -279,8 +283,9 @@ bool Model::global_write(uint32_t offset, uint32_t data, uint64_t cycle) {
       case 0x28: s.bucket_rate = data; break;
       case 0x2C: s.bucket_depth = data & 0xFFFF; break;
       case 0x30:
+        if ((data & 1) && !(s.kill & 1)) s.kill_set = cycle;
+        if (!(data & 1)) s.late_kill = s.kill_set = kNever;
         s.kill = data & 3;
-        if (!(data & 1)) s.late_kill = kNever;
         break;
       case 0x34: s.ttl = data & 0xFFFF; break;
       case 0x38: s.share_rate = data; break;
@@ -318,6 +323,7 @@ bool Model::strat_read(int s, uint32_t offset, uint32_t& data, uint32_t& mask) {
     mask = ~0x2u;
   } else if (offset >= 0x0100 && offset < 0x0128) {
     data = w.data.word[(offset - 0x100) / 4];
+    if (w.data_unknown) mask = 0;
   } else if (offset == 0x0140) {
     data = w.index;
   } else if (offset == 0x0148) {
@@ -362,6 +368,7 @@ bool Model::strat_write(int s, uint32_t offset, uint32_t data, uint64_t cycle) {
     }
   } else if (offset >= 0x0100 && offset < 0x0128) {
     w.data.word[(offset - 0x100) / 4] = data;
+    w.data_unknown = false;
   } else if (offset == 0x0140) {
     w.index = data & 0xFFFF;
   } else if (offset == 0x0144) {
@@ -398,9 +405,16 @@ bool Model::command(int window, uint32_t cmd) {
     ok = table_trg(strat, unit - kUnitTrg, table, write, w);
   } else if (unit == kUnitRisk) {
     ok = table == 0 && table_risk(strat, write, w);
+  } else if (unit == kUnitTime) {
+    // The bins follow the block's own reaction count, so a read leaves the
+    // staging data unknown to the model.
+    uint32_t bins = strat < 0 ? 32u * kStrats : 32u;
+    ok = table == 0 && w.index < bins;
+    if (ok && !write) w.data_unknown = true;
   } else if (unit >= kUnitTxb + kFeedPorts && unit < kUnitTxb + kPorts) {
     ok = strat < 0 && table_txb(unit - kUnitTxb - kFeedPorts, table, write, w);
   }
+  if (ok && !write && unit != kUnitTime) w.data_unknown = false;
   w.status = ok ? 0x4 : 0x6;
   return true;
 }
@@ -676,7 +690,7 @@ void Model::session_advance(int session, uint32_t payload, bool aborted) {
 }
 
 bool Model::killed_at(int strat, uint64_t cycle) const {
-  return (strat_[strat].kill & 1) || strat_[strat].late_kill <= cycle;
+  return strat_[strat].kill_set <= cycle || strat_[strat].late_kill <= cycle;
 }
 
 std::vector<int> Model::late_fail(int number, uint64_t cycle) {
@@ -1530,6 +1544,67 @@ std::vector<uint8_t> Model::patch_session(const ModelOrder& order) const {
     sum += csum_add(0, frame, 26, 34);
     uint16_t folded = csum_add(sum, frame, 34, 34 + segment);
     put(50, uint16_t(~folded), 2);
+  }
+  return frame;
+}
+
+// ----------------------------------------------------------------------------
+// Host frames
+// ----------------------------------------------------------------------------
+// Path of a received frame: 1 host, 0 feed, -1 dropped on its IPv4 header.
+int Model::rx_path(int p, const std::vector<uint8_t>& f) const {
+  size_t l3 = (f.size() >= 18 && f[12] == 0x81 && f[13] == 0x00) ? 18 : 14;
+  if (f.size() < l3 + 20 || f[l3 - 2] != 0x08 || f[l3 - 1] != 0x00) return 1;
+  uint32_t sum = csum_add(0, f, l3, l3 + 20);
+  bool fragment = (f[l3 + 6] & 0x20) || (((f[l3 + 6] & 0x1F) << 8) | f[l3 + 7]) != 0;
+  if (f[l3] != 0x45 || fragment || sum != 0xFFFF) return -1;
+  const Port& port = port_[p];
+  uint32_t group = uint32_t(get_bytes(f, l3 + 16, 4, true));
+  uint32_t udp_port = uint32_t(get_bytes(f, l3 + 22, 2, true));
+  bool match = p < kFeedPorts && (port.udp >> 16 & 1) && f[l3 + 9] == 17 && f.size() >= l3 + 28 &&
+               group == port.group && udp_port == (port.udp & 0xFFFF);
+  return match ? 0 : 1;
+}
+
+// The frame as the session sends it. IPv4 frames without a VLAN tag take the
+// session's IPID, and TCP frames other than retransmissions take SND_NXT.
+std::vector<uint8_t> Model::patch_host(int k, const std::vector<uint8_t>& in, bool retx, bool advance,
+                                       uint32_t* payload) {
+  std::vector<uint8_t> frame = in;
+  Session& session = session_[k];
+  if (payload) *payload = 0;
+  if (frame.size() < 34 || frame[12] != 0x08 || frame[13] != 0x00) return frame;
+  auto put = [&](size_t at, uint32_t value, int bytes) {
+    for (int i = 0; i < bytes; i++) frame[at + i] = uint8_t(value >> (8 * (bytes - 1 - i)));
+  };
+
+  // ident and header checksum
+  size_t ihl = size_t(frame[14] & 0xF) * 4;
+  put(18, session.ipid, 2);
+  put(24, 0, 2);
+  put(24, uint16_t(~csum_add(0, frame, 14, 14 + ihl)), 2);
+
+  // sequence and TCP checksum
+  bool tcp = frame[23] == 6 && frame.size() >= 14 + ihl + 20;
+  uint32_t length = 0;
+  if (tcp) {
+    size_t ip_len = get_bytes(frame, 16, 2, true);
+    size_t tcp_at = 14 + ihl;
+    size_t header = size_t(frame[tcp_at + 12] >> 4) * 4;
+    length = uint32_t(ip_len - ihl - header);
+    if (!retx) {
+      put(tcp_at + 4, session.snd_nxt, 4);
+      size_t segment = ip_len - ihl;
+      put(tcp_at + 16, 0, 2);
+      uint32_t sum = 6 + uint32_t(segment);
+      sum += csum_add(0, frame, 26, 34);
+      put(tcp_at + 16, uint16_t(~csum_add(sum, frame, tcp_at, tcp_at + segment)), 2);
+    }
+  }
+  if (payload) *payload = length;
+  if (advance) {
+    session.ipid = (session.ipid + 1) & 0xFFFF;
+    if (tcp && !retx) session.snd_nxt += length;
   }
   return frame;
 }

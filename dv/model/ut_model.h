@@ -29,6 +29,7 @@ constexpr int kRows = int(UT_SLOT_ROWS);
 constexpr int kRiskSlots = int(UT_RISK_SLOTS);
 constexpr int kTemplates = int(UT_TEMPLATES);
 constexpr int kSessionsPerPort = kSessions / kOrderPorts;
+constexpr size_t kHostFrameMax = 128;
 constexpr int kSlotsPerStrat = kRiskSlots / kStrats;
 constexpr int kStagingWords = 10;
 
@@ -41,6 +42,7 @@ constexpr int kUnitDec = 0;
 constexpr int kUnitBook = 2;
 constexpr int kUnitTrg = 4;
 constexpr int kUnitRisk = 8;
+constexpr int kUnitTime = 10;
 constexpr int kUnitTxb = 16;
 
 // reject reasons
@@ -174,6 +176,15 @@ class Model {
     port_[port].tx_frames++;
   }
   void session_advance(int session, uint32_t payload, bool aborted);
+
+  // host frames
+  int rx_path(int port, const std::vector<uint8_t>& frame) const;
+  void host_taken(int port, size_t length) {
+    if (length > kHostFrameMax) port_[port].tx_refused++;
+  }
+  void host_sent(int port) { port_[port].tx_frames++; }
+  std::vector<uint8_t> patch_host(int session, const std::vector<uint8_t>& frame, bool retx, bool advance,
+                                  uint32_t* payload = nullptr);
   // the frame expected on the wire when this order is the session's next
   std::vector<uint8_t> patch_session(const ModelOrder& order) const;
   struct Limits {
@@ -198,7 +209,7 @@ class Model {
  private:
   struct Port {
     uint32_t max_len = 1522, group = 0, udp = 0;
-    uint32_t rx_frames = 0, rx_bad = 0, tx_frames = 0;
+    uint32_t rx_frames = 0, rx_bad = 0, tx_frames = 0, tx_refused = 0;
   };
   struct Field {
     bool enable = false;
@@ -290,6 +301,7 @@ class Model {
     uint32_t reason_count[16] = {};
     uint64_t bucket_level = 0, bucket_cycle = 0;
     uint64_t late_kill = kNever;      // KILL bit 0 set by a late fail
+    uint64_t kill_set = kNever;       // KILL bit 0 written by the host
     uint32_t ttl = 0, share_rate = 0, share_depth = 0;
   };
   struct RiskSlot {
@@ -309,6 +321,7 @@ class Model {
   struct Window {
     Wide data;
     uint32_t index = 0, status = 0;
+    bool data_unknown = false;  // after a histogram read
   };
 
   // host

@@ -768,8 +768,8 @@ def soft_order_mid(s, out):
     # Strategy 0 sends on order port 0 and strategy 4 on order port 1. Port 0
     # is reset between two orders while quotes keep firing both strategies.
     # Strategy 0's orders wait in its queue. The bit clears in the cycle after
-    # the write is accepted, the grant is registered in that cycle and the
-    # Start follows the grant, so the first order starts three cycles after.
+    # the write is accepted, the grant and the transmit ready are registered,
+    # so the first order starts four cycles after.
     layout = LAYOUT_A
     port = s.build["feed_ports"]
 
@@ -1058,7 +1058,7 @@ def long_template(s, st):
 
 def counters(s, st, **want):
     offsets = dict(orders=0x200, rejects=0x204, aborted=0x210, late_fail=0x214, reason7=0x25C, reason8=0x260,
-                   reason10=0x268)
+                   reason9=0x264, reason10=0x268)
     for name, value in want.items():
         s.read(Script.strat_window(st, offsets[name]), val=value)
 
@@ -1322,8 +1322,10 @@ def ab_buffer_full(s, out):
     # Line A alone, packet 0 missing, then packets of 86 quotes (1,392 bytes).
     # Five fit line A's 8 KiB buffer and the sixth does not: it is dropped
     # and the hole becomes a gap. The packet after it opens a hole that the
-    # timer closes.
+    # timer closes. The feed stays stale from the first gap, so no order
+    # goes out.
     arb_setup(s, hole_timeout=3000)
+    s.emit("allow no_orders")
     frames, seq = [], 0
     for n in range(8):
         msgs = [quote_at(0, 9000 + seq + m, 99 if m == 1 else 5) for m in range(86)]
@@ -1574,7 +1576,7 @@ def ab_random(s, out):
         s.write(Script.feed_reg(f, 0x0C), 4000)
     s.emit("orders-pcap ab_random_orders.pcap")
     for _ in range(6):
-        s.emit("gen burst16 packets=200 skew=200")
+        s.emit("gen burst16 instruments=32 packets=200 skew=200")
         s.emit("wait 5000")
         s.emit("drain")
         for f in range(s.build["feeds"]):
@@ -1631,6 +1633,348 @@ def line_rate(s, out):
     s.emit("gen burst16 instruments=%d packets=1000 most=91 skew=300" % (ARMED_INSTRUMENTS + UNARMED_INSTRUMENTS))
     s.emit("drain")
     s.emit("lossless")
+
+
+# ----------------------------------------------------------------------------
+# Host frames
+# ----------------------------------------------------------------------------
+HOST_MAC = dict(dst="02:00:00:00:30:01", src="02:00:00:00:40:01")
+
+
+def host_tcp(payload_len, seq=0, sport=50000):
+    from scapy.all import IP, TCP, Raw
+    return (Ether(**HOST_MAC) / IP(src="10.1.0.100", dst="10.2.0.1", ttl=64, id=0, flags="DF") /
+            TCP(sport=sport, dport=9000, flags="PA", seq=seq, ack=0x2000, window=0x4000) /
+            Raw(bytes(n & 0xFF for n in range(payload_len))))
+
+
+def host_udp(length, dport=7000, dst="10.2.0.1"):
+    from scapy.all import IP, Raw
+    return (Ether(**HOST_MAC) / IP(src="10.1.0.100", dst=dst, ttl=64, id=0, flags="DF") /
+            UDP(sport=50001, dport=dport) / Raw(bytes(length - 42)))
+
+
+def host_arp():
+    from scapy.all import ARP, Padding
+    return Ether(dst="ff:ff:ff:ff:ff:ff", src=HOST_MAC["src"]) / ARP(psrc="10.1.0.100", pdst="10.2.0.1") / Padding(
+        load=bytes(18))
+
+
+def host_setup(s):
+    standard(s, LAYOUT_A, instruments=2, slot_for=lambda st, instr: firing_slot(st, instr) if st == 0 else None)
+    session_ring(s, 0, 6)
+    s.emit("host-rx on")
+
+
+def host_pcap(out, name, frames):
+    write_pcap(os.path.join(out, name + ".pcap"), frames)
+    return name + ".pcap"
+
+
+@case
+def host_tx(s, out):
+    # Host frames on session 0 go out between strategy 0's orders. New TCP
+    # frames take SND_NXT and IPID, a retransmission keeps its sequence
+    # number and a UDP frame takes IPID only. A 129-byte frame is refused,
+    # and a frame for feed port 0 passes unpatched.
+    order_port = s.build["feed_ports"]
+    host_setup(s)
+    s.emit("orders-pcap host_tx_orders.pcap")
+    s.emit("feed %s lines=a" % pcap_of(out, "host_tx_feed", four_quotes(0, 8)))
+    s.emit("wait 300")
+    s.emit("host %s session=0" % host_pcap(out, "host_tx_tcp", [host_tcp(6), host_tcp(30), host_tcp(70)]))
+    s.emit("wait 700")
+    s.emit("host %s session=0 retx=1" % host_pcap(out, "host_tx_retx", [host_tcp(20, seq=0x10000000)]))
+    s.emit("host %s session=0" % host_pcap(out, "host_tx_udp", [host_udp(72)]))
+    s.emit("wait 700")
+    s.emit("host %s session=0" % host_pcap(out, "host_tx_long", [host_tcp(75)]))
+    s.emit("host %s session=0" % host_pcap(out, "host_tx_tcp2", [host_tcp(40), host_tcp(12)]))
+    s.emit("host %s port=0" % host_pcap(out, "host_tx_feed_port", [host_udp(80)]))
+    s.emit("drain")
+    s.read(Script.port_reg(order_port, 0x1C), val=1)
+    s.read(Script.port_reg(0, 0x14), val=1)
+    s.read(Script.port_reg(order_port, 0x14), val=8 + 7)
+    counters(s, 0, orders=8)
+    s.emit("rings")
+
+
+@case
+def host_tx_arp(s, out):
+    # An ARP frame on session 0 passes unpatched and writes a session record.
+    order_port = s.build["feed_ports"]
+    host_setup(s)
+    s.emit("feed %s lines=a" % pcap_of(out, "host_tx_arp_feed", four_quotes(0, 2)))
+    s.emit("wait 300")
+    s.emit("host %s session=0" % host_pcap(out, "host_tx_arp", [host_tcp(10), host_arp(), host_tcp(10)]))
+    s.emit("drain")
+    s.read(Script.port_reg(order_port, 0x14), val=2 + 3)
+    s.emit("rings")
+
+
+@case
+def host_tx_port(s, out):
+    # A frame without a session, addressed by port to the second order port,
+    # is granted by that port's scheduler and passes unpatched.
+    order_port = s.build["feed_ports"]
+    host_setup(s)
+    s.emit("feed %s lines=a" % pcap_of(out, "host_tx_port_feed", four_quotes(0, 2)))
+    s.emit("wait 300")
+    s.emit("host %s port=%d" % (host_pcap(out, "host_tx_port", [host_tcp(16, seq=0x5000)]), order_port + 1))
+    s.emit("drain")
+    s.read(Script.port_reg(order_port + 1, 0x14), val=1)
+
+
+@case
+def host_rx(s, out):
+    # Every frame that is not a feed frame reaches m_axis whole, with its
+    # port and verdict. With tready held low the frames that find no buffer
+    # are dropped and counted in RX_DROP.
+    order_port = s.build["feed_ports"]
+    host_setup(s)
+    s.emit("allow no_orders")
+    rx_order = [host_udp(100, dport=6000), host_tcp(146), host_udp(300, dport=6001)]
+    s.emit("rx %s port=%d bad=2" % (host_pcap(out, "host_rx", rx_order), order_port))
+    s.emit("rx %s port=0" % host_pcap(out, "host_rx_feed", [host_udp(90, dport=40000, dst="239.1.1.1")]))
+    s.emit("rx %s port=%d" % (host_pcap(out, "host_rx_arp", [host_arp()]), order_port + 1))
+    s.emit("drain")
+    s.emit("host-rx hold=8000")
+    s.emit("rx %s port=%d" % (host_pcap(out, "host_rx_burst", [host_udp(1500, dport=6100 + n) for n in range(6)]),
+                              order_port))
+    s.emit("rx %s port=0" % host_pcap(out, "host_rx_burst_feed", [host_udp(1400, dport=40001 + n, dst="239.1.1.1")
+                                                                  for n in range(3)]))
+    s.emit("drain")
+    s.emit("host-rx check drops=5")
+
+
+# ----------------------------------------------------------------------------
+# Scheduler figures
+# ----------------------------------------------------------------------------
+def one_session(s, strats, weights=None):
+    """Every listed strategy on session 0, with its template on order port 0."""
+    port = s.build["feed_ports"]
+    for st in strats:
+        s.write(0x1000 + 64 * st, 0)
+        if weights:
+            s.write(0x1004 + 64 * st, weights[st])
+        template = order_template(st)
+        for chunk in range(4):
+            b = Bits()
+            b.value = int.from_bytes(template[32 * chunk:32 * chunk + 32], "little")
+            s.table(None, UNIT_TXB + port, 0, st * 4 + chunk, b)
+
+
+def share_case(s, out, name, weights, grants, tolerance):
+    # Every strategy fires on each packet, twice as often as the port can
+    # send, so every queue stays full and the port runs back to back.
+    build = s.build
+    strats = list(range(build["strats"]))
+    s.emit("allow queue_full")
+    instruments = build["strats"] // WAYS
+    standard(s, LAYOUT_A, instruments=instruments, slot_for=lambda st, instr: firing_slot(st, instr))
+    one_session(s, strats, weights)
+    packets = (grants * 26) // (12 * build["strats"]) + 200
+    frames = [packet_payload(LAYOUT_A, n * instruments, [quote_at(i, 10000 + n % 1000, 99) for i in range(instruments)])
+              for n in range(packets)]
+    spacing = int(12 * build["strats"] * 3.103)
+    write_pcap(os.path.join(out, name + ".pcap"), [feed_frame(p) for p in frames], spacing)
+    s.emit("feed %s.pcap lines=a" % name)
+    s.emit("drain")
+    s.emit("share port=0 from=200 count=%d tol10=%d label=%s" % (grants, tolerance * 10, name))
+
+
+@spread_case
+def fair_share(s, out):
+    share_case(s, out, "fair_share", None, 100000, 2)
+
+
+@spread_case
+def weighted_share(s, out):
+    # R12: weights 1 to 4, one frame per visit
+    share_case(s, out, "weighted_share", {st: 1 + st % 4 for st in range(16)}, 100000, 3)
+
+
+@case
+def s3_equal_share(s, out):
+    # S3: strategy 0 fires about once per frame time and strategy 1 always
+    # has orders queued. Both have weight 1 and must share the port equally.
+    s.emit("allow queue_full")
+    standard(s, LAYOUT_A, instruments=1,
+             slot_for=lambda st, instr: firing_slot(st, instr, size=99 if st == 0 else 98) if st in (0, 1) else None)
+    one_session(s, [0, 1])
+    frames = []
+    for n in range(1500):
+        msgs = [quote_at(0, 10000 + n % 1000, 99 if m % 3 == 0 else 98) for m in range(24)]
+        frames.append(packet_payload(LAYOUT_A, 24 * n, msgs))
+    write_pcap(os.path.join(out, "s3_equal_share.pcap"), [feed_frame(p) for p in frames], 620)
+    s.emit("feed s3_equal_share.pcap lines=a")
+    s.emit("drain")
+    s.emit("share port=0 from=100 count=10000 tol10=20 label=s3_equal_share")
+
+
+@case
+def isolation(s, out):
+    # Strategy 1 (session 1) fires now and then. In the second phase
+    # strategy 0 (session 0, same order port, 124-byte orders) fires on
+    # every message. Strategy 1's worst reaction may rise by one maximum
+    # order frame and the gap: 148 bytes, 37 cycles, and 2 cycles more for
+    # the PCS gap cycles in that time.
+    s.emit("allow queue_full")
+    standard(s, LAYOUT_A, instruments=1,
+             slot_for=lambda st, instr: (slot_word(0, type_index(LAYOUT_A, "quote"), instr,
+                                                   [(field(LAYOUT_A, "quote", "bid_sz"), CMP_GE, 0)], tmpl=0,
+                                                   psrc=field(LAYOUT_A, "quote", "bid_px"), poff=0, qty=1)
+                                         if st == 0 else firing_slot(1, instr, size=98) if st == 1 else None))
+    long_template(s, 0)
+    s.write(0x1030, 1)
+    frames = []
+    for n in range(240):
+        msgs = [quote_at(0, 10000 + n, 98 if (n % 2 == 0 and m == n % 8) else 5) for m in range(8)]
+        frames.append(packet_payload(LAYOUT_A, 8 * n, msgs))
+    write_pcap(os.path.join(out, "isolation_alone.pcap"), [feed_frame(p) for p in frames[:120]], 700)
+    write_pcap(os.path.join(out, "isolation_with.pcap"), [feed_frame(p) for p in frames[120:]], 700)
+    s.emit("phase alone")
+    s.emit("feed isolation_alone.pcap lines=a")
+    s.emit("drain")
+    s.write(0x1030, 0)
+    s.emit("phase with")
+    s.emit("feed isolation_with.pcap lines=a")
+    s.emit("drain")
+    s.emit("isolation victim=1 alone=alone with=with limit=39")
+
+
+def saturating(s, out, name, packets):
+    """Strategies 0 and 1 on session 0, both firing on every quote."""
+    s.emit("allow queue_full")
+    standard(s, LAYOUT_A, instruments=1,
+             slot_for=lambda st, instr: firing_slot(st, instr) if st in (0, 1) else None)
+    one_session(s, [0, 1])
+    frames = [packet_payload(LAYOUT_A, 8 * n, [quote_at(0, 10000 + n % 1000, 99) for _ in range(8)])
+              for n in range(packets)]
+    write_pcap(os.path.join(out, name + ".pcap"), [feed_frame(p) for p in frames], 620)
+    return name + ".pcap"
+
+
+@case
+def session_throttle(s, out):
+    # Session 0 may send one frame in 100 cycles, four at once, while two
+    # strategies offer far more.
+    pcap = saturating(s, out, "session_throttle", 500)
+    s.write(0x2000, 0x10000 // 100)
+    s.write(0x2004, 4)
+    s.emit("feed %s lines=a" % pcap)
+    s.emit("drain")
+    s.emit("bucket session=0 tol10=30")
+
+
+@case
+def share_bucket(s, out):
+    # Strategy 0 may send one frame in 100 cycles from its share bucket.
+    # Strategy 1 on the same session fills the rest of the port.
+    pcap = saturating(s, out, "share_bucket", 500)
+    s.write(0x1038, 0x10000 // 100)
+    s.write(0x103C, 2)
+    s.emit("feed %s lines=a" % pcap)
+    s.emit("drain")
+    s.emit("bucket strat=0 tol10=30")
+
+
+@case
+def ttl_flush(s, out):
+    # Strategy 0's orders wait while order port 0 is in soft reset and are
+    # dropped when they outlive the 300-cycle TTL. Orders after the port
+    # returns go out.
+    port = s.build["feed_ports"]
+    verdict_setup(s)
+    s.write(0x1034, 300)
+    s.write(0x0008, 1 << port)
+    s.emit("feed %s lines=a" % pcap_of(out, "ttl_flush_0", four_quotes(0, 2)))
+    s.emit("wait 1500")
+    s.write(0x0008, 0)
+    s.emit("feed %s lines=a" % pcap_of(out, "ttl_flush_1", four_quotes(8, 2)))
+    s.emit("drain")
+    s.emit("ttl-count st=0 least=2")
+    counters(s, 0, orders=2, reason9=2)
+
+
+@case
+def kill_flush(s, out):
+    # Strategy 0's orders wait while order port 0 is in soft reset. Its kill
+    # switch drops them with reason 7, and strategy 4 on the other order
+    # port carries on.
+    port = s.build["feed_ports"]
+    other = s.build["strats"] // 2
+    standard(s, LAYOUT_A, instruments=2, slot_for=lambda st, instr: firing_slot(st, instr) if st in (0, other) else None)
+    s.write(0x0008, 1 << port)
+    s.emit("feed %s lines=a" % pcap_of(out, "kill_flush_0", four_quotes(0, 3)))
+    s.emit("wait 600")
+    s.write(0x1030, 1)
+    s.emit("wait 200")
+    s.write(0x0008, 0)
+    s.emit("feed %s lines=a" % pcap_of(out, "kill_flush_1", four_quotes(12, 2)))
+    s.emit("drain")
+    counters(s, 0, orders=0, reason7=5)
+    counters(s, other, orders=5)
+
+
+# ----------------------------------------------------------------------------
+# Events
+# ----------------------------------------------------------------------------
+UNIT_TIME = 10
+
+
+@case
+def hist_totals(s, out):
+    # The reaction histogram of each firing strategy, read bin by bin in its
+    # own window, adds up to the orders it sent.
+    firing = [0, 1, 2, 3]
+    standard(s, LAYOUT_A, instruments=2, slot_for=lambda st, instr: firing_slot(st, instr) if st in firing else None)
+    s.emit("allow queue_full")
+    s.emit("feed %s lines=a" % pcap_of(out, "hist_totals", four_quotes(0, 20)))
+    s.emit("drain")
+    for st in firing:
+        s.emit("hist-check st=%d" % st)
+
+
+@case
+def reject_coalesce(s, out):
+    # R15: every strategy is killed and rejects every message, back to back.
+    # The reject records of each ring add up to its rejects.
+    build = s.build
+    strats = range(build["strats"])
+    instruments = build["strats"] // WAYS
+    standard(s, LAYOUT_A, instruments=instruments, limits={st: dict(kill=1) for st in strats},
+             slot_for=lambda st, instr: firing_slot(st, instr, size=5))
+    s.emit("allow no_orders")
+    for st in strats:
+        strat_ring(s, st, 12)
+    frames = [packet_payload(LAYOUT_A, 8 * instruments * n,
+                             [quote_at(i, 10000 + n, 5) for _ in range(8) for i in range(instruments)])
+              for n in range(100)]
+    s.emit("feed %s lines=a" % pcap_of(out, "reject_coalesce", frames, spacing=None))
+    s.emit("drain")
+    s.emit("rings")
+    for st in strats:
+        counters(s, st, rejects=800, reason7=800)
+
+
+@case
+def window_isolation(s, out):
+    # Strategy 1 reaches none of strategy 0's counters, ring registers or
+    # histogram bins, and its own window holds only its own.
+    standard(s, LAYOUT_A, instruments=2, slot_for=lambda st, instr: firing_slot(st, instr) if st in (0, 1) else None)
+    strat_ring(s, 0, 6)
+    s.emit("feed %s lines=a" % pcap_of(out, "window_isolation", four_quotes(0, 4)))
+    s.emit("drain")
+    for offset in (0x200, 0x204, 0x210, 0x218, 0x020, 0x024, 0x028, 0x02C, 0x030, 0x034, 0x268):
+        s.read(Script.strat_window(0, offset), user=1, resp="slverr", val=0)
+    s.write(Script.strat_window(0, 0x030), 0, user=1, resp="slverr")
+    s.write(Script.strat_window(0, 0x034), 0, user=1, resp="slverr")
+    s.table(1, UNIT_TIME, 0, 32, read=True, err=1)
+    s.table(1, UNIT_TIME, 0, 0, read=True, err=0)
+    s.read(Script.strat_window(0, 0x200), user=0, val=4)
+    s.read(Script.strat_window(0, 0x02C), user=0, val=4)
+    s.read(0x000C, val=13)
+    s.emit("rings")
 
 
 # ----------------------------------------------------------------------------
