@@ -660,8 +660,9 @@ wherever it is, as listed below.
 Where the order is                      Outcome of a bad verdict
 ======================================= =============================================
 trigger or risk gate                    rejected with reason 10, no exposure taken
-scheduler queue, or granted before its  dropped with reason 10, exposure released,
-Start character                         aborted session record when granted
+scheduler queue                         dropped with reason 10, exposure released
+granted, before its Start character     not sent, exposure released, aborted session
+                                        record (``ABORTED``, not a reject)
 on the wire                             ended with an Error character, ``SND_NXT``,
                                         ``CLORD`` and ``IPID`` rolled back, aborted
                                         session record, exposure released
