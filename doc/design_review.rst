@@ -68,19 +68,23 @@ open has no covering test yet.
      - high
      - Verdict scoreboard consulted at every stage until the order
        completes.
-     - open: verdict scoreboard and abort not built
+     - ``r6_fcs_on_wire``, ``r6_fcs_late``, ``r6_fcs_late_kill``,
+       ``r6_bad_queued``, ``test-trg``, ``test-risk``, ``test-sched``,
+       ``test-txb`` (the top-level tests other than ``r6_fcs_late_kill`` are
+       known issues for a 19-cycle reaction on the next packet)
    * - R7
      - Sequence numbers reported only through strategy rings, which drop
        when full, so the host could not retransmit.
      - high
      - Per-session transmit ring that never drops; a full ring holds the
        session's grants.
-     - open: session rings not built (records are produced)
+     - ``test-host``; ``ring_session_full`` is a known issue (the session
+       is held after two records of a four-record ring)
    * - R8
      - A stale clear after gap G1 removed a newer, unread bad-frame cause.
      - high
      - Stale generation count; a clear must name the current generation.
-     - open: stale state not built
+     - ``ab_stale_gen``, ``test-arb``
    * - R9
      - A port soft reset ended an order with an Error character but did not
        roll back its sequence number.
@@ -93,7 +97,8 @@ open has no covering test yet.
      - high
      - Arbiter state changes only on a good verdict; held packets with a bad
        verdict are discarded.
-     - open: verdict commit not built
+     - ``ab_bad_decoded``, ``ab_held_bad``, ``ab_held_rollback``,
+       ``test-arb``
    * - R11
      - One decide point per type made a trigger on early fields wait for a
        late field: 19 to 20 cycles for a 36-byte type.
@@ -106,7 +111,8 @@ open has no covering test yet.
      - high
      - Quantum of weight times a quarter frame; an idle strategy keeps one
        maximum frame of credit.
-     - open: deficit round robin not built
+     - ``test-sched`` (weights 1 to 4 within 3%, one frame per visit);
+       ``weighted_share`` is a known issue (it exceeds the test time-out)
    * - R13
      - Every large memory was planned 1R1W, which the ASAP7 macros do not
        offer at that size.
@@ -127,7 +133,7 @@ open has no covering test yet.
      - medium
      - Rejects of one strategy and reason are coalesced into counted
        records.
-     - open: event rings not built
+     - ``reject_coalesce``, ``test-host``
 
 Second review
 =============
@@ -152,7 +158,7 @@ below. They are settled in the specification and covered as listed.
      - Leg terms are false while the leg's feed is stale. The order's
        dependence on the leg feed's frame verdict follows with the verdict
        scoreboard.
-     - open: the stale state and the verdict scoreboard are not built; the rule is in the specification and the case in the test plan
+     - ``s1_leg_bad`` (spread), ``test-trg``
    * - S2
      - A host refresh from a snapshot at sequence 200 overwrote a feed
        update at 205 on the same instrument.
@@ -166,7 +172,7 @@ below. They are settled in the specification and covered as listed.
      - high
      - An idle strategy earns its normal quantum per round, capped at one
        maximum frame.
-     - open: deficit round robin is not built; the rule is in the specification and the case in the test plan
+     - ``s3_equal_share``, ``test-sched``
    * - S4
      - A bank switch stayed pending on a quiet feed, locking the strategy's
        tables on every feed.
@@ -186,4 +192,4 @@ below. They are settled in the specification and covered as listed.
      - medium
      - An order keeps its own final verdict once known and stops consulting
        the scoreboard.
-     - open: the verdict scoreboard is not built; the rule is in the specification and the case in the test plan
+     - ``s6_tag_reuse``, ``test-trg``, ``test-sched``, ``test-txb``
