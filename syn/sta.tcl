@@ -54,7 +54,7 @@ if { [llength $paths] > 0 } {
 # ----------------------------------------------------------------------------
 # Summary line
 # ----------------------------------------------------------------------------
-set line [format "%-9s %7d %6d %4d %8.1f %10.1f %8.1f  %s -> %s" $::env(DESIGN_NAME) \
+set line [format "%-10s %7d %6d %4d %8.1f %10.1f %8.1f  %s -> %s" $::env(DESIGN_NAME) \
   [expr {[llength $cells] - [llength $rams]}] $flops [llength $rams] \
   $wns $tns $internal_slack $start $end]
 set fh [open $report.txt w]
