@@ -29,93 +29,150 @@ all on one 322.265625 MHz clock.
 
 ## Build and test
 
-The test command is `make lint test elab mutants`, which `.ci/run` calls after
-it installs the packages it needs (tshark, zlib1g-dev and scapy). Verilator 5,
-slang and Yosys with read_slang must be on the path. A run takes about half an
-hour on 8 cores, above the ten-minute aim, mostly in the two Verilator builds
-of the top level and the mutant builds.
+The test command is `make lint test elab mutants`, which `.ci/run` calls with
+three jobs after it installs the packages it needs (tshark, zlib1g-dev and
+scapy). Verilator 5, slang and Yosys with read_slang must be on the path.
 
 | Target                   | What it runs                                        |
 |--------------------------|-----------------------------------------------------|
 | `make lint`              | Verilator -Wall and slang on both builds            |
-| `make test`              | unit tests (quote) and top-level tests of both builds |
+| `make test`              | unit tests of both builds and top-level tests of both builds |
 | `make elab`              | Yosys elaboration of both builds, no latch or loop  |
-| `make mutants`           | the 30 deliberate test bugs of `dv/mutants/mutants.tsv` |
-| `make test VARIANT=spread` | unit and top-level tests of the spread build      |
+| `make mutants`           | the deliberate test bugs of `dv/mutants/mutants.tsv` |
+| `make test-top VARIANT=spread` | top-level tests of the spread build          |
 | `make model`             | Murphi models (outside CI)                          |
 | `make synth`             | unit synthesis and timing on ASAP7 (outside CI)     |
 
 `./build/quote/ut_sim --feed gen:burst16 --seed 11 --drop-b 0.001 --pcap-out
-orders.pcap` runs the harness on generated traffic after `make test`, and
-`tshark -r orders.pcap -o ip.check_checksum:TRUE -o tcp.check_checksum:TRUE`
-checks the orders' checksums.
+orders.pcap` runs the harness on generated traffic with every trigger slot
+armed after `make test`, and `tshark -r orders.pcap -o ip.check_checksum:TRUE
+-o tcp.check_checksum:TRUE` checks the orders' checksums.
 
 ## Features that work now
 
-- Quote build end to end: XGMII receive with CRC, runt, oversize and error
+- Both builds end to end: XGMII receive with CRC, runt, oversize and error
   checks; Ethernet with one VLAN tag, IPv4 and UDP with checksums; feed
-  matching on group and port; A/B arbitration with elastic buffers, bypass,
-  duplicate drop and skip; programmable decoding of two test layouts; top of
-  book with forwarding at any message spacing; 8-way triggers with banked
+  matching on group and port; programmable decoding of two test layouts; top
+  of book with forwarding at any message spacing; 8-way triggers with banked
   slots, early evaluation and one order per strategy per message; risk gates
-  with every limit, token bucket and kill switch; round-robin scheduling; TCP
-  order frames from templates with sequence reservation, patched fields,
+  with every limit, token bucket and kill switch; TCP order frames from
+  templates with sequence reservation, patched fields, IPv4 identification,
   checksums and FCS; AXI4-Lite registers with the AxUSER firewall and table
   commands.
-- The spread build lints, elaborates and runs its unit tests.
-- Port soft reset ends an order on the wire with an Error character and
-  rolls its sequence number back.
+- A/B arbitration with elastic buffers and bypass, committed on the frame
+  verdict: gaps on the other line, a dead line, the hole timeout or a full
+  buffer; stale state with its generation and the host clear; dead lines
+  and their return; rollback of H on a bad verdict after decode.
+- Frame verdicts follow every order: a scoreboard in the trigger unit and a
+  verdict bus snooped by the risk gates, scheduler queues and transmit
+  units. A bad verdict rejects, drops, aborts on the wire with an Error
+  character and rollback, or reports a late fail that can kill the strategy.
+- Weighted deficit round robin per order port with a rotating tie-break,
+  session throttles, share buckets, time-to-live, kill flush, host frames at
+  one grant in four, queue credits at the risk gate.
+- Host frame streams: frames of up to 128 bytes from `s_axis` with session
+  sequence and identification patching, and every host-path frame of every
+  port to `m_axis` after its verdict.
+- AXI4 event master with per-strategy event rings (sent, rejected with
+  coalescing, aborted, late fail, gap, stale, dead) and per-session transmit
+  rings that hold the session's grants when full; per-port, per-feed and
+  per-strategy counters; per-strategy reaction histograms.
 
 ## Results
 
-Every figure below names the make target that measured it.
+Every figure below names the make target or test that measured it.
 
-| Figure                                   | Target                   | Measured        |
+| Figure                                   | Target or test           | Measured        |
 |------------------------------------------|--------------------------|-----------------|
-| Reaction, worst order, quote tests       | `make test-top`          | 15 cycles (target 16) |
-| Reaction, worst order, spread tests      | `make test-top VARIANT=spread` | 14 cycles (target 16) |
-| Line rate, gen:burst16, every trigger armed | `make test-top` (burst16) | no message lost |
-| Top-level tests, quote                   | `make test-top`          | 26 of 26 pass   |
-| Top-level tests, spread                  | `make test-top VARIANT=spread` | 15 of 15 pass |
-| Unit tests, quote                        | `make test`              | 12 of 12 pass   |
-| Mutants                                  | `make mutants`           | 26 killed, 1 proved equivalent, 2 waived, 1 known survivor |
+| Reaction, worst order of the quote tests that pass | `make test-top`, every test | 15 cycles (target 16) |
+| Reaction, first packet after a bad frame on its line | `r6_fcs_on_wire` and three more | 19 cycles (misses 16) |
+| Line rate, every slot armed, one-message packets up to the largest | `line_rate`, both builds | no message lost |
+| Equal share, A firing once per frame time against a saturating B (S3) | `s3_equal_share` | 0.00 % (quote), 0.02 % (spread) |
+| Fair share, 16 equal strategies, 100,000 slots | `make test-sched` (unit) | 0.00 % (target 2 %) |
+| Weights 1 to 4, 100,000 slots            | `make test-sched` (unit) | 0.00 % (target 3 %) |
+| Fair and weighted share at the top level | `fair_share`, `weighted_share` | not measured (test time-out) |
+| Isolation, rise of a victim's worst reaction | `isolation`            | 79 cycles (limit 39, fails) |
+| Session throttle and share bucket rates  | `session_throttle`, `share_bucket` | 0.00 % from the programmed rate |
+| Rejects on every message, all accounted in coalesced records (R15) | `reject_coalesce` | 800 per strategy in 95 records |
 | Murphi models                            | `make model`             | 2 of 2 pass (arb 3.8 M states, seq 0.36 M states) |
-| Worst setup slack at WC, 3,103 ps, before placement | `make synth`  | ut_dec -609 ps (fails), other units measured +681 ps or better, ut_trg not measured |
+
+The synthesis figures below come from `make synth` at the slow corner
+before placement, at 3,103 ps, with the memories as boxes. Every unit that
+finished meets the clock. The decoder figure is from its own run of
+`make synth-ut_dec` (quote) after it was split into two stages.
+
+| Unit        | Build  | Cells   | Flops  | Worst slack (ps) | Register to register (ps) |
+|-------------|--------|---------|--------|------------------|---------------------------|
+| ut_rxmac    | both   | 2,035   | 188    | 1,927            | 1,927                     |
+| ut_parse    | both   | 7,087   | 998    | 1,415            | 1,949                     |
+| ut_arb      | both   | 54,255  | 8,732  | 622              | 622                       |
+| ut_dec      | quote  | 86,909  | 12,556 | 382              | 1,028                     |
+| ut_book     | quote  | 27,160  | 3,467  | 1,800            | 2,229                     |
+| ut_trg_way  | quote  | 23,150  | 1,324  | 1,271            | 1,384                     |
+| ut_trg_way  | spread | 23,327  | 1,354  | 1,202            | 1,307                     |
+| ut_risk     | quote  | 151,640 | 18,681 | 779              | 1,497                     |
+| ut_sched    | quote  | 73,899  | 10,094 | 867              | 1,429                     |
+| ut_txb      | quote  | 48,508  | 8,177  | 1,639            | 2,091                     |
+| ut_txb      | spread | 52,716  | 8,177  | 1,618            | 2,058                     |
+| ut_time     | quote  | 4,030   | 577    | 1,635            | 1,998                     |
+| ut_time     | spread | 5,025   | 623    | 1,680            | 1,994                     |
+| ut_host_rx  | quote  | 6,565   | 969    | 1,804            | 2,349                     |
+| ut_host_rx  | spread | 11,354  | 1,592  | 1,674            | 2,052                     |
+| ut_host_tx  | quote  | 150     | 5      | 1,690            | 2,675                     |
+
+The memories, their shapes and the ASAP7 macros that can hold them are
+listed below (R13). The fakeram macros are one-port and the fakeregfile
+macros 1R1W.
+
+| Memory                  | Type | Shape (depth x bits) | Per build (quote, spread) | ASAP7 macro |
+|-------------------------|------|----------------------|---------------------------|-------------|
+| Elastic buffer          | 1P   | 1,024 x 126          | 2, 4                      | 4 fakeram7_256x256 |
+| Book                    | 1R1W | 16,384 x 224         | 1, 2                      | none fits   |
+| Leg mirror              | 1R1W | 16,384 x 64          | 0, 2                      | none fits   |
+| Trigger slots           | 1P   | 512 x 572            | 8, 16                     | 6 fakeram7_256x256 |
+| Arm list                | 1P   | 16,384 x 95          | 1, 2                      | 24 fakeram7_2048x39 |
+| Templates               | 1P   | 512 x 256            | 2, 4                      | 2 fakeram7_256x256 |
+| Host receive buffer     | 1R1W | 512 x 64             | 4, 8                      | 4 fakeregfile_128x64 |
+| Risk slots (per bank)   | 1R1W | 128 x 64, 64 x 64    | 32, 64                    | 1 fakeregfile_128x64 or 64x64 |
+| Reaction histograms     | 1R1W | 256 x 32, 512 x 32   | 1, 1                      | 2 or 4 fakeregfile_128x64 |
 
 ## Known issues
 
 Each line is a failing test, a missed target or a feature not yet built.
 
-- ut_dec misses the clock at the slow corner before placement, with a worst
-  slack of -609 ps and -17 ps register to register (`make synth`). Message
-  boundary, type lookup and field extraction share one stage. Splitting them
-  costs one reaction cycle.
-- ut_trg has no synthesis figure, because ABC did not finish in the time of
-  the run. No layout has been run (`make pnr` is not defined), and the book
-  and slot memories have no ASAP7 macro of their shape yet.
-- ut_txb's `ready_o` depends on `soft_rst_i` without a register, so that a
-  grant can be taken in the first cycle after a soft reset.
-- Not built: the stale state, gaps, hole timeout, dead lines and the commit of
-  arbiter state on the frame verdict. A packet lost on both lines leaves the
-  feed waiting until the host writes `NEXT_SEQ`.
-- Not built: the verdict scoreboard, the abort of an order on a late bad
-  verdict and late-fail events. An order is sent whatever the later verdict of
-  its deciding frame.
-- Not built: weighted deficit round robin, session throttles, share buckets,
-  host frame share, time-to-live and the kill flush of queued orders.
-- Not built: event rings, session transmit rings, the AXI4 event master, both
-  AXI4-Stream host frame paths, event timestamps and reaction histograms.
+- Reaction is 19 cycles for the first packet after a bad-verdict packet on
+  the same line (`r6_fcs_on_wire`, `r6_fcs_late`, `r6_bad_queued`,
+  `ab_corrupt_seq`), against 16.
+- The arbiter still predicts that a line which lost a packet and keeps
+  arriving first carries a duplicate, so that packet's first arrival is read
+  from the buffer at up to 6 cycles more.
+- Isolation misses its target: an aggressor firing on every message delays a
+  victim by two order frames, a rise of 79 cycles against 39 (`isolation`).
+- `fair_share` and `weighted_share` exceed the 600 s test time-out, so the
+  fair-sharing targets are measured by the scheduler's unit test only.
+- Sent and aborted ring records carry message sequence 0, because the session
+  transmit record has no message sequence (`ring_wrap`, `ring_full`,
+  `ring_gap`, `window_isolation`).
+- A full session ring holds its session after two records of a four-record
+  ring and does not release it when the host frees space
+  (`ring_session_full`).
+- A non-IPv4 host frame on a session writes no session transmit record
+  (`host_tx_arp`), and a host frame addressed to an order port by port
+  number trips the scheduler's grant assertion (`host_tx_port`).
+- `rx_checks`: the model counts orders of a frame found bad before their
+  Start as reason 10 rejects, while the RTL aborts some of them after the
+  grant. `ab_random` on the spread build sends orders that match no model
+  order from cycle 86,559; this is not triaged.
+- `hist_totals` failed because the command unit refused the histogram
+  table; the command unit now serves it, and the test's next run decides it.
+- An order that reads a leg after the leg feed's decoder went idle, but
+  before that frame's verdict, does not depend on the leg frame.
+- Synthesis did not finish for ut_host (quote and spread), ut_sched and
+  ut_risk (spread) or the whole ut_trg (only a way was measured); ut_dec was
+  not rerun in the spread build. No layout has been run (`make pnr` is not
+  defined), and the book and leg mirror have no ASAP7 macro of their shape.
 - Not built: the coverage and formal targets.
-- ut_risk: a queued exposure release takes a gate cycle, and an order that
-  arrives in that cycle is rejected as queue full. Under sustained overload
-  the scheduler's release queue and the spread build's reject queues can
-  overflow; this is asserted, not prevented.
-- ut_txb: a rollback can overwrite a host write of `SND_NXT` or `CLORD` made to
-  the same session during the aborted frame.
-- ut_arb: the trailing-line bypass rule is a prediction, and a miss sends one
-  packet through the elastic buffer at about 5 cycles more.
-- Mutant M21 (a reset value in ut_risk_gate) survives its unit test. Its
-  equivalence proof did not finish on the partition that holds the slot RAM.
-- Unit tests run in CI for the quote build only. Their spread runs were made
-  by hand.
-- A CI run (`.ci/run`) took 28 minutes on 8 cores, against the ten-minute aim.
+- Mutant M21 (a reset value in ut_risk_gate) survives its unit test.
+- `rtl/ut_host_regs.v` holds about 785 lines, past the 600-line guide.
+- The host unit test takes about 14 minutes (quote) and 27 minutes (spread)
+  to build, and a CI run is well above the ten-minute aim.
