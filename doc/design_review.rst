@@ -119,7 +119,8 @@ open has no covering test yet.
      - high
      - 1R1W only for book, leg mirror, risk slots and FIFOs; double-width
        one-port elastic buffers; both banks in one slot word.
-     - open: synthesis and layout not run
+     - ``make synth`` memory table in the README; the book and leg
+       mirror have no ASAP7 macro of their shape, and layout is not run
    * - R14
      - Two messages of different layouts put their instrument fields a cycle
        apart, inside the previous write-back, and an update was lost.
