@@ -61,9 +61,10 @@ module ut_sched_chk (
       end
     end
 
+    // a host frame off any session carries no session number
     a_grant_own_port :
     assert property (@(posedge clk) disable iff (!rst_n)
-        gr_valid_o[p] |-> int'(chk_session) / SPP == p);
+        gr_new_q[p] && gr_on_session_q[p] |-> int'(chk_session) / SPP == p);
 
     a_grant_kind :
     assert property (@(posedge clk) disable iff (!rst_n)
