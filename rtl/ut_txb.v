@@ -280,7 +280,7 @@ module ut_txb #(
     end else begin
       if (txb_take) begin
         txb_frame_host_q   <= txb_take_host;
-        txb_frame_record_q <= !txb_take_host || txb_host_patch_ip;
+        txb_frame_record_q <= !txb_take_host || host_on_session_o;
         txb_patch_ip_q     <= !txb_take_host || txb_host_patch_ip;
         txb_patch_tcp_q    <= !txb_take_host || (txb_host_tcp && !host_retx_o);
       end

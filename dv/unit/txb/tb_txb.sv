@@ -1253,7 +1253,7 @@ module tb_txb;
     if (len < 60) len = 60;
     store_expected(g, len);
     exp_kind[g] = !ipv4 ? FK_PLAIN : retx ? FK_RETX : FK_HOST;
-    exp_record[g] = ipv4;
+    exp_record[g] = hf_user[HT_ON_SESSION];
     exp_check_ip[g] = ipv4;
     exp_tcp_len[g] = tcp ? tcp_len : 0;
     exp_rec_len[g] = payload;

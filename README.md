@@ -156,9 +156,11 @@ Each line is a failing test, a missed target or a feature not yet built.
 - A full session ring holds its session after two records of a four-record
   ring and does not release it when the host frees space
   (`ring_session_full`).
-- A non-IPv4 host frame on a session writes no session transmit record
-  (`host_tx_arp`), and a host frame addressed to an order port by port
-  number trips the scheduler's grant assertion (`host_tx_port`).
+- `host_tx_arp` (a non-IPv4 host frame on a session wrote no session
+  record) and `host_tx_port` (a host frame addressed by port number tripped
+  the scheduler's grant assertion) failed in the last top-level run. The
+  transmit unit and the checker were corrected after it and pass their unit
+  tests, and both tests stay listed until a top-level run passes them.
 - `rx_checks`: the model counts orders of a frame found bad before their
   Start as reason 10 rejects, while the RTL aborts some of them after the
   grant. `ab_random` on the spread build sends orders that match no model
