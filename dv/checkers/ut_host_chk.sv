@@ -190,7 +190,7 @@ module ut_host_chk (
     return (number >= CFG_UNIT_DEC && number < CFG_UNIT_DEC + UT_FEEDS) ||
         (number >= CFG_UNIT_BOOK && number < CFG_UNIT_BOOK + UT_FEEDS) ||
         (number >= CFG_UNIT_TRG && number < CFG_UNIT_TRG + UT_FEEDS) ||
-        (number == CFG_UNIT_RISK) ||
+        (number == CFG_UNIT_RISK) || (number == CFG_UNIT_TIME) ||
         (number >= CFG_UNIT_TXB + UT_FEED_PORTS && number < CFG_UNIT_TXB + UT_PORTS);
   endfunction
 
@@ -199,6 +199,7 @@ module ut_host_chk (
     if (number >= CFG_UNIT_TRG && number < CFG_UNIT_TRG + UT_FEEDS) begin
       return table_id == TBL_TRG_SLOT || table_id == TBL_TRG_ARM;
     end
+    if (unit == CFG_UNIT_TIME) return table_id == TBL_TIME_HIST;
     return unit == CFG_UNIT_RISK && table_id == TBL_RISK_SLOT;
   endfunction
 
