@@ -1929,6 +1929,10 @@ def hist_totals(s, out):
     firing = [0, 1, 2, 3]
     standard(s, LAYOUT_A, instruments=2, slot_for=lambda st, instr: firing_slot(st, instr) if st in firing else None)
     s.emit("allow queue_full")
+    # reset leaves the bins unknown, so each strategy clears its own first
+    for st in firing:
+        for hist_bin in range(32):
+            s.table(st, UNIT_TIME, 0, hist_bin, Bits().set(0, 32, 0))
     s.emit("feed %s lines=a" % pcap_of(out, "hist_totals", four_quotes(0, 20)))
     s.emit("drain")
     for st in firing:

@@ -156,17 +156,12 @@ Each line is a failing test, a missed target or a feature not yet built.
 - A full session ring holds its session after two records of a four-record
   ring and does not release it when the host frees space
   (`ring_session_full`).
-- `host_tx_arp` (a non-IPv4 host frame on a session wrote no session
-  record) and `host_tx_port` (a host frame addressed by port number tripped
-  the scheduler's grant assertion) failed in the last top-level run. The
-  transmit unit and the checker were corrected after it and pass their unit
-  tests, and both tests stay listed until a top-level run passes them.
+- `hist_totals` passes in the quote build. It stays listed until the spread
+  build has run it.
 - `rx_checks`: the model counts orders of a frame found bad before their
   Start as reason 10 rejects, while the RTL aborts some of them after the
   grant. `ab_random` on the spread build sends orders that match no model
   order from cycle 86,559; this is not triaged.
-- `hist_totals` failed because the command unit refused the histogram
-  table; the command unit now serves it, and the test's next run decides it.
 - An order that reads a leg after the leg feed's decoder went idle, but
   before that frame's verdict, does not depend on the leg frame.
 - Synthesis did not finish for ut_host (quote and spread), ut_sched and
