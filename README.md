@@ -84,9 +84,9 @@ Every figure below names the make target or test that measured it.
 
 | Figure                                   | Target or test           | Measured        |
 |------------------------------------------|--------------------------|-----------------|
-| Reaction, worst order of the quote tests that pass | `make test-top`, every test | 15 cycles (target 16) |
+| Reaction, worst order of the quote tests that pass | `make test-top`, every test | 16 cycles in `main_b` (target 16) |
 | Reaction, first packet after a bad frame on its line | `r6_fcs_on_wire` and three more | 19 cycles (misses 16) |
-| Line rate, every slot armed, one-message packets up to the largest | `line_rate`, both builds | no message lost |
+| Line rate, every slot armed, one-message packets up to the largest | `line_rate`, both builds | no message lost (quote: 31,170 messages, 1,848 orders) |
 | Equal share, A firing once per frame time against a saturating B (S3) | `s3_equal_share` | 0.00 % (quote), 0.02 % (spread) |
 | Fair share, 16 equal strategies, 100,000 slots | `make test-sched` (unit) | 0.00 % (target 2 %) |
 | Weights 1 to 4, 100,000 slots            | `make test-sched` (unit) | 0.00 % (target 3 %) |
