@@ -50,31 +50,6 @@ module ut_host_evt (
   `include "ut_defs.vh"
 
   // ==========================================================================
-  // Record held between staging and the event master
-  // ==========================================================================
-  localparam RC_KIND_LSB = 0;
-  localparam RC_REASON_LSB = 4;
-  localparam RC_STRAT_LSB = 8;
-  localparam RC_COUNT_LSB = 12;
-  localparam RC_FIRST_LSB = 28;
-  localparam RC_LAST_LSB = 60;
-  localparam RC_SESSION_LSB = 92;
-  localparam RC_FEED = 96;
-  localparam RC_LINE = 97;
-  localparam RC_SOF_LSB = 98;
-  localparam RC_SOF_EN = 114;
-  localparam RC_TXC_LSB = 115;
-  localparam RC_TXC_EN = 131;
-  localparam RC_PRICE_LSB = 132;
-  localparam RC_QTY_LSB = 164;
-  localparam RC_CLORD_LSB = 196;
-  localparam RC_TCPSEQ_LSB = 228;
-  localparam RC_LEN_LSB = 260;
-  localparam RC_ABORT = 276;
-  localparam RC_FKIND_LSB = 277;
-  localparam RC_W = 279;
-
-  // ==========================================================================
   // Parameters
   // ==========================================================================
   localparam S = UT_STRATS;
