@@ -2113,7 +2113,7 @@ module tb_host;
     if (unit >= CFG_UNIT_DEC && unit < CFG_UNIT_DEC + UT_FEEDS) return 1;
     if (unit >= CFG_UNIT_BOOK && unit < CFG_UNIT_BOOK + UT_FEEDS) return 1;
     if (unit >= CFG_UNIT_TRG && unit < CFG_UNIT_TRG + UT_FEEDS) return 1;
-    if (unit == CFG_UNIT_RISK) return 1;
+    if (unit == CFG_UNIT_RISK || unit == CFG_UNIT_TIME) return 1;
     return unit >= CFG_UNIT_TXB + UT_FEED_PORTS && unit < CFG_UNIT_TXB + UT_PORTS;
   endfunction
 
@@ -2124,6 +2124,7 @@ module tb_host;
     if (window == 0) return 1;
     if (trg && table_id == TBL_TRG_SLOT && write && pending_model(window - 1)) return 0;
     if (trg) return table_id == TBL_TRG_SLOT || table_id == TBL_TRG_ARM;
+    if (unit == CFG_UNIT_TIME) return table_id == TBL_TIME_HIST;
     return unit == CFG_UNIT_RISK && table_id == TBL_RISK_SLOT;
   endfunction
 

@@ -169,8 +169,10 @@ Each line is a failing test, a missed target or a feature not yet built.
   not rerun in the spread build. No layout has been run (`make pnr` is not
   defined), and the book and leg mirror have no ASAP7 macro of their shape.
 - Not built: the coverage and formal targets.
-- Mutant M17 (a default stamp in ut_trg_way) survives `test-trg`, and its
-  equivalence proof fails on the rewritten way. Rows whose lines are gone
+- Mutants M17 (a default stamp in ut_trg_way), M34 (the reset value of the
+  scheduler's rotating priority) and M36 (a feed port's constant
+  acknowledgement) survive their unit tests. M17's equivalence proof fails
+  on the rewritten way, and no proof was run for M34 and M36. Rows whose lines are gone
   (M18, M21, M22, M23 and M25) left the table.
 - `rtl/ut_host_regs.v` holds about 785 lines, past the 600-line guide.
 - The host unit test takes about 14 minutes (quote) and 27 minutes (spread)
