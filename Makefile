@@ -2,9 +2,10 @@
 # Makefile : lint, test, elab and model targets
 # ============================================================================
 
-VARIANT  ?= quote
-VARIANTS := quote spread
-BUILD    := build/$(VARIANT)
+VARIANT    ?= quote
+VARIANTS   := quote spread
+BUILD_ROOT ?= build
+BUILD      := $(BUILD_ROOT)/$(VARIANT)
 SEED     ?= 1
 VSUFFIX  := $(if $(filter spread,$(VARIANT)),-spread)
 
@@ -31,12 +32,12 @@ all: lint test elab
 lint: $(addprefix lint-,$(VARIANTS))
 
 $(addprefix lint-,$(VARIANTS)): lint-%:
-	@mkdir -p build/$*
+	@mkdir -p $(BUILD_ROOT)/$*
 	@$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f rtl/$*.f --top-module ut_top \
-	  > build/$*/lint.log 2>&1 \
-	  && echo "PASS lint-verilator-$*" || { cat build/$*/lint.log; echo "FAIL lint-verilator-$*"; exit 1; }
-	@$(SLANG) -q -f rtl/$*.f --top ut_top > build/$*/slang.log 2>&1 \
-	  && echo "PASS lint-slang-$*" || { cat build/$*/slang.log; echo "FAIL lint-slang-$*"; exit 1; }
+	  > $(BUILD_ROOT)/$*/lint.log 2>&1 \
+	  && echo "PASS lint-verilator-$*" || { cat $(BUILD_ROOT)/$*/lint.log; echo "FAIL lint-verilator-$*"; exit 1; }
+	@$(SLANG) -q -f rtl/$*.f --top ut_top > $(BUILD_ROOT)/$*/slang.log 2>&1 \
+	  && echo "PASS lint-slang-$*" || { cat $(BUILD_ROOT)/$*/slang.log; echo "FAIL lint-slang-$*"; exit 1; }
 
 # ----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net
@@ -47,9 +48,9 @@ ELAB_SCRIPT = read_slang -f rtl/$*.f --top ut_top; hierarchy -check -top ut_top;
   opt_clean; check -assert; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
 
 $(addprefix elab-,$(VARIANTS)): elab-%:
-	@mkdir -p build/$*
-	@TMPDIR=/tmp $(YOSYS) -q -l build/$*/elab.log -p '$(ELAB_SCRIPT)' > /dev/null 2>&1 \
-	  && echo "PASS elab-$*" || { grep -iE "error|warning|problem" build/$*/elab.log | head -20; echo "FAIL elab-$*"; exit 1; }
+	@mkdir -p $(BUILD_ROOT)/$*
+	@TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_ROOT)/$*/elab.log -p '$(ELAB_SCRIPT)' > /dev/null 2>&1 \
+	  && echo "PASS elab-$*" || { grep -iE "error|warning|problem" $(BUILD_ROOT)/$*/elab.log | head -20; echo "FAIL elab-$*"; exit 1; }
 
 # ----------------------------------------------------------------------------
 # Tests
@@ -64,18 +65,18 @@ test-top-spread:
 	@$(MAKE) --no-print-directory VARIANT=spread test-top
 
 define unit_rule
-build/unit/$(VARIANT)/$(1)/Vtb_$(1): $$(wildcard rtl/*.v rtl/include/*.vh rtl/include/$(VARIANT)/*.vh dv/unit/$(1)/* dv/checkers/*.sv)
-	@mkdir -p build/unit/$(VARIANT)/$(1)
+$(BUILD_ROOT)/unit/$(VARIANT)/$(1)/Vtb_$(1): $$(wildcard rtl/*.v rtl/include/*.vh rtl/include/$(VARIANT)/*.vh dv/unit/$(1)/* dv/checkers/*.sv)
+	@mkdir -p $(BUILD_ROOT)/unit/$(VARIANT)/$(1)
 	@$$(VERILATOR) $$(VFLAGS) -f rtl/$(VARIANT).f $$(wildcard dv/checkers/*.sv) \
 	  $$(if $$(wildcard dv/unit/$(1)/files.f),-f dv/unit/$(1)/files.f) dv/unit/$(1)/tb_$(1).sv \
-	  --top-module tb_$(1) -Mdir build/unit/$(VARIANT)/$(1) > build/unit/$(VARIANT)/$(1)/build.log 2>&1 \
-	  || { tail -40 build/unit/$(VARIANT)/$(1)/build.log; echo "FAIL test-$(1)$(VSUFFIX): build"; exit 1; }
+	  --top-module tb_$(1) -Mdir $(BUILD_ROOT)/unit/$(VARIANT)/$(1) > $(BUILD_ROOT)/unit/$(VARIANT)/$(1)/build.log 2>&1 \
+	  || { tail -40 $(BUILD_ROOT)/unit/$(VARIANT)/$(1)/build.log; echo "FAIL test-$(1)$(VSUFFIX): build"; exit 1; }
 
-test-$(1): build/unit/$(VARIANT)/$(1)/Vtb_$(1)
-	@timeout 600 build/unit/$(VARIANT)/$(1)/Vtb_$(1) +verilator+rand+reset+2 +verilator+seed+$$(SEED) \
-	  > build/unit/$(VARIANT)/$(1)/run.log 2>&1 \
-	  && grep -q "^PASS tb_$(1)" build/unit/$(VARIANT)/$(1)/run.log \
-	  && echo "PASS test-$(1)$(VSUFFIX)" || { tail -20 build/unit/$(VARIANT)/$(1)/run.log; echo "FAIL test-$(1)$(VSUFFIX)"; exit 1; }
+test-$(1): $(BUILD_ROOT)/unit/$(VARIANT)/$(1)/Vtb_$(1)
+	@timeout 600 $(BUILD_ROOT)/unit/$(VARIANT)/$(1)/Vtb_$(1) +verilator+rand+reset+2 +verilator+seed+$$(SEED) \
+	  > $(BUILD_ROOT)/unit/$(VARIANT)/$(1)/run.log 2>&1 \
+	  && grep -q "^PASS tb_$(1)" $(BUILD_ROOT)/unit/$(VARIANT)/$(1)/run.log \
+	  && echo "PASS test-$(1)$(VSUFFIX)" || { tail -20 $(BUILD_ROOT)/unit/$(VARIANT)/$(1)/run.log; echo "FAIL test-$(1)$(VSUFFIX)"; exit 1; }
 endef
 
 $(foreach unit,$(UNITS),$(eval $(call unit_rule,$(unit))))

@@ -226,7 +226,8 @@ localparam STX_CLORD_LSB   = 123;
 localparam STX_SOF_LSB     = 155;
 localparam STX_DEC_LSB     = 171;
 localparam STX_TXC_LSB     = 187;
-localparam STX_W           = 203;
+localparam STX_MSEQ_LSB    = 203;
+localparam STX_W           = 235;
 
 // ----------------------------------------------------------------------------
 // Event record: any unit -> host
