@@ -82,6 +82,8 @@ endef
 $(foreach unit,$(UNITS),$(eval $(call unit_rule,$(unit))))
 
 -include dv/sim.mk
+-include dv/cov.mk
+-include dv/formal/formal.mk
 -include syn/syn.mk
 
 # ----------------------------------------------------------------------------
