@@ -893,7 +893,15 @@ module tb_txb;
              stx[STX_TXC_LSB+:STAMP_W],
              exp_txc[g]
              ));
-      if (stx[STX_W-1:STX_TXC_LSB+STAMP_W] != 0) fail("record upper bits");
+      if (stx[STX_MSEQ_LSB+:SEQ_W] != (exp_kind[g] == FK_ORDER ? exp_msg_seq[g] : 32'd0))
+        fail($sformatf(
+             "record %0d message sequence %08x, expected %08x",
+             g,
+             stx[STX_MSEQ_LSB+:SEQ_W],
+             exp_msg_seq[g]
+             ));
+      if (STX_W > STX_MSEQ_LSB + SEQ_W && (stx >> (STX_MSEQ_LSB + SEQ_W)) != 0)
+        fail("record upper bits");
       if (rel_valid != (exp_abort[g] && exp_kind[g] == FK_ORDER))
         fail("release does not match the abort flag");
       if (tx_frame == exp_abort[g]) fail("frame pulse does not match the abort flag");
