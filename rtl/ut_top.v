@@ -257,6 +257,13 @@ module ut_top (
   endgenerate
   wire [     S-1:0] sched_rj_valid;
   wire [S*RJ_W-1:0] sched_rj;
+  // The scheduler drives the grant pulses and the host takes them once both
+  // sides have their port.
+  /* verilator lint_off UNDRIVEN */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [   SES-1:0] sched_sess_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on UNDRIVEN */
   wire [     P-1:0] lf_valid;
   wire [P*EV_W-1:0] lf;
   wire [   F*S-1:0] trg_extra;
