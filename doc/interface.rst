@@ -466,6 +466,17 @@ price is the low 32 bits of the price source operand plus the signed offset.
 Operands 0 to 21 and 31 are valid price sources, and a way with any other
 price source never fires.
 
+In the spread build an order whose way read a leg term also depends on the
+leg frame, which is the last frame whose messages the leg feed's decoder
+delivered before the leg read. The frame stays the leg frame after the leg
+decoder goes idle, until the next message of the leg feed. Because the
+arbiter decides no packet while a decoded packet waits for its verdict, no
+earlier frame of the leg feed can have left values in the leg mirror whose
+verdict is still unknown. The order carries the leg frame's port and tag
+(``ORD_LEG_DEP`` set) unless that frame's verdict is known good in the cycle
+after the instrument strobe, when the leg mirror is read. A leg frame
+verdict that is known bad by then rejects the order with reason 10.
+
 Banks
 -----
 

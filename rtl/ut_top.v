@@ -581,7 +581,6 @@ module ut_top (
       // the quote build has no other feed for legs
       wire leg_stale = (F > 1) ? arb_stale[OTHER] : 1'b0;
       wire leg_mh_valid = (F > 1) ? mh_valid[OTHER] : 1'b0;
-      wire leg_dec_idle = (F > 1) ? dec_idle[OTHER] : 1'b1;
 
       ut_arb #(
           .FEED(feed)
@@ -705,7 +704,6 @@ module ut_top (
           .vd_i          (vd_bus),
           .leg_mh_valid_i(leg_mh_valid),
           .leg_mh_i      (mh[OTHER*MH_W+:MH_W]),
-          .leg_dec_idle_i(leg_dec_idle),
           .bank_req_i    (host_bank_req),
           .bank_o        (trg_bank[feed*S+:S]),
           .row_base_i    (host_strat_row_base),

@@ -31,7 +31,6 @@ module ut_trg #(
     vd_i,
     leg_mh_valid_i,
     leg_mh_i,
-    leg_dec_idle_i,
     bank_req_i,
     bank_o,
     row_base_i,
@@ -86,7 +85,6 @@ module ut_trg #(
   input wire [UT_PORTS*VD_W-1:0] vd_i;
   input wire leg_mh_valid_i;
   input wire [MH_W-1:0] leg_mh_i;
-  input wire leg_dec_idle_i;
   input wire [UT_STRATS-1:0] bank_req_i;
   output wire [UT_STRATS-1:0] bank_o;
   input wire [UT_STRATS*ROW_W-1:0] row_base_i;
@@ -297,7 +295,7 @@ module ut_trg #(
   // ---------------------------------------------------------------------------
   wire trg_vsb_known_s6;
   wire trg_vsb_bad_s6;
-  wire trg_leg_busy_s6;
+  wire trg_leg_dep_s6;
   wire [PORT_W-1:0] trg_leg_port_s6;
   wire [TAG_W-1:0] trg_leg_tag_s6;
   wire trg_vsb_leg_known_s6;
@@ -314,10 +312,9 @@ module ut_trg #(
       .own_tag_i     (trg_tag_s5),
       .leg_mh_valid_i(leg_mh_valid_i),
       .leg_mh_i      (leg_mh_i),
-      .leg_dec_idle_i(leg_dec_idle_i),
       .own_known_o   (trg_vsb_known_s6),
       .own_bad_o     (trg_vsb_bad_s6),
-      .leg_busy_o    (trg_leg_busy_s6),
+      .leg_dep_o     (trg_leg_dep_s6),
       .leg_port_o    (trg_leg_port_s6),
       .leg_tag_o     (trg_leg_tag_s6),
       .leg_known_o   (trg_vsb_leg_known_s6),
@@ -418,7 +415,7 @@ module ut_trg #(
           .pair_valid_i   (trg_pair_valid_s6),
           .pair_instr_i   (trg_pair_instr_s6),
           .leg_i          (trg_leg_s6),
-          .leg_busy_i     (trg_leg_busy_s6),
+          .leg_dep_i      (trg_leg_dep_s6),
           .leg_port_i     (trg_leg_port_s6),
           .leg_tag_i      (trg_leg_tag_s6),
           .leg_known_i    (trg_leg_known_s6),

@@ -31,7 +31,7 @@ module ut_trg_way #(
     pair_valid_i,
     pair_instr_i,
     leg_i,
-    leg_busy_i,
+    leg_dep_i,
     leg_port_i,
     leg_tag_i,
     leg_known_i,
@@ -93,7 +93,7 @@ module ut_trg_way #(
   input wire pair_valid_i;
   input wire [INSTR_W-1:0] pair_instr_i;
   input wire [LEG_W-1:0] leg_i;
-  input wire leg_busy_i;
+  input wire leg_dep_i;
   input wire [PORT_W-1:0] leg_port_i;
   input wire [TAG_W-1:0] leg_tag_i;
   input wire leg_known_i;
@@ -571,7 +571,7 @@ module ut_trg_way #(
     end else if (load_i) begin
       trg_ctx_vd_known_q  <= msg_vd_known_i;
       trg_ctx_vd_bad_q    <= msg_vd_bad_i;
-      trg_ctx_leg_dep_q   <= trg_ld_leg_used && leg_busy_i;
+      trg_ctx_leg_dep_q   <= trg_ld_leg_used && leg_dep_i;
       trg_ctx_leg_known_q <= leg_known_i;
       trg_ctx_leg_bad_q   <= leg_bad_i;
       trg_ctx_leg_port_q  <= leg_port_i;

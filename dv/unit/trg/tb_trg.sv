@@ -23,6 +23,7 @@ module tb_trg;
   localparam OTHER = UT_FEEDS > 1 ? 1 - FEED : FEED;
   localparam TAGS = 1 << TAG_W;
   localparam NEVER = MAX_CYCLES;
+  localparam int LEG_READ_AT[3] = '{1, 14, 50};
 
   localparam [4:0] TRG_UNIT = CFG_UNIT_TRG + FEED;
   localparam ARM_PAIR_LSB = UT_WAYS * AR_WAY_W;
@@ -64,7 +65,6 @@ module tb_trg;
   logic [UT_PORTS*VD_W-1:0] vd_i;
   logic leg_mh_valid_i;
   logic [MH_W-1:0] leg_mh_i;
-  logic leg_dec_idle_i;
   logic [UT_STRATS-1:0] bank_req_i;
   logic [UT_STRATS-1:0] bank_o;
   logic [UT_STRATS*ROW_W-1:0] row_base_i;
@@ -108,7 +108,6 @@ module tb_trg;
       .vd_i          (vd_i),
       .leg_mh_valid_i(leg_mh_valid_i),
       .leg_mh_i      (leg_mh_i),
-      .leg_dec_idle_i(leg_dec_idle_i),
       .bank_req_i    (bank_req_i),
       .bank_o        (bank_o),
       .row_base_i    (row_base_i),
@@ -218,6 +217,10 @@ module tb_trg;
   int n_leg_dep;
   int n_leg_dep_bad;
   int n_leg_idle;
+  int n_leg_idle_dep;
+  int n_leg_idle_bad;
+  int n_leg_busy_bad;
+  int n_leg_good;
   int n_sweep_known[int];
   int n_sweep_pending[int];
 
@@ -717,7 +720,6 @@ module tb_trg;
       vd_i <= s_vd[now];
       leg_mh_valid_i <= s_leg_mh_v[now];
       leg_mh_i <= s_leg_mh[now];
-      leg_dec_idle_i <= s_leg_idle[now];
     end else begin
       mh_valid_i  <= 1'b0;
       is_valid_i  <= 1'b0;
@@ -732,7 +734,6 @@ module tb_trg;
       fr_sof_valid_i <= '0;
       vd_valid_i <= '0;
       leg_mh_valid_i <= 1'b0;
-      leg_dec_idle_i <= 1'b1;
     end
     leg_rd_data_i <= leg_rd_seen && leg_rd_instr_seen <= TEST_INSTRS ?
         leg_mem[leg_rd_instr_seen] : {$urandom, $urandom};
@@ -987,6 +988,7 @@ module tb_trg;
     bit fire;
     bit leg_miss;
     bit leg_used;
+    bit leg_idle;
     bit [ORD_W-1:0] ord;
     vq_t vq;
   } cand_t;
@@ -1012,6 +1014,8 @@ module tb_trg;
     bit static_false;
     bit leg_miss;
     bit leg_used;
+    int leg_frame_port;
+    bit [TAG_W-1:0] leg_frame_tag;
     bit need_book;
     bit missing;
     int last_c;
@@ -1189,14 +1193,23 @@ module tb_trg;
       cd.vq.port = m.port;
       cd.vq.tag = m.tag;
       cd.vq.ref_c = m.mh_c;
-      cd.vq.dep = leg_used && s_leg_last[m.is_c] >= 0 && !s_leg_idle[m.is_c+1];
+      // the leg frame is the leg feed's last decoded one, idle or not, unless
+      // it is known good when the leg is read
+      cd.vq.dep = 1'b0;
       cd.vq.leg_port = 0;
       cd.vq.leg_tag = '0;
       cd.vq.leg_ref_c = 0;
-      if (cd.vq.dep) begin
-        cd.vq.leg_port = s_leg_mh[s_leg_last[m.is_c]][MH_PORT_LSB+:PORT_W];
-        cd.vq.leg_tag = s_leg_mh[s_leg_last[m.is_c]][MH_TAG_LSB+:TAG_W];
-        cd.vq.leg_ref_c = s_leg_last[m.is_c];
+      cd.leg_idle = s_leg_idle[m.is_c+1];
+      if (leg_used && s_leg_last[m.is_c] >= 0) begin
+        leg_frame_port = s_leg_mh[s_leg_last[m.is_c]][MH_PORT_LSB+:PORT_W];
+        leg_frame_tag = s_leg_mh[s_leg_last[m.is_c]][MH_TAG_LSB+:TAG_W];
+        cd.vq.dep = verdict_seen(leg_frame_port, leg_frame_tag, s_leg_last[m.is_c], m.is_c + 1) !=
+            2'b10;
+        if (cd.vq.dep) begin
+          cd.vq.leg_port = leg_frame_port;
+          cd.vq.leg_tag = leg_frame_tag;
+          cd.vq.leg_ref_c = s_leg_last[m.is_c];
+        end
       end
       if (need_book && m.bm_c > m.is_c + 3) n_book_wait++;
       if (last_c > m.is_c + 3 && !(need_book && m.bm_c == last_c)) n_late_field++;
@@ -1222,7 +1235,14 @@ module tb_trg;
         if (!s_leg_stale[m.mh_c]) n_leg_stale_mid++;
         continue;
       end
-      if (cd.leg_used && !cd.vq.dep) n_leg_idle++;
+      if (cd.leg_used && cd.leg_idle) n_leg_idle++;
+      if (cd.leg_used && !cd.vq.dep) n_leg_good++;
+      if (cd.vq.dep && verdict_seen(cd.vq.leg_port, cd.vq.leg_tag, cd.vq.leg_ref_c, NEVER) == 2'b11)
+      begin
+        if (cd.leg_idle) n_leg_idle_bad++;
+        else n_leg_busy_bad++;
+      end
+      if (cd.vq.dep && cd.leg_idle) n_leg_idle_dep++;
       if (sent.exists(cd.strat)) begin
         e_extra[cd.x+2][cd.strat] = 1;
         if (sent[cd.strat] == cd.x) n_tie++;
@@ -1717,6 +1737,85 @@ module tb_trg;
   endtask
 
   // --------------------------------------------------------------------------
+  // Directed: leg frame verdicts around the leg decoder going idle
+  // --------------------------------------------------------------------------
+  // Each leg packet is followed by messages read while the leg decoder is
+  // busy, after it went idle but before the verdict, and after the verdict.
+  // The verdict is bad after the decoder went idle, bad before, and good.
+  task automatic test_leg_idle();
+    msg_t m;
+    int leg_c;
+    int port;
+    bit [TAG_W-1:0] tag;
+    bit [MH_W-1:0] mh;
+    int last_mh;
+    int idle_bad;
+    int busy_bad;
+    int idle_dep;
+    int good;
+    if (UT_SPREAD == 0) return;
+    idle_bad = n_leg_idle_bad;
+    busy_bad = n_leg_busy_bad;
+    idle_dep = n_leg_idle_dep;
+    good = n_leg_good;
+    msgs.delete();
+    batch_first = now + 10;
+    batch_last  = batch_first + 3 * 80 + 60;
+    clear_cycles(batch_first, batch_last);
+    last_is_c = 0;
+    last_me_c = 0;
+    gen_bank = bank_req_now;
+    knob_missing_pct = 0;
+    knob_age_bad_pct = 0;
+    knob_range_bad_pct = 0;
+    leg_c = batch_first + 20;
+    for (int k = 0; k < 3; k++) begin
+      port = 2 * OTHER + k % 2;
+      tag_next[port]++;
+      tag = TAG_W'(tag_next[port]);
+      void'(put_sof(port, tag, leg_c - 3));
+      for (int x = leg_c; x < leg_c + 8; x++) s_leg_idle[x] = 1'b0;
+      for (int x = leg_c + 1; x < leg_c + 8; x += 3) begin
+        mh = '0;
+        mh[MH_ID_LSB+:MSGID_W] = MSGID_W'(x);
+        mh[MH_PORT_LSB+:PORT_W] = PORT_W'(port);
+        mh[MH_TAG_LSB+:TAG_W] = tag;
+        s_leg_mh_v[x] = 1'b1;
+        s_leg_mh[x] = mh;
+      end
+      if (put_vd(port, tag, k == 1 ? leg_c + 7 : leg_c + 40, k == 2) != (k == 1 ? leg_c + 7 :
+                                                                         leg_c + 40)) begin
+        $fatal(1, "tb_trg: leg verdict moved");
+      end
+
+      foreach (LEG_READ_AT[i]) begin
+        cur_port = 2 * FEED + i % 2;
+        tag_next[cur_port]++;
+        cur_tag = TAG_W'(tag_next[cur_port]);
+        cur_sof = STAMP_W'($urandom);
+        cur_sof_c = put_sof(cur_port, cur_tag, leg_c + LEG_READ_AT[i] - 6);
+        void'(put_vd(cur_port, cur_tag, leg_c + LEG_READ_AT[i] + 20, 1'b1));
+        m = gen_message(leg_c + LEG_READ_AT[i], 1'b1, T_TRADE, BANK_INSTR);
+        msgs.push_back(m);
+      end
+      leg_c += 80;
+    end
+    last_mh = leg_last_global;
+    for (int x = batch_first; x <= batch_last; x++) begin
+      if (s_leg_mh_v[x]) last_mh = x;
+      s_leg_last[x] = last_mh;
+    end
+    leg_last_global = last_mh;
+    foreach (msgs[i]) evaluate(msgs[i]);
+    expect_banks(batch_first, batch_last);
+    run_batch();
+    if (n_leg_idle_bad == idle_bad || n_leg_busy_bad == busy_bad || n_leg_idle_dep == idle_dep ||
+        n_leg_good == good) begin
+      $fatal(1, "tb_trg: a leg verdict case did not fire an order");
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Directed: reset in mid-traffic, then an access in the first cycle after it
   // --------------------------------------------------------------------------
   task automatic test_reset();
@@ -1829,6 +1928,7 @@ module tb_trg;
 
     test_bank_switch();
     test_verdicts();
+    test_leg_idle();
     test_identifier_reuse();
     test_reset();
 
@@ -1843,11 +1943,14 @@ module tb_trg;
              n_vd_pending, n_vd_reuse);
     $display("tb_trg: leg dependent %0d (leg bad %0d), leg read on an idle feed %0d", n_leg_dep,
              n_leg_dep_bad, n_leg_idle);
+    $display("tb_trg: leg frame pending on an idle feed %0d, bad there %0d, bad while busy %0d, good %0d",
+             n_leg_idle_dep, n_leg_idle_bad, n_leg_busy_bad, n_leg_good);
     if (n_stale_mid < 3 || n_vd_known < 20 || n_vd_bad < 5 || n_vd_pending < 20) begin
       $fatal(1, "tb_trg: a stale or verdict scenario was not exercised");
     end
     if (UT_SPREAD != 0 && (n_leg_stale_mid < 3 || n_leg_dep < 10 || n_leg_dep_bad < 2 ||
-                           n_leg_idle < 2)) begin
+                           n_leg_idle < 2 || n_leg_idle_dep < 2 || n_leg_idle_bad < 1 ||
+                           n_leg_busy_bad < 1 || n_leg_good < 2)) begin
       $fatal(1, "tb_trg: a leg scenario was not exercised");
     end
     if (n_tie < 3) $fatal(1, "tb_trg: no same-cycle tie between ways of a strategy");
