@@ -1,12 +1,14 @@
 # ============================================================================
 # config.mk : OpenROAD flow settings for one unit on ASAP7
 # ============================================================================
-# Passed to the flow as DESIGN_CONFIG. UNIT names the top module and UT_BUILD
-# the localparam set (quote or spread).
+# Passed to the flow as DESIGN_CONFIG. UNIT names the top module, UT_BUILD
+# the localparam set (quote or spread) and UT_RTL the folder with the sources
+# and file lists.
 
 UNIT     ?= ut_book
 UT_BUILD ?= quote
 UT_ROOT  := $(abspath $(dir $(DESIGN_CONFIG))..)
+UT_RTL   ?= $(UT_ROOT)/rtl
 
 # ----------------------------------------------------------------------------
 # Design
@@ -15,8 +17,8 @@ export PLATFORM             = asap7
 export DESIGN_NAME          = $(UNIT)
 export DESIGN_NICKNAME      = $(UNIT)
 export FLOW_VARIANT         = $(UT_BUILD)
-export VERILOG_FILES        = $(addprefix $(UT_ROOT)/,$(shell grep -v '^+' $(UT_ROOT)/rtl/$(UT_BUILD).f))
-export VERILOG_INCLUDE_DIRS = $(UT_ROOT)/rtl/include $(UT_ROOT)/rtl/include/$(UT_BUILD)
+export VERILOG_FILES        = $(patsubst rtl/%,$(UT_RTL)/%,$(shell grep -v '^+' $(UT_RTL)/$(UT_BUILD).f))
+export VERILOG_INCLUDE_DIRS = $(UT_RTL)/include $(UT_RTL)/include/$(UT_BUILD)
 export SDC_FILE             = $(UT_ROOT)/syn/ut_unit.sdc
 
 # A transmit unit on a feed port has no templates, so the first order port is
@@ -37,6 +39,7 @@ export ABC_CLOCK_PERIOD_IN_PS = 3103
 export SYNTH_MEMORY_MAX_BITS  = 4096
 export SYNTH_CANONICALIZE_TCL = $(UT_ROOT)/syn/ram_boxes.tcl
 export UT_RAM_BOX_BITS        = 4096
+export UT_RAM_MACROS         ?= 0
 
 # The trigger unit keeps the fields of eight messages in flip-flops
 # (trg_fld_value_q, 96 x 64 bits) and reads all twelve fields of a message in
@@ -61,7 +64,18 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # ----------------------------------------------------------------------------
+# Macros
+# ----------------------------------------------------------------------------
+UT_MACROS            = fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(UT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(UT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# ----------------------------------------------------------------------------
 # Layout
 # ----------------------------------------------------------------------------
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY  = fake.*
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
+export MACRO_PLACE_HALO  = 2 2
+export GDS_ALLOW_EMPTY   = fake.*
+export PRE_CTS_TCL       = $(UT_ROOT)/syn/pnr_reset.tcl
+export POST_FINAL_REPORT_TCL = $(UT_ROOT)/syn/pnr_corners.tcl

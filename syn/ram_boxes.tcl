@@ -1,8 +1,10 @@
 # ============================================================================
-# ram_boxes.tcl : RAM wrapper black boxes and their Liberty
+# ram_boxes.tcl : RAM wrapper black boxes or platform macros
 # ============================================================================
 # Sourced by Yosys through SYNTH_CANONICALIZE_TCL, after elaboration and
-# before the flow's memory check.
+# before the flow's memory check. Synthesis boxes each RAM shape with a
+# Liberty cell of the macros' timing. Layout (UT_RAM_MACROS) builds each
+# shape from the platform's macros instead.
 
 # ----------------------------------------------------------------------------
 # Macro timing
@@ -180,6 +182,134 @@ proc ram_write_header { fh } {
 }
 
 # ----------------------------------------------------------------------------
+# Macro tiling for layout
+# ----------------------------------------------------------------------------
+# One-port shapes of 2,048 words or more use fakeram7_2048x39, shallower ones
+# fakeram7_256x256. 1R1W shapes use the fakeregfile macros.
+proc ram_macro_for { kind depth } {
+  if { $kind eq "ut_ram_1p" } {
+    if { $depth >= 2048 } {
+      return {fakeram7_2048x39 2048 39 11}
+    }
+    return {fakeram7_256x256 256 256 8}
+  }
+  if { $depth <= 64 } {
+    return {fakeregfile_64x64 64 64 6}
+  }
+  return {fakeregfile_128x64 128 64 7}
+}
+
+proc ram_bits { signal high low } {
+  if { $high < $low } {
+    return ""
+  }
+  return "${signal}\[$high:$low\]"
+}
+
+proc ram_padded { signal width macro_bits addr_w } {
+  set used [ram_bits $signal [expr {min($width, $addr_w) - 1}] 0]
+  if { $width >= $macro_bits } {
+    return "${signal}\[[expr {$macro_bits - 1}]:0\]"
+  }
+  return "\{[expr {$macro_bits - $width}]'d0, $used\}"
+}
+
+# The wrappers keep their read data until the next read, while a macro
+# drives new data after every access. A hold register restores the
+# wrapper's behaviour, so the netlist matches the RTL.
+proc ram_write_macro_module { fh name kind width addr_w depth } {
+  lassign [ram_macro_for $kind $depth] macro macro_depth macro_width macro_addr_w
+  set banks [expr {($depth + $macro_depth - 1) / $macro_depth}]
+  set columns [expr {($width + $macro_width - 1) / $macro_width}]
+  set bank_w [expr {$addr_w - $macro_addr_w}]
+  set row_w [expr {min($addr_w, $macro_addr_w)}]
+  set line_w [expr {$columns * $macro_width}]
+  if { $kind eq "ut_ram_1p" } {
+    set read_addr addr_i
+    set write_addr addr_i
+    set read_en "en_i && !we_i"
+    puts $fh "module $name (clk, en_i, we_i, addr_i, wdata_i, rdata_o);"
+    puts $fh "  input clk;"
+    puts $fh "  input en_i;"
+    puts $fh "  input we_i;"
+  } else {
+    set read_addr raddr_i
+    set write_addr waddr_i
+    set read_en "re_i"
+    puts $fh "module $name (clk, re_i, raddr_i, rdata_o, we_i, waddr_i, wdata_i);"
+    puts $fh "  input clk;"
+    puts $fh "  input re_i;"
+    puts $fh "  input \[[expr {$addr_w - 1}]:0\] raddr_i;"
+    puts $fh "  input we_i;"
+  }
+  foreach addr [lsort -unique [list $read_addr $write_addr]] {
+    if { $addr ne "raddr_i" } {
+      puts $fh "  input \[[expr {$addr_w - 1}]:0\] $addr;"
+    }
+  }
+  puts $fh "  input \[[expr {$width - 1}]:0\] wdata_i;"
+  puts $fh "  output \[[expr {$width - 1}]:0\] rdata_o;"
+  puts $fh "  wire \[[expr {$banks * $line_w - 1}]:0\] macro_rdata;"
+  if { $line_w > $width } {
+    puts $fh "  wire \[[expr {$line_w - 1}]:0\] line_wdata = \{[expr {$line_w - $width}]'d0, wdata_i\};"
+  } else {
+    puts $fh "  wire \[[expr {$line_w - 1}]:0\] line_wdata = wdata_i;"
+  }
+  puts $fh "  reg read_q;"
+  puts $fh "  reg \[[expr {$width - 1}]:0\] hold_q;"
+  if { $banks > 1 } {
+    puts $fh "  reg \[[expr {$bank_w - 1}]:0\] bank_q;"
+    puts $fh "  wire \[[expr {$width - 1}]:0\] bank_rdata = macro_rdata\[bank_q * $line_w +: $width\];"
+  } else {
+    puts $fh "  wire \[[expr {$width - 1}]:0\] bank_rdata = macro_rdata\[[expr {$width - 1}]:0\];"
+  }
+  puts $fh "  assign rdata_o = read_q ? bank_rdata : hold_q;"
+  puts $fh "  always @(posedge clk) begin"
+  puts $fh "    read_q <= $read_en;"
+  puts $fh "    hold_q <= rdata_o;"
+  if { $banks > 1 } {
+    puts $fh "    if ($read_en) bank_q <= ${read_addr}\[[expr {$addr_w - 1}]:$macro_addr_w\];"
+  }
+  puts $fh "  end"
+  for { set bank 0 } { $bank < $banks } { incr bank } {
+    set read_hit "1'b1"
+    set write_hit "1'b1"
+    if { $banks > 1 } {
+      set read_hit "(${read_addr}\[[expr {$addr_w - 1}]:$macro_addr_w\] == $bank_w'd$bank)"
+      set write_hit "(${write_addr}\[[expr {$addr_w - 1}]:$macro_addr_w\] == $bank_w'd$bank)"
+    }
+    for { set column 0 } { $column < $columns } { incr column } {
+      set low [expr {$column * $macro_width}]
+      set data "line_wdata\[[expr {$low + $macro_width - 1}]:$low\]"
+      set out "macro_rdata\[[expr {$bank * $line_w + $low + $macro_width - 1}]:[expr {$bank * $line_w + $low}]\]"
+      set read_row [ram_padded $read_addr $addr_w $macro_addr_w $addr_w]
+      set write_row [ram_padded $write_addr $addr_w $macro_addr_w $addr_w]
+      puts $fh "  $macro u_b${bank}_c${column} ("
+      if { $kind eq "ut_ram_1p" } {
+        puts $fh "    .clk(clk),"
+        puts $fh "    .ce_in(en_i && $read_hit),"
+        puts $fh "    .we_in(we_i),"
+        puts $fh "    .addr_in($read_row),"
+        puts $fh "    .wd_in($data),"
+        puts $fh "    .rd_out($out)"
+      } else {
+        puts $fh "    .rclk(clk),"
+        puts $fh "    .wclk(clk),"
+        puts $fh "    .ren_in(re_i && $read_hit),"
+        puts $fh "    .raddr_in($read_row),"
+        puts $fh "    .rdata_out($out),"
+        puts $fh "    .wen_in(we_i && $write_hit),"
+        puts $fh "    .waddr_in($write_row),"
+        puts $fh "    .wdata_in($data),"
+        puts $fh "    .wmask_in(\{$macro_width\{1'b1\}\})"
+      }
+      puts $fh "  );"
+    }
+  }
+  puts $fh "endmodule"
+}
+
+# ----------------------------------------------------------------------------
 # Find every wrapper instance
 # ----------------------------------------------------------------------------
 # The front end keeps one module per wrapper instance. Its array gives the
@@ -209,25 +339,38 @@ foreach path [split $found "\n"] {
   dict set ram_modules $module $name
 }
 
+set macros [expr {[info exists ::env(UT_RAM_MACROS)] && $::env(UT_RAM_MACROS) eq "1"}]
 set box_file $::env(OBJECTS_DIR)/ram_boxes.v
 set lib_file $::env(OBJECTS_DIR)/ram_boxes.lib
 set box_fh [open $box_file w]
-set lib_fh [open $lib_file w]
-ram_write_header $lib_fh
-dict for {name shape} $ram_shapes {
-  lassign $shape kind width addr_w depth
-  ram_write_box $box_fh $name $kind $width $addr_w
-  ram_write_cell $lib_fh $name $kind $width $addr_w
-}
-puts $lib_fh "\}"
-close $box_fh
-close $lib_fh
-
-# Hierarchical synthesis weighs every black box before it keeps a module.
-if { [dict size $ram_shapes] > 0 } {
-  yosys read_verilog -lib $box_file
+if { $macros } {
   dict for {name shape} $ram_shapes {
-    rtlil::set_attr -mod -uint $name gate_cost_equivalent 0
+    lassign $shape kind width addr_w depth
+    ram_write_macro_module $box_fh $name $kind $width $addr_w $depth
+  }
+  close $box_fh
+  file delete -force $lib_file
+  if { [dict size $ram_shapes] > 0 } {
+    yosys read_verilog $box_file
+  }
+} else {
+  set lib_fh [open $lib_file w]
+  ram_write_header $lib_fh
+  dict for {name shape} $ram_shapes {
+    lassign $shape kind width addr_w depth
+    ram_write_box $box_fh $name $kind $width $addr_w
+    ram_write_cell $lib_fh $name $kind $width $addr_w
+  }
+  puts $lib_fh "\}"
+  close $box_fh
+  close $lib_fh
+
+  # Hierarchical synthesis weighs every black box before it keeps a module.
+  if { [dict size $ram_shapes] > 0 } {
+    yosys read_verilog -lib $box_file
+    dict for {name shape} $ram_shapes {
+      rtlil::set_attr -mod -uint $name gate_cost_equivalent 0
+    }
   }
 }
 

@@ -35,6 +35,14 @@ foreach cell [all_registers -cells] {
     incr flops
   }
 }
+set area 0.0
+foreach cell $cells {
+  set lib_cell [get_lib_cells -quiet -of_objects $cell]
+  if { $lib_cell ne "" } {
+    set area [expr {$area + [get_property $lib_cell area]}]
+  }
+}
+
 set wns [worst_slack -max]
 set tns [total_negative_slack -max]
 
@@ -54,8 +62,8 @@ if { [llength $paths] > 0 } {
 # ----------------------------------------------------------------------------
 # Summary line
 # ----------------------------------------------------------------------------
-set line [format "%-10s %7d %6d %4d %8.1f %10.1f %8.1f  %s -> %s" $::env(DESIGN_NAME) \
-  [expr {[llength $cells] - [llength $rams]}] $flops [llength $rams] \
+set line [format "%-10s %7d %6d %4d %10.1f %8.1f %10.1f %8.1f  %s -> %s" $::env(DESIGN_NAME) \
+  [expr {[llength $cells] - [llength $rams]}] $flops [llength $rams] $area \
   $wns $tns $internal_slack $start $end]
 set fh [open $report.txt w]
 puts $fh $line

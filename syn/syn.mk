@@ -1,23 +1,29 @@
 # ============================================================================
-# syn.mk : unit synthesis and timing on ASAP7
+# syn.mk : unit synthesis, timing and layout on ASAP7
 # ============================================================================
 # Included by the Makefile. FLOW_HOME points to OpenROAD-flow-scripts.
 
 SYN_BUILD ?= quote
+SYN_RTL   ?= $(CURDIR)/rtl
 SYN_UNITS := ut_rxmac ut_parse ut_arb ut_dec ut_book ut_trg ut_risk ut_sched ut_txb ut_host ut_time \
              ut_host_rx ut_host_tx
-SYN_WORK  := $(CURDIR)/build/syn
+SYN_WORK  ?= $(CURDIR)/build/syn
 SYN_FLOW   = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-             WORK_HOME=$(SYN_WORK) UT_BUILD=$(SYN_BUILD)
+             WORK_HOME=$(SYN_WORK) UT_BUILD=$(SYN_BUILD) UT_RTL=$(SYN_RTL)
 SYN_SUMMARY := $(SYN_WORK)/$(SYN_BUILD)_summary.txt
 
-.PHONY: synth $(addprefix synth-,$(SYN_UNITS))
+PNR_WORK  ?= $(CURDIR)/build/pnr
+PNR_FLOW   = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+             WORK_HOME=$(PNR_WORK) UT_BUILD=$(VARIANT) UT_RTL=$(SYN_RTL) UT_RAM_MACROS=1 \
+             NUM_CORES=$(or $(NUM_CORES),2)
+
+.PHONY: synth pnr $(addprefix synth-,$(SYN_UNITS))
 
 # ----------------------------------------------------------------------------
 # All units
 # ----------------------------------------------------------------------------
 synth: $(addprefix synth-,$(SYN_UNITS))
-	@printf "%-10s %7s %6s %4s %8s %10s %8s  %s\n" unit cells flops rams "WS(ps)" "TNS(ps)" "R2R(ps)" "worst path" > $(SYN_SUMMARY)
+	@printf "%-10s %7s %6s %4s %10s %8s %10s %8s  %s\n" unit cells flops rams "area(um2)" "WS(ps)" "TNS(ps)" "R2R(ps)" "worst path" > $(SYN_SUMMARY)
 	@cat $(foreach unit,$(SYN_UNITS),$(SYN_WORK)/reports/asap7/$(unit)/$(SYN_BUILD)/synth_timing_WC.txt) >> $(SYN_SUMMARY)
 	@cat $(SYN_SUMMARY)
 
@@ -34,3 +40,13 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%:
 	  > $(SYN_WORK)/logs/$*_$(SYN_BUILD)_sta.log 2>&1 \
 	  || { tail -30 $(SYN_WORK)/logs/$*_$(SYN_BUILD)_sta.log; echo "FAIL sta-$*"; exit 1; }
 	@echo "DONE synth-$*"
+
+# ----------------------------------------------------------------------------
+# Layout of one unit
+# ----------------------------------------------------------------------------
+pnr:
+	@test -n "$(UNIT)" || { echo "FAIL pnr: UNIT is not set"; exit 1; }
+	@mkdir -p $(PNR_WORK)/logs
+	@$(PNR_FLOW) UNIT=$(UNIT) finish > $(PNR_WORK)/logs/$(UNIT)_$(VARIANT)_pnr.log 2>&1 \
+	  || { tail -30 $(PNR_WORK)/logs/$(UNIT)_$(VARIANT)_pnr.log; echo "FAIL pnr-$(UNIT)-$(VARIANT)"; exit 1; }
+	@python3 syn/pnr_report.py $(PNR_WORK) $(UNIT) $(VARIANT)

@@ -18,16 +18,20 @@ create_clock -name clk -period $clk_period [get_ports $clk_port_name]
 # Ports
 # ----------------------------------------------------------------------------
 # Unit inputs come straight from another unit's output register, so the
-# input budget covers clock to output and the wire between the two.
-# rst_n gets no delay before placement because it is not buffered until then.
-set data_inputs {}
-foreach port [all_inputs -no_clocks] {
-  if { [get_name $port] ne "rst_n" } {
-    lappend data_inputs $port
-  }
-}
+# input budget covers clock to output and the wire between the two. The reset
+# comes from the synchronizer's flop and gets the same budget.
+set inputs [all_inputs -no_clocks]
 
-set_input_delay  -max $in_delay_max  -clock clk $data_inputs
-set_input_delay  -min $in_delay_min  -clock clk $data_inputs
+set_input_delay  -max $in_delay_max  -clock clk $inputs
+set_input_delay  -min $in_delay_min  -clock clk $inputs
 set_output_delay -max $out_delay_max -clock clk [all_outputs]
 set_output_delay -min $out_delay_min -clock clk [all_outputs]
+
+# ----------------------------------------------------------------------------
+# Reset before placement
+# ----------------------------------------------------------------------------
+# rst_n is not buffered until placement, so its paths are excluded here.
+# pnr_reset.tcl removes this exception before clock tree synthesis.
+if { [llength [get_ports -quiet rst_n]] > 0 } {
+  set_false_path -from [get_ports rst_n]
+}
