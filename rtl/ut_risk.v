@@ -172,34 +172,10 @@ module ut_risk (
   // Gates
   // ==========================================================================
   genvar gate;
-  genvar feed;
   genvar lane;
   generate
     for (gate = 0; gate < UT_STRATS; gate = gate + 1) begin : g_gate
       localparam [STRAT_W-1:0] GATE_ID = gate;
-
-      // order lanes of this strategy, at most one per feed
-      wire [UT_FEEDS-1:0] gate_ord_valid;
-      wire [UT_FEEDS*ORD_W-1:0] gate_ord;
-
-      for (feed = 0; feed < UT_FEEDS; feed = feed + 1) begin : g_feed
-        reg feed_valid;
-        reg [ORD_W-1:0] feed_ord;
-        integer way;
-        always @(*) begin
-          feed_valid = 1'b0;
-          feed_ord   = {ORD_W{1'b0}};
-          for (way = 0; way < UT_WAYS; way = way + 1) begin
-            if (ord_valid_i[feed*UT_WAYS+way] &&
-                ord_i[(feed*UT_WAYS+way)*ORD_W+ORD_STRAT_LSB+:STRAT_W] == GATE_ID) begin
-              feed_valid = 1'b1;
-              feed_ord   = feed_ord | ord_i[(feed*UT_WAYS+way)*ORD_W+:ORD_W];
-            end
-          end
-        end
-        assign gate_ord_valid[feed] = feed_valid;
-        assign gate_ord[feed*ORD_W+:ORD_W] = feed_ord;
-      end
 
       // transmit release lanes of this strategy
       wire [UT_ORDER_PORTS-1:0] gate_txb_valid;
@@ -212,13 +188,13 @@ module ut_risk (
       wire [RJ_LANES-1:0] gate_rj_valid;
       wire [RJ_LANES*RJ_W-1:0] gate_rj;
 
-      ut_risk_gate #(
-          .STRAT(gate)
-      ) u_gate (
+      // The strategy is a port, so every gate is one module to synthesize.
+      ut_risk_gate u_gate (
           .clk           (clk),
           .rst_n         (rst_n),
-          .ord_valid_i   (gate_ord_valid),
-          .ord_i         (gate_ord),
+          .strat_i       (GATE_ID),
+          .ord_valid_i   (ord_valid_i),
+          .ord_i         (ord_i),
           .max_qty_i     (max_qty_i[gate*32+:32]),
           .max_notional_i(max_notional_i[gate*64+:64]),
           .band_i        (band_i[gate*32+:32]),

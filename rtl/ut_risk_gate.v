@@ -2,11 +2,10 @@
 // ut_risk_gate.v : limit gate of one strategy
 // ============================================================================
 
-module ut_risk_gate #(
-    parameter STRAT = 0
-) (
+module ut_risk_gate (
     clk,
     rst_n,
+    strat_i,
     ord_valid_i,
     ord_i,
     max_qty_i,
@@ -49,7 +48,7 @@ module ut_risk_gate #(
   localparam SLOT_W = $clog2(SHARE);
   localparam RJ_LANES = UT_FEEDS;
   localparam SLOT_DATA_W = 64;
-  localparam [STRAT_W-1:0] STRAT_ID = STRAT;
+  localparam LANES_ORD = UT_FEEDS * UT_WAYS;
 
   localparam OP_W = 2;
   localparam [OP_W-1:0] OP_READ = RS_OP_READ;
@@ -61,13 +60,19 @@ module ut_risk_gate #(
   localparam THR_W = 34;
   localparam [THR_W-1:0] ONE_ORDER = 34'h1_0000;
 
+  localparam RES_LANES = 2;
+  localparam RES = 2 * RES_LANES;
+  localparam RES_MAINT = 0;
+  localparam RES_ORDER = 1;
+
   localparam CREDIT_W = 3;
   localparam [CREDIT_W-1:0] QUEUE_CREDITS = 3'd4;
 
   input wire clk;
   input wire rst_n;
-  input wire [UT_FEEDS-1:0] ord_valid_i;
-  input wire [UT_FEEDS*ORD_W-1:0] ord_i;
+  input wire [STRAT_W-1:0] strat_i;
+  input wire [LANES_ORD-1:0] ord_valid_i;
+  input wire [LANES_ORD*ORD_W-1:0] ord_i;
   input wire [31:0] max_qty_i;
   input wire [63:0] max_notional_i;
   input wire [31:0] band_i;
@@ -140,7 +145,7 @@ module ut_risk_gate #(
     input [3:0] reason;
     begin
       reject_record                        = {RJ_W{1'b0}};
-      reject_record[RJ_STRAT_LSB+:STRAT_W] = STRAT_ID;
+      reject_record[RJ_STRAT_LSB+:STRAT_W] = ord[ORD_STRAT_LSB+:STRAT_W];
       reject_record[RJ_REASON_LSB+:4]      = reason;
       reject_record[RJ_SEQ_LSB+:SEQ_W]     = ord[ORD_SEQ_LSB+:SEQ_W];
       reject_record[RJ_QTY_LSB+:QTY_W]     = ord[ORD_QTY_LSB+:QTY_W];
@@ -149,6 +154,36 @@ module ut_risk_gate #(
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Order lanes of this strategy
+  // ==========================================================================
+  // The trigger unit sends at most one order per strategy and feed in a cycle,
+  // so the lanes of one feed are ORed.
+  wire [UT_FEEDS-1:0] rk_feed_valid;
+  wire [UT_FEEDS*ORD_W-1:0] rk_feed_ord;
+
+  genvar feed;
+  generate
+    for (feed = 0; feed < UT_FEEDS; feed = feed + 1) begin : g_feed
+      reg feed_valid;
+      reg [ORD_W-1:0] feed_ord;
+      integer way;
+      always @(*) begin
+        feed_valid = 1'b0;
+        feed_ord   = {ORD_W{1'b0}};
+        for (way = 0; way < UT_WAYS; way = way + 1) begin
+          if (ord_valid_i[feed*UT_WAYS+way] &&
+              ord_i[(feed*UT_WAYS+way)*ORD_W+ORD_STRAT_LSB+:STRAT_W] == strat_i) begin
+            feed_valid = 1'b1;
+            feed_ord   = feed_ord | ord_i[(feed*UT_WAYS+way)*ORD_W+:ORD_W];
+          end
+        end
+      end
+      assign rk_feed_valid[feed] = feed_valid;
+      assign rk_feed_ord[feed*ORD_W+:ORD_W] = feed_ord;
+    end
+  endgenerate
 
   // ==========================================================================
   // Order intake
@@ -166,10 +201,10 @@ module ut_risk_gate #(
       reg [ORD_W-1:0] wait_q;
 
       wire [ORD_W-1:0] held = snoop(wait_q, vd_valid_i, vd_i);
-      wire [ORD_W-1:0] feed0 = snoop(ord_i[0+:ORD_W], vd_valid_i, vd_i);
-      wire [ORD_W-1:0] feed1 = snoop(ord_i[ORD_W+:ORD_W], vd_valid_i, vd_i);
-      wire have0 = ord_valid_i[0];
-      wire have1 = ord_valid_i[1];
+      wire [ORD_W-1:0] feed0 = snoop(rk_feed_ord[0+:ORD_W], vd_valid_i, vd_i);
+      wire [ORD_W-1:0] feed1 = snoop(rk_feed_ord[ORD_W+:ORD_W], vd_valid_i, vd_i);
+      wire have0 = rk_feed_valid[0];
+      wire have1 = rk_feed_valid[1];
 
       wire first_valid = wait_valid_q || have0 || have1;
       wire [ORD_W-1:0] first = wait_valid_q ? held : (have0 ? feed0 : feed1);
@@ -196,8 +231,8 @@ module ut_risk_gate #(
       assign rk_early_rj_s0  = third_valid;
       assign rk_early_rec_s0 = reject_record(feed1, frame_bad(feed1) ? RJ_FRAME_BAD : RJ_QUEUE);
     end else begin : g_direct
-      assign rk_order_s0     = ord_valid_i[0];
-      assign rk_ord_s0       = snoop(ord_i[0+:ORD_W], vd_valid_i, vd_i);
+      assign rk_order_s0     = rk_feed_valid[0];
+      assign rk_ord_s0       = snoop(rk_feed_ord[0+:ORD_W], vd_valid_i, vd_i);
       assign rk_early_rj_s0  = 1'b0;
       assign rk_early_rec_s0 = {RJ_W{1'b0}};
     end
@@ -346,20 +381,12 @@ module ut_risk_gate #(
   wire [SLOT_DATA_W-1:0] rk_ram_order;
   wire [SLOT_DATA_W-1:0] rk_ram_maint;
 
-  // results of the last two cycles, per lane; one cycle never writes one
-  // slot from both lanes
-  reg rk_ores_valid_q;
-  reg [SLOT_W-1:0] rk_ores_slot_q;
-  reg [SLOT_DATA_W-1:0] rk_ores_value_q;
-  reg rk_mres_valid_q;
-  reg [SLOT_W-1:0] rk_mres_slot_q;
-  reg [SLOT_DATA_W-1:0] rk_mres_value_q;
-  reg rk_ores2_valid_q;
-  reg [SLOT_W-1:0] rk_ores2_slot_q;
-  reg [SLOT_DATA_W-1:0] rk_ores2_value_q;
-  reg rk_mres2_valid_q;
-  reg [SLOT_W-1:0] rk_mres2_slot_q;
-  reg [SLOT_DATA_W-1:0] rk_mres2_value_q;
+  // Results of the last two cycles, newest first and the maintenance lane
+  // first within a cycle (entry 2*age+lane). One cycle never writes one slot
+  // from both lanes.
+  reg [RES-1:0] rk_res_valid_q;
+  reg [RES*SLOT_W-1:0] rk_res_slot_q;
+  reg [RES*SLOT_DATA_W-1:0] rk_res_value_q;
 
   ut_risk_slots u_slots (
       .clk          (clk),
@@ -370,42 +397,29 @@ module ut_risk_gate #(
       .maint_re_i   (rk_maint_s0),
       .maint_raddr_i(rk_mslot_s0),
       .maint_rdata_o(rk_ram_maint),
-      .order_we_i   (rk_ores_valid_q),
-      .order_waddr_i(rk_ores_slot_q),
-      .order_wdata_i(rk_ores_value_q),
-      .maint_we_i   (rk_mres_valid_q),
-      .maint_waddr_i(rk_mres_slot_q),
-      .maint_wdata_i(rk_mres_value_q)
+      .order_we_i   (rk_res_valid_q[RES_ORDER]),
+      .order_waddr_i(rk_res_slot_q[RES_ORDER*SLOT_W+:SLOT_W]),
+      .order_wdata_i(rk_res_value_q[RES_ORDER*SLOT_DATA_W+:SLOT_DATA_W]),
+      .maint_we_i   (rk_res_valid_q[RES_MAINT]),
+      .maint_waddr_i(rk_res_slot_q[RES_MAINT*SLOT_W+:SLOT_W]),
+      .maint_wdata_i(rk_res_value_q[RES_MAINT*SLOT_DATA_W+:SLOT_DATA_W])
   );
 
-  // The results of one and two cycles back are being written or were written
-  // in the read cycle, so neither is in the read data.
-  function automatic [SLOT_DATA_W-1:0] forward_s1;
+  // The newest matching result of the first ENTRIES entries, else the base.
+  function automatic [SLOT_DATA_W-1:0] forward;
     input [SLOT_W-1:0] slot;
-    input [SLOT_DATA_W-1:0] ram;
-    input mres_valid;
-    input [SLOT_W-1:0] mres_slot;
-    input [SLOT_DATA_W-1:0] mres_value;
-    input ores_valid;
-    input [SLOT_W-1:0] ores_slot;
-    input [SLOT_DATA_W-1:0] ores_value;
-    input mres2_valid;
-    input [SLOT_W-1:0] mres2_slot;
-    input [SLOT_DATA_W-1:0] mres2_value;
-    input ores2_valid;
-    input [SLOT_W-1:0] ores2_slot;
-    input [SLOT_DATA_W-1:0] ores2_value;
+    input [SLOT_DATA_W-1:0] base;
+    input [RES-1:0] valid;
+    input [RES*SLOT_W-1:0] slots;
+    input [RES*SLOT_DATA_W-1:0] values;
+    input integer entries;
+    integer entry;
     begin
-      if (mres_valid && (mres_slot == slot)) begin
-        forward_s1 = mres_value;
-      end else if (ores_valid && (ores_slot == slot)) begin
-        forward_s1 = ores_value;
-      end else if (mres2_valid && (mres2_slot == slot)) begin
-        forward_s1 = mres2_value;
-      end else if (ores2_valid && (ores2_slot == slot)) begin
-        forward_s1 = ores2_value;
-      end else begin
-        forward_s1 = ram;
+      forward = base;
+      for (entry = RES - 1; entry >= 0; entry = entry - 1) begin
+        if (entry < entries && valid[entry] && slots[entry*SLOT_W+:SLOT_W] == slot) begin
+          forward = values[entry*SLOT_DATA_W+:SLOT_DATA_W];
+        end
       end
     end
   endfunction
@@ -413,37 +427,13 @@ module ut_risk_gate #(
   // ==========================================================================
   // Stage 1: forwarding, partial products, band magnitude
   // ==========================================================================
-  wire [SLOT_DATA_W-1:0] rk_base_s1 = forward_s1(
-      rk_slot_s1,
-      rk_ram_order,
-      rk_mres_valid_q,
-      rk_mres_slot_q,
-      rk_mres_value_q,
-      rk_ores_valid_q,
-      rk_ores_slot_q,
-      rk_ores_value_q,
-      rk_mres2_valid_q,
-      rk_mres2_slot_q,
-      rk_mres2_value_q,
-      rk_ores2_valid_q,
-      rk_ores2_slot_q,
-      rk_ores2_value_q
+  // The results of one and two cycles back are being written or were written
+  // in the read cycle, so neither is in the read data.
+  wire [SLOT_DATA_W-1:0] rk_base_s1 = forward(
+      rk_slot_s1, rk_ram_order, rk_res_valid_q, rk_res_slot_q, rk_res_value_q, RES
   );
-  wire [SLOT_DATA_W-1:0] rk_mbase_s1 = forward_s1(
-      rk_mslot_s1,
-      rk_ram_maint,
-      rk_mres_valid_q,
-      rk_mres_slot_q,
-      rk_mres_value_q,
-      rk_ores_valid_q,
-      rk_ores_slot_q,
-      rk_ores_value_q,
-      rk_mres2_valid_q,
-      rk_mres2_slot_q,
-      rk_mres2_value_q,
-      rk_ores2_valid_q,
-      rk_ores2_slot_q,
-      rk_ores2_value_q
+  wire [SLOT_DATA_W-1:0] rk_mbase_s1 = forward(
+      rk_mslot_s1, rk_ram_maint, rk_res_valid_q, rk_res_slot_q, rk_res_value_q, RES
   );
 
   wire [47:0] rk_prod_hi_s1 = rk_mag_s1[31:16] * rk_qty_s1;
@@ -533,9 +523,9 @@ module ut_risk_gate #(
   // ==========================================================================
   wire [ORD_W-1:0] rk_ord_now_s2 = snoop(rk_ord_s2, vd_valid_i, vd_i);
 
-  wire [SLOT_DATA_W-1:0] rk_value_s2 =
-      (rk_mres_valid_q && (rk_mres_slot_q == rk_slot_s2)) ? rk_mres_value_q :
-      (rk_ores_valid_q && (rk_ores_slot_q == rk_slot_s2)) ? rk_ores_value_q : rk_base_s2;
+  wire [SLOT_DATA_W-1:0] rk_value_s2 = forward(
+      rk_slot_s2, rk_base_s2, rk_res_valid_q, rk_res_slot_q, rk_res_value_q, RES_LANES
+  );
   wire [QTY_W-1:0] rk_exp_s2 = rk_value_s2[31:0];
   wire [31:0] rk_pos_s2 = rk_value_s2[63:32];
 
@@ -602,9 +592,9 @@ module ut_risk_gate #(
   // ==========================================================================
   // Both outcomes of a same-slot order are worked out in parallel and the
   // order's verdict picks one, to keep the chain to a single add.
-  wire [SLOT_DATA_W-1:0] rk_mvalue_s2 =
-      (rk_mres_valid_q && (rk_mres_slot_q == rk_mslot_s2)) ? rk_mres_value_q :
-      (rk_ores_valid_q && (rk_ores_slot_q == rk_mslot_s2)) ? rk_ores_value_q : rk_mbase_s2;
+  wire [SLOT_DATA_W-1:0] rk_mvalue_s2 = forward(
+      rk_mslot_s2, rk_mbase_s2, rk_res_valid_q, rk_res_slot_q, rk_res_value_q, RES_LANES
+  );
   wire [QTY_W-1:0] rk_mexp_s2 = rk_mvalue_s2[31:0];
   wire [31:0] rk_mpos_now_s2 = rk_mvalue_s2[63:32];
 
@@ -717,37 +707,24 @@ module ut_risk_gate #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rk_ores_valid_q  <= 1'b0;
-      rk_ores_slot_q   <= {SLOT_W{1'b0}};
-      rk_mres_valid_q  <= 1'b0;
-      rk_mres_slot_q   <= {SLOT_W{1'b0}};
-      rk_ores2_valid_q <= 1'b0;
-      rk_ores2_slot_q  <= {SLOT_W{1'b0}};
-      rk_mres2_valid_q <= 1'b0;
-      rk_mres2_slot_q  <= {SLOT_W{1'b0}};
+      rk_res_valid_q <= {RES{1'b0}};
+      rk_res_slot_q  <= {(RES * SLOT_W) {1'b0}};
     end else begin
-      rk_ores_valid_q  <= rk_owrite_s2;
-      rk_ores_slot_q   <= rk_slot_s2;
-      rk_mres_valid_q  <= rk_maint_s2;
-      rk_mres_slot_q   <= rk_mslot_s2;
-      rk_ores2_valid_q <= rk_ores_valid_q;
-      rk_ores2_slot_q  <= rk_ores_slot_q;
-      rk_mres2_valid_q <= rk_mres_valid_q;
-      rk_mres2_slot_q  <= rk_mres_slot_q;
+      rk_res_valid_q <= {rk_res_valid_q[0+:RES_LANES], rk_owrite_s2, rk_maint_s2};
+      rk_res_slot_q  <= {rk_res_slot_q[0+:RES_LANES*SLOT_W], rk_slot_s2, rk_mslot_s2};
     end
   end
 
   always @(posedge clk) begin
-    rk_ores_value_q  <= {rk_pos_s2, rk_exp_more};
-    rk_mres_value_q  <= rk_mnew_s2;
-    rk_ores2_value_q <= rk_ores_value_q;
-    rk_mres2_value_q <= rk_mres_value_q;
+    rk_res_value_q <= {
+      rk_res_value_q[0+:RES_LANES*SLOT_DATA_W], rk_pos_s2, rk_exp_more, rk_mnew_s2
+    };
   end
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  wire [RSLOT_W-1:0] rk_global_slot = {STRAT_ID[RSLOT_W-SLOT_W-1:0], rk_slot_s2};
+  wire [RSLOT_W-1:0] rk_global_slot = {strat_i[RSLOT_W-SLOT_W-1:0], rk_slot_s2};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

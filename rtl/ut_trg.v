@@ -386,11 +386,13 @@ module ut_trg #(
 
   generate
     for (way = 0; way < UT_WAYS; way = way + 1) begin : g_way
-      ut_trg_way #(
-          .WAY(way)
-      ) u_way (
+      // The way number is a port, so every way is one module to synthesize.
+      localparam [WAY_W-1:0] WAY_ID = way;
+
+      ut_trg_way u_way (
           .clk            (clk),
           .rst_n          (rst_n),
+          .way_i          (WAY_ID),
           .load_i         (trg_valid_s6 && trg_arm_valid_s6[way]),
           .row_i          (trg_row_s6[way*ROW_W+:ROW_W]),
           .slot_i         (trg_slot_rdata[way*SLOT_RAM_W+:SLOT_RAM_W]),

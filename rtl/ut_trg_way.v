@@ -2,11 +2,10 @@
 // ut_trg_way.v : one trigger way, operand capture and terms
 // ============================================================================
 
-module ut_trg_way #(
-    parameter WAY = 0
-) (
+module ut_trg_way (
     clk,
     rst_n,
+    way_i,
     load_i,
     row_i,
     slot_i,
@@ -69,6 +68,7 @@ module ut_trg_way #(
 
   input wire clk;
   input wire rst_n;
+  input wire [WAY_W-1:0] way_i;
   input wire load_i;
   input wire [ROW_W-1:0] row_i;
   input wire [2*SL_W-1:0] slot_i;
@@ -697,7 +697,7 @@ module ut_trg_way #(
     ev_offset_o                      <= trg_ctx_offset_q;
     ev_ord_o                         <= {ORD_W{1'b0}};
     ev_ord_o[ORD_STRAT_LSB+:STRAT_W] <= trg_ctx_owner_q;
-    ev_ord_o[ORD_WAY_LSB+:WAY_W]     <= WAY[WAY_W-1:0];
+    ev_ord_o[ORD_WAY_LSB+:WAY_W]     <= way_i;
     ev_ord_o[ORD_ROW_LSB+:ROW_W]     <= trg_ctx_row_q;
     ev_ord_o[ORD_TMPL_LSB+:TMPL_W]   <= trg_ctx_tmpl_q;
     ev_ord_o[ORD_SIDE]               <= trg_ctx_side_q;

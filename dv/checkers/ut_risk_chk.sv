@@ -100,10 +100,8 @@ module ut_risk_gate_chk (
     rk_level_q,
     rk_cap_q,
     rk_credit_q,
-    rk_ores_valid_q,
-    rk_mres_valid_q,
-    rk_ores_slot_q,
-    rk_mres_slot_q,
+    rk_res_valid_q,
+    rk_res_slot_q,
     host_done_o,
     pass_valid_o,
     pass_o,
@@ -133,10 +131,8 @@ module ut_risk_gate_chk (
   input logic [31:0] rk_level_q;
   input logic [31:0] rk_cap_q;
   input logic [2:0] rk_credit_q;
-  input logic rk_ores_valid_q;
-  input logic rk_mres_valid_q;
-  input logic [SLOT_W-1:0] rk_ores_slot_q;
-  input logic [SLOT_W-1:0] rk_mres_slot_q;
+  input logic [3:0] rk_res_valid_q;
+  input logic [4*SLOT_W-1:0] rk_res_slot_q;
   input logic host_done_o;
   input logic pass_valid_o;
   input logic [ORD_W-1:0] pass_o;
@@ -174,7 +170,8 @@ module ut_risk_gate_chk (
 
   a_one_writer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(rk_ores_valid_q && rk_mres_valid_q && rk_ores_slot_q == rk_mres_slot_q));
+      !(rk_res_valid_q[0] && rk_res_valid_q[1] &&
+        rk_res_slot_q[0+:SLOT_W] == rk_res_slot_q[SLOT_W+:SLOT_W]));
 
   // --------------------------------------------------------------------------
   // Limits, credits and verdicts
