@@ -27,6 +27,22 @@ report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} \
 report_checks -path_delay max -to [all_outputs] -group_path_count 10000 -format end \
   -digits 1 > $report.outputs
 
+# Port slack, read by the check on connections between units
+set fh [open $report.ports w]
+foreach port [all_inputs -no_clocks] {
+  set path [find_timing_paths -path_delay max -from $port -group_path_count 1]
+  if { [llength $path] > 0 } {
+    puts $fh [format "in  %-40s %8.1f" [get_full_name $port] [get_property [lindex $path 0] slack]]
+  }
+}
+foreach port [all_outputs] {
+  set path [find_timing_paths -path_delay max -to $port -group_path_count 1]
+  if { [llength $path] > 0 } {
+    puts $fh [format "out %-40s %8.1f" [get_full_name $port] [get_property [lindex $path 0] slack]]
+  }
+}
+close $fh
+
 set cells [get_cells -hierarchical -filter "is_hierarchical == 0" *]
 set rams [get_cells -hierarchical -quiet -filter "ref_name =~ ut_ram_*" *]
 set flops 0

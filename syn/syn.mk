@@ -17,12 +17,13 @@ PNR_FLOW   = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR
              WORK_HOME=$(PNR_WORK) UT_BUILD=$(VARIANT) UT_RTL=$(SYN_RTL) UT_RAM_MACROS=1 \
              NUM_CORES=$(or $(NUM_CORES),2)
 
-.PHONY: synth pnr $(addprefix synth-,$(SYN_UNITS))
+.PHONY: synth synth-links pnr $(addprefix synth-,$(SYN_UNITS))
 
 # ----------------------------------------------------------------------------
 # All units
 # ----------------------------------------------------------------------------
 synth: $(addprefix synth-,$(SYN_UNITS))
+	@$(MAKE) --no-print-directory synth-links
 	@printf "%-10s %7s %6s %4s %10s %8s %10s %8s  %s\n" unit cells flops rams "area(um2)" "WS(ps)" "TNS(ps)" "R2R(ps)" "worst path" > $(SYN_SUMMARY)
 	@cat $(foreach unit,$(SYN_UNITS),$(SYN_WORK)/reports/asap7/$(unit)/$(SYN_BUILD)/synth_timing_WC.txt) >> $(SYN_SUMMARY)
 	@cat $(SYN_SUMMARY)
@@ -40,6 +41,24 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%:
 	  > $(SYN_WORK)/logs/$*_$(SYN_BUILD)_sta.log 2>&1 \
 	  || { tail -30 $(SYN_WORK)/logs/$*_$(SYN_BUILD)_sta.log; echo "FAIL sta-$*"; exit 1; }
 	@echo "DONE synth-$*"
+
+# ----------------------------------------------------------------------------
+# Connections between units
+# ----------------------------------------------------------------------------
+# ut_top is elaborated with its hierarchy kept, so every unit input can be
+# traced to its driver. Inputs not driven by a flop are timed from the port
+# slack of the unit runs above.
+SYN_LINKS = read_slang -f rtl/$(SYN_BUILD).f --top ut_top --keep-hierarchy; hierarchy -top ut_top; \
+  proc; opt_clean; attrmap -remove src; write_json $(SYN_WORK)/links_$(SYN_BUILD).json
+
+synth-links:
+	@mkdir -p $(SYN_WORK)/logs
+	@cd $(SYN_RTL)/.. && TMPDIR=/tmp $(YOSYS) -q -l $(SYN_WORK)/logs/links_$(SYN_BUILD).log \
+	  -p '$(SYN_LINKS)' > /dev/null 2>&1 \
+	  || { tail -20 $(SYN_WORK)/logs/links_$(SYN_BUILD).log; echo "FAIL synth-links"; exit 1; }
+	@python3 syn/unit_links.py $(SYN_WORK)/links_$(SYN_BUILD).json $(SYN_BUILD) \
+	  $(SYN_WORK)/reports syn/unit_links.tsv > $(SYN_WORK)/$(SYN_BUILD)_links.txt; \
+	  status=$$?; cat $(SYN_WORK)/$(SYN_BUILD)_links.txt; exit $$status
 
 # ----------------------------------------------------------------------------
 # Layout of one unit
