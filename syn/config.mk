@@ -21,6 +21,11 @@ export VERILOG_FILES        = $(patsubst rtl/%,$(UT_RTL)/%,$(shell grep -v '^+' 
 export VERILOG_INCLUDE_DIRS = $(UT_RTL)/include $(UT_RTL)/include/$(UT_BUILD)
 export SDC_FILE             = $(UT_ROOT)/syn/ut_unit.sdc
 
+# The layout of one trigger way with its slot RAM has a top of its own.
+ifeq ($(UNIT),ut_trg_way_slot)
+export VERILOG_FILES       += $(UT_ROOT)/syn/ut_trg_way_slot.v
+endif
+
 # A transmit unit on a feed port has no templates, so the first order port is
 # the one synthesized.
 ifeq ($(UNIT),ut_txb)
