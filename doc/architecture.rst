@@ -62,9 +62,9 @@ From, to                     Record     Content                                F
 rxmac to parse               BT         4 bytes, lane enables, start, end, tag none
 parse to arb                 BT         payload bytes of a feed frame          none
 rxmac to parse, parse out    VD         frame tag and verdict                  none
-arb to dec                   AD         payload beat, packet start and end,    valid, ready
-                                        skip count, deciding port and tag,
-                                        arrival stamp
+arb to dec                   AD         message bytes, packet start and end,   valid, ready
+                                        sequence number, count, skip count,
+                                        deciding port and tag, arrival stamp
 dec to book, trg             MH         message ID, type, sequence, frame,     none
                                         age flag, packet start, stamp
 dec to book, trg             IS         instrument strobe                      none
@@ -117,6 +117,43 @@ The configuration bus carries one request at a time from the host. The host
 holds the request until the addressed unit acknowledges it for one cycle with
 its error flag and read data. Every unit serves the bus only in cycles where
 its datapath leaves the RAM port free.
+
+A/B arbiter
+===========
+
+The arbiter decides each packet from its sequence number S and count C, in
+the cycle after both header fields have arrived. It never commits the
+decoder input to a line at the Start character. Two packets that start
+close together on the two lines can be a first arrival and a duplicate in
+either order (the line that lost a packet, for example, still leads with the
+next one), and only S and C tell them apart. The layout puts both fields at
+least four bytes ahead of the first message byte, so the decision is ready
+by the cycle in which that byte reaches the arbiter.
+
+Each line parses its own header, writes only beats that hold message bytes
+or end the packet into its elastic buffer, and clears the byte enables of
+header lanes. The decoder therefore does no header work, takes S and C from
+the first beat and needs no cancel for a duplicate, which never reaches it.
+
+A packet that holds H is bypassed when the decoder input is idle, the order
+queue of waiting packets is empty and its line has written no beat of it.
+Its first message beat may arrive in the cycle of the decision and is then
+loaded at once. Any other packet that holds H is queued, in decision order,
+and read from its buffer. One head is decided a cycle. Heads that hold H
+are decided before duplicates and drops, so a duplicate on one line never
+delays a first arrival on the other, and line A goes first between two
+heads that hold H. Only drops are decided while a decoded packet waits for
+its verdict.
+
+For timing, the two lines' sequence compares run in parallel, and the
+test that a line is quiet (reader at the packet start, nothing written)
+runs beside them. The hold-first selection adds one select after the
+compares, and no compare of two sequence numbers is placed after another.
+
+The cases that stay on the bypass, and the ones that do not, are listed in
+the A/B arbitration section of the interface specification. The arbiter
+unit test covers every bypass case in both builds and checks that each
+message beat of a first arrival leaves one cycle after it arrives.
 
 Memories
 ========

@@ -231,30 +231,53 @@ strictly in sequence order and exactly once. The rules are listed below.
 
 * A packet whose range S to S+C-1 holds H is decoded from message H-S on,
   and the messages below H are skipped. H becomes S+C as soon as the packet's
-  count field has arrived, so the copy on the other line, arriving later, is a
-  duplicate. The first line to present a packet wins.
+  header fields have arrived, so the copy on the other line, arriving later,
+  is a duplicate. The first line to present a packet wins.
 * A packet wholly below H (S+C <= H), or with C = 0, is a duplicate and is
   dropped.
 * A packet with S > H is held in its line's elastic buffer until the other
   line delivers H. It is then decoded from its first new message, or dropped
   if it has become a duplicate.
 
-When both lines start a packet, the first Start seen wins, and line A wins a
-tie. A packet that ends before its header is complete is dropped and not
-counted as a duplicate.
+A packet is decided in the cycle after its sequence and count fields have
+arrived, which is no later than the cycle of its first message byte
+(section 6). A line presents a packet when that decision is made. When
+both lines present a packet in one cycle, a packet that holds H is decided
+first, and line A wins between equals. The first line to present a packet is
+therefore the one whose header fields complete first, whichever line started
+first. A packet that ends before its header fields are complete is dropped
+and not counted as a duplicate.
 
-Each line has an elastic buffer of 8 KiB, which holds at most 32 packets. A
-packet takes the output at its first beat, before its header is known, when
-the output is idle and no decided packet waits. The first Start seen wins,
-except on a line expected to carry a duplicate, which is a line whose last
-decided packet was a duplicate, or ended short of H while the other line has
-delivered fewer than two packets since. A packet that holds H when its count
-field arrives and has the output passes with no added delay. A packet that
-holds H but started on a line expected to carry a duplicate is taken from the
-other line's copy when that copy passes first, and otherwise read from its
-buffer, which adds up to 6 cycles. This happens to the packet after a loss
-when the line that lost it keeps arriving first. A packet that does not fit
-the buffer, or starts on a dead line, is dropped.
+The decoder never receives header bytes. A decoded packet starts at the beat
+that holds its first message byte, and S and C travel with it. Each line has
+an elastic buffer of 8 KiB, which holds at most 32 packets. A packet that
+holds H when it is decided passes with no added delay when the decoder input
+is idle, no decided packet waits in a buffer, and none of its message bytes
+has arrived yet. Every other packet that is delivered is read from its
+buffer. A packet that does not fit the buffer, or starts on a dead line, is
+dropped.
+
+The paths taken by a packet that holds H are listed below.
+
+=================================================== ===========================
+Case                                                Path
+=================================================== ===========================
+Either line leads, by 0 cycles up to one packet     no added delay
+Both copies start in the same cycle                 no added delay
+PCS gaps in one copy's header                       no added delay, the copy
+                                                    whose header completes
+                                                    first
+The line that lost a packet arrives first after it  no added delay
+The lead changes line every packet                  no added delay
+First packet after a bad verdict and its rollback   no added delay
+Packet held ahead of H for a hole                   buffer
+Decoder still reading an earlier packet, or a       buffer
+decoded packet waiting for its verdict
+Decoder stall while the packet passes               buffer from the stalled
+                                                    beat on
+Header fields ending less than four bytes ahead     buffer
+of the first message byte
+=================================================== ===========================
 
 A write of ``NEXT_SEQ`` sets H and committed H, sets the position of every
 line that is not dead to the written value and restarts the hole timer. A
@@ -332,8 +355,10 @@ which the decoder relies on.
 
 * The message length field and the type byte lie in the first four bytes of
   every message, and the sequence and count fields lie inside the header.
-* The count field ends at least four bytes before the first message, because
-  the arbiter's skip decision follows the count by one beat.
+* The sequence and count fields end at least four bytes before the first
+  message, because the arbiter decides the packet in the beat after them. A
+  layout that breaks this rule is still decoded correctly, but every packet
+  is read from its elastic buffer.
 * A field that ends before the type byte is never delivered.
 * Only the lowest enabled field with the instrument role launches the book
   and trigger reads.
@@ -886,7 +911,7 @@ ones the models fix, and the arbiter and the transmit unit follow them.
 Arbitration rules
 -----------------
 
-The arbiter decides a packet when its count field has arrived. A packet whose
+The arbiter decides a packet when its header fields have arrived. A packet whose
 range holds H is decoded at once and H moves to S+C, but H, the line
 positions and the dead and gap decisions are committed only by a good frame
 verdict. While a decoded packet waits for its verdict, no other packet is
@@ -1348,6 +1373,8 @@ Two strategies on one session                          one frame at a time, roun
 Two ways of one strategy fire on one message           first in time, then lowest way; the rest counted
 Bank switch and a firing trigger                       the message uses the banks sampled at its
                                                        packet's start
+Both lines present a packet in one cycle           a packet that holds H first, line A first
+                                                       between equals
 Two feeds fire one strategy in one cycle (spread)      feed 0's order first, feed 1's a cycle later;
                                                        a third order finding the wait register full
                                                        is rejected as queue full, or with reason 10

@@ -48,7 +48,6 @@ module ut_arb #(
   localparam [OUT_STATE_W-1:0] OUT_IDLE = 2'd0;
   localparam [OUT_STATE_W-1:0] OUT_LIVE = 2'd1;
   localparam [OUT_STATE_W-1:0] OUT_BUF = 2'd2;
-  localparam [OUT_STATE_W-1:0] OUT_ABORT = 2'd3;
 
   // line beat: the shared beat, its arrival stamp and its frame's start stamp
   localparam EB_STAMP_LSB = BT_W;
@@ -90,6 +89,7 @@ module ut_arb #(
   wire [LINES-1:0] ab_live_valid;
   wire [LINES*EB_W-1:0] ab_live_beat;
   wire [LINES*EB_PTR_W-1:0] ab_live_word;
+  wire [LINES-1:0] ab_live_fresh;
   wire [LINES-1:0] ab_ovf;
   wire [LINES-1:0] ab_full;
   wire [LINES-1:0] ab_hd_valid;
@@ -105,20 +105,23 @@ module ut_arb #(
   wire [LINES-1:0] ab_vd_dec;
   wire [LINES*SEQ_W-1:0] ab_vd_fin;
   reg [LINES-1:0] ab_act_push;
-  reg ab_act_deliver;
+  wire ab_act_deliver;
   wire [LINES*EB_PTR_W-1:0] ab_rd_start;
   wire [LINES-1:0] ab_rd_at_start;
   wire [LINES-1:0] ab_rd_want;
   wire [LINES*AD_SKIP_W-1:0] ab_rd_skip;
+  wire [LINES*SEQ_W-1:0] ab_rd_seq;
+  wire [LINES*COUNT_W-1:0] ab_rd_count;
   reg [LINES-1:0] ab_rd_grant;
   reg [LINES-1:0] ab_bypass;
   reg [LINES-1:0] ab_fallback;
   reg [LINES-1:0] ab_finish;
-  reg [LINES-1:0] ab_abort;
   wire [LINES-1:0] ab_rd_valid;
   wire [LINES*EB_W-1:0] ab_rd_beat;
   reg [LINES-1:0] ab_rd_ready;
   wire [AD_SKIP_W-1:0] ab_skip_calc;
+  wire [SEQ_W-1:0] ab_sel_seq;
+  wire [COUNT_W-1:0] ab_sel_count;
   wire [LINES-1:0] ab_dead;
 
   genvar line;
@@ -143,6 +146,7 @@ module ut_arb #(
           .live_valid_o   (ab_live_valid[line]),
           .live_beat_o    (ab_live_beat[line*EB_W+:EB_W]),
           .live_word_o    (ab_live_word[line*EB_PTR_W+:EB_PTR_W]),
+          .live_fresh_o   (ab_live_fresh[line]),
           .ovf_o          (ab_ovf[line]),
           .hd_valid_o     (ab_hd_valid[line]),
           .hd_seq_o       (ab_hd_seq[line*SEQ_W+:SEQ_W]),
@@ -159,15 +163,18 @@ module ut_arb #(
           .act_push_i     (ab_act_push[line]),
           .act_deliver_i  (ab_act_deliver),
           .act_skip_i     (ab_skip_calc),
+          .act_seq_i      (ab_sel_seq),
+          .act_count_i    (ab_sel_count),
           .rd_start_word_o(ab_rd_start[line*EB_PTR_W+:EB_PTR_W]),
           .rd_at_start_o  (ab_rd_at_start[line]),
           .rd_want_o      (ab_rd_want[line]),
           .rd_skip_o      (ab_rd_skip[line*AD_SKIP_W+:AD_SKIP_W]),
+          .rd_seq_o       (ab_rd_seq[line*SEQ_W+:SEQ_W]),
+          .rd_count_o     (ab_rd_count[line*COUNT_W+:COUNT_W]),
           .rd_grant_i     (ab_rd_grant[line]),
           .bypass_i       (ab_bypass[line]),
           .fallback_i     (ab_fallback[line]),
           .finish_i       (ab_finish[line]),
-          .abort_i        (ab_abort[line]),
           .rd_valid_o     (ab_rd_valid[line]),
           .rd_beat_o      (ab_rd_beat[line*EB_W+:EB_W]),
           .rd_ready_i     (ab_rd_ready[line])
@@ -229,23 +236,13 @@ module ut_arb #(
   // --------------------------------------------------------------------------
   // Sequence decision
   // --------------------------------------------------------------------------
-  // One head is decided a cycle, line A first. While a bypassed packet is
-  // still undecided only its own line is decided, so that the first arrival
-  // keeps the output even when the other copy's header completes first.
-  reg [LINES*SEQ_W-1:0] ab_pos_q;
-  reg [LINES-1:0] ab_last_dup_q;
-  reg [2*LINES-1:0] ab_passed_q;
-  reg [OUT_STATE_W-1:0] ab_out_state_q;
-  reg ab_cur_line_q;
-  reg ab_cur_decided_q;
-
-  wire ab_busy = (ab_out_state_q == OUT_LIVE) || (ab_out_state_q == OUT_BUF);
-  wire ab_cur_open = ab_busy && !ab_cur_decided_q;
-  wire [LINES-1:0] ab_cur_mask = ab_cur_line_q ? 2'b10 : 2'b01;
+  // One head is decided a cycle. A head that holds H goes first, so that a
+  // duplicate or a drop on the other line never delays a first arrival, and
+  // line A wins when both heads hold H.
+  wire [LINES-1:0] ab_act_hold = ab_hold & {LINES{!ab_block}};
   wire [LINES-1:0] ab_act = ab_drop | ((ab_dup | ab_hold) & {LINES{!ab_block}});
-  wire [LINES-1:0] ab_cand = ab_act & (ab_cur_open ? ab_cur_mask : {LINES{1'b1}});
-  wire ab_decide = |ab_cand;
-  wire ab_sel = !ab_cand[0];
+  wire ab_decide = |ab_act;
+  wire ab_sel = (ab_act_hold != {LINES{1'b0}}) ? !ab_act_hold[0] : !ab_act[0];
   wire ab_sel_dup = ab_dup[ab_sel];
   wire ab_sel_hold = ab_hold[ab_sel];
   wire ab_sel_known = ab_hd_known[ab_sel];
@@ -253,6 +250,8 @@ module ut_arb #(
   wire [AD_SKIP_W-1:0] ab_seq = ab_hd_seq[ab_sel*SEQ_W+:AD_SKIP_W];
 
   assign ab_skip_calc = ab_next_q[AD_SKIP_W-1:0] - ab_seq;
+  assign ab_sel_seq = ab_hd_seq[ab_sel*SEQ_W+:SEQ_W];
+  assign ab_sel_count = ab_hd_count[ab_sel*COUNT_W+:COUNT_W];
 
   // --------------------------------------------------------------------------
   // Gaps
@@ -271,7 +270,7 @@ module ut_arb #(
                                                 ab_full[0]);
   assign ab_gap_cause_line[1] = ab_waitg[1] && (ab_waitg[0] || ab_dead[0] || ab_expired ||
                                                 ab_full[1]);
-  wire ab_gap_ok = !ab_dec_busy_q && !next_seq_wr_i && !ab_cur_open && !ab_decide && ab_cause_idle;
+  wire ab_gap_ok = !ab_dec_busy_q && !next_seq_wr_i && !ab_decide && ab_cause_idle;
   wire ab_gap = ab_gap_ok && (ab_gap_cause_line != {LINES{1'b0}});
   wire [SEQ_W-1:0] ab_gap_target = ab_both_wait ? (ab_order_ab[SEQ_W-1] ? ab_seq_a : ab_seq_b) :
       (ab_gap_line ? ab_seq_b : ab_seq_a);
@@ -292,7 +291,11 @@ module ut_arb #(
   // --------------------------------------------------------------------------
   // Output state
   // --------------------------------------------------------------------------
+  reg [OUT_STATE_W-1:0] ab_out_state_q;
+  reg ab_cur_line_q;
   reg [AD_SKIP_W-1:0] ab_cur_skip_q;
+  reg [SEQ_W-1:0] ab_cur_seq_q;
+  reg [COUNT_W-1:0] ab_cur_count_q;
 
   // delivery order of packets that wait in a buffer
   wire ab_order_valid;
@@ -320,27 +323,34 @@ module ut_arb #(
       .level_o   (ab_order_level)
   );
 
-  // A bypassed packet keeps the output only if its delivery comes before any
-  // other packet decided while it was streaming. One found ahead of H gives
-  // the output up and stays held. One whose decision is blocked by a pending
-  // verdict falls back to its buffer.
-  wire ab_is_cur = ab_decide && ab_cur_open;
-  wire ab_cur_keep = ab_is_cur && ab_sel_hold && !ab_order_valid;
-  wire ab_cur_wait = ab_cur_open && ab_ahead[ab_cur_line_q];
-  wire ab_cur_abort = (ab_is_cur && !ab_cur_keep) || ab_cur_wait;
-  wire ab_cur_stuck = ab_cur_open && ab_hd_valid[ab_cur_line_q] && !ab_is_cur && !ab_cur_wait;
+  // A packet decided to hold H is bypassed when the output is idle, nothing
+  // waits in the order queue, and no beat of it has been written yet. The
+  // quiet test of each line runs beside the sequence compares.
+  reg [LINES-1:0] ab_quiet;
+  always @(*) begin
+    for (idx = 0; idx < LINES; idx = idx + 1) begin
+      ab_quiet[idx] = ab_rd_at_start[idx] && ab_live_fresh[idx] &&
+          (ab_rd_start[idx*EB_PTR_W+:EB_PTR_W] == ab_live_word[idx*EB_PTR_W+:EB_PTR_W]);
+    end
+  end
+
+  wire ab_idle = (ab_out_state_q == OUT_IDLE);
+  wire ab_out_free = !ad_valid_o || ad_ready_i;
+  wire ab_live_go = ab_decide && ab_sel_hold && ab_idle && !ab_order_valid && ab_out_free &&
+      ab_quiet[ab_sel];
+
+  assign ab_act_deliver = ab_sel_hold;
 
   always @(*) begin
-    ab_hd_pop      = {LINES{1'b0}};
-    ab_hd_pop_dec  = {LINES{1'b0}};
-    ab_act_push    = {LINES{1'b0}};
-    ab_act_deliver = ab_sel_hold;
-    ab_order_push  = 1'b0;
+    ab_hd_pop     = {LINES{1'b0}};
+    ab_hd_pop_dec = {LINES{1'b0}};
+    ab_act_push   = {LINES{1'b0}};
+    ab_order_push = 1'b0;
     if (ab_decide) begin
       ab_hd_pop[ab_sel]     = 1'b1;
       ab_hd_pop_dec[ab_sel] = ab_sel_hold && !ab_sel_known;
-      ab_act_push[ab_sel]   = !ab_cur_keep;
-      ab_order_push         = ab_sel_hold && !ab_cur_keep;
+      ab_act_push[ab_sel]   = !ab_live_go;
+      ab_order_push         = ab_sel_hold && !ab_live_go;
     end
   end
 
@@ -350,19 +360,8 @@ module ut_arb #(
       ab_commit_q   <= {SEQ_W{1'b0}};
       ab_dec_busy_q <= 1'b0;
       ab_dec_line_q <= 1'b0;
-      ab_pos_q      <= {(LINES * SEQ_W) {1'b0}};
-      ab_last_dup_q <= {LINES{1'b0}};
-      ab_passed_q   <= {(2 * LINES) {1'b0}};
       dup_o         <= 1'b0;
     end else begin
-      if (ab_decide && (ab_sel_dup || ab_sel_hold)) begin
-        ab_pos_q[ab_sel*SEQ_W+:SEQ_W] <= ab_sel_fin;
-        ab_last_dup_q[ab_sel] <= ab_sel_dup;
-        ab_passed_q[2*ab_sel+:2] <= 2'd0;
-        if (ab_sel_hold && !ab_passed_q[2*(!ab_sel)+1]) begin
-          ab_passed_q[2*(!ab_sel)+:2] <= ab_passed_q[2*(!ab_sel)+:2] + 2'd1;
-        end
-      end
       dup_o <= ab_decide && ab_sel_dup;
 
       if (next_seq_wr_i) begin
@@ -394,24 +393,6 @@ module ut_arb #(
   end
 
   assign next_seq_o = ab_commit_q;
-
-  // Lagging lines
-  // A line that ends short of H is expected to send a duplicate next when its
-  // last packet was a duplicate, or when the other line has delivered only
-  // one packet since. Its packets are not bypassed, so that they cannot take
-  // the output from the first arrival on the other line. A line that led
-  // before an outage of two packets or more bypasses again at once. If both
-  // lines lag (after a host write of H) either may bypass.
-  reg [LINES-1:0] ab_lagging;
-  always @(*) begin
-    for (idx = 0; idx < LINES; idx = idx + 1) begin
-      ab_lagging[idx] = (ab_pos_q[idx*SEQ_W+:SEQ_W] != ab_next_q) &&
-          (ab_last_dup_q[idx] || !ab_passed_q[2*idx+1]);
-    end
-  end
-
-  wire [LINES-1:0] ab_may_bypass = ((ab_lagging != {LINES{1'b1}}) ? ~ab_lagging :
-      {LINES{1'b1}}) & ~ab_dead;
 
   // --------------------------------------------------------------------------
   // Feed state
@@ -454,62 +435,37 @@ module ut_arb #(
   // --------------------------------------------------------------------------
   // Beat source and output register (stage 3)
   // --------------------------------------------------------------------------
-  wire ab_out_free = !ad_valid_o || ad_ready_i;
   wire ab_cur = ab_cur_line_q;
+  wire ab_busy = (ab_out_state_q == OUT_LIVE) || (ab_out_state_q == OUT_BUF);
   wire ab_from_live = (ab_out_state_q == OUT_LIVE);
   wire ab_src_valid = ab_from_live ? ab_live_valid[ab_cur] :
       (ab_out_state_q == OUT_BUF) && ab_rd_valid[ab_cur];
   wire [EB_W-1:0] ab_src_beat = ab_from_live ? ab_live_beat[ab_cur*EB_W+:EB_W] :
       ab_rd_beat[ab_cur*EB_W+:EB_W];
-  wire ab_decided_now = ab_cur_decided_q || ab_cur_keep;
-  wire [AD_SKIP_W-1:0] ab_skip_now = ab_cur_decided_q ? ab_cur_skip_q : ab_skip_calc;
-  wire ab_send = ab_busy && ab_src_valid && ab_out_free && !ab_cur_abort && !ab_cur_stuck &&
-      (!ab_src_beat[BT_EOF] || ab_decided_now);
+  wire ab_send = ab_busy && ab_src_valid && ab_out_free;
 
-  // bypass a new packet when nothing waits and its line is idle
-  reg ab_start_live;
-  reg ab_start_line;
-  always @(*) begin
-    ab_start_live = 1'b0;
-    ab_start_line = 1'b0;
-    for (idx = LINES - 1; idx >= 0; idx = idx - 1) begin
-      if (ab_live_valid[idx] && ab_may_bypass[idx] && ab_live_beat[idx*EB_W+BT_SOF] &&
-          !ab_live_beat[idx*EB_W+BT_EOF] && ab_rd_at_start[idx] &&
-          (ab_rd_start[idx*EB_PTR_W+:EB_PTR_W] == ab_live_word[idx*EB_PTR_W+:EB_PTR_W])) begin
-        ab_start_live = 1'b1;
-        ab_start_line = idx[0];
-      end
-    end
-  end
-
-  wire ab_idle = (ab_out_state_q == OUT_IDLE);
-
-  // The closing beat of an aborted packet goes out in the cycle of the abort
-  // when the output is free, so a duplicate holds the decoder no longer than
-  // the beats already sent.
-  wire ab_abort_load = ab_cur_abort || (ab_out_state_q == OUT_ABORT);
+  // The first message beat may arrive in the cycle of the decision. It is
+  // loaded at once, as the bypass would in any later cycle.
+  wire ab_go_send = ab_live_go && ab_live_valid[ab_sel];
   wire ab_grant = ab_idle && ab_order_valid && ab_rd_want[ab_order_line];
-  wire ab_bypass_go = ab_idle && !ab_order_valid && ab_start_live && ab_out_free;
 
   always @(*) begin
     ab_rd_grant  = {LINES{1'b0}};
     ab_bypass    = {LINES{1'b0}};
     ab_fallback  = {LINES{1'b0}};
     ab_finish    = {LINES{1'b0}};
-    ab_abort     = {LINES{1'b0}};
     ab_rd_ready  = {LINES{1'b0}};
     ab_order_pop = 1'b0;
     if (ab_grant) begin
       ab_rd_grant[ab_order_line] = 1'b1;
       ab_order_pop = 1'b1;
     end
-    if (ab_bypass_go) begin
-      ab_bypass[ab_start_line] = 1'b1;
+    if (ab_live_go) begin
+      ab_bypass[ab_sel] = 1'b1;
+      ab_finish[ab_sel] = ab_go_send && ab_live_beat[ab_sel*EB_W+BT_EOF];
     end
     if (ab_busy) begin
-      if (ab_cur_abort) begin
-        ab_abort[ab_cur] = 1'b1;
-      end else if (ab_send && ab_src_beat[BT_EOF]) begin
+      if (ab_send && ab_src_beat[BT_EOF]) begin
         ab_finish[ab_cur] = 1'b1;
       end else if (ab_from_live && ab_src_valid && !ab_send) begin
         ab_fallback[ab_cur] = 1'b1;
@@ -522,46 +478,39 @@ module ut_arb #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ab_out_state_q   <= OUT_IDLE;
-      ab_cur_line_q    <= 1'b0;
-      ab_cur_decided_q <= 1'b0;
-      ab_cur_skip_q    <= {AD_SKIP_W{1'b0}};
-      ad_valid_o       <= 1'b0;
+      ab_out_state_q <= OUT_IDLE;
+      ab_cur_line_q  <= 1'b0;
+      ab_cur_skip_q  <= {AD_SKIP_W{1'b0}};
+      ab_cur_seq_q   <= {SEQ_W{1'b0}};
+      ab_cur_count_q <= {COUNT_W{1'b0}};
+      ad_valid_o     <= 1'b0;
     end else begin
       case (ab_out_state_q)
         OUT_IDLE: begin
           if (ab_grant) begin
-            ab_out_state_q   <= OUT_BUF;
-            ab_cur_line_q    <= ab_order_line;
-            ab_cur_decided_q <= 1'b1;
-            ab_cur_skip_q    <= ab_rd_skip[ab_order_line*AD_SKIP_W+:AD_SKIP_W];
-          end else if (ab_bypass_go) begin
-            ab_out_state_q   <= OUT_LIVE;
-            ab_cur_line_q    <= ab_start_line;
-            ab_cur_decided_q <= 1'b0;
+            ab_out_state_q <= OUT_BUF;
+            ab_cur_line_q  <= ab_order_line;
+            ab_cur_skip_q  <= ab_rd_skip[ab_order_line*AD_SKIP_W+:AD_SKIP_W];
+            ab_cur_seq_q   <= ab_rd_seq[ab_order_line*SEQ_W+:SEQ_W];
+            ab_cur_count_q <= ab_rd_count[ab_order_line*COUNT_W+:COUNT_W];
+          end else if (ab_live_go) begin
+            ab_out_state_q <= ab_finish[ab_sel] ? OUT_IDLE : OUT_LIVE;
+            ab_cur_line_q  <= ab_sel;
+            ab_cur_skip_q  <= ab_skip_calc;
+            ab_cur_seq_q   <= ab_sel_seq;
+            ab_cur_count_q <= ab_sel_count;
           end
         end
-        OUT_LIVE, OUT_BUF: begin
-          if (ab_cur_abort) begin
-            ab_out_state_q <= ab_out_free ? OUT_IDLE : OUT_ABORT;
-          end else if (ab_send && ab_src_beat[BT_EOF]) begin
+        default: begin
+          if (ab_send && ab_src_beat[BT_EOF]) begin
             ab_out_state_q <= OUT_IDLE;
           end else if (ab_fallback[ab_cur]) begin
             ab_out_state_q <= OUT_BUF;
           end
-          if (ab_cur_keep) begin
-            ab_cur_decided_q <= 1'b1;
-            ab_cur_skip_q    <= ab_skip_calc;
-          end
-        end
-        default: begin
-          if (ab_out_free) begin
-            ab_out_state_q <= OUT_IDLE;
-          end
         end
       endcase
 
-      if (ab_send || ab_bypass_go || (ab_abort_load && ab_out_free)) begin
+      if (ab_send || ab_go_send) begin
         ad_valid_o <= 1'b1;
       end else if (ad_ready_i) begin
         ad_valid_o <= 1'b0;
@@ -569,28 +518,22 @@ module ut_arb #(
     end
   end
 
-  // The first beat of a bypassed packet is loaded in the cycle it arrives.
-  wire [EB_W-1:0] ab_load_beat = ab_bypass_go ? ab_live_beat[ab_start_line*EB_W+:EB_W] :
-      ab_src_beat;
-  wire ab_load_line = ab_bypass_go ? ab_start_line : ab_cur;
+  wire [EB_W-1:0] ab_load_beat = ab_go_send ? ab_live_beat[ab_sel*EB_W+:EB_W] : ab_src_beat;
+  wire ab_load_line = ab_go_send ? ab_sel : ab_cur;
 
   always @(posedge clk) begin
-    if (ab_send || ab_bypass_go) begin
+    if (ab_send || ab_go_send) begin
       ad_o[AD_DATA_LSB+:BT_DATA_W] <= ab_load_beat[BT_DATA_LSB+:BT_DATA_W];
       ad_o[AD_BE_LSB+:BT_BE_W] <= ab_load_beat[BT_BE_LSB+:BT_BE_W];
       ad_o[AD_SOP] <= ab_load_beat[BT_SOF];
       ad_o[AD_EOP] <= ab_load_beat[BT_EOF];
-      ad_o[AD_SKIP_LSB+:AD_SKIP_W] <= ab_bypass_go ? {AD_SKIP_W{1'b0}} :
-          (ab_decided_now ? ab_skip_now : {AD_SKIP_W{1'b0}});
+      ad_o[AD_SKIP_LSB+:AD_SKIP_W] <= ab_go_send ? ab_skip_calc : ab_cur_skip_q;
       ad_o[AD_PORT_LSB+:PORT_W] <= 2 * FEED + {{(PORT_W - 1) {1'b0}}, ab_load_line};
       ad_o[AD_TAG_LSB+:TAG_W] <= ab_load_beat[BT_TAG_LSB+:TAG_W];
       ad_o[AD_STAMP_LSB+:STAMP_W] <= ab_load_beat[EB_STAMP_LSB+:STAMP_W];
       ad_o[AD_SOF_LSB+:STAMP_W] <= ab_load_beat[EB_SOF_LSB+:STAMP_W];
-    end else if (ab_abort_load && ab_out_free) begin
-      ad_o[AD_BE_LSB+:BT_BE_W]     <= {BT_BE_W{1'b0}};
-      ad_o[AD_SOP]                 <= 1'b0;
-      ad_o[AD_EOP]                 <= 1'b1;
-      ad_o[AD_SKIP_LSB+:AD_SKIP_W] <= {AD_SKIP_W{1'b1}};
+      ad_o[AD_SEQ_LSB+:SEQ_W] <= ab_go_send ? ab_sel_seq : ab_cur_seq_q;
+      ad_o[AD_CNT_LSB+:AD_CNT_W] <= ab_go_send ? ab_sel_count : ab_cur_count_q;
     end
   end
 

@@ -21,6 +21,7 @@ module ut_arb_line #(
     live_valid_o,
     live_beat_o,
     live_word_o,
+    live_fresh_o,
     ovf_o,
     hd_valid_o,
     hd_seq_o,
@@ -37,15 +38,18 @@ module ut_arb_line #(
     act_push_i,
     act_deliver_i,
     act_skip_i,
+    act_seq_i,
+    act_count_i,
     rd_start_word_o,
     rd_at_start_o,
     rd_want_o,
     rd_skip_o,
+    rd_seq_o,
+    rd_count_o,
     rd_grant_i,
     bypass_i,
     fallback_i,
     finish_i,
-    abort_i,
     rd_valid_o,
     rd_beat_o,
     rd_ready_i
@@ -71,6 +75,7 @@ module ut_arb_line #(
   output wire live_valid_o;
   output wire [BEAT_W-1:0] live_beat_o;
   output wire [PTR_W-1:0] live_word_o;
+  output wire live_fresh_o;
   output reg ovf_o;
   output wire hd_valid_o;
   output wire [SEQ_W-1:0] hd_seq_o;
@@ -87,15 +92,18 @@ module ut_arb_line #(
   input wire act_push_i;
   input wire act_deliver_i;
   input wire [AD_SKIP_W-1:0] act_skip_i;
+  input wire [SEQ_W-1:0] act_seq_i;
+  input wire [COUNT_W-1:0] act_count_i;
   output wire [PTR_W-1:0] rd_start_word_o;
   output wire rd_at_start_o;
   output wire rd_want_o;
   output wire [AD_SKIP_W-1:0] rd_skip_o;
+  output wire [SEQ_W-1:0] rd_seq_o;
+  output wire [COUNT_W-1:0] rd_count_o;
   input wire rd_grant_i;
   input wire bypass_i;
   input wire fallback_i;
   input wire finish_i;
-  input wire abort_i;
   output wire rd_valid_o;
   output wire [BEAT_W-1:0] rd_beat_o;
   input wire rd_ready_i;
@@ -112,7 +120,7 @@ module ut_arb_line #(
   localparam PKT_DEPTH = 32;
   localparam PKT_CNT_W = $clog2(PKT_DEPTH) + 1;
   localparam HD_W = SEQ_W + COUNT_W + 1;
-  localparam ACT_W = AD_SKIP_W + 1;
+  localparam ACT_W = 1 + AD_SKIP_W + SEQ_W + COUNT_W;
   localparam END_W = PTR_W;
   localparam RAM_BEAT_W = BEAT_W - STAMP_W;
 
@@ -123,6 +131,7 @@ module ut_arb_line #(
   reg ln_admit_q;
   reg [PTR_W-1:0] ln_pkt_words_q;
   reg [PKT_CNT_W-1:0] ln_pkts_q;
+  reg ln_wrote_q;
   wire [PTR_W-1:0] ln_used;
   wire ln_end_pop;
   wire wr_slot_now;
@@ -131,10 +140,17 @@ module ut_arb_line #(
   wire ln_room = (ln_used <= ROOM_WORDS) && (ln_pkts_q < PKT_DEPTH);
   wire ln_admit = ln_sof ? ln_room && !dead_i : ln_admit_q;
   wire ln_in = in_valid_i && (ln_sof || ln_in_pkt_q);
-  wire ln_cut = ln_admit && !ln_sof && !in_beat_i[BT_EOF] && wr_slot_now &&
+  wire [LANES-1:0] ln_msg_lanes;
+  wire ln_msg = |ln_msg_lanes;
+  wire ln_cut = ln_admit && !ln_sof && !in_beat_i[BT_EOF] && ln_msg && wr_slot_now &&
       (ln_pkt_words_q >= PKT_WORDS - 1'b1);
   wire ln_take = in_valid_i && (ln_sof || ln_in_pkt_q) && ln_admit;
   wire ln_eof = in_beat_i[BT_EOF] || ln_cut;
+
+  // Header-only beats are not written. The first beat written carries the
+  // start flag, so the buffer and the bypass both begin at the first message.
+  wire ln_write = ln_take && (ln_msg || ln_eof);
+  wire ln_first = ln_sof || !ln_wrote_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,6 +158,7 @@ module ut_arb_line #(
       ln_admit_q     <= 1'b0;
       ln_pkt_words_q <= {PTR_W{1'b0}};
       ln_pkts_q      <= {PKT_CNT_W{1'b0}};
+      ln_wrote_q     <= 1'b0;
       ovf_o          <= 1'b0;
     end else begin
       ovf_o <= (ln_sof && !ln_room && !dead_i) || (ln_take && ln_cut);
@@ -149,30 +166,38 @@ module ut_arb_line #(
         ln_in_pkt_q <= !in_beat_i[BT_EOF];
         ln_admit_q  <= ln_admit && !(ln_take && ln_eof);
       end
-      if (ln_take) begin
-        ln_pkt_words_q <= ln_sof ? {{(PTR_W - 1) {1'b0}}, 1'b0} :
-            ln_pkt_words_q + {{(PTR_W - 1) {1'b0}}, wr_slot_now};
+      if (ln_take && ln_sof) begin
+        ln_pkt_words_q <= {PTR_W{1'b0}};
+      end else if (ln_write) begin
+        ln_pkt_words_q <= ln_pkt_words_q + {{(PTR_W - 1) {1'b0}}, wr_slot_now};
+      end
+      if (ln_write) begin
+        ln_wrote_q <= 1'b1;
+      end else if (ln_take && ln_sof) begin
+        ln_wrote_q <= 1'b0;
       end
       ln_pkts_q <= ln_pkts_q + {{(PKT_CNT_W - 1) {1'b0}}, ln_take && ln_sof} -
           {{(PKT_CNT_W - 1) {1'b0}}, ln_end_pop};
     end
   end
 
-  assign live_valid_o = ln_take;
+  assign live_valid_o = ln_write;
+  assign live_fresh_o = !ln_wrote_q;
   assign full_o = !ln_room;
   assign live_beat_o = {
     sof_stamp_i,
     stamp_i,
     in_beat_i[BT_TAG_LSB+:TAG_W],
     ln_eof,
-    in_beat_i[BT_SOF],
-    ln_cut ? {BT_BE_W{1'b0}} : in_beat_i[BT_BE_LSB+:BT_BE_W],
+    ln_first,
+    ln_cut ? {BT_BE_W{1'b0}} : ln_msg_lanes,
     in_beat_i[BT_DATA_LSB+:BT_DATA_W]
   };
 
   // --------------------------------------------------------------------------
   // Header fields
   // --------------------------------------------------------------------------
+  wire [7:0] hd_hdr_len = frame_i[DF_HDR_LEN_LSB+:8];
   wire [7:0] hd_seq_off = frame_i[DF_SEQ_OFF_LSB+:8];
   wire [2:0] hd_seq_wm1 = frame_i[DF_SEQ_WM1_LSB+:3];
   wire hd_seq_be = frame_i[DF_SEQ_BE];
@@ -199,6 +224,7 @@ module ut_arb_line #(
   reg [15:0] hd_seq_k;
   reg [15:0] hd_cnt_k;
   reg [2:0] hd_pos;
+  reg [LANES-1:0] hd_msg;
   integer lane;
 
   always @(*) begin
@@ -221,8 +247,10 @@ module ut_arb_line #(
     hd_seq_k = 16'd0;
     hd_cnt_k = 16'd0;
     hd_pos = 3'd0;
+    hd_msg = {LANES{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       hd_index = hd_off + lane[15:0] - {14'd0, hd_low_lane};
+      hd_msg[lane] = hd_be[lane] && (hd_index >= {8'd0, hd_hdr_len});
       hd_seq_k = hd_index - {8'd0, hd_seq_off};
       hd_cnt_k = hd_index - {8'd0, hd_cnt_off};
       if (hd_be[lane] && hd_seq_k <= {13'd0, hd_seq_wm1}) begin
@@ -241,6 +269,8 @@ module ut_arb_line #(
       end
     end
   end
+
+  assign ln_msg_lanes = hd_msg;
 
   wire hd_done_now = hd_seq_done_d && hd_cnt_done_d;
   wire hd_pushed = !ln_sof && hd_pushed_q;
@@ -397,7 +427,7 @@ module ut_arb_line #(
   ) u_ebuf (
       .clk        (clk),
       .rst_n      (rst_n),
-      .wr_valid_i (ln_take),
+      .wr_valid_i (ln_write),
       .wr_beat_i  (live_beat_o[RAM_BEAT_W-1:0]),
       .wr_word_o  (eb_wr_word),
       .wr_slot_o  (eb_wr_slot),
@@ -414,7 +444,7 @@ module ut_arb_line #(
   assign live_word_o = eb_wr_word;
 
   // packet ends, as the start word of the next packet
-  wire end_push = ln_take && ln_eof;
+  wire end_push = ln_write && ln_eof;
   wire [END_W-1:0] end_head;
   wire end_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
@@ -480,7 +510,7 @@ module ut_arb_line #(
       .rst_n     (rst_n),
       .wr_valid_i(act_push_i),
       .wr_ready_o(act_wr_ready),
-      .wr_data_i ({act_deliver_i, act_skip_i}),
+      .wr_data_i ({act_deliver_i, act_count_i, act_seq_i, act_skip_i}),
       .rd_valid_o(act_valid),
       .rd_ready_i(act_pop),
       .rd_data_o (act_head),
@@ -503,6 +533,8 @@ module ut_arb_line #(
   assign rd_at_start_o = (rd_state_q == RD_START) && !act_valid;
   assign rd_want_o = (rd_state_q == RD_START) && act_valid && act_deliver;
   assign rd_skip_o = act_head[AD_SKIP_W-1:0];
+  assign rd_seq_o = act_head[AD_SKIP_W+:SEQ_W];
+  assign rd_count_o = act_head[AD_SKIP_W+SEQ_W+:COUNT_W];
   assign act_pop = (rd_state_q == RD_START) && act_valid && (!act_deliver || rd_grant_i);
   assign ln_end_pop = (rd_state_q == RD_SKIP) && end_valid;
 
@@ -513,8 +545,6 @@ module ut_arb_line #(
     if (ln_end_pop) begin
       eb_seek      = 1'b1;
       eb_seek_word = end_head;
-    end else if (abort_i) begin
-      eb_seek = 1'b1;
     end else if (fallback_i) begin
       eb_seek      = 1'b1;
       eb_seek_word = eb_wr_word;
@@ -534,22 +564,18 @@ module ut_arb_line #(
           end else if (rd_grant_i) begin
             rd_state_q <= RD_STREAM;
           end else if (bypass_i) begin
-            rd_state_q <= RD_FOLLOW;
+            rd_state_q <= finish_i ? RD_SKIP : RD_FOLLOW;
           end
         end
         RD_FOLLOW: begin
-          if (abort_i) begin
-            rd_state_q <= RD_START;
-          end else if (finish_i) begin
+          if (finish_i) begin
             rd_state_q <= RD_SKIP;
           end else if (fallback_i) begin
             rd_state_q <= RD_STREAM;
           end
         end
         RD_STREAM: begin
-          if (abort_i) begin
-            rd_state_q <= RD_START;
-          end else if (finish_i) begin
+          if (finish_i) begin
             rd_state_q <= RD_SKIP;
           end
         end

@@ -52,7 +52,6 @@ module ut_dec #(
 
   localparam KIND_W = 2;
   localparam [KIND_W-1:0] KIND_IDLE = 2'd0;
-  localparam [KIND_W-1:0] KIND_HDR = 2'd1;
   localparam [KIND_W-1:0] KIND_MSG = 2'd2;
   localparam [KIND_W-1:0] KIND_DROP = 2'd3;
 
@@ -93,7 +92,6 @@ module ut_dec #(
   // State
   // --------------------------------------------------------------------------
   reg [KIND_W-1:0] dec_kind_q;
-  reg [OFF_W-1:0] dec_hdr_off_q;
   reg [OFF_W-1:0] dec_msg_off_q;
   reg dec_len_known_q;
   reg [OFF_W-1:0] dec_len_q;
@@ -104,7 +102,6 @@ module ut_dec #(
   reg [CNT_W-1:0] dec_next_idx_q;
   reg [CNT_W-1:0] dec_count_q;
   reg [SEQ_W-1:0] dec_seq_q;
-  reg [SEQ_W-1:0] dec_hdr_seq_q;
   reg [STAMP_W-1:0] dec_first_stamp_q;
   reg dec_any_q;
   reg dec_more_q;
@@ -116,8 +113,6 @@ module ut_dec #(
   // --------------------------------------------------------------------------
   // Layout tables
   // --------------------------------------------------------------------------
-  wire [END_W-1:0] dec_seq_end;
-  wire [END_W-1:0] dec_cnt_end;
   wire [END_W-1:0] dec_len_end;
   wire [LANES*BYTE_W-1:0] dec_bytes;
   wire [LANES-1:0] dec_lane_hit;
@@ -148,8 +143,6 @@ module ut_dec #(
       .cfg_err_o       (cfg_err_o),
       .cfg_rdata_o     (cfg_rdata_o),
       .frame_o         (frame_o),
-      .seq_end_o       (dec_seq_end),
-      .cnt_end_o       (dec_cnt_end),
       .len_end_o       (dec_len_end),
       .lookup_byte_i   (ad_i[AD_DATA_LSB+:BT_DATA_W]),
       .lookup_hit_o    (dec_lane_hit),
@@ -166,11 +159,6 @@ module ut_dec #(
       .info_instr_end_o(dec_info_instr_end)
   );
 
-  wire [END_W-1:0] dec_hdr_len = frame_o[DF_HDR_LEN_LSB+:END_W];
-  wire [WM1_W-1:0] dec_seq_wm1 = frame_o[DF_SEQ_WM1_LSB+:WM1_W];
-  wire dec_seq_big = frame_o[DF_SEQ_BE];
-  wire [WM1_W-1:0] dec_cnt_wm1 = frame_o[DF_CNT_WM1_LSB+:WM1_W];
-  wire dec_cnt_big = frame_o[DF_CNT_BE];
   wire [WM1_W-1:0] dec_len_wm1 = frame_o[DF_LEN_WM1_LSB+:WM1_W];
   wire dec_len_big = frame_o[DF_LEN_BE];
   wire [END_W-1:0] dec_type_off = frame_o[DF_TYPE_OFF_LSB+:END_W];
@@ -188,6 +176,8 @@ module ut_dec #(
   wire [TAG_W-1:0] dec_in_tag = ad_i[AD_TAG_LSB+:TAG_W];
   wire [STAMP_W-1:0] dec_in_stamp = ad_i[AD_STAMP_LSB+:STAMP_W];
   wire [STAMP_W-1:0] dec_in_sof = ad_i[AD_SOF_LSB+:STAMP_W];
+  wire [SEQ_W-1:0] dec_in_seq = ad_i[AD_SEQ_LSB+:SEQ_W];
+  wire [CNT_W-1:0] dec_in_count = ad_i[AD_CNT_LSB+:CNT_W];
 
   // compact the valid lanes down to position 0
   reg [1:0] dec_first_lane;
@@ -230,35 +220,28 @@ module ut_dec #(
   // --------------------------------------------------------------------------
   // Current item at the start of the beat
   // --------------------------------------------------------------------------
-  wire [KIND_W-1:0] dec_a_kind = dec_in_sop ? KIND_HDR : dec_kind_q;
-  wire [OFF_W-1:0] dec_a_hoff = dec_in_sop ? {OFF_W{1'b0}} : dec_hdr_off_q;
-  wire [CNT_W-1:0] dec_a_next_idx = dec_in_sop ? {CNT_W{1'b0}} : dec_next_idx_q;
-  wire dec_a_any = !dec_in_sop && dec_any_q;
-  wire dec_a_dlv_q = !dec_in_sop && dec_dlv_q;
-  wire dec_a_hdr = (dec_a_kind == KIND_HDR);
+  // The arbiter strips the packet header and hands over its sequence number
+  // and count with the first beat. The message state returns to the start of
+  // a message at every packet end, so the first beat needs no select beyond
+  // the kind, the sequence number and the count.
+  wire [KIND_W-1:0] dec_a_kind = dec_in_sop ? KIND_MSG : dec_kind_q;
+  wire [CNT_W-1:0] dec_a_next_idx = dec_next_idx_q;
+  wire dec_a_any = dec_any_q;
+  wire dec_a_dlv_q = dec_dlv_q;
   wire dec_a_msg = (dec_a_kind == KIND_MSG);
+  wire [SEQ_W-1:0] dec_a_seq = dec_in_sop ? dec_in_seq : dec_seq_q;
+  wire [CNT_W-1:0] dec_count = dec_in_sop ? dec_in_count : dec_count_q;
 
   // --------------------------------------------------------------------------
-  // Header and length fields
+  // Length field and type byte
   // --------------------------------------------------------------------------
-  reg [LANES-1:0] dec_hdr_end;
-  reg [LANES-1:0] dec_seq_done;
-  reg [LANES-1:0] dec_cnt_done;
   reg [LANES-1:0] dec_lena_done;
   reg [LANES-1:0] dec_a_type;
-  reg [OFF_W-1:0] dec_hoff;
   reg [OFF_W-1:0] dec_moff[0:LANES-1];
 
   always @(*) begin
     for (i = 0; i < LANES; i = i + 1) begin
-      dec_hoff = dec_a_hoff + i[OFF_W-1:0];
       dec_moff[i] = dec_msg_off_q + i[OFF_W-1:0];
-      dec_hdr_end[i] = dec_a_hdr && dec_pos_valid[i] &&
-          ((dec_hoff + 16'd1) == {{OFF_W - END_W{1'b0}}, dec_hdr_len});
-      dec_seq_done[i] = dec_a_hdr && dec_pos_valid[i] &&
-          (dec_hoff == {{OFF_W - END_W{1'b0}}, dec_seq_end});
-      dec_cnt_done[i] = dec_a_hdr && dec_pos_valid[i] &&
-          (dec_hoff == {{OFF_W - END_W{1'b0}}, dec_cnt_end});
       dec_lena_done[i] = dec_a_msg && dec_pos_valid[i] && !dec_len_known_q &&
           (dec_moff[i] == {{OFF_W - END_W{1'b0}}, dec_len_end});
       dec_a_type[i] = dec_a_msg && dec_pos_valid[i] &&
@@ -266,23 +249,6 @@ module ut_dec #(
     end
   end
 
-  // windows ending at each position
-  reg [WINDOW_W-1:0] dec_window[0:LANES-1];
-  reg [WINDOW_W-1:0] dec_seq_window;
-  reg [WINDOW_W-1:0] dec_cnt_window;
-
-  always @(*) begin
-    dec_seq_window = {WINDOW_W{1'b0}};
-    dec_cnt_window = {WINDOW_W{1'b0}};
-    for (i = 0; i < LANES; i = i + 1) begin
-      dec_window[i] = dec_ext[(i+1)*BYTE_W+:WINDOW_W];
-      if (dec_seq_done[i]) dec_seq_window = dec_seq_window | dec_window[i];
-      if (dec_cnt_done[i]) dec_cnt_window = dec_cnt_window | dec_window[i];
-    end
-  end
-
-  wire [SEQ_W-1:0] dec_seq_value;
-  wire [CNT_W-1:0] dec_cnt_value;
   // The message length is assembled at every position in parallel with the
   // boundary search, and the cut below four bytes is decided per position,
   // so that neither waits for the position that holds the length.
@@ -314,32 +280,7 @@ module ut_dec #(
     end
   end
 
-  ut_dec_value #(
-      .OUT_W(SEQ_W)
-  ) u_seq_value (
-      .window_i(dec_seq_window),
-      .wm1_i   (dec_seq_wm1),
-      .big_i   (dec_seq_big),
-      .signed_i(1'b0),
-      .value_o (dec_seq_value)
-  );
-
-  ut_dec_value #(
-      .OUT_W(CNT_W)
-  ) u_cnt_value (
-      .window_i(dec_cnt_window),
-      .wm1_i   (dec_cnt_wm1),
-      .big_i   (dec_cnt_big),
-      .signed_i(1'b0),
-      .value_o (dec_cnt_value)
-  );
-
-
-  wire dec_seq_here = |dec_seq_done;
-  wire dec_cnt_here = |dec_cnt_done;
   wire dec_lena_here = |dec_lena_done;
-  wire [SEQ_W-1:0] dec_seq_start = dec_seq_here ? dec_seq_value : dec_hdr_seq_q;
-  wire [CNT_W-1:0] dec_count = dec_cnt_here ? dec_cnt_value : dec_count_q;
   // lengths below four bytes cut the packet
   wire dec_trunc_a = |(dec_lena_done & dec_len_short);
   wire [OFF_W-1:0] dec_len_a = dec_len_known_q ? dec_len_q : dec_lena;
@@ -358,7 +299,7 @@ module ut_dec #(
     for (i = 0; i < LANES; i = i + 1) begin
       dec_a_end[i] = dec_a_msg && dec_pos_valid[i] && (dec_len_known_q || dec_lena_here) &&
           !dec_trunc_a && ((dec_moff[i] + 16'd1) == dec_len_a);
-      dec_end_pos[i] = dec_a_end[i] || dec_hdr_end[i];
+      dec_end_pos[i] = dec_a_end[i];
       dec_after_end[i] = dec_pos_valid[i] && dec_seen_end;
       dec_in_a[i] = dec_pos_valid[i] && !dec_seen_end;
       dec_seen_end = dec_seen_end || dec_end_pos[i];
@@ -368,8 +309,8 @@ module ut_dec #(
   wire dec_a_msg_end = |dec_a_end;
   wire dec_a_item_end = |dec_end_pos;
   // Whether another message follows is kept in a register, except in the
-  // header, where the count may complete in this very beat.
-  wire dec_next_ok = dec_a_hdr ? (dec_count != 0) : dec_more_q;
+  // first beat, where message 0 is current and the count arrives with it.
+  wire dec_next_ok = dec_in_sop ? (dec_in_count[CNT_W-1:1] != 0) : dec_more_q;
 
   // --------------------------------------------------------------------------
   // Next message within the beat
@@ -439,7 +380,7 @@ module ut_dec #(
 
   wire dec_mh = dec_a_mh || dec_b_mh;
   wire dec_trunc = (dec_a_msg && dec_trunc_a) || (dec_b_exists && dec_trunc_b) ||
-      (dec_in_eop && (dec_a_hdr || dec_a_msg) && !(dec_a_item_end && !dec_next_ok));
+      (dec_in_eop && dec_a_msg && !(dec_a_item_end && !dec_next_ok));
 
   // --------------------------------------------------------------------------
   // Field lanes handed to stage 2
@@ -488,7 +429,7 @@ module ut_dec #(
   // --------------------------------------------------------------------------
   // Message header record
   // --------------------------------------------------------------------------
-  wire [SEQ_W-1:0] dec_b_seq = dec_a_hdr ? dec_seq_start : (dec_seq_q + 32'd1);
+  wire [SEQ_W-1:0] dec_b_seq = dec_a_seq + 32'd1;
   wire [STAMP_W-1:0] dec_first_stamp = (dec_a_mh && (dec_msg_off_q != 0)) ?
       dec_first_stamp_q : dec_in_stamp;
   wire [STAMP_W-1:0] dec_age = stamp_i - dec_first_stamp;
@@ -499,7 +440,7 @@ module ut_dec #(
     dec_mh_rec = {MH_W{1'b0}};
     dec_mh_rec[MH_ID_LSB+:MSGID_W] = dec_next_id_q;
     dec_mh_rec[MH_TYPE_LSB+:TYPE_W] = dec_sel_slot;
-    dec_mh_rec[MH_SEQ_LSB+:SEQ_W] = dec_a_mh ? dec_seq_q : dec_b_seq;
+    dec_mh_rec[MH_SEQ_LSB+:SEQ_W] = dec_a_mh ? dec_a_seq : dec_b_seq;
     dec_mh_rec[MH_PORT_LSB+:PORT_W] = dec_in_port;
     dec_mh_rec[MH_TAG_LSB+:TAG_W] = dec_in_tag;
     dec_mh_rec[MH_AGE_OK] = dec_age_ok;
@@ -522,7 +463,7 @@ module ut_dec #(
   always @(*) begin
     if (dec_in_eop) begin
       dec_kind_next = KIND_IDLE;
-    end else if (!dec_a_hdr && !dec_a_msg) begin
+    end else if (!dec_a_msg) begin
       dec_kind_next = dec_a_kind;
     end else if ((dec_a_msg && dec_trunc_a) || (dec_b_exists && dec_trunc_b)) begin
       dec_kind_next = KIND_DROP;
@@ -546,7 +487,6 @@ module ut_dec #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_kind_q <= KIND_IDLE;
-      dec_hdr_off_q <= {OFF_W{1'b0}};
       dec_msg_off_q <= {OFF_W{1'b0}};
       dec_len_known_q <= 1'b0;
       dec_len_q <= {OFF_W{1'b0}};
@@ -554,10 +494,9 @@ module ut_dec #(
       dec_id_q <= {MSGID_W{1'b0}};
       dec_next_id_q <= {MSGID_W{1'b0}};
       dec_idx_q <= {CNT_W{1'b0}};
-      dec_next_idx_q <= {CNT_W{1'b0}};
+      dec_next_idx_q <= {{(CNT_W - 1) {1'b0}}, 1'b1};
       dec_count_q <= {CNT_W{1'b0}};
       dec_seq_q <= {SEQ_W{1'b0}};
-      dec_hdr_seq_q <= {SEQ_W{1'b0}};
       dec_first_stamp_q <= {STAMP_W{1'b0}};
       dec_any_q <= 1'b0;
       dec_more_q <= 1'b0;
@@ -581,11 +520,7 @@ module ut_dec #(
           dec_id_q <= dec_next_id_q;
           dec_next_id_q <= dec_next_id_q + 3'd1;
         end
-        if (dec_a_hdr) begin
-          dec_hdr_off_q <= dec_a_hoff + {{OFF_W - POS_W{1'b0}}, dec_n};
-          dec_hdr_seq_q <= dec_seq_start;
-        end
-        if ((dec_a_hdr || dec_a_msg) && dec_a_item_end) begin
+        if (dec_a_msg && dec_a_item_end) begin
           dec_idx_q <= dec_a_next_idx;
           dec_seq_q <= dec_b_seq;
           dec_msg_off_q <= {{OFF_W - POS_W{1'b0}}, dec_b_count};
@@ -594,6 +529,7 @@ module ut_dec #(
           dec_dlv_q <= dec_b_mh;
           dec_first_stamp_q <= dec_in_stamp;
         end else if (dec_a_msg) begin
+          dec_seq_q <= dec_a_seq;
           dec_msg_off_q <= dec_msg_off_q + {{OFF_W - POS_W{1'b0}}, dec_n};
           if (dec_lena_here) begin
             dec_len_known_q <= 1'b1;
@@ -603,6 +539,16 @@ module ut_dec #(
           if ((dec_msg_off_q == 0) && (dec_n != 0)) begin
             dec_first_stamp_q <= dec_in_stamp;
           end
+        end
+
+        // start of a message for the next packet
+        if (dec_in_eop) begin
+          dec_msg_off_q <= {OFF_W{1'b0}};
+          dec_len_known_q <= 1'b0;
+          dec_dlv_q <= 1'b0;
+          dec_idx_q <= {CNT_W{1'b0}};
+          dec_next_idx_q <= {{(CNT_W - 1) {1'b0}}, 1'b1};
+          dec_any_q <= 1'b0;
         end
       end
       // stage 2 still holds the beat taken now, and a deferred strobe after it

@@ -13,8 +13,6 @@ module ut_dec_table #(
     cfg_err_o,
     cfg_rdata_o,
     frame_o,
-    seq_end_o,
-    cnt_end_o,
     len_end_o,
     lookup_byte_i,
     lookup_hit_o,
@@ -61,8 +59,6 @@ module ut_dec_table #(
   output reg cfg_err_o;
   output reg [CFG_DATA_W-1:0] cfg_rdata_o;
   output wire [DF_W-1:0] frame_o;
-  output reg [END_W-1:0] seq_end_o;
-  output reg [END_W-1:0] cnt_end_o;
   output reg [END_W-1:0] len_end_o;
   input wire [LANES*CODE_W-1:0] lookup_byte_i;
   output reg [LANES-1:0] lookup_hit_o;
@@ -169,8 +165,6 @@ module ut_dec_table #(
       cfg_err_o <= 1'b0;
       cfg_rdata_o <= {CFG_DATA_W{1'b0}};
       dec_frame_q <= {DF_W{1'b0}};
-      seq_end_o <= {END_W{1'b0}};
-      cnt_end_o <= {END_W{1'b0}};
       len_end_o <= {END_W{1'b0}};
     end else begin
       cfg_ack_o   <= 1'b0;
@@ -189,10 +183,6 @@ module ut_dec_table #(
               dec_cfg_state_q <= CFG_DONE;
             end else if (dec_cfg_frame) begin
               dec_frame_q <= dec_cfg_data[DF_W-1:0];
-              seq_end_o <= dec_cfg_data[DF_SEQ_OFF_LSB+:END_W] +
-                  {5'd0, dec_cfg_data[DF_SEQ_WM1_LSB+:3]};
-              cnt_end_o <= dec_cfg_data[DF_CNT_OFF_LSB+:END_W] +
-                  {5'd0, dec_cfg_data[DF_CNT_WM1_LSB+:3]};
               len_end_o <= dec_cfg_data[DF_LEN_OFF_LSB+:END_W] +
                   {5'd0, dec_cfg_data[DF_LEN_WM1_LSB+:3]};
               cfg_ack_o <= 1'b1;

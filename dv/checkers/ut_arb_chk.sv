@@ -14,7 +14,8 @@ module ut_arb_chk #(
     ab_order_ready,
     ab_decide,
     ab_sel,
-    ab_cur_open,
+    ab_act_hold,
+    ab_live_go,
     ab_cur_line_q,
     ab_out_state_q,
     ab_next_q,
@@ -69,7 +70,8 @@ module ut_arb_chk #(
   input logic ab_order_ready;
   input logic ab_decide;
   input logic ab_sel;
-  input logic ab_cur_open;
+  input logic [1:0] ab_act_hold;
+  input logic ab_live_go;
   input logic ab_cur_line_q;
   input logic [1:0] ab_out_state_q;
   input logic [SEQ_W-1:0] ab_next_q;
@@ -162,9 +164,29 @@ module ut_arb_chk #(
   // --------------------------------------------------------------------------
   // Decisions
   // --------------------------------------------------------------------------
-  a_first_arrival_decided_first :
+  a_hold_decided_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ab_decide && ab_cur_open |-> ab_sel == ab_cur_line_q);
+      ab_decide && ab_act_hold != 2'b00 |-> ab_sel_hold);
+
+  a_live_only_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ab_live_go |-> ab_out_state_q == OUT_IDLE && ab_sel_hold);
+
+  // A packet's sequence, count and skip travel unchanged with every beat,
+  // and the skip leaves at least one message to deliver.
+  logic [AD_SKIP_W+SEQ_W+AD_CNT_W-1:0] chk_side_q;
+  wire [AD_SKIP_W+SEQ_W+AD_CNT_W-1:0] chk_side = {
+    ad_o[AD_SKIP_LSB+:AD_SKIP_W], ad_o[AD_SEQ_LSB+:SEQ_W], ad_o[AD_CNT_LSB+:AD_CNT_W]
+  };
+  always_ff @(posedge clk) if (chk_take && ad_o[AD_SOP]) chk_side_q <= chk_side;
+
+  a_side_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ad_valid_o && !ad_o[AD_SOP] |-> chk_side == chk_side_q);
+
+  a_skip_within_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ad_valid_o |-> ad_o[AD_SKIP_LSB+:AD_SKIP_W] < ad_o[AD_CNT_LSB+:AD_CNT_W]);
 
   // --------------------------------------------------------------------------
   // H and committed H
@@ -306,7 +328,8 @@ bind ut_arb ut_arb_chk #(
     .ab_order_ready(ab_order_ready),
     .ab_decide(ab_decide),
     .ab_sel(ab_sel),
-    .ab_cur_open(ab_cur_open),
+    .ab_act_hold(ab_act_hold),
+    .ab_live_go(ab_live_go),
     .ab_cur_line_q(ab_cur_line_q),
     .ab_out_state_q(ab_out_state_q),
     .ab_next_q(ab_next_q),

@@ -64,6 +64,8 @@ localparam VD_W         = 9;
 // ----------------------------------------------------------------------------
 // Feed beat: arb -> dec (valid/ready)
 // ----------------------------------------------------------------------------
+// Header bytes never reach the decoder. The first beat of a packet carries
+// the packet's sequence number and message count.
 localparam AD_DATA_LSB  = 0;
 localparam AD_BE_LSB    = 32;
 localparam AD_SOP       = 36;
@@ -74,7 +76,10 @@ localparam AD_PORT_LSB  = 54;
 localparam AD_TAG_LSB   = 57;
 localparam AD_STAMP_LSB = 65;
 localparam AD_SOF_LSB   = 81;
-localparam AD_W         = 97;
+localparam AD_SEQ_LSB   = 97;
+localparam AD_CNT_LSB   = 129;
+localparam AD_CNT_W     = 16;
+localparam AD_W         = 145;
 
 // ----------------------------------------------------------------------------
 // Decoder outputs: message header, instrument strobe, field lanes, end

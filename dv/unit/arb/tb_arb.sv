@@ -209,6 +209,8 @@ module tb_arb;
     logic [7:0] tag;
     logic [15:0] sof;
     bit good;
+    int seq;
+    int count;
   } frame_t;
 
   vd_t vd_sched[2][$];
@@ -260,13 +262,22 @@ module tb_arb;
   logic [7:0] line_tag[2] = '{8'd0, 8'd1};
   bit line_busy[2];
 
-  // expected bypass timing: beat driven in cycle c leaves in c + 1
+  // expected bypass timing: a beat driven in cycle c that holds message bytes
+  // or ends the packet leaves in c + 1, and header-only beats never leave
   bit check_latency = 0;
   bit release_reset = 0;
   int latency_checked = 0;
   int exp_cyc[$];
 
-  task automatic start_frame(input int ln, input bit good);
+  function automatic bit carries_message(input int w, input int n);
+    for (int l = 0; l < 4; l++) begin
+      int o = 4 * w + l - 2;
+      if (o >= hdr_len && o < n) return 1;
+    end
+    return 4 * w + 2 >= n;
+  endfunction
+
+  task automatic start_frame(input int ln, input bit good, input int seq, input int count);
     logic [15:0] s;
     frame_t f;
     s = stamp - 16'd11;
@@ -274,12 +285,16 @@ module tb_arb;
     f.tag = line_tag[ln];
     f.sof = s;
     f.good = good;
+    f.seq = seq;
+    f.count = count;
     frames[ln].push_back(f);
     if (frames[ln].size() > 1000) void'(frames[ln].pop_front());
   endtask
 
   function automatic int find_frame(input int ln, input logic [7:0] tag, input logic [15:0] sof);
-    foreach (frames[ln][i]) if (frames[ln][i].tag == tag && frames[ln][i].sof == sof) return i;
+    // newest first, because stamps wrap and an old dropped frame may match
+    for (int i = frames[ln].size() - 1; i >= 0; i--)
+    if (frames[ln][i].tag == tag && frames[ln][i].sof == sof) return i;
     return -1;
   endfunction
 
@@ -309,7 +324,7 @@ module tb_arb;
           while ($urandom_range(99) < gap_percent) @(negedge clk) ln_valid[ln] = 1'b0;
           @(negedge clk);
         end
-        if (w == 0) start_frame(ln, good);
+        if (w == 0) start_frame(ln, good, pk.seq, pk.count);
         for (int l = 0; l < 4; l++) begin
           int o = 4 * w + l - 2;
           if (o >= 0 && o < n) begin
@@ -322,7 +337,7 @@ module tb_arb;
         b[BT_TAG_LSB+:8] = line_tag[ln];
         ln_valid[ln] = 1'b1;
         ln_beat[ln*BT_W+:BT_W] = b;
-        if (check_latency) exp_cyc.push_back(cyc + 1);
+        if (check_latency && carries_message(w, n)) exp_cyc.push_back(cyc + 1);
       end
       post_verdict(ln, line_tag[ln], good, $urandom_range(vd_min, vd_max));
       @(negedge clk) ln_valid[ln] = 1'b0;
@@ -342,7 +357,7 @@ module tb_arb;
   int expected_next = 0;
   int delivered = 0;
   int bad_delivered = 0;
-  int aborted = 0;
+  int lives = 0;
   int skipped_msgs = 0;
   int packets_out = 0;
   int dups = 0;
@@ -355,6 +370,8 @@ module tb_arb;
   bit in_packet = 0;
   logic [7:0] pkt_tag;
   logic [PORT_W-1:0] pkt_port;
+  int pkt_seq;
+  int pkt_count;
   int pkt_frame;
   logic [15:0] pkt_sof;
   bit good_seen[int];
@@ -377,7 +394,7 @@ module tb_arb;
       ahead_prev <= (dut.ab_ahead != 0);
       if (dut.ab_decide && $test$plusargs("trace"))
         $display(
-            "%0d decide line %0d seq %0d fin %0d H %0d drop %b dup %b hold %b known %b cur %b keep %b",
+            "%0d decide line %0d seq %0d fin %0d H %0d drop %b dup %b hold %b known %b live %b",
             cyc,
             dut.ab_sel,
             dut.ab_hd_seq[dut.ab_sel*SEQ_W+:SEQ_W],
@@ -387,10 +404,10 @@ module tb_arb;
             dut.ab_dup,
             dut.ab_hold,
             dut.ab_sel_known,
-            dut.ab_is_cur,
-            dut.ab_cur_keep
+            dut.ab_live_go
         );
       if (dut.ab_fallback != 0) fallbacks++;
+      if (dut.ab_live_go) lives++;
       if (dut.ab_grant) replays++;
       if (ovf) begin
         if (!allow_overflow) $fatal(1, "unexpected buffer overflow at %0d", cyc);
@@ -417,6 +434,8 @@ module tb_arb;
           in_packet = 1;
           pkt_tag   = ad[AD_TAG_LSB+:8];
           pkt_port  = ad[AD_PORT_LSB+:PORT_W];
+          pkt_seq   = ad[AD_SEQ_LSB+:SEQ_W];
+          pkt_count = ad[AD_CNT_LSB+:AD_CNT_W];
         end else if (!in_packet) begin
           $fatal(1, "beat outside a packet at %0d", cyc);
         end else if (ad[AD_TAG_LSB+:8] != pkt_tag || ad[AD_PORT_LSB+:PORT_W] != pkt_port) begin
@@ -453,35 +472,35 @@ module tb_arb;
               ad[31:0]
           );
         for (int l = 0; l < 4; l++) if (be[l]) rx_bytes.push_back(ad[8*l+:8]);
+        if (!ad[AD_SOP] && (ad[AD_SEQ_LSB+:SEQ_W] != pkt_seq || ad[AD_CNT_LSB+:AD_CNT_W] != pkt_count))
+          $fatal(1, "sequence or count changed inside a packet at %0d", cyc);
         if (ad[AD_EOP]) begin
           in_packet = 0;
           packets_out++;
-          if (skip == 16'hFFFF) begin
-            aborted++;
-          end else begin
+          begin
             int s;
             int c;
             bit good;
             good = frames[pkt_port[0]][pkt_frame].good;
+            s = pkt_seq;
+            c = pkt_count;
+            if (s != frames[pkt_port[0]][pkt_frame].seq || c != frames[pkt_port[0]][pkt_frame].count)
+              $fatal(
+                  1,
+                  "packet %0d+%0d out, its frame carried %0d+%0d",
+                  s,
+                  c,
+                  frames[pkt_port[0]][pkt_frame].seq,
+                  frames[pkt_port[0]][pkt_frame].count
+              );
             frames[pkt_port[0]].delete(pkt_frame);
-            if (rx_bytes.size() < hdr_len) $fatal(1, "short packet at %0d", cyc);
-            if (layout == 0) begin
-              s = {rx_bytes[7], rx_bytes[6], rx_bytes[5], rx_bytes[4]};
-              c = {rx_bytes[9], rx_bytes[8]};
-            end else if (layout == 2) begin
-              s = {rx_bytes[6], rx_bytes[7], rx_bytes[8], rx_bytes[9]};
-              c = rx_bytes[10];
-            end else begin
-              s = {rx_bytes[0], rx_bytes[1], rx_bytes[2], rx_bytes[3]};
-              c = {rx_bytes[4], rx_bytes[5]};
-            end
-            if (rx_bytes.size() != hdr_len + c * MSG_LEN)
-              $fatal(1, "packet length %0d, expected %0d", rx_bytes.size(), hdr_len + c * MSG_LEN);
+            if (rx_bytes.size() != c * MSG_LEN)
+              $fatal(1, "%0d message bytes, expected %0d", rx_bytes.size(), c * MSG_LEN);
             if (skip >= c) $fatal(1, "skip %0d of %0d messages delivers nothing", skip, c);
             skipped_msgs += skip;
             for (int m = skip; m < c; m++) begin
               for (int k = 0; k < MSG_LEN; k++)
-              if (rx_bytes[hdr_len+m*MSG_LEN+k] != msg_byte(s + m, k))
+              if (rx_bytes[m*MSG_LEN+k] != msg_byte(s + m, k))
                 $fatal(1, "message %0d byte %0d corrupted", s + m, k);
               if (!good) begin
                 bad_seen[s+m] = 1;
@@ -545,6 +564,12 @@ module tb_arb;
   int stall_percent = 0;
   int stall_max = 1;
   int stall_left = 0;
+
+  task automatic set_traffic(input int gaps, input int stalls, input int stall_length);
+    gap_percent   = gaps;
+    stall_percent = stalls;
+    stall_max     = stall_length;
+  endtask
   always @(negedge clk) begin
     if (stall_left > 0) begin
       ad_ready = 1'b0;
@@ -751,9 +776,8 @@ module tb_arb;
       $display("out %0d cur %0d order %b/%0d want %b rd %0d %0d rdv %b", dut.ab_out_state_q,
                dut.ab_cur_line_q, dut.ab_order_valid, dut.ab_order_line, dut.ab_rd_want,
                dut.g_line[0].u_line.rd_state_q, dut.g_line[1].u_line.rd_state_q, dut.ab_rd_valid);
-      $display("adv %b rdy %b send %b eof %b decided %b busy %b H %0d", ad_valid, ad_ready,
-               dut.ab_send, dut.ab_src_beat[BT_EOF], dut.ab_cur_decided_q, dut.ab_dec_busy_q,
-               dut.ab_next_q);
+      $display("adv %b rdy %b send %b eof %b busy %b H %0d", ad_valid, ad_ready, dut.ab_send,
+               dut.ab_src_beat[BT_EOF], dut.ab_dec_busy_q, dut.ab_next_q);
       $display("hd %b seq %0d %0d ahead %b hold %b dup %b drop %b known %b dead %b vs %0d %0d",
                dut.ab_hd_valid, dut.ab_hd_seq[31:0], dut.ab_hd_seq[63:32], dut.ab_ahead,
                dut.ab_hold, dut.ab_dup, dut.ab_drop, dut.ab_hd_known, dead,
@@ -801,6 +825,7 @@ module tb_arb;
     logic valid;
     logic [BT_W-1:0] beat;
     bit check;
+    bit message;
   } slot_t;
 
   typedef struct {
@@ -808,9 +833,25 @@ module tb_arb;
     bit good;
   } slot_vd_t;
 
+  typedef struct {
+    bit good;
+    int seq;
+    int count;
+  } slot_frame_t;
+
   slot_t line_slots[2][int];
   slot_vd_t line_vds[2][int];
-  bit slot_good[2][int];
+  slot_frame_t slot_frames[2][int];
+
+  // cycle of the beat that completes the header fields of the last packet
+  // placed
+  int placed_header_done;
+
+  function automatic int header_fields_end();
+    if (layout == 0) return 9;
+    if (layout == 2) return 10;
+    return 5;
+  endfunction
 
   task automatic place_packet(input int ln, input int start, input int seq, input int count,
                               input bit check, output int finish, input bit good = 1,
@@ -819,29 +860,39 @@ module tb_arb;
     int n;
     int words;
     int t = start;
+    int fields_end;
     slot_vd_t v;
+    slot_frame_t fr;
     make_packet(p, seq, count);
     n = p.size();
     words = (n + 2 + 3) / 4;
+    fields_end = header_fields_end();
     for (int w = 0; w < words; w++) begin
       slot_t sl;
       if (w > 0) while ($urandom_range(99) < gap_percent) t++;
-      sl.valid = 1'b1;
-      sl.check = check;
-      sl.beat  = '0;
+      sl.valid   = 1'b1;
+      sl.message = carries_message(w, n);
+      sl.check   = check && sl.message;
+      sl.beat    = '0;
       for (int l = 0; l < 4; l++) begin
         int o = 4 * w + l - 2;
         if (o >= 0 && o < n) begin
           sl.beat[8*l+:8] = p[o];
           sl.beat[BT_BE_LSB+l] = 1'b1;
         end
+        if (o == fields_end) placed_header_done = t;
       end
       sl.beat[BT_SOF] = (w == 0);
       sl.beat[BT_EOF] = (w == words - 1);
       sl.beat[BT_TAG_LSB+:8] = line_tag[ln];
       if (line_slots[ln].exists(t)) $fatal(1, "placed packets overlap on line %0d", ln);
       line_slots[ln][t] = sl;
-      if (w == 0) slot_good[ln][t] = good;
+      if (w == 0) begin
+        fr.good = good;
+        fr.seq = seq;
+        fr.count = count;
+        slot_frames[ln][t] = fr;
+      end
       t++;
     end
     v.tag = line_tag[ln];
@@ -849,6 +900,12 @@ module tb_arb;
     line_vds[ln][t-1+vd_delay] = v;
     line_tag[ln] += 8'd2;
     finish = t;
+  endtask
+
+  // Marks the message beats of a placed packet as first arrival beats.
+  task automatic mark_first_arrival(input int ln, input int start, input int finish);
+    for (int t = start; t < finish; t++)
+    if (line_slots[ln].exists(t) && line_slots[ln][t].message) line_slots[ln][t].check = 1'b1;
   endtask
 
   // Plays the placed packets from cycle -4 to last and clears them.
@@ -860,7 +917,8 @@ module tb_arb;
         if (line_slots[ln].exists(t)) begin
           if (line_slots[ln][t].beat[BT_SOF]) begin
             line_tag[ln] = line_slots[ln][t].beat[BT_TAG_LSB+:8];
-            start_frame(ln, slot_good[ln][t]);
+            start_frame(ln, slot_frames[ln][t].good, slot_frames[ln][t].seq,
+                        slot_frames[ln][t].count);
           end
           ln_valid[ln] = 1'b1;
           ln_beat[ln*BT_W+:BT_W] = line_slots[ln][t].beat;
@@ -879,58 +937,72 @@ module tb_arb;
     line_slots[1].delete();
     line_vds[0].delete();
     line_vds[1].delete();
-    slot_good[0].delete();
-    slot_good[1].delete();
+    slot_frames[0].delete();
+    slot_frames[1].delete();
   endtask
 
-  // Both lines carry the same packets on a fixed schedule. The winning copy
-  // of each packet is its first arrival, and every one of its beats must
-  // leave in the next cycle with no abort in between. With lead 0 the other
-  // copy follows by 1 or 2 cycles. With lead 1 the other line is one packet
-  // behind and its duplicate starts 0 to 3 cycles before the winner's next
-  // packet. winner_line -1 picks the winning line per packet. miss_at drops
-  // line A's copy of that packet, and from then on line B leads.
-  task automatic scenario_first_arrival(input int packets, input int lead, input int winner_line,
-                                        input bit both_lines = 1'b1, input int miss_at = -1);
-    int seqs[$];
-    int counts[$];
-    int winners[$];
+  // Both lines carry the same packets. The copy on the lagging line starts
+  // a skew after the leading copy, drawn from skew_min to skew_max cycles,
+  // plus one whole packet (its beats and the spacing) when whole is set, so
+  // that it meets the leading line's next packet. A skew_max of -1 draws
+  // the skew from skew_min to one whole packet. The copy whose header fields
+  // complete first, line A on a tie, is the first arrival, and each of its
+  // message beats must leave in the next cycle. lead 0 or 1 names the
+  // leading line, 2 draws it per packet and 3 swaps it every packet. Line A
+  // loses its copies of misses packets from packet miss_at on.
+  localparam int SPACING = 10;
+
+  task automatic scenario_skew(input int packets, input int lead, input int skew_min,
+                               input int skew_max, input bit whole = 1'b0,
+                               input int miss_at = -1, input int misses = 1);
+    int free_at[2];
     int s = base;
-    int start = 0;
+    int t = 0;
     int last = 0;
     int from;
     from = expected_next;
+    free_at[0] = 0;
+    free_at[1] = 0;
     for (int i = 0; i < packets; i++) begin
-      seqs.push_back(s);
-      counts.push_back($urandom_range(1, 4));
-      winners.push_back(winner_line < 0 ? $urandom_range(1) : winner_line);
-      if (miss_at >= 0 && i >= miss_at) winners[i] = 1;
-      s += counts[i];
-    end
-    // the first packet comes from the line that is in step
-    if (winner_line < 0) winners[0] = 0;
-
-    for (int i = 0; i < packets + lead; i++) begin
-      int w;
-      int finish_win = start;
-      int finish_lose = start;
-      w = winners[i<packets?i : packets-1];
-      if (i < packets) begin
-        // line A's lost copy would have led by 2 cycles
-        if (i == miss_at) place_packet(w, start + 2, seqs[i], counts[i], 1'b1, finish_win);
-        else place_packet(w, start, seqs[i], counts[i], 1'b1, finish_win);
+      int count;
+      int first;
+      int beats;
+      int skew;
+      int start[2];
+      int finish[2];
+      int done[2];
+      bit present[2];
+      int winner;
+      count = $urandom_range(1, 4);
+      first = (lead < 2) ? lead : ((lead == 2) ? $urandom_range(1) : i % 2);
+      beats = (hdr_len + count * MSG_LEN + 2 + 3) / 4;
+      if (skew_max < 0) skew = skew_min + $urandom_range(0, beats + SPACING - skew_min);
+      else skew = skew_min + $urandom_range(0, skew_max - skew_min) + (whole ? beats + SPACING : 0);
+      if (skew < 0) skew = 0;
+      present[0] = (miss_at < 0) || (i < miss_at) || (i >= miss_at + misses);
+      present[1] = 1'b1;
+      start[first] = (t > free_at[first]) ? t : free_at[first];
+      start[1-first] = start[first] + skew;
+      if (start[1-first] < free_at[1-first]) start[1-first] = free_at[1-first];
+      done[0] = 1 << 30;
+      done[1] = 1 << 30;
+      finish[0] = start[0];
+      finish[1] = start[1];
+      for (int ln = 0; ln < 2; ln++) begin
+        if (present[ln]) begin
+          place_packet(ln, start[ln], s, count, 1'b0, finish[ln]);
+          done[ln] = placed_header_done;
+          free_at[ln] = finish[ln] + 3;
+        end
       end
-      if (i >= lead && both_lines && !(i - lead == miss_at)) begin
-        int offset = (lead == 0) ? $urandom_range(1, 2) : -$urandom_range(0, 3);
-        int k = i - lead;
-        int lose = 1 - winners[k];
-        place_packet(lose, start + offset, seqs[k], counts[k], 1'b0, finish_lose);
-      end
-      last  = (finish_win > finish_lose) ? finish_win : finish_lose;
-      start = last + 10;
+      winner = (done[1] < done[0]) ? 1 : 0;
+      mark_first_arrival(winner, start[winner], finish[winner]);
+      t = finish[winner] + SPACING;
+      for (int ln = 0; ln < 2; ln++) if (finish[ln] > last) last = finish[ln];
+      s += count;
     end
 
-    stall_percent = 0;
+    set_traffic(gap_percent, 0, 1);
     check_latency = 1;
     play_slots(last + 8);
     repeat (20) @(posedge clk);
@@ -1339,7 +1411,7 @@ module tb_arb;
     repeat (3) @(negedge clk);
 
     // bypass timing, one line, no gaps, no stall
-    gap_percent   = 0;
+    set_traffic(0, 0, 1);
     check_latency = 1;
     packetize(plan[0], 0, 40, 4);
     foreach (plan[0][i]) plan[0][i].delay = 2;
@@ -1349,38 +1421,53 @@ module tb_arb;
     if (expected_next != base || latency_checked < 100)
       $fatal(1, "bypass phase delivered %0d, checked %0d beats", expected_next, latency_checked);
 
-    // first arrival bypassed while the other line sends close copies or
-    // duplicates a packet behind
-    gap_percent = 0;
-    scenario_first_arrival(30, 0, -1);
-    scenario_first_arrival(30, 1, 1);
-    scenario_first_arrival(30, 1, 0);
-    gap_percent = 15;
-    scenario_first_arrival(60, 0, -1);
-    scenario_first_arrival(40, 1, 1);
-    scenario_first_arrival(40, 1, 0);
+    // first arrivals on the bypass, without and with PCS gaps
+    for (int pass = 0; pass < 2; pass++) begin
+      set_traffic(pass ? 15 : 0, 0, 1);
 
-    // line A leads, goes silent while B catches up, then leads again
-    scenario_first_arrival(5, 0, 1, 1'b0);
-    scenario_first_arrival(20, 0, 0);
+      // either line leading by 0 cycles to a whole packet
+      scenario_skew(40, 0, 0, -1);
+      scenario_skew(40, 1, 0, -1);
 
-    // line A leads and misses one packet, line B's copy is the first
-    // arrival and B leads from then on
-    gap_percent = 0;
-    scenario_first_arrival(20, 0, 0, 1'b1, 8);
-    scenario_first_arrival(20, 0, 0, 1'b1, 1);
-    gap_percent = 15;
-    scenario_first_arrival(20, 0, 0, 1'b1, 10);
+      // close copies, and duplicates a packet behind that start up to three
+      // cycles before the leading line's next packet
+      scenario_skew(30, 2, 1, 2);
+      scenario_skew(30, 1, -3, 0, 1'b1);
+      scenario_skew(30, 0, -3, 0, 1'b1);
+
+      // both copies start in the same cycle
+      scenario_skew(30, 2, 0, 0);
+
+      // the lead swaps every packet
+      scenario_skew(40, 3, 0, -1);
+      scenario_skew(30, 3, -3, 0, 1'b1);
+
+      // line A loses a packet and keeps arriving first
+      scenario_skew(20, 0, 1, -1, 1'b0, 8);
+      scenario_skew(20, 0, -3, 0, 1'b1, 1);
+      scenario_skew(30, 0, 0, -1, 1'b0, 3, 2);
+
+      // line B takes the lead after A's loss
+      scenario_skew(6, 0, 1, 2, 1'b0, 5);
+      scenario_skew(20, 1, 1, 2);
+
+      // line A goes silent while B catches up, then leads again
+      scenario_skew(5, 1, 1, 2, 1'b0, 0, 5);
+      scenario_skew(20, 0, 1, 2);
+    end
+
+    // one copy's header completes first while PCS gaps hold up the other's
+    set_traffic(45, 0, 1);
+    scenario_skew(60, 2, 0, 3);
 
     // a runt without a whole header is dropped and is no duplicate
     begin
       pkt_t pk;
       int   dups_before;
       int   out_before;
-      int   aborted_before;
+
       dups_before = dups;
       out_before = packets_out;
-      aborted_before = aborted;
       pk.seq = $urandom;
       pk.count = -9;
       pk.delay = 0;
@@ -1391,12 +1478,11 @@ module tb_arb;
       run_plan(base);
       if (dups != dups_before || expected_next != base)
         $fatal(1, "runt counted as %0d duplicates", dups - dups_before);
-      if (packets_out - out_before != aborted - aborted_before)
-        $fatal(1, "runt reached the decoder unaborted");
+      if (packets_out != out_before) $fatal(1, "runt reached the decoder");
     end
 
     // both lines, A ahead then B ahead
-    gap_percent = 10;
+    set_traffic(10, 0, 1);
     scenario_ab(200, 1, 40, 0);
     scenario_ab(200, 0, 40, 0);
     scenario_ab(200, 1, 0, 0);
@@ -1410,19 +1496,14 @@ module tb_arb;
     scenario_overlap(300);
 
     // decoder stalls and PCS gaps
-    stall_percent = 20;
-    stall_max = 2;
-    gap_percent = 25;
+    set_traffic(25, 20, 2);
     scenario_ab(300, 1, 30, 20);
     scenario_overlap(300);
-    stall_percent = 1;
-    stall_max = 40;
+    set_traffic(25, 1, 40);
     scenario_ab(300, 0, 10, 20);
 
     // host sets H ahead, older packets become duplicates
-    stall_percent = 5;
-    stall_max = 3;
-    gap_percent = 10;
+    set_traffic(10, 5, 3);
     @(negedge clk);
     next_seq_wr = 1'b1;
     next_seq = base + 50;
@@ -1433,8 +1514,7 @@ module tb_arb;
 
     // overflow: A fills its buffer behind a stalled decoder and drops whole
     // packets, B later supplies what A dropped
-    stall_percent = 0;
-    gap_percent = 0;
+    set_traffic(0, 0, 1);
     allow_overflow = 1;
     force ad_ready = 1'b0;
     packetize(plan[0], base, 300, 1);
@@ -1464,17 +1544,14 @@ module tb_arb;
 
     // random mix
     for (int i = 0; i < 6; i++) begin
-      stall_percent = $urandom_range(0, 10);
-      stall_max = $urandom_range(1, 8);
-      gap_percent = $urandom_range(0, 30);
+      set_traffic($urandom_range(0, 30), $urandom_range(0, 10), $urandom_range(1, 8));
       if ($urandom_range(1)) scenario_overlap($urandom_range(50, 300));
       else scenario_ab($urandom_range(50, 300), $urandom_range(1), $urandom_range(0, 100), 25);
     end
 
     // gaps, stale state, dead lines and verdicts
     set_layout(0);
-    stall_percent = 0;
-    gap_percent   = 0;
+    set_traffic(0, 0, 1);
     if (ev_log.size() != 0 || stale) $fatal(1, "gap reported while every packet reached a line");
     $display("%0d case_b_fills_gap at %0d", cyc, base);
     case_b_fills_gap();
@@ -1490,9 +1567,7 @@ module tb_arb;
     case_held_bad();
     $display("%0d case_held_pending at %0d", cyc, base);
     case_held_pending();
-    gap_percent = 10;
-    stall_percent = 3;
-    stall_max = 4;
+    set_traffic(10, 3, 4);
     $display("%0d case_bad_after_decode at %0d", cyc, base);
     case_bad_after_decode();
     $display("%0d case_dead_line at %0d", cyc, base);
@@ -1500,9 +1575,7 @@ module tb_arb;
 
     // random drops, swaps and bad verdicts on both lines
     for (int i = 0; i < 4; i++) begin
-      stall_percent = $urandom_range(0, 10);
-      stall_max = $urandom_range(1, 8);
-      gap_percent = $urandom_range(0, 20);
+      set_traffic($urandom_range(0, 20), $urandom_range(0, 10), $urandom_range(1, 8));
       $display("%0d case_random at %0d", cyc, base);
       case_random($urandom_range(300, 600));
     end
@@ -1514,8 +1587,7 @@ module tb_arb;
       pk.count = 20;
       pk.delay = 0;
       pk.bad = 0;
-      stall_percent = 0;
-      gap_percent = 0;
+      set_traffic(0, 0, 1);
       plan[0].push_back(pk);
       fork
         drive_line(0);
@@ -1539,13 +1611,13 @@ module tb_arb;
       scenario_ab(100, 1, 5, 10);
     end
 
-    if (dups == 0 || aborted == 0 || skipped_msgs == 0 || holds == 0 || fallbacks == 0 ||
+    if (dups == 0 || lives == 0 || skipped_msgs == 0 || holds == 0 || fallbacks == 0 ||
         replays == 0 || bad_delivered == 0 || gap_pulses < 10)
       $fatal(
           1,
-          "scenario coverage: dups %0d aborted %0d skipped %0d holds %0d fallbacks %0d replays %0d bad %0d gaps %0d",
+          "scenario coverage: dups %0d live %0d skipped %0d holds %0d fallbacks %0d replays %0d bad %0d gaps %0d",
           dups,
-          aborted,
+          lives,
           skipped_msgs,
           holds,
           fallbacks,
@@ -1555,8 +1627,8 @@ module tb_arb;
       );
     if (next_seq_out != base) $fatal(1, "next_seq_o %0d, expected %0d", next_seq_out, base);
     $display(
-        "PASS tb_arb messages=%0d packets=%0d aborted=%0d dups=%0d skipped=%0d holds=%0d replays=%0d overflows=%0d bad=%0d gaps=%0d",
-        delivered, packets_out, aborted, dups, skipped_msgs, holds, replays, overflows,
+        "PASS tb_arb messages=%0d packets=%0d live=%0d dups=%0d skipped=%0d holds=%0d replays=%0d overflows=%0d bad=%0d gaps=%0d",
+        delivered, packets_out, lives, dups, skipped_msgs, holds, replays, overflows,
         bad_delivered, gap_pulses);
     $finish;
   end

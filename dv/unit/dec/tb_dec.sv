@@ -17,7 +17,6 @@ module tb_dec;
   localparam int LAYOUT_C = 2;
 
   localparam int ST_IDLE = 0;
-  localparam int ST_HDR = 1;
   localparam int ST_MSG = 2;
   localparam int ST_DROP = 3;
 
@@ -389,7 +388,6 @@ module tb_dec;
   // Reference decoder
   // --------------------------------------------------------------------------
   int m_state = ST_IDLE;
-  byte unsigned m_hdr[$];
   byte unsigned m_msg[$];
   int m_msg_cycle[$];
   longint unsigned m_seq_start;
@@ -532,15 +530,6 @@ module tb_dec;
     int skip = int'(beat[AD_SKIP_LSB+:AD_SKIP_W]);
     int stamp = int'(beat[AD_STAMP_LSB+:STAMP_W]);
     case (m_state)
-      ST_HDR: begin
-        m_hdr.push_back(x);
-        o = m_hdr.size() - 1;
-        if (o == lay_seq_off + lay_seq_wm1)
-          m_seq_start = assemble(m_hdr, lay_seq_off, lay_seq_wm1, lay_seq_be, 0) & 64'hFFFF_FFFF;
-        if (o == lay_cnt_off + lay_cnt_wm1)
-          m_count = int'(assemble(m_hdr, lay_cnt_off, lay_cnt_wm1, lay_cnt_be, 0));
-        if (m_hdr.size() == lay_hdr_len) next_message();
-      end
       ST_MSG: begin
         m_msg.push_back(x);
         m_msg_cycle.push_back(cycle);
@@ -652,20 +641,19 @@ module tb_dec;
     bm_unknown = 0;
     bm_trunc = 0;
     m_type_beat = 0;
+    // the header arrives as the first beat's sequence and count
     if (beat[AD_SOP]) begin
-      m_state = ST_HDR;
-      m_hdr.delete();
       m_next_idx = 0;
-      m_count = 0;
-      m_seq_start = 0;
+      m_count = int'(beat[AD_CNT_LSB+:AD_CNT_W]);
+      m_seq_start = longint'(beat[AD_SEQ_LSB+:SEQ_W]);
       m_any = 0;
       m_dlv = 0;
+      next_message();
     end
     first_serial = m_serial;
     for (int lane = 0; lane < 4; lane++)
     if (be[lane]) model_byte(beat[AD_DATA_LSB+8*lane+:8], beat);
     if (beat[AD_EOP]) begin
-      if (m_state == ST_HDR) bm_trunc = 1;
       if (m_state == ST_MSG) begin
         bm_trunc = 1;
         cut_message();
@@ -887,8 +875,8 @@ module tb_dec;
     byte unsigned msg[$];
     int n_msgs = $urandom_range(1, 12);
     int count = n_msgs;
-    int cnt_end = lay_cnt_off + lay_cnt_wm1;
     int skip;
+    logic [SEQ_W-1:0] seq = SEQ_W'($urandom);
     int pos;
     int first;
     int stamp_back;
@@ -897,12 +885,9 @@ module tb_dec;
     logic [STAMP_W-1:0] sof = STAMP_W'($urandom);
     logic [AD_W-1:0] beat;
 
-    // header
-    for (int j = 0; j < lay_hdr_len; j++) pkt.push_back(8'($urandom));
+    // header fields, which the arbiter sends beside the first beat
     if (mode == 1) count = n_msgs + $urandom_range(1, 3);
-    if (mode == 2) count = $urandom_range(0, n_msgs - 1);
-    put_value(pkt, lay_seq_off, lay_seq_wm1, lay_seq_be, {$urandom, $urandom});
-    put_value(pkt, lay_cnt_off, lay_cnt_wm1, lay_cnt_be, longint'(count));
+    if (mode == 2 && n_msgs > 1) count = $urandom_range(1, n_msgs - 1);
 
     // messages
     for (int m = 0; m < n_msgs; m++) begin
@@ -935,27 +920,25 @@ module tb_dec;
     end
     if (mode == 2 || $urandom_range(9) == 0)
       for (int j = $urandom_range(1, 9); j > 0; j--) pkt.push_back(8'($urandom));
-    if (mode == 4) pkt = pkt[0:$urandom_range(1, pkt.size()-1)];
+    if (mode == 4) begin
+      int keep = $urandom_range(0, pkt.size() - 1);
+      while (pkt.size() > keep) void'(pkt.pop_back());
+    end
 
-    // skip count
-    case ($urandom_range(
-        9
-    ))
-      0, 1: skip = $urandom_range(n_msgs);
-      2: skip = 16'hFFFF;
-      default: skip = 0;
-    endcase
+    // skip count, which the arbiter keeps below the message count
+    skip = ($urandom_range(4) == 0) ? $urandom_range(count - 1) : 0;
 
-    // beats: payload byte 0 is in lane 2
+    // beats: the header's last bytes may share the first beat, so the first
+    // message byte is in any lane
     pos = 0;
     first = 1;
     stamp_back = $urandom_range(0, 3) == 0 ? $urandom_range(40) : $urandom_range(4);
-    while (pos < pkt.size()) begin
+    while (first || pos < pkt.size()) begin
       int lane0 = 0;
       int n = 4;
       if (first) begin
-        lane0 = 2;
-        n = 2;
+        lane0 = $urandom_range(3);
+        n = 4 - lane0;
       end else if ($urandom_range(9) == 0) begin
         n = $urandom_range(1, 4);
         lane0 = $urandom_range(0, 4 - n);
@@ -970,19 +953,22 @@ module tb_dec;
       beat[AD_SOP] = first;
       pos += n;
       beat[AD_EOP] = (pos >= pkt.size());
-      // the skip count is only valid once the count field has arrived
-      beat[AD_SKIP_LSB+:AD_SKIP_W] = (pos > cnt_end) ? 16'(skip) : 16'($urandom);
+      beat[AD_SKIP_LSB+:AD_SKIP_W] = 16'(skip);
+      beat[AD_SEQ_LSB+:SEQ_W] = seq;
+      beat[AD_CNT_LSB+:AD_CNT_W] = AD_CNT_W'(count);
       beat[AD_PORT_LSB+:PORT_W] = port;
       beat[AD_TAG_LSB+:TAG_W] = tag;
       beat[AD_STAMP_LSB+:STAMP_W] = 16'(cycle + beat_q.size() - stamp_back);
       beat[AD_SOF_LSB+:STAMP_W] = sof;
       first = 0;
-      if (beat[AD_EOP] && $urandom_range(4) == 0) begin
+      if (beat[AD_EOP] && n > 0 && $urandom_range(4) == 0) begin
         beat[AD_EOP] = 1'b0;
         beat_q.push_back(beat);
         beat = '0;
         beat[AD_EOP] = 1'b1;
         beat[AD_SKIP_LSB+:AD_SKIP_W] = 16'(skip);
+        beat[AD_SEQ_LSB+:SEQ_W] = seq;
+        beat[AD_CNT_LSB+:AD_CNT_W] = AD_CNT_W'(count);
         beat[AD_PORT_LSB+:PORT_W] = port;
         beat[AD_TAG_LSB+:TAG_W] = tag;
         beat[AD_STAMP_LSB+:STAMP_W] = 16'(cycle + beat_q.size() - stamp_back);
