@@ -686,7 +686,7 @@ Frame verdicts
 --------------
 
 Each order carries the port and tag of its deciding frame and, when its
-trigger read a leg, those of the frame then being decoded on the leg's feed.
+trigger read a leg, those of its leg frame (section 8.2).
 The order takes the verdict of each frame as soon as the verdict is known and
 keeps it in its own record, so a later frame that reuses the tag (after 256
 frames) never changes it. A bad verdict of either frame acts on the order
@@ -705,6 +705,11 @@ on the wire                             ended with an Error character, ``SND_NXT
 sent                                    late-fail event, ``LATE_FAIL`` incremented,
                                         and ``KILL`` bit 0 set when ``KILL`` bit 1 is
 ======================================= =============================================
+
+The stale state that a frame's own bad verdict sets does not stop the
+triggers of that frame's messages, so every trigger that fires on a decoded
+message creates an order, and that order ends in one row of the table when
+the frame turns out bad.
 
 In the risk gate an order takes a verdict in any cycle from its arrival to
 its decision cycle, and a verdict in the cycle a passing order leaves the
@@ -842,7 +847,8 @@ port replaces. ``RING_HEAD`` advances when a record's write response returns.
 An error response clears bit 0 of ``RING_STATUS``, sets bit 1 and counts the
 record as dropped. Bit 2 reads 1 while the ring is full. A ``RING_SIZE`` of 0
 counts as 1 and one above 16 as 16, and a ring of 65,536 records holds at
-most 65,535. The message sequence of sent and aborted records is 0. A
+most 65,535. Sent, aborted and late-fail records carry the sequence number
+of the order's deciding message. A
 strategy's full, slow or disabled ring never delays another strategy's
 records, a session record or any order.
 
