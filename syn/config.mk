@@ -42,7 +42,8 @@ export SYNTH_ARGS             = -noabc
 export ADDER_MAP_FILE         =
 export ABC_CLOCK_PERIOD_IN_PS = 3103
 export SYNTH_MEMORY_MAX_BITS  = 4096
-export SYNTH_CANONICALIZE_TCL = $(UT_ROOT)/syn/ram_boxes.tcl
+export SYNTH_CANONICALIZE_TCL = $(UT_ROOT)/syn/canonicalize.tcl
+export UT_SHARED_MODULES      = ut_risk_gate ut_trg_way
 export UT_RAM_BOX_BITS        = 4096
 export UT_RAM_MACROS         ?= 0
 

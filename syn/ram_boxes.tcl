@@ -1,8 +1,8 @@
 # ============================================================================
 # ram_boxes.tcl : RAM wrapper black boxes or platform macros
 # ============================================================================
-# Sourced by Yosys through SYNTH_CANONICALIZE_TCL, after elaboration and
-# before the flow's memory check. Synthesis boxes each RAM shape with a
+# Sourced by canonicalize.tcl, after elaboration and before the flow's
+# memory check. Synthesis boxes each RAM shape with a
 # Liberty cell of the macros' timing. Layout (UT_RAM_MACROS) builds each
 # shape from the platform's macros instead.
 
