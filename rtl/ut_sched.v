@@ -49,6 +49,10 @@ module ut_sched (
   localparam CREDIT_W = 3;
   localparam GAIN_W = 8;
   localparam [CREDIT_W-1:0] CREDIT_FRAME = 3'd4;
+  localparam AGE_W = 6;
+  localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
+  // one maximum order frame and its gap on the wire, 148 bytes
+  localparam [AGE_W-1:0] IDLE_CYCLES = 6'd37;
 
   input wire clk;
   input wire rst_n;
@@ -155,8 +159,8 @@ module ut_sched (
   // ==========================================================================
   // Strategy queues
   // ==========================================================================
-  /* verilator lint_off UNUSEDSIGNAL */  // queue state is for the checker
   wire [N-1:0] sc_empty;
+  /* verilator lint_off UNUSEDSIGNAL */  // queue state is for the checker
   wire [N-1:0] sc_full;
   wire [N-1:0] sc_head_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -222,10 +226,46 @@ module ut_sched (
   endgenerate
 
   // ==========================================================================
+  // Idle refill
+  // ==========================================================================
+  // A strategy whose last grant is at least one maximum frame time back, and
+  // whose queue has been empty at some cycle since, holds a full frame of
+  // credit. Its next order then follows the frame on the wire whatever the
+  // weights. A backlogged strategy never qualifies, so saturating strategies
+  // keep their weighted shares.
+  reg [N*AGE_W-1:0] sc_age_q;
+  reg [N-1:0] sc_backlog_q;
+  reg [N-1:0] sc_refill;
+  integer r;
+
+  always @(*) begin
+    for (r = 0; r < N; r = r + 1) begin
+      sc_refill[r] = (sc_age_q[r*AGE_W+:AGE_W] >= IDLE_CYCLES) && !sc_backlog_q[r];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sc_age_q     <= {N{AGE_MAX}};
+      sc_backlog_q <= {N{1'b0}};
+    end else begin
+      for (r = 0; r < N; r = r + 1) begin
+        if (sc_granted[r]) begin
+          sc_age_q[r*AGE_W+:AGE_W] <= {{(AGE_W - 1) {1'b0}}, 1'b1};
+        end else if (sc_age_q[r*AGE_W+:AGE_W] != AGE_MAX) begin
+          sc_age_q[r*AGE_W+:AGE_W] <= sc_age_q[r*AGE_W+:AGE_W] + 1'b1;
+        end
+        sc_backlog_q[r] <= sc_granted[r] || (sc_backlog_q[r] && !sc_empty[r]);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Deficit credits
   // ==========================================================================
   reg [N*CREDIT_W-1:0] sc_credit_q;
   reg [N*ROUNDS-1:0] sc_rounds_q;
+  reg [N*ROUNDS-1:0] sc_rounds;
 
   wire [O-1:0] arb_decided;
   wire [O*N-1:0] arb_won;
@@ -246,7 +286,8 @@ module ut_sched (
     sc_won_any = 1'b0;
     for (s = 0; s < N; s = s + 1) begin
       sc_quarters = quantum(weight_i[s*3+:3]);
-      sc_sum = {{(GAIN_W - CREDIT_W) {1'b0}}, sc_credit_q[s*CREDIT_W+:CREDIT_W]};
+      sc_sum = {{(GAIN_W - CREDIT_W) {1'b0}},
+                (sc_refill[s] ? CREDIT_FRAME : sc_credit_q[s*CREDIT_W+:CREDIT_W])};
       sc_won_any = 1'b0;
       for (p = 0; p < O; p = p + 1) begin
         if (arb_decided[p] && (arb_won[p*N+s] ||
@@ -263,6 +304,7 @@ module ut_sched (
       sc_credit_d[s*CREDIT_W+:CREDIT_W] =
           (sc_sum > {{(GAIN_W - CREDIT_W) {1'b0}}, CREDIT_FRAME}) ? CREDIT_FRAME : sc_sum[CREDIT_W-1:0];
       sc_rounds_d[s*ROUNDS+:ROUNDS] = rounds(sc_credit_d[s*CREDIT_W+:CREDIT_W], sc_quarters);
+      sc_rounds[s*ROUNDS+:ROUNDS] = sc_refill[s] ? 4'b0001 : sc_rounds_q[s*ROUNDS+:ROUNDS];
     end
   end
 
@@ -299,7 +341,7 @@ module ut_sched (
           .rst_n        (rst_n),
           .enable_i     (txb_ready_i[port] && !gr_valid_o[port]),
           .req_i        (sc_req[port*N+:N]),
-          .rounds_i     (sc_rounds_q),
+          .rounds_i     (sc_rounds),
           .host_valid_i (host_valid[port]),
           .grant_o      (arb_grant[port*N+:N]),
           .grant_valid_o(arb_grant_valid[port]),

@@ -89,7 +89,8 @@ module ut_txb_xgmii (
   wire txb_stop = soft_rst_i || kill_i || txb_abort_pending_q;
   wire txb_abort_req = txb_stop && (txb_in_frame_q || txb_pending_q || take_i);
   wire txb_abort_now = txb_advance && txb_abort_req;
-  wire txb_start_now = txb_advance && !txb_abort_req && (take_i || txb_pending_q);
+  wire txb_gap_done = (txb_gap_q == 2'd0);
+  wire txb_start_now = txb_advance && !txb_abort_req && (take_i || txb_pending_q) && txb_gap_done;
   wire txb_tail_now = txb_advance && !txb_abort_req && (txb_rest_count_q != 0);
   wire txb_data_now = txb_advance && !txb_abort_req && txb_valid_s1 && !txb_preamble_s1;
   wire txb_gap_now = txb_advance && !txb_abort_req && !txb_valid_s1 && !txb_tail_now &&
@@ -173,10 +174,10 @@ module ut_txb_xgmii (
       txb_term_due_q      <= 1'b0;
       txb_gap_q           <= 2'd0;
     end else begin
-      if (take_i && !txb_advance) begin
-        txb_pending_q <= 1'b1;
-      end else if (txb_advance) begin
+      if (txb_start_now || txb_abort_now) begin
         txb_pending_q <= 1'b0;
+      end else if (take_i) begin
+        txb_pending_q <= 1'b1;
       end
 
       if (txb_abort_now) begin
@@ -260,7 +261,10 @@ module ut_txb_xgmii (
   assign start_o = txb_start_now;
   assign abort_o = txb_abort_now;
   assign done_o = txb_tail_now;
+  // Idle is announced two cycles before the gap ends. A grant decided on it
+  // is taken while the last gap word is on the pins, so its Start follows
+  // the 12-byte gap at once and back-to-back frames keep the minimum spacing.
   assign idle_o = !(take_i || txb_pending_q) && !txb_in_frame_q && !txb_run_q && !txb_valid_s1 &&
-      (txb_rest_count_q == 0) && ((txb_gap_q == 0) || (txb_gap_now && txb_gap_q == 2'd1));
+      (txb_rest_count_q == 0) && (!txb_gap_q[1] || (txb_gap_now && txb_gap_q == 2'd2));
 
 endmodule

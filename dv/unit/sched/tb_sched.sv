@@ -18,6 +18,7 @@ module tb_sched;
   localparam int FRAME_CREDIT = 4;
   localparam int REACTION_AGE = 12;
   localparam int unsigned ONE_FRAME = 65536;
+  localparam int IDLE_CYCLES = 37;  // one maximum order frame and its gap
 
   // --------------------------------------------------------------------------
   // Clock, reset and ports
@@ -133,11 +134,26 @@ module tb_sched;
   bit prev_rel_wait;
   int grant_cycles[$];  // decision cycles of the grants of the throttle probe
 
+  // isolation probe: cycles in which port 0 could take a frame but its
+  // transmit unit was not ready (PCS gaps), and the victim's waits
+  bit stalled[int];
+  bit tx_draw;
+  int iso_victim;
+  int iso_frame;
+  int iso_last_victim;
+  int iso_worst;
+  int iso_orders;
+
   // deficit round robin of port 0, visit by visit, in quarters of a frame
   bit drr_on;
   int drr_credit[N];
   int drr_ptr;
   int drr_checked;
+
+  // idle refill: decision cycle of each strategy's last grant, and whether
+  // an order of it has been waiting ever since
+  int last_grant[N];
+  bit backlog[N];
 
   function automatic int quantum_of(int s);
     int w = int'(weight[s*3+:3]);
@@ -160,6 +176,9 @@ module tb_sched;
     end
     if (!any) begin
       return -1;
+    end
+    for (int s = 0; s < N; s++) begin
+      if (!backlog[s] && decided - last_grant[s] >= IDLE_CYCLES) drr_credit[s] = FRAME_CREDIT;
     end
     for (int visit = 0; visit < 8 * N; visit++) begin
       int s;
@@ -299,7 +318,13 @@ module tb_sched;
         end
       end
       for (int p = 0; p < O; p++) begin
-        txb_ready[p] <= (busy[p] == 0) && !block_tx[p] && ($urandom_range(99) < tx_ready_pct);
+        begin
+          bit open_port;
+          open_port = (busy[p] == 0) && !block_tx[p];
+          tx_draw = ($urandom_range(99) < tx_ready_pct);
+          txb_ready[p] <= open_port && tx_draw;
+          if (p == 0 && open_port && !tx_draw) stalled[cycle+1] = 1;
+        end
       end
       rel_ready <= ($urandom_range(99) < rel_ready_pct);
     end else begin
@@ -373,7 +398,30 @@ module tb_sched;
                   fail($sformatf("port 0: strategy %0d granted, round robin expects %0d", s, expect_strat));
               end
               pend[s][i].granted = 1;
+              last_grant[s] = decided;
+              backlog[s] = 0;
+              for (int k = 0; k < pend[s].size(); k++) begin
+                if (!pend[s][k].granted && !pend[s][k].released && pend[s][k].sent <= decided) backlog[s] = 1;
+              end
               last_latency = cycle - r.sent;
+              if (s == iso_victim && p == 0) begin
+                int own;
+                int stalls;
+                int excess;
+                own = iso_last_victim + iso_frame - r.sent;
+                if (own < 0) own = 0;
+                stalls = 0;
+                // a stall during the victim's own frame delays its end as well
+                for (int c = (own > 0) ? iso_last_victim : r.sent; c <= decided; c++)
+                  stalls += int'(stalled.exists(c));
+                excess = decided - r.sent - own - stalls;
+                if (excess > iso_worst) iso_worst = excess;
+                if (excess > iso_frame)
+                  fail($sformatf("isolation: victim order %0d waits %0d cycles from %0d, %0d beyond its own frame and %0d stalls (last grants %p)",
+                                 seq, decided - r.sent, r.sent, excess, stalls, grant_cycles[$-3:$]));
+                iso_last_victim = decided;
+                iso_orders++;
+              end
               last_grant_seq = int'(seq);
             end
           end
@@ -473,6 +521,16 @@ module tb_sched;
         end
       end
 
+      // a strategy with nothing waiting is no longer backlogged
+      for (int s = 0; s < N; s++) begin
+        bit waiting;
+        waiting = 0;
+        for (int k = 0; k < pend[s].size(); k++) begin
+          if (!pend[s][k].granted && !pend[s][k].released && pend[s][k].sent < cycle) waiting = 1;
+        end
+        if (!waiting) backlog[s] = 0;
+      end
+
       // queue credits
       for (int s = 0; s < N; s++) begin
         if (sq_credit[s]) begin
@@ -526,9 +584,15 @@ module tb_sched;
       port_log[p].delete();
     end
     for (int r = 0; r < 16; r++) reason_count[r] = 0;
-    for (int s = 0; s < N; s++) drr_credit[s] = 0;
+    for (int s = 0; s < N; s++) begin
+      drr_credit[s] = 0;
+      last_grant[s] = -100000;
+      backlog[s] = 0;
+    end
     drr_ptr = 0;
     drr_on = 0;
+    iso_victim = -1;
+    stalled.delete();
     drr_checked = 0;
     grant_cycles.delete();
     rel_ready_pct = 100;
@@ -1129,6 +1193,56 @@ module tb_sched;
     end
   endtask
 
+  // A weight-4 aggressor keeps its queue full while the victim fires at
+  // random times, each order some random time after the victim's previous
+  // grant. Back-to-back maximum frames are 37 cycles apart, and every victim
+  // order must be granted within its own frame's remaining time, one frame
+  // and the cycles in which the port was stalled.
+  task automatic test_isolation(int victim, int victim_weight, bit same_session, int orders);
+    int spacing_checked = 0;
+    start($sformatf("isolation, victim %0d weight %0d, %s session", victim, victim_weight,
+                    same_session ? "same" : "another"));
+    iso_frame = 37;
+    frame_len[0] = iso_frame - 2;
+    tx_ready_pct = 97;
+    weight[0*3+:3] = 3'd4;
+    weight[victim*3+:3] = 3'(victim_weight);
+    session[victim*SESSION_W+:SESSION_W] = SESSION_W'(same_session ? 0 : SPP - 1);
+    iso_victim = victim;
+    iso_last_victim = -100000;
+    iso_worst = 0;
+    iso_orders = 0;
+    wait_cycles(2);
+    mode[0] = 1;
+    wait_cycles($urandom_range(50, 200));
+    for (int n = 0; n < orders; n++) begin
+      int seen;
+      seen = iso_orders;
+      send(victim, order_of(victim));
+      while (iso_orders == seen) wait_cycles(1);
+      wait_cycles($urandom_range(0, 3 * iso_frame));
+    end
+    // back-to-back frames without a stall in between keep the spacing
+    for (int i = 1; i < port_log[0].size() && i < grant_cycles.size(); i++) begin
+      int gap;
+      gap = grant_cycles[i] - grant_cycles[i-1];
+      begin
+        bit clean;
+        clean = 1;
+        for (int c = grant_cycles[i-1]; c <= grant_cycles[i]; c++) if (stalled.exists(c)) clean = 0;
+        if (clean) begin
+          spacing_checked++;
+          if (gap != iso_frame) fail($sformatf("isolation: grants %0d cycles apart, not %0d", gap, iso_frame));
+        end
+      end
+    end
+    $display("   isolation: %0d victim orders, worst wait %0d cycles beyond its own frame and stalls (limit %0d), %0d spacings",
+             iso_orders, iso_worst, iso_frame, spacing_checked);
+    if (spacing_checked < 20) fail("isolation: too few clean spacings");
+    iso_victim = -1;
+    drain(2000);
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1136,20 +1250,28 @@ module tb_sched;
     errors = 0;
     cycle = 0;
     next_seq = 1;
-    test_idle_grant();
-    test_same_cycle();
-    test_fair(100000);
-    test_weights(100000);
-    test_weight_limits();
-    test_idle_credit();
-    test_visits();
-    test_buckets();
-    test_ttl();
-    test_kill();
-    test_verdicts();
-    test_host();
-    test_hold();
-    test_overload(200000);
+    if (!$test$plusargs("isolation_only")) begin
+      test_idle_grant();
+      test_same_cycle();
+      test_fair(100000);
+      test_weights(100000);
+      test_weight_limits();
+      test_idle_credit();
+      test_visits();
+      test_buckets();
+      test_ttl();
+      test_kill();
+      test_verdicts();
+      test_host();
+      test_hold();
+      test_overload(200000);
+    end
+    test_isolation(1, 1, 1, 150);
+    test_isolation(N - 1, 2, 1, 150);
+    test_isolation(1, 4, 1, 150);
+    test_isolation(N - 1, 1, 0, 150);
+    test_isolation(1, 2, 0, 150);
+    test_isolation(N - 1, 4, 0, 150);
     if (errors == 0) $display("PASS tb_sched");
     else $display("FAIL tb_sched: %0d errors", errors);
     $finish;

@@ -461,6 +461,8 @@ module tb_txb;
   // grant is taken whenever it shows high.
   int cyc = 0;
   int ready_mode = 0;  // 0 always, 1 random, 2 held low
+  bit sched_timing = 0;
+  bit sched_decided = 0;
   int ready_low_pct = 25;
   int soft_from = -1;
   int soft_until = -1;
@@ -540,20 +542,30 @@ module tb_txb;
       end
     end
 
-    // grant
+    // Grant. In scheduler timing the grant is decided in a cycle with ready
+    // high and driven from the next cycle until it is taken, as the
+    // scheduler's grant register does; otherwise it is taken at once.
     gr_valid <= 1'b0;
-    if (req_pending && ready && rst_n && (!req_host || host_req)) begin
+    if (!rst_n) sched_decided = 0;
+    if (sched_decided || (!sched_timing && req_pending && ready && rst_n && (!req_host || host_req)))
+    begin
       gr_valid <= 1'b1;
       gr       <= req_gr;
-      req_cycle   = cyc;
-      req_pending = 0;
-      adv_count   = 0;
+    end
+    if (req_pending && ready && rst_n && (sched_decided || !sched_timing) &&
+        (!req_host || host_req)) begin
+      req_cycle     = cyc;
+      req_pending   = 0;
+      adv_count     = 0;
+      sched_decided = 0;
       if (vd_at_grant) begin
         vd_valid[vd_at_grant_port] <= 1'b1;
         vd[vd_at_grant_port*VD_W+VD_GOOD] <= 1'b0;
         vd[vd_at_grant_port*VD_W+VD_TAG_LSB+:TAG_W] <= vd_at_grant_tag;
         vd_at_grant = 0;
       end
+    end else if (sched_timing && req_pending && ready && rst_n && (!req_host || host_req)) begin
+      sched_decided = 1;
     end
     monitor_word();
     prev_tx_ready = tx_ready;
@@ -668,6 +680,9 @@ module tb_txb;
   int frames_good = 0;
   int frames_aborted = 0;
   int start_first = -1;
+  int post_words = 3;  // words taken since the last frame byte or Error character
+  int start_cyc[MAXF];
+  bit pcs_stall[int];
 
   function automatic int next_wire_frame(input int from);
     int g = from;
@@ -717,11 +732,13 @@ module tb_txb;
       mon_state   = 0;
       ipg_count   = 100;
       start_first = -1;
+      post_words  = 3;
       return;
     end
 
-    // start character due one cycle after the grant was taken
-    if (start_wait_grant >= 0 && mon_state == 0 && prev_tx_ready &&
+    // start character due one cycle after the grant was taken, once the
+    // three words of the gap have left
+    if (start_wait_grant >= 0 && mon_state == 0 && prev_tx_ready && post_words >= 3 &&
         cyc > grant_cycle[start_wait_grant] && !exp_no_start[start_wait_grant] &&
         !exp_dropped[start_wait_grant]) begin
       if (!(txc[0] && txd[7:0] == XG_START))
@@ -732,14 +749,20 @@ module tb_txb;
     if (mon_state == 0 && txc[0] && txd[7:0] == XG_START && start_first < 0) begin
       start_first = cyc;
       g = next_wire_frame(rx_frame);
-      if (g < n_grants) exp_txc[g] = stamp_of(cyc);
+      if (g < n_grants) begin
+        exp_txc[g]   = stamp_of(cyc);
+        start_cyc[g] = cyc;
+      end
     end
+    if (!tx_ready) pcs_stall[cyc] = 1;
     if (!tx_ready) return;
 
+    post_words++;
     for (int lane = 0; lane < 4; lane++) begin
       lane_byte = txd[8*lane+:8];
       lane_ctrl = txc[lane];
       if (lane_ctrl && lane_byte == XG_START && lane != 0) fail("start outside lane 0");
+      if ((mon_state >= 1 && !lane_ctrl) || (lane_ctrl && lane_byte == XG_ERROR)) post_words = 0;
     end
 
     case (mon_state)
@@ -1424,6 +1447,53 @@ module tb_txb;
     end
   endtask
 
+  // Isolation: maximum frames of an aggressor leave back to back, and a
+  // victim grant presented at a random point of an aggressor frame goes
+  // next. Its Start follows the aggressor's by one maximum frame and the gap
+  // (37 cycles) plus the cycles the PCS held the pins, and its wait from the
+  // grant to its Start rises by no more than that over the single cycle of an
+  // idle port.
+  localparam MAX_FRAME_CYCLES = 37;
+  int iso_worst = 0;
+
+  function automatic int stalls_between(input int from, input int to);
+    int count = 0;
+    for (int c = from; c < to; c++) count += int'(pcs_stall.exists(c));
+    return count;
+  endfunction
+
+  task automatic isolation_rounds(input int rounds);
+    int ga[$];
+    int gv[$];
+    int arrive[$];
+    int g;
+    for (int i = 0; i < rounds; i++) begin
+      nv_default();
+      do_grant(tmpl_ids[1], sessions[0], g);
+      ga.push_back(g);
+      repeat ($urandom_range(0, MAX_FRAME_CYCLES - 2)) @(posedge clk);
+      arrive.push_back(cyc + 1);
+      nv_default();
+      do_grant(tmpl_ids[(i%3==0) ? 0 : (i%3==1) ? 2 : 3], sessions[i%2], g);
+      gv.push_back(g);
+    end
+    wait_idle();
+    for (int i = 0; i < rounds; i++) begin
+      int spacing;
+      int stalls;
+      int rise;
+      spacing = start_cyc[gv[i]] - start_cyc[ga[i]];
+      stalls = stalls_between(start_cyc[ga[i]], start_cyc[gv[i]]);
+      if (spacing != MAX_FRAME_CYCLES + stalls)
+        fail($sformatf("isolation: Starts %0d cycles apart with %0d stalls, expected %0d", spacing, stalls,
+                       MAX_FRAME_CYCLES + stalls));
+      rise = start_cyc[gv[i]] - arrive[i] - 1 - stalls_between(arrive[i], start_cyc[gv[i]]);
+      if (rise > iso_worst) iso_worst = rise;
+      if (rise > MAX_FRAME_CYCLES)
+        fail($sformatf("isolation: victim grant %0d waits %0d cycles beyond an idle port", gv[i], rise));
+    end
+  endtask
+
   initial begin
     int g;
     int g2;
@@ -1517,6 +1587,16 @@ module tb_txb;
     end
     wait_idle();
     for (int s = SBASE; s < SBASE + SPP; s++) check_session(s);
+
+    // isolation, with the PCS always ready and with ready gaps
+    sched_timing = 1;
+    isolation_rounds(40);
+    ready_mode = 1;
+    isolation_rounds(40);
+    ready_mode = 0;
+    sched_timing = 0;
+    $display("   isolation: worst rise of a victim's wait %0d cycles (limit %0d)", iso_worst,
+             MAX_FRAME_CYCLES);
 
     // ------------------------------------------------------------------------
     // Verdicts
