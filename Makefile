@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, elab and model targets
+# Makefile : lint, test, elab, mutant and model targets
 # ============================================================================
 
 VARIANT    ?= quote
@@ -13,16 +13,30 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-UNITS := wrap rxmac parse arb dec book trg risk sched txb time host hostrx
+# longest unit bench builds first, so that they start first under -j
+UNITS := host trg txb risk arb dec sched parse book rxmac hostrx time wrap
 
 # waivers: the shared include files define more records than one module uses
 LINT_WAIVERS := -Wno-UNUSEDPARAM
 
-VFLAGS := --binary --assert --timing -j 2 --x-assign unique --x-initial unique \
-          -Wno-fatal -Wno-UNUSEDPARAM -Wno-DECLFILENAME
+# Unit benches run for seconds, so their C++ is built for compile time. The
+# build runs as a sub-make on the jobserver of the calling make.
+VFLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
+          --output-groups 4 -Wno-fatal -Wno-UNUSEDPARAM -Wno-DECLFILENAME
+UNIT_OPT      ?= -O1
+UNIT_MAKEARGS  = OPT_FAST=$(UNIT_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-.PHONY: all lint test elab model mutants clean test-top-spread test-units-spread $(addprefix test-,$(UNITS)) \
-        $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
+# C++ object cache, shared by every bench, the harness and the mutant copies
+OBJCACHE ?= $(shell command -v ccache 2> /dev/null)
+CCACHE_DIR ?= $(abspath $(BUILD_ROOT))/ccache
+export OBJCACHE CCACHE_DIR
+
+# build and run times, one line each
+TIMES = $(BUILD_ROOT)/times.log
+now   = $$(date +%s)
+
+.PHONY: all lint test elab model mutants clean test-top-spread test-units-spread \
+        $(addprefix test-,$(UNITS)) $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 
 all: lint test elab
 
@@ -55,31 +69,49 @@ $(addprefix elab-,$(VARIANTS)): elab-%:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test: $(addprefix test-,$(UNITS)) test-units-spread test-top test-top-spread
+# Both builds are rules of this one make, so that -j orders all the work. The
+# two host benches and the harnesses take longest and are listed first.
+test: $(BUILD_ROOT)/unit/spread/host/Vtb_host $(BUILD_ROOT)/unit/quote/host/Vtb_host \
+      $(BUILD_ROOT)/spread/ut_sim $(BUILD_ROOT)/quote/ut_sim \
+      test-top-quote test-top-spread unit-tests-quote unit-tests-spread
 
-# spread unit tests and top level, from the same make run
-test-units-spread:
-	@$(MAKE) --no-print-directory VARIANT=spread $(addprefix test-,$(UNITS))
+test-units-spread: unit-tests-spread
 
-test-top-spread:
-	@$(MAKE) --no-print-directory VARIANT=spread test-top
-
+# Arguments: build, unit, bench folder, extra Verilator options, checkers,
+# run target prefix, coverage data folder.
 define unit_rule
-$(BUILD_ROOT)/unit/$(VARIANT)/$(1)/Vtb_$(1): $$(wildcard rtl/*.v rtl/include/*.vh rtl/include/$(VARIANT)/*.vh dv/unit/$(1)/* dv/checkers/*.sv)
-	@mkdir -p $(BUILD_ROOT)/unit/$(VARIANT)/$(1)
-	@$$(VERILATOR) $$(VFLAGS) -f rtl/$(VARIANT).f $$(wildcard dv/checkers/*.sv) \
-	  $$(if $$(wildcard dv/unit/$(1)/files.f),-f dv/unit/$(1)/files.f) dv/unit/$(1)/tb_$(1).sv \
-	  --top-module tb_$(1) -Mdir $(BUILD_ROOT)/unit/$(VARIANT)/$(1) > $(BUILD_ROOT)/unit/$(VARIANT)/$(1)/build.log 2>&1 \
-	  || { tail -40 $(BUILD_ROOT)/unit/$(VARIANT)/$(1)/build.log; echo "FAIL test-$(1)$(VSUFFIX): build"; exit 1; }
+$(3)/$(1)/$(2)/Vtb_$(2): $$(wildcard rtl/*.v rtl/include/*.vh rtl/include/$(1)/*.vh dv/unit/$(2)/*) $(5)
+	@mkdir -p $(3)/$(1)/$(2)
+	+@start=$$(now); \
+	  { $$(VERILATOR) $$(VFLAGS) $(4) -f rtl/$(1).f $(5) \
+	    $$(if $$(wildcard dv/unit/$(2)/files.f),-f dv/unit/$(2)/files.f) dv/unit/$(2)/tb_$(2).sv \
+	    --top-module tb_$(2) -Mdir $(3)/$(1)/$(2) \
+	    && $$(MAKE) -s -C $(3)/$(1)/$(2) -f Vtb_$(2).mk $$(UNIT_MAKEARGS) ; } \
+	  > $(3)/$(1)/$(2)/build.log 2>&1 \
+	  || { tail -40 $(3)/$(1)/$(2)/build.log; echo "FAIL $(6)-$(2)$(if $(filter spread,$(1)),-spread): build"; exit 1; }; \
+	  echo "build $(3)/$(1)/$(2) $$$$(($$(now) - start)) s" >> $(TIMES)
 
-test-$(1): $(BUILD_ROOT)/unit/$(VARIANT)/$(1)/Vtb_$(1)
-	@timeout 600 $(BUILD_ROOT)/unit/$(VARIANT)/$(1)/Vtb_$(1) +verilator+rand+reset+2 +verilator+seed+$$(SEED) \
-	  > $(BUILD_ROOT)/unit/$(VARIANT)/$(1)/run.log 2>&1 \
-	  && grep -q "^PASS tb_$(1)" $(BUILD_ROOT)/unit/$(VARIANT)/$(1)/run.log \
-	  && echo "PASS test-$(1)$(VSUFFIX)" || { tail -20 $(BUILD_ROOT)/unit/$(VARIANT)/$(1)/run.log; echo "FAIL test-$(1)$(VSUFFIX)"; exit 1; }
+$(6)-run-$(1)-$(2): $(3)/$(1)/$(2)/Vtb_$(2)
+	@$(if $(7),mkdir -p $(7); )start=$$(now); \
+	  timeout 600 $(3)/$(1)/$(2)/Vtb_$(2) +verilator+rand+reset+2 +verilator+seed+$$(SEED) \
+	    $(if $(7),+verilator+coverage+file+$(7)/unit_$(1)_$(2).dat) \
+	    > $(3)/$(1)/$(2)/run.log 2>&1; rc=$$$$?; \
+	  echo "run $(3)/$(1)/$(2) $$$$(($$(now) - start)) s" >> $(TIMES); \
+	  [ $$$$rc = 0 ] && grep -q "^PASS tb_$(2)" $(3)/$(1)/$(2)/run.log \
+	  && echo "PASS $(6)-$(2)$(if $(filter spread,$(1)),-spread)" \
+	  || { tail -20 $(3)/$(1)/$(2)/run.log; echo "FAIL $(6)-$(2)$(if $(filter spread,$(1)),-spread)"; exit 1; }
+.PHONY: $(6)-run-$(1)-$(2)
 endef
 
-$(foreach unit,$(UNITS),$(eval $(call unit_rule,$(unit))))
+UNIT_CHECKERS := $(filter-out dv/checkers/ut_cov_%,$(wildcard dv/checkers/*.sv))
+
+$(foreach variant,$(VARIANTS),$(foreach unit,$(UNITS),\
+  $(eval $(call unit_rule,$(variant),$(unit),$(BUILD_ROOT)/unit,,$(UNIT_CHECKERS),test))))
+
+$(foreach unit,$(UNITS),$(eval test-$(unit): test-run-$(VARIANT)-$(unit)))
+
+$(foreach variant,$(VARIANTS),$(eval unit-tests-$(variant): $(foreach unit,$(UNITS),test-run-$(variant)-$(unit))))
+.PHONY: unit-tests-quote unit-tests-spread
 
 -include dv/sim.mk
 -include dv/cov.mk
@@ -89,8 +121,24 @@ $(foreach unit,$(UNITS),$(eval $(call unit_rule,$(unit))))
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each on a copy of the RTL
 # ----------------------------------------------------------------------------
-mutants:
-	@python3 dv/mutants/mutants.py run
+# Each mutant is a job of its own after its unit's quote bench, whose objects
+# it finds in the object cache, so only the objects that the fault changes are
+# compiled again.
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_ROWS  := $(shell awk -F'\t' '!/^\#/ && NF >= 5 { sub("^test-", "", $$5); print $$1 ":" $$5 }' $(MUTANT_TABLE))
+MUTANT_IDS   := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
+
+mutants: $(addprefix mutant-,$(MUTANT_IDS))
+	@python3 dv/mutants/mutants.py report $(BUILD_ROOT) $(MUTANT_IDS)
+
+define mutant_rule
+mutant-$(1): $(BUILD_ROOT)/unit/quote/$(2)/Vtb_$(2)
+	+@start=$$(now); python3 dv/mutants/mutants.py run --build-root $(BUILD_ROOT) $(1) > /dev/null; \
+	  echo "mutant $(1) $$$$(($$(now) - start)) s" >> $(TIMES)
+.PHONY: mutant-$(1)
+endef
+
+$(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_rule,$(word 1,$(subst :, ,$(row))),$(word 2,$(subst :, ,$(row))))))
 
 # ----------------------------------------------------------------------------
 # Murphi models, outside CI
@@ -99,4 +147,4 @@ model:
 	@dv/murphi/run.sh
 
 clean:
-	rm -rf build
+	rm -rf $(BUILD_ROOT)

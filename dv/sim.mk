@@ -1,80 +1,120 @@
 # ============================================================================
 # sim.mk : top-level harness build and tests
 # ============================================================================
-# Included by the Makefile, which sets VARIANT and BUILD.
+# Included by the Makefile, which sets VARIANT, VARIANTS and BUILD_ROOT. Every
+# rule below exists for both builds, so that one make orders all the work.
 
-SIM_OBJ      := $(BUILD)/obj_top
-SIM_CASES    := $(BUILD)/cases
-SIM_LOGS     := $(BUILD)/logs
 SIM_SOURCES  := $(wildcard dv/harness/*.cpp) $(wildcard dv/model/*.cpp)
-SIM_HEADERS  := $(wildcard dv/harness/*.h) $(wildcard dv/model/*.h)
-SIM_CHECKERS := $(wildcard dv/checkers/*.sv)
-SIM_RTL      := $(shell sed -n 's/^\(rtl\/[^ ]*\.v\)$$/\1/p' rtl/$(VARIANT).f 2>/dev/null)
-SIM_LIST     := dv/tests/cases/$(if $(filter spread,$(VARIANT)),tests_spread.txt,tests.txt)
+SIM_CHECKERS := $(filter-out dv/checkers/ut_cov_%,$(wildcard dv/checkers/*.sv))
 SIM_KNOWN    := dv/tests/known_issues.txt
-SIM_CFLAGS   := -std=c++17 -O2 -I$(abspath $(BUILD)) -I$(abspath dv/model) -I$(abspath dv/harness)
+SIM_TIMEOUT  ?= 600
+PERF_TIMEOUT ?= 7200
+
+SIM_VFLAGS   := --cc --exe --assert --x-assign unique --x-initial unique \
+                -Wno-fatal -Wno-lint -Wno-style
+SIM_OPT      ?= -O2
+SIM_MAKEARGS  = OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SIM_OPT)
+
+# Tests that ran longest in the last measured run start first.
+SIM_FIRST    := fair_share weighted_share line_rate ab_random
+
+sim_list = dv/tests/cases/$(1)
+sim_names = $(shell awk '!/^ *\#/ && NF { print $$1 }' $(call sim_list,$(1)) 2> /dev/null)
+sim_order = $(foreach name,$(SIM_FIRST),$(filter $(name),$(1))) $(filter-out $(SIM_FIRST),$(1))
+
+.PHONY: test-top perf $(addprefix test-top-,$(VARIANTS)) $(addprefix sim-objects-,$(VARIANTS))
+
+test-top: test-top-$(VARIANT)
 
 # ----------------------------------------------------------------------------
-# Build counts for the model
-# ----------------------------------------------------------------------------
-$(BUILD)/ut_params.h: rtl/include/$(VARIANT)/ut_build.vh
-	@mkdir -p $(BUILD)
-	sed -n 's/^ *localparam *\([A-Z0-9_]*\) *= *\([0-9]*\);.*/constexpr long long \1 = \2;/p' $< > $@
-
-# ----------------------------------------------------------------------------
-# Harness
+# Harness of one build
 # ----------------------------------------------------------------------------
 # The design is verilated only when the RTL or a checker changes, so that a
-# harness change recompiles the harness alone.
-$(SIM_OBJ)/Vut_top.mk: $(SIM_CHECKERS) $(SIM_RTL) rtl/$(VARIANT).f
-	@mkdir -p $(SIM_OBJ)
-	verilator --cc --exe --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	  +incdir+rtl/include +incdir+rtl/include/$(VARIANT) -f rtl/$(VARIANT).f $(SIM_CHECKERS) \
-	  --top-module ut_top -Mdir $(SIM_OBJ) -o $(abspath $(BUILD))/ut_sim \
-	  -CFLAGS "$(SIM_CFLAGS)" -LDFLAGS -lz $(abspath $(SIM_SOURCES))
+# harness change recompiles the harness alone. The generated makefile tracks
+# the harness objects and headers itself, so it is always consulted.
+# Arguments: build, build folder, extra Verilator options, checkers.
+define sim_build
+$(2)/ut_params.h: rtl/include/$(1)/ut_build.vh
+	@mkdir -p $(2)
+	@sed -n 's/^ *localparam *\([A-Z0-9_]*\) *= *\([0-9]*\);.*/constexpr long long \1 = \2;/p' $$< > $$@
 
-# The generated makefile tracks the harness objects and headers itself, so it
-# is always consulted.
-.PHONY: sim-objects
-$(BUILD)/ut_sim: $(SIM_OBJ)/Vut_top.mk $(BUILD)/ut_params.h $(BUILD)/std.cfg sim-objects
-	$(MAKE) -C $(SIM_OBJ) -f Vut_top.mk -j 2
+$(2)/obj_top/Vut_top.mk: $(4) $$(shell sed -n 's/^\(rtl\/[^ ]*\.v\)$$$$/\1/p' rtl/$(1).f) rtl/$(1).f
+	@mkdir -p $(2)/obj_top
+	@start=$$(now); \
+	  $(VERILATOR) $(SIM_VFLAGS) $(3) -f rtl/$(1).f $(4) \
+	  --top-module ut_top -Mdir $(2)/obj_top -o $$(abspath $(2))/ut_sim \
+	  -CFLAGS "-std=c++17 -I$$(abspath $(2)) -I$$(abspath dv/model) -I$$(abspath dv/harness)" \
+	  -LDFLAGS -lz $$(abspath $(SIM_SOURCES)) > $(2)/verilate.log 2>&1 \
+	  || { tail -40 $(2)/verilate.log; echo "FAIL harness-$(1): verilate"; exit 1; }; \
+	  echo "verilate $(2)/obj_top $$$$(($$(now) - start)) s" >> $(TIMES)
+
+$(2)/ut_sim: $(2)/obj_top/Vut_top.mk $(2)/ut_params.h $(2)/std.cfg sim-objects-$(1)
+	+@start=$$(now); \
+	  $$(MAKE) -s -C $(2)/obj_top -f Vut_top.mk $$(SIM_MAKEARGS) > $(2)/build.log 2>&1 \
+	  || { tail -40 $(2)/build.log; echo "FAIL harness-$(1): build"; exit 1; }; \
+	  echo "build $(2)/ut_sim $$$$(($$(now) - start)) s" >> $(TIMES)
+
+$(2)/cases/.done: $(wildcard dv/tests/cases/*.py)
+	@mkdir -p $(2)
+	@python3 dv/tests/cases/cases.py --variant $(1) --out $(2)/cases > $(2)/cases.log 2>&1 \
+	  || { tail -20 $(2)/cases.log; echo "FAIL cases-$(1)"; exit 1; }
+	@touch $$@
+
+$(2)/std.cfg: $(2)/cases/.done
+	@cp $(2)/cases/std.cfg $$@
+endef
+
+$(foreach variant,$(VARIANTS),$(eval $(call sim_build,$(variant),$(BUILD_ROOT)/$(variant),,$(SIM_CHECKERS))))
 
 # ----------------------------------------------------------------------------
-# Test scripts and pcaps
+# Top-level tests of one list
 # ----------------------------------------------------------------------------
-$(SIM_CASES)/.done: $(wildcard dv/tests/cases/*.py)
-	python3 dv/tests/cases/cases.py --variant $(VARIANT) --out $(SIM_CASES)
-	touch $@
-
-$(BUILD)/std.cfg: $(SIM_CASES)/.done
-	cp $(SIM_CASES)/std.cfg $@
-
-# ----------------------------------------------------------------------------
-# Top-level tests
-# ----------------------------------------------------------------------------
-# Each test runs as `ut_sim --name NAME --config NAME.cfg ARGS`, two at a time.
+# Each test is a job of its own: `ut_sim --name NAME --config NAME.cfg ARGS`.
 # A failing test listed in the known issues still runs and prints KNOWN.
-.PHONY: test-top
-test-top: $(BUILD)/ut_sim $(SIM_CASES)/.done
-	@mkdir -p $(SIM_LOGS)
-	@rm -f $(SIM_LOGS)/*.rc
-	@grep -v '^ *#' $(SIM_LIST) | grep -v '^ *$$' | \
-	  xargs -P 2 -L 1 sh -c 'timeout 600 $(BUILD)/ut_sim --name $$0 --config $(SIM_CASES)/$$0.cfg "$$@" \
-	    > $(SIM_LOGS)/$$0.log 2>&1; echo $$? > $(SIM_LOGS)/$$0.rc'
+# Arguments: suite name, build folder, test list, time-out, coverage data folder.
+define sim_suite
+$(1)_NAMES := $$(call sim_order,$$(call sim_names,$(3)))
+
+$$(addprefix top-$(1)-,$$($(1)_NAMES)): top-$(1)-%: $(2)/ut_sim $(2)/cases/.done
+	@mkdir -p $(2)/logs-$(1) $(5)
+	@start=$$(now); \
+	  args=$$$$(awk -v name=$$* '$$$$1 == name { $$$$1 = ""; print; exit }' $(call sim_list,$(3))); \
+	  timeout $(4) $(2)/ut_sim --name $$* --config $(2)/cases/$$*.cfg $$$$args $(if $(5),--coverage-out $(5)/$(1)_$$*.dat) \
+	    > $(2)/logs-$(1)/$$*.log 2>&1; \
+	  echo $$$$? > $(2)/logs-$(1)/$$*.rc; \
+	  echo "top $(1)/$$* $$$$(($$(now) - start)) s" >> $(TIMES)
+
+test-top-$(1): $$(addprefix top-$(1)-,$$($(1)_NAMES))
+	@[ -f $(call sim_list,$(3)) ] || { echo "FAIL test-top-$(1): no list $(call sim_list,$(3))"; exit 1; }
 	@failed=0; reaction=0; \
-	for name in $$(grep -v '^ *#' $(SIM_LIST) | awk 'NF { print $$1 }'); do \
-	  rc=$$(cat $(SIM_LOGS)/$$name.rc 2>/dev/null || echo 1); \
-	  r=$$(sed -n 's/^reaction max \([0-9]*\) cycles$$/\1/p' $(SIM_LOGS)/$$name.log | head -1); \
-	  if [ -n "$$r" ] && [ "$$r" -gt "$$reaction" ]; then reaction=$$r; fi; \
-	  if [ "$$rc" = 0 ]; then \
-	    if [ -f $(SIM_KNOWN) ] && grep -q "^$$name\b" $(SIM_KNOWN); then echo "PASS $$name (still in $(SIM_KNOWN))"; \
-	    else echo "PASS $$name"; fi; \
+	for name in $$($(1)_NAMES); do \
+	  rc=$$$$(cat $(2)/logs-$(1)/$$$$name.rc 2>/dev/null || echo 1); \
+	  r=$$$$(sed -n 's/^reaction max \([0-9]*\) cycles$$$$/\1/p' $(2)/logs-$(1)/$$$$name.log | head -1); \
+	  if [ -n "$$$$r" ] && [ "$$$$r" -gt "$$$$reaction" ]; then reaction=$$$$r; fi; \
+	  if [ "$$$$rc" = 0 ]; then \
+	    if grep -q "^$$$$name\b" $(SIM_KNOWN) 2>/dev/null; then echo "PASS $$$$name (still in $(SIM_KNOWN))"; \
+	    else echo "PASS $$$$name"; fi; \
 	  else \
-	    reason=$$(sed -n "s/^FAIL $$name: //p" $(SIM_LOGS)/$$name.log | head -1); \
-	    [ -n "$$reason" ] || reason="exit code $$rc, see $(SIM_LOGS)/$$name.log"; \
-	    if [ -f $(SIM_KNOWN) ] && grep -q "^$$name\b" $(SIM_KNOWN); then echo "KNOWN $$name"; \
-	    else echo "FAIL $$name: $$reason"; failed=$$((failed + 1)); fi; \
+	    reason=$$$$(sed -n "s/^FAIL $$$$name: //p" $(2)/logs-$(1)/$$$$name.log | head -1); \
+	    [ "$$$$rc" != 124 ] || reason="time-out after $(4) s"; \
+	    [ -n "$$$$reason" ] || reason="exit code $$$$rc, see $(2)/logs-$(1)/$$$$name.log"; \
+	    if grep -q "^$$$$name\b" $(SIM_KNOWN) 2>/dev/null; then echo "KNOWN $$$$name"; \
+	    else echo "FAIL $$$$name: $$$$reason"; failed=$$$$((failed + 1)); fi; \
 	  fi; \
 	done; \
-	echo "reaction max $$reaction cycles"; \
-	[ $$failed = 0 ]
+	echo "reaction max $$$$reaction cycles ($(1))"; \
+	[ $$$$failed = 0 ]
+.PHONY: test-top-$(1) $$(addprefix top-$(1)-,$$($(1)_NAMES))
+endef
+
+$(eval $(call sim_suite,quote,$(BUILD_ROOT)/quote,tests.txt,$(SIM_TIMEOUT)))
+$(eval $(call sim_suite,spread,$(BUILD_ROOT)/spread,tests_spread.txt,$(SIM_TIMEOUT)))
+
+# ----------------------------------------------------------------------------
+# Long runs, outside CI
+# ----------------------------------------------------------------------------
+# Full-length versions of the fair-sharing and line-rate tests.
+$(eval $(call sim_suite,perf-quote,$(BUILD_ROOT)/quote,tests_perf.txt,$(PERF_TIMEOUT)))
+$(eval $(call sim_suite,perf-spread,$(BUILD_ROOT)/spread,tests_perf_spread.txt,$(PERF_TIMEOUT)))
+
+perf: test-top-perf-quote test-top-perf-spread

@@ -4,8 +4,9 @@
 # ============================================================================
 """Draw mutant lines once with shuf, or run the drawn table.
 
-  mutants.py draw UNIT CONTROL DATA   append rows for UNIT to the table
-  mutants.py run [ID ...]             apply each row to a copy and run its test
+  mutants.py draw UNIT CONTROL DATA              append rows for UNIT to the table
+  mutants.py run [--build-root DIR] [ID ...]     apply each row to a copy and run its test
+  mutants.py report BUILD_ROOT [ID ...]          print the results that runs left there
 """
 import os
 import re
@@ -118,17 +119,22 @@ def draw(unit, control, data):
             next_id += 1
 
 
-def run_one(row):
-    ident, kind, path, number, test, old, new = row
-    work = os.path.join(ROOT, "build", "mutants", ident)
+def copy_tree(work):
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
     shutil.copytree(os.path.join(ROOT, "dv"), os.path.join(work, "dv"),
                     ignore=shutil.ignore_patterns("mutants", "__pycache__"))
     shutil.copy(os.path.join(ROOT, "Makefile"), work)
+
+
+def run_one(row, build_root):
+    ident, kind, path, number, test, old, new = row
+    work = os.path.join(ROOT, build_root, "mutants", ident)
+    copy_tree(work)
     target = os.path.join(work, path)
     with open(target) as handle:
         lines = handle.readlines()
+
     # a line that moved is found again by its text, the nearest occurrence
     index = int(number) - 1
     if index >= len(lines) or old not in lines[index]:
@@ -139,6 +145,7 @@ def run_one(row):
     lines[index] = lines[index].replace(old, new, 1)
     with open(target, "w") as handle:
         handle.writelines(lines)
+
     if ident in EQUIVALENT:
         # proved equivalent: the recorded command reruns the proof on this copy
         proof = subprocess.run(EQUIVALENT[ident], shell=True, cwd=work, capture_output=True,
@@ -147,14 +154,20 @@ def run_one(row):
             shutil.rmtree(work, ignore_errors=True)
             return "PASS mutant-%s proved equivalent" % ident
         return "FAIL mutant-%s equivalence proof failed" % ident
+
+    # The copy shares the object cache of the main build, so only the objects
+    # that the fault changes are compiled again.
     unit = test[len("test-"):]
-    build = subprocess.run(["make", "-s", "build/unit/quote/%s/Vtb_%s" % (unit, unit)],
-                           cwd=work, capture_output=True, text=True)
+    env = dict(os.environ)
+    env.setdefault("CCACHE_DIR", os.path.join(ROOT, build_root, "ccache"))
+    bench = "build/unit/quote/%s/Vtb_%s" % (unit, unit)
+    build = subprocess.run(["make", "-s", "BUILD_ROOT=build", "VARIANT=quote", bench],
+                           cwd=work, env=env, capture_output=True, text=True)
     if build.returncode != 0:
         return "FAIL mutant-%s does not build, not a kill" % ident
-    binary = os.path.join(work, "build", "unit", "quote", unit, "Vtb_" + unit)
     try:
-        result = subprocess.run([binary, "+verilator+rand+reset+2", "+verilator+seed+1"],
+        result = subprocess.run([os.path.join(work, bench), "+verilator+rand+reset+2",
+                                 "+verilator+seed+1"],
                                 cwd=work, capture_output=True, text=True, timeout=600)
     except subprocess.TimeoutExpired:
         return "FAIL mutant-%s timed out in %s, not a kill" % (ident, test)
@@ -167,23 +180,61 @@ def run_one(row):
     return "PASS mutant-%s killed by %s" % (ident, test)
 
 
-def run(ids):
+def result_path(build_root, ident):
+    return os.path.join(ROOT, build_root, "mutants", ident + ".result")
+
+
+def run(ids, build_root):
     from concurrent.futures import ThreadPoolExecutor
     rows = [row for row in read_rows(TABLE) if not ids or row[0] in ids]
-    jobs = int(os.environ.get("MUTANT_JOBS", "4"))
+    os.makedirs(os.path.join(ROOT, build_root, "mutants"), exist_ok=True)
+
+    def one(row):
+        line = run_one(row, build_root)
+        with open(result_path(build_root, row[0]), "w") as handle:
+            handle.write(line + "\n")
+        return line
+
+    jobs = int(os.environ.get("MUTANT_JOBS", "1"))
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(run_one, rows))
+        results = list(pool.map(one, rows))
     for line in results:
         print(line, flush=True)
+    return verdict(results)
+
+
+def verdict(results):
     waived = sum(1 for line in results if line.startswith("WAIVED"))
+    if waived > 2:
+        print("FAIL mutants: %d waived survivors, at most 2 allowed" % waived)
     return waived <= 2 and all(line.split()[0] in ("PASS", "WAIVED", "KNOWN") for line in results)
 
 
+def report(build_root, ids):
+    # one line per mutant, from the results that the make jobs wrote
+    results = []
+    for ident in ids or [row[0] for row in read_rows(TABLE)]:
+        try:
+            with open(result_path(build_root, ident)) as handle:
+                results.append(handle.read().strip())
+        except OSError:
+            results.append("FAIL mutant-%s no result" % ident)
+    for line in results:
+        print(line, flush=True)
+    return verdict(results)
+
+
 if __name__ == "__main__":
+    arguments = sys.argv[2:]
+    build_root = "build"
+    if arguments[:1] == ["--build-root"]:
+        build_root, arguments = arguments[1], arguments[2:]
     if len(sys.argv) == 5 and sys.argv[1] == "draw":
         draw(sys.argv[2], int(sys.argv[3]), int(sys.argv[4]))
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
-        sys.exit(0 if run(sys.argv[2:]) else 1)
+        sys.exit(0 if run(arguments, build_root) else 1)
+    elif len(sys.argv) >= 3 and sys.argv[1] == "report":
+        sys.exit(0 if report(sys.argv[2], arguments[1:]) else 1)
     else:
         print(__doc__)
         sys.exit(2)
