@@ -1,0 +1,28 @@
+# ============================================================================
+# formal.mk : SymbiYosys proofs
+# ============================================================================
+# Included by the Makefile. FORMAL_RTL names the RTL tree the proofs read, so
+# that a proof can run on a copy of a committed tree.
+
+FORMAL_RTL   ?= rtl
+FORMAL_BUILD ?= $(BUILD_ROOT)/formal
+FORMAL_TIME  ?= 1800
+
+FORMAL_PROOFS := txb_session
+FORMAL_CI     := txb_session
+
+.PHONY: formal formal-ci $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-ci-,$(FORMAL_CI))
+
+# every proof with its reachability covers
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@FORMAL_RTL=$(FORMAL_RTL) FORMAL_BUILD=$(FORMAL_BUILD) FORMAL_TIME=$(FORMAL_TIME) \
+	  dv/formal/prove.sh $* prove cover
+
+# the proofs that finish within a few minutes, without covers
+formal-ci: $(addprefix formal-ci-,$(FORMAL_CI))
+
+$(addprefix formal-ci-,$(FORMAL_CI)): formal-ci-%:
+	@FORMAL_RTL=$(FORMAL_RTL) FORMAL_BUILD=$(FORMAL_BUILD) FORMAL_TIME=600 \
+	  dv/formal/prove.sh $* prove
