@@ -39,6 +39,7 @@ module ut_arb #(
   `include "ut_defs.vh"
 
   localparam LINES = 2;
+  localparam SOF_SLOTS = 4;
   localparam EB_DEPTH = UT_EBUF_BYTES / 8;
   localparam EB_ADDR_W = $clog2(EB_DEPTH);
   localparam EB_PTR_W = EB_ADDR_W + 1;
@@ -58,7 +59,7 @@ module ut_arb #(
   input wire rst_n;
   input wire [LINES-1:0] ln_valid_i;
   input wire [LINES*BT_W-1:0] ln_beat_i;
-  input wire [LINES*STAMP_W-1:0] ln_sof_stamp_i;
+  input wire [LINES*SOF_SLOTS*STAMP_W-1:0] ln_sof_stamp_i;
   input wire [LINES-1:0] ln_vd_valid_i;
   input wire [LINES*VD_W-1:0] ln_vd_i;
   input wire [DF_W-1:0] frame_i;
@@ -137,7 +138,7 @@ module ut_arb #(
           .in_valid_i     (ln_valid_i[line]),
           .in_beat_i      (ln_beat_i[line*BT_W+:BT_W]),
           .stamp_i        (stamp_i),
-          .sof_stamp_i    (ln_sof_stamp_i[line*STAMP_W+:STAMP_W]),
+          .sof_stamp_i    (ln_sof_stamp_i[line*SOF_SLOTS*STAMP_W+:SOF_SLOTS*STAMP_W]),
           .frame_i        (frame_i),
           .dead_i         (ab_dead[line]),
           .full_o         (ab_full[line]),

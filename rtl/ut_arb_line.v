@@ -60,13 +60,14 @@ module ut_arb_line #(
 
   localparam PTR_W = ADDR_W + 1;
   localparam COUNT_W = 16;
+  localparam SOF_SLOTS = 4;
 
   input wire clk;
   input wire rst_n;
   input wire in_valid_i;
   input wire [BT_W-1:0] in_beat_i;
   input wire [STAMP_W-1:0] stamp_i;
-  input wire [STAMP_W-1:0] sof_stamp_i;
+  input wire [SOF_SLOTS*STAMP_W-1:0] sof_stamp_i;
   input wire [DF_W-1:0] frame_i;
   input wire dead_i;
   output wire full_o;
@@ -181,11 +182,16 @@ module ut_arb_line #(
     end
   end
 
+  // The receive unit keeps the start stamps of its last four frames, and the
+  // low bits of the frame tag pick this beat's.
+  wire [1:0] ln_sof_slot = in_beat_i[BT_TAG_LSB+:2];
+  wire [STAMP_W-1:0] ln_sof_stamp = sof_stamp_i[ln_sof_slot*STAMP_W+:STAMP_W];
+
   assign live_valid_o = ln_write;
   assign live_fresh_o = !ln_wrote_q;
   assign full_o = !ln_room;
   assign live_beat_o = {
-    sof_stamp_i,
+    ln_sof_stamp,
     stamp_i,
     in_beat_i[BT_TAG_LSB+:TAG_W],
     ln_eof,
@@ -484,7 +490,7 @@ module ut_arb_line #(
       .rst_n     (rst_n),
       .wr_valid_i(ln_take && ln_sof),
       .wr_ready_o(sof_wr_ready),
-      .wr_data_i (sof_stamp_i),
+      .wr_data_i (ln_sof_stamp),
       .rd_valid_o(sof_valid),
       .rd_ready_i(ln_end_pop),
       .rd_data_o (sof_head),

@@ -478,8 +478,11 @@ module ut_dec #(
 
   wire dec_defer_next = dec_take && dec_collide;
 
-  // Ready is low in reset and for one cycle after a beat with two strobes.
-  assign ad_ready_o = rst_n && !dec_defer_q;
+  // Ready leaves a flop, so that no logic of this unit sits on the
+  // arbiter's output path. It is low in reset, in the first cycle after it
+  // and for one cycle after a beat with two strobes.
+  reg dec_ready_q;
+  assign ad_ready_o = dec_ready_q;
 
   // --------------------------------------------------------------------------
   // Control registers
@@ -501,11 +504,13 @@ module ut_dec #(
       dec_any_q <= 1'b0;
       dec_more_q <= 1'b0;
       dec_defer_q <= 1'b0;
+      dec_ready_q <= 1'b0;
       dec_ins_ok_q <= 1'b0;
       dec_ins_end_q <= {END_W{1'b0}};
       idle_o <= 1'b1;
     end else begin
       dec_defer_q <= dec_defer_next;
+      dec_ready_q <= !dec_defer_next;
       if (dec_take && (dec_a_type_here || dec_b_type_here)) begin
         dec_ins_ok_q  <= dec_info_ok;
         dec_ins_end_q <= dec_info_instr_end;

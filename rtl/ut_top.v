@@ -527,16 +527,11 @@ module ut_top (
 
   wire [        UT_FEED_PORTS-1:0] fr_sof_valid;
   wire [  UT_FEED_PORTS*TAG_W-1:0] fr_sof_tag;
-  wire [UT_FEED_PORTS*STAMP_W-1:0] ln_sof_stamp;
 
   generate
     for (port = 0; port < UT_FEED_PORTS; port = port + 1) begin : g_sof
-      wire [1:0] beat_slot = pa_feed_beat[port*BT_W+BT_TAG_LSB+:2];
-      wire [4*STAMP_W-1:0] port_stamps = rx_sof_stamp[port*4*STAMP_W+:4*STAMP_W];
-
       assign fr_sof_valid[port] = rx_valid[port] && rx_beat[port*BT_W+BT_SOF];
       assign fr_sof_tag[port*TAG_W+:TAG_W] = rx_beat[port*BT_W+BT_TAG_LSB+:TAG_W];
-      assign ln_sof_stamp[port*STAMP_W+:STAMP_W] = port_stamps[beat_slot*STAMP_W+:STAMP_W];
     end
   endgenerate
 
@@ -589,7 +584,7 @@ module ut_top (
           .rst_n         (top_rst_n),
           .ln_valid_i    (pa_feed_valid[2*feed+:2]),
           .ln_beat_i     (pa_feed_beat[2*feed*BT_W+:2*BT_W]),
-          .ln_sof_stamp_i(ln_sof_stamp[2*feed*STAMP_W+:2*STAMP_W]),
+          .ln_sof_stamp_i(rx_sof_stamp[2*feed*4*STAMP_W+:2*4*STAMP_W]),
           .ln_vd_valid_i (pa_vd_valid[2*feed+:2]),
           .ln_vd_i       (pa_vd[2*feed*VD_W+:2*VD_W]),
           .frame_i       (dec_frame[feed*DF_W+:DF_W]),
@@ -807,7 +802,8 @@ module ut_top (
       .rel_valid_o      (rel_valid[O]),
       .rel_o            (rel[O*REL_W+:REL_W]),
       .rel_ready_i      (rel_ready),
-      .sq_credit_o      (sq_credit)
+      .sq_credit_o      (sq_credit),
+      .sess_grant_o     (sched_sess_grant)
   );
 
   // ==========================================================================

@@ -100,8 +100,15 @@ module ut_dec_chk #(
   a_ready_low_once :
   assert property (@(posedge clk) disable iff (!rst_n) !ad_ready_o |=> ad_ready_o);
 
+  // Ready leaves a flop, so it is also low in the first cycle after reset.
+  logic chk_run_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_run_q <= 1'b0;
+    else chk_run_q <= 1'b1;
+  end
+
   a_ready_low_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) !ad_ready_o |=> is_valid_o);
+  assert property (@(posedge clk) disable iff (!rst_n) !ad_ready_o && chk_run_q |=> is_valid_o);
 
   // --------------------------------------------------------------------------
   // Output shape

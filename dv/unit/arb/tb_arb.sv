@@ -14,7 +14,8 @@ module tb_arb;
   logic rst_n = 1'b0;
   logic [1:0] ln_valid = 2'b00;
   logic [2*BT_W-1:0] ln_beat = '0;
-  logic [2*STAMP_W-1:0] ln_sof_stamp = '0;
+  // four start stamps a line, one per frame tag slot
+  logic [2*4*STAMP_W-1:0] ln_sof_stamp = '0;
   logic [1:0] ln_vd_valid = 2'b00;
   logic [2*VD_W-1:0] ln_vd = '0;
   logic [DF_W-1:0] frame = '0;
@@ -281,7 +282,7 @@ module tb_arb;
     logic [15:0] s;
     frame_t f;
     s = stamp - 16'd11;
-    ln_sof_stamp[ln*STAMP_W+:STAMP_W] = s;
+    ln_sof_stamp[(4*ln+line_tag[ln][1:0])*STAMP_W+:STAMP_W] = s;
     f.tag = line_tag[ln];
     f.sof = s;
     f.good = good;
@@ -341,7 +342,7 @@ module tb_arb;
       end
       post_verdict(ln, line_tag[ln], good, $urandom_range(vd_min, vd_max));
       @(negedge clk) ln_valid[ln] = 1'b0;
-      ln_sof_stamp[ln*STAMP_W+:STAMP_W] = 16'($urandom);
+      ln_sof_stamp[ln*4*STAMP_W+:4*STAMP_W] = {$urandom, $urandom};
       line_tag[ln] += 8'd2;
       repeat (3) @(negedge clk);
     end

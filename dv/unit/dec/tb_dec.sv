@@ -710,10 +710,12 @@ module tb_dec;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      // a beat may wait at the input so that it is taken in the first cycle after reset
+      // a beat may wait at the input so that it is offered in the first cycle after reset
       ad_valid_i <= (beat_q.size() != 0);
       ad_i <= beat_q[0];
       model_reset();
+      // ready leaves a flop, so it is still low in the first cycle after reset
+      e1_stall = 1;
       if (reset_seen && (ad_ready_o || mh_valid_o || is_valid_o || fl_valid_o != 0 || me_valid_o || msg_o ||
           unknown_o || trunc_o || age_o))
         $fatal(1, "tb_dec: output active in reset at cycle %0d", cycle);
