@@ -31,7 +31,8 @@ module ut_sched (
     rel_valid_o,
     rel_o,
     rel_ready_i,
-    sq_credit_o
+    sq_credit_o,
+    sess_grant_o
 );
 
   `include "ut_build.vh"
@@ -83,6 +84,7 @@ module ut_sched (
   output reg [REL_W-1:0] rel_o;
   input wire rel_ready_i;
   output reg [N-1:0] sq_credit_o;
+  output wire [UT_SESSIONS-1:0] sess_grant_o;
 
   // quantum in quarters of a maximum frame
   function automatic [2:0] quantum;
@@ -281,6 +283,8 @@ module ut_sched (
   integer s;
   integer p;
 
+  // A strategy is visited by the port its next order waits for, so a
+  // SESSION write with orders still queued cannot starve them on their port.
   always @(*) begin
     sc_visits  = 3'd0;
     sc_won_any = 1'b0;
@@ -291,7 +295,7 @@ module ut_sched (
       sc_won_any = 1'b0;
       for (p = 0; p < O; p = p + 1) begin
         if (arb_decided[p] && (arb_won[p*N+s] ||
-                               session_i[s*SESSION_W+PORT_SHIFT+:OPORT_W] == p[OPORT_W-1:0])) begin
+                               sc_cand_session[s*SESSION_W+PORT_SHIFT+:OPORT_W] == p[OPORT_W-1:0])) begin
           sc_visits = {1'b0, arb_extra[p*2+:2]} + {2'b00, (arb_won[p*N+s] || arb_passed[p*N+s])};
           sc_sum = sc_sum + {{(GAIN_W - 6) {1'b0}}, {3'd0, sc_visits} * {3'd0, sc_quarters}};
         end
@@ -446,6 +450,7 @@ module ut_sched (
   end
 
   assign sess_take = sc_sess_take;
+  assign sess_grant_o = sc_sess_take;
 
   // ==========================================================================
   // Release lane, one record at a time in rotation

@@ -54,6 +54,7 @@ module tb_sched;
   logic [REL_W-1:0] rel;
   logic rel_ready = 1'b1;
   logic [N-1:0] sq_credit;
+  logic [K-1:0] sess_grant;
 
   ut_sched dut (
       .clk              (clk),
@@ -84,7 +85,8 @@ module tb_sched;
       .rel_valid_o      (rel_valid),
       .rel_o            (rel),
       .rel_ready_i      (rel_ready),
-      .sq_credit_o      (sq_credit)
+      .sq_credit_o      (sq_credit),
+      .sess_grant_o     (sess_grant)
   );
 
   // ==========================================================================
@@ -137,6 +139,7 @@ module tb_sched;
   // isolation probe: cycles in which port 0 could take a frame but its
   // transmit unit was not ready (PCS gaps), and the victim's waits
   bit stalled[int];
+  logic [K-1:0] expect_sess_grant;
   bit tx_draw;
   int iso_victim;
   int iso_frame;
@@ -354,6 +357,16 @@ module tb_sched;
           end
         end
       end
+
+      // one session grant pulse for every new grant on a session
+      expect_sess_grant = '0;
+      for (int p = 0; p < O; p++) begin
+        if (gr_valid[p] && !prev_gr_valid[p] &&
+            (gr[p*GR_W+GR_KIND_LSB+:2] == KIND_ORDER || host_on_session[p]))
+          expect_sess_grant[int'(gr[p*GR_W+GR_SESSION_LSB+:SESSION_W])] = 1'b1;
+      end
+      if (sess_grant !== expect_sess_grant)
+        fail($sformatf("session grant pulses %b, expected %b", sess_grant, expect_sess_grant));
 
       // grants: rules of the decision on the first cycle, the record at the take
       for (int p = 0; p < O; p++) begin
@@ -1193,6 +1206,35 @@ module tb_sched;
     end
   endtask
 
+  // Orders queued for a session keep their port when the strategy is moved
+  // to a session of another port, and are still granted there while another
+  // strategy keeps bidding.
+  task automatic test_remap();
+    int granted_before;
+    start("strategy moved to another port with orders queued");
+    frame_len[0] = 2;
+    weight[0*3+:3] = 3'd4;
+    weight[1*3+:3] = 3'd3;
+    wait_cycles(2);
+    mode[0] = 1;
+    mode[1] = 1;
+    wait_cycles(300);
+    mode[1] = 0;
+    wait_cycles(1);
+    session[1*SESSION_W+:SESSION_W] = SESSION_W'(SPP);
+    granted_before = port_log[0].size();
+    wait_cycles(400);
+    begin
+      int waiting;
+      waiting = 0;
+      for (int i = 0; i < pend[1].size(); i++) waiting += int'(!pend[1][i].granted && !pend[1][i].released);
+      if (waiting != 0)
+        fail($sformatf("remap: %0d orders of strategy 1 still wait after %0d grants of port 0", waiting,
+                       port_log[0].size() - granted_before));
+    end
+    drain(1000);
+  endtask
+
   // A weight-4 aggressor keeps its queue full while the victim fires at
   // random times, each order some random time after the victim's previous
   // grant. Back-to-back maximum frames are 37 cycles apart, and every victim
@@ -1265,6 +1307,7 @@ module tb_sched;
       test_host();
       test_hold();
       test_overload(200000);
+      test_remap();
     end
     test_isolation(1, 1, 1, 150);
     test_isolation(N - 1, 2, 1, 150);
