@@ -87,6 +87,8 @@ txb to host, time            STX        session transmit record                n
 arb, txb to host             EV         gap, stale, dead and late-fail events  none
 parse to every order holder  VD         verdict bus, registered once           none
 sched to risk                credit     one pulse per freed queue entry        none
+sched to host                grant      one pulse per frame granted on a       none
+                                        session
 host to txb                  stream     host frame of one port                 valid, ready
 parse to host                BT         host-path frame bytes                  none
 host to units                CFG        table operation                        request,
@@ -238,3 +240,16 @@ review of the plan found wrong.
   exposure, from credits that the scheduler returns per freed entry. A
   release for a rejected order, which could overflow under overload, is
   therefore never needed.
+* A strategy idle for one maximum frame time (37 cycles since its last grant
+  with its queue empty at some cycle in between) holds a full frame of
+  credit. Credit earned per visit alone left a weight-1 strategy that had just
+  sent behind up to four frames of a weight-4 strategy. Saturating strategies
+  are never idle, so their weighted shares are unchanged.
+* The transmit unit announces ready two cycles before its gap ends, so the
+  registered grant is taken while the last gap word is on the pins and
+  back-to-back frames keep the 12-byte minimum. A ready at the end of the gap
+  cost two cycles per frame, which pushed an isolated strategy's wait past
+  one frame and the gap.
+* Credit visits follow the port of a strategy's next queued order, not its
+  ``SESSION`` register, so orders queued before a ``SESSION`` write are not
+  starved on their port.

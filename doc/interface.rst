@@ -581,7 +581,9 @@ orders arriving in the same cycle. An order that finds its port idle and no
 other order waiting for the port is granted in the cycle it arrives.
 
 Each order port runs deficit round robin over its strategies, one frame per
-visit. Each strategy's credit grows by its quantum (``WEIGHT`` times 32
+visit. A strategy is visited by the port that its next queued order waits
+for, and by the port of its ``SESSION`` while its queue is empty, so a
+``SESSION`` write never strands queued orders. Each strategy's credit grows by its quantum (``WEIGHT`` times 32
 bytes, a quarter of a 128-byte maximum order frame) at each visit of the
 port's pointer, also while its queue is empty, and never beyond one maximum
 frame while the queue is empty. A ``WEIGHT`` of 0 counts as 1 and above 4 as
@@ -590,6 +592,14 @@ frames. A strategy sends when its credit covers a frame, which the credit then
 loses. An emptied queue therefore
 never regains a full frame of credit at once, and two equal strategies share
 a port equally whatever their firing pattern.
+
+A strategy that has been idle for one maximum frame time holds a full frame
+of credit in a decision cycle. It is idle when its last grant was decided at
+least 37 cycles earlier (the 148 bytes of a maximum order frame with
+preamble, FCS and gap), or not since reset, and its queue has been empty in
+at least one cycle since that grant. A strategy that keeps an order queued
+from one grant to the next is never idle, so saturating strategies keep
+their weighted shares.
 
 Each session has a throttle, a token bucket for the exchange's message-rate
 allowance, and each strategy a share bucket carved from its session's rate.
@@ -612,8 +622,19 @@ meet an order in one cycle, reason 10 comes before 7 and 7 before 9.
 
 A grant is held until the transmit unit takes it in a cycle with its ready
 high, and a grant is decided only for a port that is ready and holds no
-grant. While a grant waits, its order keeps taking the verdicts of its
+grant. The transmit unit raises ready two cycles before the gap after a frame
+ends, the last cycle from which the next Start can follow the gap at once,
+and the next frame is chosen in that cycle from every order and host frame
+present then. While a grant waits, its order keeps taking the verdicts of its
 frames.
+
+These rules bound the effect of one strategy on another. An order of an idle
+strategy that finds its port busy is granted when the frame on the wire ends,
+or one frame later when that frame is its own strategy's or another order
+wins the pointer in that cycle. A strategy that fires on every message
+therefore raises the wait of an idle strategy's order by at most one maximum
+order frame and the gap (37 cycles), plus the PCS ready gaps in that time,
+whatever the weights and sessions.
 
 Host frames queued for an order port (section 11.4) take part in the port's
 arbitration. When orders and a host frame are waiting, the host frame is
@@ -677,10 +698,13 @@ client order ID    byte 127 session ``CLORD``, which then advances by 1
 ================== ======== ===============================================
 
 The FCS is appended, and at least 12 bytes of Terminate and Idle separate the
-frame from the next Start. Every frame sent on a session produces a session
-transmit record (session, sequence number, payload length, strategy, price,
-quantity, client order ID, aborted flag, stamps), which goes to the session's
-ring (section 12.2).
+frame from the next Start. A grant that waits for the port starts right
+after those 12 bytes, so back-to-back maximum order frames start 37 cycles
+apart when the PCS is always ready. Every frame sent on a session produces a
+session transmit record (session, sequence number, payload length, strategy,
+price, quantity, client order ID, the deciding message's sequence number,
+aborted flag, stamps), which goes to the session's ring (section 12.2). A host
+frame's record carries zero in the order fields and the message sequence.
 
 Frame verdicts
 --------------
@@ -716,9 +740,7 @@ its decision cycle, and a verdict in the cycle a passing order leaves the
 gate is taken by the scheduler. A verdict reaches every order holder within 8 cycles of the frame's last FCS
 byte at the pins, and acts on a granted order from the next cycle. An order
 frame has ended when its Terminate word is placed in the output register, and
-a bad verdict that acts in that cycle or later is a late fail. An order's leg
-frame is the frame the leg feed's decoder holds from its first payload byte
-to its last byte. A late-fail event carries the strategy, the message
+a bad verdict that acts in that cycle or later is a late fail. A late-fail event carries the strategy, the message
 sequence number, the TCP sequence number sent and both stamps. Entries that
 fail on one verdict are reported one per cycle.
 
@@ -1376,6 +1398,10 @@ Order and host fill, cancel or release on one risk     applied one after the oth
 slot                                                   cycle; each sees the other's result
 Two strategies on one session                          one frame at a time, round robin; sequence
                                                        numbers follow the order of the frames
+Orders of two strategies reach an idle port in one     the rotating pointer picks one, and the other
+cycle                                                  is granted for the first Start after that frame
+``SESSION`` write while orders are queued              queued orders keep their session and port, and
+                                                       the next arrival takes the new session
 Two ways of one strategy fire on one message           first in time, then lowest way; the rest counted
 Bank switch and a firing trigger                       the message uses the banks sampled at its
                                                        packet's start
