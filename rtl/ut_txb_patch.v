@@ -97,79 +97,45 @@ module ut_txb_patch (
   // the order fields are zero and the fix terms carry the complements of the
   // old sequence number and identification, which makes the RFC 1624
   // incremental update.
-  wire [15:0] txb_sum_seq;
-  wire [15:0] txb_sum_ack;
-  wire [15:0] txb_sum_price;
-  wire [15:0] txb_sum_qty;
-  wire [15:0] txb_sum_clord;
-  wire [15:0] txb_sum_fix;
+  localparam PATCH_FIELDS = 6;
+
+  // sequence, acknowledgement, price with window, quantity, client order ID,
+  // host fix term
+  wire [PATCH_FIELDS*32-1:0] txb_field = {tcp_fix_i, clord_i, qty_i, price_i, ack_i, seq_i};
+  wire [PATCH_FIELDS*16-1:0] txb_field_base = {48'd0, window_i, 32'd0};
+  wire [PATCH_FIELDS*16-1:0] txb_field_sum;
+  reg [PATCH_FIELDS*16-1:0] txb_field_sum_s1;
   wire [15:0] txb_sum_left;
   wire [15:0] txb_sum_right;
   wire [15:0] txb_sum_total;
   wire [15:0] txb_sum_ip;
-  reg  [15:0] txb_sum_seq_s1;
-  reg  [15:0] txb_sum_ack_s1;
-  reg  [15:0] txb_sum_price_s1;
-  reg  [15:0] txb_sum_qty_s1;
-  reg  [15:0] txb_sum_clord_s1;
-  reg  [15:0] txb_sum_fix_s1;
-  reg  [15:0] txb_sum_left_s2;
-  reg  [15:0] txb_sum_right_s2;
-  reg  [15:0] txb_tcp_sum_s3;
-  reg  [15:0] txb_ip_sum_s1;
+  reg [15:0] txb_sum_left_s2;
+  reg [15:0] txb_sum_right_s2;
+  reg [15:0] txb_tcp_sum_s3;
+  reg [15:0] txb_ip_sum_s1;
 
-  ut_csum u_sum_seq (
-      .sum_i (16'd0),
-      .data_i(csum_pair(seq_i[31:16], seq_i[15:0])),
-      .be_i  (4'b1111),
-      .sum_o (txb_sum_seq)
-  );
-
-  ut_csum u_sum_ack (
-      .sum_i (16'd0),
-      .data_i(csum_pair(ack_i[31:16], ack_i[15:0])),
-      .be_i  (4'b1111),
-      .sum_o (txb_sum_ack)
-  );
-
-  ut_csum u_sum_price (
-      .sum_i (window_i),
-      .data_i(csum_pair(price_i[31:16], price_i[15:0])),
-      .be_i  (4'b1111),
-      .sum_o (txb_sum_price)
-  );
-
-  ut_csum u_sum_qty (
-      .sum_i (16'd0),
-      .data_i(csum_pair(qty_i[31:16], qty_i[15:0])),
-      .be_i  (4'b1111),
-      .sum_o (txb_sum_qty)
-  );
-
-  ut_csum u_sum_clord (
-      .sum_i (16'd0),
-      .data_i(csum_pair(clord_i[31:16], clord_i[15:0])),
-      .be_i  (4'b1111),
-      .sum_o (txb_sum_clord)
-  );
-
-  ut_csum u_sum_fix (
-      .sum_i (16'd0),
-      .data_i(csum_pair(tcp_fix_i[31:16], tcp_fix_i[15:0])),
-      .be_i  (4'b1111),
-      .sum_o (txb_sum_fix)
-  );
+  genvar field;
+  generate
+    for (field = 0; field < PATCH_FIELDS; field = field + 1) begin : g_field
+      ut_csum u_sum (
+          .sum_i (txb_field_base[field*16+:16]),
+          .data_i(csum_pair(txb_field[field*32+16+:16], txb_field[field*32+:16])),
+          .be_i  (4'b1111),
+          .sum_o (txb_field_sum[field*16+:16])
+      );
+    end
+  endgenerate
 
   ut_csum u_sum_left (
-      .sum_i (txb_sum_seq_s1),
-      .data_i(csum_pair(txb_sum_ack_s1, txb_sum_price_s1)),
+      .sum_i (txb_field_sum_s1[0+:16]),
+      .data_i(csum_pair(txb_field_sum_s1[16+:16], txb_field_sum_s1[32+:16])),
       .be_i  (4'b1111),
       .sum_o (txb_sum_left)
   );
 
   ut_csum u_sum_right (
-      .sum_i (txb_sum_qty_s1),
-      .data_i(csum_pair(txb_sum_clord_s1, txb_sum_fix_s1)),
+      .sum_i (txb_field_sum_s1[48+:16]),
+      .data_i(csum_pair(txb_field_sum_s1[64+:16], txb_field_sum_s1[80+:16])),
       .be_i  (4'b1111),
       .sum_o (txb_sum_right)
   );
@@ -189,12 +155,7 @@ module ut_txb_patch (
   );
 
   always @(posedge clk) begin
-    txb_sum_seq_s1   <= txb_sum_seq;
-    txb_sum_ack_s1   <= txb_sum_ack;
-    txb_sum_price_s1 <= txb_sum_price;
-    txb_sum_qty_s1   <= txb_sum_qty;
-    txb_sum_clord_s1 <= txb_sum_clord;
-    txb_sum_fix_s1   <= txb_sum_fix;
+    txb_field_sum_s1 <= txb_field_sum;
     txb_sum_left_s2  <= txb_sum_left;
     txb_sum_right_s2 <= txb_sum_right;
     txb_tcp_sum_s3   <= ~txb_sum_total;
