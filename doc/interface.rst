@@ -1146,7 +1146,11 @@ Global window
 -------------
 
 The registers of the global window are listed below. Counters are 32-bit and
-wrap, except ``FW_COUNT``, which saturates.
+wrap, except ``FW_COUNT``, which saturates. A read returns every event up to
+the cycle before the read is performed. The fastest counter (``REJECTS`` or a
+``REASON`` counter of the spread build) advances by at most 3 a cycle and
+wraps no sooner than 4.4 s, so software that reads each counter at least once
+a second and adds the difference modulo 2^32 keeps an exact wider count.
 
 ============ ======================== ===== ============ ==============================================
 Offset       Name                     Type  Reset        Fields

@@ -15,6 +15,7 @@ rtl/ut_host_evt.v
 rtl/ut_host_evt_regs.v
 rtl/ut_host_evt_stage.v
 rtl/ut_host_evt_stamp.v
+rtl/ut_host_limits.v
 rtl/ut_host_regs.v
 rtl/ut_host_rx.v
 rtl/ut_host_tx.v

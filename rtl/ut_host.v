@@ -252,6 +252,7 @@ module ut_host (
   wire [           WIN_W-1:0] host_rd_window;
   wire [          WORD_W-1:0] host_rd_word;
   wire [                31:0] host_regs_rd_data_s1;
+  wire [                31:0] host_limits_rd_data_s1;
   wire [                31:0] host_cmd_rd_data_s1;
   wire [                31:0] host_cnt_rd_data_s1;
   wire [                31:0] host_ring_rd_data_s1;
@@ -303,85 +304,91 @@ module ut_host (
       .rd_en_o(host_rd_en),
       .rd_window_o(host_rd_window),
       .rd_word_o(host_rd_word),
-      .rd_data_i(host_regs_rd_data_s1 | host_cmd_rd_data_s1 | host_cnt_rd_data_s1 |
-                 host_ring_rd_data_s1),
+      .rd_data_i(host_regs_rd_data_s1 | host_limits_rd_data_s1 | host_cmd_rd_data_s1 |
+                 host_cnt_rd_data_s1 | host_ring_rd_data_s1),
       .fw_refused_o(host_fw_refused)
   );
 
   // ==========================================================================
-  // Registers and counters
+  // Global, port, feed and time registers
   // ==========================================================================
   ut_host_regs u_regs (
-      .clk(clk),
-      .rst_n(rst_n),
-      .wr_en_i(host_wr_en),
-      .wr_window_i(host_wr_window),
-      .wr_word_i(host_wr_word),
-      .wr_data_i(host_wr_data),
-      .wr_strb_i(host_wr_strb),
-      .rd_en_i(host_rd_en),
-      .rd_window_i(host_rd_window),
-      .rd_word_i(host_rd_word),
-      .rd_data_o(host_regs_rd_data_s1),
-      .fw_refused_i(host_fw_refused),
-      .strat_slot_busy_i(host_strat_slot_busy),
-      .strat_pending_o(host_strat_pending),
-      .port_soft_rst_o(port_soft_rst_o),
-      .port_max_len_o(port_max_len_o),
-      .port_group_o(port_group_o),
-      .port_udp_o(port_udp_o),
-      .port_match_en_o(port_match_en_o),
-      .feed_next_seq_wr_o(feed_next_seq_wr_o),
-      .feed_next_seq_o(feed_next_seq_o),
-      .feed_clear_valid_o(feed_clear_valid_o),
-      .feed_clear_o(feed_clear_o),
-      .feed_age_limit_o(feed_age_limit_o),
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .wr_en_i            (host_wr_en),
+      .wr_window_i        (host_wr_window),
+      .wr_word_i          (host_wr_word),
+      .wr_data_i          (host_wr_data),
+      .wr_strb_i          (host_wr_strb),
+      .rd_en_i            (host_rd_en),
+      .rd_window_i        (host_rd_window),
+      .rd_word_i          (host_rd_word),
+      .rd_data_o          (host_regs_rd_data_s1),
+      .fw_refused_i       (host_fw_refused),
+      .port_soft_rst_o    (port_soft_rst_o),
+      .port_max_len_o     (port_max_len_o),
+      .port_group_o       (port_group_o),
+      .port_udp_o         (port_udp_o),
+      .port_match_en_o    (port_match_en_o),
+      .feed_next_seq_wr_o (feed_next_seq_wr_o),
+      .feed_next_seq_o    (feed_next_seq_o),
+      .feed_clear_valid_o (feed_clear_valid_o),
+      .feed_clear_o       (feed_clear_o),
+      .feed_age_limit_o   (feed_age_limit_o),
       .feed_hole_timeout_o(feed_hole_timeout_o),
-      .strat_session_o(strat_session_o),
-      .strat_weight_o(strat_weight_o),
-      .strat_row_base_o(strat_row_base_o),
-      .strat_row_count_o(strat_row_count_o),
-      .strat_max_qty_o(strat_max_qty_o),
-      .strat_max_notional_o(strat_max_notional_o),
-      .strat_band_o(strat_band_o),
-      .strat_max_exposure_o(strat_max_exposure_o),
-      .strat_max_position_o(strat_max_position_o),
-      .strat_bucket_rate_o(strat_bucket_rate_o),
-      .strat_bucket_depth_o(strat_bucket_depth_o),
-      .strat_kill_o(strat_kill_o),
-      .strat_ttl_o(strat_ttl_o),
-      .strat_share_rate_o(strat_share_rate_o),
-      .strat_share_depth_o(strat_share_depth_o),
-      .bank_req_o(bank_req_o),
-      .time_incr_o(time_incr_o),
+      .time_incr_o        (time_incr_o),
       .time_adjust_valid_o(time_adjust_valid_o),
-      .time_adjust_o(time_adjust_o),
-      .bank_i(bank_i),
-      .feed_next_seq_i(feed_next_seq_i),
-      .time_now_i(time_now_i),
-      .time_stamp_i(time_stamp_i),
-      .rx_frame_i(rx_frame_i),
-      .rx_bad_i(rx_bad_i),
-      .tx_frame_i(tx_frame_i),
-      .feed_msg_i(feed_msg_i),
-      .feed_dup_i(feed_dup_i),
-      .feed_oor_i(feed_oor_i),
-      .feed_stale_i(feed_stale_i),
-      .feed_gen_i(feed_gen_i),
-      .feed_dead_i(feed_dead_i),
-      .feed_gap_i(feed_gap_i),
-      .feed_gap_first_i(feed_gap_first_i),
-      .feed_gap_last_i(feed_gap_last_i),
-      .feed_unknown_i(feed_unknown_i),
-      .feed_trunc_i(feed_trunc_i),
-      .feed_age_i(feed_age_i),
-      .port_rx_drop_i(port_rx_drop_i),
-      .port_tx_refused_i(port_tx_refused_i),
-      .strat_late_fail_i(host_strat_late_fail)
+      .time_adjust_o      (time_adjust_o),
+      .feed_next_seq_i    (feed_next_seq_i),
+      .time_now_i         (time_now_i),
+      .time_stamp_i       (time_stamp_i),
+      .feed_stale_i       (feed_stale_i),
+      .feed_gen_i         (feed_gen_i),
+      .feed_dead_i        (feed_dead_i),
+      .feed_gap_i         (feed_gap_i),
+      .feed_gap_first_i   (feed_gap_first_i),
+      .feed_gap_last_i    (feed_gap_last_i)
   );
 
   // ==========================================================================
-  // Strategy counters
+  // Strategy limits, kill switches and banks
+  // ==========================================================================
+  ut_host_limits u_limits (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .wr_en_i             (host_wr_en),
+      .wr_window_i         (host_wr_window),
+      .wr_word_i           (host_wr_word),
+      .wr_data_i           (host_wr_data),
+      .wr_strb_i           (host_wr_strb),
+      .rd_en_i             (host_rd_en),
+      .rd_window_i         (host_rd_window),
+      .rd_word_i           (host_rd_word),
+      .rd_data_o           (host_limits_rd_data_s1),
+      .strat_slot_busy_i   (host_strat_slot_busy),
+      .strat_late_fail_i   (host_strat_late_fail),
+      .bank_i              (bank_i),
+      .strat_pending_o     (host_strat_pending),
+      .strat_session_o     (strat_session_o),
+      .strat_weight_o      (strat_weight_o),
+      .strat_row_base_o    (strat_row_base_o),
+      .strat_row_count_o   (strat_row_count_o),
+      .strat_max_qty_o     (strat_max_qty_o),
+      .strat_max_notional_o(strat_max_notional_o),
+      .strat_band_o        (strat_band_o),
+      .strat_max_exposure_o(strat_max_exposure_o),
+      .strat_max_position_o(strat_max_position_o),
+      .strat_bucket_rate_o (strat_bucket_rate_o),
+      .strat_bucket_depth_o(strat_bucket_depth_o),
+      .strat_kill_o        (strat_kill_o),
+      .strat_ttl_o         (strat_ttl_o),
+      .strat_share_rate_o  (strat_share_rate_o),
+      .strat_share_depth_o (strat_share_depth_o),
+      .bank_req_o          (bank_req_o)
+  );
+
+  // ==========================================================================
+  // Counters
   // ==========================================================================
   ut_host_cnt u_cnt (
       .clk              (clk),
@@ -401,6 +408,18 @@ module ut_host (
       .strat_extra_i    (strat_extra_i),
       .strat_leg_miss_i (strat_leg_miss_i),
       .ring_drop_i      (host_ring_drop),
+      .rx_frame_i       (rx_frame_i),
+      .rx_bad_i         (rx_bad_i),
+      .tx_frame_i       (tx_frame_i),
+      .port_rx_drop_i   (port_rx_drop_i),
+      .port_tx_refused_i(port_tx_refused_i),
+      .feed_oor_i       (feed_oor_i),
+      .feed_msg_i       (feed_msg_i),
+      .feed_dup_i       (feed_dup_i),
+      .feed_gap_i       (feed_gap_i),
+      .feed_unknown_i   (feed_unknown_i),
+      .feed_trunc_i     (feed_trunc_i),
+      .feed_age_i       (feed_age_i),
       .strat_late_fail_o(host_strat_late_fail)
   );
 

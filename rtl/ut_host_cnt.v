@@ -1,5 +1,5 @@
 // ============================================================================
-// ut_host_cnt.v : per-strategy order, reject and ring counters
+// ut_host_cnt.v : strategy, port and feed counters in one RAM
 // ============================================================================
 
 module ut_host_cnt (
@@ -20,33 +20,67 @@ module ut_host_cnt (
     strat_extra_i,
     strat_leg_miss_i,
     ring_drop_i,
+    rx_frame_i,
+    rx_bad_i,
+    tx_frame_i,
+    port_rx_drop_i,
+    port_tx_refused_i,
+    feed_oor_i,
+    feed_msg_i,
+    feed_dup_i,
+    feed_gap_i,
+    feed_unknown_i,
+    feed_trunc_i,
+    feed_age_i,
     strat_late_fail_o
 );
 
   `include "ut_build.vh"
   `include "ut_defs.vh"
 
+  // ==========================================================================
+  // Parameters
+  // ==========================================================================
   localparam WIN_W = AXIL_ADDR_W - WINDOW_SHIFT;
   localparam OFFSET_W = WINDOW_SHIFT;
   localparam WORD_W = OFFSET_W - 2;
-  localparam STRAT_IDX_W = $clog2(UT_STRATS);
+  localparam S = UT_STRATS;
+  localparam P = UT_PORTS;
+  localparam F = UT_FEEDS;
   localparam OP = UT_ORDER_PORTS;
   localparam FP = UT_FEED_PORTS;
+  localparam STRAT_IDX_W = $clog2(S);
   localparam DROP_W = 5;
   localparam RJL = UT_FEEDS;
   localparam REASONS = 10;
-  localparam CNT_WORDS = 32;
-  localparam CNT_SPAN = 7;
 
-  // word indices within the counter block at REG_S_ORDERS
-  localparam integer W_ORDERS = {27'd0, REG_S_ORDERS[CNT_SPAN-1:2]};
-  localparam integer W_REJECTS = {27'd0, REG_S_REJECTS[CNT_SPAN-1:2]};
-  localparam integer W_EXTRA = {27'd0, REG_S_EXTRA[CNT_SPAN-1:2]};
-  localparam integer W_LEG_MISS = {27'd0, REG_S_LEG_MISS[CNT_SPAN-1:2]};
-  localparam integer W_ABORTED = {27'd0, REG_S_ABORTED[CNT_SPAN-1:2]};
-  localparam integer W_LATE_FAIL = {27'd0, REG_S_LATE_FAIL[CNT_SPAN-1:2]};
-  localparam integer W_RING_DROP = {27'd0, REG_S_RING_DROP[CNT_SPAN-1:2]};
-  localparam integer W_REASON0 = {27'd0, REG_S_REASON0[CNT_SPAN-1:2]};
+  // counters of each block, in RAM order
+  localparam STRAT_CNT = 7 + REASONS;
+  localparam PORT_CNT = 5;
+  localparam FEED_CNT = 7;
+  localparam PORT_FIRST = S * STRAT_CNT;
+  localparam FEED_FIRST = PORT_FIRST + P * PORT_CNT;
+  localparam N = FEED_FIRST + F * FEED_CNT;
+  localparam ADDR_W = $clog2(N);
+  localparam [ADDR_W-1:0] LAST = N - 1;
+
+  // strategy counters: the seven words from REG_S_ORDERS, then reasons 1 to 10
+  localparam K_RING_DROP = 6;
+  localparam K_REASON1 = 7;
+  localparam [4:0] W_LAST_PLAIN = 5'd6;
+  localparam [4:0] W_REASON1 = REG_S_REASON0[6:2] + 5'd1;
+  localparam [4:0] W_REASON10 = REG_S_REASON0[6:2] + 5'd10;
+  localparam [2:0] PORT_W_FIRST = PR_RX_FRAMES[4:2];
+  localparam [3:0] FEED_W_FIRST = FR_OOR_COUNT[5:2];
+  localparam [3:0] FEED_W_LAST = FR_AGE_COUNT[5:2];
+
+  // A counter is flushed into the RAM at least every 3N/2 cycles, because a
+  // host read takes at most one cycle in three. Its pending count must hold
+  // that many cycles of its largest increment: 4 a cycle, or 19 for drops.
+  localparam INC_W = DROP_W;
+  localparam DELTA_W = 12;
+  localparam DROP_DELTA_W = 15;
+  localparam PAD_W = DROP_DELTA_W;
 
   // ==========================================================================
   // Ports
@@ -57,54 +91,63 @@ module ut_host_cnt (
   input wire rd_en_i;
   input wire [WIN_W-1:0] rd_window_i;
   input wire [WORD_W-1:0] rd_word_i;
-  output reg [31:0] rd_data_o;
+  output wire [31:0] rd_data_o;
 
   // Feed ports carry no session frames, so only order-port bits are read.
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [UT_PORTS-1:0] stx_valid_i;
-  input wire [UT_PORTS*STX_W-1:0] stx_i;
-  input wire [UT_PORTS-1:0] lf_valid_i;
-  input wire [UT_PORTS*EV_W-1:0] lf_i;
-  input wire [UT_STRATS*RJL*RJ_W-1:0] risk_rj_i;
-  input wire [UT_STRATS*RJ_W-1:0] sched_rj_i;
+  input wire [P-1:0] stx_valid_i;
+  input wire [P*STX_W-1:0] stx_i;
+  input wire [P-1:0] lf_valid_i;
+  input wire [P*EV_W-1:0] lf_i;
+  input wire [S*RJL*RJ_W-1:0] risk_rj_i;
+  input wire [S*RJ_W-1:0] sched_rj_i;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire [UT_STRATS*RJL-1:0] risk_rj_valid_i;
-  input wire [UT_STRATS-1:0] sched_rj_valid_i;
-  input wire [UT_STRATS-1:0] strat_extra_i;
-  input wire [UT_STRATS-1:0] strat_leg_miss_i;
-  input wire [UT_STRATS*DROP_W-1:0] ring_drop_i;
-  output wire [UT_STRATS-1:0] strat_late_fail_o;
+  input wire [S*RJL-1:0] risk_rj_valid_i;
+  input wire [S-1:0] sched_rj_valid_i;
+  input wire [S-1:0] strat_extra_i;
+  input wire [S-1:0] strat_leg_miss_i;
+  input wire [S*DROP_W-1:0] ring_drop_i;
+  input wire [P-1:0] rx_frame_i;
+  input wire [P-1:0] rx_bad_i;
+  input wire [P-1:0] tx_frame_i;
+  input wire [P-1:0] port_rx_drop_i;
+  input wire [P-1:0] port_tx_refused_i;
+  input wire [F-1:0] feed_oor_i;
+  input wire [F-1:0] feed_msg_i;
+  input wire [F-1:0] feed_dup_i;
+  input wire [F-1:0] feed_gap_i;
+  input wire [F-1:0] feed_unknown_i;
+  input wire [F-1:0] feed_trunc_i;
+  input wire [F-1:0] feed_age_i;
+  output wire [S-1:0] strat_late_fail_o;
 
-  // ==========================================================================
-  // Counters
-  // ==========================================================================
-  wire [UT_STRATS*CNT_WORDS*32-1:0] cnt_view;
-
+  integer i;
   genvar s;
   genvar r;
+  genvar n;
+
+  // ==========================================================================
+  // Increments of this cycle
+  // ==========================================================================
+  wire [N*INC_W-1:0] cnt_inc;
+
   generate
-    for (s = 0; s < UT_STRATS; s = s + 1) begin : g_strat
-      reg     [            31:0] orders_q;
-      reg     [            31:0] rejects_q;
-      reg     [            31:0] extra_q;
-      reg     [            31:0] leg_miss_q;
-      reg     [            31:0] aborted_q;
-      reg     [            31:0] late_fail_q;
-      reg     [            31:0] ring_drop_q;
-      reg     [             3:0] sent_n;
-      reg     [             3:0] aborted_n;
-      reg     [             3:0] late_n;
-      reg     [             1:0] risk_n;
-      wire    [             3:0] sched_reason = sched_rj_i[s*RJ_W+RJ_REASON_LSB+:4];
-      wire    [CNT_WORDS*32-1:0] view;
-      integer                    o;
-      integer                    lane;
+    for (s = 0; s < S; s = s + 1) begin : g_strat
+      localparam integer BASE = s * STRAT_CNT;
+
+      reg     [2:0] sent_n;
+      reg     [2:0] aborted_n;
+      reg     [2:0] late_n;
+      reg     [1:0] risk_n;
+      wire    [3:0] sched_reason = sched_rj_i[s*RJ_W+RJ_REASON_LSB+:4];
+      integer       o;
+      integer       lane;
 
       // frames and late fails of this strategy on every order port
       always @* begin
-        sent_n    = 4'd0;
-        aborted_n = 4'd0;
-        late_n    = 4'd0;
+        sent_n    = 3'd0;
+        aborted_n = 3'd0;
+        late_n    = 3'd0;
         risk_n    = 2'd0;
         for (lane = 0; lane < RJL; lane = lane + 1) begin
           risk_n = risk_n + {1'b0, risk_rj_valid_i[s*RJL+lane]};
@@ -124,38 +167,21 @@ module ut_host_cnt (
         end
       end
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          orders_q    <= 32'd0;
-          rejects_q   <= 32'd0;
-          extra_q     <= 32'd0;
-          leg_miss_q  <= 32'd0;
-          aborted_q   <= 32'd0;
-          late_fail_q <= 32'd0;
-          ring_drop_q <= 32'd0;
-        end else begin
-          orders_q    <= orders_q + {28'd0, sent_n};
-          aborted_q   <= aborted_q + {28'd0, aborted_n};
-          late_fail_q <= late_fail_q + {28'd0, late_n};
-          rejects_q   <= rejects_q + {30'd0, risk_n} + {31'd0, sched_rj_valid_i[s]};
-          ring_drop_q <= ring_drop_q + {{(32 - DROP_W) {1'b0}}, ring_drop_i[s*DROP_W+:DROP_W]};
-          if (strat_extra_i[s]) begin
-            extra_q <= extra_q + 1'b1;
-          end
-          if (strat_leg_miss_i[s]) begin
-            leg_miss_q <= leg_miss_q + 1'b1;
-          end
-        end
-      end
+      assign strat_late_fail_o[s] = (late_n != 3'd0);
 
-      assign strat_late_fail_o[s] = (late_n != 4'd0);
+      assign cnt_inc[(BASE+0)*INC_W+:INC_W] = {2'd0, sent_n};
+      assign cnt_inc[(BASE+1)*INC_W+:INC_W] = {3'd0, risk_n} + {4'd0, sched_rj_valid_i[s]};
+      assign cnt_inc[(BASE+2)*INC_W+:INC_W] = {4'd0, strat_extra_i[s]};
+      assign cnt_inc[(BASE+3)*INC_W+:INC_W] = {4'd0, strat_leg_miss_i[s]};
+      assign cnt_inc[(BASE+4)*INC_W+:INC_W] = {2'd0, aborted_n};
+      assign cnt_inc[(BASE+5)*INC_W+:INC_W] = {2'd0, late_n};
+      assign cnt_inc[(BASE+K_RING_DROP)*INC_W+:INC_W] = ring_drop_i[s*DROP_W+:DROP_W];
 
       // rejects by reason
       for (r = 1; r <= REASONS; r = r + 1) begin : g_reason
-        reg     [31:0] count_q;
-        reg     [ 1:0] risk_hits;
-        wire           sched_hit = sched_rj_valid_i[s] && (sched_reason == r);
-        integer        hit_lane;
+        reg     [1:0] risk_hits;
+        wire          sched_hit = sched_rj_valid_i[s] && (sched_reason == r);
+        integer       hit_lane;
 
         always @* begin
           risk_hits = 2'd0;
@@ -167,49 +193,176 @@ module ut_host_cnt (
           end
         end
 
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            count_q <= 32'd0;
-          end else begin
-            count_q <= count_q + {30'd0, risk_hits} + {31'd0, sched_hit};
-          end
-        end
-
-        assign view[(W_REASON0+r)*32+:32] = count_q;
+        assign cnt_inc[(BASE+K_REASON1+r-1)*INC_W+:INC_W] = {3'd0, risk_hits} + {4'd0, sched_hit};
       end
+    end
 
-      assign view[W_ORDERS*32+:32] = orders_q;
-      assign view[W_REJECTS*32+:32] = rejects_q;
-      assign view[W_EXTRA*32+:32] = extra_q;
-      assign view[W_LEG_MISS*32+:32] = leg_miss_q;
-      assign view[W_ABORTED*32+:32] = aborted_q;
-      assign view[W_LATE_FAIL*32+:32] = late_fail_q;
-      assign view[W_RING_DROP*32+:32] = ring_drop_q;
-      assign view[W_REASON0*32-1:(W_RING_DROP+1)*32] = {((W_REASON0 - W_RING_DROP - 1) * 32) {1'b0}};
-      assign view[W_REASON0*32+:32] = 32'd0;
-      assign view[CNT_WORDS*32-1:(W_REASON0+REASONS+1)*32] = {
-        ((CNT_WORDS - W_REASON0 - REASONS - 1) * 32) {1'b0}
-      };
+    for (s = 0; s < P; s = s + 1) begin : g_port
+      localparam integer BASE = PORT_FIRST + s * PORT_CNT;
 
-      assign cnt_view[s*CNT_WORDS*32+:CNT_WORDS*32] = view;
+      assign cnt_inc[(BASE+0)*INC_W+:INC_W] = {4'd0, rx_frame_i[s]};
+      assign cnt_inc[(BASE+1)*INC_W+:INC_W] = {4'd0, rx_bad_i[s]};
+      assign cnt_inc[(BASE+2)*INC_W+:INC_W] = {4'd0, tx_frame_i[s]};
+      assign cnt_inc[(BASE+3)*INC_W+:INC_W] = {4'd0, port_rx_drop_i[s]};
+      assign cnt_inc[(BASE+4)*INC_W+:INC_W] = {4'd0, port_tx_refused_i[s]};
+    end
+
+    for (s = 0; s < F; s = s + 1) begin : g_feed
+      localparam integer BASE = FEED_FIRST + s * FEED_CNT;
+
+      assign cnt_inc[(BASE+0)*INC_W+:INC_W] = {4'd0, feed_oor_i[s]};
+      assign cnt_inc[(BASE+1)*INC_W+:INC_W] = {4'd0, feed_msg_i[s]};
+      assign cnt_inc[(BASE+2)*INC_W+:INC_W] = {4'd0, feed_dup_i[s]};
+      assign cnt_inc[(BASE+3)*INC_W+:INC_W] = {4'd0, feed_gap_i[s]};
+      assign cnt_inc[(BASE+4)*INC_W+:INC_W] = {4'd0, feed_unknown_i[s]};
+      assign cnt_inc[(BASE+5)*INC_W+:INC_W] = {4'd0, feed_trunc_i[s]};
+      assign cnt_inc[(BASE+6)*INC_W+:INC_W] = {4'd0, feed_age_i[s]};
     end
   endgenerate
 
   // ==========================================================================
-  // Read select
+  // Host address to counter
   // ==========================================================================
-  wire cnt_rd_hit = rd_en_i && (rd_window_i != {WIN_W{1'b0}}) &&
-      (rd_word_i[WORD_W-1:CNT_SPAN-2] == REG_S_ORDERS[OFFSET_W-1:CNT_SPAN]);
-  wire [STRAT_IDX_W-1:0] cnt_rd_strat = rd_window_i[STRAT_IDX_W-1:0] - 1'b1;
+  wire [4:0] cnt_strat_word = rd_word_i[4:0];
+  wire [2:0] cnt_port_word = rd_word_i[2:0];
+  wire [3:0] cnt_feed_word = rd_word_i[3:0];
+  wire [WIN_W-1:0] cnt_rd_strat = rd_window_i - 1'b1;
+  wire [WORD_W-4:0] cnt_rd_port = rd_word_i[WORD_W-1:3] - REG_PORT_BASE[OFFSET_W-1:5];
+  wire [WORD_W-5:0] cnt_rd_feed = rd_word_i[WORD_W-1:4] - REG_FEED_BASE[OFFSET_W-1:6];
+
+  wire cnt_strat_hit = (rd_window_i != {WIN_W{1'b0}}) &&
+      (rd_word_i[WORD_W-1:5] == REG_S_ORDERS[OFFSET_W-1:7]) &&
+      ((cnt_strat_word <= W_LAST_PLAIN) ||
+       (cnt_strat_word >= W_REASON1 && cnt_strat_word <= W_REASON10));
+  wire cnt_port_hit = (rd_window_i == {WIN_W{1'b0}}) &&
+      (rd_word_i[WORD_W-1:3] >= REG_PORT_BASE[OFFSET_W-1:5]) &&
+      ({{(32 - WORD_W + 3) {1'b0}}, cnt_rd_port} < P) && (cnt_port_word >= PORT_W_FIRST);
+  wire cnt_feed_hit = (rd_window_i == {WIN_W{1'b0}}) &&
+      (rd_word_i[WORD_W-1:4] >= REG_FEED_BASE[OFFSET_W-1:6]) &&
+      ({{(32 - WORD_W + 4) {1'b0}}, cnt_rd_feed} < F) &&
+      (cnt_feed_word >= FEED_W_FIRST) && (cnt_feed_word <= FEED_W_LAST);
+
+  reg [ADDR_W-1:0] cnt_host_addr;
+
+  always @* begin
+    if (cnt_strat_hit) begin
+      cnt_host_addr = {{(ADDR_W - WIN_W) {1'b0}}, cnt_rd_strat} * STRAT_CNT[ADDR_W-1:0] +
+          ((cnt_strat_word <= W_LAST_PLAIN) ? {{(ADDR_W - 5) {1'b0}}, cnt_strat_word} :
+           {{(ADDR_W - 5) {1'b0}}, cnt_strat_word - W_REASON1} + K_REASON1[ADDR_W-1:0]);
+    end else if (cnt_port_hit) begin
+      cnt_host_addr = PORT_FIRST[ADDR_W-1:0] + cnt_rd_port[ADDR_W-1:0] * PORT_CNT[ADDR_W-1:0] +
+          {{(ADDR_W - 3) {1'b0}}, cnt_port_word - PORT_W_FIRST};
+    end else begin
+      cnt_host_addr = FEED_FIRST[ADDR_W-1:0] + cnt_rd_feed[ADDR_W-1:0] * FEED_CNT[ADDR_W-1:0] +
+          {{(ADDR_W - 4) {1'b0}}, cnt_feed_word - FEED_W_FIRST};
+    end
+  end
+
+  wire cnt_host_s0 = rd_en_i && (cnt_strat_hit || cnt_port_hit || cnt_feed_hit);
+
+  // ==========================================================================
+  // Pending counts
+  // ==========================================================================
+  // Each cycle one counter is flushed: the host's when it reads one, else
+  // the next in the sweep. Its pending count moves into the read-modify-write
+  // and restarts from this cycle's increment.
+  reg  [ADDR_W-1:0] cnt_sweep_q;
+  wire [ADDR_W-1:0] cnt_addr_s0 = cnt_host_s0 ? cnt_host_addr : cnt_sweep_q;
+  wire [ N*PAD_W-1:0] cnt_delta;
+  reg  [     N-1:0] cnt_stored_q;
+
+  generate
+    for (n = 0; n < N; n = n + 1) begin : g_delta
+      localparam integer WIDTH = (n < PORT_FIRST && (n % STRAT_CNT) == K_RING_DROP) ?
+          DROP_DELTA_W : DELTA_W;
+
+      reg  [WIDTH-1:0] delta_q;
+      wire [INC_W-1:0] inc = cnt_inc[n*INC_W+:INC_W];
+      wire             flush = (cnt_addr_s0 == n);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          delta_q <= {WIDTH{1'b0}};
+        end else begin
+          delta_q <= (flush ? {WIDTH{1'b0}} : delta_q) + {{(WIDTH - INC_W) {1'b0}}, inc};
+        end
+      end
+
+      assign cnt_delta[n*PAD_W+:PAD_W] = {{(PAD_W - WIDTH) {1'b0}}, delta_q};
+    end
+  endgenerate
+
+  reg [PAD_W-1:0] cnt_take;
+
+  always @* begin
+    cnt_take = {PAD_W{1'b0}};
+    for (i = 0; i < N; i = i + 1) begin
+      if ({{(32 - ADDR_W) {1'b0}}, cnt_addr_s0} == i) begin
+        cnt_take = cnt_take | cnt_delta[i*PAD_W+:PAD_W];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read-modify-write
+  // ==========================================================================
+  // A counter never written since reset reads as 0, so the RAM needs no
+  // clearing pass.
+  reg              cnt_valid_s1;
+  reg              cnt_host_s1;
+  reg [ADDR_W-1:0] cnt_addr_s1;
+  reg [ PAD_W-1:0] cnt_take_s1;
+  reg              cnt_stored_s1;
+  reg              cnt_fwd_s1;
+  reg [      31:0] cnt_fwd_data_s1;
+
+  wire [31:0] cnt_rdata_s1;
+  wire [31:0] cnt_base_s1 = cnt_fwd_s1 ? cnt_fwd_data_s1 : (cnt_stored_s1 ? cnt_rdata_s1 : 32'd0);
+  wire [31:0] cnt_sum_s1 = cnt_base_s1 + {{(32 - PAD_W) {1'b0}}, cnt_take_s1};
+
+  // The counter written in this cycle is read back stale, so its new value
+  // is forwarded to the next cycle.
+  wire cnt_fwd_s0 = cnt_valid_s1 && (cnt_addr_s1 == cnt_addr_s0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_data_o <= 32'd0;
-    end else if (cnt_rd_hit) begin
-      rd_data_o <= cnt_view[{cnt_rd_strat, rd_word_i[CNT_SPAN-3:0]}*32+:32];
+      cnt_sweep_q  <= {ADDR_W{1'b0}};
+      cnt_stored_q <= {N{1'b0}};
+      cnt_valid_s1 <= 1'b0;
+      cnt_host_s1  <= 1'b0;
+      cnt_fwd_s1   <= 1'b0;
     end else begin
-      rd_data_o <= 32'd0;
+      if (!cnt_host_s0) begin
+        cnt_sweep_q <= (cnt_sweep_q == LAST) ? {ADDR_W{1'b0}} : cnt_sweep_q + 1'b1;
+      end
+      cnt_stored_q[cnt_addr_s0] <= 1'b1;
+      cnt_valid_s1 <= 1'b1;
+      cnt_host_s1  <= cnt_host_s0;
+      cnt_fwd_s1   <= cnt_fwd_s0;
     end
   end
+
+  always @(posedge clk) begin
+    cnt_addr_s1     <= cnt_addr_s0;
+    cnt_take_s1     <= cnt_take;
+    cnt_stored_s1   <= cnt_stored_q[cnt_addr_s0];
+    cnt_fwd_data_s1 <= cnt_sum_s1;
+  end
+
+  ut_ram_1r1w #(
+      .WIDTH (32),
+      .DEPTH (N),
+      .ADDR_W(ADDR_W)
+  ) u_counts (
+      .clk    (clk),
+      .re_i   (1'b1),
+      .raddr_i(cnt_addr_s0),
+      .rdata_o(cnt_rdata_s1),
+      .we_i   (cnt_valid_s1),
+      .waddr_i(cnt_addr_s1),
+      .wdata_i(cnt_sum_s1)
+  );
+
+  assign rd_data_o = cnt_host_s1 ? cnt_sum_s1 : 32'd0;
 
 endmodule

@@ -475,6 +475,7 @@ module ut_host_evt_stage (
     end else if (stg_take_src < SRC_REASON) begin
       // sent or aborted order
       rec_o[RC_KIND_LSB+:4]    = stx[STX_ABORT] ? EV_ABORT : EV_SENT;
+      rec_o[RC_FIRST_LSB+:32]  = stx[STX_MSEQ_LSB+:32];
       rec_o[RC_SESSION_LSB+:4] = stx[STX_SESSION_LSB+:4];
       rec_o[RC_SOF_LSB+:16]    = stx[STX_SOF_LSB+:16];
       rec_o[RC_SOF_EN]         = 1'b1;

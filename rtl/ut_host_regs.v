@@ -15,8 +15,6 @@ module ut_host_regs (
     rd_word_i,
     rd_data_o,
     fw_refused_i,
-    strat_slot_busy_i,
-    strat_pending_o,
     port_soft_rst_o,
     port_max_len_o,
     port_group_o,
@@ -28,47 +26,18 @@ module ut_host_regs (
     feed_clear_o,
     feed_age_limit_o,
     feed_hole_timeout_o,
-    strat_session_o,
-    strat_weight_o,
-    strat_row_base_o,
-    strat_row_count_o,
-    strat_max_qty_o,
-    strat_max_notional_o,
-    strat_band_o,
-    strat_max_exposure_o,
-    strat_max_position_o,
-    strat_bucket_rate_o,
-    strat_bucket_depth_o,
-    strat_kill_o,
-    strat_ttl_o,
-    strat_share_rate_o,
-    strat_share_depth_o,
-    bank_req_o,
     time_incr_o,
     time_adjust_valid_o,
     time_adjust_o,
-    bank_i,
     feed_next_seq_i,
     time_now_i,
     time_stamp_i,
-    rx_frame_i,
-    rx_bad_i,
-    tx_frame_i,
-    feed_msg_i,
-    feed_dup_i,
-    feed_oor_i,
     feed_stale_i,
     feed_gen_i,
     feed_dead_i,
     feed_gap_i,
     feed_gap_first_i,
-    feed_gap_last_i,
-    feed_unknown_i,
-    feed_trunc_i,
-    feed_age_i,
-    port_rx_drop_i,
-    port_tx_refused_i,
-    strat_late_fail_i
+    feed_gap_last_i
 );
 
   `include "ut_build.vh"
@@ -80,7 +49,6 @@ module ut_host_regs (
   localparam WIN_W = AXIL_ADDR_W - WINDOW_SHIFT;
   localparam OFFSET_W = WINDOW_SHIFT;
   localparam WORD_W = OFFSET_W - 2;
-  localparam integer ROWS_PER_STRAT = UT_SLOT_ROWS / UT_STRATS;
   localparam integer TIME_BASE = {16'd0, REG_TIME_BASE};
 
   // 1e9 / 322265625 ns in 8.24 fixed point is 52060209.648, taken to nearest
@@ -88,20 +56,15 @@ module ut_host_regs (
   localparam [15:0] PORT_MAX_LEN_RESET = 16'd1522;
 
   // register regions, spans in byte-offset bits
-  localparam STRAT_IDX_W = $clog2(UT_STRATS);
   localparam FEED_IDX_W = (UT_FEEDS > 1) ? $clog2(UT_FEEDS) : 1;
   localparam FEED_SLOTS = 1 << FEED_IDX_W;
   localparam MISC_WORDS = 4;
   localparam MISC_SPAN = 4;
   localparam PORT_WORDS = PORT_STRIDE / 4;
-  localparam PORT_USED = PR_TX_REFUSED + 4;
   localparam PORT_SPAN = $clog2(PORT_STRIDE * UT_PORTS);
   localparam FEED_WORDS = FEED_STRIDE / 4;
   localparam FEED_USED = FR_GAP_LAST + 4;
   localparam FEED_SPAN = $clog2(FEED_STRIDE * FEED_SLOTS);
-  localparam STRAT_WORDS = STRAT_STRIDE / 4;
-  localparam STRAT_USED = SR_SHARE_DEPTH + 4;
-  localparam STRAT_SPAN = $clog2(STRAT_STRIDE * UT_STRATS);
   localparam TIME_WORDS = 8;
   localparam TIME_USED = TR_CYCLE + 4;
   localparam TIME_SPAN = 5;
@@ -126,8 +89,6 @@ module ut_host_regs (
   input wire [WORD_W-1:0] rd_word_i;
   output reg [31:0] rd_data_o;
   input wire [1:0] fw_refused_i;
-  input wire [UT_STRATS-1:0] strat_slot_busy_i;
-  output wire [UT_STRATS-1:0] strat_pending_o;
 
   output wire [UT_PORTS-1:0] port_soft_rst_o;
   output wire [UT_PORTS*16-1:0] port_max_len_o;
@@ -140,49 +101,20 @@ module ut_host_regs (
   output wire [31:0] feed_clear_o;
   output wire [UT_FEEDS*16-1:0] feed_age_limit_o;
   output wire [UT_FEEDS*32-1:0] feed_hole_timeout_o;
-  output wire [UT_STRATS*SESSION_W-1:0] strat_session_o;
-  output wire [UT_STRATS*3-1:0] strat_weight_o;
-  output wire [UT_STRATS*ROW_W-1:0] strat_row_base_o;
-  output wire [UT_STRATS*(ROW_W+1)-1:0] strat_row_count_o;
-  output wire [UT_STRATS*32-1:0] strat_max_qty_o;
-  output wire [UT_STRATS*64-1:0] strat_max_notional_o;
-  output wire [UT_STRATS*32-1:0] strat_band_o;
-  output wire [UT_STRATS*32-1:0] strat_max_exposure_o;
-  output wire [UT_STRATS*32-1:0] strat_max_position_o;
-  output wire [UT_STRATS*32-1:0] strat_bucket_rate_o;
-  output wire [UT_STRATS*16-1:0] strat_bucket_depth_o;
-  output wire [UT_STRATS-1:0] strat_kill_o;
-  output wire [UT_STRATS*16-1:0] strat_ttl_o;
-  output wire [UT_STRATS*32-1:0] strat_share_rate_o;
-  output wire [UT_STRATS*16-1:0] strat_share_depth_o;
-  output wire [UT_STRATS-1:0] bank_req_o;
   output wire [31:0] time_incr_o;
   output wire time_adjust_valid_o;
   output wire [63:0] time_adjust_o;
 
-  input wire [UT_FEEDS*UT_STRATS-1:0] bank_i;
   input wire [UT_FEEDS*SEQ_W-1:0] feed_next_seq_i;
   input wire [63:0] time_now_i;
   input wire [STAMP_W-1:0] time_stamp_i;
 
-  input wire [UT_PORTS-1:0] rx_frame_i;
-  input wire [UT_PORTS-1:0] rx_bad_i;
-  input wire [UT_PORTS-1:0] tx_frame_i;
-  input wire [UT_FEEDS-1:0] feed_msg_i;
-  input wire [UT_FEEDS-1:0] feed_dup_i;
-  input wire [UT_FEEDS-1:0] feed_oor_i;
   input wire [UT_FEEDS-1:0] feed_stale_i;
   input wire [UT_FEEDS*GEN_W-1:0] feed_gen_i;
   input wire [UT_FEEDS*2-1:0] feed_dead_i;
   input wire [UT_FEEDS-1:0] feed_gap_i;
   input wire [UT_FEEDS*SEQ_W-1:0] feed_gap_first_i;
   input wire [UT_FEEDS*SEQ_W-1:0] feed_gap_last_i;
-  input wire [UT_FEEDS-1:0] feed_unknown_i;
-  input wire [UT_FEEDS-1:0] feed_trunc_i;
-  input wire [UT_FEEDS-1:0] feed_age_i;
-  input wire [UT_PORTS-1:0] port_rx_drop_i;
-  input wire [UT_PORTS-1:0] port_tx_refused_i;
-  input wire [UT_STRATS-1:0] strat_late_fail_i;
 
   // ==========================================================================
   // Helpers
@@ -214,12 +146,8 @@ module ut_host_regs (
     {8{wr_strb_i[3]}}, {8{wr_strb_i[2]}}, {8{wr_strb_i[1]}}, {8{wr_strb_i[0]}}
   };
   wire host_wr_global = wr_en_i && (wr_window_i == {WIN_W{1'b0}});
-  wire host_wr_swin = wr_en_i && (wr_window_i != {WIN_W{1'b0}});
-  wire [WIN_W-1:0] host_wr_strat = wr_window_i - 1'b1;
 
   wire host_rd_global = rd_en_i && (rd_window_i == {WIN_W{1'b0}});
-  wire host_rd_swin = rd_en_i && (rd_window_i != {WIN_W{1'b0}});
-  wire [STRAT_IDX_W-1:0] host_rd_strat = rd_window_i[STRAT_IDX_W-1:0] - 1'b1;
 
   // ==========================================================================
   // Global registers
@@ -268,11 +196,6 @@ module ut_host_regs (
       reg  [             15:0] max_len_q;
       reg  [             31:0] group_q;
       reg  [             16:0] udp_q;
-      reg  [             31:0] rx_frames_q;
-      reg  [             31:0] rx_bad_q;
-      reg  [             31:0] tx_frames_q;
-      reg  [             31:0] rx_drop_q;
-      reg  [             31:0] tx_refused_q;
       wire [PORT_WORDS*32-1:0] view;
 
       // settings
@@ -294,33 +217,6 @@ module ut_host_regs (
         end
       end
 
-      // frame counters
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          rx_frames_q <= 32'd0;
-          rx_bad_q    <= 32'd0;
-          tx_frames_q <= 32'd0;
-          rx_drop_q <= 32'd0;
-          tx_refused_q <= 32'd0;
-        end else begin
-          if (rx_frame_i[p]) begin
-            rx_frames_q <= rx_frames_q + 1'b1;
-          end
-          if (rx_bad_i[p]) begin
-            rx_bad_q <= rx_bad_q + 1'b1;
-          end
-          if (tx_frame_i[p]) begin
-            tx_frames_q <= tx_frames_q + 1'b1;
-          end
-          if (port_rx_drop_i[p]) begin
-            rx_drop_q <= rx_drop_q + 1'b1;
-          end
-          if (port_tx_refused_i[p]) begin
-            tx_refused_q <= tx_refused_q + 1'b1;
-          end
-        end
-      end
-
       assign port_max_len_o[p*16+:16] = max_len_q;
       assign port_group_o[p*32+:32] = group_q;
       assign port_udp_o[p*16+:16] = udp_q[15:0];
@@ -329,11 +225,7 @@ module ut_host_regs (
       assign view[PR_MAX_LEN*8+:32] = {16'd0, max_len_q};
       assign view[PR_GROUP*8+:32] = group_q;
       assign view[PR_UDP*8+:32] = {15'd0, udp_q};
-      assign view[PR_RX_FRAMES*8+:32] = rx_frames_q;
-      assign view[PR_RX_BAD*8+:32] = rx_bad_q;
-      assign view[PR_TX_FRAMES*8+:32] = tx_frames_q;
-      assign view[PR_RX_DROP*8+:32] = rx_drop_q;
-      assign view[PR_TX_REFUSED*8+:32] = tx_refused_q;
+      assign view[PORT_WORDS*32-1:PR_RX_FRAMES*8] = {(PORT_WORDS * 32 - PR_RX_FRAMES * 8) {1'b0}};
 
       assign host_port_view[p*PORT_WORDS*32+:PORT_WORDS*32] = view;
     end
@@ -357,13 +249,6 @@ module ut_host_regs (
 
       reg  [             31:0] hole_timeout_q;
       reg  [             15:0] age_limit_q;
-      reg  [             31:0] oor_count_q;
-      reg  [             31:0] msg_count_q;
-      reg  [             31:0] dup_count_q;
-      reg  [             31:0] gap_count_q;
-      reg  [             31:0] unknown_q;
-      reg  [             31:0] trunc_q;
-      reg  [             31:0] age_count_q;
       reg  [        SEQ_W-1:0] gap_first_q;
       reg  [        SEQ_W-1:0] gap_last_q;
       reg  [             31:0] status;
@@ -386,42 +271,14 @@ module ut_host_regs (
 
       assign host_seq_hit[f] = host_wr_global && (wr_word_i == word_at(BASE, FR_NEXT_SEQ));
 
-      // message counters
+      // range of the last gap
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          oor_count_q <= 32'd0;
-          msg_count_q <= 32'd0;
-          dup_count_q <= 32'd0;
-          gap_count_q <= 32'd0;
-          unknown_q   <= 32'd0;
-          trunc_q     <= 32'd0;
-          age_count_q <= 32'd0;
           gap_first_q <= {SEQ_W{1'b0}};
           gap_last_q  <= {SEQ_W{1'b0}};
-        end else begin
-          if (feed_oor_i[f]) begin
-            oor_count_q <= oor_count_q + 1'b1;
-          end
-          if (feed_msg_i[f]) begin
-            msg_count_q <= msg_count_q + 1'b1;
-          end
-          if (feed_dup_i[f]) begin
-            dup_count_q <= dup_count_q + 1'b1;
-          end
-          if (feed_gap_i[f]) begin
-            gap_count_q <= gap_count_q + 1'b1;
-            gap_first_q <= feed_gap_first_i[f*SEQ_W+:SEQ_W];
-            gap_last_q  <= feed_gap_last_i[f*SEQ_W+:SEQ_W];
-          end
-          if (feed_unknown_i[f]) begin
-            unknown_q <= unknown_q + 1'b1;
-          end
-          if (feed_trunc_i[f]) begin
-            trunc_q <= trunc_q + 1'b1;
-          end
-          if (feed_age_i[f]) begin
-            age_count_q <= age_count_q + 1'b1;
-          end
+        end else if (feed_gap_i[f]) begin
+          gap_first_q <= feed_gap_first_i[f*SEQ_W+:SEQ_W];
+          gap_last_q  <= feed_gap_last_i[f*SEQ_W+:SEQ_W];
         end
       end
 
@@ -442,13 +299,7 @@ module ut_host_regs (
       assign view[FR_NEXT_SEQ*8+:32] = feed_next_seq_i[f*SEQ_W+:SEQ_W];
       assign view[FR_HOLE_TIMEOUT*8+:32] = hole_timeout_q;
       assign view[FR_AGE_LIMIT*8+:32] = {16'd0, age_limit_q};
-      assign view[FR_OOR_COUNT*8+:32] = oor_count_q;
-      assign view[FR_MSG_COUNT*8+:32] = msg_count_q;
-      assign view[FR_DUP_COUNT*8+:32] = dup_count_q;
-      assign view[FR_GAP_COUNT*8+:32] = gap_count_q;
-      assign view[FR_UNKNOWN*8+:32] = unknown_q;
-      assign view[FR_TRUNC*8+:32] = trunc_q;
-      assign view[FR_AGE_COUNT*8+:32] = age_count_q;
+      assign view[FR_GAP_FIRST*8-1:FR_OOR_COUNT*8] = {((FR_GAP_FIRST - FR_OOR_COUNT) * 8) {1'b0}};
       assign view[FR_GAP_FIRST*8+:32] = gap_first_q;
       assign view[FR_GAP_LAST*8+:32] = gap_last_q;
       assign view[FEED_WORDS*32-1:FEED_USED*8] = {(FEED_WORDS * 32 - FEED_USED * 8) {1'b0}};
@@ -496,202 +347,6 @@ module ut_host_regs (
 
   assign feed_clear_valid_o = host_clear_valid_q;
   assign feed_clear_o       = host_clear_q;
-
-  // ==========================================================================
-  // Strategy limits and banks
-  // ==========================================================================
-  wire [UT_STRATS*STRAT_WORDS*32-1:0] host_strat_view;
-  wire [            UT_STRATS*32-1:0] host_status_view;
-
-  genvar s;
-  generate
-    for (s = 0; s < UT_STRATS; s = s + 1) begin : g_strat
-      localparam integer BASE = {16'd0, REG_STRAT_BASE} + s * STRAT_STRIDE;
-      localparam integer FIRST_ROW = s * ROWS_PER_STRAT;
-      localparam integer STRAT_NUMBER = s;
-      localparam [SESSION_W-1:0] SESSION_RESET = STRAT_NUMBER[SESSION_W-1:0];
-      localparam [ROW_W-1:0] ROW_BASE_RESET = FIRST_ROW[ROW_W-1:0];
-      localparam [ROW_W:0] ROW_COUNT_RESET = ROWS_PER_STRAT[ROW_W:0];
-
-      reg  [     SESSION_W-1:0] session_q;
-      reg  [               2:0] weight_q;
-      reg  [         ROW_W-1:0] row_base_q;
-      reg  [           ROW_W:0] row_count_q;
-      reg  [              31:0] max_qty_q;
-      reg  [              63:0] notional_q;
-      reg  [              31:0] band_q;
-      reg  [              31:0] exposure_q;
-      reg  [              31:0] position_q;
-      reg  [              31:0] bucket_rate_q;
-      reg  [              15:0] bucket_depth_q;
-      reg  [              15:0] ttl_q;
-      reg  [              31:0] share_rate_q;
-      reg  [              15:0] share_depth_q;
-      reg  [               1:0] kill_q;
-      reg                       bank_req_q;
-      reg  [              31:0] status;
-      wire [      UT_FEEDS-1:0] bank_differs;
-      wire                      switch_hit;
-      wire                      kill_hit;
-      wire [STRAT_WORDS*32-1:0] view;
-
-      // limits
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          session_q      <= SESSION_RESET;
-          weight_q       <= 3'd1;
-          row_base_q     <= ROW_BASE_RESET;
-          row_count_q    <= ROW_COUNT_RESET;
-          max_qty_q      <= 32'd0;
-          notional_q     <= 64'd0;
-          band_q         <= 32'd0;
-          exposure_q     <= 32'd0;
-          position_q     <= 32'd0;
-          bucket_rate_q  <= 32'd0;
-          bucket_depth_q <= 16'd0;
-          ttl_q          <= 16'd0;
-          share_rate_q   <= 32'd0;
-          share_depth_q  <= 16'd0;
-        end else if (host_wr_global) begin
-          if (wr_word_i == word_at(BASE, SR_SESSION)) begin
-            session_q <= (session_q & ~host_wr_mask[SESSION_W-1:0]) |
-                (wr_data_i[SESSION_W-1:0] & host_wr_mask[SESSION_W-1:0]);
-          end
-          if (wr_word_i == word_at(BASE, SR_WEIGHT)) begin
-            weight_q <= (weight_q & ~host_wr_mask[2:0]) | (wr_data_i[2:0] & host_wr_mask[2:0]);
-          end
-          if (wr_word_i == word_at(BASE, SR_ROW_BASE)) begin
-            row_base_q <= (row_base_q & ~host_wr_mask[ROW_W-1:0]) |
-                (wr_data_i[ROW_W-1:0] & host_wr_mask[ROW_W-1:0]);
-          end
-          if (wr_word_i == word_at(BASE, SR_ROW_COUNT)) begin
-            row_count_q <= (row_count_q & ~host_wr_mask[ROW_W:0]) |
-                (wr_data_i[ROW_W:0] & host_wr_mask[ROW_W:0]);
-          end
-          if (wr_word_i == word_at(BASE, SR_MAX_QTY)) begin
-            max_qty_q <= (max_qty_q & ~host_wr_mask) | (wr_data_i & host_wr_mask);
-          end
-          if (wr_word_i == word_at(BASE, SR_NOTIONAL_LO)) begin
-            notional_q[31:0] <= (notional_q[31:0] & ~host_wr_mask) | (wr_data_i & host_wr_mask);
-          end
-          if (wr_word_i == word_at(BASE, SR_NOTIONAL_HI)) begin
-            notional_q[63:32] <= (notional_q[63:32] & ~host_wr_mask) | (wr_data_i & host_wr_mask);
-          end
-          if (wr_word_i == word_at(BASE, SR_BAND)) begin
-            band_q <= (band_q & ~host_wr_mask) | (wr_data_i & host_wr_mask);
-          end
-          if (wr_word_i == word_at(BASE, SR_MAX_EXPOSURE)) begin
-            exposure_q <= (exposure_q & ~host_wr_mask) | (wr_data_i & host_wr_mask);
-          end
-          if (wr_word_i == word_at(BASE, SR_MAX_POSITION)) begin
-            position_q <= (position_q & ~host_wr_mask) | (wr_data_i & host_wr_mask);
-          end
-          if (wr_word_i == word_at(BASE, SR_BUCKET_RATE)) begin
-            bucket_rate_q <= (bucket_rate_q & ~host_wr_mask) | (wr_data_i & host_wr_mask);
-          end
-          if (wr_word_i == word_at(BASE, SR_BUCKET_DEPTH)) begin
-            bucket_depth_q <= (bucket_depth_q & ~host_wr_mask[15:0]) |
-                (wr_data_i[15:0] & host_wr_mask[15:0]);
-          end
-          if (wr_word_i == word_at(BASE, SR_TTL)) begin
-            ttl_q <= (ttl_q & ~host_wr_mask[15:0]) | (wr_data_i[15:0] & host_wr_mask[15:0]);
-          end
-          if (wr_word_i == word_at(BASE, SR_SHARE_RATE)) begin
-            share_rate_q <= (share_rate_q & ~host_wr_mask) | (wr_data_i & host_wr_mask);
-          end
-          if (wr_word_i == word_at(BASE, SR_SHARE_DEPTH)) begin
-            share_depth_q <= (share_depth_q & ~host_wr_mask[15:0]) |
-                (wr_data_i[15:0] & host_wr_mask[15:0]);
-          end
-        end
-      end
-
-      // A late fail sets the kill switch even when a host write clears it
-      // in the same cycle, so that the kill is never lost.
-      assign kill_hit = host_wr_global && (wr_word_i == word_at(BASE, SR_KILL)) && wr_strb_i[0];
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          kill_q <= 2'b00;
-        end else begin
-          if (kill_hit) begin
-            kill_q <= wr_data_i[1:0];
-          end
-          if (strat_late_fail_i[s] && kill_q[KILL_LATE_FAIL]) begin
-            kill_q[KILL_ON] <= 1'b1;
-          end
-        end
-      end
-
-      // bank switch request
-      for (f = 0; f < UT_FEEDS; f = f + 1) begin : g_bank
-        assign bank_differs[f] = bank_i[f*UT_STRATS+s] != bank_req_q;
-      end
-
-      assign strat_pending_o[s] = |bank_differs;
-
-      // A switch is also held off while this window's own slot write is in
-      // flight, because that write was checked against the old bank.
-      assign switch_hit = host_wr_swin && (host_wr_strat == s) && (wr_word_i == word_of(
-          REG_S_SWITCH
-      )) && wr_strb_i[0] && wr_data_i[0];
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          bank_req_q <= 1'b0;
-        end else if (switch_hit && !strat_pending_o[s] && !strat_slot_busy_i[s]) begin
-          bank_req_q <= !bank_req_q;
-        end
-      end
-
-      assign strat_session_o[s*SESSION_W+:SESSION_W] = session_q;
-      assign strat_weight_o[s*3+:3] = weight_q;
-      assign strat_row_base_o[s*ROW_W+:ROW_W] = row_base_q;
-      assign strat_row_count_o[s*(ROW_W+1)+:ROW_W+1] = row_count_q;
-      assign strat_max_qty_o[s*32+:32] = max_qty_q;
-      assign strat_max_notional_o[s*64+:64] = notional_q;
-      assign strat_band_o[s*32+:32] = band_q;
-      assign strat_max_exposure_o[s*32+:32] = exposure_q;
-      assign strat_max_position_o[s*32+:32] = position_q;
-      assign strat_bucket_rate_o[s*32+:32] = bucket_rate_q;
-      assign strat_bucket_depth_o[s*16+:16] = bucket_depth_q;
-      assign strat_kill_o[s] = kill_q[KILL_ON];
-      assign strat_ttl_o[s*16+:16] = ttl_q;
-      assign strat_share_rate_o[s*32+:32] = share_rate_q;
-      assign strat_share_depth_o[s*16+:16] = share_depth_q;
-      assign bank_req_o[s] = bank_req_q;
-
-      // admin view
-      assign view[SR_SESSION*8+:32] = {{(32 - SESSION_W) {1'b0}}, session_q};
-      assign view[SR_WEIGHT*8+:32] = {29'd0, weight_q};
-      assign view[SR_ROW_BASE*8+:32] = {{(32 - ROW_W) {1'b0}}, row_base_q};
-      assign view[SR_ROW_COUNT*8+:32] = {{(31 - ROW_W) {1'b0}}, row_count_q};
-      assign view[SR_MAX_QTY*8+:32] = max_qty_q;
-      assign view[SR_NOTIONAL_LO*8+:32] = notional_q[31:0];
-      assign view[SR_NOTIONAL_HI*8+:32] = notional_q[63:32];
-      assign view[SR_BAND*8+:32] = band_q;
-      assign view[SR_MAX_EXPOSURE*8+:32] = exposure_q;
-      assign view[SR_MAX_POSITION*8+:32] = position_q;
-      assign view[SR_BUCKET_RATE*8+:32] = bucket_rate_q;
-      assign view[SR_BUCKET_DEPTH*8+:32] = {16'd0, bucket_depth_q};
-      assign view[SR_KILL*8+:32] = {30'd0, kill_q};
-      assign view[SR_TTL*8+:32] = {16'd0, ttl_q};
-      assign view[SR_SHARE_RATE*8+:32] = share_rate_q;
-      assign view[SR_SHARE_DEPTH*8+:32] = {16'd0, share_depth_q};
-
-      assign host_strat_view[s*STRAT_WORDS*32+:STRAT_WORDS*32] = view;
-
-      // strategy window status
-      always @* begin
-        status             = 32'd0;
-        status[SS_BANK]    = bank_req_q;
-        status[SS_PENDING] = strat_pending_o[s];
-        status[SS_KILLED]  = kill_q[KILL_ON];
-      end
-
-      assign host_status_view[s*32+:32] = status;
-    end
-  endgenerate
 
   // ==========================================================================
   // Time
@@ -746,30 +401,42 @@ module ut_host_regs (
   // ==========================================================================
   // Read select
   // ==========================================================================
+  // Each region is an AND-OR over decoded words, so synthesis builds no
+  // shifter over the register views.
+  localparam PORT_ALL = UT_PORTS * PORT_WORDS;
+  localparam FEED_ALL = FEED_SLOTS * FEED_WORDS;
+
+  wire host_rd_misc = host_rd_global &&
+      (rd_word_i[WORD_W-1:MISC_SPAN-2] == {(OFFSET_W - MISC_SPAN) {1'b0}});
+  wire host_rd_port = host_rd_global &&
+      (rd_word_i[WORD_W-1:PORT_SPAN-2] == REG_PORT_BASE[OFFSET_W-1:PORT_SPAN]);
+  wire host_rd_feed = host_rd_global &&
+      (rd_word_i[WORD_W-1:FEED_SPAN-2] == REG_FEED_BASE[OFFSET_W-1:FEED_SPAN]);
+  wire host_rd_time = host_rd_global &&
+      (rd_word_i[WORD_W-1:TIME_SPAN-2] == REG_TIME_BASE[OFFSET_W-1:TIME_SPAN]);
   reg [31:0] host_rd_view;
+  integer i;
 
   always @* begin
     host_rd_view = 32'd0;
-    if (host_rd_global) begin
-      if (rd_word_i[WORD_W-1:MISC_SPAN-2] == {(OFFSET_W - MISC_SPAN) {1'b0}}) begin
-        host_rd_view = host_misc_view[rd_word_i[MISC_SPAN-3:0]*32+:32];
-      end
-      if (rd_word_i[WORD_W-1:PORT_SPAN-2] == REG_PORT_BASE[OFFSET_W-1:PORT_SPAN]) begin
-        host_rd_view = host_port_view[rd_word_i[PORT_SPAN-3:0]*32+:32];
-      end
-      if (rd_word_i[WORD_W-1:FEED_SPAN-2] == REG_FEED_BASE[OFFSET_W-1:FEED_SPAN]) begin
-        host_rd_view = host_feed_view[rd_word_i[FEED_SPAN-3:0]*32+:32];
-      end
-      if (rd_word_i[WORD_W-1:STRAT_SPAN-2] == REG_STRAT_BASE[OFFSET_W-1:STRAT_SPAN]) begin
-        host_rd_view = host_strat_view[rd_word_i[STRAT_SPAN-3:0]*32+:32];
-      end
-      if (rd_word_i[WORD_W-1:TIME_SPAN-2] == REG_TIME_BASE[OFFSET_W-1:TIME_SPAN]) begin
-        host_rd_view = host_time_view[rd_word_i[TIME_SPAN-3:0]*32+:32];
+    for (i = 0; i < MISC_WORDS; i = i + 1) begin
+      if (host_rd_misc && {{(34 - MISC_SPAN) {1'b0}}, rd_word_i[MISC_SPAN-3:0]} == i) begin
+        host_rd_view = host_rd_view | host_misc_view[i*32+:32];
       end
     end
-    if (host_rd_swin) begin
-      if (rd_word_i == word_of(REG_S_STATUS)) begin
-        host_rd_view = host_status_view[host_rd_strat*32+:32];
+    for (i = 0; i < PORT_ALL; i = i + 1) begin
+      if (host_rd_port && {{(34 - PORT_SPAN) {1'b0}}, rd_word_i[PORT_SPAN-3:0]} == i) begin
+        host_rd_view = host_rd_view | host_port_view[i*32+:32];
+      end
+    end
+    for (i = 0; i < FEED_ALL; i = i + 1) begin
+      if (host_rd_feed && {{(34 - FEED_SPAN) {1'b0}}, rd_word_i[FEED_SPAN-3:0]} == i) begin
+        host_rd_view = host_rd_view | host_feed_view[i*32+:32];
+      end
+    end
+    for (i = 0; i < TIME_WORDS; i = i + 1) begin
+      if (host_rd_time && {{(34 - TIME_SPAN) {1'b0}}, rd_word_i[TIME_SPAN-3:0]} == i) begin
+        host_rd_view = host_rd_view | host_time_view[i*32+:32];
       end
     end
   end

@@ -67,6 +67,8 @@
 #define UT_PR_RX_FRAMES           0x0Cu
 #define UT_PR_RX_BAD              0x10u
 #define UT_PR_TX_FRAMES           0x14u
+#define UT_PR_RX_DROP             0x18u
+#define UT_PR_TX_REFUSED          0x1Cu
 #define UT_PR_MAX_LEN_MASK        0x0000FFFFu
 #define UT_PR_UDP_PORT_MASK       0x0000FFFFu
 #define UT_PR_UDP_MATCH_EN        (1u << 16)
@@ -83,6 +85,15 @@
 #define UT_FR_OOR_COUNT           0x14u
 #define UT_FR_MSG_COUNT           0x18u
 #define UT_FR_DUP_COUNT           0x1Cu
+#define UT_FR_GAP_COUNT           0x20u
+#define UT_FR_UNKNOWN             0x24u
+#define UT_FR_TRUNC               0x28u
+#define UT_FR_AGE_COUNT           0x2Cu
+#define UT_FR_GAP_FIRST           0x30u
+#define UT_FR_GAP_LAST            0x34u
+#define UT_FS_STALE               (1u << 0)
+#define UT_FS_GEN(v)              (((v) >> 8) & 0xFFu)
+#define UT_FS_DEAD(v)             (((v) >> 16) & 0x3u)
 #define UT_FR_AGE_LIMIT_MASK      0x0000FFFFu
 
 /* strategy s limits, admin only */
@@ -102,12 +113,29 @@
 #define UT_SR_BUCKET_RATE         0x28u
 #define UT_SR_BUCKET_DEPTH        0x2Cu
 #define UT_SR_KILL                0x30u
+#define UT_SR_TTL                 0x34u
+#define UT_SR_SHARE_RATE          0x38u
+#define UT_SR_SHARE_DEPTH         0x3Cu
 #define UT_SR_SESSION_MASK        0x0000000Fu
 #define UT_SR_WEIGHT_MASK         0x00000007u
 #define UT_SR_ROW_BASE_MASK       0x000001FFu
 #define UT_SR_ROW_COUNT_MASK      0x000003FFu
 #define UT_SR_BUCKET_DEPTH_MASK   0x0000FFFFu
 #define UT_SR_KILL_BIT            (1u << 0)
+#define UT_SR_KILL_ON_LATE_FAIL   (1u << 1)
+
+/* session k, admin only */
+#define UT_REG_SESS_BASE          0x2000u
+#define UT_SESS_STRIDE            32u
+#define UT_REG_SESS(k, r)         (UT_REG_SESS_BASE + (unsigned)(k) * UT_SESS_STRIDE + (r))
+#define UT_SE_RATE                0x00u
+#define UT_SE_DEPTH               0x04u
+#define UT_SE_RING_LO             0x08u
+#define UT_SE_RING_HI             0x0Cu
+#define UT_SE_RING_SIZE           0x10u
+#define UT_SE_RING_HEAD           0x14u
+#define UT_SE_RING_TAIL           0x18u
+#define UT_SE_RING_STATUS         0x1Cu
 
 /* time */
 #define UT_REG_TIME_BASE          0x3000u
@@ -129,6 +157,26 @@
 #define UT_REG_S_REJECTS          0x0204u
 #define UT_REG_S_EXTRA            0x0208u
 #define UT_REG_S_LEG_MISS         0x020Cu
+#define UT_REG_S_ABORTED          0x0210u
+#define UT_REG_S_LATE_FAIL        0x0214u
+#define UT_REG_S_RING_DROP        0x0218u
+#define UT_REG_S_REASON(r)        (0x0240u + 4u * (unsigned)(r))
+#define UT_REG_S_RING_LO          0x0020u
+#define UT_REG_S_RING_HI          0x0024u
+#define UT_REG_S_RING_SIZE        0x0028u
+#define UT_REG_S_RING_HEAD        0x002Cu
+#define UT_REG_S_RING_TAIL        0x0030u
+#define UT_REG_S_RING_STATUS      0x0034u
+
+/* Counters are 32 bits and wrap. Software keeps a wider copy by reading each
+ * counter at least once a second and adding the difference modulo 2^32. */
+#define UT_COUNTER_DELTA(now, before) ((unsigned)(now) - (unsigned)(before))
+
+/* strategy and session rings */
+#define UT_RG_ENABLE              (1u << 0)
+#define UT_RG_ERROR               (1u << 1)
+#define UT_RG_FULL                (1u << 2)
+#define UT_RING_RECORD_BYTES      64u
 
 #define UT_SS_BANK                (1u << 0)
 #define UT_SS_PENDING             (1u << 1)
@@ -156,6 +204,8 @@
 #define UT_TBL_RISK_SLOT          0u
 #define UT_TBL_TXB_TEMPLATE       0u
 #define UT_TBL_TXB_SESSION        1u
+#define UT_TBL_TIME_HIST          0u
+#define UT_HIST_BINS              32u
 
 /* ----------------------------------------------------------------------------
  * Table data layouts (bit positions in the 320-bit staging data)

@@ -336,7 +336,7 @@ module ut_host_chk (
 
     a_kill_on_late_fail :
     assert property (@(posedge clk) disable iff (!rst_n)
-        late && ut_host.u_regs.g_strat[s].kill_q[KILL_LATE_FAIL] |=> strat_kill_o[s])
+        late && ut_host.u_limits.g_strat[s].kill_q[KILL_LATE_FAIL] |=> strat_kill_o[s])
     else $error("ut_host: late fail with kill on late fail left strategy %0d running", s);
   end
 

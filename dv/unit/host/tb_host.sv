@@ -143,6 +143,7 @@ module tb_host;
   logic [                 UT_STRATS-1:0] sched_rj_valid_i = '0;
   logic [            UT_STRATS*RJ_W-1:0] sched_rj_i = '0;
   logic [                  UT_PORTS-1:0] stx_valid_i = '0;
+  logic [               UT_SESSIONS-1:0] sess_grant_i = '0;
   logic [            UT_PORTS*STX_W-1:0] stx_i = '0;
   logic [                  UT_PORTS-1:0] lf_valid_i = '0;
   logic [             UT_PORTS*EV_W-1:0] lf_i = '0;
@@ -465,6 +466,11 @@ module tb_host;
     return size;
   endfunction
 
+  // records a ring holds, 65,535 for a ring of 65,536
+  function automatic int ring_room(int r);
+    return (ring_log2(r) == 16) ? 65535 : (1 << ring_log2(r));
+  endfunction
+
   function automatic bit ring_full_model(int r);
     logic [15:0] used = ring_head_model[r] - 16'(rw_value[ring_key(r, 4)]);
     return (int'(used) >= (1 << ring_log2(r))) || (used == 16'hFFFF);
@@ -513,99 +519,237 @@ module tb_host;
   // ==========================================================================
   // AXI4-Lite master
   // ==========================================================================
+  // One process drives each channel pair and the test tasks queue accesses to
+  // it, so the handshake code exists once instead of at every call site.
   // Stimulus changes with non-blocking assignments after a rising edge and
   // handshakes are sampled at the next rising edge.
+  localparam int ACT_RAW = 0;
+  localparam int ACT_OKAY = 1;
+  localparam int ACT_CHECK = 2;
+  localparam int ACT_REFUSED = 3;
+
+  typedef struct {
+    int window;
+    int offset;
+    logic [AXIL_USER_W-1:0] id;
+    logic [31:0] data;
+    logic [3:0] strb;
+    int order;
+    int action;
+  } access_t;
+
+  access_t write_queue[$];
+  access_t read_queue[$];
+  int write_queued = 0;
+  int write_done = 0;
+  int read_queued = 0;
+  int read_done = 0;
+  access_t write_current;
+  logic [1:0] write_resp;
+  logic [1:0] read_resp;
+  logic [31:0] read_data;
   int order_seen[3] = '{0, 0, 0};
 
-  task automatic axi_write(input int window, input int offset, input logic [AXIL_USER_W-1:0] id,
-                           input logic [31:0] data, input logic [3:0] strb,
-                           output logic [1:0] resp, input int order = -1);
-    int aw_delay;
-    int w_delay;
-    if (order < 0) order = $urandom_range(2);
-    order_seen[order]++;
-    aw_delay = (order == 2) ? $urandom_range(1, 3) : 0;
-    w_delay  = (order == 1) ? $urandom_range(1, 3) : 0;
-    fork
-      begin
-        repeat (aw_delay) @(posedge clk);
-        s_axil_awvalid <= 1'b1;
-        s_axil_awaddr  <= address(window, offset);
-        s_axil_awuser  <= id;
-        do @(posedge clk); while (!s_axil_awready);
-        s_axil_awvalid <= 1'b0;
-        s_axil_awaddr  <= 'x;
-      end
-      begin
-        repeat (w_delay) @(posedge clk);
-        s_axil_wvalid <= 1'b1;
-        s_axil_wdata  <= data;
-        s_axil_wstrb  <= strb;
-        do @(posedge clk); while (!s_axil_wready);
-        s_axil_wvalid <= 1'b0;
-        s_axil_wdata  <= 'x;
-      end
-    join
-    forever begin
-      bit ready_now = ($urandom_range(3) != 0);
-      s_axil_bready <= ready_now;
-      @(posedge clk);
-      if (s_axil_bvalid && ready_now) begin
-        resp = s_axil_bresp;
-        break;
-      end
-    end
-    s_axil_bready <= 1'b0;
-  endtask
+  // An access in flight when reset is asserted is abandoned without
+  // touching the bus again, because the test then drives the bus itself.
+  int reset_epoch = 0;
 
-  task automatic axi_read(input int window, input int offset, input logic [AXIL_USER_W-1:0] id,
-                          output logic [31:0] data, output logic [1:0] resp);
-    s_axil_arvalid <= 1'b1;
-    s_axil_araddr  <= address(window, offset);
-    s_axil_aruser  <= id;
-    do @(posedge clk); while (!s_axil_arready);
-    s_axil_arvalid <= 1'b0;
-    s_axil_araddr  <= 'x;
-    forever begin
-      bit ready_now = ($urandom_range(3) != 0);
-      s_axil_rready <= ready_now;
-      @(posedge clk);
-      if (s_axil_rvalid && ready_now) begin
-        data = s_axil_rdata;
-        resp = s_axil_rresp;
-        break;
-      end
-    end
-    s_axil_rready <= 1'b0;
-  endtask
+  always @(negedge rst_n) reset_epoch++;
 
   function automatic logic [AXIL_USER_W-1:0] owner(int window);
     return (window == 0) ? user($urandom_range(15), 1) : user(window - 1, $urandom_range(1));
   endfunction
 
+  function automatic void count_refused();
+    if (fw_count_model != 32'hFFFF_FFFF) fw_count_model++;
+  endfunction
+
+  // write channel
+  initial forever begin
+    access_t a;
+    int epoch;
+    int aw_delay;
+    int w_delay;
+    bit aw_done;
+    bit w_done;
+    wait (write_queued != write_done);
+    a = write_queue.pop_front();
+    write_current = a;
+    epoch = reset_epoch;
+    order_seen[a.order]++;
+    aw_delay = (a.order == 2) ? $urandom_range(1, 3) : 0;
+    w_delay  = (a.order == 1) ? $urandom_range(1, 3) : 0;
+    aw_done  = 0;
+    w_done   = 0;
+    for (int t = 0; !(aw_done && w_done) && epoch == reset_epoch; t++) begin
+      if (t == aw_delay) begin
+        s_axil_awvalid <= 1'b1;
+        s_axil_awaddr  <= address(a.window, a.offset);
+        s_axil_awuser  <= a.id;
+      end
+      if (t == w_delay) begin
+        s_axil_wvalid <= 1'b1;
+        s_axil_wdata  <= a.data;
+        s_axil_wstrb  <= a.strb;
+      end
+      @(posedge clk);
+      if (epoch != reset_epoch) break;
+      if (!aw_done && t >= aw_delay && s_axil_awready) begin
+        aw_done = 1;
+        s_axil_awvalid <= 1'b0;
+        s_axil_awaddr  <= 'x;
+      end
+      if (!w_done && t >= w_delay && s_axil_wready) begin
+        w_done = 1;
+        s_axil_wvalid <= 1'b0;
+        s_axil_wdata  <= 'x;
+      end
+    end
+    while (epoch == reset_epoch) begin
+      bit ready_now;
+      ready_now = ($urandom_range(3) != 0);
+      s_axil_bready <= ready_now;
+      @(posedge clk);
+      if (s_axil_bvalid && ready_now) begin
+        write_resp = s_axil_bresp;
+        s_axil_bready <= 1'b0;
+        break;
+      end
+    end
+
+    // checks and model update for the allowed and refused kinds
+    if (epoch == reset_epoch) begin
+      int k;
+      k = key(a.window, a.offset);
+      if (a.action == ACT_OKAY) begin
+        expect_eq($sformatf("bresp w%0d %h", a.window, a.offset), write_resp, OKAY);
+        if (rw_value.exists(k)) begin
+          rw_value[k] = ((rw_value[k] & ~byte_mask(a.strb)) | (a.data & byte_mask(a.strb))) & rw_mask[k];
+        end
+      end else if (a.action == ACT_REFUSED) begin
+        expect_eq($sformatf("refused bresp w%0d id %h", a.window, a.id), write_resp, SLVERR);
+        count_refused();
+      end
+    end
+    write_done++;
+  end
+
+  // read channel
+  initial forever begin
+    access_t a;
+    int epoch;
+    wait (read_queued != read_done);
+    a = read_queue.pop_front();
+    epoch = reset_epoch;
+    s_axil_arvalid <= 1'b1;
+    s_axil_araddr  <= address(a.window, a.offset);
+    s_axil_aruser  <= a.id;
+    do @(posedge clk); while (!s_axil_arready && epoch == reset_epoch);
+    if (epoch == reset_epoch) begin
+      s_axil_arvalid <= 1'b0;
+      s_axil_araddr  <= 'x;
+    end
+    while (epoch == reset_epoch) begin
+      bit ready_now;
+      ready_now = ($urandom_range(3) != 0);
+      s_axil_rready <= ready_now;
+      @(posedge clk);
+      if (s_axil_rvalid && ready_now) begin
+        read_data = s_axil_rdata;
+        read_resp = s_axil_rresp;
+        s_axil_rready <= 1'b0;
+        break;
+      end
+    end
+
+    if (epoch == reset_epoch) begin
+      if (a.action == ACT_OKAY || a.action == ACT_CHECK) begin
+        expect_eq($sformatf("rresp w%0d %h", a.window, a.offset), read_resp, OKAY);
+      end
+      if (a.action == ACT_CHECK) begin
+        expect_eq($sformatf("rdata w%0d %h", a.window, a.offset), read_data,
+                  expect_read(a.window, a.offset));
+      end
+      if (a.action == ACT_REFUSED) begin
+        expect_eq($sformatf("refused rresp w%0d id %h", a.window, a.id), read_resp, SLVERR);
+        expect_eq("refused rdata", read_data, 0);
+        count_refused();
+      end
+    end
+    read_done++;
+  end
+
+  function automatic int queue_write(int window, int offset, logic [AXIL_USER_W-1:0] id,
+                                     logic [31:0] data, logic [3:0] strb, int order, int action);
+    access_t a;
+    a.window = window;
+    a.offset = offset;
+    a.id = id;
+    a.data = data;
+    a.strb = strb;
+    a.order = (order < 0) ? $urandom_range(2) : order;
+    a.action = action;
+    write_queue.push_back(a);
+    write_queued++;
+    return write_queued;
+  endfunction
+
+  function automatic int queue_read(int window, int offset, logic [AXIL_USER_W-1:0] id,
+                                    int action);
+    access_t a;
+    a.window = window;
+    a.offset = offset;
+    a.id = id;
+    a.data = '0;
+    a.strb = '0;
+    a.order = 0;
+    a.action = action;
+    read_queue.push_back(a);
+    read_queued++;
+    return read_queued;
+  endfunction
+
+  task automatic axi_write(input int window, input int offset, input logic [AXIL_USER_W-1:0] id,
+                           input logic [31:0] data, input logic [3:0] strb,
+                           output logic [1:0] resp, input int order = -1);
+    int ticket = queue_write(window, offset, id, data, strb, order, ACT_RAW);
+    wait (write_done >= ticket);
+    resp = write_resp;
+  endtask
+
+  task automatic axi_read(input int window, input int offset, input logic [AXIL_USER_W-1:0] id,
+                          output logic [31:0] data, output logic [1:0] resp);
+    int ticket = queue_read(window, offset, id, ACT_RAW);
+    wait (read_done >= ticket);
+    data = read_data;
+    resp = read_resp;
+  endtask
+
   // allowed write, with the model updated for plain registers
   task automatic write_ok(int window, int offset, logic [31:0] data, logic [3:0] strb = 4'hF);
-    logic [1:0] resp;
-    int k = key(window, offset);
-    axi_write(window, offset, owner(window), data, strb, resp);
-    expect_eq($sformatf("bresp w%0d %h", window, offset), resp, OKAY);
-    if (rw_value.exists(k)) begin
-      rw_value[k] = ((rw_value[k] & ~byte_mask(strb)) | (data & byte_mask(strb))) & rw_mask[k];
-    end
+    int ticket = queue_write(window, offset, owner(window), data, strb, -1, ACT_OKAY);
+    wait (write_done >= ticket);
   endtask
 
   task automatic read_check(int window, int offset);
-    logic [31:0] data;
-    logic [ 1:0] resp;
-    axi_read(window, offset, owner(window), data, resp);
-    expect_eq($sformatf("rresp w%0d %h", window, offset), resp, OKAY);
-    expect_eq($sformatf("rdata w%0d %h", window, offset), data, expect_read(window, offset));
+    int ticket = queue_read(window, offset, owner(window), ACT_CHECK);
+    wait (read_done >= ticket);
   endtask
 
   task automatic read_value(int window, int offset, output logic [31:0] data);
-    logic [1:0] resp;
-    axi_read(window, offset, owner(window), data, resp);
-    expect_eq($sformatf("rresp w%0d %h", window, offset), resp, OKAY);
+    int ticket = queue_read(window, offset, owner(window), ACT_OKAY);
+    wait (read_done >= ticket);
+    data = read_data;
+  endtask
+
+  task automatic refused_write(int window, int offset, logic [AXIL_USER_W-1:0] id);
+    int ticket = queue_write(window, offset, id, $urandom, 4'hF, -1, ACT_REFUSED);
+    wait (write_done >= ticket);
+  endtask
+
+  task automatic refused_read(int window, int offset, logic [AXIL_USER_W-1:0] id);
+    int ticket = queue_read(window, offset, id, ACT_REFUSED);
+    wait (read_done >= ticket);
   endtask
 
   // ==========================================================================
@@ -818,6 +962,31 @@ module tb_host;
     for (int s = 0; s < UT_STRATS; s++) if (risk_q[s].size() || sched_q[s].size()) return 1;
     for (int f = 0; f < UT_FEEDS; f++) if (fev_q[f].size()) return 1;
     return 0;
+  endfunction
+
+  // Every session record follows a grant of its session, one pulse a cycle
+  // per session, as the scheduler gives them.
+  int grant_pending[UT_SESSIONS];
+
+  initial for (int k = 0; k < UT_SESSIONS; k++) grant_pending[k] = 0;
+
+  always @(posedge clk) begin
+    for (int k = 0; k < UT_SESSIONS; k++) begin
+      if (rst_n && grant_pending[k] > 0) begin
+        sess_grant_i[k] <= 1'b1;
+        grant_pending[k]--;
+      end else begin
+        sess_grant_i[k] <= 1'b0;
+        if (!rst_n) grant_pending[k] = 0;
+      end
+    end
+  end
+
+  function automatic void send_frame(int k, src_t item);
+    longint earliest = longint'(cycle) + 3 + grant_pending[k];
+    if (item.due < earliest) item.due = earliest;
+    grant_pending[k]++;
+    stx_q[k/SESS_PER_PORT].push_back(item);
   endfunction
 
   function automatic void count_reject(logic [RJ_W-1:0] rj, int s);
@@ -1303,7 +1472,7 @@ module tb_host;
     err_lo = ring_base[r];
     err_hi = ring_base[r] + 64 * 16;
     item = session_item(k, KIND_HOST, s, 0);
-    stx_q[o].push_back(item);
+    send_frame(k, item);
     wait_quiet();
     ring_head_model[r]++;
     ring_error_model[r] = 1;
@@ -1528,6 +1697,7 @@ module tb_host;
     item.stx[STX_QTY_LSB+:32] = $urandom;
     item.stx[STX_CLORD_LSB+:32] = $urandom;
     item.stx[STX_DEC_LSB+:16] = 16'($urandom);
+    item.stx[STX_MSEQ_LSB+:32] = $urandom;
     item.sof_age = $urandom_range(20, 2000);
     item.txc_age = $urandom_range(5, 15);
     return item;
@@ -1578,9 +1748,9 @@ module tb_host;
           int delay = $urandom_range(2, 30);
           int kind = $urandom_range(2);
           src_t item = session_item(k, kind, strat, longint'(cycle) + delay);
-          stx_q[o].push_back(item);
+          send_frame(k, item);
           if (kind == KIND_ORDER) orders++;
-          port_free = longint'(cycle) + delay - $urandom_range(0, 3);
+          port_free = longint'(cycle) + ((delay > 5) ? delay - $urandom_range(0, 3) : 2);
           granted++;
         end
       end
@@ -1591,7 +1761,7 @@ module tb_host;
         repeat ($urandom_range(60, 150)) @(posedge clk);
         if (other_port == o) continue;
         item = session_item(other, KIND_HOST, strat, 0);
-        stx_q[other_port].push_back(item);
+        send_frame(other, item);
       end
       // host reading the ring now and then
       while (longint'(cycle) < stop_cycle + 200) begin
@@ -1637,15 +1807,15 @@ module tb_host;
     ring_setup(s, 5);
     start = ring_head_model[s];
     for (int i = 0; i < 6; i++) begin
-      stx_q[o].push_back(session_item(k, KIND_ORDER, s, longint'(cycle) + 25 * i));
+      send_frame(k, session_item(k, KIND_ORDER, s, longint'(cycle) + 25 * i));
     end
     wait_quiet();
     for (int i = 0; i < 6; i++) begin
       seen_t seen = stx_seen[stx_seen.size()-6+i];
       logic [STX_W-1:0] stx = seen.stx;
       expect_record($sformatf("order record %0d", i), ring_record(s, start + i),
-                    strat_rec(ring_phase(s, start + i), stx[STX_ABORT] ? EV_ABORT : EV_SENT, 0, s, 0, 0,
-                              0, k, 0, 0, ns_at(seen.sof), ns_at(seen.txc), stx[STX_PRICE_LSB+:32],
+                    strat_rec(ring_phase(s, start + i), stx[STX_ABORT] ? EV_ABORT : EV_SENT, 0, s, 0,
+                              stx[STX_MSEQ_LSB+:32], 0, k, 0, 0, ns_at(seen.sof), ns_at(seen.txc), stx[STX_PRICE_LSB+:32],
                               stx[STX_QTY_LSB+:32], stx[STX_CLORD_LSB+:32], stx[STX_SEQ_LSB+:32]));
     end
     ring_head_model[s] += 6;
@@ -1665,7 +1835,7 @@ module tb_host;
     ring_setup(UT_STRATS + k, 4);
     for (int i = 0; i < 20; i++) begin
       lf_q[i % OP].push_back(late_fail_item(s, 0, longint'(cycle) + 2 + 3 * i));
-      if (i % 4 == 0) stx_q[k / SESS_PER_PORT].push_back(session_item(k, KIND_HOST, s, longint'(cycle) + 2 + 3 * i));
+      if (i % 4 == 0) send_frame(k, session_item(k, KIND_HOST, s, longint'(cycle) + 2 + 3 * i));
     end
     repeat (25) @(posedge clk);
     expect_eq("bursts in flight at reset", (aw_pend.size() + b_pend.size() > 0) || m_axi_awvalid || m_axi_wvalid, 1'b1);
@@ -1924,22 +2094,6 @@ module tb_host;
   // ==========================================================================
   // Firewall checks
   // ==========================================================================
-  task automatic refused_write(int window, int offset, logic [AXIL_USER_W-1:0] id);
-    logic [1:0] resp;
-    axi_write(window, offset, id, $urandom, 4'hF, resp);
-    expect_eq($sformatf("refused bresp w%0d id %h", window, id), resp, SLVERR);
-    if (fw_count_model != 32'hFFFF_FFFF) fw_count_model++;
-  endtask
-
-  task automatic refused_read(int window, int offset, logic [AXIL_USER_W-1:0] id);
-    logic [31:0] data;
-    logic [ 1:0] resp;
-    axi_read(window, offset, id, data, resp);
-    expect_eq($sformatf("refused rresp w%0d id %h", window, id), resp, SLVERR);
-    expect_eq("refused rdata", data, 0);
-    if (fw_count_model != 32'hFFFF_FFFF) fw_count_model++;
-  endtask
-
   task automatic firewall_test();
     int log_size = request_log.size();
     // global window without the admin bit
@@ -2489,6 +2643,9 @@ module tb_host;
     ring_wrap_test();
     $display("tb_host: session_test at cycle %0d", cycle);
     session_test();
+    aw_stall = 30;
+    w_stall = 30;
+    b_stall = 30;
     aw_stall = 30;
     w_stall = 30;
     b_stall = 30;
