@@ -121,8 +121,8 @@ $(foreach variant,$(VARIANTS),$(eval unit-tests-$(variant): $(foreach unit,$(UNI
 # ----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each on a copy of the RTL
 # ----------------------------------------------------------------------------
-# Each mutant is a job of its own after its unit's quote bench, whose objects
-# it finds in the object cache, so only the objects that the fault changes are
+# Each mutant is a job of its own after its unit's bench, whose objects it
+# finds in the object cache, so only the objects that the fault changes are
 # compiled again.
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_ROWS  := $(shell awk -F'\t' '!/^\#/ && NF >= 5 { sub("^test-", "", $$5); print $$1 ":" $$5 }' $(MUTANT_TABLE))
@@ -131,8 +131,9 @@ MUTANT_IDS   := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 mutants: $(addprefix mutant-,$(MUTANT_IDS))
 	@python3 dv/mutants/mutants.py report $(BUILD_ROOT) $(MUTANT_IDS)
 
+# A test named test-UNIT-spread runs against the spread build of the bench.
 define mutant_rule
-mutant-$(1): $(BUILD_ROOT)/unit/quote/$(2)/Vtb_$(2)
+mutant-$(1): $(BUILD_ROOT)/unit/$(if $(filter %-spread,$(2)),spread,quote)/$(patsubst %-spread,%,$(2))/Vtb_$(patsubst %-spread,%,$(2))
 	+@start=$$(now); python3 dv/mutants/mutants.py run --build-root $(BUILD_ROOT) $(1) > /dev/null; \
 	  echo "mutant $(1) $$$$(($$(now) - start)) s" >> $(TIMES)
 .PHONY: mutant-$(1)

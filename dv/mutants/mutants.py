@@ -157,11 +157,15 @@ def run_one(row, build_root):
 
     # The copy shares the object cache of the main build, so only the objects
     # that the fault changes are compiled again.
+    # a test named test-UNIT-spread runs the spread build of the bench
     unit = test[len("test-"):]
+    variant = "quote"
+    if unit.endswith("-spread"):
+        unit, variant = unit[:-len("-spread")], "spread"
     env = dict(os.environ)
     env.setdefault("CCACHE_DIR", os.path.join(ROOT, build_root, "ccache"))
-    bench = "build/unit/quote/%s/Vtb_%s" % (unit, unit)
-    build = subprocess.run(["make", "-s", "BUILD_ROOT=build", "VARIANT=quote", bench],
+    bench = "build/unit/%s/%s/Vtb_%s" % (variant, unit, unit)
+    build = subprocess.run(["make", "-s", "BUILD_ROOT=build", "VARIANT=" + variant, bench],
                            cwd=work, env=env, capture_output=True, text=True)
     if build.returncode != 0:
         return "FAIL mutant-%s does not build, not a kill" % ident
