@@ -484,7 +484,12 @@ Each strategy sends at most one order per message. The first of its ways to
 fire sends the order, and among ways firing in the same cycle the lowest way.
 Every later firing way of that strategy for that message is counted in
 ``EXTRA``. No trigger of a feed fires while the feed is stale, for a message
-that is too old, or for an instrument out of range.
+that is too old, or for an instrument out of range. The one exception is a
+way whose deciding frame is already known bad when the way is selected. Its
+order is sent while the feed is stale and is rejected with reason 10 in the
+risk gate. A bad verdict of a decoded packet makes the feed stale in the
+cycle the verdict reaches the trigger unit, so every order of a bad frame is
+counted as a reject or an abort and none is lost unseen.
 
 An order takes the template, side, quantity and risk slot of the slot. Its
 price is the low 32 bits of the price source operand plus the signed offset.

@@ -61,6 +61,42 @@ module ut_trg_sel #(
   integer id;
 
   // ---------------------------------------------------------------------------
+  // Verdicts arriving in this cycle
+  // ---------------------------------------------------------------------------
+  wire [UT_WAYS-1:0] trg_own_hit;
+  wire [UT_WAYS-1:0] trg_own_hit_bad;
+  wire [UT_WAYS-1:0] trg_leg_hit;
+  wire [UT_WAYS-1:0] trg_leg_hit_bad;
+  wire [UT_WAYS-1:0] trg_own_bad;
+
+  genvar lane;
+
+  generate
+    for (lane = 0; lane < UT_WAYS; lane = lane + 1) begin : g_snoop
+      ut_trg_snoop u_own_snoop (
+          .vd_valid_i(vd_valid_i),
+          .vd_i      (vd_i),
+          .port_i    (ev_ord_i[lane*ORD_W+ORD_PORT_LSB+:PORT_W]),
+          .tag_i     (ev_ord_i[lane*ORD_W+ORD_TAG_LSB+:TAG_W]),
+          .hit_o     (trg_own_hit[lane]),
+          .bad_o     (trg_own_hit_bad[lane])
+      );
+
+      ut_trg_snoop u_leg_snoop (
+          .vd_valid_i(vd_valid_i),
+          .vd_i      (vd_i),
+          .port_i    (ev_ord_i[lane*ORD_W+ORD_LEG_PORT_LSB+:PORT_W]),
+          .tag_i     (ev_ord_i[lane*ORD_W+ORD_LEG_TAG_LSB+:TAG_W]),
+          .hit_o     (trg_leg_hit[lane]),
+          .bad_o     (trg_leg_hit_bad[lane])
+      );
+
+      assign trg_own_bad[lane] = ev_ord_i[lane*ORD_W+ORD_VD_KNOWN] ?
+          ev_ord_i[lane*ORD_W+ORD_VD_BAD] : trg_own_hit[lane] && trg_own_hit_bad[lane];
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
   // Winner per strategy
   // ---------------------------------------------------------------------------
   reg [IDS*UT_STRATS-1:0] trg_sent_q;
@@ -77,8 +113,11 @@ module ut_trg_sel #(
     trg_sent_set = {(IDS * UT_STRATS) {1'b0}};
     for (way = 0; way < UT_WAYS; way = way + 1) begin
       // Both stale states are sampled here, not at the packet start, so a packet
-      // that began before stale rose fires nothing once it is high.
-      trg_fire[way] = ev_fire_i[way] && !stale_i && !(ev_leg_used_i[way] && leg_stale_i);
+      // that began before stale rose fires nothing once it is high. A bad verdict
+      // raises stale in the cycle it reaches this stage, so an order of a frame
+      // known bad still goes out, to be rejected and counted in the risk gate.
+      trg_fire[way] = ev_fire_i[way] && (!stale_i || trg_own_bad[way]) &&
+          !(ev_leg_used_i[way] && leg_stale_i);
       trg_sent[way] = 1'b0;
       for (id = 0; id < IDS; id = id + 1) begin
         for (strat = 0; strat < UT_STRATS; strat = strat + 1) begin
@@ -135,38 +174,6 @@ module ut_trg_sel #(
       trg_sent_q <= trg_sent_next;
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Verdicts arriving in this cycle
-  // ---------------------------------------------------------------------------
-  wire [UT_WAYS-1:0] trg_own_hit;
-  wire [UT_WAYS-1:0] trg_own_hit_bad;
-  wire [UT_WAYS-1:0] trg_leg_hit;
-  wire [UT_WAYS-1:0] trg_leg_hit_bad;
-
-  genvar lane;
-
-  generate
-    for (lane = 0; lane < UT_WAYS; lane = lane + 1) begin : g_snoop
-      ut_trg_snoop u_own_snoop (
-          .vd_valid_i(vd_valid_i),
-          .vd_i      (vd_i),
-          .port_i    (ev_ord_i[lane*ORD_W+ORD_PORT_LSB+:PORT_W]),
-          .tag_i     (ev_ord_i[lane*ORD_W+ORD_TAG_LSB+:TAG_W]),
-          .hit_o     (trg_own_hit[lane]),
-          .bad_o     (trg_own_hit_bad[lane])
-      );
-
-      ut_trg_snoop u_leg_snoop (
-          .vd_valid_i(vd_valid_i),
-          .vd_i      (vd_i),
-          .port_i    (ev_ord_i[lane*ORD_W+ORD_LEG_PORT_LSB+:PORT_W]),
-          .tag_i     (ev_ord_i[lane*ORD_W+ORD_LEG_TAG_LSB+:TAG_W]),
-          .hit_o     (trg_leg_hit[lane]),
-          .bad_o     (trg_leg_hit_bad[lane])
-      );
-    end
-  endgenerate
 
   // ---------------------------------------------------------------------------
   // Order lanes

@@ -115,9 +115,19 @@ module ut_trg_chk #(
   a_verdict_fields :
   assert property (@(posedge clk) disable iff (!rst_n) verdicts_sane(ord_valid_o, ord_o));
 
-  // stale is sampled in the selection cycle, the one before the order leaves
+  function automatic bit frames_bad(input [UT_WAYS-1:0] valid, input [UT_WAYS*ORD_W-1:0] ord);
+    for (int k = 0; k < UT_WAYS; k++) begin
+      if (valid[k] && !(ord[k*ORD_W+ORD_VD_KNOWN] && ord[k*ORD_W+ORD_VD_BAD])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Stale is sampled in the selection cycle, the one before the order leaves.
+  // Only orders of a frame known bad leave after it, for their reject.
   a_no_order_after_stale :
-  assert property (@(posedge clk) disable iff (!rst_n) stale_i |=> ord_valid_o == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) stale_i |=> frames_bad(
+      ord_valid_o, ord_o
+  ));
 
   a_no_leg_order_after_leg_stale :
   assert property (@(posedge clk) disable iff (!rst_n) leg_stale_i |=> !leg_dependent(

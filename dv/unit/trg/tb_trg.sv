@@ -208,6 +208,7 @@ module tb_trg;
   int n_leg_used;
   int n_tie;
   int n_stale_mid;
+  int n_stale_bad_fire;
   int n_leg_stale_block;
   int n_leg_stale_mid;
   int n_vd_known;
@@ -1225,7 +1226,10 @@ module tb_trg;
         n_leg_miss++;
       end
       if (!cd.fire) continue;
-      if (s_stale[cd.x+1]) begin
+      // an order of a frame known bad goes out while stale, for its reject
+      if (s_stale[cd.x+1] && verdict_seen(m.port, m.tag, m.mh_c, cd.x + 1) == 2'b11) begin
+        n_stale_bad_fire++;
+      end else if (s_stale[cd.x+1]) begin
         n_stale_block++;
         if (!s_stale[m.mh_c]) n_stale_mid++;
         continue;
@@ -1939,13 +1943,15 @@ module tb_trg;
     $display("tb_trg: leg terms evaluated %0d, same-cycle ties %0d", n_leg_used, n_tie);
     $display("tb_trg: stale mid-packet %0d, leg stale blocked %0d (mid-packet %0d)", n_stale_mid,
              n_leg_stale_block, n_leg_stale_mid);
+    $display("tb_trg: orders of a frame known bad sent while stale %0d", n_stale_bad_fire);
     $display("tb_trg: verdict known %0d bad %0d pending %0d reuse %0d", n_vd_known, n_vd_bad,
              n_vd_pending, n_vd_reuse);
     $display("tb_trg: leg dependent %0d (leg bad %0d), leg read on an idle feed %0d", n_leg_dep,
              n_leg_dep_bad, n_leg_idle);
     $display("tb_trg: leg frame pending on an idle feed %0d, bad there %0d, bad while busy %0d, good %0d",
              n_leg_idle_dep, n_leg_idle_bad, n_leg_busy_bad, n_leg_good);
-    if (n_stale_mid < 3 || n_vd_known < 20 || n_vd_bad < 5 || n_vd_pending < 20) begin
+    if (n_stale_mid < 3 || n_vd_known < 20 || n_vd_bad < 5 || n_vd_pending < 20 ||
+        n_stale_bad_fire < 3) begin
       $fatal(1, "tb_trg: a stale or verdict scenario was not exercised");
     end
     if (UT_SPREAD != 0 && (n_leg_stale_mid < 3 || n_leg_dep < 10 || n_leg_dep_bad < 2 ||
