@@ -29,16 +29,12 @@ report_checks -path_delay max -to [all_outputs] -group_path_count 10000 -format 
 
 # Port slack, read by the check on connections between units
 set fh [open $report.ports w]
-foreach port [all_inputs -no_clocks] {
-  set path [find_timing_paths -path_delay max -from $port -group_path_count 1]
-  if { [llength $path] > 0 } {
-    puts $fh [format "in  %-40s %8.1f" [get_full_name $port] [get_property [lindex $path 0] slack]]
-  }
-}
-foreach port [all_outputs] {
-  set path [find_timing_paths -path_delay max -to $port -group_path_count 1]
-  if { [llength $path] > 0 } {
-    puts $fh [format "out %-40s %8.1f" [get_full_name $port] [get_property [lindex $path 0] slack]]
+foreach {direction ports} [list in [all_inputs -no_clocks] out [all_outputs]] {
+  foreach port $ports {
+    set slack [get_property $port slack_max]
+    if { $slack ne "INF" } {
+      puts $fh [format "%-3s %-40s %8.1f" $direction [get_full_name $port] $slack]
+    }
   }
 }
 close $fh
@@ -51,11 +47,15 @@ foreach cell [all_registers -cells] {
     incr flops
   }
 }
+set cell_area [dict create]
+foreach lib_cell [get_lib_cells */*] {
+  dict set cell_area [get_name $lib_cell] [get_property $lib_cell area]
+}
 set area 0.0
 foreach cell $cells {
-  set lib_cell [get_lib_cells -quiet -of_objects $cell]
-  if { $lib_cell ne "" } {
-    set area [expr {$area + [get_property $lib_cell area]}]
+  set ref [get_property $cell ref_name]
+  if { [dict exists $cell_area $ref] } {
+    set area [expr {$area + [dict get $cell_area $ref]}]
   }
 }
 
