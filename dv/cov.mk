@@ -1,0 +1,44 @@
+# ============================================================================
+# cov.mk : coverage of the unit and top-level tests, outside CI
+# ============================================================================
+# Included by the Makefile after dv/sim.mk. Every bench and both harnesses are
+# built again with line, branch, toggle and user coverage and the cover
+# checkers, which the normal builds leave out.
+
+COV_ROOT     := $(BUILD_ROOT)/cov
+COV_DATA     := $(COV_ROOT)/data
+COV_VFLAGS   := --coverage-line --coverage-toggle --coverage-user
+COV_CHECKERS := $(UNIT_CHECKERS) $(wildcard dv/checkers/ut_cov_*.sv)
+COV_TIMEOUT  ?= 3600
+COV_GOAL     ?= 90
+
+.PHONY: coverage coverage-runs coverage-report
+
+# ----------------------------------------------------------------------------
+# Benches and harnesses
+# ----------------------------------------------------------------------------
+$(foreach variant,$(VARIANTS),$(foreach unit,$(UNITS),\
+  $(eval $(call unit_rule,$(variant),$(unit),$(COV_ROOT)/unit,$(COV_VFLAGS),$(COV_CHECKERS),cov,$(COV_DATA)))))
+
+$(foreach variant,$(VARIANTS),\
+  $(eval $(call sim_build,$(variant),$(COV_ROOT)/$(variant),$(COV_VFLAGS),$(COV_CHECKERS))))
+
+$(eval $(call sim_suite,cov-quote,$(COV_ROOT)/quote,tests.txt,$(COV_TIMEOUT),$(COV_DATA)))
+$(eval $(call sim_suite,cov-spread,$(COV_ROOT)/spread,tests_spread.txt,$(COV_TIMEOUT),$(COV_DATA)))
+
+# ----------------------------------------------------------------------------
+# Runs and report
+# ----------------------------------------------------------------------------
+# A failing run still leaves its data, so the runs are made with -k and the
+# report counts the data files it found.
+coverage-runs: $(COV_ROOT)/spread/ut_sim $(COV_ROOT)/quote/ut_sim test-top-cov-quote test-top-cov-spread \
+               $(foreach variant,$(VARIANTS),$(foreach unit,$(UNITS),cov-run-$(variant)-$(unit)))
+
+coverage:
+	@rm -rf $(COV_DATA)
+	+@$(MAKE) --no-print-directory -k coverage-runs; \
+	  python3 dv/coverage.py --goal $(COV_GOAL) --out $(COV_ROOT) \
+	    --expect $(words $(foreach variant,$(VARIANTS),$(UNITS)) $(quote_NAMES) $(spread_NAMES)) $(COV_DATA)
+
+coverage-report:
+	@python3 dv/coverage.py --goal $(COV_GOAL) --out $(COV_ROOT) $(COV_DATA)
