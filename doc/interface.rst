@@ -904,10 +904,15 @@ Bytes   Bits      Field
 40..63            zero
 ======= ========= ==============================================================
 
-A session ring never drops. The session gets no grant while the ring's
-records (written, in flight or queued) plus three exceed its size, so a
-session ring must hold at least four records, or while its order port's
-record queue holds two or more. A write error sets ``RING_STATUS`` bit 1 and
+A session ring never drops. The session owes its ring one record from each
+grant until the record is written, and it gets no grant while the records it
+owes plus those the host has not freed (head minus tail) reach the ring's
+size, so the ring fills exactly. A write of ``RING_TAIL`` that frees space
+releases the session from the cycle in which its write response is given,
+and other sessions are never held by it. The records of one order port wait
+in a queue of four for the event master, and the port's sessions are held
+while the queue and the port's granted frames without a record would fill
+it. A write error sets ``RING_STATUS`` bit 1 and
 holds the session until the host clears it, and the ring stays enabled.
 Records of a session whose ring is disabled are discarded, and the session is
 not held. The event master uses ``awid`` 0, serves session records first,
@@ -1152,6 +1157,10 @@ Global window
 
 The registers of the global window are listed below. Counters are 32-bit and
 wrap, except ``FW_COUNT``, which saturates. A read returns every event up to
+the cycle before the read is performed. The fastest counter (``REJECTS`` or a
+``REASON`` counter of the spread build) advances by at most 3 a cycle and
+wraps no sooner than 4.4 s, so software that reads each counter at least once
+a second and adds the difference modulo 2^32 keeps an exact wider count. A read returns every event up to
 the cycle before the read is performed. The fastest counter (``REJECTS`` or a
 ``REASON`` counter of the spread build) advances by at most 3 a cycle and
 wraps no sooner than 4.4 s, so software that reads each counter at least once

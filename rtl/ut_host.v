@@ -107,6 +107,7 @@ module ut_host (
     sched_rj_i,
     stx_valid_i,
     stx_i,
+    sess_grant_i,
     lf_valid_i,
     lf_i,
     strat_extra_i,
@@ -234,6 +235,7 @@ module ut_host (
   input wire [UT_STRATS*RJ_W-1:0] sched_rj_i;
   input wire [UT_PORTS-1:0] stx_valid_i;
   input wire [UT_PORTS*STX_W-1:0] stx_i;
+  input wire [UT_SESSIONS-1:0] sess_grant_i;
   input wire [UT_PORTS-1:0] lf_valid_i;
   input wire [UT_PORTS*EV_W-1:0] lf_i;
   input wire [UT_STRATS-1:0] strat_extra_i;
@@ -264,6 +266,7 @@ module ut_host (
   wire [        RINGS*64-1:0] host_ring_base;
   wire [         RINGS*5-1:0] host_ring_log2;
   wire [        RINGS*16-1:0] host_ring_tail;
+  wire [  UT_SESSIONS*16-1:0] host_sess_tail_next;
   wire [           RINGS-1:0] host_ring_enable;
   wire [           RINGS-1:0] host_ring_error;
   wire [                 1:0] host_fw_refused;
@@ -444,6 +447,7 @@ module ut_host (
       .ring_base_o  (host_ring_base),
       .ring_log2_o  (host_ring_log2),
       .ring_tail_o  (host_ring_tail),
+      .sess_tail_next_o(host_sess_tail_next),
       .ring_enable_o(host_ring_enable),
       .ring_error_o (host_ring_error),
       .sess_rate_o  (sess_rate_o),
@@ -488,12 +492,14 @@ module ut_host (
       .ring_base_i     (host_ring_base),
       .ring_log2_i     (host_ring_log2),
       .ring_tail_i     (host_ring_tail),
+      .ring_tail_next_i(host_sess_tail_next),
       .ring_enable_i   (host_ring_enable),
       .ring_error_i    (host_ring_error),
       .ring_retire_o   (host_ring_retire),
       .ring_error_o    (host_ring_error_set),
       .ring_full_o     (host_ring_full),
       .ring_drop_o     (host_ring_drop),
+      .sess_grant_i    (sess_grant_i),
       .sess_hold_o     (sess_hold_o)
   );
 

@@ -37,12 +37,14 @@ module ut_host_evt (
     ring_base_i,
     ring_log2_i,
     ring_tail_i,
+    ring_tail_next_i,
     ring_enable_i,
     ring_error_i,
     ring_retire_o,
     ring_error_o,
     ring_full_o,
     ring_drop_o,
+    sess_grant_i,
     sess_hold_o
 );
 
@@ -70,11 +72,10 @@ module ut_host_evt (
   localparam ENT_IDX_W = 2;
   localparam PTR_W = ENT_IDX_W + 1;
 
-  // Session records wait in one queue per order port. A port can have two
-  // frames granted before their records arrive, and the hold reaches the
-  // scheduler a cycle late, so three places are kept free.
+  // Session records wait in one queue per order port.
   localparam SESS_QUEUE = 4;
-  localparam SESS_MARGIN = 3;
+  localparam LEVEL_W = 3;
+  localparam OUT_W = 4;
 
   // capture to stamp written into the entry
   localparam STAMP_LAT = 5;
@@ -129,12 +130,14 @@ module ut_host_evt (
   input wire [RINGS*64-1:0] ring_base_i;
   input wire [RINGS*5-1:0] ring_log2_i;
   input wire [RINGS*16-1:0] ring_tail_i;
+  input wire [K*16-1:0] ring_tail_next_i;
   input wire [RINGS-1:0] ring_enable_i;
   input wire [RINGS-1:0] ring_error_i;
   output reg [RINGS-1:0] ring_retire_o;
   output reg [RINGS-1:0] ring_error_o;
   output wire [RINGS-1:0] ring_full_o;
   output wire [S*DROP_W-1:0] ring_drop_o;
+  input wire [K-1:0] sess_grant_i;
   output reg [K-1:0] sess_hold_o;
 
   integer i;
@@ -335,38 +338,93 @@ module ut_host_evt (
   // ==========================================================================
   // Session hold
   // ==========================================================================
-  reg [K*4-1:0] evt_pend_q;
+  // A session owes its ring one record for every granted frame, from the
+  // grant until the record is written. The hold is registered from the next
+  // state of every count, so the scheduler sees it in the first cycle in
+  // which it could grant the session again, and a tail write releases it in
+  // the following cycle.
+  reg  [       K*OUT_W-1:0] evt_owed_q;
+  reg  [      OP*OUT_W-1:0] evt_port_owed_q;
+  reg  [              K-1:0] evt_hold_d;
+
+  wire [              K-1:0] evt_leave;
+  wire [              K-1:0] evt_alloc_take;
+  wire [             OP-1:0] evt_port_grant;
+  wire [             OP-1:0] evt_port_arrive;
 
   generate
     for (g = 0; g < K; g = g + 1) begin : g_hold
-      localparam integer PORT = g / SESS_PER_PORT;
-      reg [3:0] arrive;
-      wire leave = evt_sq_any && (evt_sq_session == g);
-      wire [3:0] pend = evt_pend_q[g*4+:4];
-      wire [17:0] need = {2'd0, evt_used[(S+g)*16+:16]} + {14'd0, pend} + SESS_MARGIN;
-      wire ring_hold = ring_enable_i[S+g] && (ring_error_i[S+g] || (need > {1'b0, evt_size[(S+g)*17+:17]}));
-      wire queue_hold = ({1'b0, evt_sq_level[PORT*3+:3]} + SESS_MARGIN) > SESS_QUEUE;
+      localparam integer RING = S + g;
+
+      wire [      OUT_W-1:0] owed = evt_owed_q[g*OUT_W+:OUT_W];
+      wire [      OUT_W-1:0] owed_next = owed + {{(OUT_W - 1) {1'b0}}, sess_grant_i[g]} -
+          {{(OUT_W - 1) {1'b0}}, evt_leave[g]};
+      wire [           15:0] alloc_next = evt_alloc_q[RING*17+:16] +
+          {15'd0, evt_alloc_take[g]};
+      wire [           15:0] used_next = alloc_next - ring_tail_next_i[g*16+:16];
+      wire [           17:0] total_next = {2'd0, used_next} +
+          {{(18 - OUT_W) {1'b0}}, owed_next};
+
+      // a ring of 65,536 records holds 65,535
+      wire [           17:0] room = (ring_log2_i[RING*5+:5] == 5'd16) ? 18'd65535 :
+          {1'b0, evt_size[RING*17+:17]};
+
+      assign evt_leave[g] = evt_sq_any && (evt_sq_session == g);
+      assign evt_alloc_take[g] = evt_sq_write && (evt_sq_session == g);
 
       always @* begin
-        arrive = 4'd0;
-        for (i = 0; i < OP; i = i + 1) begin
-          if (stx_valid_i[FP+i] && stx_i[(FP+i)*STX_W+STX_SESSION_LSB+:SESS_IDX_W] == g) begin
-            arrive = arrive + 1'b1;
-          end
-        end
+        evt_hold_d[g] = ring_enable_i[RING] && (ring_error_i[RING] || (total_next >= room));
       end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          evt_pend_q[g*4+:4] <= 4'd0;
-          sess_hold_o[g]     <= 1'b0;
+          evt_owed_q[g*OUT_W+:OUT_W] <= {OUT_W{1'b0}};
         end else begin
-          evt_pend_q[g*4+:4] <= pend + arrive - {3'd0, leave};
-          sess_hold_o[g]     <= ring_hold || queue_hold;
+          evt_owed_q[g*OUT_W+:OUT_W] <= owed_next;
         end
       end
     end
   endgenerate
+
+  // Records of a port wait in its queue while the master is busy, so a port
+  // is held when the queue could not take every frame granted on it.
+  reg [OP-1:0] evt_queue_hold_d;
+
+  generate
+    for (g = 0; g < OP; g = g + 1) begin : g_port_hold
+      wire [OUT_W-1:0] owed = evt_port_owed_q[g*OUT_W+:OUT_W];
+      wire [OUT_W-1:0] owed_next = owed + {{(OUT_W - 1) {1'b0}}, evt_port_grant[g]} -
+          {{(OUT_W - 1) {1'b0}}, evt_port_arrive[g]};
+      wire [LEVEL_W-1:0] level = evt_sq_level[g*LEVEL_W+:LEVEL_W];
+      wire [LEVEL_W-1:0] level_next = level + {{(LEVEL_W - 1) {1'b0}}, evt_port_arrive[g]} -
+          {{(LEVEL_W - 1) {1'b0}}, evt_sq_pop[g]};
+
+      assign evt_port_grant[g] = |sess_grant_i[g*SESS_PER_PORT+:SESS_PER_PORT];
+      assign evt_port_arrive[g] = stx_valid_i[FP+g];
+
+      always @* begin
+        evt_queue_hold_d[g] = ({{(OUT_W - LEVEL_W) {1'b0}}, level_next} + owed_next) >= SESS_QUEUE;
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          evt_port_owed_q[g*OUT_W+:OUT_W] <= {OUT_W{1'b0}};
+        end else begin
+          evt_port_owed_q[g*OUT_W+:OUT_W] <= owed_next;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sess_hold_o <= {K{1'b0}};
+    end else begin
+      for (i = 0; i < K; i = i + 1) begin
+        sess_hold_o[i] <= evt_hold_d[i] || evt_queue_hold_d[i/SESS_PER_PORT];
+      end
+    end
+  end
 
   // ==========================================================================
   // Entries: record, address and stamps of each burst in flight

@@ -20,6 +20,7 @@ module ut_host_evt_regs (
     ring_base_o,
     ring_log2_o,
     ring_tail_o,
+    sess_tail_next_o,
     ring_enable_o,
     ring_error_o,
     sess_rate_o,
@@ -61,6 +62,7 @@ module ut_host_evt_regs (
   output wire [RINGS*64-1:0] ring_base_o;
   output wire [RINGS*5-1:0] ring_log2_o;
   output wire [RINGS*16-1:0] ring_tail_o;
+  output wire [UT_SESSIONS*16-1:0] sess_tail_next_o;
   output wire [RINGS-1:0] ring_enable_o;
   output wire [RINGS-1:0] ring_error_o;
   output wire [UT_SESSIONS*32-1:0] sess_rate_o;
@@ -154,6 +156,8 @@ module ut_host_evt_regs (
       reg  [              4:0] log2;
       reg  [             31:0] status;
       wire                     hit;
+      wire                     tail_hit;
+      wire [             15:0] tail_next;
       wire [RING_WORDS*32-1:0] view;
 
       if (IS_SESSION) begin : g_sess_hit
@@ -161,6 +165,10 @@ module ut_host_evt_regs (
       end else begin : g_strat_hit
         assign hit = evr_wr_swin && (evr_wr_strat == INDEX[WIN_W-1:0]);
       end
+
+      assign tail_hit = hit && (evr_wr_field == RW_TAIL);
+      assign tail_next = tail_hit ?
+          ((tail_q & ~evr_wr_mask[15:0]) | (wr_data_i[15:0] & evr_wr_mask[15:0])) : tail_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -183,9 +191,7 @@ module ut_host_evt_regs (
           if (hit && evr_wr_field == RW_SIZE && wr_strb_i[0]) begin
             size_q <= wr_data_i[4:0];
           end
-          if (hit && evr_wr_field == RW_TAIL) begin
-            tail_q <= (tail_q & ~evr_wr_mask[15:0]) | (wr_data_i[15:0] & evr_wr_mask[15:0]);
-          end
+          tail_q <= tail_next;
           if (hit && evr_wr_field == RW_RATE) begin
             rate_q <= (rate_q & ~evr_wr_mask) | (wr_data_i & evr_wr_mask);
           end
@@ -238,8 +244,9 @@ module ut_host_evt_regs (
       assign ring_error_o[r] = error_q;
 
       if (IS_SESSION) begin : g_sess_out
-        assign sess_rate_o[INDEX*32+:32]  = rate_q;
-        assign sess_depth_o[INDEX*16+:16] = depth_q;
+        assign sess_rate_o[INDEX*32+:32]      = rate_q;
+        assign sess_depth_o[INDEX*16+:16]     = depth_q;
+        assign sess_tail_next_o[INDEX*16+:16] = tail_next;
       end
 
       assign view[RW_LO*32+:32] = {lo_q, 6'd0};

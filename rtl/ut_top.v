@@ -257,13 +257,7 @@ module ut_top (
   endgenerate
   wire [     S-1:0] sched_rj_valid;
   wire [S*RJ_W-1:0] sched_rj;
-  // The scheduler drives the grant pulses and the host takes them once both
-  // sides have their port.
-  /* verilator lint_off UNDRIVEN */
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [   SES-1:0] sched_sess_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_on UNDRIVEN */
   wire [     P-1:0] lf_valid;
   wire [P*EV_W-1:0] lf;
   wire [   F*S-1:0] trg_extra;
@@ -376,6 +370,7 @@ module ut_top (
       .sched_rj_i          (sched_rj),
       .stx_valid_i         (stx_valid),
       .stx_i               (stx),
+      .sess_grant_i        (sched_sess_grant),
       .lf_valid_i          (lf_valid),
       .lf_i                (lf),
       .strat_extra_i       (strat_extra),

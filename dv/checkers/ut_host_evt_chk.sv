@@ -26,6 +26,9 @@ module ut_host_evt_chk (
     evt_capture,
     evt_take,
     evt_take_ok,
+    sess_grant_i,
+    evt_leave,
+    evt_owed_q,
     sess_hold_o
 );
 
@@ -55,6 +58,9 @@ module ut_host_evt_chk (
   input logic evt_capture;
   input logic evt_take;
   input logic evt_take_ok;
+  input logic [UT_SESSIONS-1:0] sess_grant_i;
+  input logic [UT_SESSIONS-1:0] evt_leave;
+  input logic [UT_SESSIONS*4-1:0] evt_owed_q;
   input logic [UT_SESSIONS-1:0] sess_hold_o;
 
   localparam int OUTSTANDING = 4;
@@ -149,6 +155,19 @@ module ut_host_evt_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (stx_valid_i[UT_PORTS-1:UT_FEED_PORTS] & ~evt_sq_ready) == '0)
   else $error("ut_host_evt: session record arrived at a full queue");
+
+  // Every session record follows a grant of its session, and no session owes
+  // more records than its port queue and two frames in flight can hold.
+  for (genvar k = 0; k < UT_SESSIONS; k++) begin : g_owed
+    a_record_granted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        evt_leave[k] |-> evt_owed_q[k*4+:4] != 4'd0 || sess_grant_i[k])
+    else $error("ut_host_evt: session %0d record without a grant", k);
+
+    a_owed_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) evt_owed_q[k*4+:4] <= 4'd6)
+    else $error("ut_host_evt: session %0d owes more records than its queue holds", k);
+  end
 
   a_take_captures :
   assert property (@(posedge clk) disable iff (!rst_n) evt_take_ok |-> evt_take && evt_capture)

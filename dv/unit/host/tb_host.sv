@@ -272,6 +272,7 @@ module tb_host;
       .sched_rj_i          (sched_rj_i),
       .stx_valid_i         (stx_valid_i),
       .stx_i               (stx_i),
+      .sess_grant_i        (sess_grant_i),
       .lf_valid_i          (lf_valid_i),
       .lf_i                (lf_i),
       .strat_extra_i       (strat_extra_i),
@@ -1798,6 +1799,187 @@ module tb_host;
     ring_status_write(r, 32'h0);
   endtask
 
+  // ==========================================================================
+  // Exact session hold
+  // ==========================================================================
+  // The monitor rebuilds the hold of each watched session from the grants it
+  // has seen and the tail writes as the host sees them answered. The hold
+  // must equal it in every cycle, so a ring takes exactly as many records as
+  // its size and a tail write that frees space releases it in the cycle of
+  // its write response.
+  bit hold_watch[UT_SESSIONS];
+  int hold_used[UT_SESSIONS];
+  int hold_peak[UT_SESSIONS];
+  int hold_cycles[UT_SESSIONS];
+  int hold_releases[UT_SESSIONS];
+  bit bvalid_seen = 0;
+  int hold_next_seen[UT_SESSIONS];
+  logic [15:0] hold_tail[UT_SESSIONS];
+  int hold_checked[UT_SESSIONS];
+  logic [15:0] hold_tail_seen[UT_SESSIONS];
+
+  initial begin
+    for (int k = 0; k < UT_SESSIONS; k++) begin
+      hold_watch[k] = 0;
+      hold_used[k] = 0;
+      hold_peak[k] = 0;
+      hold_cycles[k] = 0;
+      hold_releases[k] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    bit tail_answered;
+    tail_answered = rst_n && s_axil_bvalid && !bvalid_seen;
+    for (int k = 0; k < UT_SESSIONS; k++) begin
+      if (hold_watch[k]) begin
+        int r;
+        bit want;
+        r = UT_STRATS + k;
+        if (tail_answered && write_current.window == 0 &&
+            write_current.offset == sess_reg(k, SE_RING_TAIL)) begin
+          int freed;
+          freed = int'(16'(write_current.data[15:0] - hold_tail_seen[k]));
+          if (hold_used[k] >= ring_room(r) && freed > 0) hold_releases[k]++;
+          hold_used[k] -= freed;
+          hold_tail_seen[k] = write_current.data[15:0];
+        end
+        want = (hold_used[k] >= ring_room(r));
+        expect_eq($sformatf("session %0d hold with %0d of %0d records", k, hold_used[k], ring_room(r)),
+                  sess_hold_o[k], want);
+        if (sess_hold_o[k]) hold_cycles[k]++;
+        hold_used[k] += sess_grant_i[k];
+        expect_eq($sformatf("session %0d ring over its size", k), hold_used[k] <= ring_room(r), 1'b1);
+        if (hold_used[k] > hold_peak[k]) hold_peak[k] = hold_used[k];
+      end
+    end
+    bvalid_seen = rst_n && s_axil_bvalid;
+  end
+
+  // check the records of session k from index tail up to head, in grant order
+  task automatic session_records(int k, logic [15:0] head);
+    int r = UT_STRATS + k;
+    while (hold_tail[k] != head) begin
+      seen_t seen;
+      int n = hold_next_seen[k];
+      while (n < stx_seen.size() && int'(stx_seen[n].stx[STX_SESSION_LSB+:4]) != k) n++;
+      if (n >= stx_seen.size()) $fatal(1, "tb_host: session %0d record %0d was never sent", k, hold_tail[k]);
+      seen = stx_seen[n];
+      hold_next_seen[k] = n + 1;
+      expect_record($sformatf("session %0d record %0d", k, hold_tail[k]), ring_record(r, int'(hold_tail[k])),
+                    session_rec(seen, ring_phase(r, int'(hold_tail[k]))));
+      hold_tail[k]++;
+      hold_checked[k]++;
+    end
+  endtask
+
+  // Session k runs on a ring of 2^log2 records that the host drains at
+  // random, beside a session of the same port and one of another port on
+  // large rings. Grants follow the scheduler's rule of one decision in two
+  // cycles per port and at most two frames without their record, and the
+  // records of a port are a short frame time (16 cycles) apart.
+  task automatic session_hold_test(int k, int log2, int run);
+    int o = k / SESS_PER_PORT;
+    int mate = (SESS_PER_PORT > 1) ? o * SESS_PER_PORT + (k % SESS_PER_PORT + 1) % SESS_PER_PORT : k;
+    int far = (k + SESS_PER_PORT) % UT_SESSIONS;
+    int watched[$];
+    int granted[UT_SESSIONS];
+    longint port_next[OP];
+    longint port_end[OP];
+    longint stop_cycle;
+    int strat = $urandom_range(UT_STRATS - 1);
+    int orders = 0;
+    ring_tail_write(strat, ring_head_model[strat]);
+    ring_status_write(strat, 32'h0);
+    watched.push_back(k);
+    if (mate != k) watched.push_back(mate);
+    if (far != k && far != mate) watched.push_back(far);
+    aw_stall = 0;
+    w_stall = 0;
+    b_stall = 0;
+    foreach (watched[i]) begin
+      int w = watched[i];
+      ring_setup(UT_STRATS + w, (w == k) ? log2 : 10);
+      granted[w] = 0;
+      hold_checked[w] = 0;
+      hold_next_seen[w] = stx_seen.size();
+      hold_tail[w] = ring_head_model[UT_STRATS + w];
+      hold_tail_seen[w] = hold_tail[w];
+      hold_used[w] = 0;
+      hold_peak[w] = 0;
+      hold_cycles[w] = 0;
+      hold_releases[w] = 0;
+    end
+    foreach (port_next[p]) port_next[p] = 0;
+    foreach (port_end[p]) port_end[p] = 0;
+    @(posedge clk);
+    foreach (watched[i]) hold_watch[watched[i]] = 1;
+    stop_cycle = longint'(cycle) + run;
+    fork
+      // scheduler of the watched sessions' ports
+      while (longint'(cycle) < stop_cycle) begin
+        @(posedge clk);
+        watched.shuffle();
+        foreach (watched[i]) begin
+          int w = watched[i];
+          int p = w / SESS_PER_PORT;
+          if (!sess_hold_o[w] && longint'(cycle) >= port_next[p] && stx_q[p].size() < 2 &&
+              $urandom_range(3) != 0) begin
+            longint due = longint'(cycle) + $urandom_range(3, 30);
+            int kind = $urandom_range(2);
+            if (due < port_end[p] + 16) due = port_end[p] + 16;
+            send_frame(w, session_item(w, kind, strat, due));
+            if (kind == KIND_ORDER) orders++;
+            port_next[p] = longint'(cycle) + 2;
+            port_end[p] = due;
+            granted[w]++;
+          end
+        end
+      end
+      // host draining the rings at random
+      while (longint'(cycle) < stop_cycle + 400) begin
+        repeat ($urandom_range(10, 120)) @(posedge clk);
+        foreach (watched[i]) begin
+          int w = watched[i];
+          logic [15:0] head;
+          logic [15:0] upto;
+          ring_head_read(UT_STRATS + w, head);
+          upto = hold_tail[w] + 16'($urandom_range(0, int'(16'(head - hold_tail[w]))));
+          if (longint'(cycle) >= stop_cycle) upto = head;
+          session_records(w, upto);
+          write_ok(0, sess_reg(w, SE_RING_TAIL), {16'd0, hold_tail[w]});
+        end
+      end
+    join
+    wait_quiet();
+    repeat (4) @(posedge clk);
+    foreach (watched[i]) hold_watch[watched[i]] = 0;
+    foreach (watched[i]) begin
+      int w = watched[i];
+      logic [15:0] head;
+      ring_head_read(UT_STRATS + w, head);
+      session_records(w, head);
+      write_ok(0, sess_reg(w, SE_RING_TAIL), {16'd0, hold_tail[w]});
+      ring_head_model[UT_STRATS + w] = head;
+      expect_eq($sformatf("session %0d records written", w), hold_checked[w], granted[w]);
+      if (w != k) expect_eq($sformatf("session %0d beside a held one never waited", w), hold_cycles[w], 0);
+      ring_status_write(UT_STRATS + w, 32'h0);
+    end
+    // the strategy's ring is off, so its sent and aborted records are dropped
+    count_value[key(strat + 1, REG_S_RING_DROP)] += orders;
+    read_check(strat + 1, REG_S_RING_DROP);
+    read_check(strat + 1, REG_S_ORDERS);
+    $display("tb_host: session %0d ring of %0d: %0d frames, peak %0d records, held %0d cycles, %0d releases",
+             k, 1 << log2, granted[k], hold_peak[k], hold_cycles[k], hold_releases[k]);
+    if (log2 <= 3) begin
+      expect_eq("small ring filled to its size", hold_peak[k], ring_room(UT_STRATS + k));
+      expect_eq("small ring held and released", hold_releases[k] > 0, 1'b1);
+    end
+    aw_stall = 30;
+    w_stall = 30;
+    b_stall = 30;
+  endtask
+
   // strategy record of every sent and aborted order
   task automatic order_record_test();
     int k = $urandom_range(UT_SESSIONS - 1);
@@ -2033,7 +2215,7 @@ module tb_host;
     for (int k = 0; k < UT_SESSIONS; k++) begin
       int r = UT_STRATS + k;
       logic [15:0] used = ring_head_model[r] - 16'(rw_value[ring_key(r, 4)]);
-      bit hold = ring_enable_model[r] && (ring_error_model[r] || (int'(used) + 3 > (1 << ring_log2(r))));
+      bit hold = ring_enable_model[r] && (ring_error_model[r] || (int'(used) >= ring_room(r)));
       expect_eq("sess_rate_o", sess_rate_o[k*32+:32], rw_value[key(0, sess_reg(k, SE_RATE))]);
       expect_eq("sess_depth_o", sess_depth_o[k*16+:16], rw_value[key(0, sess_reg(k, SE_DEPTH))]);
       expect_eq($sformatf("sess_hold_o %0d at rest", k), sess_hold_o[k], hold);
@@ -2646,6 +2828,10 @@ module tb_host;
     aw_stall = 30;
     w_stall = 30;
     b_stall = 30;
+    $display("tb_host: session_hold_test at cycle %0d", cycle);
+    session_hold_test($urandom_range(UT_SESSIONS - 1), 1, 3000);
+    session_hold_test($urandom_range(UT_SESSIONS - 1), 2, 3000);
+    session_hold_test($urandom_range(UT_SESSIONS - 1), 10, 3000);
     aw_stall = 30;
     w_stall = 30;
     b_stall = 30;
