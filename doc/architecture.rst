@@ -178,7 +178,6 @@ Host frame buffer    128 bytes per line port         registers
 Host receive buffer  2 frames of 2 KiB per port      1R1W
 Reaction histograms  32 bins x 32 bits per strategy  1R1W
 Host counters        17S + 5P + 7F x 32 bits         1R1W, one flush a cycle
-Host counters        17S + 5P + 7F x 32 bits         1R1W, one flush a cycle
 ==================== =============================== ==============================
 
 Host counters
@@ -190,25 +189,9 @@ cycle. In every cycle one counter is flushed: its pending count is taken and
 restarted, its word is read, and in the next cycle the sum is written back.
 A host read of a counter takes the flush of that cycle and returns the sum.
 Otherwise a sweep flushes the counters in turn. A host read takes at most one
-cycle in three, so each of the N counters is flushed within 3N/2 cycles (489 in the
-spread build), which 12-bit pending counts cover at 4 a cycle and 15-bit ones
-at the 19 drops a cycle that ``RING_DROP`` can take. A flush of the word
-written in the cycle before takes the written value, because the RAM returns
-the old word. A counter not written since reset reads as 0, so the RAM needs
-no clearing pass.
-
-Host counters
-=============
-
-The strategy, port and feed counters are words of one 1R1W RAM. Each counter
-also has a pending count in flip-flops, which takes its increments every
-cycle. In every cycle one counter is flushed: its pending count is taken and
-restarted, its word is read, and in the next cycle the sum is written back.
-A host read of a counter takes the flush of that cycle and returns the sum.
-Otherwise a sweep flushes the counters in turn. A host read takes at most one
-cycle in three, so each of the N counters is flushed within 3N/2 cycles (489 in the
-spread build), which 12-bit pending counts cover at 4 a cycle and 15-bit ones
-at the 19 drops a cycle that ``RING_DROP`` can take. A flush of the word
+cycle in three, so each of the N counters is flushed within 3N/2 cycles
+(489 in the spread build), which 12-bit pending counts cover at 4 a cycle
+and 15-bit ones at the 19 drops a cycle that ``RING_DROP`` can take. A flush of the word
 written in the cycle before takes the written value, because the RAM returns
 the old word. A counter not written since reset reads as 0, so the RAM needs
 no clearing pass.
