@@ -1082,6 +1082,26 @@ module tb_arb;
     ev_log = {};
   endtask
 
+  // Line A's first packet after reset waits past a hole and is then the
+  // first read of its buffer, which no seek has set up.
+  task automatic case_held_first_read();
+    int ta = 0;
+    int tb = 4;
+    int s = base;
+    int from;
+    int replays_before;
+    from = expected_next;
+    replays_before = replays;
+    put(0, ta, s + 2, 2);
+    put(1, tb, s, 2);
+    put(1, tb, s + 2, 2);
+    play_slots(ta > tb ? ta : tb);
+    drain();
+    base = s + 4;
+    check_settled(from, base);
+    if (replays == replays_before) $fatal(1, "held packet was not read from its buffer");
+  endtask
+
   // Line A loses packet 2, line B supplies it, line A later sends it again.
   task automatic case_b_fills_gap();
     int ta = 0;
@@ -1411,14 +1431,17 @@ module tb_arb;
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
 
-    // bypass timing, one line, no gaps, no stall
+    // a held packet is the first read of its line after reset
     set_traffic(0, 0, 1);
+    case_held_first_read();
+
+    // bypass timing, one line, no gaps, no stall
     check_latency = 1;
-    packetize(plan[0], 0, 40, 4);
+    packetize(plan[0], base, 40, 4);
     foreach (plan[0][i]) plan[0][i].delay = 2;
-    run_plan(40);
+    run_plan(base + 40);
     check_latency = 0;
-    base = 40;
+    base += 40;
     if (expected_next != base || latency_checked < 100)
       $fatal(1, "bypass phase delivered %0d, checked %0d beats", expected_next, latency_checked);
 
