@@ -61,14 +61,16 @@ module ut_txb_vd (
     input [TAG_W-1:0] tag;
     input [UT_PORTS-1:0] valid;
     input [UT_PORTS*VD_W-1:0] bus;
-    integer p;
+    /* verilator lint_off UNUSEDSIGNAL */  // only the lane shifted down to 0 is read
+    reg [UT_PORTS-1:0] valid_at;
+    reg [UT_PORTS*VD_W-1:0] lane_at;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg seen;
     begin
-      vd_snoop = 2'b00;
-      for (p = 0; p < UT_PORTS; p = p + 1) begin
-        if ((port == p[PORT_W-1:0]) && valid[p] && (bus[p*VD_W+VD_TAG_LSB+:TAG_W] == tag)) begin
-          vd_snoop = {1'b1, bus[p*VD_W+VD_GOOD]};
-        end
-      end
+      valid_at = valid >> port;
+      lane_at = bus >> (port * VD_W);
+      seen = valid_at[0] && (lane_at[VD_TAG_LSB+:TAG_W] == tag);
+      vd_snoop = {seen, seen && lane_at[VD_GOOD]};
     end
   endfunction
 
