@@ -8,8 +8,8 @@ FORMAL_RTL   ?= rtl
 FORMAL_BUILD ?= $(BUILD_ROOT)/formal
 FORMAL_TIME  ?= 1800
 
-FORMAL_PROOFS := txb_session host_firewall
-FORMAL_CI     := txb_session
+FORMAL_PROOFS := txb_session host_firewall sched_wait sched_remap
+FORMAL_CI     := txb_session sched_wait
 
 .PHONY: formal formal-ci $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-ci-,$(FORMAL_CI))
 
