@@ -1,16 +1,17 @@
 # ============================================================================
 # trg_way.eqy : mutant M17 against the original trigger way
 # ============================================================================
-# Run from the mutant copy, with the original three levels up. Both copies
-# start from the state after reset, with registers that have no reset at zero.
-# The book-last stamp, the flags that qualify it and the stamp tree above it
-# are left unmatched, so that PDR sees them in one partition.
+# Run from the mutant copy. @ROOT@ is the repository, filled in by the
+# command. Both copies start from the state after reset, with registers that
+# have no reset at zero. The book-last stamp, the flags that qualify it and
+# the stamp tree above it are left unmatched, so that PDR sees them in one
+# partition.
 
 [options]
 splitnets on
 
 [gold]
-read_slang -I ../../../rtl/include -I ../../../rtl/include/quote --top ut_trg_way ../../../rtl/ut_trg_snoop.v ../../../rtl/ut_trg_way.v
+read_slang -I @ROOT@/rtl/include -I @ROOT@/rtl/include/quote --top ut_trg_way @ROOT@/rtl/ut_trg_snoop.v @ROOT@/rtl/ut_trg_way.v
 prep -flatten -nordff -top ut_trg_way
 opt_clean -purge
 sim -clock clk -resetn rst_n -rstlen 10 -n 3 -zinit -w ut_trg_way
