@@ -4,6 +4,7 @@
 #include <verilated.h>
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -19,6 +20,9 @@
 #include <vector>
 
 #include "Vut_top.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 #include "ut_axil.h"
 #include "ut_model.h"
 #include "ut_pcap.h"
@@ -33,6 +37,9 @@ constexpr double kClockPeriodNs = 3.103;
 constexpr uint64_t kDrainQuietCycles = 400;
 constexpr uint64_t kPollLimit = 20000;
 constexpr int kReactionTarget = 16;
+// A field whose last byte comes this many cycles after the instrument
+// field's completes after the slot read.
+constexpr uint64_t kSlotReadCycles = 3;
 // An order granted just before its TTL runs out starts a few cycles later.
 constexpr uint64_t kTtlSlack = 6;
 // A kill takes queued orders, not one granted just before it.
@@ -45,6 +52,13 @@ constexpr uint64_t kFeedOrderWindow = 3;
 // reaches every order that depends on it, and after which the outcome of
 // an order with a bad verdict is settled.
 constexpr uint64_t kVerdictSlack = 12;
+// A bad verdict reaches the holders 1 to 8 cycles after the frame's last
+// FCS byte. A leg feed it makes stale stops a trigger that has not fired by
+// then, which is no later than 9 cycles after the deciding byte, and an
+// order is granted no earlier than 11 cycles after it.
+constexpr uint64_t kVerdictReach = 8;
+constexpr uint64_t kTriggerReach = 9;
+constexpr uint64_t kEarliestGrant = 11;
 constexpr uint64_t kOutcomeSettle = 300;
 constexpr uint8_t kAdmin = 0x10;
 
@@ -57,6 +71,7 @@ struct Options {
   std::string feed;
   std::string config;
   std::string pcap_out;
+  std::string coverage_out;
   std::string name = "ut_sim";
   uint64_t seed = 1;
   double drop_a = 0.0;
@@ -72,6 +87,12 @@ struct Options {
   bool allow_no_orders = false;
   bool rx_aligned = false;
   bool verbose = false;
+};
+
+// per-packet timing of the two lines of a feed
+struct Spread {
+  int jitter = 0;          // lag of line B drawn from -jitter to jitter
+  double bad_first = 0.0;  // chance that the leading copy gets a bad FCS
 };
 
 std::string hex32(uint32_t v) {
@@ -120,6 +141,10 @@ class Harness {
     RxFrame frame;
     bool ghost = false;    // sent while rst_n was low
     bool ignored = false;  // sent while its port was in soft reset
+    int previous = -1;     // frame before it on the same port
+    int lag = 0;           // cycles line B was set behind line A (negative: A behind)
+    bool spoiled = false;  // the leading copy, given a bad FCS on purpose
+    bool after_loss = false;  // the packet before it was lost on this line
   };
   struct SeenFrame {
     int port;
@@ -137,11 +162,11 @@ class Harness {
   // stimulus
   void enqueue_packets(const std::vector<PcapPacket>& packets, const std::string& lines, uint64_t skew,
                        const std::map<int, int>& bad_fcs, const std::map<int, std::vector<int>>& gaps,
-                       const std::map<int, int>& errors);
+                       const std::map<int, int>& errors, const Spread& spread = Spread());
   void generate_burst16(int instruments, int packets, int most, int skew_max);
   void check_orders_pcap();
-  void push_frame(int port, const std::vector<uint8_t>& bytes, uint64_t not_before, bool corrupt, int error_at,
-                  const std::vector<int>& gaps, bool ghost = false);
+  int push_frame(int port, const std::vector<uint8_t>& bytes, uint64_t not_before, bool corrupt, int error_at,
+                 const std::vector<int>& gaps, bool ghost = false);
 
   // host operations
   void access(bool write, uint32_t addr, uint32_t data, uint8_t user, int want_resp, bool compare,
@@ -184,6 +209,9 @@ class Harness {
   size_t tx_seen_[kPorts] = {};
   uint64_t last_tx_activity_ = 0;
   uint64_t last_rx_activity_ = 0;
+  int last_on_port_[kPorts];
+  uint64_t tail_moved_[kSessions] = {};  // last host write of a session ring's tail
+  bool lost_last_[kPorts] = {};
 
   std::vector<DrivenFrame> driven_;
   std::multimap<uint64_t, ModelFrame> to_model_;
@@ -198,6 +226,8 @@ class Harness {
   std::vector<Sent> sent_;
   std::vector<int> open_[kOrderPorts];
   size_t orders_indexed_ = 0;
+  size_t bad_indexed_ = 0;
+  std::vector<size_t> bad_open_;
   uint64_t horizon_ = 0;
   size_t seen_tried_ = ~size_t(0), orders_tried_ = 0;
   std::vector<uint64_t> decide_cache_;
@@ -241,6 +271,7 @@ class Harness {
     return ttl & 0xFFFF;
   }
   std::vector<std::pair<uint64_t, std::string>> phases_;
+  uint64_t strat_last_end_[kStrats] = {};
   std::map<std::string, std::vector<int>> phase_reaction_;
 
   struct Bucket {
@@ -297,6 +328,7 @@ class Harness {
   std::map<int, RingSeen> strat_seen_, session_seen_;
   std::vector<SessionFrame> session_frames_[kSessions];
   std::vector<std::vector<int>> strat_sent_;    // per strategy, sent orders in order
+  std::vector<std::vector<int>> strat_aborted_;  // per strategy, orders cut on the wire
   uint64_t records_ = 0;
 
   std::vector<std::string> failures_;
@@ -306,8 +338,24 @@ class Harness {
   bool lost_on_both_ = false;
   int reaction_max_ = 0;
   int reaction_all_max_ = 0;
+  struct PathWorst {
+    int reaction = -1;
+    size_t orders = 0;
+    std::string pattern;
+  };
+  std::map<std::string, PathWorst> path_worst_;
+  bool reaction_failed_ = false;
+  std::string reaction_pattern(const ModelOrder& order, int copy, uint64_t decide, uint64_t start);
   uint64_t orders_sent_ = 0, orders_queue_rejected_ = 0, orders_aborted_ = 0, orders_void_ = 0;
   uint64_t orders_bad_dropped_ = 0, orders_late_failed_ = 0, orders_killed_ = 0, orders_ttl_ = 0;
+  // Orders with a bad verdict that the wire never carried, where the
+  // verdict's timing leaves the outcome open: never fired, rejected with
+  // reason 10, or aborted after the grant.
+  struct Unsure {
+    uint32_t orders = 0, may_vanish = 0, may_abort = 0;
+  };
+  Unsure unsure_[kStrats];
+  void read_unsure(int strat);
   PcapWriter pcap_out_;
 };
 
@@ -322,6 +370,7 @@ Harness::Harness(const Options& options) : opt_(options), rng_(options.seed) {
     tx_[p].setup(rng_, opt_.tx_gap_rate);
   }
   port_last_end_.assign(kPorts, 0);
+  for (int& id : last_on_port_) id = -1;
   if (!opt_.pcap_out.empty()) {
     if (!pcap_out_.open(opt_.pcap_out)) fail("cannot write " + opt_.pcap_out);
     orders_pcap_ = opt_.pcap_out;
@@ -509,6 +558,9 @@ void Harness::sample_outputs() {
           port_reset_on_[p] = on;
         }
       }
+      uint32_t offset = a.addr & 0xFFFFF;
+      if (offset >= 0x2000 && offset < 0x2000 + 32u * kSessions && offset % 32 == 0x18)
+        tail_moved_[(offset - 0x2000) / 32] = at;
       std::vector<std::function<void()>> hooks;
       hooks.swap(on_next_write_);
       for (auto& hook : hooks) hook();
@@ -593,8 +645,8 @@ void Harness::tick() {
 // ----------------------------------------------------------------------------
 // Receive stimulus
 // ----------------------------------------------------------------------------
-void Harness::push_frame(int port, const std::vector<uint8_t>& bytes, uint64_t not_before, bool corrupt,
-                         int error_at, const std::vector<int>& gaps, bool ghost) {
+int Harness::push_frame(int port, const std::vector<uint8_t>& bytes, uint64_t not_before, bool corrupt,
+                        int error_at, const std::vector<int>& gaps, bool ghost) {
   DrivenFrame driven;
   driven.port = port;
   driven.ghost = ghost;
@@ -606,6 +658,8 @@ void Harness::push_frame(int port, const std::vector<uint8_t>& bytes, uint64_t n
   driven.frame.error_at = error_at;
   driven.frame.gap_before = gaps;
   driven.frame.id = int(driven_.size());
+  driven.previous = last_on_port_[port];
+  last_on_port_[port] = driven.frame.id;
   if (bytes.size() > driven.payload_off) {
     std::vector<uint8_t> key(1, uint8_t(port / 2));
     key.insert(key.end(), bytes.begin() + long(driven.payload_off), bytes.end());
@@ -619,36 +673,54 @@ void Harness::push_frame(int port, const std::vector<uint8_t>& bytes, uint64_t n
     want.good = !corrupt && error_at < 0 && bytes.size() >= 60;
     host_rx_want_[port].push_back(want);
   }
+  return driven.frame.id;
 }
 
+// With a spread, line B of each packet lags line A by a lag drawn from
+// -jitter to jitter, so either line may lead, and the leading copy may be
+// given a bad FCS while the other copy is kept whole.
 void Harness::enqueue_packets(const std::vector<PcapPacket>& packets, const std::string& lines, uint64_t skew,
                               const std::map<int, int>& bad_fcs, const std::map<int, std::vector<int>>& gaps,
-                              const std::map<int, int>& errors) {
+                              const std::map<int, int>& errors, const Spread& spread) {
   uint64_t base_time = packets.empty() ? 0 : packets.front().time_ns;
+  std::uniform_real_distribution<double> chance(0.0, 1.0);
   for (size_t i = 0; i < packets.size(); i++) {
     uint64_t at = cycle_ + uint64_t(double(packets[i].time_ns - base_time) / kClockPeriodNs);
     int index = int(i);
     std::vector<int> gap_list = gaps.count(index) ? gaps.at(index) : std::vector<int>();
     int error_at = errors.count(index) ? errors.at(index) : -1;
     int corrupt_lines = bad_fcs.count(index) ? bad_fcs.at(index) : 0;
-    std::uniform_real_distribution<double> chance(0.0, 1.0);
+    int lag = 0;
+    if (spread.jitter > 0) lag = int(rng_() % uint64_t(2 * spread.jitter + 1)) - spread.jitter;
+    bool spoil = spread.bad_first > 0.0 && chance(rng_) < spread.bad_first;
     int lost = 0, carried = 0;
     for (char line : lines) {
       int port = line == 'a' ? 0 : line == 'b' ? 1 : line == 'c' ? 2 : 3;
       if (port >= kFeedPorts) continue;
       carried++;
-      double drop = port % 2 ? opt_.drop_b : opt_.drop_a;
-      double bad = port % 2 ? opt_.bad_b : opt_.bad_a;
-      if (drop > 0.0 && chance(rng_) < drop) {
+      bool line_b = port % 2 != 0;
+      bool both = lines.find(char('a' + (port ^ 1))) != std::string::npos;
+      bool leads = line_b == (lag < 0);
+      bool spoiled = spoil && both && leads;
+      bool spared = spoil && both && !leads;
+      double drop = line_b ? opt_.drop_b : opt_.drop_a;
+      double bad = line_b ? opt_.bad_b : opt_.bad_a;
+      if (!spared && drop > 0.0 && chance(rng_) < drop) {
         if (opt_.verbose) std::printf("packet %zu dropped on port %d\n", i, port);
+        lost_last_[port] = true;
         lost++;
         continue;
       }
-      bool corrupt = ((corrupt_lines >> (port % 2)) & 1) || (bad > 0.0 && chance(rng_) < bad);
+      bool corrupt = ((corrupt_lines >> (port % 2)) & 1) || spoiled || (!spared && bad > 0.0 && chance(rng_) < bad);
       if (corrupt) lost++;
       if (corrupt && opt_.verbose)
         std::printf("frame %zu on port %d gets a corrupt FCS\n", driven_.size(), port);
-      push_frame(port, packets[i].data, at + (port % 2 ? skew : 0), corrupt, error_at, gap_list);
+      uint64_t delay = line_b ? skew + uint64_t(std::max(0, lag)) : uint64_t(std::max(0, -lag));
+      int id = push_frame(port, packets[i].data, at + delay, corrupt, error_at, gap_list);
+      driven_[size_t(id)].lag = lag;
+      driven_[size_t(id)].spoiled = spoiled;
+      driven_[size_t(id)].after_loss = lost_last_[port];
+      lost_last_[port] = false;
     }
     if (carried > 0 && lost == carried) lost_on_both_ = true;
   }
@@ -1099,7 +1171,7 @@ void Harness::check_rings() {
     RingConfig& ring = model_.strat_ring(st);
     if (!ring.enabled() && (strat_seen_.count(st) == 0 || strat_seen_[st].records.empty())) continue;
     const RingSeen& seen = strat_seen_[st];
-    std::vector<const Record*> sent;
+    std::vector<const Record*> sent, aborted;
     uint64_t rejected[16] = {};
     uint64_t others = 0;
     for (const Record& r : seen.records) {
@@ -1110,6 +1182,25 @@ void Harness::check_rings() {
       if (kind == 1) sent.push_back(&r);
       else if (kind == 2) rejected[(r.word(0) >> 8) & 0xF] += r.word(0) >> 16;
       else others++;
+      if (kind == 3) aborted.push_back(&r);
+    }
+
+    // aborted records name the deciding message of an order with a bad
+    // verdict or one cut by a soft reset, in the order of the wire when
+    // every abort was seen there
+    const std::vector<int>& cut = st < int(strat_aborted_.size()) ? strat_aborted_[st] : std::vector<int>();
+    for (size_t i = 0; i < aborted.size(); i++) {
+      uint32_t seq = aborted[i]->word(1);
+      bool named = false;
+      if (aborted.size() == cut.size()) {
+        named = model_.orders[size_t(cut[i])].msg_seq == seq;
+      } else {
+        for (const ModelOrder& order : model_.orders)
+          named = named || (order.strat == st && order.msg_seq == seq);
+      }
+      if (!named)
+        fail("strategy " + std::to_string(st) + " aborted record " + std::to_string(i) + " names message " +
+             std::to_string(seq) + ", which decided no aborted order of the strategy");
     }
 
     // records the block owes this strategy, when it rejected nothing
@@ -1396,6 +1487,9 @@ bool Harness::parse_line(const std::string& line) {
     pairs("gap", [&](int i, int b) { gaps[i].push_back(b); });
     pairs("err", [&](int i, int b) { errors[i] = b; });
     bool after_write = keys.count("after") && keys["after"] == "write";
+    Spread spread;
+    spread.jitter = int(key("jitter", 0));
+    spread.bad_first = keys.count("badfirst") ? std::atof(keys["badfirst"].c_str()) : 0.0;
     auto until = std::make_shared<uint64_t>(0);
     steps_.push_back([=]() {
       std::vector<PcapPacket> packets;
@@ -1406,12 +1500,12 @@ bool Harness::parse_line(const std::string& line) {
       }
       // with after=write the frames start in the cycle after the next write is accepted
       if (after_write) {
-        on_next_write_.push_back([=]() { enqueue_packets(packets, lines, skew, bad_fcs, gaps, errors); });
+        on_next_write_.push_back([=]() { enqueue_packets(packets, lines, skew, bad_fcs, gaps, errors, spread); });
         return true;
       }
       if (*until == 0) *until = cycle_ + delay;
       if (cycle_ < *until) return false;
-      enqueue_packets(packets, lines, skew, bad_fcs, gaps, errors);
+      enqueue_packets(packets, lines, skew, bad_fcs, gaps, errors, spread);
       return true;
     });
   } else if (op == "gen" && words.size() == 2 && words[1] == "burst16") {
@@ -1464,6 +1558,45 @@ bool Harness::parse_line(const std::string& line) {
       }
       return *state == 4;
     });
+  } else if (op == "clear-every" && words.size() == 2) {
+    // From now on the host reads each feed's STATUS every so many cycles and
+    // clears a stale feed, naming the generation it read.
+    uint64_t period = number(words[1]);
+    auto next = std::make_shared<uint64_t>(0);
+    auto busy = std::make_shared<bool>(false);
+    steps_.push_back([=]() {
+      *next = cycle_ + period;
+      watchers_.push_back([=]() {
+        if (*busy || cycle_ < *next || in_reset_) return;
+        *busy = true;
+        *next = cycle_ + period;
+        auto left = std::make_shared<int>(kFeeds);
+        for (int f = 0; f < kFeeds; f++) {
+          uint32_t base = 0x0800 + 64 * uint32_t(f);
+          AxilAccess read;
+          read.addr = base;
+          read.user = kAdmin;
+          read.done = [=](int, uint32_t status, uint64_t) {
+            if (status & 1) {
+              AxilAccess write;
+              write.write = true;
+              write.addr = base + 4;
+              write.data = (status >> 8 & 0xFF) | 0x100;
+              write.user = kAdmin;
+              write.done = [=](int resp, uint32_t, uint64_t) {
+                if (resp != kOkay) fail("CLEAR of feed " + std::to_string(f) + " refused");
+                if (--*left == 0) *busy = false;
+              };
+              axil_.push(write);
+            } else if (--*left == 0) {
+              *busy = false;
+            }
+          };
+          axil_.push(read);
+        }
+      });
+      return true;
+    });
   } else if (op == "ring-tail" && words.size() == 3) {
     // the host reads the records written so far and moves the tail past them
     bool session = words[1] == "session";
@@ -1478,6 +1611,37 @@ bool Harness::parse_line(const std::string& line) {
       a.data = uint32_t(seen.head & 0xFFFF);
       a.user = user;
       axil_.push(a);
+      return true;
+    });
+  } else if (op == "ring-tail-random" && words.size() == 3) {
+    // From now on the host frees a random number of the unread records of a
+    // ring at random times, on average every period cycles.
+    bool session = words[1] == "session";
+    int index = int(number(words[2]));
+    uint64_t period = std::max<uint64_t>(1, uint64_t(key("period", 200)));
+    auto next = std::make_shared<uint64_t>(0);
+    auto busy = std::make_shared<bool>(false);
+    steps_.push_back([=]() {
+      *next = cycle_ + 1 + rng_() % (2 * period);
+      watchers_.push_back([=]() {
+        if (*busy || cycle_ < *next || in_reset_) return;
+        *next = cycle_ + 1 + rng_() % (2 * period);
+        RingSeen& seen = session ? session_seen_[index] : strat_seen_[index];
+        RingConfig& ring = session ? model_.session_ring(index) : model_.strat_ring(index);
+        uint32_t unread = uint32_t((seen.head - ring.tail) & 0xFFFF);
+        if (unread == 0) return;
+        *busy = true;
+        AxilAccess a;
+        a.write = true;
+        a.addr = session ? 0x2000 + 32 * uint32_t(index) + 0x18 : uint32_t(1 + index) << 16 | 0x30;
+        a.data = (ring.tail + 1 + uint32_t(rng_() % unread)) & 0xFFFF;
+        a.user = session ? kAdmin : uint8_t(index);
+        a.done = [=](int resp, uint32_t, uint64_t) {
+          *busy = false;
+          if (resp != kOkay) fail("ring tail write refused");
+        };
+        axil_.push(a);
+      });
       return true;
     });
   } else if (op == "rings" && words.size() == 1) {
@@ -2091,6 +2255,8 @@ void Harness::match_orders(bool final) {
              " ended with an Error character although its verdict is good and its port was not reset");
       model_.release(order.risk_slot, order.qty);
       model_.add_aborted(order.strat);
+      if (strat_aborted_.size() < size_t(kStrats)) strat_aborted_.resize(kStrats);
+      strat_aborted_[size_t(order.strat)].push_back(found);
       orders_aborted_++;
       port_last_end_[size_t(seen.port)] = std::max(port_last_end_[size_t(seen.port)], frame.end_cycle);
       continue;
@@ -2156,6 +2322,7 @@ void Harness::match_orders(bool final) {
     std::vector<uint8_t> payload(1, uint8_t(decider.port / 2));
     payload.insert(payload.end(), decider.frame.bytes.begin() + long(decider.payload_off), decider.frame.bytes.end());
     uint64_t decide = order.decide_cycle;
+    int decide_copy = order.frame_id;
     std::string copy_cycles;
     for (int id : copies_[payload]) {
       const DrivenFrame& copy = driven_[size_t(id)];
@@ -2163,6 +2330,7 @@ void Harness::match_orders(bool final) {
       for (const RxSent& rx_sent : rx_[copy.port].sent) {
         if (rx_sent.id != id) continue;
         uint64_t at = rx_sent.byte_cycle(copy.payload_off + order.decide_offset);
+        if (at < decide) decide_copy = id;
         decide = std::min(decide, at);
         copy_cycles += " port " + std::to_string(copy.port) + " at " + std::to_string(at);
       }
@@ -2179,12 +2347,48 @@ void Harness::match_orders(bool final) {
     }
     for (const auto& span : reset_spans_[seen.port])
       if (span.first <= frame.start_cycle && span.second >= decide) idle_port = false;
-    if (idle_port && !order.held) reaction_max_ = std::max(reaction_max_, reaction);
+    // a session held by its full ring waits for the host to free a record
+    if (model_.session_ring(order.session).enabled() && tail_moved_[order.session] >= decide) idle_port = false;
+    if (idle_port && !order.held) {
+      reaction_max_ = std::max(reaction_max_, reaction);
+
+      // worst per path, an order counting in each path it takes
+      std::vector<std::string> paths;
+      if (order.decide_by < 0)
+        paths.push_back("instrument field");
+      else if (order.decide_cycle >= order.instr_cycle + kSlotReadCycles)
+        paths.push_back("field after the slot read");
+      else
+        paths.push_back("field before the slot read");
+      if (order.leg) paths.push_back("leg read");
+      int previous = driven_[size_t(decide_copy)].previous;
+      if (previous >= 0 && (driven_[size_t(previous)].frame.corrupt_fcs || driven_[size_t(previous)].frame.error_at >= 0))
+        paths.push_back("first packet after a bad frame");
+      if (driven_[size_t(decide_copy)].after_loss) paths.push_back("first packet after a loss on its line");
+      std::string pattern;
+      for (const std::string& path : paths) {
+        PathWorst& worst = path_worst_[path];
+        worst.orders++;
+        if (reaction <= worst.reaction) continue;
+        if (pattern.empty()) pattern = reaction_pattern(order, decide_copy, decide, frame.start_cycle);
+        worst.reaction = reaction;
+        worst.pattern = pattern;
+      }
+      if (reaction > kReactionTarget && !reaction_failed_) {
+        reaction_failed_ = true;
+        if (pattern.empty()) pattern = reaction_pattern(order, decide_copy, decide, frame.start_cycle);
+        fail(std::string(where) + ": reaction " + std::to_string(reaction) + " cycles on an idle port, " + pattern);
+      }
+    }
     uint32_t ttl = strat_ttl(order.strat);
     if (ttl != 0 && frame.start_cycle > decide + ttl + kTtlSlack)
       fail(std::string(where) + ": order of strategy " + std::to_string(order.strat) + " starts " +
            std::to_string(frame.start_cycle - decide) + " cycles after its deciding byte, TTL " + std::to_string(ttl));
-    if (!phases_.empty()) {
+    // Phase figures leave out an order that finds its own strategy's
+    // previous order still queued or on the wire, because that wait is the
+    // strategy's own and not another's.
+    uint64_t& own_end = strat_last_end_[size_t(order.strat)];
+    if (!phases_.empty() && own_end + 4 <= decide) {
       std::string phase = phases_.front().second;
       for (const auto& mark : phases_)
         if (mark.first <= decide) phase = mark.second;
@@ -2192,6 +2396,7 @@ void Harness::match_orders(bool final) {
       worst.resize(kStrats, -1);
       worst[size_t(order.strat)] = std::max(worst[size_t(order.strat)], reaction);
     }
+    own_end = std::max(own_end, frame.end_cycle);
     if (opt_.verbose)
       std::printf("order strat %d message %u price %d qty %u decide byte %zu at %llu start %llu reaction %d%s\n",
                   order.strat, order.msg_seq, int32_t(order.price), order.qty, order.decide_offset,
@@ -2203,15 +2408,53 @@ void Harness::match_orders(bool final) {
   seen_ = later;
 }
 
+// Message, deciding field, copy and line timing of a measured order
+std::string Harness::reaction_pattern(const ModelOrder& order, int copy, uint64_t decide, uint64_t start) {
+  const DrivenFrame& driven = driven_[size_t(copy)];
+  std::string field = order.decide_by < 0 ? "the instrument field" : order.decide_by == 16 ? "book values"
+                                                                   : "field " + std::to_string(order.decide_by);
+  bool gap = false;
+  for (const RxSent& sent : rx_[driven.port].sent) {
+    if (sent.id != copy) continue;
+    size_t word = (driven.payload_off + order.decide_offset + 8) / 4;
+    for (size_t w = word >= 3 ? word - 3 : 1; w <= word && w < sent.word_cycle.size(); w++)
+      if (sent.word_cycle[w] > sent.word_cycle[w - 1] + 1) gap = true;
+  }
+  int previous = driven.previous;
+  bool after_bad = previous >= 0 && (driven_[size_t(previous)].frame.corrupt_fcs ||
+                                     driven_[size_t(previous)].frame.error_at >= 0);
+  char text[400];
+  std::snprintf(text, sizeof text,
+                "strategy %d, feed %d message %u (%u of %u in its packet, type entry %d), decided by %s at payload "
+                "byte %zu in cycle %llu on port %d, line %s leading by %d cycles%s%s%s%s%s%s, Start in cycle %llu",
+                order.strat, order.feed, order.msg_seq, order.msg_seq - order.packet_seq + 1, order.packet_count,
+                order.type_index, field.c_str(), order.decide_offset, (unsigned long long)decide, driven.port,
+                driven.lag < 0 ? "B" : "A", driven.lag < 0 ? -driven.lag : driven.lag,
+                gap ? ", receive gap in the last four words" : "", after_bad ? ", after a bad frame on the port" : "",
+                driven.after_loss ? ", after a loss on the line" : "", driven.spoiled ? ", leading copy spoiled" : "",
+                order.leg ? ", leg read" : "", copy != order.frame_id ? ", decoded from the other copy" : "",
+                (unsigned long long)start);
+  return text;
+}
+
 // Orders whose deciding or leg frame turned out bad: sent whole before the
 // verdict (late fail), cut on the wire (aborted) or never sent (dropped with
 // reason 10).
 void Harness::settle_verdicts(bool final) {
   order_done_.resize(model_.orders.size(), 0);
   sent_.resize(model_.orders.size());
-  for (size_t i = 0; i < model_.orders.size(); i++) {
+
+  // only orders with a bad verdict and no outcome yet are visited
+  for (; bad_indexed_ < model_.orders.size(); bad_indexed_++) {
+    const ModelOrder& order = model_.orders[bad_indexed_];
+    if (order.bad || order.leg_bad) bad_open_.push_back(bad_indexed_);
+  }
+  std::vector<size_t> visit;
+  visit.swap(bad_open_);
+  for (size_t i : visit) {
     ModelOrder& order = model_.orders[i];
-    if (!(order.bad || order.leg_bad) || model_.outcome[i] != kOutcomeNone) continue;
+    if (model_.outcome[i] != kOutcomeNone) continue;
+    bad_open_.push_back(i);
     uint64_t verdict = kNever;
     if (order.bad) verdict = order.verdict_cycle;
     if (order.leg_bad) verdict = std::min(verdict, order.leg_verdict_cycle);
@@ -2246,9 +2489,20 @@ void Harness::settle_verdicts(bool final) {
       model_.outcome[i] = kOutcomeDropped;
       order_done_[i] = 1;
       order.reason = kRejFrameBad;
-      model_.add_reject(order.strat, kRejFrameBad);
       model_.release(order.risk_slot, order.qty);
       orders_bad_dropped_++;
+      // Only the leg feed's stale state can stop a trigger that the frame
+      // itself has decided to fire.
+      bool may_vanish = order.leg_bad && order.leg_verdict_cycle + kVerdictReach >= order.decide_cycle &&
+                        order.leg_verdict_cycle <= order.decide_cycle + kTriggerReach - 1;
+      bool may_abort = verdict + kVerdictReach + 1 >= order.decide_cycle + kEarliestGrant;
+      model_.add_reject(order.strat, kRejFrameBad);
+      if (may_vanish || may_abort) {
+        Unsure& unsure = unsure_[order.strat];
+        unsure.orders++;
+        unsure.may_vanish += may_vanish;
+        unsure.may_abort += may_abort;
+      }
     }
   }
 }
@@ -2323,11 +2577,63 @@ void Harness::final_reads() {
   bool any_bad = false;
   for (const ModelOrder& order : model_.orders) any_bad = any_bad || order.bad || order.leg_bad;
   for (int s = 0; s < kStrats; s++) {
+    if (unsure_[s].orders) {
+      for (uint32_t offset : {0x000u, 0x200u, 0x208u, 0x20Cu, 0x214u, 0x25Cu})
+        access(false, uint32_t(1 + s) << 16 | offset, 0, uint8_t(s), kOkay, true);
+      read_unsure(s);
+      continue;
+    }
     for (uint32_t offset : {0x000u, 0x200u, 0x204u, 0x208u, 0x20Cu, 0x210u, 0x214u})
       access(false, uint32_t(1 + s) << 16 | offset, 0, uint8_t(s), kOkay, true);
     if (!opt_.allow_queue_full || !any_bad)
       for (uint32_t offset : {0x25Cu, 0x268u}) access(false, uint32_t(1 + s) << 16 | offset, 0, uint8_t(s), kOkay, true);
   }
+}
+
+// REJECTS, ABORTED and REASON10 of a strategy with open outcomes. The model
+// counts each such order as a reason 10 reject, and the block may have
+// aborted it after the grant instead, or fired nothing for a stale leg
+// feed. Every other reject must match the model.
+void Harness::read_unsure(int strat) {
+  const uint32_t offsets[3] = {0x204, 0x210, 0x268};
+  auto values = std::make_shared<std::array<uint32_t, 3>>();
+  auto left = std::make_shared<int>(3);
+  auto issued = std::make_shared<bool>(false);
+  steps_.push_back([=]() {
+    if (!*issued) {
+      *issued = true;
+      for (int i = 0; i < 3; i++) {
+        AxilAccess a;
+        a.addr = uint32_t(1 + strat) << 16 | offsets[i];
+        a.user = uint8_t(strat);
+        a.done = [=](int, uint32_t rdata, uint64_t) {
+          (*values)[size_t(i)] = rdata;
+          --*left;
+        };
+        axil_.push(a);
+      }
+    }
+    if (*left > 0) return false;
+
+    uint32_t want[3], mask = 0;
+    for (int i = 0; i < 3; i++) model_.axil_read(uint32_t(1 + strat) << 16 | offsets[i], uint8_t(strat), want[i], mask);
+    const Unsure& unsure = unsure_[strat];
+    int64_t rejected = int64_t((*values)[0]) - want[0], aborted = int64_t((*values)[1]) - want[1];
+    int64_t reason10 = int64_t((*values)[2]) - want[2];
+    bool split = !opt_.allow_queue_full;
+    bool ok = aborted >= 0 && aborted <= int64_t(unsure.may_abort) && rejected + aborted <= 0 &&
+              rejected + aborted >= -int64_t(unsure.may_vanish) && (!split || reason10 == rejected);
+    std::printf("strategy %d: %u orders with a bad verdict never sent (%u may have fired nothing, %u may have been "
+                "granted), %lld aborted and %lld not fired\n",
+                strat, unsure.orders, unsure.may_vanish, unsure.may_abort, (long long)aborted,
+                (long long)(-rejected - aborted));
+    if (!ok)
+      fail("strategy " + std::to_string(strat) + ": REJECTS " + std::to_string((*values)[0]) + ", ABORTED " +
+           std::to_string((*values)[1]) + ", REASON10 " + std::to_string((*values)[2]) + " against the model's " +
+           std::to_string(want[0]) + ", " + std::to_string(want[1]) + ", " + std::to_string(want[2]) + " with " +
+           std::to_string(unsure.orders) + " open outcomes");
+    return true;
+  });
 }
 
 // ----------------------------------------------------------------------------
@@ -2378,14 +2684,18 @@ int Harness::run() {
   if (opt_.verbose)
     for (const ModelOrder& order : model_.orders)
       std::printf("model order %d: feed %d message %u strategy %d way %d price %d qty %u side %d reason %d "
-                  "decide byte %zu cycle %llu\n",
+                  "decide byte %zu cycle %llu frame %d%s leg frame %d%s\n",
                   order.number, order.feed, order.msg_seq, order.strat, order.way, int32_t(order.price), order.qty,
-                  order.side, order.reason, order.decide_offset, (unsigned long long)order.decide_cycle);
+                  order.side, order.reason, order.decide_offset, (unsigned long long)order.decide_cycle,
+                  order.frame_id, order.bad ? " (bad)" : "", order.leg_frame_id, order.leg_bad ? " (bad)" : "");
   if (orders_sent_ == 0 && !opt_.allow_no_orders) fail("no order was sent, so no order was checked");
   if (axil_.late_accepts) fail("register access in the first cycle after reset was not accepted at once");
   if (!orders_pcap_.empty()) check_orders_pcap();
   for (const std::string& error : model_.errors) fail("model: " + error);
   top_->final();
+#if VM_COVERAGE
+  if (!opt_.coverage_out.empty()) context_->coveragep()->write(opt_.coverage_out.c_str());
+#endif
 
   std::printf("%s: %llu cycles, %llu messages, %llu fired, %llu sent, %llu queue-full, %llu aborted, %llu void\n",
               opt_.name.c_str(), (unsigned long long)cycle_, (unsigned long long)model_.stats.messages,
@@ -2398,6 +2708,9 @@ int Harness::run() {
               (unsigned long long)orders_killed_, (unsigned long long)model_.stats.gaps,
               (unsigned long long)model_.stats.bad_ranges, (unsigned long long)model_.stats.dead,
               (unsigned long long)model_.stats.stale_fires);
+  for (const auto& path : path_worst_)
+    std::printf("reaction path %s: worst %d cycles over %zu orders, %s\n", path.first.c_str(), path.second.reaction,
+                path.second.orders, path.second.pattern.c_str());
   std::printf("reaction max %d cycles\n", reaction_max_);
   if (reaction_all_max_ != reaction_max_)
     std::printf("reaction max %d cycles including orders that waited for the port\n", reaction_all_max_);
@@ -2424,6 +2737,7 @@ int main(int argc, char** argv) {
     if (arg == "--feed") opt.feed = next();
     else if (arg == "--config") opt.config = next();
     else if (arg == "--pcap-out") opt.pcap_out = next();
+    else if (arg == "--coverage-out") opt.coverage_out = next();
     else if (arg == "--name") opt.name = next();
     else if (arg == "--seed") opt.seed = number(next());
     else if (arg == "--drop-a") opt.drop_a = std::atof(next().c_str());

@@ -54,7 +54,7 @@ void Model::reset() {
     feed.oor = feed.msgs = feed.dups = 0;
     feed.h = feed.h_commit = 0;
     feed.pending.reset();
-    feed.decoding.reset();
+    feed.delivered.reset();
     feed.dropped.clear();
     for (int line = 0; line < 2; line++) {
       feed.position[line] = 0;
@@ -1125,7 +1125,6 @@ void Model::decode(int f, const PacketRef& packet_ref, uint32_t first, uint64_t 
     feed.decoder_free = std::max(feed.decoder_free, packet.frame.end_cycle());
   }
   packet.decode_end = feed.decoder_free;
-  feed.decoding = packet_ref;
 
   for (uint32_t i = 0; i < packet.count; i++) {
     size_t need = size_t(std::max(l.len_off + l.len_w, l.type_off + 1));
@@ -1179,6 +1178,7 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
   Feed& feed = feed_[f];
   const Packet& packet = *packet_ref;
   bool held = packet.held;
+  feed.delivered = packet_ref;
   const Type& type = feed.type[type_index];
   const std::vector<uint8_t>& b = packet.frame.bytes;
   size_t base = packet.payload_off;
@@ -1284,6 +1284,13 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     bool leg_miss = false;
     bool leg_read = false;
     size_t decide = std::max(type_byte, last[instr_field]);
+    int decide_by = -1;
+    auto raise = [&](size_t byte, int by) {
+      if (byte > decide) {
+        decide = byte;
+        decide_by = by;
+      }
+    };
     auto operand = [&](int opd, int64_t& out, bool& valid) {
       valid = true;
       out = 0;
@@ -1293,7 +1300,7 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
           return;
         }
         out = value[opd];
-        decide = std::max(decide, last[opd]);
+        raise(last[opd], opd);
         return;
       }
       if (opd >= 16 && opd <= 22) {
@@ -1301,7 +1308,7 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
           ready = false;
           return;
         }
-        decide = std::max(decide, last[book_last_field]);
+        raise(last[book_last_field], 16);
         if (!after.known) {
           errors.push_back("trigger on book values of an entry never written");
         }
@@ -1340,7 +1347,7 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
             ready = false;
             return;
           }
-          decide = std::max(decide, last[book_last_field]);
+          raise(last[book_last_field], 16);
         }
         if (opd == 24) out = leg_bid;
         if (opd == 25) out = leg_ask;
@@ -1388,12 +1395,20 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     order.bad = packet.frame.bad;
     order.verdict_cycle = packet.frame.end_cycle();
     uint64_t decided = packet.frame.cycle_of(base + decide);
-    PacketRef leg_packet = kFeeds > 1 && leg_read ? feed_[kFeeds - 1 - f].decoding : PacketRef();
-    if (leg_packet && leg_packet->decode_start <= decided && leg_packet->frame.end_cycle() >= decided) {
+
+    // The leg frame is the last frame whose messages the leg feed delivered,
+    // also after that feed's decoder went idle.
+    PacketRef leg_packet = kFeeds > 1 && leg_read ? feed_[kFeeds - 1 - f].delivered : PacketRef();
+    if (leg_packet) {
       order.leg_frame_id = leg_packet->frame.id;
       order.leg_bad = leg_packet->frame.bad;
       order.leg_verdict_cycle = leg_packet->frame.end_cycle();
     }
+    order.leg = leg_read;
+    order.decide_by = decide_by;
+    order.instr_cycle = packet.frame.cycle_of(base + std::max(type_byte, last[instr_field]));
+    order.packet_count = packet.count;
+    order.type_index = type_index;
     order.feed = f;
     order.msg_seq = seq;
     order.packet_seq = packet.seq;

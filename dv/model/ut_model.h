@@ -86,9 +86,14 @@ struct ModelOrder {
   int feed = 0;
   uint32_t msg_seq = 0;
   uint32_t packet_seq = 0;
+  uint32_t packet_count = 0;
+  int type_index = 0;
   int frame_id = -1;
   size_t decide_offset = 0;           // payload offset of the deciding byte
   uint64_t decide_cycle = 0;
+  int decide_by = -1;                 // deciding field, -1 the instrument, 16 book values
+  uint64_t instr_cycle = 0;           // pin cycle of the instrument field's last byte
+  bool leg = false;                   // the trigger read a leg
   bool held = false;                  // packet waited in an elastic buffer
   int strat = 0;
   int way = 0;
@@ -280,7 +285,7 @@ class Model {
     bool timer_on = false;
     uint64_t timer_start = 0;
     uint64_t decoder_free = 0;
-    PacketRef decoding;               // packet the decoder holds, for leg verdicts
+    PacketRef delivered;              // packet of the last message delivered, for leg verdicts
   };
   struct Event {
     enum Kind { kVerdict, kCount, kMessage, kHost } kind;

@@ -9,7 +9,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from scapy.all import UDP, Ether
+from scapy.all import UDP, Ether, wrpcap
 
 from ut_case import (ROWS, WAYS, CMP_EQ, CMP_GE, CMP_GT, CMP_LT, CMP_LE, LAYOUT_A, LAYOUT_B, OPD_ASK_PX, OPD_BID_PX,
                      OPD_BID_SZ, OPD_EDGE_BUY, OPD_EDGE_SELL, OPD_LEG_ASK, OPD_LEG_BID, OPD_SPREAD, OPD_TRD_PX,
@@ -1217,6 +1217,40 @@ def s1_leg_bad(s, out):
     s.read(Script.strat_window(0, 0x200), val=1)
 
 
+@spread_case
+def s1_leg_idle(s, out):
+    # The feed 1 frame that writes the leg bid of instrument 4 ends its UDP
+    # payload 48 bytes before its FCS, so its decoder is idle while the frame
+    # is still on the wire. Strategy 0's feed 0 quote decides at a range of
+    # offsets from that payload end, before and after the frame's bad FCS.
+    # The leg entry is put back to 9990 before each round, so an order can
+    # fire only on the bad frame's value and must never go out whole. A last
+    # round with a good leg frame sends its order.
+    def feed_slots(f, st, instr):
+        if f != 0 or st != 0 or instr != 0:
+            return None
+        return slot_word(0, type_index(LAYOUT_A, "quote"), 0,
+                         [(OPD_LEG_BID, CMP_GT, 10050), (field(LAYOUT_A, "quote", "bid_sz"), CMP_EQ, 99)],
+                         tmpl=0, psrc=field(LAYOUT_A, "quote", "bid_px"), poff=0, qty=1, leg=4)
+    standard(s, [LAYOUT_A, LAYOUT_A], instruments=8, feed_slots=feed_slots)
+    s.table(None, UNIT_TRG + 0, TBL_PAIR, 0, Bits().set(0, 14, 4).set(14, 1, 1))
+    delays = [4, 6, 8, 10, 12, 14, 16, 18]
+    for n, delay in enumerate(delays + [10]):
+        good = n == len(delays)
+        s.table(None, UNIT_BOOK + 1, 0, 4, book_word(9990, 10, 10010, 10, 10000, 1, 0))
+        leg = feed_frame(packet_payload(LAYOUT_A, n, [quote_at(4, 10100 + n, 5)]), feed=1)
+        leg = Ether(bytes(leg) + bytes(48))
+        write_pcap(os.path.join(out, "s1_leg_idle_%d_leg.pcap" % n), [leg])
+        own = feed_frame(packet_payload(LAYOUT_A, n, [quote_at(0, 10000 + n, 99)]), feed=0)
+        write_pcap(os.path.join(out, "s1_leg_idle_%d.pcap" % n), [own])
+        s.emit("quiet 50")
+        s.emit("feed s1_leg_idle_%d_leg.pcap lines=c%s" % (n, "" if good else " bada=0"))
+        s.emit("feed s1_leg_idle_%d.pcap lines=a delay=%d" % (n, delay))
+        s.emit("drain")
+        s.emit("clear 1")
+    s.read(Script.strat_window(0, 0x200), val=1)
+
+
 # ----------------------------------------------------------------------------
 # Gaps, stale state and dead lines
 # ----------------------------------------------------------------------------
@@ -1544,10 +1578,44 @@ def ring_session_full(s, out):
     s.read(Script.strat_window(0, 0x200), val=4)
     s.read(0x2000 + 0x14, val=4)
     s.emit("ring-tail session 0")
+    s.emit("wait 1000")
     s.emit("drain")
     s.emit("rings")
     s.read(0x2000 + 0x14, val=8)
     counters(s, 0, orders=8, rejects=2, reason8=2)
+
+
+@case
+def ring_session_random(s, out):
+    # Session 0 has the smallest ring (4 records) and session 1 a ring of
+    # 1,024, both on order port 0, and the host moves each tail by a random
+    # number of records at random times. Orders of strategies 0 and 1 and
+    # host frames run on both sessions, and strategy 4 fires on session 4 of
+    # the other port. Every frame has exactly one record, in order, and an
+    # order on an idle port meets the reaction target whatever session 0's
+    # ring holds.
+    other = s.build["strats"] // 2
+    firing = (0, 1, other)
+    standard(s, LAYOUT_A, instruments=2,
+             slot_for=lambda st, instr: firing_slot(st, instr, size=97 + firing.index(st)) if st in firing else None)
+    s.emit("allow queue_full")
+    session_ring(s, 0, 2)
+    session_ring(s, 1, 10)
+    session_ring(s, other, 4)
+    for session in (0, 1, other):
+        s.emit("ring-tail-random session %d period=150" % session)
+    rng = random.Random(98)
+    frames = []
+    for n in range(160):
+        msgs = [quote_at(0, 10000 + n, rng.choice([5, 5, 97, 98, 99])) for _ in range(4)]
+        frames.append(packet_payload(LAYOUT_A, 4 * n, msgs))
+    s.emit("feed %s lines=a" % pcap_of(out, "ring_session_random", frames, spacing=1500))
+    for n in range(6):
+        s.emit("wait %d" % (3000 + 1000 * n))
+        host = [host_tcp(10 + 7 * n), host_udp(72)]
+        s.emit("host %s session=%d" % (host_pcap(out, "ring_session_random_%d" % n, host), n % 2))
+    s.emit("drain")
+    s.emit("rings")
 
 
 @case
@@ -1782,15 +1850,33 @@ def share_case(s, out, name, weights, grants, tolerance):
     s.emit("share port=0 from=200 count=%d tol10=%d label=%s" % (grants, tolerance * 10, name))
 
 
+# The targets count 100,000 slots, which the long runs measure. The runs in
+# the test lists count 10,000, where rounding leaves each strategy at most one
+# frame (0.16 % of an equal share), so the targets' tolerances stand as they are.
+SHARE_SLOTS = 100000
+SHARE_SLOTS_SHORT = 10000
+SHARE_WEIGHTS = {st: 1 + st % 4 for st in range(16)}
+
+
 @spread_case
 def fair_share(s, out):
-    share_case(s, out, "fair_share", None, 100000, 2)
+    share_case(s, out, "fair_share", None, SHARE_SLOTS_SHORT, 2)
 
 
 @spread_case
 def weighted_share(s, out):
     # R12: weights 1 to 4, one frame per visit
-    share_case(s, out, "weighted_share", {st: 1 + st % 4 for st in range(16)}, 100000, 3)
+    share_case(s, out, "weighted_share", SHARE_WEIGHTS, SHARE_SLOTS_SHORT, 3)
+
+
+@spread_case
+def fair_share_full(s, out):
+    share_case(s, out, "fair_share_full", None, SHARE_SLOTS, 2)
+
+
+@spread_case
+def weighted_share_full(s, out):
+    share_case(s, out, "weighted_share_full", SHARE_WEIGHTS, SHARE_SLOTS, 3)
 
 
 @case
@@ -1840,6 +1926,44 @@ def isolation(s, out):
     s.emit("feed isolation_with.pcap lines=a")
     s.emit("drain")
     s.emit("isolation victim=1 alone=alone with=with limit=39")
+
+
+@case
+def isolation_mixed(s, out):
+    # Strategy 1 fires at random messages with weight 1, 2 or 4, on session 0
+    # with the aggressor and on session 1 of the same port. Strategy 0 has
+    # weight 4, 124-byte orders and fires on every message. Each phase's
+    # worst reaction of strategy 1 is compared with a phase where strategy 0
+    # is killed.
+    s.emit("allow queue_full")
+    standard(s, LAYOUT_A, instruments=1,
+             slot_for=lambda st, instr: (slot_word(0, type_index(LAYOUT_A, "quote"), instr,
+                                                   [(field(LAYOUT_A, "quote", "bid_sz"), CMP_GE, 0)], tmpl=0,
+                                                   psrc=field(LAYOUT_A, "quote", "bid_px"), poff=0, qty=1)
+                                         if st == 0 else firing_slot(1, instr, size=98) if st == 1 else None))
+    long_template(s, 0)
+    s.write(Script.strat_reg(0, 0x04), 4)
+    rng = random.Random(97)
+    seq = 0
+    phases = [("alone", 1, 0)] + [("w%d_%s" % (w, where), w, session) for w in (1, 2, 4)
+                                  for where, session in (("same", 0), ("other", 1))]
+    for name, weight, session in phases:
+        frames = []
+        for _ in range(90):
+            fire = rng.randrange(8) if rng.random() < 0.6 else -1
+            msgs = [quote_at(0, 10000 + seq % 1000, 98 if m == fire else 5) for m in range(8)]
+            frame = feed_frame(packet_payload(LAYOUT_A, seq, msgs))
+            frames.append(frame)
+            seq += 8
+        write_pcap(os.path.join(out, "isolation_mixed_%s.pcap" % name), frames, 600 + rng.randint(0, 200))
+        s.write(Script.strat_reg(0, 0x30), 1 if name == "alone" else 0)
+        s.write(Script.strat_reg(1, 0x00), session)
+        s.write(Script.strat_reg(1, 0x04), weight)
+        s.emit("phase %s" % name)
+        s.emit("feed isolation_mixed_%s.pcap lines=a" % name)
+        s.emit("drain")
+    for name, _, _ in phases[1:]:
+        s.emit("isolation victim=1 alone=alone with=%s limit=39" % name)
 
 
 def saturating(s, out, name, packets):
@@ -1979,6 +2103,107 @@ def window_isolation(s, out):
     s.read(Script.strat_window(0, 0x02C), user=0, val=4)
     s.read(0x000C, val=13)
     s.emit("rings")
+
+
+# ----------------------------------------------------------------------------
+# Reaction sweep
+# ----------------------------------------------------------------------------
+SWEEP_INSTRUMENTS = 16
+SWEEP_LEG = 9
+SWEEP_BURSTS = 6
+SWEEP_PACKETS = 200
+
+
+def sweep_slot(build, feed, st, instr):
+    """One deciding path per strategy, with a leg read on feed 0 for strategies 8 to 15."""
+    layout = LAYOUT_A
+    role = st % WAYS
+    f = lambda tname, fname: field(layout, tname, fname)
+    roles = {
+        0: ("quote", [], OPD_ZERO),
+        1: ("trade", [], OPD_ZERO),
+        2: ("depth", [], OPD_ZERO),
+        3: ("quote", [(f("quote", "bid_sz"), CMP_EQ, 99)], f("quote", "bid_px")),
+        4: ("quote", [(f("quote", "ask_sz"), CMP_EQ, 7)], f("quote", "ask_px")),
+        5: ("depth", [(f("depth", "time"), CMP_EQ, 0x5A5A)], f("depth", "ask_px")),
+        6: ("trade", [(f("trade", "trade_id"), CMP_EQ, 1234)], f("trade", "price")),
+        7: ("quote", [(f("quote", "bid_sz"), CMP_EQ, 98), (OPD_SPREAD, CMP_LE, 3)], OPD_BID_PX),
+    }
+    tname, terms, psrc = roles[role]
+    if role <= 2 and instr // 2 != role:
+        return None
+    leg = 0
+    if feed == 0 and st >= WAYS:
+        terms = terms + [(OPD_LEG_BID, CMP_GT, -1000000)]
+        leg = SWEEP_LEG
+    poff = 10000 + role if psrc == OPD_ZERO else role
+    return slot_word(st, type_index(layout, tname), instr, terms, tmpl=st, psrc=psrc, poff=poff, qty=1 + role,
+                     side=st & 1, leg=leg)
+
+
+def sweep_message(rng):
+    """A quote, trade or depth message; about one in twelve fires a strategy."""
+    kind = rng.choice(["quote", "quote", "trade", "depth"])
+    instr = rng.randrange(6) if rng.random() < 0.08 else rng.randrange(6, SWEEP_INSTRUMENTS)
+    bid = rng.randint(9950, 10050)
+    if kind == "quote":
+        mark = rng.random()
+        bid_sz = 99 if mark < 0.02 else 98 if mark < 0.04 else rng.randint(100, 5000)
+        ask = bid + (2 if bid_sz == 98 else rng.randint(4, 30))
+        ask_sz = 7 if rng.random() < 0.02 else rng.randint(8, 5000)
+        return message(LAYOUT_A, "quote", instr=instr, bid_px=bid, ask_px=ask, bid_sz=bid_sz, ask_sz=ask_sz)
+    if kind == "trade":
+        trade_id = 1234 if rng.random() < 0.04 else rng.randint(2000, 1 << 30)
+        return message(LAYOUT_A, "trade", instr=instr, price=bid, size=rng.randint(1, 3000), trade_id=trade_id)
+    time = 0x5A5A if rng.random() < 0.05 else rng.getrandbits(62) | 1 << 62
+    return message(LAYOUT_A, "depth", instr=instr, bid_px=bid, ask_px=bid + rng.randint(1, 30),
+                   bid_sz=rng.randint(0, 300), ask_sz=rng.randint(0, 300), time=time)
+
+
+def sweep_case(s, out, name, bursts):
+    # Random A/B lag per packet with either line leading, a bad leading copy
+    # now and then, packets of one to twelve messages and strategies that
+    # each decide on their own kind of field. Orders are rare, so most find
+    # their session and port idle, and the harness measures every such order
+    # against the 16-cycle target.
+    build = s.build
+    standard(s, LAYOUT_A, instruments=SWEEP_INSTRUMENTS,
+             feed_slots=lambda f, st, instr: sweep_slot(build, f, st, instr))
+    if build["feeds"] > 1:
+        for instr in range(1, SWEEP_INSTRUMENTS, 2):
+            s.table(None, UNIT_TRG + 0, TBL_PAIR, instr, Bits().set(0, 14, SWEEP_LEG).set(14, 1, 1))
+    for f in range(build["feeds"]):
+        s.write(Script.feed_reg(f, 0x0C), 2000)
+    s.emit("clear-every 1500")
+    rng = random.Random(94)
+    seq = [0] * build["feeds"]
+    for burst in range(bursts):
+        for f in range(build["feeds"]):
+            frames, time = [], 0.0
+            for _ in range(SWEEP_PACKETS):
+                count = 1 if rng.random() < 0.35 else rng.randint(2, 12)
+                msgs = [sweep_message(rng) for _ in range(count)]
+                frame = feed_frame(packet_payload(LAYOUT_A, seq[f], msgs), feed=f)
+                frame.time = time / 1e9
+                frames.append(frame)
+                seq[f] += count
+                time += rng.choice([0, 150, 300, 600]) + rng.randint(0, 400)
+            pcap = "%s_%d_%d.pcap" % (name, burst, f)
+            wrpcap(os.path.join(out, pcap), frames)
+            s.emit("feed %s lines=%s jitter=60 badfirst=0.03" % (pcap, "ab" if f == 0 else "cd"))
+        s.emit("drain")
+        for f in range(build["feeds"]):
+            s.emit("clear %d" % f)
+
+
+@case
+def reaction_sweep(s, out):
+    sweep_case(s, out, "reaction_sweep", SWEEP_BURSTS)
+
+
+@case
+def reaction_sweep_full(s, out):
+    sweep_case(s, out, "reaction_sweep_full", 10 * SWEEP_BURSTS)
 
 
 # ----------------------------------------------------------------------------
