@@ -55,9 +55,10 @@ export SYNTH_MEMORY_MAX_BITS  = 8192
 endif
 
 # On the flat netlist ABC's speed script ran for over 25 minutes on ut_dec and
-# over 10 minutes on ut_risk (about 300,000 AIG nodes) without finishing. These
-# units, and ut_trg with its eight ways, are mapped one sub-module at a time.
-ifneq ($(filter $(UNIT),ut_dec ut_trg ut_risk),)
+# over 10 minutes on ut_risk (about 300,000 AIG nodes) without finishing, and
+# ut_host never finished. These units, and ut_trg with its eight ways, are
+# mapped one sub-module at a time.
+ifneq ($(filter $(UNIT),ut_dec ut_trg ut_risk ut_host),)
 export SYNTH_HIERARCHICAL     = 1
 endif
 
