@@ -145,6 +145,42 @@ module ut_txb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ready_o |-> (xg_txc_o == 4'hF) && (xg_txd_o == {4{XG_IDLE}}));
 
+  // Bytes of Terminate and Idle since the last frame ended, counted on the
+  // words the PCS takes. A ready raised before the gap ends must still leave
+  // 12 bytes before the next Start.
+  wire chk_start_word = xg_txc_o[0] && (xg_txd_o[7:0] == XG_START);
+  logic chk_in_frame_q;
+  int chk_gap_q;
+  int chk_term_bytes;
+
+  always_comb begin
+    chk_term_bytes = -1;
+    for (int k = LANES - 1; k >= 0; k--) begin
+      if (xg_txc_o[k] && xg_txd_o[8*k+:8] == XG_TERM) chk_term_bytes = LANES - k;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_in_frame_q <= 1'b0;
+      chk_gap_q      <= 12;
+    end else if (xg_tx_ready_i) begin
+      if (chk_start_word) begin
+        chk_in_frame_q <= 1'b1;
+        chk_gap_q      <= 0;
+      end else if (chk_in_frame_q && chk_term_bytes >= 0) begin
+        chk_in_frame_q <= 1'b0;
+        chk_gap_q      <= chk_term_bytes;
+      end else if (!chk_in_frame_q && chk_gap_q < 12) begin
+        chk_gap_q <= chk_gap_q + LANES;
+      end
+    end
+  end
+
+  a_min_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xg_tx_ready_i && chk_start_word |-> chk_gap_q >= 12);
+
   genvar lane;
   generate
     for (lane = 1; lane < LANES; lane = lane + 1) begin : g_lane
