@@ -1219,9 +1219,10 @@ def s1_leg_bad(s, out):
 
 @spread_case
 def s1_leg_idle(s, out):
-    # The feed 1 frame that writes the leg bid of instrument 4 ends its UDP
-    # payload 48 bytes before its FCS, so its decoder is idle while the frame
-    # is still on the wire. Strategy 0's feed 0 quote decides at a range of
+    # The feed 1 packet that writes the leg bid of instrument 4 carries 48
+    # bytes after its one message, so the leg feed has delivered its last
+    # message while the frame is still on the wire. A bad copy is rolled
+    # back, so every round sends the packet at sequence 0 again. Strategy 0's feed 0 quote decides at a range of
     # offsets from that payload end, before and after the frame's bad FCS.
     # The leg entry is put back to 9990 before each round, so an order can
     # fire only on the bad frame's value and must never go out whole. A last
@@ -1238,8 +1239,7 @@ def s1_leg_idle(s, out):
     for n, delay in enumerate(delays + [10]):
         good = n == len(delays)
         s.table(None, UNIT_BOOK + 1, 0, 4, book_word(9990, 10, 10010, 10, 10000, 1, 0))
-        leg = feed_frame(packet_payload(LAYOUT_A, n, [quote_at(4, 10100 + n, 5)]), feed=1)
-        leg = Ether(bytes(leg) + bytes(48))
+        leg = feed_frame(packet_payload(LAYOUT_A, 0, [quote_at(4, 10100 + n, 5), bytes(48)], count=1), feed=1)
         write_pcap(os.path.join(out, "s1_leg_idle_%d_leg.pcap" % n), [leg])
         own = feed_frame(packet_payload(LAYOUT_A, n, [quote_at(0, 10000 + n, 99)]), feed=0)
         write_pcap(os.path.join(out, "s1_leg_idle_%d.pcap" % n), [own])
