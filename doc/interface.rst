@@ -586,17 +586,17 @@ orders arriving in the same cycle. An order that finds its port idle and no
 other order waiting for the port is granted in the cycle it arrives.
 
 Each order port runs deficit round robin over its strategies, one frame per
-visit. A strategy is visited by the port that its next queued order waits
-for, and by the port of its ``SESSION`` while its queue is empty, so a
-``SESSION`` write never strands queued orders. Each strategy's credit grows by its quantum (``WEIGHT`` times 32
-bytes, a quarter of a 128-byte maximum order frame) at each visit of the
-port's pointer, also while its queue is empty, and never beyond one maximum
-frame while the queue is empty. A ``WEIGHT`` of 0 counts as 1 and above 4 as
-4. Every order frame counts as one maximum frame, so shares are shares of
-frames. A strategy sends when its credit covers a frame, which the credit then
-loses. An emptied queue therefore
-never regains a full frame of credit at once, and two equal strategies share
-a port equally whatever their firing pattern.
+visit. A strategy is visited by the port that its next queued order waits for,
+and by the port of its ``SESSION`` while its queue is empty, so a ``SESSION``
+write never strands queued orders. Each strategy's credit grows by its quantum
+(``WEIGHT`` times 32 bytes, a quarter of a 128-byte maximum order frame) at
+each visit of the port's pointer, also while its queue is empty, and never
+beyond one maximum frame while the queue is empty. A ``WEIGHT`` of 0 counts as
+1 and above 4 as 4. Every order frame counts as one maximum frame, so shares
+are shares of frames. A strategy sends when its credit covers a frame, which
+the credit then loses. An emptied queue therefore never regains a full frame
+of credit at once, and two equal strategies share a port equally whatever
+their firing pattern.
 
 A strategy that has been idle for one maximum frame time holds a full frame
 of credit in a decision cycle. It is idle when its last grant was decided at
@@ -617,13 +617,13 @@ the session's throttle, because the exchange counts every message. A depth of
 port for another. A strategy's credit never exceeds one maximum frame.
 
 The age of an order is the cycle stamp minus the order's stamp (the cycle of
-its deciding byte), modulo 65,536. An order whose age is above its
-strategy's ``TTL`` (0 turns the check off) is never granted. It is dropped
-with reason 9 and its exposure released, also when it arrives at an empty
-queue. An order queued while its strategy's kill switch is set, or arriving
-while it is set, is dropped with reason 7 and its exposure released, even if
-the switch clears before the order reaches the head. When several causes
-meet an order in one cycle, reason 10 comes before 7 and 7 before 9.
+its deciding byte), modulo 65,536. An order whose age is above its strategy's
+``TTL`` (0 turns the check off) is never granted. It is dropped with reason 9
+and its exposure released, also when it arrives at an empty queue. An order
+queued while its strategy's kill switch is set, or arriving while it is set,
+is dropped with reason 7 and its exposure released, even if the switch clears
+before the order reaches the head. When several causes meet an order in one
+cycle, reason 10 comes before 7 and 7 before 9.
 
 A grant is held until the transmit unit takes it in a cycle with its ready
 high, and a grant is decided only for a port that is ready and holds no
@@ -740,14 +740,15 @@ triggers of that frame's messages, so every trigger that fires on a decoded
 message creates an order, and that order ends in one row of the table when
 the frame turns out bad.
 
-In the risk gate an order takes a verdict in any cycle from its arrival to
-its decision cycle, and a verdict in the cycle a passing order leaves the
-gate is taken by the scheduler. A verdict reaches every order holder within 8 cycles of the frame's last FCS
-byte at the pins, and acts on a granted order from the next cycle. An order
-frame has ended when its Terminate word is placed in the output register, and
-a bad verdict that acts in that cycle or later is a late fail. A late-fail event carries the strategy, the message
-sequence number, the TCP sequence number sent and both stamps. Entries that
-fail on one verdict are reported one per cycle.
+In the risk gate an order takes a verdict in any cycle from its arrival to its
+decision cycle, and a verdict in the cycle a passing order leaves the gate is
+taken by the scheduler. A verdict reaches every order holder within 8 cycles
+of the frame's last FCS byte at the pins, and acts on a granted order from the
+next cycle. An order frame has ended when its Terminate word is placed in the
+output register, and a bad verdict that acts in that cycle or later is a late
+fail. A late-fail event carries the strategy, the message sequence number, the
+TCP sequence number sent and both stamps. Entries that fail on one verdict are
+reported one per cycle.
 
 A frame on the wire is never cut for any other reason than a bad verdict or
 a soft reset of its port. Each order port keeps the sent orders whose verdict
