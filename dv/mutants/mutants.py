@@ -165,7 +165,9 @@ def run_one(row, build_root):
     env = dict(os.environ)
     env.setdefault("CCACHE_DIR", os.path.join(ROOT, build_root, "ccache"))
     bench = "build/unit/%s/%s/Vtb_%s" % (variant, unit, unit)
-    build = subprocess.run(["make", "-s", "BUILD_ROOT=build", "VARIANT=" + variant, bench],
+    # Most objects change with the fault, and one run of a unit test takes
+    # seconds, so the mutant bench is compiled without optimization.
+    build = subprocess.run(["make", "-s", "BUILD_ROOT=build", "VARIANT=" + variant, "UNIT_OPT=-O0", bench],
                            cwd=work, env=env, capture_output=True, text=True)
     if build.returncode != 0:
         return "FAIL mutant-%s does not build, not a kill" % ident
