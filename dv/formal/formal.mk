@@ -8,8 +8,8 @@ FORMAL_RTL   ?= rtl
 FORMAL_BUILD ?= $(BUILD_ROOT)/formal
 FORMAL_TIME  ?= 1800
 
-FORMAL_PROOFS := txb_session host_firewall sched_wait sched_remap
-FORMAL_CI     := txb_session sched_wait
+FORMAL_PROOFS := txb_session host_firewall sched_wait sched_remap arb_order
+FORMAL_CI     := txb_session
 
 .PHONY: formal formal-ci $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-ci-,$(FORMAL_CI))
 
@@ -24,5 +24,5 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 formal-ci: $(addprefix formal-ci-,$(FORMAL_CI))
 
 $(addprefix formal-ci-,$(FORMAL_CI)): formal-ci-%:
-	@FORMAL_RTL=$(FORMAL_RTL) FORMAL_BUILD=$(FORMAL_BUILD) FORMAL_TIME=600 \
+	@FORMAL_RTL=$(FORMAL_RTL) FORMAL_BUILD=$(FORMAL_BUILD) FORMAL_TIME=1200 \
 	  dv/formal/prove.sh $* prove

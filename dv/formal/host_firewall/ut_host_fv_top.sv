@@ -57,7 +57,8 @@ module ut_host_fv_top (
     lf_valid_i,
     lf_i,
     strat_extra_i,
-    strat_leg_miss_i
+    strat_leg_miss_i,
+    sess_grant_i
 );
 
   `include "ut_build.vh"
@@ -121,6 +122,7 @@ module ut_host_fv_top (
   input wire [UT_PORTS*EV_W-1:0] lf_i;
   input wire [UT_STRATS-1:0] strat_extra_i;
   input wire [UT_STRATS-1:0] strat_leg_miss_i;
+  input wire [UT_SESSIONS-1:0] sess_grant_i;
 
   wire s_axil_awready;
   wire s_axil_wready;
@@ -354,6 +356,7 @@ module ut_host_fv_top (
       .lf_i(lf_i),
       .strat_extra_i(strat_extra_i),
       .strat_leg_miss_i(strat_leg_miss_i),
+      .sess_grant_i(sess_grant_i),
       .s_axil_awready(s_axil_awready),
       .s_axil_wready(s_axil_wready),
       .s_axil_bvalid(s_axil_bvalid),
