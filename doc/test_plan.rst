@@ -110,3 +110,80 @@ there.
        armed and unarmed instruments, packets of one message up to the
        largest, both lines active with skew.
      - ``line_rate``
+
+Formal proofs
+=============
+
+SymbiYosys proves the rules below at reduced sizes on the committed RTL.
+``make formal`` runs every proof with its covers, ``make formal-ci`` runs
+``txb_session`` alone, and each prints ``PASS formal-<name>`` or
+``FAIL formal-<name>: <reason>``. A time-out, an undecided result or a missed
+cover fails. Each proof lives in its folder under ``dv/formal``, and each
+property is written again as concurrent SVA in ``dv/checkers/ut_<unit>_prop.sv``,
+which the unit benches and the harness compile. The proofs are listed below.
+
+.. list-table:: Formal proofs
+   :header-rows: 1
+   :widths: 14 44 14 16 12
+
+   * - Proof
+     - Properties
+     - Method
+     - Reductions
+     - Result
+   * - ``txb_session``
+     - After an aborted frame ``SND_NXT``, ``CLORD`` and ``IPID`` of every
+       session of the port equal their values at the take. A host session
+       write is applied whole and never falls inside a frame. One
+       reservation at a time, one commit per frame, rollback only after a
+       commit.
+     - PDR
+     - quote counts, first order port
+     - PASS, 8 min
+   * - ``host_firewall``
+     - With every write carrying strategy ID A and no admin bit, every
+       register of strategy V reads its reset value in V's window and in
+       the global window, V's limits keep their reset values, and every
+       table command carries A without the admin bit.
+     - BMC, depth 18
+     - 2 strategies, 2 sessions
+     - PASS, 9 min
+   * - ``sched_wait``
+     - A strategy that bids on its port without a break is granted within 6
+       grants of the port. No grant goes to a strategy whose kill switch is
+       set or was set while the order was queued, or to a held session.
+     - PDR
+     - 2 strategies, 2 sessions, 1 order port
+     - PASS, 14 min
+   * - ``sched_remap``
+     - The bounded wait of ``sched_wait`` with the session map free to move
+       in every cycle.
+     - PDR
+     - as ``sched_wait``
+     - PASS, 8 min
+   * - ``arb_order``
+     - Every delivered packet whose frame verdict is good starts at or after
+       the end of the last good packet, so good messages leave in order and
+       at most once. No packet is delivered while another waits for its
+       verdict.
+     - BMC, depth 10
+     - 2 KiB buffers, sequence numbers 0 to 15, counts 0 to 3
+     - PASS, 1 min
+
+In ``host_firewall`` no record, reject, late fail or feed event names V,
+because those reach V's counters and ring by design, and reads of any user
+observe the registers one at a time. A register write followed by a read of
+V takes about 8 cycles and a table command with its acknowledgement about
+12, so depth 18 covers every single write. It also reaches a ring record of
+A written and retired, but not a later read of V, which would need about 22
+cycles. In ``arb_order`` both lines send frames with a Layout B header and
+one verdict per frame before the line's next frame, ``NEXT_SEQ`` is written
+once, ``HOLE_TIMEOUT`` is 3 and the host sends no ``CLEAR``. Depth 10 is the
+depth at which a second good packet, a packet that starts with a skip and a
+rollback are all reached, and each further cycle multiplies the solver time
+by about four. The scheduler proofs pass orders only against a queue credit
+and hold the weights. The bound of 6 is four visits of the lightest weight
+plus the host's grant, and it was the smallest bound that held (5 failed)
+before the idle refill, which only shortens waits. The SVA twin uses 4(N-1)
+order grants plus one host grant in three for the full builds, which is 38
+for 8 strategies and 80 for 16.
