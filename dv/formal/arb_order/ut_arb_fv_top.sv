@@ -30,7 +30,7 @@ module ut_arb_fv_top (
   input wire [LINES-1:0] beat_last_i;
   input wire [LINES*2-1:0] beat_keep_i;
   input wire [LINES*BT_DATA_W-1:0] beat_data_i;
-  input wire [LINES*STAMP_W-1:0] sof_stamp_i;
+  input wire [LINES*4*STAMP_W-1:0] sof_stamp_i;
   input wire [LINES-1:0] vd_valid_i;
   input wire [LINES-1:0] vd_good_i;
   input wire [STAMP_W-1:0] stamp_i;
@@ -147,7 +147,8 @@ module ut_arb_fv_top (
   // Stamps carry no order. The hole timer is programmed to 3 cycles and the
   // host never clears stale state or a dead line, which no run reaches.
   m_stamps :
-  assume property (@(posedge clk) (stamp_i == 16'd0) && (sof_stamp_i == {LINES * STAMP_W{1'b0}}));
+  assume property (@(posedge clk)
+      (stamp_i == 16'd0) && (sof_stamp_i == {LINES * 4 * STAMP_W{1'b0}}));
 
   m_host :
   assume property (@(posedge clk) (hole_timeout_i == 32'd3) && !clear_valid_i);
