@@ -16,7 +16,7 @@ SIM_OPT      ?= -O2
 SIM_MAKEARGS  = OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SIM_OPT)
 
 # Tests that ran longest in the last measured run start first.
-SIM_FIRST    := fair_share weighted_share line_rate ab_random
+SIM_FIRST    := line_rate ab_random reaction_sweep s3_equal_share fair_share weighted_share
 
 sim_list = dv/tests/cases/$(1)
 sim_names = $(shell awk '!/^ *\#/ && NF { print $$1 }' $(call sim_list,$(1)) 2> /dev/null)
