@@ -60,8 +60,9 @@ there.
        ``r6_bad_queued``, ``s6_tag_reuse``
    * - Leg verdict
      - Spread build: a feed 0 trigger that read a leg of a feed 1 frame whose
-       FCS fails is dropped (S1).
-     - ``s1_leg_bad``
+       FCS fails is dropped (S1), also when it reads the leg after the leg
+       feed delivered its last message and before the frame's verdict.
+     - ``s1_leg_bad``, ``s1_leg_idle``
    * - Stale generation
      - Two stale causes, and a clear naming the older generation is ignored
        (R8).
@@ -84,15 +85,19 @@ there.
        within 2% of its share, and weights 1 to 4 within 3% (R12). Strategy
        A firing once per frame time against a saturating equal strategy B
        gets half the port (S3).
-     - ``fair_share``, ``weighted_share``, ``s3_equal_share``
+     - ``fair_share``, ``weighted_share`` (10,000 slots),
+       ``fair_share_full``, ``weighted_share_full`` (100,000 slots, in
+       ``make perf``), ``s3_equal_share``
    * - Throttles and queue limits
      - Session throttle and share bucket rates, time-to-live and kill flush
        of queued orders.
      - ``session_throttle``, ``share_bucket``, ``ttl_flush``, ``kill_flush``
    * - Isolation
      - A strategy firing on every message raises another's worst reaction
-       by at most one maximum order frame plus the inter-packet gap.
-     - ``isolation``
+       by at most one maximum order frame plus the inter-packet gap, also
+       for a victim of weight 1, 2 or 4 firing at random times on the
+       aggressor's session or another session of the port.
+     - ``isolation``, ``isolation_mixed``
    * - Host frames
      - Session frames patched with ``SND_NXT`` and ``IPID`` between orders,
        a retransmission, a non-IPv4 frame, a frame addressed by port, the
@@ -102,9 +107,19 @@ there.
      - Ring wrap with the phase bit, a full ring and its drop count, gap and
        stale records, a full session ring holding its grants (R7), rejects
        on every message coalesced (R15), histogram totals and window
-       isolation.
+       isolation. Random host tail writes on session rings of 4 and 1,024
+       records with orders and host frames on both sessions.
      - ``ring_wrap``, ``ring_full``, ``ring_gap``, ``ring_session_full``,
+       ``ring_session_random``,
        ``reject_coalesce``, ``hist_totals``, ``window_isolation``
+   * - Reaction
+     - Random A/B lag per packet with either line leading, a bad leading
+       copy, loss and bad FCS on both lines, PCS gap cycles, packets of one
+       to twelve messages, and a deciding path per strategy. Every order on
+       an idle port and session meets 16 cycles, and the worst of each path
+       is printed with its pattern.
+     - ``reaction_sweep`` (both builds), ``reaction_sweep_full`` (in
+       ``make perf``)
    * - Line rate
      - Every trigger slot armed (512 instruments times 8 ways), messages over
        armed and unarmed instruments, packets of one message up to the

@@ -2688,6 +2688,10 @@ int Harness::run() {
                   order.number, order.feed, order.msg_seq, order.strat, order.way, int32_t(order.price), order.qty,
                   order.side, order.reason, order.decide_offset, (unsigned long long)order.decide_cycle,
                   order.frame_id, order.bad ? " (bad)" : "", order.leg_frame_id, order.leg_bad ? " (bad)" : "");
+  if (opt_.verbose)
+    for (const ModelGap& gap : model_.gaps)
+      std::printf("model gap: feed %d cause %d messages %u to %u at cycle %llu\n", gap.feed, gap.cause, gap.first,
+                  gap.last, (unsigned long long)gap.cycle);
   if (orders_sent_ == 0 && !opt_.allow_no_orders) fail("no order was sent, so no order was checked");
   if (axil_.late_accepts) fail("register access in the first cycle after reset was not accepted at once");
   if (!orders_pcap_.empty()) check_orders_pcap();
