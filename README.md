@@ -176,9 +176,10 @@ Each line is a failing test, a missed target or a feature not yet built.
 - `ab_random` on the spread build sends order frames from cycle 127,775
   that carry the model's price and quantity with another TCP sequence
   number. This is not triaged.
-- `s1_leg_idle` (spread): an order cut for a bad leg frame ends without a
-  Terminate, an order that read a bad leg frame's value is sent whole, and
-  the order of the last round, whose leg frame is good, is not sent.
+- `s1_leg_idle` (spread): an order cut on the wire for a bad leg frame
+  shows a control character other than Terminate after its Error character,
+  and the order of the last round, which read the value of a good leg frame,
+  is rejected for the previous round's bad leg frame.
 - The 100,000-slot share runs (`fair_share_full`, `weighted_share_full`) are
   in `make perf` and have not been run. The runs of the test lists count
   10,000 slots.
