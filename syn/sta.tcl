@@ -27,12 +27,26 @@ report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} \
 report_checks -path_delay max -to [all_outputs] -group_path_count 10000 -format end \
   -digits 1 > $report.outputs
 
-# Port slack, read by the check on connections between units
+# Port slack, read by the check on connections between units. A port with
+# no timed path reads as the negative port delay, so negative figures are
+# checked against an explicit path search and written as none.
 set fh [open $report.ports w]
 foreach {direction ports} [list in [all_inputs -no_clocks] out [all_outputs]] {
   foreach port $ports {
     set slack [get_property $port slack_max]
-    if { $slack ne "INF" } {
+    if { $slack ne "INF" && $slack < 0 } {
+      if { $direction eq "in" } {
+        set path [find_timing_paths -path_delay max -from $port -group_path_count 1]
+      } else {
+        set path [find_timing_paths -path_delay max -to $port -group_path_count 1]
+      }
+      if { [llength $path] == 0 } {
+        set slack INF
+      }
+    }
+    if { $slack eq "INF" } {
+      puts $fh [format "%-3s %-40s %8s" $direction [get_full_name $port] none]
+    } else {
       puts $fh [format "%-3s %-40s %8.1f" $direction [get_full_name $port] $slack]
     }
   }

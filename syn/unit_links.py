@@ -97,9 +97,10 @@ class PortSlack:
                         if len(fields) != 3:
                             raise SystemExit("FAIL unit links: unparsed line in {}: {}".format(
                                 path, line.rstrip()))
-                        table[(fields[0], fields[1])] = float(fields[2])
+                        table[(fields[0], fields[1])] = None if fields[2] == "none" \
+                            else float(fields[2])
             self.tables[unit] = table
-        return self.tables[unit].get((direction, name))
+        return self.tables[unit].get((direction, name), "missing")
 
 
 def read_waivers(path):
@@ -178,7 +179,7 @@ def main():
                 entry = exceptions.setdefault(key, {"unit": unit, "port": port, "worst": None,
                                                     "sources": set(), "missing": set()})
                 in_slack = slacks.slack(unit, "in", bit_name(port, len(bits), index))
-                if in_slack is None:
+                if in_slack == "missing":
                     entry["missing"].add("{} input {}".format(unit, port))
                 for instance, source_unit, source_port, source_index in found:
                     if instance in ("undriven",):
@@ -192,22 +193,30 @@ def main():
                         width = len(design.modules[units[instance]["type"]].port_bits[source_port])
                         out_slack = slacks.slack(source_unit, "out",
                                                  bit_name(source_port, width, source_index))
-                        if out_slack is None:
+                        if out_slack == "missing":
                             entry["missing"].add("{} output {}".format(source_unit, source_port))
                             continue
-                    if in_slack is not None:
-                        # 20 % of the period is left for the wire and the glue
-                        path_slack = out_slack + in_slack - UNIT_BUDGET
-                        if entry["worst"] is None or path_slack < entry["worst"]:
-                            entry["worst"] = path_slack
+
+                    # A bit that no timed path uses on either side needs no figure.
+                    if in_slack in ("missing", None) or out_slack is None:
+                        continue
+
+                    # 20 % of the period is left for the wire and the glue
+                    path_slack = out_slack + in_slack - UNIT_BUDGET
+                    if entry["worst"] is None or path_slack < entry["worst"]:
+                        entry["worst"] = path_slack
 
     # Verdict per port
     for key, entry in sorted(exceptions.items()):
         waiver = waivers.get("{}.{}".format(entry["unit"], entry["port"]))
-        timed = "not timed ({})".format(", ".join(sorted(entry["missing"]))) if entry["missing"] \
-            else "slack {:.1f} ps".format(entry["worst"])
+        if entry["missing"]:
+            timed = "not timed ({})".format(", ".join(sorted(entry["missing"])))
+        elif entry["worst"] is None:
+            timed = "no timed path"
+        else:
+            timed = "slack {:.1f} ps".format(entry["worst"])
         verdict = "LISTED"
-        if waiver is None or entry["missing"] or entry["worst"] < 0:
+        if waiver is None or entry["missing"] or (entry["worst"] is not None and entry["worst"] < 0):
             verdict = "FAIL"
             failures += 1
         print("{:<6} {} {} <- {}; {}{}".format(verdict, build, key, ", ".join(sorted(entry["sources"])),
