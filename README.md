@@ -42,6 +42,7 @@ scapy). Verilator 5, slang and Yosys with read_slang must be on the path.
 | `make test-top VARIANT=spread` | top-level tests of the spread build          |
 | `make model`             | Murphi models (outside CI)                          |
 | `make synth`             | unit synthesis and timing on ASAP7 (outside CI)     |
+| `make pnr UNIT=ut_time VARIANT=quote` | layout of one unit on ASAP7 (outside CI) |
 
 `./build/quote/ut_sim --feed gen:burst16 --seed 11 --drop-b 0.001 --pcap-out
 orders.pcap` runs the harness on generated traffic with every trigger slot
@@ -125,28 +126,121 @@ model order after the block and the model disagree on a stale cause, so
 these figures come from the orders checked before that point.
 
 The synthesis figures below come from `make synth` at the slow corner
-before placement, at 3,103 ps, with the memories as boxes. Every unit that
-finished meets the clock. The decoder figure is from its own run of
-`make synth-ut_dec` (quote) after it was split into two stages.
+before placement, at 3,103 ps. The memories are boxes with the macros'
+timing, and the area is that of the standard cells alone. Each row is one
+instance of the unit. The block total counts every instance of the build
+(four or eight ut_rxmac, ut_parse and ut_txb, one or two ut_arb, ut_dec,
+ut_book and ut_trg) and uses the order-port ut_txb for every port. A row
+with "earlier RTL" in its area column gives the last run before the present
+RTL, where the run on the present RTL did not finish. A partial total leaves
+out every unit without a present figure. The ut_arb (quote) run predates the
+arbiter's header change, and the ut_trg (quote) run predates a small change
+of ut_trg_sel. Every unit that finished meets the clock.
 
-| Unit        | Build  | Cells   | Flops  | Worst slack (ps) | Register to register (ps) |
-|-------------|--------|---------|--------|------------------|---------------------------|
-| ut_rxmac    | both   | 2,035   | 188    | 1,927            | 1,927                     |
-| ut_parse    | both   | 7,087   | 998    | 1,415            | 1,949                     |
-| ut_arb      | both   | 54,255  | 8,732  | 622              | 622                       |
-| ut_dec      | quote  | 86,909  | 12,556 | 382              | 1,028                     |
-| ut_book     | quote  | 27,160  | 3,467  | 1,800            | 2,229                     |
-| ut_trg_way  | quote  | 23,150  | 1,324  | 1,271            | 1,384                     |
-| ut_trg_way  | spread | 23,327  | 1,354  | 1,202            | 1,307                     |
-| ut_risk     | quote  | 151,640 | 18,681 | 779              | 1,497                     |
-| ut_sched    | quote  | 73,899  | 10,094 | 867              | 1,429                     |
-| ut_txb      | quote  | 48,508  | 8,177  | 1,639            | 2,091                     |
-| ut_txb      | spread | 52,716  | 8,177  | 1,618            | 2,058                     |
-| ut_time     | quote  | 4,030   | 577    | 1,635            | 1,998                     |
-| ut_time     | spread | 5,025   | 623    | 1,680            | 1,994                     |
-| ut_host_rx  | quote  | 6,565   | 969    | 1,804            | 2,349                     |
-| ut_host_rx  | spread | 11,354  | 1,592  | 1,674            | 2,052                     |
-| ut_host_tx  | quote  | 150     | 5      | 1,690            | 2,675                     |
+| Unit       | Build  | Cells               | Flops   | Area (um2)  | Worst slack (ps) | Register to register (ps) |
+|------------|--------|---------------------|---------|-------------|------------------|---------------------------|
+| ut_rxmac   | quote  | 2,035               | 188     | 274         | +1,926           | +1,926                    |
+| ut_parse   | quote  | 7,087               | 998     | 938         | +1,415           | +1,949                    |
+| ut_arb     | quote  | 54,255              | 8,732   | 7,306       | +622             | +622                      |
+| ut_dec     | quote  | 86,909              | 12,556  | earlier RTL | +382             | +1,028                    |
+| ut_book    | quote  | 27,160              | 3,467   | earlier RTL | +1,800           | +2,229                    |
+| ut_trg     | quote  | 313,599             | 24,806  | 37,292      | +1,196           | +1,400                    |
+| ut_risk    | quote  | 153,688             | 18,705  | 21,594      | +1,076           | +1,512                    |
+| ut_sched   | quote  | 73,899              | 10,094  | earlier RTL | +867             | +1,429                    |
+| ut_txb     | quote  | 50,394              | 8,242   | 6,875       | +1,606           | +2,065                    |
+| ut_host    | quote  | 279,927             | 33,981  | 35,910      | +401             | +401                      |
+| ut_time    | quote  | 4,030               | 577     | 570         | +1,635           | +1,998                    |
+| ut_host_rx | quote  | 6,565               | 969     | earlier RTL | +1,804           | +2,349                    |
+| ut_host_tx | quote  | 150                 | 5       | 14          | +1,690           | +2,675                    |
+| total      | quote  | 1,043,713 (partial) | 124,518 | 135,033     |                  |                           |
+| ut_rxmac   | spread | 2,035               | 188     | earlier RTL | +1,927           | +1,927                    |
+| ut_parse   | spread | 7,087               | 998     | earlier RTL | +1,415           | +1,949                    |
+| ut_arb     | spread | 54,255              | 8,732   | earlier RTL | +622             | +622                      |
+| ut_dec     | spread | not finished        |         |             |                  |                           |
+| ut_book    | spread | not finished        |         |             |                  |                           |
+| ut_trg     | spread | not finished        |         |             |                  |                           |
+| ut_risk    | spread | 1,746,516           | 313,232 | 246,812     | +1,048           | +1,497                    |
+| ut_sched   | spread | not finished        |         |             |                  |                           |
+| ut_txb     | spread | 52,716              | 8,177   | earlier RTL | +1,618           | +2,058                    |
+| ut_host    | spread | not finished        |         |             |                  |                           |
+| ut_time    | spread | 5,025               | 623     | earlier RTL | +1,680           | +1,994                    |
+| ut_host_rx | spread | 11,354              | 1,592   | earlier RTL | +1,674           | +2,052                    |
+| ut_host_tx | spread | not finished        |         |             |                  |                           |
+| total      | spread | 1,746,516 (partial) | 313,232 | 246,812     |                  |                           |
+
+ut_dec, ut_trg, ut_risk and ut_host are mapped one sub-module at a time.
+The front end elaborates one module per instance, so the risk gates and
+trigger ways are pointed at one copy before mapping (`syn/canonicalize.tcl`).
+This took the quote ut_risk run from 19 minutes to 3 and let the whole ut_trg
+finish in 18 minutes.
+
+`make synth` also traces every unit input of `ut_top` to its driver
+(`syn/unit_links.py`). An input must come from a flop, a synchronous RAM
+read, a constant or a block input. An input driven from logic is either
+listed in `syn/unit_links.tsv` with its reason or fails. Each one is timed
+from the port slack of the two units' own runs, with 20 % of the period left
+for the wire and the glue, and is "not timed" while one of the two runs is
+missing. The inputs not driven by a flop are listed below.
+
+| Unit input            | Build | Driven from                             | Slack (ps) | Status            |
+|-----------------------|-------|-----------------------------------------|------------|-------------------|
+| ut_host.cfg_ack_i     | quote | every unit's cfg_ack_o                  | not timed  | listed, not timed |
+| ut_host.cfg_err_i     | quote | every unit's cfg_err_o                  | not timed  | listed, not timed |
+| ut_host.cfg_rdata_i   | quote | every unit's cfg_rdata_o                | not timed  | listed, not timed |
+| ut_host.rx_bad_i      | quote | ut_parse.vd_o, ut_parse.vd_valid_o      | +1,928     | listed            |
+| ut_host.sess_grant_i  | quote | ut_sched.sess_grant_o                   | not timed  | listed, not timed |
+| ut_host_rx.soft_rst_i | quote | ut_host.port_soft_rst_o                 | not timed  | fails             |
+| ut_parse.soft_rst_i   | quote | ut_host.port_soft_rst_o                 | +1,293     | fails             |
+| ut_rxmac.soft_rst_i   | quote | ut_host.port_soft_rst_o                 | +1,502     | fails             |
+| ut_sched.rel_ready_i  | quote | ut_risk.rel_ready_o                     | not timed  | listed, not timed |
+| ut_trg.fr_sof_valid_i | quote | ut_rxmac.rx_beat_o, ut_rxmac.rx_valid_o | +1,960     | listed            |
+| ut_txb.hs_data_i      | quote | ut_host_tx.hs_data_o                    | +1,719     | fails             |
+| ut_txb.hs_keep_i      | quote | ut_host_tx.hs_keep_o                    | +1,418     | fails             |
+| ut_txb.hs_last_i      | quote | ut_host_tx.hs_last_o                    | +1,613     | fails             |
+| ut_txb.hs_user_i      | quote | ut_host_tx.hs_user_o                    | +1,768     | fails             |
+| ut_txb.hs_valid_i     | quote | ut_host_tx.hs_valid_o                   | +1,380     | fails             |
+| ut_txb.soft_rst_i     | quote | ut_host.port_soft_rst_o                 | +1,305     | fails             |
+
+`make pnr UNIT=<unit> VARIANT=<build>` takes one unit through the OpenROAD
+flow with the same `syn/config.mk` and `syn/ut_unit.sdc`. The RAM wrappers
+are built from the platform's fakeram7 and fakeregfile macros, with a
+register that holds the read data between reads as the wrapper does. Port
+delays are taken from the clock arrival at one of the unit's own flops, the
+reset is timed from placement on, and the clock is propagated after clock
+tree synthesis. The slack below (ps) is after detailed routing with
+extracted parasitics, at the slow (WC) and fast (BC) corners.
+
+| Unit       | Build | Setup WS WC | Setup TNS WC | Hold WS WC | Hold TNS WC | Setup WS BC | Setup TNS BC | Hold WS BC | Hold TNS BC |
+|------------|-------|-------------|--------------|------------|-------------|-------------|--------------|------------|-------------|
+| ut_host_tx | quote | +1,614.6    | 0.0          | +0.0       | 0.0         | +1,746.0    | 0.0          | +0.0       | 0.0         |
+| ut_rxmac   | quote | +1,666.7    | 0.0          | +8.6       | 0.0         | +2,243.2    | 0.0          | +4.9       | 0.0         |
+| ut_time    | quote | +1,626.4    | 0.0          | +17.1      | 0.0         | +2,084.3    | 0.0          | +3.9       | 0.0         |
+
+The area, utilisation, router violations and power of the same layouts are
+listed below.
+
+| Unit       | Build | Cell area (um2) | Macro area (um2) | Utilisation (%) | DRC | Power WC (mW) | Power BC (mW) |
+|------------|-------|-----------------|------------------|-----------------|-----|---------------|---------------|
+| ut_host_tx | quote | 11              | 0                | 33.4            | 0   | 0.01          | 0.02          |
+| ut_rxmac   | quote | 320             | 0                | 47.4            | 0   | 0.94          | 1.57          |
+| ut_time    | quote | 685             | 562              | 43.0            | 0   | 4.79          | 5.44          |
+
+ut_rxmac and ut_host_tx were laid out while the port delays were still
+taken from the ideal clock edge, which is the harder case for hold at the
+inputs. A layout past about 25,000 cells does not fit beside the team's other
+work (60,000 cells take about 18 GB), so the large units are laid out by
+parts or not at all:
+
+- ut_trg (313,599 cells) is split to one trigger way with its slot RAM
+  (`make pnr UNIT=ut_trg_way_slot`, top in `syn/ut_trg_way_slot.v`), and
+  ut_risk (153,688 cells) to one risk gate with its slot RAMs
+  (`make pnr UNIT=ut_risk_gate`). Neither layout has run yet.
+- The ut_host_rx layout (quote) reached detailed routing and did not finish,
+  and the ut_parse layout has not started.
+- ut_arb (54,255 cells), ut_txb (48,508), ut_dec, ut_sched and ut_host are
+  not laid out.
+- ut_book is not laid out, because the book (16,384 x 224 bits) and the leg
+  mirror must be 1R1W and the platform has no dual-port macro of their shape.
 
 The memories, their shapes and the ASAP7 macros that can hold them are
 listed below (R13). The fakeram macros are one-port and the fakeregfile
@@ -183,10 +277,17 @@ Each line is a failing test, a missed target or a feature not yet built.
 - The 100,000-slot share runs (`fair_share_full`, `weighted_share_full`) are
   in `make perf` and have not been run. The runs of the test lists count
   10,000 slots.
-- Synthesis did not finish for ut_host (quote and spread), ut_sched and
-  ut_risk (spread) or the whole ut_trg (only a way was measured); ut_dec was
-  not rerun in the spread build. No layout has been run (`make pnr` is not
-  defined), and the book and leg mirror have no ASAP7 macro of their shape.
+- Synthesis on the present RTL did not finish for the units marked in the
+  synthesis table. The flop check between units fails for the inputs marked
+  "fails": the soft reset of every port (`ut_host.port_soft_rst_o` has a
+  write bypass) and the host transmit stream (`ut_host_tx` passes `s_axis`
+  through).
+- Layout was not run for the units listed under the layout tables, and the
+  book and leg mirror have no ASAP7 macro of their shape.
+- In the spread build each risk slot bank is 64 x 64 bits, exactly the
+  4,096 bits up to which `make synth` keeps a RAM wrapper as flops, so the
+  64 banks of ut_risk are counted as 262,144 flops instead of
+  fakeregfile_64x64 macros. Its cell and flop figures overstate the unit.
 - Not built: the coverage and formal targets.
 - Mutants M17 (a default stamp in ut_trg_way), M34 (the reset value of the
   scheduler's rotating priority) and M36 (a feed port's constant
