@@ -146,13 +146,13 @@ of ut_trg_sel. Every unit that finished meets the clock.
 | ut_book    | quote  | 27,160              | 3,467   | earlier RTL | +1,800           | +2,229                    |
 | ut_trg     | quote  | 313,599             | 24,806  | 37,292      | +1,196           | +1,400                    |
 | ut_risk    | quote  | 153,688             | 18,705  | 21,594      | +1,076           | +1,512                    |
-| ut_sched   | quote  | 73,899              | 10,094  | earlier RTL | +867             | +1,429                    |
+| ut_sched   | quote  | 62,292              | 8,146   | 8,330       | +953             | +1,484                    |
 | ut_txb     | quote  | 50,394              | 8,242   | 6,875       | +1,606           | +2,065                    |
 | ut_host    | quote  | 279,927             | 33,981  | 35,910      | +401             | +401                      |
 | ut_time    | quote  | 4,030               | 577     | 570         | +1,635           | +1,998                    |
 | ut_host_rx | quote  | 6,565               | 969     | earlier RTL | +1,804           | +2,349                    |
 | ut_host_tx | quote  | 150                 | 5       | 14          | +1,690           | +2,675                    |
-| total      | quote  | 1,043,713 (partial) | 124,518 | 135,033     |                  |                           |
+| total      | quote  | 1,106,005 (partial) | 132,664 | 143,364     |                  |                           |
 | ut_rxmac   | spread | 2,035               | 188     | earlier RTL | +1,927           | +1,927                    |
 | ut_parse   | spread | 7,087               | 998     | earlier RTL | +1,415           | +1,949                    |
 | ut_arb     | spread | 54,255              | 8,732   | earlier RTL | +622             | +622                      |
@@ -188,11 +188,11 @@ missing. The inputs not driven by a flop are listed below.
 | ut_host.cfg_err_i     | quote | every unit's cfg_err_o                  | not timed  | listed, not timed |
 | ut_host.cfg_rdata_i   | quote | every unit's cfg_rdata_o                | not timed  | listed, not timed |
 | ut_host.rx_bad_i      | quote | ut_parse.vd_o, ut_parse.vd_valid_o      | +1,928     | listed            |
-| ut_host.sess_grant_i  | quote | ut_sched.sess_grant_o                   | not timed  | listed, not timed |
+| ut_host.sess_grant_i  | quote | ut_sched.sess_grant_o                   | +1,237     | listed            |
 | ut_host_rx.soft_rst_i | quote | ut_host.port_soft_rst_o                 | not timed  | fails             |
 | ut_parse.soft_rst_i   | quote | ut_host.port_soft_rst_o                 | +1,293     | fails             |
 | ut_rxmac.soft_rst_i   | quote | ut_host.port_soft_rst_o                 | +1,502     | fails             |
-| ut_sched.rel_ready_i  | quote | ut_risk.rel_ready_o                     | not timed  | listed, not timed |
+| ut_sched.rel_ready_i  | quote | ut_risk.rel_ready_o                     | +1,189     | listed            |
 | ut_trg.fr_sof_valid_i | quote | ut_rxmac.rx_beat_o, ut_rxmac.rx_valid_o | +1,960     | listed            |
 | ut_txb.hs_data_i      | quote | ut_host_tx.hs_data_o                    | +1,719     | fails             |
 | ut_txb.hs_keep_i      | quote | ut_host_tx.hs_keep_o                    | +1,418     | fails             |
@@ -215,6 +215,7 @@ extracted parasitics, at the slow (WC) and fast (BC) corners.
 | ut_host_tx | quote | +1,614.6    | 0.0          | +0.0       | 0.0         | +1,746.0    | 0.0          | +0.0       | 0.0         |
 | ut_rxmac   | quote | +1,666.7    | 0.0          | +8.6       | 0.0         | +2,243.2    | 0.0          | +4.9       | 0.0         |
 | ut_time    | quote | +1,626.4    | 0.0          | +17.1      | 0.0         | +2,084.3    | 0.0          | +3.9       | 0.0         |
+| ut_host_rx | quote | +1,367.9    | 0.0          | +20.3      | 0.0         | +1,587.1    | 0.0          | +4.7       | 0.0         |
 
 The area, utilisation, router violations and power of the same layouts are
 listed below.
@@ -224,6 +225,7 @@ listed below.
 | ut_host_tx | quote | 11              | 0                | 33.4            | 0   | 0.01          | 0.02          |
 | ut_rxmac   | quote | 320             | 0                | 47.4            | 0   | 0.94          | 1.57          |
 | ut_time    | quote | 685             | 562              | 43.0            | 0   | 4.79          | 5.44          |
+| ut_host_rx | quote | 1,312           | 4,494            | 41.3            | 0   | 32.11         | 33.42         |
 
 ut_rxmac and ut_host_tx were laid out while the port delays were still
 taken from the ideal clock edge, which is the harder case for hold at the
@@ -235,8 +237,8 @@ parts or not at all:
   (`make pnr UNIT=ut_trg_way_slot`, top in `syn/ut_trg_way_slot.v`), and
   ut_risk (153,688 cells) to one risk gate with its slot RAMs
   (`make pnr UNIT=ut_risk_gate`). Neither layout has run yet.
-- The ut_host_rx layout (quote) reached detailed routing and did not finish,
-  and the ut_parse layout has not started.
+- The ut_parse layout (quote) had not finished when these figures were
+  taken.
 - ut_arb (54,255 cells), ut_txb (48,508), ut_dec, ut_sched and ut_host are
   not laid out.
 - ut_book is not laid out, because the book (16,384 x 224 bits) and the leg
