@@ -1840,7 +1840,7 @@ def share_case(s, out, name, weights, grants, tolerance):
     instruments = build["strats"] // WAYS
     standard(s, LAYOUT_A, instruments=instruments, slot_for=lambda st, instr: firing_slot(st, instr))
     one_session(s, strats, weights)
-    packets = (grants * 26) // (12 * build["strats"]) + 200
+    packets = (grants * 27) // (12 * build["strats"]) + 400
     frames = [packet_payload(LAYOUT_A, n * instruments, [quote_at(i, 10000 + n % 1000, 99) for i in range(instruments)])
               for n in range(packets)]
     spacing = int(12 * build["strats"] * 3.103)

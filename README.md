@@ -93,7 +93,7 @@ Every figure below names the make target or test that measured it.
 | Weights 1 to 4, 100,000 slots            | `make test-sched` (unit) | 0.00 % (target 3 %) |
 | Fair share at the top level, 16 equal strategies, 10,000 slots | `fair_share` (spread) | 0.00 % (target 2 %) |
 | Weights 1 to 4 at the top level, 10,000 slots | `weighted_share` (spread) | 0.00 % (target 3 %) |
-| Fair and weighted share at the top level, 100,000 slots | `fair_share_full`, `weighted_share_full` (`make perf`) | not run |
+| Fair and weighted share at the top level, 100,000 slots | `fair_share_full`, `weighted_share_full` (`make perf`) | not measured (the run sent 98,324 frames, too few stimulus packets) |
 | Isolation, rise of a victim's worst reaction | `isolation` | 38 cycles (quote), 37 (spread), limit 39 |
 | Isolation, victim of weight 1, 2 or 4 on the aggressor's session and another | `isolation_mixed` | 35 cycles (quote), 36 (spread), limit 39 |
 | Session throttle and share bucket rates  | `session_throttle`, `share_bucket` | 0.00 % from the programmed rate |
@@ -276,9 +276,10 @@ Each line is a failing test, a missed target or a feature not yet built.
   shows a control character other than Terminate after its Error character,
   and the order of the last round, which read the value of a good leg frame,
   is rejected for the previous round's bad leg frame.
-- The 100,000-slot share runs (`fair_share_full`, `weighted_share_full`) are
-  in `make perf` and have not been run. The runs of the test lists count
-  10,000 slots.
+- The 100,000-slot share runs (`fair_share_full`, `weighted_share_full`) of
+  `make perf` ran out of stimulus at 98,324 frames. Their packet count has
+  been raised and they have not been run again. The runs of the test lists
+  count 10,000 slots.
 - Synthesis on the present RTL did not finish for the units marked in the
   synthesis table. The flop check between units fails for the inputs marked
   "fails": the soft reset of every port (`ut_host.port_soft_rst_o` has a
