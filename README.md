@@ -237,8 +237,8 @@ parts or not at all:
   (`make pnr UNIT=ut_trg_way_slot`, top in `syn/ut_trg_way_slot.v`), and
   ut_risk (153,688 cells) to one risk gate with its slot RAMs
   (`make pnr UNIT=ut_risk_gate`). Neither layout has run yet.
-- The ut_parse layout (quote) had not finished when these figures were
-  taken.
+- The ut_parse layout (quote) reached detailed routing and did not finish.
+- ut_sched (spread) was still in synthesis and did not finish.
 - ut_arb (54,255 cells), ut_txb (48,508), ut_dec, ut_sched and ut_host are
   not laid out.
 - ut_book is not laid out, because the book (16,384 x 224 bits) and the leg
