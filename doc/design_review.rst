@@ -69,17 +69,17 @@ open has no covering test yet.
      - Verdict scoreboard consulted at every stage until the order
        completes.
      - ``r6_fcs_on_wire``, ``r6_fcs_late``, ``r6_fcs_late_kill``,
-       ``r6_bad_queued``, ``test-trg``, ``test-risk``, ``test-sched``,
-       ``test-txb`` (the top-level tests other than ``r6_fcs_late_kill`` are
-       known issues for a 19-cycle reaction on the next packet)
+       ``r6_bad_queued``, ``rx_checks``, ``test-trg``, ``test-risk``,
+       ``test-sched``, ``test-txb``
    * - R7
      - Sequence numbers reported only through strategy rings, which drop
        when full, so the host could not retransmit.
      - high
      - Per-session transmit ring that never drops; a full ring holds the
        session's grants.
-     - ``test-host``; ``ring_session_full`` is a known issue (the session
-       is held after two records of a four-record ring)
+     - ``ring_session_full``, ``ring_session_random``, ``test-host`` (rings
+       of 2, 4 and 1,024 records with random tail writes, hold checked in
+       every cycle)
    * - R8
      - A stale clear after gap G1 removed a newer, unread bad-frame cause.
      - high
@@ -111,16 +111,18 @@ open has no covering test yet.
      - high
      - Quantum of weight times a quarter frame; an idle strategy keeps one
        maximum frame of credit.
-     - ``test-sched`` (weights 1 to 4 within 3%, one frame per visit);
-       ``weighted_share`` is a known issue (it exceeds the test time-out)
+     - ``test-sched`` (100,000 slots), ``fair_share`` and
+       ``weighted_share`` (spread, 10,000 slots), ``isolation``
    * - R13
      - Every large memory was planned 1R1W, which the ASAP7 macros do not
        offer at that size.
      - high
      - 1R1W only for book, leg mirror, risk slots and FIFOs; double-width
        one-port elastic buffers; both banks in one slot word.
-     - ``make synth`` memory table in the README; the book and leg
-       mirror have no ASAP7 macro of their shape, and layout is not run
+     - ``make synth`` memory table in the README, ``make pnr`` of
+       ``ut_time`` and ``ut_host_rx`` with their macros behind the RAM
+       wrappers; the book and leg mirror have no ASAP7 macro of their shape
+       and are not laid out
    * - R14
      - Two messages of different layouts put their instrument fields a cycle
        apart, inside the previous write-back, and an update was lost.
@@ -156,10 +158,12 @@ below. They are settled in the specification and covered as listed.
        error on feed 1 had corrupted, and kept reading it while feed 1 was
        stale.
      - high
-     - Leg terms are false while the leg's feed is stale. The order's
-       dependence on the leg feed's frame verdict follows with the verdict
-       scoreboard.
-     - ``s1_leg_bad`` (spread), ``test-trg``
+     - Leg terms are false while the leg's feed is stale. An order that
+       read a leg depends on the leg feed's last decoded frame, also after
+       the leg decoder went idle, until that frame's verdict is known good.
+     - ``s1_leg_bad`` (spread), ``test-trg`` (leg frame bad before and
+       after its decoder went idle, and good); ``s1_leg_idle`` is a known
+       issue
    * - S2
      - A host refresh from a snapshot at sequence 200 overwrote a feed
        update at 205 on the same instrument.
@@ -172,7 +176,8 @@ below. They are settled in the specification and covered as listed.
        take 80% of a shared port against an equal one.
      - high
      - An idle strategy earns its normal quantum per round, capped at one
-       maximum frame.
+       maximum frame. Full credit comes back only after one maximum frame
+       time with no grant and an empty queue.
      - ``s3_equal_share``, ``test-sched``
    * - S4
      - A bank switch stayed pending on a quiet feed, locking the strategy's
@@ -194,3 +199,25 @@ below. They are settled in the specification and covered as listed.
      - An order keeps its own final verdict once known and stops consulting
        the scoreboard.
      - ``s6_tag_reuse``, ``test-trg``, ``test-sched``, ``test-txb``
+   * - S7
+     - A weight-4 strategy firing on every message delayed a weight-1
+       strategy that had just sent by up to four frames, and the transmit
+       unit raised ready two cycles late after every frame (a rise of 79
+       cycles against 39).
+     - high
+     - Full credit after one idle maximum frame time, and ready raised two
+       cycles before the gap ends so that the next frame is chosen when the
+       wire frees.
+     - ``isolation``, ``isolation_mixed``, ``test-sched``, ``test-txb``
+       (both builds)
+   * - S8
+     - A line that lost a packet kept arriving first, and the bypass,
+       chosen at the Start character on a predicted duplicate, read its
+       first arrival from the buffer (19 cycles). The line that sent a bad
+       frame stayed marked lagging after the rollback in the same way.
+     - high
+     - The arbiter decides each packet on its sequence and count fields
+       and strips the header before the decoder, so no prediction is made.
+     - ``test-arb`` (first-arrival cases), ``r6_fcs_on_wire``,
+       ``r6_fcs_late``, ``r6_bad_queued``, ``ab_corrupt_seq``,
+       ``reaction_sweep`` (a known issue for a stale-count mismatch)
