@@ -24,30 +24,42 @@ all on one 322.265625 MHz clock.
 | `doc/interface.rst`      | ports, registers, tables, layouts, behaviour        |
 | `doc/architecture.rst`   | units, records, memories, reaction stages           |
 | `doc/design_review.rst`  | review findings and the tests that cover them       |
-| `doc/test_plan.rst`      | tests and planned cases                             |
+| `doc/test_plan.rst`      | tests, cover points and formal proofs               |
 | `sw/ut_regs.h`           | register header for software                        |
 
 ## Build and test
 
-The test command is `make lint test elab mutants`, which `.ci/run` calls with
-three jobs after it installs the packages it needs (tshark, zlib1g-dev and
-scapy). Verilator 5, slang and Yosys with read_slang must be on the path.
+The test command is `make lint formal-ci test elab mutants`, which `.ci/run`
+calls with one make job per core after it installs the packages it needs
+(tshark, zlib1g-dev, ccache and scapy). Verilator 5, slang, Yosys with
+read_slang and SymbiYosys must be on the path. Both builds are rules of one
+make, the longest jobs start first, and `build/times.log` records the time of
+every build and run.
 
 | Target                   | What it runs                                        |
 |--------------------------|-----------------------------------------------------|
 | `make lint`              | Verilator -Wall and slang on both builds            |
-| `make test`              | unit tests of both builds and top-level tests of both builds |
+| `make test`              | unit and top-level tests of both builds             |
 | `make elab`              | Yosys elaboration of both builds, no latch or loop  |
 | `make mutants`           | the deliberate test bugs of `dv/mutants/mutants.tsv` |
-| `make test-top VARIANT=spread` | top-level tests of the spread build          |
+| `make formal-ci`         | the proofs short enough for CI (`txb_session`)      |
+| `make formal`            | every proof with its covers (outside CI)            |
+| `make perf`              | the long runs of `dv/tests/cases/tests_perf*.txt` (outside CI) |
+| `make coverage`          | unit and top-level tests of both builds with coverage, a table per unit (outside CI) |
 | `make model`             | Murphi models (outside CI)                          |
-| `make synth`             | unit synthesis and timing on ASAP7 (outside CI)     |
+| `make synth`             | unit synthesis and timing on ASAP7, flop check between units (outside CI) |
 | `make pnr UNIT=ut_time VARIANT=quote` | layout of one unit on ASAP7 (outside CI) |
 
 `./build/quote/ut_sim --feed gen:burst16 --seed 11 --drop-b 0.001 --pcap-out
 orders.pcap` runs the harness on generated traffic with every trigger slot
 armed after `make test`, and `tshark -r orders.pcap -o ip.check_checksum:TRUE
 -o tcp.check_checksum:TRUE` checks the orders' checksums.
+
+A `.ci/run` on a clean clone took 19 minutes on this machine's 8 cores
+(1,115 s in make, 187 passed, 0 failed). Its jobs add up to about 6,300 s of
+wall time, so a 2-core machine should need about an hour; that figure is an
+estimate, not a run. The longest jobs are the two harness builds, the spread
+host bench and the mutants of the scheduler and transmit units.
 
 ## Features that work now
 
@@ -60,24 +72,31 @@ armed after `make test`, and `tshark -r orders.pcap -o ip.check_checksum:TRUE
   templates with sequence reservation, patched fields, IPv4 identification,
   checksums and FCS; AXI4-Lite registers with the AxUSER firewall and table
   commands.
-- A/B arbitration with elastic buffers and bypass, committed on the frame
-  verdict: gaps on the other line, a dead line, the hole timeout or a full
-  buffer; stale state with its generation and the host clear; dead lines
-  and their return; rollback of H on a bad verdict after decode.
-- Frame verdicts follow every order: a scoreboard in the trigger unit and a
-  verdict bus snooped by the risk gates, scheduler queues and transmit
+- A/B arbitration decided on each packet's sequence and count fields, with
+  the header stripped before the decoder, elastic buffers and bypass, and
+  every decision committed on the frame verdict: gaps on the other line, a
+  dead line, the hole timeout or a full buffer; stale state with its
+  generation and the host clear; dead lines and their return; rollback of H
+  on a bad verdict after decode.
+- Frame verdicts follow every order, including the leg frame of a spread
+  trigger after the leg decoder went idle: a scoreboard in the trigger unit
+  and a verdict bus snooped by the risk gates, scheduler queues and transmit
   units. A bad verdict rejects, drops, aborts on the wire with an Error
   character and rollback, or reports a late fail that can kill the strategy.
-- Weighted deficit round robin per order port with a rotating tie-break,
-  session throttles, share buckets, time-to-live, kill flush, host frames at
-  one grant in four, queue credits at the risk gate.
+- Weighted deficit round robin per order port with a rotating tie-break and
+  full credit for a strategy idle for one maximum frame time, session
+  throttles, share buckets, time-to-live, kill flush, host frames at one
+  grant in four, queue credits at the risk gate. The next frame of a port is
+  chosen two cycles before the inter-packet gap ends.
 - Host frame streams: frames of up to 128 bytes from `s_axis` with session
   sequence and identification patching, and every host-path frame of every
   port to `m_axis` after its verdict.
 - AXI4 event master with per-strategy event rings (sent, rejected with
-  coalescing, aborted, late fail, gap, stale, dead) and per-session transmit
-  rings that hold the session's grants when full; per-port, per-feed and
-  per-strategy counters; per-strategy reaction histograms.
+  coalescing, aborted, late fail, gap, stale, dead, each record that names
+  an order with its deciding message's sequence number) and per-session
+  transmit rings that hold the session's grants exactly while the ring is
+  full; per-port, per-feed and per-strategy counters in one RAM; per-strategy
+  reaction histograms.
 
 ## Results
 
@@ -85,45 +104,137 @@ Every figure below names the make target or test that measured it.
 
 | Figure                                   | Target or test           | Measured        |
 |------------------------------------------|--------------------------|-----------------|
-| Reaction, worst order of the quote tests that pass | `make test-top`, every test | 16 cycles in `main_b` (target 16) |
-| Reaction, first packet after a bad frame on its line | `r6_fcs_on_wire`, `r6_bad_queued`, `ab_corrupt_seq` (quote) | 14 cycles |
+| Reaction, worst order of the quote list  | `make test-top`, every test | 16 cycles in `main_b` (target 16) |
+| Reaction, first packet after a bad frame on its line | `r6_fcs_on_wire`, `r6_fcs_late`, `r6_bad_queued`, `ab_corrupt_seq` | 14 cycles, both builds (target 16) |
 | Line rate, every slot armed, one-message packets up to the largest | `line_rate`, both builds | no message lost (quote: 31,170 messages, 1,848 orders) |
-| Equal share, A firing once per frame time against a saturating B (S3) | `s3_equal_share` | 0.00 % (quote), 0.02 % (spread) |
+| Equal share, A firing once per frame time against a saturating B (S3) | `s3_equal_share` | 0.00 % (quote and spread) |
 | Fair share, 16 equal strategies, 100,000 slots | `make test-sched` (unit) | 0.00 % (target 2 %) |
-| Weights 1 to 4, 100,000 slots            | `make test-sched` (unit) | 0.00 % (target 3 %) |
+| Weights 1 to 4, 100,000 slots            | `make test-sched` (unit) | 0.02 % quote, 0.04 % spread (target 3 %) |
 | Fair share at the top level, 16 equal strategies, 10,000 slots | `fair_share` (spread) | 0.00 % (target 2 %) |
 | Weights 1 to 4 at the top level, 10,000 slots | `weighted_share` (spread) | 0.00 % (target 3 %) |
-| Fair and weighted share at the top level, 100,000 slots | `fair_share_full`, `weighted_share_full` (`make perf`) | not measured (the run sent 98,324 frames, too few stimulus packets) |
+| Fair and weighted share at the top level, 100,000 slots | `fair_share_full`, `weighted_share_full` (`make perf`) | not measured (see known issues) |
 | Isolation, rise of a victim's worst reaction | `isolation` | 38 cycles (quote), 37 (spread), limit 39 |
 | Isolation, victim of weight 1, 2 or 4 on the aggressor's session and another | `isolation_mixed` | 35 cycles (quote), 36 (spread), limit 39 |
+| Victim's worst wait beyond its own frame, unit level | `make test-sched`, both builds | 37 cycles (limit 37) |
 | Session throttle and share bucket rates  | `session_throttle`, `share_bucket` | 0.00 % from the programmed rate |
 | Rejects on every message, all accounted in coalesced records (R15) | `reject_coalesce` | 800 per strategy in 95 records |
 | Murphi models                            | `make model`             | 2 of 2 pass (arb 3.8 M states, seq 0.36 M states) |
 
-The reaction of each deciding path was measured by `reaction_sweep`, which
-draws the A/B lag of every packet from -60 to +60 cycles, spoils the leading
-copy of 3 % of the packets, loses and corrupts 2 % on each line and mixes
-packets of one to twelve messages with the PCS gap cycles of both
-directions. The worst order of each path is listed below, with the test run
-that measured it.
+### Reaction by path
 
-| Path                                      | Quote (seed 94) | Spread (seed 95) |
-|-------------------------------------------|-----------------|------------------|
-| Instrument field deciding                 | 16 cycles       | 16 cycles        |
-| Field before the slot read deciding       | 14 cycles       | 14 cycles        |
-| Field after the slot read deciding        | 14 cycles       | 14 cycles        |
-| Leg read (spread build)                   |                 | 16 cycles        |
-| First packet after a loss on its line     | 15 cycles       | 15 cycles        |
+Reaction is counted from the receive cycle of the deciding byte to the
+transmit cycle of the Start character, on an idle session and port. The
+stages of each path are given below with the worst order measured by
+`reaction_sweep` (quote seed 94, spread seed 95). The sweep draws the A/B lag
+of every packet from -60 to +60 cycles, spoils the leading copy of 3 % of the
+packets, loses and corrupts 2 % on each line and mixes packets of one to
+twelve messages with PCS gap cycles in both directions. The cycle column
+gives the planned stages of the architecture without PCS gaps.
 
-The 16-cycle target covers an order that finds its session and port idle.
-The harness leaves out an order whose packet waited in an elastic buffer,
-which is a packet held ahead of H for a hole or behind the other line's copy
-while that copy's verdict is pending, and an order whose port sent another
-frame within 4 cycles before its deciding byte, or whose session waited for
-a session ring tail write or a throttle. Every other order over 16 cycles
-fails the test with its pattern. The sweep runs list orders that match no
-model order after the block and the model disagree on a stale cause, so
-these figures come from the orders checked before that point.
+The instrument field is the deciding field on the longest path.
+
+| Stage | Unit      | Work                                              | Cycle |
+|-------|-----------|---------------------------------------------------|-------|
+| 1     | rxmac     | input register, control decode                    | 1     |
+| 2     | parse     | offset tracking, match tag                        | 2     |
+| 3     | arb       | bypass register                                   | 3     |
+| 4-5   | dec       | lane compaction and type lookup, field registered | 5     |
+| 6-8   | book, trg | book and arm-list reads, slot reads, merge, terms | 8     |
+| 9-10  | trg       | way select, price add, order request registered   | 10    |
+| 11-13 | risk      | notional multiply, limit checks, verdict          | 13    |
+| 14    | sched     | grant                                             | 14    |
+| 15    | txb       | Start character in the output register            | 15    |
+
+The worst order of this path took 16 cycles in both builds.
+
+A field after the slot read (a late field) goes from the decoder straight to
+the condition terms, so stages 6 to 8 shrink to one term stage.
+
+| Stage | Unit  | Work                                        | Cycle |
+|-------|-------|---------------------------------------------|-------|
+| 1-5   | rxmac, parse, arb, dec | as above, field registered | 5     |
+| 6-7   | trg   | condition terms, way select, request        | 7     |
+| 8-10  | risk  | notional multiply, limit checks, verdict    | 10    |
+| 11    | sched | grant                                       | 11    |
+| 12    | txb   | Start character                             | 12    |
+
+The worst order of this path took 14 cycles in both builds.
+
+On the spread leg path the leg mirror is read in stage 7 beside the slot
+rows, so the stages are those of the instrument path. The specification does
+not state in which cycle a leg venue's update becomes visible to the other
+feed's triggers, so a leg venue's byte is not checked as the deciding byte,
+and the figure is that of orders with a leg term whose own feed's byte
+decided.
+
+| Path                             | Stages                 | Worst, spread |
+|----------------------------------|------------------------|---------------|
+| Leg term, own feed's byte deciding | as the instrument path | 16 (`reaction_sweep`) |
+
+The first packet after a bad frame or a lost packet on its line takes the
+bypass as any other first arrival, so its stages are those of the
+instrument path.
+
+| Path                                   | Worst, quote | Worst, spread | Test                      |
+|----------------------------------------|--------------|---------------|---------------------------|
+| First packet after a bad frame         | 14           | 14            | `r6_*`, `ab_corrupt_seq`  |
+| First packet after a loss on its line  | 15           | 15            | `reaction_sweep`          |
+
+The target does not cover a packet held in an elastic buffer (ahead of H for
+a hole, or behind the other line's copy while that copy's verdict is
+pending), an order whose port sent a frame within 4 cycles before its
+deciding byte, a session that waits for a ring tail write, a throttle or a
+share bucket, or a soft reset. The harness leaves those orders out, taking
+the held packets from the model, and fails any other order over 16 cycles
+with its pattern. The sweep figures come from the orders checked before the
+point where the block and the model disagree on a stale cause (see known
+issues).
+
+### Formal proofs, coverage and mutants
+
+The proofs run by `make formal` are listed below, with the method and the
+reduced sizes. Each property is also a concurrent assertion in
+`dv/checkers/ut_<unit>_prop.sv`, which holds in the unit tests of both
+builds. A bounded depth is the one at which the cases named in
+`doc/test_plan.rst` are all reached.
+
+| Proof          | Method          | Reductions                                    | Run time | Result |
+|----------------|-----------------|-----------------------------------------------|----------|--------|
+| `txb_session`  | PDR (unbounded) | quote counts, first order port                | 8 min    | pass   |
+| `sched_wait`   | PDR (unbounded) | 2 strategies, 2 sessions, 1 order port         | 14 min   | pass   |
+| `sched_remap`  | PDR (unbounded) | as `sched_wait`, session map free              | 8 min    | pass   |
+| `host_firewall`| BMC, depth 18   | 2 strategies, 2 sessions                       | 9 min    | pass to depth 18 |
+| `arb_order`    | BMC, depth 10   | 2 KiB buffers, sequence 0 to 15, counts 0 to 3 | 1 min    | pass to depth 10 |
+
+`make coverage` merged the unit and top-level runs of the quote build
+(Verilator's line, branch and toggle points, per unit). Every unit meets the
+goal of 90 % of lines and branches. The spread runs are part of the target
+and were not measured.
+
+| Unit   | Lines   | Branches | Toggles |
+|--------|---------|----------|---------|
+| arb    | 100 %   | 98.2 %   | 99.7 %  |
+| book   | 100 %   | 100 %    | 98.6 %  |
+| dec    | 100 %   | 100 %    | 97.4 %  |
+| host   | 99.5 %  | 99.5 %   | 92.7 %  |
+| parse  | 100 %   | 98.1 %   | 100 %   |
+| risk   | 100 %   | 97.9 %   | 98.2 %  |
+| rxmac  | 100 %   | 100 %    | 99.7 %  |
+| sched  | 100 %   | 98.9 %   | 98.3 %  |
+| shared | 100 %   | 92.9 %   | 92.9 %  |
+| time   | 100 %   | 100 %    | 100 %   |
+| trg    | 100 %   | 98.0 %   | 96.5 %  |
+| txb    | 100 %   | 99.5 %   | 95.3 %  |
+
+Every cover group bin of `dv/checkers/ut_cov_*.sv` was hit except line A
+declared dead or returning and a host frame granted or waiting under
+contention.
+
+`dv/mutants/mutants.tsv` holds 62 deliberate test bugs, each applied to a
+copy of the RTL and run against its unit test by `make mutants`. M17, M34 and
+M56 are proved equivalent with eqy (`dv/mutants/equivalent.txt`), M08 and
+M10 are waived with their reasons, and the survivors listed under known
+issues have no killing test.
 
 The synthesis figures below come from `make synth` at the slow corner
 before placement, at 3,103 ps. The memories are boxes with the macros'
@@ -259,6 +370,7 @@ macros 1R1W.
 | Host receive buffer     | 1R1W | 512 x 64             | 4, 8                      | 4 fakeregfile_128x64 |
 | Risk slots (per bank)   | 1R1W | 128 x 64, 64 x 64    | 32, 64                    | 1 fakeregfile_128x64 or 64x64 |
 | Reaction histograms     | 1R1W | 256 x 32, 512 x 32   | 1, 1                      | 2 or 4 fakeregfile_128x64 |
+| Host counters           | 1R1W | 163 x 32, 326 x 32   | 1, 1                      | 2 or 3 fakeregfile_128x64 |
 
 ## Known issues
 
@@ -271,32 +383,40 @@ Each line is a failing test, a missed target or a feature not yet built.
   checked before that point.
 - `ab_random` on the spread build sends order frames from cycle 127,775
   that carry the model's price and quantity with another TCP sequence
-  number. This is not triaged.
+  number. The RTL before the arbiter change gives the same. This is not
+  triaged.
 - `s1_leg_idle` (spread): an order cut on the wire for a bad leg frame
   shows a control character other than Terminate after its Error character,
-  and the order of the last round, which read the value of a good leg frame,
-  is rejected for the previous round's bad leg frame.
+  and an order that read a leg entry written by a host book write after a
+  bad leg frame is rejected for that frame, because the leg frame is the
+  leg feed's last decoded frame, not the frame that wrote the entry read.
 - The 100,000-slot share runs (`fair_share_full`, `weighted_share_full`) of
   `make perf` ran out of stimulus at 98,324 frames. Their packet count has
-  been raised and they have not been run again. The runs of the test lists
-  count 10,000 slots.
+  been raised and they have not been run again. The test lists run 10,000
+  slots.
+- A good copy whose first message byte arrives while the other line's bad
+  copy is still decoding or waiting for its verdict is read from the buffer,
+  because sending it on the bypass could duplicate messages.
 - Synthesis on the present RTL did not finish for the units marked in the
-  synthesis table. The flop check between units fails for the inputs marked
-  "fails": the soft reset of every port (`ut_host.port_soft_rst_o` has a
-  write bypass) and the host transmit stream (`ut_host_tx` passes `s_axis`
-  through).
-- Layout was not run for the units listed under the layout tables, and the
-  book and leg mirror have no ASAP7 macro of their shape.
+  synthesis table, and ut_arb, ut_dec, ut_book and ut_host_rx were not rerun
+  after their last change. The flop check between units fails for the
+  inputs marked "fails": the soft reset of every port
+  (`ut_host.port_soft_rst_o` has a write bypass) and the host transmit
+  stream (`ut_host_tx` passes `s_axis` through).
 - In the spread build each risk slot bank is 64 x 64 bits, exactly the
   4,096 bits up to which `make synth` keeps a RAM wrapper as flops, so the
   64 banks of ut_risk are counted as 262,144 flops instead of
   fakeregfile_64x64 macros. Its cell and flop figures overstate the unit.
-- Not built: the coverage and formal targets.
-- Mutants M17 (a default stamp in ut_trg_way), M34 (the reset value of the
-  scheduler's rotating priority) and M36 (a feed port's constant
-  acknowledgement) survive their unit tests. M17's equivalence proof fails
-  on the rewritten way, and no proof was run for M34 and M36. Rows whose lines are gone
-  (M18, M21, M22, M23 and M25) left the table.
-- `rtl/ut_host_regs.v` holds about 785 lines, past the 600-line guide.
-- The host unit test takes about 14 minutes (quote) and 27 minutes (spread)
-  to build, and a CI run is well above the ten-minute aim.
+- Layout was not run for the units listed under the layout tables, and the
+  book and leg mirror have no ASAP7 macro of their shape.
+- Mutants M36, M62 and M68 (constants of a feed port's session state),
+  M65 (the reset value of the scheduler's granted flags) and M66 (a host
+  frame parse condition in ut_txb_host) survive their unit tests. Each
+  fault is held to be unobservable, but none is proved equivalent (eqy on
+  ut_txb does not prove M36).
+- The proofs `host_firewall` and `arb_order` are bounded (depths 18 and 10);
+  `host_firewall` does not reach a read of the victim's registers after the
+  other strategy's ring record, and `arb_order` does not reach the hole
+  timer or a full buffer. Only `txb_session` runs in CI.
+- Coverage of the spread build was not measured, and two cover points are
+  not hit (line A dead or returning, a host frame under contention).
