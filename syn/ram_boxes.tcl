@@ -314,7 +314,7 @@ proc ram_write_macro_module { fh name kind width addr_w depth } {
 # ----------------------------------------------------------------------------
 # The front end keeps one module per wrapper instance. Its array gives the
 # shape, and the instance's cell type is then swapped for the shape name.
-# Arrays of UT_RAM_BOX_BITS or fewer stay behind as flip-flops.
+# Arrays under UT_RAM_BOX_BITS stay behind as flip-flops.
 yosys memory_collect ut_ram_1*
 
 set ram_shapes [dict create]
@@ -331,7 +331,7 @@ foreach path [split $found "\n"] {
   set width [rtlil::get_param -uint $module $memory WIDTH]
   set depth [rtlil::get_param -uint $module $memory SIZE]
   set addr_w [rtlil::get_param -uint $module $memory ABITS]
-  if { $width * $depth <= $::env(UT_RAM_BOX_BITS) } {
+  if { $width * $depth < $::env(UT_RAM_BOX_BITS) } {
     continue
   }
   set name [ram_shape_name $kind $depth $width $addr_w]

@@ -270,14 +270,14 @@ of ut_trg_sel. Every unit that finished meets the clock.
 | ut_dec     | spread | not finished        |         |             |                  |                           |
 | ut_book    | spread | not finished        |         |             |                  |                           |
 | ut_trg     | spread | not finished        |         |             |                  |                           |
-| ut_risk    | spread | 1,746,516           | 313,232 | 246,812     | +1,048           | +1,497                    |
+| ut_risk    | spread | 370,548             | 46,992  | 52,910      | +1,068           | +1,485                    |
 | ut_sched   | spread | not finished        |         |             |                  |                           |
 | ut_txb     | spread | 52,716              | 8,177   | earlier RTL | +1,618           | +2,058                    |
 | ut_host    | spread | not finished        |         |             |                  |                           |
 | ut_time    | spread | 5,025               | 623     | earlier RTL | +1,680           | +1,994                    |
 | ut_host_rx | spread | 11,354              | 1,592   | earlier RTL | +1,674           | +2,052                    |
 | ut_host_tx | spread | not finished        |         |             |                  |                           |
-| total      | spread | 1,746,516 (partial) | 313,232 | 246,812     |                  |                           |
+| total      | spread | 370,548 (partial)   | 46,992  | 52,910      |                  |                           |
 
 ut_dec, ut_trg, ut_risk and ut_host are mapped one sub-module at a time.
 The front end elaborates one module per instance, so the risk gates and
@@ -403,10 +403,6 @@ Each line is a failing test, a missed target or a feature not yet built.
   inputs marked "fails": the soft reset of every port
   (`ut_host.port_soft_rst_o` has a write bypass) and the host transmit
   stream (`ut_host_tx` passes `s_axis` through).
-- In the spread build each risk slot bank is 64 x 64 bits, exactly the
-  4,096 bits up to which `make synth` keeps a RAM wrapper as flops, so the
-  64 banks of ut_risk are counted as 262,144 flops instead of
-  fakeregfile_64x64 macros. Its cell and flop figures overstate the unit.
 - Layout was not run for the units listed under the layout tables, and the
   book and leg mirror have no ASAP7 macro of their shape.
 - Mutants M36, M62 and M68 (constants of a feed port's session state),
