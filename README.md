@@ -118,7 +118,7 @@ Every figure below names the make target or test that measured it.
 | Victim's worst wait beyond its own frame, unit level | `make test-sched`, both builds | 37 cycles (limit 37) |
 | Session throttle and share bucket rates  | `session_throttle`, `share_bucket` | 0.00 % from the programmed rate |
 | Rejects on every message, all accounted in coalesced records (R15) | `reject_coalesce` | 800 per strategy in 95 records |
-| Murphi models                            | `make model`             | 2 of 2 pass (arb 3.8 M states, seq 0.36 M states) |
+| Murphi models                            | `make model`             | 2 of 2 pass (arb 3.8 M states, seq 0.36 M states), not rerun since the arbiter's header change |
 
 ### Reaction by path
 
