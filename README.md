@@ -416,5 +416,7 @@ Each line is a failing test, a missed target or a feature not yet built.
   timer or a full buffer. Only `txb_session` runs in CI.
 - Coverage of the spread build was not measured, and two cover points are
   not hit (line A dead or returning, a host frame under contention).
-- `dv/tests/cases/cases.py` still repeats set-up runs across tests, and the
-  `word_at` function is written twice (`ut_host_regs.v`, `ut_host_limits.v`).
+- `dv/tests/cases/cases.py` still repeats set-up runs across tests. The
+  `word_at` function and the write strobe and window decode are written
+  again in `ut_host_regs.v`, `ut_host_limits.v` and `ut_host_evt_regs.v`,
+  where one shared include would serve all three.
