@@ -497,15 +497,18 @@ Operands 0 to 21 and 31 are valid price sources, and a way with any other
 price source never fires.
 
 In the spread build an order whose way read a leg term also depends on the
-leg frame, which is the last frame whose messages the leg feed's decoder
-delivered before the leg read. The frame stays the leg frame after the leg
-decoder goes idle, until the next message of the leg feed. Because the
-arbiter decides no packet while a decoded packet waits for its verdict, no
-earlier frame of the leg feed can have left values in the leg mirror whose
-verdict is still unknown. The order carries the leg frame's port and tag
-(``ORD_LEG_DEP`` set) unless that frame's verdict is known good in the cycle
-after the instrument strobe, when the leg mirror is read. A leg frame
-verdict that is known bad by then rejects the order with reason 10.
+leg frame, which is the frame whose message last wrote the leg mirror entry
+that the trigger read. Each leg mirror entry keeps the port and tag of that
+frame beside its prices. An entry last written by a host book write has no
+leg frame, so an order that reads it carries no leg dependency. Because the
+arbiter decides no packet while a decoded packet waits for its verdict, only
+the leg feed's last decoded frame can have a verdict that is still unknown,
+and an entry written by an earlier bad frame is never read, because the leg
+feed is then stale and its leg terms are false. The order carries the leg
+frame's port and tag (``ORD_LEG_DEP`` set) unless the entry has no leg frame
+or that frame's verdict is known good in the cycle after the instrument
+strobe, when the leg mirror is read. A leg frame verdict that is known bad by
+then rejects the order with reason 10.
 
 Banks
 -----
@@ -734,6 +737,14 @@ on the wire                             ended with an Error character, ``SND_NXT
 sent                                    late-fail event, ``LATE_FAIL`` incremented,
                                         and ``KILL`` bit 0 set when ``KILL`` bit 1 is
 ======================================= =============================================
+
+An order frame is cut at a word boundary. The word after the last word
+sent carries Error in lane 0, Terminate in lane 1 and Idle in lanes 2 and 3,
+whichever lane the frame's last data or FCS byte would have taken, and the
+next Start follows at least 12 bytes of Terminate and Idle counted from lane
+1 of that word. A frame whose Terminate has been placed in the output
+register is never cut. The receiver sees a frame with an Error character and
+discards it.
 
 The stale state that a frame's own bad verdict sets does not stop the
 triggers of that frame's messages, so every trigger that fires on a decoded
