@@ -35,7 +35,7 @@ export OBJCACHE CCACHE_DIR
 TIMES = $(BUILD_ROOT)/times.log
 now   = $$(date +%s)
 
-.PHONY: all lint test elab model mutants clean test-top-spread test-units-spread \
+.PHONY: all lint test elab model mutants mutants-check clean test-top-spread test-units-spread \
         $(addprefix test-,$(UNITS)) $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 
 all: lint test elab
@@ -127,8 +127,12 @@ MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_ROWS  := $(shell awk -F'\t' '!/^\#/ && NF >= 5 { sub("^test-", "", $$5); print $$1 ":" $$5 }' $(MUTANT_TABLE))
 MUTANT_IDS   := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 
-mutants: $(addprefix mutant-,$(MUTANT_IDS))
+mutants: mutants-check $(addprefix mutant-,$(MUTANT_IDS))
 	@python3 dv/mutants/mutants.py report $(BUILD_ROOT) $(MUTANT_IDS)
+
+# every row's line is still there, and the survivor lists name table rows
+mutants-check:
+	@python3 dv/mutants/mutants.py check
 
 # A test named test-UNIT-spread runs against the spread build of the bench.
 define mutant_rule

@@ -5,6 +5,7 @@
 """Draw mutant lines once with shuf, or run the drawn table.
 
   mutants.py draw UNIT CONTROL DATA              append rows for UNIT to the table
+  mutants.py check [--update]                    find each row's line, renumber moved rows
   mutants.py run [--build-root DIR] [ID ...]     apply each row to a copy and run its test
   mutants.py report BUILD_ROOT [ID ...]          print the results that runs left there
 """
@@ -186,6 +187,76 @@ def run_one(row, build_root):
     return "PASS mutant-%s killed by %s" % (ident, test)
 
 
+def locate(row):
+    # the row's line, else the nearest line holding its text
+    ident, kind, path, number, test, old, new = row
+    try:
+        with open(os.path.join(ROOT, path)) as handle:
+            lines = handle.readlines()
+    except OSError:
+        return None, 0
+    index = int(number) - 1
+    matches = [i for i, text in enumerate(lines) if old in text]
+    if index < len(lines) and old in lines[index]:
+        return index + 1, len(matches)
+    if not matches:
+        return None, 0
+    return min(matches, key=lambda i: abs(i - index)) + 1, len(matches)
+
+
+def check(update):
+    rows = read_rows(TABLE)
+    problems = []
+    moved = {}
+    idents = [row[0] for row in rows]
+    for ident in set(idents):
+        if idents.count(ident) > 1:
+            problems.append("%s appears %d times" % (ident, idents.count(ident)))
+    units = set(re.findall(r"^UNITS := (.*)$", open(os.path.join(ROOT, "Makefile")).read(),
+                           re.M)[0].split())
+    for row in rows:
+        if len(row) != 7:
+            problems.append("%s has %d columns, not 7" % (row[0], len(row)))
+            continue
+        ident, kind, path, number, test, old, new = row
+        if old == new or mutate(old) is None:
+            problems.append("%s changes nothing or matches no operator" % ident)
+        if test[len("test-"):].replace("-spread", "") not in units:
+            problems.append("%s names no unit bench: %s" % (ident, test))
+        line, count = locate(row)
+        if line is None:
+            problems.append("%s line gone (%s:%s)" % (ident, path, number))
+        elif line != int(number):
+            moved[ident] = line
+            print("%s moved from %s:%s to line %d" % (ident, path, number, line))
+        if count > 1:
+            print("%s text stands on %d lines of %s, line %s is used" % (ident, count, path, line))
+    for name, table in (("equivalent", EQUIVALENT), ("survivor", SURVIVORS)):
+        for ident in table:
+            if ident not in idents:
+                problems.append("%s row %s is not in the table" % (name, ident))
+    waived = [ident for ident, (status, _reason) in SURVIVORS.items() if status == "WAIVED"]
+    if len(waived) > 2:
+        problems.append("%d waived survivors, at most 2 allowed" % len(waived))
+
+    if update and moved:
+        with open(TABLE) as handle:
+            text = handle.readlines()
+        with open(TABLE, "w") as handle:
+            for line in text:
+                fields = line.rstrip("\n").split("\t")
+                if not line.startswith("#") and fields[0] in moved:
+                    fields[3] = str(moved[fields[0]])
+                    line = "\t".join(fields) + "\n"
+                handle.write(line)
+        print("renumbered %d rows" % len(moved))
+    for problem in problems:
+        print("FAIL mutants-check: %s" % problem)
+    if not problems:
+        print("PASS mutants-check: %d rows" % len(rows))
+    return not problems
+
+
 def result_path(build_root, ident):
     return os.path.join(ROOT, build_root, "mutants", ident + ".result")
 
@@ -237,6 +308,8 @@ if __name__ == "__main__":
         build_root, arguments = arguments[1], arguments[2:]
     if len(sys.argv) == 5 and sys.argv[1] == "draw":
         draw(sys.argv[2], int(sys.argv[3]), int(sys.argv[4]))
+    elif len(sys.argv) in (2, 3) and sys.argv[1] == "check":
+        sys.exit(0 if check(arguments == ["--update"]) else 1)
     elif len(sys.argv) >= 2 and sys.argv[1] == "run":
         sys.exit(0 if run(arguments, build_root) else 1)
     elif len(sys.argv) >= 3 and sys.argv[1] == "report":
