@@ -3,6 +3,7 @@
 rtl/ut_ram_1p.v
 rtl/ut_ram_1r1w.v
 rtl/ut_fifo.v
+rtl/ut_rr_pick.v
 rtl/ut_rst_sync.v
 rtl/ut_crc32.v
 rtl/ut_csum.v
