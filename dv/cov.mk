@@ -12,7 +12,7 @@ COV_CHECKERS := $(UNIT_CHECKERS) $(wildcard dv/checkers/ut_cov_*.sv)
 COV_TIMEOUT  ?= 3600
 COV_GOAL     ?= 90
 
-.PHONY: coverage coverage-runs coverage-report
+.PHONY: coverage coverage-runs coverage-report $(addprefix coverage-,$(VARIANTS))
 
 # ----------------------------------------------------------------------------
 # Benches and harnesses
@@ -30,15 +30,25 @@ $(eval $(call sim_suite,cov-spread,$(COV_ROOT)/spread,tests_spread.txt,$(COV_TIM
 # Runs and report
 # ----------------------------------------------------------------------------
 # A failing run still leaves its data, so the runs are made with -k and the
-# report counts the data files it found.
-coverage-runs: $(COV_ROOT)/spread/ut_sim $(COV_ROOT)/quote/ut_sim test-top-cov-quote test-top-cov-spread \
-               $(foreach variant,$(VARIANTS),$(foreach unit,$(UNITS),cov-run-$(variant)-$(unit)))
+# report counts the data files it found. `make coverage-spread` (or -quote)
+# measures one build alone.
+cov_runs = $(COV_ROOT)/$(1)/ut_sim test-top-cov-$(1) $(foreach unit,$(UNITS),cov-run-$(1)-$(unit))
+cov_count = $(words $(UNITS) $($(1)_NAMES))
+
+coverage-runs: $(call cov_runs,spread) $(call cov_runs,quote)
 
 coverage:
 	@rm -rf $(COV_DATA)
 	+@$(MAKE) --no-print-directory -k coverage-runs; \
 	  python3 dv/coverage.py --goal $(COV_GOAL) --out $(COV_ROOT) \
 	    --expect $(words $(foreach variant,$(VARIANTS),$(UNITS)) $(quote_NAMES) $(spread_NAMES)) $(COV_DATA)
+
+$(addprefix coverage-,$(VARIANTS)): coverage-%:
+	@mkdir -p $(COV_DATA)
+	@rm -f $(COV_DATA)/unit_$*_*.dat $(COV_DATA)/cov-$*_*.dat
+	+@$(MAKE) --no-print-directory -k $(call cov_runs,$*); \
+	  python3 dv/coverage.py --goal $(COV_GOAL) --out $(COV_ROOT) --build $* \
+	    --expect $(call cov_count,$*) $(COV_DATA)
 
 coverage-report:
 	@python3 dv/coverage.py --goal $(COV_GOAL) --out $(COV_ROOT) $(COV_DATA)

@@ -2,12 +2,13 @@
 # ============================================================================
 # coverage.py : per-unit table from Verilator coverage data
 # ============================================================================
-"""Merge Verilator coverage files and print one row per unit.
+"""Merge Verilator coverage files and print one table per build.
 
-  coverage.py [--goal PERCENT] [--out DIR] [--expect RUNS] DATA_DIR
+  coverage.py [--goal PERCENT] [--out DIR] [--expect RUNS] [--build NAME] DATA_DIR
 
-A point counts as hit when any run of either build hit it, whichever
-hierarchy it was seen in, so unit benches and top-level runs add up.
+Within a build a point counts as hit when any of its runs hit it, whichever
+hierarchy it was seen in, so unit benches and top-level runs add up. Each
+build must meet the goal for every unit on its own.
 """
 import argparse
 import collections
@@ -18,8 +19,20 @@ import sys
 
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 UNIT_FILE = re.compile(r"^rtl/ut_([a-z0-9]+)[a-z0-9_]*\.v$")
-SHARED = {"ram", "fifo", "rst", "crc32", "csum", "top"}
+SHARED = {"ram", "fifo", "rst", "crc32", "csum", "rr", "top"}
 KINDS = ("line", "branch", "toggle")
+BUILDS = ("quote", "spread")
+DATA_FILE = re.compile(r"^(?:unit_|cov-)(quote|spread)_")
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+SOURCES = {}
+
+# ----------------------------------------------------------------------------
+# Exclusions
+# ----------------------------------------------------------------------------
+# Lines and branches that no run of one build can reach. Each entry holds the
+# build, the RTL file, a text that names the line, and the reason.
+EXCLUDE = [
+]
 
 
 def fields(key):
@@ -37,6 +50,27 @@ def unit_of(path):
     if not match:
         return None
     return "shared" if match.group(1) in SHARED else match.group(1)
+
+
+def build_of(path):
+    match = DATA_FILE.match(os.path.basename(path))
+    return match.group(1) if match else None
+
+
+def excluded(build, path, line):
+    if path not in SOURCES:
+        try:
+            with open(os.path.join(ROOT, path)) as handle:
+                SOURCES[path] = handle.read().split("\n")
+        except OSError:
+            SOURCES[path] = []
+    lines = SOURCES[path]
+    number = int(line) if line and line.isdigit() else 0
+    text = lines[number - 1] if 0 < number <= len(lines) else ""
+    for entry in EXCLUDE:
+        if entry[0] == build and entry[1] == path and entry[2] in text:
+            return entry
+    return None
 
 
 def read(paths):
@@ -71,25 +105,19 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--goal", type=float, default=90.0)
-    parser.add_argument("--out", default=None)
-    parser.add_argument("--expect", type=int, default=0)
-    parser.add_argument("data")
-    args = parser.parse_args()
-
-    paths = sorted(glob.glob(os.path.join(args.data, "*.dat")))
-    print("coverage data: %d runs%s" % (len(paths), " of %d" % args.expect if args.expect else ""))
-    if not paths:
-        print("FAIL coverage: no coverage data in %s" % args.data)
-        return 1
-    points, bins = read(paths)
-
-    # per-unit totals
+def table(build, points, goal, out):
+    # per-unit totals, excluded points apart
     totals = collections.defaultdict(lambda: [0, 0])
     missed = collections.defaultdict(list)
+    used = set()
+    errors = []
     for (unit, kind, path, line, column, comment, span), count in sorted(points.items()):
+        entry = excluded(build, path, line) if kind != "toggle" else None
+        if entry:
+            used.add(entry)
+            if count:
+                errors.append("%s:%s %s %s is excluded but was hit" % (path, line, kind, comment))
+            continue
         totals[(unit, kind)][1] += 1
         if count:
             totals[(unit, kind)][0] += 1
@@ -97,6 +125,7 @@ def main():
             missed[unit].append("%s:%s %s %s" % (path, line, kind, comment))
 
     units = sorted({unit for unit, _kind in totals})
+    print("%s build" % build)
     print("%-8s %20s %20s %22s  %s" % ("unit", "lines", "branches", "toggles", "goal"))
     short = []
     for unit in units:
@@ -106,14 +135,68 @@ def main():
             row.append("%6.1f %% (%d/%d)" % (percent(hit, total), hit, total))
         line_pct = percent(*totals[(unit, "line")])
         branch_pct = percent(*totals[(unit, "branch")])
-        met = line_pct >= args.goal and branch_pct >= args.goal
+        met = line_pct >= goal and branch_pct >= goal
         if not met:
             short.append(unit)
         print("%-8s %20s %20s %22s  %s" % (unit, row[0], row[1], row[2], "met" if met else "missed"))
 
-    # cover groups, bin by bin
+    # uncovered lines and branches, one file per unit
+    if out:
+        os.makedirs(out, exist_ok=True)
+        for unit in units:
+            with open(os.path.join(out, "uncovered_%s_%s.txt" % (build, unit)), "w") as handle:
+                handle.write("\n".join(missed[unit]) + ("\n" if missed[unit] else ""))
+    return short, used, errors
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--goal", type=float, default=90.0)
+    parser.add_argument("--out", default=None)
+    parser.add_argument("--expect", type=int, default=0)
+    parser.add_argument("--build", action="append", choices=BUILDS)
+    parser.add_argument("data")
+    args = parser.parse_args()
+
+    builds = args.build or list(BUILDS)
+    paths = sorted(path for path in glob.glob(os.path.join(args.data, "*.dat"))
+                   if build_of(path) in builds or build_of(path) is None)
+    print("coverage data: %d runs%s" % (len(paths), " of %d" % args.expect if args.expect else ""))
+    failed = []
+    by_build = collections.defaultdict(list)
+    for path in paths:
+        build = build_of(path)
+        if build is None:
+            failed.append("%s names no build" % os.path.basename(path))
+        else:
+            by_build[build].append(path)
+
+    # one table per build
+    all_bins = {}
+    used = set()
+    for build in builds:
+        if not by_build[build]:
+            failed.append("no coverage data of the %s build in %s" % (build, args.data))
+            continue
+        points, bins = read(by_build[build])
+        short, build_used, errors = table(build, points, args.goal, args.out)
+        used |= build_used
+        failed += errors
+        if short:
+            failed.append("%s build: %s under %.0f %% of lines or branches"
+                          % (build, ", ".join(short), args.goal))
+        for key, count in bins.items():
+            all_bins[key] = all_bins.get(key, 0) + count
+        print()
+
+    # an exclusion that matches nothing has gone stale
+    for entry in EXCLUDE:
+        if entry[0] in builds and entry not in used:
+            failed.append("exclusion matches no point: %s %s '%s'" % tuple(entry[:3]))
+
+    # cover groups of both builds, bin by bin
     groups = collections.defaultdict(list)
-    for (group, bin_name), count in sorted(bins.items()):
+    for (group, bin_name), count in sorted(all_bins.items()):
         groups[group].append((bin_name, count))
     for group, entries in sorted(groups.items()):
         hit = sum(1 for _name, count in entries if count)
@@ -122,18 +205,11 @@ def main():
             if not count:
                 print("  missed %s" % name)
 
-    # uncovered lines and branches, one file per unit
-    if args.out:
-        os.makedirs(args.out, exist_ok=True)
-        for unit in units:
-            with open(os.path.join(args.out, "uncovered_%s.txt" % unit), "w") as handle:
-                handle.write("\n".join(missed[unit]) + ("\n" if missed[unit] else ""))
-
     if args.expect and len(paths) < args.expect:
-        print("FAIL coverage: %d of %d runs left no data" % (args.expect - len(paths), args.expect))
-        return 1
-    if short:
-        print("FAIL coverage: %s under %.0f %% of lines or branches" % (", ".join(short), args.goal))
+        failed.append("%d of %d runs left no data" % (args.expect - len(paths), args.expect))
+    for reason in failed:
+        print("FAIL coverage: %s" % reason)
+    if failed:
         return 1
     print("PASS coverage")
     return 0

@@ -19,6 +19,9 @@ SIM_MAKEARGS  = OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SIM_OPT)
 SIM_FIRST    := line_rate ab_random reaction_sweep s3_equal_share fair_share weighted_share
 
 sim_list = dv/tests/cases/$(1)
+# The cases of a build are written once, into its normal build folder, and the
+# coverage build of the same variant reads them there.
+sim_cases = $(BUILD_ROOT)/$(notdir $(1))/cases
 sim_names = $(shell awk '!/^ *\#/ && NF { print $$1 }' $(call sim_list,$(1)) 2> /dev/null)
 sim_order = $(foreach name,$(SIM_FIRST),$(filter $(name),$(1))) $(filter-out $(SIM_FIRST),$(1))
 
@@ -54,14 +57,17 @@ $(2)/ut_sim: $(2)/obj_top/Vut_top.mk $(2)/ut_params.h $(2)/std.cfg sim-objects-$
 	  || { tail -40 $(2)/build.log; echo "FAIL harness-$(1): build"; exit 1; }; \
 	  echo "build $(2)/ut_sim $$$$(($$(now) - start)) s" >> $(TIMES)
 
+ifeq ($(2),$(BUILD_ROOT)/$(1))
 $(2)/cases/.done: $(wildcard dv/tests/cases/*.py)
 	@mkdir -p $(2)
 	@python3 dv/tests/cases/cases.py --variant $(1) --out $(2)/cases > $(2)/cases.log 2>&1 \
 	  || { tail -20 $(2)/cases.log; echo "FAIL cases-$(1)"; exit 1; }
 	@touch $$@
+endif
 
-$(2)/std.cfg: $(2)/cases/.done
-	@cp $(2)/cases/std.cfg $$@
+$(2)/std.cfg: $(call sim_cases,$(2))/.done
+	@mkdir -p $(2)
+	@cp $(call sim_cases,$(2))/std.cfg $$@
 endef
 
 $(foreach variant,$(VARIANTS),$(eval $(call sim_build,$(variant),$(BUILD_ROOT)/$(variant),,$(SIM_CHECKERS))))
@@ -75,11 +81,11 @@ $(foreach variant,$(VARIANTS),$(eval $(call sim_build,$(variant),$(BUILD_ROOT)/$
 define sim_suite
 $(1)_NAMES := $$(call sim_order,$$(call sim_names,$(3)))
 
-$$(addprefix top-$(1)-,$$($(1)_NAMES)): top-$(1)-%: $(2)/ut_sim $(2)/cases/.done
+$$(addprefix top-$(1)-,$$($(1)_NAMES)): top-$(1)-%: $(2)/ut_sim $(call sim_cases,$(2))/.done
 	@mkdir -p $(2)/logs-$(1) $(5)
 	@start=$$(now); \
 	  args=$$$$(awk -v name=$$* '$$$$1 == name { $$$$1 = ""; print; exit }' $(call sim_list,$(3))); \
-	  timeout $(4) $(2)/ut_sim --name $$* --config $(2)/cases/$$*.cfg $$$$args $(if $(5),--coverage-out $(5)/$(1)_$$*.dat) \
+	  timeout $(4) $(2)/ut_sim --name $$* --config $(call sim_cases,$(2))/$$*.cfg $$$$args $(if $(5),--coverage-out $(5)/$(1)_$$*.dat) \
 	    > $(2)/logs-$(1)/$$*.log 2>&1; \
 	  echo $$$$? > $(2)/logs-$(1)/$$*.rc; \
 	  echo "top $(1)/$$* $$$$(($$(now) - start)) s" >> $(TIMES)
