@@ -3,7 +3,9 @@
 # pnr_report.py : layout figures of one unit from the flow's reports
 # ============================================================================
 
+import glob
 import json
+import os
 import re
 import sys
 
@@ -13,6 +15,7 @@ CORNER_LINE = re.compile(
     r"^corner (\S+) +setup_ws {0} setup_tns {0} hold_ws {0} hold_tns {0} power_mw {0}$".format(NUMBER))
 AREA_LINE = re.compile(
     r"^area std_um2 {0} macro_um2 {0} core_um2 {0} util_pct {0}$".format(NUMBER))
+STEP_LINE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 
 
 def fail(message):
@@ -64,6 +67,23 @@ def main():
         fail("5_2_route.json has no DRC count")
     drc = int(route["detailedroute__route__drc_errors"])
 
+    # Run time and peak memory of the flow steps
+    seconds = 0.0
+    peak_kb = 0
+    steps = 0
+    for path in sorted(glob.glob(logs + "/[1-6]_*.log")):
+        if os.path.basename(path).count(".") > 1:
+            continue
+        for line in read_lines(path):
+            match = STEP_LINE.match(line)
+            if match:
+                hours, minutes, secs, memory = match.groups()
+                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+                peak_kb = max(peak_kb, int(memory))
+                steps += 1
+    if steps == 0:
+        fail("no step times in " + logs)
+
     # Summary
     print("{:<12} {:<7} {:>6} {:>9} {:>9} {:>9} {:>9} {:>9}".format(
         "unit", "build", "corner", "setup_ws", "setup_tns", "hold_ws", "hold_tns", "power_mw"))
@@ -75,6 +95,8 @@ def main():
     print("{:<12} {:<7} cell area {:.1f} um2, macro area {:.1f} um2, core {:.1f} um2, "
           "utilisation {:.1f} %, DRC {}".format(
               unit, build, std_area, macro_area, core_area, utilisation, drc))
+    print("{:<12} {:<7} {} flow steps in {:.0f} min, peak memory {:.1f} GB".format(
+        unit, build, steps, seconds / 60, peak_kb / 1024 / 1024))
 
     failed = [corner for corner in CORNERS if min(corners[corner][0], corners[corner][2]) < 0]
     if failed or drc:
