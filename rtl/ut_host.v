@@ -250,6 +250,11 @@ module ut_host (
   wire [                31:0] host_wr_data;
   wire [                 3:0] host_wr_strb;
   wire                        host_wr_err;
+  wire                        host_wr_next_en;
+  wire [           WIN_W-1:0] host_wr_next_window;
+  wire [          WORD_W-1:0] host_wr_next_word;
+  wire [        UT_PORTS-1:0] host_wr_next_data;
+  wire                        host_wr_next_strb;
   wire                        host_rd_en;
   wire [           WIN_W-1:0] host_rd_window;
   wire [          WORD_W-1:0] host_rd_word;
@@ -304,6 +309,11 @@ module ut_host (
       .wr_data_o(host_wr_data),
       .wr_strb_o(host_wr_strb),
       .wr_err_i(host_wr_err),
+      .wr_next_en_o(host_wr_next_en),
+      .wr_next_window_o(host_wr_next_window),
+      .wr_next_word_o(host_wr_next_word),
+      .wr_next_data_o(host_wr_next_data),
+      .wr_next_strb_o(host_wr_next_strb),
       .rd_en_o(host_rd_en),
       .rd_window_o(host_rd_window),
       .rd_word_o(host_rd_word),
@@ -323,6 +333,11 @@ module ut_host (
       .wr_word_i          (host_wr_word),
       .wr_data_i          (host_wr_data),
       .wr_strb_i          (host_wr_strb),
+      .wr_next_en_i       (host_wr_next_en),
+      .wr_next_window_i   (host_wr_next_window),
+      .wr_next_word_i     (host_wr_next_word),
+      .wr_next_data_i     (host_wr_next_data),
+      .wr_next_strb_i     (host_wr_next_strb),
       .rd_en_i            (host_rd_en),
       .rd_window_i        (host_rd_window),
       .rd_word_i          (host_rd_word),

@@ -30,6 +30,11 @@ module ut_host_axil (
     wr_data_o,
     wr_strb_o,
     wr_err_i,
+    wr_next_en_o,
+    wr_next_window_o,
+    wr_next_word_o,
+    wr_next_data_o,
+    wr_next_strb_o,
     rd_en_o,
     rd_window_o,
     rd_word_o,
@@ -84,6 +89,11 @@ module ut_host_axil (
   output wire [31:0] wr_data_o;
   output wire [3:0] wr_strb_o;
   input wire wr_err_i;
+  output wire wr_next_en_o;
+  output wire [WIN_W-1:0] wr_next_window_o;
+  output wire [WORD_W-1:0] wr_next_word_o;
+  output wire [UT_PORTS-1:0] wr_next_data_o;
+  output wire wr_next_strb_o;
   output wire rd_en_o;
   output wire [WIN_W-1:0] rd_window_o;
   output wire [WORD_W-1:0] rd_word_o;
@@ -183,6 +193,27 @@ module ut_host_axil (
   assign wr_word_o     = host_awaddr_q[OFFSET_W-1:2];
   assign wr_data_o     = host_wdata_q;
   assign wr_strb_o     = host_wstrb_q;
+
+  // ==========================================================================
+  // Write of the next cycle
+  // ==========================================================================
+  // The write that wr_en_o performs in the next cycle, decoded from the
+  // channel inputs, so that a register can take it a cycle early and drive
+  // its output from the flop alone. Only byte 0 is carried, which is all that
+  // PORT_RESET uses.
+  wire host_aw_held_d = host_aw_take || (host_aw_held_q && !host_wr_go);
+  wire host_w_held_d = host_w_take || (host_w_held_q && !host_wr_go);
+  wire host_bvalid_d = host_wr_go || (host_bvalid_q && !s_axil_bready);
+  wire host_wr_go_d = host_aw_held_d && host_w_held_d && !host_bvalid_d;
+  wire [AXIL_ADDR_W-1:2] host_awaddr_d = host_aw_take ? s_axil_awaddr[AXIL_ADDR_W-1:2] : host_awaddr_q;
+  wire [AXIL_USER_W-1:0] host_awuser_d = host_aw_take ? s_axil_awuser : host_awuser_q;
+
+  assign wr_next_en_o = host_wr_go_d &&
+      window_allowed(host_awaddr_d[AXIL_ADDR_W-1:WINDOW_SHIFT], host_awuser_d);
+  assign wr_next_window_o = host_awaddr_d[AXIL_ADDR_W-1:WINDOW_SHIFT];
+  assign wr_next_word_o = host_awaddr_d[OFFSET_W-1:2];
+  assign wr_next_data_o = host_w_take ? s_axil_wdata[UT_PORTS-1:0] : host_wdata_q[UT_PORTS-1:0];
+  assign wr_next_strb_o = host_w_take ? s_axil_wstrb[0] : host_wstrb_q[0];
 
   // ==========================================================================
   // Read channel

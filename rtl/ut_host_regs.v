@@ -10,6 +10,11 @@ module ut_host_regs (
     wr_word_i,
     wr_data_i,
     wr_strb_i,
+    wr_next_en_i,
+    wr_next_window_i,
+    wr_next_word_i,
+    wr_next_data_i,
+    wr_next_strb_i,
     rd_en_i,
     rd_window_i,
     rd_word_i,
@@ -84,6 +89,11 @@ module ut_host_regs (
   input wire [WORD_W-1:0] wr_word_i;
   input wire [31:0] wr_data_i;
   input wire [3:0] wr_strb_i;
+  input wire wr_next_en_i;
+  input wire [WIN_W-1:0] wr_next_window_i;
+  input wire [WORD_W-1:0] wr_next_word_i;
+  input wire [UT_PORTS-1:0] wr_next_data_i;
+  input wire wr_next_strb_i;
   input wire rd_en_i;
   input wire [WIN_W-1:0] rd_window_i;
   input wire [WORD_W-1:0] rd_word_i;
@@ -117,35 +127,9 @@ module ut_host_regs (
   input wire [UT_FEEDS*SEQ_W-1:0] feed_gap_last_i;
 
   // ==========================================================================
-  // Helpers
-  // ==========================================================================
-  // Offset bits above the window and the byte lane bits are dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic [WORD_W-1:0] word_of;
-    input [OFFSET_W-1:0] offset;
-    begin
-      word_of = offset[OFFSET_W-1:2];
-    end
-  endfunction
-
-  function automatic [WORD_W-1:0] word_at;
-    input integer base;
-    input [7:0] register;
-    integer offset;
-    begin
-      offset  = base + {24'd0, register};
-      word_at = offset[OFFSET_W-1:2];
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // ==========================================================================
   // Access decode
   // ==========================================================================
-  wire [31:0] host_wr_mask = {
-    {8{wr_strb_i[3]}}, {8{wr_strb_i[2]}}, {8{wr_strb_i[1]}}, {8{wr_strb_i[0]}}
-  };
-  wire host_wr_global = wr_en_i && (wr_window_i == {WIN_W{1'b0}});
+  `include "ut_host_decode.vh"
 
   wire host_rd_global = rd_en_i && (rd_window_i == {WIN_W{1'b0}});
 
@@ -157,9 +141,11 @@ module ut_host_regs (
   wire [32:0] host_fw_sum = {1'b0, host_fw_count_q} + {32'd0, fw_refused_i[0]} +
       {32'd0, fw_refused_i[1]};
 
-  wire host_port_reset_wr = host_wr_global && (wr_word_i == word_of(REG_PORT_RESET));
-  wire [UT_PORTS-1:0] host_port_reset_d = (host_port_reset_q & ~host_wr_mask[UT_PORTS-1:0]) |
-      (wr_data_i[UT_PORTS-1:0] & host_wr_mask[UT_PORTS-1:0]);
+  // PORT_RESET takes the write a cycle ahead of the other registers, so that
+  // the soft reset leaves from its flop in the cycle after the handshake. Its
+  // bits sit in byte 0.
+  wire host_port_reset_wr = wr_next_en_i && wr_next_strb_i && (wr_next_window_i == {WIN_W{1'b0}}) &&
+      (wr_next_word_i == word_of(REG_PORT_RESET));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,15 +153,13 @@ module ut_host_regs (
       host_fw_count_q   <= 32'd0;
     end else begin
       if (host_port_reset_wr) begin
-        host_port_reset_q <= host_port_reset_d;
+        host_port_reset_q <= wr_next_data_i;
       end
       host_fw_count_q <= host_fw_sum[32] ? 32'hFFFF_FFFF : host_fw_sum[31:0];
     end
   end
 
-  // The write is performed a cycle after the AXI handshake, so the new bits
-  // bypass the register to take effect in the cycle after the handshake.
-  assign port_soft_rst_o = host_port_reset_wr ? host_port_reset_d : host_port_reset_q;
+  assign port_soft_rst_o = host_port_reset_q;
 
   wire [MISC_WORDS*32-1:0] host_misc_view;
   assign host_misc_view[REG_ID*8+:32]         = UT_ID_VALUE;

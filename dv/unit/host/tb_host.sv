@@ -838,6 +838,69 @@ module tb_host;
   end
 
   // ==========================================================================
+  // Soft reset timing
+  // ==========================================================================
+  // A PORT_RESET write must show on port_soft_rst_o in the cycle after the
+  // handshake that completes it (the later of AW and W).
+  bit soft_aw_seen;
+  bit soft_w_seen;
+  logic [AXIL_ADDR_W-1:0] soft_awaddr;
+  logic [AXIL_USER_W-1:0] soft_awuser;
+  logic [31:0] soft_wdata;
+  logic [3:0] soft_wstrb;
+  bit soft_due = 0;
+  logic [UT_PORTS-1:0] soft_want;
+  int soft_checks = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      soft_aw_seen = 0;
+      soft_w_seen  = 0;
+      soft_due     = 0;
+    end else begin
+      bit aw_now;
+      bit w_now;
+      if (soft_due) begin
+        expect_eq("port_soft_rst_o in the cycle after the write", port_soft_rst_o, soft_want);
+        soft_checks++;
+      end
+      soft_due = 0;
+      aw_now = s_axil_awvalid && s_axil_awready;
+      w_now = s_axil_wvalid && s_axil_wready;
+      if (aw_now) begin
+        soft_aw_seen = 1;
+        soft_awaddr  = s_axil_awaddr;
+        soft_awuser  = s_axil_awuser;
+      end
+      if (w_now) begin
+        soft_w_seen = 1;
+        soft_wdata  = s_axil_wdata;
+        soft_wstrb  = s_axil_wstrb;
+      end
+      if ((aw_now || w_now) && soft_aw_seen && soft_w_seen) begin
+        if (soft_awaddr[AXIL_ADDR_W-1:2] == address(0, REG_PORT_RESET) >> 2 &&
+            soft_awuser[AXIL_USER_ADMIN]) begin
+          soft_due  = 1;
+          soft_want = soft_wstrb[0] ? soft_wdata[UT_PORTS-1:0] : port_soft_rst_o;
+        end
+        soft_aw_seen = 0;
+        soft_w_seen  = 0;
+      end
+    end
+  end
+
+  task automatic soft_reset_test();
+    int start_count = soft_checks;
+    for (int i = 0; i < 24; i++) begin
+      write_ok(0, REG_PORT_RESET, $urandom, 4'($urandom_range(15)));
+      if ($urandom_range(1)) repeat ($urandom_range(3)) @(posedge clk);
+    end
+    refused_write(0, REG_PORT_RESET, user(0, 0));
+    expect_eq("soft reset writes checked", soft_checks - start_count >= 24, 1'b1);
+    expect_eq("port_soft_rst_o after the writes", port_soft_rst_o, rw_value[key(0, REG_PORT_RESET)]);
+  endtask
+
+  // ==========================================================================
   // Pulse monitors and counter stimulus
   // ==========================================================================
   int adjust_pulses = 0;
@@ -2785,6 +2848,7 @@ module tb_host;
 
     firewall_test();
     firewall_same_cycle();
+    soft_reset_test();
     time_test();
     next_seq_test();
     order_test();
