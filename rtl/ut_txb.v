@@ -459,7 +459,7 @@ module ut_txb #(
   wire txb_kill = txb_take ? txb_take_bad : txb_bad;
   wire txb_start_now;
   wire txb_abort_now;
-  wire txb_tail_now;
+  wire txb_done_now;
   wire txb_wire_idle;
 
   ut_txb_xgmii u_xgmii (
@@ -477,7 +477,7 @@ module ut_txb #(
       .xg_tx_ready_i(xg_tx_ready_i),
       .start_o      (txb_start_now),
       .abort_o      (txb_abort_now),
-      .done_o       (txb_tail_now),
+      .done_o       (txb_done_now),
       .idle_o       (txb_wire_idle)
   );
 
@@ -512,7 +512,7 @@ module ut_txb #(
       .gr_i        (gr_i),
       .vd_valid_i  (vd_valid_i),
       .vd_i        (vd_i),
-      .end_i       (txb_tail_now),
+      .end_i       (txb_done_now),
       .abort_i     (txb_abort_now),
       .seq_i       (txb_frame_seq_q),
       .txc_i       (txb_frame_txc_q),
@@ -540,7 +540,7 @@ module ut_txb #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg [15:0] txb_record_len_q;
 
-  wire txb_end_now = txb_abort_now || txb_tail_now;
+  wire txb_end_now = txb_abort_now || txb_done_now;
   /* verilator lint_off UNUSEDSIGNAL */  // unread on feed ports, which have no templates or sessions
   wire txb_commit = txb_desc_valid_q && txb_reserve_open_q && !txb_aborted_q && !txb_abort_now;
   wire txb_rollback = txb_abort_now && txb_committed_q && !txb_take;
@@ -642,8 +642,12 @@ module ut_txb #(
   // ==========================================================================
   // A grant in the first cycle of a soft reset is still taken and then
   // aborted before its Start character, because ready is a plain register.
+  // A frame whose Terminate has a word of its own ends one cycle later than
+  // its FCS, so ready counts a record leaving in this cycle as gone to keep
+  // back-to-back frames at the minimum spacing.
   wire txb_cfg_wait;
-  wire txb_next_idle = txb_wire_idle && !txb_reserve_open_q && !txb_end_pending_q && !txb_cfg_wait;
+  wire txb_next_idle = txb_wire_idle && !txb_reserve_open_q && (!txb_end_pending_q || txb_issue) &&
+      !txb_cfg_wait;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -96,6 +96,13 @@ module ut_txb_xgmii (
   wire txb_gap_now = txb_advance && !txb_abort_req && !txb_valid_s1 && !txb_tail_now &&
       !txb_start_now && (txb_gap_q != 0);
 
+  // A frame ends when its Terminate is placed. After a tail word of four FCS
+  // bytes the frame is still open for one more word, so a cut there still
+  // ends it with an Error word.
+  wire txb_tail_term = (txb_rest_count_q != FULL_COUNT);
+  wire txb_term_now = txb_gap_now && txb_term_due_q;
+  wire txb_end_now = (txb_tail_now && txb_tail_term) || txb_term_now;
+
   // CRC and FCS of the word leaving stage 1
   wire [31:0] txb_crc_next;
   wire [31:0] txb_fcs = ~txb_crc_next;
@@ -154,7 +161,7 @@ module ut_txb_xgmii (
       end else if (txb_data_now) begin
         xg_txd_o <= txb_last_s1 ? txb_last_data : txb_data_s1;
         xg_txc_o <= CTRL_NONE;
-      end else if (txb_gap_now && txb_term_due_q) begin
+      end else if (txb_term_now) begin
         xg_txd_o <= WORD_TERM;
         xg_txc_o <= CTRL_ALL;
       end else begin
@@ -194,13 +201,14 @@ module ut_txb_xgmii (
       end else if (txb_start_now) begin
         txb_in_frame_q <= 1'b1;
       end else if (txb_tail_now) begin
-        txb_in_frame_q   <= 1'b0;
+        txb_in_frame_q   <= !txb_tail_term;
         txb_rest_count_q <= {COUNT_W{1'b0}};
-        txb_term_due_q   <= (txb_rest_count_q == FULL_COUNT);
+        txb_term_due_q   <= !txb_tail_term;
         txb_gap_q        <= GAP_WORDS;
       end else if (txb_data_now && txb_last_s1) begin
         txb_rest_count_q <= txb_count_s1;
       end else if (txb_gap_now) begin
+        txb_in_frame_q <= 1'b0;
         txb_term_due_q <= 1'b0;
         txb_gap_q      <= txb_gap_q - 1'b1;
       end
@@ -260,7 +268,7 @@ module ut_txb_xgmii (
   // ==========================================================================
   assign start_o = txb_start_now;
   assign abort_o = txb_abort_now;
-  assign done_o = txb_tail_now;
+  assign done_o = txb_end_now;
   // Idle is announced two cycles before the gap ends. A grant decided on it
   // is taken while the last gap word is on the pins, so its Start follows
   // the 12-byte gap at once and back-to-back frames keep the minimum spacing.

@@ -14,7 +14,7 @@ module tb_txb;
   localparam PORT = UT_FEED_PORTS + 1;
   localparam SPP = UT_SESSIONS / UT_ORDER_PORTS;
   localparam SBASE = (PORT - UT_FEED_PORTS) * SPP;
-  localparam MAXF = 1024;
+  localparam MAXF = 4096;
   localparam WATCHDOG = 600000;
   localparam MIN_IPG = 12;
   localparam LIST_DEPTH = 32;
@@ -407,6 +407,7 @@ module tb_txb;
   int grant_cycle[MAXF];
 
   task automatic save_before(input int g, input int session);
+    if (g >= MAXF) fail("too many grants for the expectation arrays");
     exp_session[g]  = session;
     before_snd[g]   = m_snd[session];
     before_clord[g] = m_clord[session];
@@ -460,7 +461,8 @@ module tb_txb;
   // Every input is driven at the falling edge. ready_o is a register, so a
   // grant is taken whenever it shows high.
   int cyc = 0;
-  int ready_mode = 0;  // 0 always, 1 random, 2 held low
+  int ready_mode = 0;  // 0 always, 1 random, 2 held low, 3 low in listed cycles
+  bit stall_at[int];
   bit sched_timing = 0;
   bit sched_decided = 0;
   int ready_low_pct = 25;
@@ -509,6 +511,7 @@ module tb_txb;
     case (ready_mode)
       0: tx_ready <= 1'b1;
       1: tx_ready <= ($urandom_range(99) >= ready_low_pct);
+      3: tx_ready <= !stall_at.exists(cyc);
       default: tx_ready <= 1'b0;
     endcase
     #1;
@@ -684,6 +687,12 @@ module tb_txb;
   int start_cyc[MAXF];
   bit pcs_stall[int];
 
+  // words taken by the PCS, for exact checks
+  bit word_log_on = 0;
+  int word_log_cyc[$];
+  logic [31:0] word_log_txd[$];
+  logic [3:0] word_log_txc[$];
+
   function automatic int next_wire_frame(input int from);
     int g = from;
     while (g < n_grants && (exp_no_start[g] || exp_dropped[g])) g++;
@@ -756,6 +765,11 @@ module tb_txb;
     end
     if (!tx_ready) pcs_stall[cyc] = 1;
     if (!tx_ready) return;
+    if (word_log_on) begin
+      word_log_cyc.push_back(cyc);
+      word_log_txd.push_back(txd);
+      word_log_txc.push_back(txc);
+    end
 
     post_words++;
     for (int lane = 0; lane < 4; lane++) begin
@@ -1207,6 +1221,7 @@ module tb_txb;
 
   task automatic send_stream(input int target);
     int beats;
+    int guard = 0;
     beats = (hf_len + 7) / 8;
     stream_target = target;
     for (int b = 0; b < beats; b++) begin
@@ -1236,17 +1251,40 @@ module tb_txb;
     s_tlast  <= 1'b0;
     @(posedge clk);
     stream_target = -1;
+    while (stream_port_q.size() != 0) begin
+      @(posedge clk);
+      if (++guard > 3000) fail("stream beats not delivered");
+    end
   endtask
 
-  // beats reach exactly the port the frame names
+  // Beats reach exactly the port the frame names, whole and in order, after
+  // any number of cycles. A frame for no port is taken and dropped.
+  localparam BEAT_BITS = 64 + 8 + 1 + HT_W;
+  logic [BEAT_BITS-1:0] stream_beat_q[$];
+  int stream_port_q[$];
+
   always @(posedge clk) begin
-    if (rst_n) begin
-      for (int p = 0; p < UT_PORTS; p++) begin
-        if (hs_valid[p] && p != stream_target) fail($sformatf("stream beat on port %0d", p));
-        if (hs_valid[p] && hs_ready[p] && p != PORT && p != 0) sink_beats[p]++;
+    if (!rst_n) begin
+      stream_beat_q.delete();
+      stream_port_q.delete();
+    end else begin
+      if (s_tvalid && s_tready && stream_target >= 0) begin
+        stream_beat_q.push_back({s_tuser[HT_W-1:0], s_tlast, s_tkeep, s_tdata});
+        stream_port_q.push_back(stream_target);
       end
-      if (s_tvalid && s_tready && stream_target >= 0 && !hs_valid[stream_target])
-        fail("stream beat taken but not delivered");
+      if (!$onehot0(hs_valid)) fail("stream beat on two ports");
+      for (int p = 0; p < UT_PORTS; p++) begin
+        if (hs_valid[p] && hs_ready[p]) begin
+          if (stream_port_q.size() == 0) fail($sformatf("stream beat on port %0d not sent", p));
+          if (stream_port_q[0] != p)
+            fail($sformatf("stream beat on port %0d, sent to port %0d", p, stream_port_q[0]));
+          if ({hs_user, hs_last, hs_keep, hs_data} !== stream_beat_q[0])
+            fail($sformatf("stream beat to port %0d changed on the way", p));
+          void'(stream_beat_q.pop_front());
+          void'(stream_port_q.pop_front());
+          if (p != PORT && p != 0) sink_beats[p]++;
+        end
+      end
       if (refused) refused_count++;
       if (feed_refused_pulse) feed_refused_count++;
     end
@@ -1370,13 +1408,17 @@ module tb_txb;
 
   bit host_busy = 0;
 
+  // index of the word that holds the Terminate of frame g, counted from its
+  // Start word, so a cut can take its place up to this word
+  function automatic int term_word(input int g);
+    return 2 + (exp_len[g] + 4) / 4;
+  endfunction
+
   // Soft reset from cycle `from` for `dur` cycles against grant g. The
   // outcome follows from how many words the PCS took since the grant: none
-  // means the start never left, up to the last data word means an abort.
+  // means the start never left, up to the Terminate word means an abort.
   task automatic soft_reset_at(input int g, input int from, input int dur);
-    int words;
-    words = (exp_len[g] + 3) / 4;
-    soft_from = from;
+    soft_from  = from;
     soft_until = from + dur;
     while (cyc < from - 1) @(posedge clk);
     @(negedge clk);
@@ -1384,7 +1426,7 @@ module tb_txb;
     if (cyc != from) fail("soft reset scheduling");
     if (adv_count == 0) begin
       expect_no_start(g);
-    end else if (adv_count <= words + 2) begin
+    end else if (adv_count <= term_word(g)) begin
       expect_abort(g, ready_mode == 0 ? from + 1 : -2);
     end
   endtask
@@ -1402,12 +1444,11 @@ module tb_txb;
   endtask
 
   // A bad verdict k cycles after the grant, on the deciding frame or on the
-  // leg frame. With the PCS always ready the frame ends with its tail word
-  // W+2 cycles after the grant (W data words), so a verdict up to W+1 cycles
-  // after the grant aborts it and a later one is a late fail.
+  // leg frame. With the PCS always ready the word holding the Terminate is
+  // placed term_word cycles after the grant, so a verdict up to one cycle
+  // before that aborts the frame and a later one is a late fail.
   task automatic verdict_sweep(input bit leg);
     int g;
-    int words;
     int base;
     for (int k = 0; k < 32; k++) begin
       nv_default();
@@ -1427,8 +1468,7 @@ module tb_txb;
       do_grant(tmpl_ids[k%4], sessions[k%2], g);
       if (k > 0)
         send_verdict(grant_cycle[g] + k, leg ? nv_leg_port : nv_port, leg ? nv_leg_tag : nv_tag, 0);
-      words = (exp_len[g] + 3) / 4;
-      if (k <= words + 1) begin
+      if (k < term_word(g)) begin
         expect_abort(g, grant_cycle[g] + k + 2);
       end else begin
         lf_expected[g] = 1;
@@ -1474,7 +1514,7 @@ module tb_txb;
       repeat ($urandom_range(0, MAX_FRAME_CYCLES - 2)) @(posedge clk);
       arrive.push_back(cyc + 1);
       nv_default();
-      do_grant(tmpl_ids[(i%3==0) ? 0 : (i%3==1) ? 2 : 3], sessions[i%2], g);
+      do_grant(tmpl_ids[(i%3==0)?0 : (i%3==1)?2 : 3], sessions[i%2], g);
       gv.push_back(g);
     end
     wait_idle();
@@ -1483,15 +1523,178 @@ module tb_txb;
       int stalls;
       int rise;
       spacing = start_cyc[gv[i]] - start_cyc[ga[i]];
-      stalls = stalls_between(start_cyc[ga[i]], start_cyc[gv[i]]);
+      stalls  = stalls_between(start_cyc[ga[i]], start_cyc[gv[i]]);
       if (spacing != MAX_FRAME_CYCLES + stalls)
-        fail($sformatf("isolation: Starts %0d cycles apart with %0d stalls, expected %0d", spacing, stalls,
-                       MAX_FRAME_CYCLES + stalls));
+        fail($sformatf(
+             "isolation: Starts %0d cycles apart with %0d stalls, expected %0d",
+             spacing,
+             stalls,
+             MAX_FRAME_CYCLES + stalls
+             ));
       rise = start_cyc[gv[i]] - arrive[i] - 1 - stalls_between(arrive[i], start_cyc[gv[i]]);
       if (rise > iso_worst) iso_worst = rise;
       if (rise > MAX_FRAME_CYCLES)
-        fail($sformatf("isolation: victim grant %0d waits %0d cycles beyond an idle port", gv[i], rise));
+        fail($sformatf(
+             "isolation: victim grant %0d waits %0d cycles beyond an idle port", gv[i], rise));
     end
+  endtask
+
+  // ==========================================================================
+  // Cuts at each word
+  // ==========================================================================
+  // An order is cut in place of its word p, counted from the Start word (1 is
+  // the preamble), up to the word that holds its Terminate, and one word
+  // later it must go out whole. The ready gaps sit around the cycle in which
+  // the Error word is placed: none, one with the verdict acting in it, one
+  // with the verdict arriving in it, one after it that holds the Error word
+  // on the pins, and one on each side.
+  localparam CUT_PATTERNS = 5;
+  localparam logic [31:0] WORD_CUT = 32'h0707_FDFE;
+  localparam logic [31:0] WORD_IDLE_ALL = 32'h0707_0707;
+  int cut_cases = 0;
+  int cut_count = 0;
+
+  // word k of frame g on the pins: Start, preamble, then bytes and FCS, the
+  // Terminate and Idle
+  task automatic frame_word(input int g, input int k, output logic [31:0] data,
+                            output logic [3:0] ctrl);
+    int b;
+    if (k == 0) begin
+      data = 32'h5555_55FB;
+      ctrl = 4'b0001;
+    end else if (k == 1) begin
+      data = 32'hD555_5555;
+      ctrl = 4'b0000;
+    end else begin
+      for (int lane = 0; lane < 4; lane++) begin
+        b = 4 * (k - 2) + lane;
+        if (b < exp_len[g] + 4) begin
+          data[8*lane+:8] = exp_bytes[g][b];
+          ctrl[lane] = 1'b0;
+        end else begin
+          data[8*lane+:8] = (b == exp_len[g] + 4) ? 8'hFD : 8'h07;
+          ctrl[lane] = 1'b1;
+        end
+      end
+    end
+  endtask
+
+  task automatic cut_case(input int t, input int p, input int pattern, input int session);
+    int g;
+    int g2;
+    int len;
+    int term_at;
+    int term_lane;
+    bit gap_before;
+    bit gap_after;
+    bit acts_in_gap;
+    bit cut;
+    int offset;
+    int place;
+    int i;
+    int idle;
+    int gap_bytes;
+    logic [31:0] data;
+    logic [3:0] ctrl;
+
+    len = tmpl_mem[t][TD_LEN];
+    term_at = 2 + (len + 4) / 4;
+    term_lane = (len + 4) % 4;
+    gap_before = (pattern == 1) || (pattern == 2) || (pattern == 4);
+    gap_after = (pattern == 3) || (pattern == 4);
+    acts_in_gap = (pattern == 1) || (pattern == 4);
+    cut = (p <= term_at);
+
+    // Word p is placed in the p-th cycle after the grant that the PCS takes,
+    // and a verdict on the bus acts from the next cycle.
+    offset = p + int'(gap_before) - 1 - int'(acts_in_gap);
+    nv_default();
+    nv_known = 0;
+    nv_tag   = 8'(cut_cases);
+    if (offset == 0) begin
+      vd_at_grant = 1;
+      vd_at_grant_port = nv_port;
+      vd_at_grant_tag = nv_tag;
+    end
+    stall_at.delete();
+    ready_mode = 3;
+    word_log_cyc.delete();
+    word_log_txd.delete();
+    word_log_txc.delete();
+    word_log_on = 1;
+    do_grant(t, session, g);
+    place = grant_cycle[g] + p + int'(gap_before);
+    if (gap_before) stall_at[place-1] = 1;
+    if (gap_after) stall_at[place+1] = 1;
+    if (offset > 0) send_verdict(grant_cycle[g] + offset, nv_port, nv_tag, 0);
+    if (cut) expect_abort(g, place + 1 + int'(gap_after));
+    else lf_expected[g] = 1;
+
+    // the next order waits for the port
+    nv_default();
+    do_grant(tmpl_ids[0], session, g2);
+    if (cut && (exp_seq[g2] != exp_seq[g] || exp_clord[g2] != exp_clord[g]))
+      fail("order after a cut does not reuse its numbers");
+    wait_idle();
+    wait_late_fails();
+    word_log_on = 0;
+    ready_mode = 0;
+
+    // the words taken, from the Start of the cut order to the next Start
+    i = 0;
+    while (i < word_log_cyc.size() && !(word_log_cyc[i] > grant_cycle[g] &&
+                                         word_log_txc[i][0] && word_log_txd[i][7:0] == 8'hFB))
+      i++;
+    for (int k = 0; k < (cut ? p : term_at + 1); k++) begin
+      frame_word(g, k, data, ctrl);
+      if (i >= word_log_cyc.size()) fail($sformatf("cut t%0d p%0d: word %0d not seen", t, p, k));
+      if (word_log_txd[i] !== data || word_log_txc[i] !== ctrl)
+        fail($sformatf(
+             "cut t%0d p%0d pattern %0d: word %0d is %08x/%h, expected %08x/%h",
+             t,
+             p,
+             pattern,
+             k,
+             word_log_txd[i],
+             word_log_txc[i],
+             data,
+             ctrl
+             ));
+      i++;
+    end
+    if (cut) begin
+      if (word_log_txd[i] !== WORD_CUT || word_log_txc[i] !== 4'hF)
+        fail($sformatf(
+             "cut t%0d p%0d pattern %0d: cut word is %08x/%h, expected %08x/f",
+             t,
+             p,
+             pattern,
+             word_log_txd[i],
+             word_log_txc[i],
+             WORD_CUT
+             ));
+      gap_bytes = 3;
+      i++;
+    end else begin
+      gap_bytes = 4 - term_lane;
+    end
+    idle = 0;
+    while (i < word_log_cyc.size() && word_log_txd[i] === WORD_IDLE_ALL &&
+           word_log_txc[i] === 4'hF) begin
+      idle++;
+      i++;
+    end
+    if (i >= word_log_cyc.size() || word_log_txd[i] !== 32'h5555_55FB || word_log_txc[i] !== 4'h1)
+      fail($sformatf("cut t%0d p%0d pattern %0d: no Start after %0d Idle words", t, p, pattern, idle
+           ));
+    if (word_log_cyc[i] != start_cyc[g2])
+      fail($sformatf("cut t%0d p%0d: next Start is not the next order's", t, p));
+    gap_bytes += 4 * idle;
+    if (gap_bytes < MIN_IPG)
+      fail($sformatf(
+           "cut t%0d p%0d pattern %0d: %0d bytes before the next Start", t, p, pattern, gap_bytes));
+    cut_cases++;
+    cut_count += int'(cut);
   endtask
 
   initial begin
@@ -1593,7 +1796,7 @@ module tb_txb;
     isolation_rounds(40);
     ready_mode = 1;
     isolation_rounds(40);
-    ready_mode = 0;
+    ready_mode   = 0;
     sched_timing = 0;
     $display("   isolation: worst rise of a victim's wait %0d cycles (limit %0d)", iso_worst,
              MAX_FRAME_CYCLES);
@@ -1634,6 +1837,17 @@ module tb_txb;
     verdict_sweep(0);
     verdict_sweep(1);
     for (int s = SBASE; s < SBASE + SPP; s++) check_session(s);
+
+    // cuts at each word, the last byte in each lane, with ready gaps around
+    for (int i = 0; i < 4; i++) begin
+      int len;
+      len = tmpl_mem[tmpl_ids[i]][TD_LEN];
+      for (int p = 1; p <= 3 + (len + 4) / 4; p++)
+      for (int pattern = 0; pattern < CUT_PATTERNS; pattern++)
+      cut_case(tmpl_ids[i], p, pattern, sessions[p%2]);
+    end
+    for (int s = SBASE; s < SBASE + SPP; s++) check_session(s);
+    $display("   cuts: %0d cases, %0d cut", cut_cases, cut_count);
 
     // A known good verdict is kept: the same tag turning bad later (a reused
     // tag) changes nothing, on the wire or in the late-fail list.
@@ -1962,7 +2176,8 @@ module tb_txb;
     orders_aborted = 0;
     for (int i = 0; i < n_grants; i++)
     orders_aborted += int'(exp_abort[i] && !exp_dropped[i] && exp_kind[i] == FK_ORDER);
-    if (rel_count != orders_aborted) fail("release count");
+    if (rel_count != orders_aborted)
+      fail($sformatf("%0d releases for %0d aborted orders", rel_count, orders_aborted));
     if (lf_expected.size() != 0) fail("late fails missing");
 
     $display(
