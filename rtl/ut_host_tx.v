@@ -30,7 +30,7 @@ module ut_host_tx (
   input wire [7:0] s_axis_tkeep;
   input wire s_axis_tlast;
   input wire [15:0] s_axis_tuser;
-  output reg [UT_PORTS-1:0] hs_valid_o;
+  output wire [UT_PORTS-1:0] hs_valid_o;
   output wire [63:0] hs_data_o;
   output wire [7:0] hs_keep_o;
   output wire hs_last_o;
@@ -46,6 +46,7 @@ module ut_host_tx (
   localparam SEL_W = PORT_W + 1;
   localparam [SEL_W-1:0] FIRST_ORDER_PORT = UT_FEED_PORTS;
   localparam [SEL_W-1:0] PORT_COUNT = UT_PORTS;
+  localparam BEAT_W = 64 + 8 + 1 + HT_W;
 
   // ==========================================================================
   // Port select
@@ -60,7 +61,6 @@ module ut_host_tx (
   wire [SEL_W-1:0] ht_line_port = {1'b0, s_axis_tuser[HT_PORT_LSB+:PORT_W]};
   wire [SEL_W-1:0] ht_first_port = s_axis_tuser[HT_ON_SESSION] ? ht_session_port : ht_line_port;
   wire [SEL_W-1:0] ht_port = ht_in_frame_q ? ht_port_q : ht_first_port;
-  wire ht_exists = (ht_port < PORT_COUNT);
   wire ht_accept = s_axis_tvalid && s_axis_tready;
 
   always @(posedge clk or negedge rst_n) begin
@@ -73,28 +73,59 @@ module ut_host_tx (
     end
   end
 
-  // ==========================================================================
-  // Handshake
-  // ==========================================================================
-  // A frame for a port that does not exist is taken and dropped.
-  reg ht_port_ready;
+  // A frame for a port that does not exist is taken and dropped, so its
+  // beats select no port.
+  reg [UT_PORTS-1:0] ht_port_select;
   integer port;
 
   always @(*) begin
-    ht_port_ready = 1'b1;
-    hs_valid_o    = {UT_PORTS{1'b0}};
+    ht_port_select = {UT_PORTS{1'b0}};
     for (port = 0; port < UT_PORTS; port = port + 1) begin
       if (ht_port == port[SEL_W-1:0]) begin
-        ht_port_ready    = hs_ready_i[port];
-        hs_valid_o[port] = s_axis_tvalid && rst_n;
+        ht_port_select[port] = 1'b1;
       end
     end
   end
 
-  assign s_axis_tready = rst_n && (!ht_exists || ht_port_ready);
-  assign hs_data_o     = s_axis_tdata;
-  assign hs_keep_o     = s_axis_tkeep;
-  assign hs_last_o     = s_axis_tlast;
-  assign hs_user_o     = s_axis_tuser[HT_W-1:0];
+  // ==========================================================================
+  // Output register and skid entry
+  // ==========================================================================
+  // s_axis_tready comes from the skid entry alone, so hs_ready_i reaches the
+  // host stream through flops only.
+  reg [UT_PORTS-1:0] ht_out_valid_q;
+  reg [BEAT_W-1:0] ht_out_beat_q;
+  reg [UT_PORTS-1:0] ht_skid_valid_q;
+  reg [BEAT_W-1:0] ht_skid_beat_q;
+
+  wire ht_out_free = ((ht_out_valid_q & ~hs_ready_i) == {UT_PORTS{1'b0}});
+  wire ht_skid_full = (ht_skid_valid_q != {UT_PORTS{1'b0}});
+  wire [UT_PORTS-1:0] ht_in_valid = ht_accept ? ht_port_select : {UT_PORTS{1'b0}};
+  wire [BEAT_W-1:0] ht_in_beat = {s_axis_tuser[HT_W-1:0], s_axis_tlast, s_axis_tkeep, s_axis_tdata};
+
+  assign s_axis_tready = rst_n && !ht_skid_full;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ht_out_valid_q  <= {UT_PORTS{1'b0}};
+      ht_skid_valid_q <= {UT_PORTS{1'b0}};
+    end else if (ht_out_free) begin
+      ht_out_valid_q  <= ht_skid_full ? ht_skid_valid_q : ht_in_valid;
+      ht_skid_valid_q <= {UT_PORTS{1'b0}};
+    end else if (!ht_skid_full) begin
+      ht_skid_valid_q <= ht_in_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ht_out_free) begin
+      ht_out_beat_q <= ht_skid_full ? ht_skid_beat_q : ht_in_beat;
+    end
+    if (!ht_out_free && !ht_skid_full) begin
+      ht_skid_beat_q <= ht_in_beat;
+    end
+  end
+
+  assign hs_valid_o = ht_out_valid_q;
+  assign {hs_user_o, hs_last_o, hs_keep_o, hs_data_o} = ht_out_beat_q;
 
 endmodule

@@ -543,6 +543,219 @@ module tb_hostrx;
   endtask
 
   // ==========================================================================
+  // Host transmit stream
+  // ==========================================================================
+  // ut_host_tx shares this bench: frames split by port, with every beat
+  // checked at its port and the outputs held under backpressure.
+  localparam int SESSIONS_PER_PORT = UT_SESSIONS / UT_ORDER_PORTS;
+  // a line port number without a port exists only in the quote build
+  localparam int TX_KINDS = (UT_PORTS < (1 << PORT_W)) ? 3 : 2;
+
+  typedef struct packed {
+    logic [63:0] data;
+    logic [7:0] keep;
+    logic last;
+    logic [HT_W-1:0] user;
+  } hs_beat_t;
+
+  logic tx_tvalid;
+  wire tx_tready;
+  logic [63:0] tx_tdata;
+  logic [7:0] tx_tkeep;
+  logic tx_tlast;
+  logic [15:0] tx_tuser;
+  wire [UT_PORTS-1:0] hs_valid;
+  wire [63:0] hs_data;
+  wire [7:0] hs_keep;
+  wire hs_last;
+  wire [HT_W-1:0] hs_user;
+  logic [UT_PORTS-1:0] hs_ready;
+
+  ut_host_tx u_host_tx (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tvalid(tx_tvalid),
+      .s_axis_tready(tx_tready),
+      .s_axis_tdata (tx_tdata),
+      .s_axis_tkeep (tx_tkeep),
+      .s_axis_tlast (tx_tlast),
+      .s_axis_tuser (tx_tuser),
+      .hs_valid_o   (hs_valid),
+      .hs_data_o    (hs_data),
+      .hs_keep_o    (hs_keep),
+      .hs_last_o    (hs_last),
+      .hs_user_o    (hs_user),
+      .hs_ready_i   (hs_ready)
+  );
+
+  hs_beat_t tx_expect[UT_PORTS][$];
+  hs_beat_t tx_held_beat;
+  int tx_held_port = -1;
+  bit tx_in_frame = 0;
+  int tx_frame_port = 0;
+  bit tx_taken = 0;
+  int tx_accepted = 0;
+  int tx_delivered = 0;
+  int tx_dropped = 0;
+  int tx_stalled_beats = 0;
+  int tx_ready_mode = 0;
+  int tx_ready_pct = 100;
+  int tx_gap_pct = 0;
+  bit tx_ready_seen;
+  bit tx_reset_edge = 0;
+
+  function automatic int tx_port_of(logic [15:0] user);
+    if (user[HT_ON_SESSION]) return UT_FEED_PORTS + user[HT_SESSION_LSB+:SESSION_W] / SESSIONS_PER_PORT;
+    return user[HT_PORT_LSB+:PORT_W];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      // the flops start random and take the reset at the first edge
+      if (tx_reset_edge && (tx_tready || hs_valid != '0)) $fatal(1, "host transmit stream active in reset");
+      tx_reset_edge = 1;
+      tx_in_frame  = 0;
+      tx_held_port = -1;
+      tx_taken     = 0;
+    end else begin
+      tx_reset_edge = 0;
+      // delivered beats, one port at a time, held while not ready
+      if ($countones(hs_valid) > 1) $fatal(1, "host transmit beat on two ports");
+      if (tx_held_port >= 0) begin
+        if (!hs_valid[tx_held_port] || hs_data != tx_held_beat.data || hs_keep != tx_held_beat.keep ||
+            hs_last != tx_held_beat.last || hs_user != tx_held_beat.user)
+          $fatal(1, "host transmit beat changed under backpressure");
+      end
+      tx_held_port = -1;
+      for (int p = 0; p < UT_PORTS; p++) begin
+        if (hs_valid[p]) begin
+          hs_beat_t want;
+          if (tx_expect[p].size() == 0) $fatal(1, "host transmit beat on port %0d not sent", p);
+          want = tx_expect[p][0];
+          if (hs_data != want.data || hs_keep != want.keep || hs_last != want.last || hs_user != want.user)
+            $fatal(1, "host transmit beat on port %0d differs", p);
+          if (hs_ready[p]) begin
+            void'(tx_expect[p].pop_front());
+            tx_delivered++;
+          end else begin
+            tx_held_port = p;
+            tx_held_beat = want;
+            tx_stalled_beats++;
+          end
+        end
+      end
+
+      // accepted beats, the port taken from the first beat of a frame
+      tx_taken = tx_tvalid && tx_tready;
+      if (tx_taken) begin
+        hs_beat_t beat;
+        if (!tx_in_frame) tx_frame_port = tx_port_of(tx_tuser);
+        beat.data = tx_tdata;
+        beat.keep = tx_tkeep;
+        beat.last = tx_tlast;
+        beat.user = tx_tuser[HT_W-1:0];
+        if (tx_frame_port < UT_PORTS) tx_expect[tx_frame_port].push_back(beat);
+        else tx_dropped++;
+        tx_in_frame = !tx_tlast;
+        tx_accepted++;
+      end
+    end
+  end
+
+  // Ready changes in mid-cycle. s_axis_tready must not follow it before the
+  // next edge, because it comes from the skid entry alone.
+  always @(negedge clk) begin
+    tx_ready_seen = tx_tready;
+    for (int p = 0; p < UT_PORTS; p++) begin
+      case (tx_ready_mode)
+        1: hs_ready[p] <= 1'b0;
+        2: hs_ready[p] <= ($urandom_range(2) == 0);
+        default: hs_ready[p] <= ($urandom_range(99) < tx_ready_pct);
+      endcase
+    end
+    #1;
+    if (rst_n && tx_tready !== tx_ready_seen) $fatal(1, "s_axis_tready follows hs_ready");
+  end
+
+  task automatic tx_frame(int beats, logic [15:0] user);
+    for (int b = 0; b < beats; b++) begin
+      @(negedge clk);
+      while ($urandom_range(99) < tx_gap_pct) begin
+        tx_tvalid <= 1'b0;
+        tx_tuser  <= 16'($urandom);
+        @(negedge clk);
+      end
+      tx_tvalid <= 1'b1;
+      tx_tdata  <= {$urandom, $urandom};
+      tx_tkeep  <= (b == beats - 1) ? 8'($urandom_range(1, 255)) : 8'hFF;
+      tx_tlast  <= (b == beats - 1);
+      tx_tuser  <= (b == 0) ? user : 16'($urandom);
+      do @(negedge clk); while (!tx_taken);
+    end
+    tx_tvalid <= 1'b0;
+    tx_tlast  <= 1'b0;
+  endtask
+
+  function automatic logic [15:0] tx_user(int kind);
+    logic [15:0] user = 16'($urandom);
+    user[HT_ON_SESSION] = (kind == 0);
+    if (kind == 2) user[HT_PORT_LSB+:PORT_W] = PORT_W'($urandom_range(UT_PORTS, (1 << PORT_W) - 1));
+    return user;
+  endfunction
+
+  task automatic tx_drain();
+    int guard = 0;
+    tx_ready_mode = 0;
+    tx_ready_pct = 100;
+    while (hs_valid != '0 || tx_taken) begin
+      @(posedge clk);
+      if (++guard > 100) $fatal(1, "host transmit stream does not drain");
+    end
+    repeat (2) @(posedge clk);
+    for (int p = 0; p < UT_PORTS; p++)
+      if (tx_expect[p].size() != 0) $fatal(1, "host transmit beats lost on port %0d", p);
+  endtask
+
+  task automatic test_host_tx();
+    int start_count;
+
+    // back to back at full rate, then random gaps and ready
+    for (int i = 0; i < 20; i++) tx_frame($urandom_range(1, 16), tx_user($urandom_range(1)));
+    tx_drain();
+    if (tx_stalled_beats != 0) $fatal(1, "host transmit stalled with every port ready");
+    tx_gap_pct = 30;
+    tx_ready_pct = 50;
+    for (int i = 0; i < 40; i++) tx_frame($urandom_range(1, 16), tx_user($urandom_range(TX_KINDS - 1)));
+    tx_drain();
+    tx_gap_pct = 0;
+
+    // backpressure in every cycle of a frame: ports ready one cycle in three
+    // on average, so every beat waits
+    tx_ready_mode = 2;
+    for (int i = 0; i < 20; i++) tx_frame($urandom_range(2, 16), tx_user($urandom_range(1)));
+    tx_drain();
+
+    // no port ready: the output register and the skid entry take two beats
+    tx_ready_mode = 1;
+    repeat (2) @(posedge clk);
+    start_count = tx_accepted;
+    fork
+      tx_frame(8, tx_user(0));
+      begin
+        repeat (12) @(posedge clk);
+        if (tx_accepted - start_count != 2) $fatal(1, "host transmit took %0d beats without ready", tx_accepted - start_count);
+        tx_ready_mode = 0;
+        tx_ready_pct = 100;
+      end
+    join
+    tx_drain();
+
+    if (TX_KINDS == 3 && tx_dropped == 0) $fatal(1, "no host transmit frame named a missing port");
+    $display("tb_hostrx: host transmit accepted=%0d delivered=%0d dropped=%0d stalled=%0d",
+             tx_accepted, tx_delivered, tx_dropped, tx_stalled_beats);
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -553,6 +766,12 @@ module tb_hostrx;
     vd = '0;
     m_axis_tready = 1'b0;
     ready_pct = 100;
+    tx_tvalid = 1'b0;
+    tx_tdata = '0;
+    tx_tkeep = '0;
+    tx_tlast = 1'b0;
+    tx_tuser = '0;
+    hs_ready = '0;
     for (int p = 0; p < UT_PORTS; p++) begin
       tag_next[p] = $urandom_range(0, 255);
       vd_last_edge[p] = 0;
@@ -562,6 +781,7 @@ module tb_hostrx;
     #1;
     rst_n = 1'b1;
 
+    test_host_tx();
     test_basic();
     test_ports_at_once(30, 100, 0);
     test_ports_at_once(40, 60, 30);
