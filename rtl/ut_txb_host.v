@@ -170,7 +170,9 @@ module ut_txb_host #(
       (hb_len_q >= TCP_HDR_END);
   wire [15:0] hb_payload_len = hb_total_len - 16'd20 - {10'd0, hb_data_off, 2'b00};
 
-  // the parse registers settle the cycle after the last beat
+  // The parse registers follow the buffer every cycle. They are read only
+  // while ready is set, which comes a cycle after the buffer is full and
+  // stable, so they have settled by then.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_o       <= 1'b0;
@@ -178,12 +180,10 @@ module ut_txb_host #(
       tcp_o         <= 1'b0;
       payload_len_o <= 16'd0;
     end else begin
-      ready_o <= hb_full_q && !free_i;
-      if (hb_full_q && !ready_o) begin
-        patch_ip_o    <= hb_ipv4;
-        tcp_o         <= hb_tcp;
-        payload_len_o <= hb_tcp ? hb_payload_len : 16'd0;
-      end
+      ready_o       <= hb_full_q && !free_i;
+      patch_ip_o    <= hb_ipv4;
+      tcp_o         <= hb_tcp;
+      payload_len_o <= hb_tcp ? hb_payload_len : 16'd0;
     end
   end
 
