@@ -60,7 +60,20 @@ constexpr uint64_t kVerdictReach = 8;
 constexpr uint64_t kTriggerReach = 9;
 constexpr uint64_t kEarliestGrant = 11;
 constexpr uint64_t kOutcomeSettle = 300;
+// An order frame that starts this many cycles after a host frame reached its
+// port buffer was granted after the host frame could compete.
+constexpr uint64_t kGrantSlack = 8;
 constexpr uint8_t kAdmin = 0x10;
+
+// orders the reaction target leaves out, by class
+constexpr const char* kExcludedPending = "held-pending-verdict";
+constexpr const char* kExcludedHole = "held-hole";
+constexpr const char* kExcludedDecoder = "held-decoder-busy";
+constexpr const char* kExcludedHeldOther = "held-other";
+constexpr const char* kExcludedPortBusy = "port-busy-4";
+constexpr const char* kExcludedRingTail = "ring-tail";
+constexpr const char* kExcludedThrottle = "throttle-share";
+constexpr const char* kExcludedSoftReset = "soft-reset";
 
 // feed addressing of std.cfg, which gen:burst16 must match
 constexpr uint32_t kStdGroup = 0xEF010101;
@@ -239,6 +252,7 @@ class Harness {
     int port = 0;
     int session = -1;
     bool retx = false;
+    uint64_t taken = 0;  // last beat accepted from s_axis
   };
   struct HostRx {
     std::vector<uint8_t> bytes;
@@ -251,6 +265,11 @@ class Harness {
   std::deque<HostFrame> host_out_;
   size_t host_beat_ = 0;
   std::deque<HostFrame> host_wait_[kPorts];
+  struct Grant {
+    uint64_t start = 0, taken = 0;
+    bool host = false;
+  };
+  std::vector<Grant> port_grants_[kPorts];  // frames on the wire, in order
   std::vector<HostRx> host_rx_want_[kPorts], host_rx_seen_[kPorts];
   std::vector<uint8_t> host_rx_bytes_;
   int host_rx_user_ = -1;
@@ -279,6 +298,30 @@ class Harness {
   };
   Bucket bucket_[kStrats];
   std::map<int, uint32_t> next_seq_;
+
+  // sequence invariant from the wire alone
+  struct WireSession {
+    bool known = false;
+    uint32_t next = 0;
+    uint64_t last_good = 0;
+    uint32_t last_length = 0;
+  };
+  struct WireHost {
+    std::vector<uint8_t> bytes;
+    int session = -1;
+    bool retx = false;
+  };
+  void wire_sequence(bool final);
+  void wire_frame(int port, const TxFrame& frame);
+  std::string wire_name(int port, const std::vector<uint8_t>& bytes);
+  std::deque<TxFrame> wire_queue_[kPorts];
+  std::map<int, WireSession> wire_sessions_;
+  std::map<std::string, int> wire_tuple_session_;       // -2 when two sessions share the tuple
+  size_t wire_orders_known_ = 0;
+  std::vector<uint32_t> wire_rewrites_[kSessions];      // SND_NXT values the host wrote
+  std::deque<WireHost> wire_host_[kPorts];
+  uint64_t wire_checked_ = 0, wire_based_ = 0, wire_aborted_ = 0, wire_retx_seen_ = 0;
+  bool wire_failed_ = false;
   std::deque<Step> steps_;
   std::vector<std::function<void()>> watchers_;
   Wide staging_[1 + kStrats];
@@ -344,6 +387,7 @@ class Harness {
     std::string pattern;
   };
   std::map<std::string, PathWorst> path_worst_;
+  std::map<std::string, PathWorst> excluded_worst_;
   bool reaction_failed_ = false;
   std::string reaction_pattern(const ModelOrder& order, int copy, uint64_t decide, uint64_t start);
   uint64_t orders_sent_ = 0, orders_queue_rejected_ = 0, orders_aborted_ = 0, orders_void_ = 0;
@@ -469,7 +513,11 @@ void Harness::sample_host_streams() {
     host_beat_++;
     if (host_beat_ * 8 >= frame.bytes.size()) {
       model_.host_taken(frame.port, frame.bytes.size());
-      if (frame.bytes.size() <= kHostFrameMax) host_wait_[frame.port].push_back(frame);
+      frame.taken = cycle_;
+      if (frame.bytes.size() <= kHostFrameMax) {
+        host_wait_[frame.port].push_back(frame);
+        wire_host_[frame.port].push_back({frame.bytes, frame.session, frame.retx});
+      }
       host_out_.pop_front();
       host_beat_ = 0;
     }
@@ -525,6 +573,7 @@ void Harness::sample_outputs() {
         if (!take_host_frame({p, frame})) fail("frame sent on feed port " + std::to_string(p) + " is no host frame");
         continue;
       }
+      wire_queue_[p].push_back(frame);
       seen_.push_back({p, frame});
     }
     for (const std::string& fault : tx_[p].faults) fail("port " + std::to_string(p) + ": " + fault);
@@ -543,7 +592,12 @@ void Harness::sample_outputs() {
   seen.rdata = top_->s_axil_rdata;
   auto on_accept = [this](const AxilAccess& a, uint64_t at) {
     if (a.write) {
+      uint32_t rewrites[kSessions];
+      for (int k = 0; k < kSessions; k++) rewrites[k] = model_.session_rewrites(k);
       expect_resp_ = model_.axil_write(a.addr, a.data, a.strb, a.user, at);
+      for (int k = 0; k < kSessions; k++)
+        if (model_.session_rewrites(k) != rewrites[k])
+          wire_rewrites_[k].assign(1, model_.session_snd_nxt(k));
       if (opt_.verbose && (a.addr & 0xFFFF) < 0x100)
         std::printf("write %s %s accepted at cycle %llu\n", hex32(a.addr).c_str(), hex32(a.data).c_str(),
                     (unsigned long long)at);
@@ -607,6 +661,8 @@ void Harness::sample_outputs() {
     horizon_ = horizon;
     model_.advance(horizon_);
   }
+
+  wire_sequence(false);
 
   // orders on the wire are matched once the model has every order decided
   // before their Start
@@ -982,9 +1038,142 @@ bool Harness::take_host_frame(const SeenFrame& seen) {
     }
   }
   if (!frame.aborted) model_.host_sent(seen.port);
+  port_grants_[seen.port].push_back({frame.start_cycle, host.taken, true});
   host_frames_sent_++;
   port_last_end_[size_t(seen.port)] = std::max(port_last_end_[size_t(seen.port)], frame.end_cycle);
   return true;
+}
+
+// ----------------------------------------------------------------------------
+// Sequence invariant on the wire
+// ----------------------------------------------------------------------------
+// Sessions are told apart from the stimulus alone: a host frame by the
+// tuser it was queued with, an order by the four-tuple of its template, which
+// the fired orders tie to a session.
+std::string Harness::wire_name(int port, const std::vector<uint8_t>& b) {
+  char text[96];
+  std::snprintf(text, sizeof text, "port %d %u.%u.%u.%u:%u > %u.%u.%u.%u:%u", port, b[26], b[27], b[28], b[29],
+                unsigned(b[34] << 8 | b[35]), b[30], b[31], b[32], b[33], unsigned(b[36] << 8 | b[37]));
+  return text;
+}
+
+// Every good TCP frame of a session carries the number that follows the
+// previous good frame of the session, and a frame cut with Error carries the
+// number that the next good frame reuses. Retransmissions the host queued
+// keep their own number, and a value the host wrote to SND_NXT starts afresh.
+void Harness::wire_sequence(bool final) {
+  for (; wire_orders_known_ < model_.orders.size(); wire_orders_known_++) {
+    const ModelOrder& order = model_.orders[wire_orders_known_];
+    if (order.frame.size() < 38) continue;
+    std::string tuple(order.frame.begin() + 26, order.frame.begin() + 38);
+    tuple += char(kFeedPorts + order.order_port);
+    auto known = wire_tuple_session_.find(tuple);
+    if (known == wire_tuple_session_.end()) wire_tuple_session_[tuple] = order.session;
+    else if (known->second != order.session) known->second = -2;
+  }
+
+  for (int port = kFeedPorts; port < kPorts; port++) {
+    std::deque<TxFrame>& queue = wire_queue_[port];
+    while (!queue.empty() && (final || queue.front().start_cycle < horizon_)) {
+      TxFrame frame = queue.front();
+      queue.pop_front();
+      wire_frame(port, frame);
+    }
+  }
+}
+
+void Harness::wire_frame(int port, const TxFrame& frame) {
+  const std::vector<uint8_t>& b = frame.bytes;
+  auto padded_equal = [&](const std::vector<uint8_t>& host, const std::function<bool(size_t)>& skip) {
+    size_t size = std::max(host.size(), size_t(60));
+    if (frame.aborted ? b.size() > size : b.size() != size) return false;
+    for (size_t i = 0; i < b.size(); i++)
+      if (!skip(i) && b[i] != (i < host.size() ? host[i] : 0)) return false;
+    return true;
+  };
+
+  // host frames, in the order the port took them
+  int session = -1;
+  bool retx = false;
+  std::deque<WireHost>& hosts = wire_host_[port];
+  for (auto it = hosts.begin(); it != hosts.end(); ++it) {
+    bool on_session = it->session >= 0;
+    bool keep_seq = it->retx;
+    auto patched = [&](size_t i) {
+      if (!on_session) return false;
+      return i == 18 || i == 19 || i == 24 || i == 25 || i == 50 || i == 51 || (!keep_seq && i >= 38 && i < 42);
+    };
+    if (!padded_equal(it->bytes, patched)) continue;
+    session = it->session;
+    retx = it->retx;
+    hosts.erase(it);
+    if (session < 0) return;
+    break;
+  }
+
+  if (b.size() < 42 || b[12] != 0x08 || b[13] != 0x00 || b[14] != 0x45 || b[23] != 6) return;
+  if (!frame.aborted && !frame.fcs_ok) return;
+  uint32_t seq = uint32_t(b[38]) << 24 | uint32_t(b[39]) << 16 | uint32_t(b[40]) << 8 | b[41];
+  if (retx) {
+    wire_retx_seen_++;
+    return;
+  }
+  if (session < 0) {
+    std::string tuple(b.begin() + 26, b.begin() + 38);
+    tuple += char(port);
+    auto known = wire_tuple_session_.find(tuple);
+    if (known == wire_tuple_session_.end() || known->second < 0) {
+      if (!frame.aborted)
+        fail("sequence invariant: " + wire_name(port, b) + " frame at cycle " + std::to_string(frame.start_cycle) +
+             " belongs to no session that a fired order or a host frame names");
+      return;
+    }
+    session = known->second;
+  }
+
+  uint32_t length = 0;
+  if (b.size() >= 54) {
+    uint32_t ip_total = uint32_t(b[16]) << 8 | b[17];
+    uint32_t header = 20 + 4 * uint32_t(b[46] >> 4);
+    length = ip_total > header ? ip_total - header : 0;
+  }
+  WireSession& state = wire_sessions_[session];
+  std::vector<uint32_t>& rewrites = wire_rewrites_[session];
+  auto rewritten = std::find(rewrites.begin(), rewrites.end(), seq);
+  bool matches = state.known && state.next == seq;
+  if (rewritten != rewrites.end()) {
+    // the host set SND_NXT to this value
+    rewrites.erase(rewritten);
+    matches = true;
+  }
+  if (!state.known && !matches) {
+    // first frame of a session whose SND_NXT the host never wrote
+    if (frame.aborted) return;
+    wire_based_++;
+  } else if (!matches) {
+    std::string text = "sequence invariant: session " + std::to_string(session) + " (" + wire_name(port, b) +
+                       ") frame at cycle " + std::to_string(frame.start_cycle) + (frame.aborted ? ", cut," : "") +
+                       " carries TCP sequence " + hex32(seq) + ", expected " + hex32(state.next) +
+                       " after the good frame at cycle " + std::to_string(state.last_good) + " with payload " +
+                       std::to_string(state.last_length);
+    if (!wire_failed_) text = "first violation of the " + text;
+    wire_failed_ = true;
+    fail(text);
+  } else if (!frame.aborted) {
+    wire_checked_++;
+  }
+  if (frame.aborted) {
+    wire_aborted_++;
+    if (!state.known) {
+      state.known = true;
+      state.next = seq;
+    }
+    return;
+  }
+  state.known = true;
+  state.next = seq + length;
+  state.last_good = frame.start_cycle;
+  state.last_length = length;
 }
 
 // Every host-path frame reaches m_axis whole and in order with its port and
@@ -1644,6 +1833,64 @@ bool Harness::parse_line(const std::string& line) {
       });
       return true;
     });
+  } else if (op == "host-share" && words.size() == 1) {
+    // With orders waiting, a host frame on the port waits for at most `most`
+    // order grants after it was taken from s_axis. An order that starts
+    // within kGrantSlack cycles of that may have been granted before it.
+    int port = kFeedPorts + int(key("port", 0));
+    int most = int(key("most", 3));
+    int waited_min = int(key("waited", 1));
+    steps_.push_back([=]() {
+      const std::vector<Grant>& grants = port_grants_[port];
+      int host_frames = 0, waited = 0, contended = 0, worst = 0;
+      for (size_t i = 0; i < grants.size(); i++) {
+        if (!grants[i].host) continue;
+        host_frames++;
+        int behind = 0;
+        for (size_t j = 0; j < i; j++)
+          if (!grants[j].host && grants[j].start > grants[i].taken + kGrantSlack) behind++;
+        bool orders_after = i + 1 < grants.size() && !grants[i + 1].host;
+        bool orders_before = i > 0 && !grants[i - 1].host && grants[i - 1].start > grants[i].taken;
+        if (orders_after && (orders_before || behind == 0)) contended++;
+        worst = std::max(worst, behind);
+        if (behind > 0) waited++;
+        if (behind > most)
+          fail("port " + std::to_string(port) + " host frame at cycle " + std::to_string(grants[i].start) +
+               " waited for " + std::to_string(behind) + " order grants from cycle " + std::to_string(grants[i].taken) +
+               ", at most " + std::to_string(most) + " allowed");
+      }
+      std::printf("port %d host share: %d host frames, %d granted between orders, %d waited, at most %d order "
+                  "grants\n", port, host_frames, contended, waited, worst);
+      if (contended == 0) fail("port " + std::to_string(port) + ": no host frame was granted while orders waited");
+      if (waited < waited_min)
+        fail("port " + std::to_string(port) + ": " + std::to_string(waited) + " host frames waited behind an order, " +
+             std::to_string(waited_min) + " expected");
+      return true;
+    });
+  } else if (op == "records" && words.size() == 2) {
+    // records of one kind in a strategy's ring, with the sequence and line
+    // fields that kind carries
+    int st = int(number(words[1]));
+    int kind = int(key("kind", 0));
+    int count = int(key("count", 0));
+    int64_t seq = key("seq", -1), line = key("line", -1), cause = key("cause", -1);
+    steps_.push_back([=]() {
+      int found = 0;
+      for (const Record& r : strat_seen_[st].records) {
+        if (int((r.word(0) >> 4) & 0xF) != kind) continue;
+        found++;
+        if ((seq >= 0 && r.word(1) != uint32_t(seq)) || (line >= 0 && int64_t((r.word(3) >> 9) & 1) != line) ||
+            (cause >= 0 && int64_t((r.word(0) >> 8) & 0xF) != cause))
+          fail("strategy " + std::to_string(st) + " record of kind " + std::to_string(kind) + ": cause " +
+               std::to_string((r.word(0) >> 8) & 0xF) + " sequence " + std::to_string(r.word(1)) + " line " +
+               std::to_string((r.word(3) >> 9) & 1) + ", expected cause " + std::to_string(cause) + " sequence " +
+               std::to_string(seq) + " line " + std::to_string(line));
+      }
+      if (found != count)
+        fail("strategy " + std::to_string(st) + " ring holds " + std::to_string(found) + " records of kind " +
+             std::to_string(kind) + ", expected " + std::to_string(count));
+      return true;
+    });
   } else if (op == "rings" && words.size() == 1) {
     steps_.push_back([=]() {
       check_rings();
@@ -1679,6 +1926,7 @@ bool Harness::parse_line(const std::string& line) {
       if (cycle_ < last_tx_activity_ + kDrainQuietCycles || cycle_ < last_rx_activity_ + kDrainQuietCycles)
         return false;
       model_.advance(cycle_);
+      wire_sequence(true);
       match_orders(true);
       settle_verdicts(true);
       close_orders(false);
@@ -1893,10 +2141,12 @@ bool Harness::parse_line(const std::string& line) {
         }
         // orders cut off by a reset in mid-traffic cannot be checked
         if (now) {
+          wire_sequence(false);
           seen_.clear();
           close_orders(true);
         } else {
           model_.advance(cycle_);
+          wire_sequence(true);
           match_orders(true);
           settle_verdicts(true);
           close_orders(false);
@@ -1911,6 +2161,9 @@ bool Harness::parse_line(const std::string& line) {
         in_reset_ = true;
         for (Bucket& bucket : bucket_) bucket = Bucket{0, cycle_};
         next_seq_.clear();
+        wire_sessions_.clear();
+        for (std::vector<uint32_t>& rewrites : wire_rewrites_) rewrites.clear();
+        for (std::deque<TxFrame>& queue : wire_queue_) queue.clear();
         axil_.clear();
         axil_side_.clear();
         on_next_write_.clear();
@@ -2215,6 +2468,7 @@ void Harness::match_orders(bool final) {
       orders_queue_rejected_++;
     }
     order_done_[size_t(found)] = 1;
+    port_grants_[seen.port].push_back({frame.start_cycle, 0, false});
     Sent& sent = sent_[size_t(found)];
     sent.on_wire = true;
     sent.aborted = frame.aborted;
@@ -2337,19 +2591,42 @@ void Harness::match_orders(bool final) {
     }
     int reaction = int(frame.start_cycle - decide);
     reaction_all_max_ = std::max(reaction_all_max_, reaction);
-    bool idle_port = port_last_end_[size_t(seen.port)] + 4 <= decide;
+
+    // classes the target leaves out, each with its own worst figure
+    std::vector<const char*> excluded;
+    if (order.held) {
+      if (order.held_for & kHeldPending) excluded.push_back(kExcludedPending);
+      if (order.held_for & kHeldHole) excluded.push_back(kExcludedHole);
+      if (order.held_for & kHeldDecoder) excluded.push_back(kExcludedDecoder);
+      if (!(order.held_for & (kHeldPending | kHeldHole | kHeldDecoder))) excluded.push_back(kExcludedHeldOther);
+    }
+    if (port_last_end_[size_t(seen.port)] + 4 > decide) excluded.push_back(kExcludedPortBusy);
+    // a session held by its full ring waits for the host to free a record
+    if (model_.session_ring(order.session).enabled() && tail_moved_[order.session] >= decide)
+      excluded.push_back(kExcludedRingTail);
     {
       // a throttle or share bucket may hold an otherwise idle session
       uint32_t depth = 0, share = 0, mask = 0;
       model_.axil_read(0x2004 + 32 * uint32_t(order.session), kAdmin, depth, mask);
       model_.axil_read(0x103C + 64 * uint32_t(order.strat), kAdmin, share, mask);
-      if ((depth & 0xFFFF) || (share & 0xFFFF)) idle_port = false;
+      if ((depth & 0xFFFF) || (share & 0xFFFF)) excluded.push_back(kExcludedThrottle);
     }
     for (const auto& span : reset_spans_[seen.port])
-      if (span.first <= frame.start_cycle && span.second >= decide) idle_port = false;
-    // a session held by its full ring waits for the host to free a record
-    if (model_.session_ring(order.session).enabled() && tail_moved_[order.session] >= decide) idle_port = false;
-    if (idle_port && !order.held) {
+      if (span.first <= frame.start_cycle && span.second >= decide) {
+        excluded.push_back(kExcludedSoftReset);
+        break;
+      }
+    for (const char* name : excluded) {
+      PathWorst& worst = excluded_worst_[name];
+      worst.orders++;
+      if (reaction > worst.reaction) {
+        worst.reaction = reaction;
+        worst.pattern = "strategy " + std::to_string(order.strat) + " start at cycle " +
+                        std::to_string(frame.start_cycle);
+      }
+    }
+    bool idle_port = excluded.empty();
+    if (idle_port) {
       reaction_max_ = std::max(reaction_max_, reaction);
 
       // worst per path, an order counting in each path it takes
@@ -2401,7 +2678,7 @@ void Harness::match_orders(bool final) {
       std::printf("order strat %d message %u price %d qty %u decide byte %zu at %llu start %llu reaction %d%s\n",
                   order.strat, order.msg_seq, int32_t(order.price), order.qty, order.decide_offset,
                   (unsigned long long)decide, (unsigned long long)frame.start_cycle, reaction,
-                  !idle_port ? " (port busy)" : order.held ? " (held)" : "");
+                  idle_port ? "" : " (excluded from the target)");
     if (opt_.verbose) std::printf("  deciding byte on%s\n", copy_cycles.c_str());
     port_last_end_[size_t(seen.port)] = frame.end_cycle;
   }
@@ -2693,6 +2970,17 @@ int Harness::run() {
       std::printf("model gap: feed %d cause %d messages %u to %u at cycle %llu\n", gap.feed, gap.cause, gap.first,
                   gap.last, (unsigned long long)gap.cycle);
   if (orders_sent_ == 0 && !opt_.allow_no_orders) fail("no order was sent, so no order was checked");
+  std::printf("sequence invariant: %llu good frames checked, %llu first frames, %llu cut, %llu retransmissions, "
+              "%zu sessions\n",
+              (unsigned long long)wire_checked_, (unsigned long long)wire_based_, (unsigned long long)wire_aborted_,
+              (unsigned long long)wire_retx_seen_, wire_sessions_.size());
+  {
+    size_t passed = 0;
+    for (const ModelOrder& order : model_.orders) passed += order.reason == kPass;
+    if (wire_checked_ == 0 && (passed > 0 || orders_sent_ > 0))
+      fail("sequence invariant: no good frame was checked, although " + std::to_string(passed) +
+           " orders passed the model's risk gate");
+  }
   if (axil_.late_accepts) fail("register access in the first cycle after reset was not accepted at once");
   if (!orders_pcap_.empty()) check_orders_pcap();
   for (const std::string& error : model_.errors) fail("model: " + error);
@@ -2715,6 +3003,15 @@ int Harness::run() {
   for (const auto& path : path_worst_)
     std::printf("reaction path %s: worst %d cycles over %zu orders, %s\n", path.first.c_str(), path.second.reaction,
                 path.second.orders, path.second.pattern.c_str());
+  for (const char* name : {kExcludedPending, kExcludedHole, kExcludedDecoder, kExcludedHeldOther, kExcludedPortBusy,
+                           kExcludedRingTail, kExcludedThrottle, kExcludedSoftReset}) {
+    auto worst = excluded_worst_.find(name);
+    if (worst == excluded_worst_.end())
+      std::printf("reaction excluded %s max - cycles, 0 orders\n", name);
+    else
+      std::printf("reaction excluded %s max %d cycles, %zu orders, worst %s\n", name, worst->second.reaction,
+                  worst->second.orders, worst->second.pattern.c_str());
+  }
   std::printf("reaction max %d cycles\n", reaction_max_);
   if (reaction_all_max_ != reaction_max_)
     std::printf("reaction max %d cycles including orders that waited for the port\n", reaction_all_max_);

@@ -185,6 +185,12 @@ void XgmiiMonitor::sample(uint64_t cycle, uint32_t data, uint8_t control) {
         }
         break;
       case PREAMBLE:
+        // a frame cut in the word after its Start has no data byte
+        if (is_control && byte == kXgError) {
+          current_.aborted = true;
+          state_ = DATA;
+          break;
+        }
         preamble_count_++;
         if (is_control || byte != (preamble_count_ == 7 ? kXgSfd : kXgPre)) {
           current_.problem = "bad preamble";

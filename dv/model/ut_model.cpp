@@ -654,7 +654,10 @@ bool Model::table_txb(int o, int table, bool write, Window& w) {
     if (write) {
       uint64_t select = w.data.get(128, 5);
       if (select != 0x1F && !session.known) errors.push_back("partial session write over an unknown session");
-      if (select & 1) session.snd_nxt = uint32_t(w.data.get(0, 32));
+      if (select & 1) {
+        session.snd_nxt = uint32_t(w.data.get(0, 32));
+        session.rewrites++;
+      }
       if (select & 2) session.ack = uint32_t(w.data.get(32, 32));
       if (select & 4) session.window = uint32_t(w.data.get(64, 16));
       if (select & 8) session.clord = uint32_t(w.data.get(96, 32));
@@ -962,6 +965,16 @@ void Model::verdict_arrived(int f, const PacketRef& packet, uint64_t cycle) {
 
 void Model::settle(int f, uint64_t cycle) {
   Feed& feed = feed_[f];
+
+  // causes of the wait, for the reaction exclusions
+  for (int line = 0; line < 2; line++) {
+    if (feed.buffer[line].empty()) continue;
+    const Packet& head = *feed.buffer[line].front();
+    int cause = feed.pending ? kHeldPending : head.count != 0 && !seq_ge(feed.h, head.seq) ? kHeldHole : 0;
+    if (cause)
+      for (const PacketRef& packet : feed.buffer[line]) packet->held_for |= cause;
+  }
+
   while (!feed.pending) {
     int pick = -1;
     for (int line = 0; line < 2; line++) {
@@ -992,6 +1005,7 @@ void Model::serve(int f, int line, uint64_t cycle) {
   // is read from its elastic buffer
   uint32_t first = feed.h - packet->seq;
   packet->held = cycle > packet->arrival || packet->frame.cycle_of(packet->payload_off) < feed.decoder_free;
+  if (packet->frame.cycle_of(packet->payload_off) < feed.decoder_free) packet->held_for |= kHeldDecoder;
   decode(f, packet, first, cycle);
   if (packet->verdict == 1) {
     feed.h = feed.h_commit = packet->seq + packet->count;
@@ -1416,6 +1430,7 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     order.decide_offset = decide;
     order.decide_cycle = packet.frame.cycle_of(base + decide);
     order.held = held;
+    order.held_for = held ? packet.held_for : 0;
     order.strat = owner;
     order.way = k;
     order.row = arm.row[k];

@@ -95,6 +95,7 @@ struct ModelOrder {
   uint64_t instr_cycle = 0;           // pin cycle of the instrument field's last byte
   bool leg = false;                   // the trigger read a leg
   bool held = false;                  // packet waited in an elastic buffer
+  int held_for = 0;                   // kHeld* causes of that wait
   int strat = 0;
   int way = 0;
   int row = 0;
@@ -117,6 +118,11 @@ struct ModelOrder {
   bool leg_bad = false;
   uint64_t leg_verdict_cycle = 0;
 };
+
+// why a packet waited in its elastic buffer
+constexpr int kHeldHole = 1;          // ahead of H
+constexpr int kHeldPending = 2;       // behind the other line's copy with its verdict pending
+constexpr int kHeldDecoder = 4;       // the decoder still read an earlier buffered packet
 
 // outcome of an order whose verdict turned out bad
 enum Outcome { kOutcomeNone = 0, kOutcomeDropped, kOutcomeAborted, kOutcomeLateFail };
@@ -203,6 +209,9 @@ class Model {
   bool killed_at(int strat, uint64_t cycle) const;
   RingConfig& strat_ring(int strat) { return strat_ring_[strat]; }
   uint32_t session_clord(int session) const { return session_[session].clord; }
+  uint32_t session_snd_nxt(int session) const { return session_[session].snd_nxt; }
+  // host writes of SND_NXT so far
+  uint32_t session_rewrites(int session) const { return session_[session].rewrites; }
   RingConfig& session_ring(int session) { return session_ring_[session]; }
 
   std::vector<ModelOrder> orders;     // every fired order, passed or rejected
@@ -257,6 +266,7 @@ class Model {
     uint64_t decode_start = 0;  // cycle at which the decoder starts it
     uint64_t decode_end = 0;
     bool held = false;
+    int held_for = 0;
   };
   using PacketRef = std::shared_ptr<Packet>;
   struct Feed {
@@ -318,6 +328,7 @@ class Model {
     bool known = false;
     uint32_t snd_nxt = 0, ack = 0, window = 0, clord = 0, ipid = 0;
     uint32_t rate = 0, depth = 0;
+    uint32_t rewrites = 0;
   };
   struct OrderPort {
     std::vector<std::array<uint8_t, 128>> tmpl;

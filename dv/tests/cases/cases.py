@@ -37,6 +37,40 @@ def field(layout, tname, fname):
     return field_index(layout, tname, fname)
 
 
+def field_slot(layout, tname, fname, cmp, value, strats=(0,), psrc=None, poff=0, qty=1):
+    """Slots of the listed strategies on one compare of a field of one type.
+
+    psrc and poff may be functions of the strategy. The price comes from the
+    compared type's bid_px, or from its price for a trade, unless psrc says
+    otherwise.
+    """
+    def slot_for(st, instr, offset=None):
+        if st not in strats:
+            return None
+        source = psrc(st) if callable(psrc) else psrc
+        if source is None:
+            source = field(layout, tname, "price" if tname == "trade" else "bid_px")
+        price_offset = offset if offset is not None else poff(st) if callable(poff) else poff
+        return slot_word(st, type_index(layout, tname), instr, [(field(layout, tname, fname), cmp, value)], tmpl=st,
+                         psrc=source, poff=price_offset, qty=qty)
+    return slot_for
+
+
+def load_template(s, port, index, template):
+    """A 128-byte template in its four chunks."""
+    for chunk in range(4):
+        b = Bits()
+        b.value = int.from_bytes(template[32 * chunk:32 * chunk + 32], "little")
+        s.table(None, UNIT_TXB + port, 0, index * 4 + chunk, b)
+
+
+def firing_setup(s, strats, instruments=2, limits=None, slot=None):
+    """Standard set-up in which only the listed strategies fire, by default on quotes of bid size 99."""
+    slot = slot or firing_slot
+    standard(s, LAYOUT_A, instruments=instruments, limits=limits,
+             slot_for=lambda st, instr: slot(st, instr) if st in strats else None)
+
+
 # ----------------------------------------------------------------------------
 # Standard set-up for runs without a script
 # ----------------------------------------------------------------------------
@@ -136,13 +170,7 @@ def burst16(s, out):
 def r11_long_type(s, out):
     # trigger on the first fields of the 36-byte summary
     layout = LAYOUT_B
-
-    def slot_for(st, instr):
-        if st != 0:
-            return None
-        return slot_word(0, type_index(layout, "summary"), instr, [(field(layout, "summary", "bid_px"), CMP_GT, 0)],
-                         tmpl=0, psrc=field(layout, "summary", "bid_px"), poff=0, qty=1)
-    standard(s, layout, instruments=4, slot_for=slot_for)
+    standard(s, layout, instruments=4, slot_for=field_slot(layout, "summary", "bid_px", CMP_GT, 0))
     frames = []
     for seq in range(12):
         msg = message(layout, "summary", instr=seq % 4, bid_px=9000 + seq, ask_px=9100, bid_sz=1, ask_sz=1,
@@ -157,13 +185,7 @@ def r11_long_type(s, out):
 def gap_in_field(s, out):
     # The bid price of the first quote spans frame bytes 62 to 65, and a gap goes before byte 64.
     layout = LAYOUT_A
-
-    def slot_for(st, instr):
-        if st != 0:
-            return None
-        return slot_word(0, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_px"), CMP_GT, 0)],
-                         tmpl=0, psrc=field(layout, "quote", "bid_px"), poff=0, qty=1)
-    standard(s, layout, instruments=4, slot_for=slot_for)
+    standard(s, layout, instruments=4, slot_for=field_slot(layout, "quote", "bid_px", CMP_GT, 0))
     frames = []
     for seq in range(16):
         msg = message(layout, "quote", instr=seq % 4, bid_px=9000 + 7 * seq, ask_px=9100, bid_sz=1, ask_sz=1)
@@ -277,12 +299,8 @@ def r5_host_book(s, out):
 def r1_lane2(s, out):
     # back-to-back quotes from lane 2, priced from the ask size in the last beat
     layout = LAYOUT_A
-
-    def slot_for(st, instr):
-        if st not in (0, 4):
-            return None
-        return slot_word(st, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_px"), CMP_GT, 10040)],
-                         tmpl=st, psrc=field(layout, "quote", "ask_sz" if st == 0 else "ask_px"), poff=0, qty=1)
+    slot_for = field_slot(layout, "quote", "bid_px", CMP_GT, 10040, strats=(0, 4),
+                          psrc=lambda st: field(layout, "quote", "ask_sz" if st == 0 else "ask_px"))
     standard(s, layout, instruments=4, slot_for=slot_for)
     rng = random.Random(1)
     frames, seq = [], 0
@@ -330,12 +348,7 @@ def r2_ask_late(s, out):
 def bank_switch(s, out):
     # strategy 1 switches banks inside packet 1 while strategy 0 fires in it
     layout = LAYOUT_A
-
-    def slot_for(st, instr, offset=1):
-        if st not in (0, 1):
-            return None
-        return slot_word(st, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_sz"), CMP_EQ, 7)],
-                         tmpl=st, psrc=field(layout, "quote", "bid_px"), poff=offset, qty=1)
+    slot_for = field_slot(layout, "quote", "bid_sz", CMP_EQ, 7, strats=(0, 1), poff=1)
     standard(s, layout, instruments=2, slot_for=slot_for)
     s.comment("new copy of strategy 1 in its shadow bank")
     s.table(1, UNIT_TRG, TBL_SLOT, 1 << 9 | row_of(s.build, 1, 0), slot_for(1, 0, offset=100))
@@ -362,12 +375,7 @@ def bank_switch_ebuf(s, out):
     # 1 to 3 back to back, and both fire on the last message of each packet
     # and the first of the next, where the new bank must start exactly.
     layout = LAYOUT_A
-
-    def slot_for(st, instr, offset=1):
-        if st not in (0, 4):
-            return None
-        return slot_word(st, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_sz"), CMP_EQ, 7)],
-                         tmpl=st, psrc=field(layout, "quote", "bid_px"), poff=offset, qty=1)
+    slot_for = field_slot(layout, "quote", "bid_sz", CMP_EQ, 7, strats=(0, 4), poff=1)
     standard(s, layout, instruments=2, slot_for=slot_for)
     s.table(4, UNIT_TRG, TBL_SLOT, 4 << 9 | row_of(s.build, 4, 0), slot_for(4, 0, offset=100))
     rng = random.Random(6)
@@ -496,13 +504,7 @@ def rx_checks(s, out):
     # packet makes the feed stale, and the host clears it before the repair.
     from scapy.all import IP as IPv4, IPOption
     layout = LAYOUT_A
-
-    def slot_for(st, instr):
-        if st != 0:
-            return None
-        return slot_word(0, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_sz"), CMP_EQ, 99)],
-                         tmpl=0, psrc=field(layout, "quote", "bid_px"), poff=0, qty=1)
-    standard(s, layout, instruments=2, slot_for=slot_for)
+    firing_setup(s, (0,))
     for port in range(2):
         s.write(Script.port_reg(port, 0x00), 300)
 
@@ -558,13 +560,7 @@ def ab_fill(s, out):
     # Line A misses packet 3 and sends it after the others. Line B, running
     # late, fills the hole and A's late copy is a duplicate.
     layout = LAYOUT_A
-
-    def slot_for(st, instr):
-        if st != 0:
-            return None
-        return slot_word(0, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_sz"), CMP_EQ, 99)],
-                         tmpl=0, psrc=field(layout, "quote", "bid_px"), poff=0, qty=1)
-    standard(s, layout, instruments=2, slot_for=slot_for)
+    firing_setup(s, (0,))
     frames, seq = [], 0
     for n in range(10):
         msgs = [message(layout, "quote", instr=1, bid_px=9000 + seq + m, ask_px=9900, bid_sz=99 if m == 1 else 5,
@@ -657,18 +653,8 @@ def port_reset_order(s, out):
     # soft reset of order port 0 while strategy 0's 124-byte order is on the wire
     layout = LAYOUT_A
     port = s.build["feed_ports"]
-
-    def slot_for(st, instr):
-        if st != 0:
-            return None
-        return slot_word(0, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_sz"), CMP_EQ, 99)],
-                         tmpl=0, psrc=field(layout, "quote", "bid_px"), poff=0, qty=2)
-    standard(s, layout, instruments=2, slot_for=slot_for)
-    template = order_template(0, length=124)
-    for chunk in range(4):
-        b = Bits()
-        b.value = int.from_bytes(template[32 * chunk:32 * chunk + 32], "little")
-        s.table(None, UNIT_TXB + port, 0, chunk, b)
+    firing_setup(s, (0,), slot=lambda st, instr: firing_slot(st, instr, qty=2))
+    load_template(s, port, 0, order_template(0, length=124))
     frames = []
     for seq in range(3):
         msg = message(layout, "quote", instr=1, bid_px=10000 + seq, ask_px=10010, bid_sz=99, ask_sz=1)
@@ -772,13 +758,8 @@ def soft_order_mid(s, out):
     # so the first order starts four cycles after.
     layout = LAYOUT_A
     port = s.build["feed_ports"]
-
-    def slot_for(st, instr):
-        if st not in (0, 4):
-            return None
-        return slot_word(st, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_sz"), CMP_EQ, 99)],
-                         tmpl=st, psrc=field(layout, "quote", "bid_px"), poff=st, qty=1)
-    standard(s, layout, instruments=2, slot_for=slot_for)
+    standard(s, layout, instruments=2, slot_for=field_slot(layout, "quote", "bid_sz", CMP_EQ, 99, strats=(0, 4),
+                                                           poff=lambda st: st))
     one_quote_packets(out, "soft_order_mid", layout, 10, 0, 10000)
     s.emit("feed soft_order_mid.pcap lines=a")
     s.emit("wait 900")
@@ -831,12 +812,8 @@ def s5_band_mid(s, out):
     # it would reverse every decision. The last packet has a negative odd sum.
     layout = LAYOUT_A
     offsets = {0: 10002, 1: 10003, 2: 3}
-
-    def slot_for(st, instr):
-        if st not in offsets:
-            return None
-        return slot_word(st, type_index(layout, "quote"), instr, [(field(layout, "quote", "bid_sz"), CMP_EQ, 99)],
-                         tmpl=st, psrc=OPD_ZERO, poff=offsets[st], qty=1)
+    slot_for = field_slot(layout, "quote", "bid_sz", CMP_EQ, 99, strats=offsets, psrc=OPD_ZERO,
+                          poff=lambda st: offsets[st])
     standard(s, layout, instruments=2, slot_for=slot_for, limits={st: dict(band=5) for st in offsets})
     quote = lambda bid, ask, size: message(layout, "quote", instr=0, bid_px=bid, ask_px=ask, bid_sz=size, ask_sz=1)
     packets = [
@@ -1049,11 +1026,7 @@ def firing_slot(st, instr, size=99, tmpl=None, qty=1):
 def long_template(s, st):
     """A 124-byte order, so that the frame spans a feed frame's verdict."""
     port = s.build["feed_ports"] + st // (s.build["sessions"] // s.build["order_ports"])
-    template = order_template(st, length=124)
-    for chunk in range(4):
-        b = Bits()
-        b.value = int.from_bytes(template[32 * chunk:32 * chunk + 32], "little")
-        s.table(None, UNIT_TXB + port, 0, st * 4 + chunk, b)
+    load_template(s, port, st, order_template(st, length=124))
 
 
 def counters(s, st, **want):
@@ -1064,8 +1037,7 @@ def counters(s, st, **want):
 
 
 def verdict_setup(s, limits=None):
-    standard(s, LAYOUT_A, instruments=2, slot_for=lambda st, instr: firing_slot(0, instr) if st == 0 else None,
-             limits=limits)
+    firing_setup(s, (0,), limits=limits)
     long_template(s, 0)
 
 
@@ -1255,7 +1227,7 @@ def s1_leg_idle(s, out):
 # Gaps, stale state and dead lines
 # ----------------------------------------------------------------------------
 def arb_setup(s, hole_timeout=0):
-    standard(s, LAYOUT_A, instruments=2, slot_for=lambda st, instr: firing_slot(0, instr) if st == 0 else None)
+    firing_setup(s, (0,))
     if hole_timeout:
         s.write(Script.feed_reg(0, 0x0C), hole_timeout)
 
@@ -1399,6 +1371,38 @@ def ab_dead_line(s, out):
 
 
 @case
+def ab_dead_line_a(s, out):
+    # Line A is silent while line B carries 46 packets of 91 messages, so A
+    # falls 4,096 messages behind and is dead, which leaves the feed fresh.
+    # A packet lost on B is then a gap at once, with cause 2. The host
+    # returns A to service and A alone carries on from committed H.
+    arb_setup(s)
+    strat_ring(s, 0, 6)
+    frames, seq = [], 0
+    for n in range(50):
+        msgs = [quote_at(0, 9000 + m, 5) for m in range(91)]
+        frames.append(packet_payload(LAYOUT_A, seq, msgs))
+        seq += 91
+    s.emit("feed %s lines=b" % pcap_of(out, "ab_dead_line_a_0", frames[:46], spacing=None))
+    s.emit("drain")
+    s.read(Script.feed_reg(0, 0x00), val=1 << 16)
+    s.read(Script.feed_reg(0, 0x20), val=0)
+    s.emit("feed %s lines=b" % pcap_of(out, "ab_dead_line_a_1", frames[47:48]))
+    s.emit("drain")
+    gap_regs(s, (1 << 16) | 0x101, 1, 46 * 91, 47 * 91 - 1)
+    s.emit("clear 0 dead=a")
+    s.read(Script.feed_reg(0, 0x00), val=0x100)
+    s.emit("feed %s lines=a" % pcap_of(out, "ab_dead_line_a_2", four_quotes(48 * 91, 3)))
+    s.emit("drain")
+    s.read(Script.feed_reg(0, 0x00), val=0x100)
+    s.read(Script.feed_reg(0, 0x18), val=47 * 91 + 12)
+    counters(s, 0, orders=3)
+    s.emit("rings")
+    s.emit("records 0 kind=8 count=1 seq=%d line=0 cause=6" % (46 * 91))
+    s.emit("records 0 kind=4 count=1 seq=%d cause=2" % (46 * 91))
+
+
+@case
 def ab_bad_decoded(s, out):
     # Packet 3 fails its FCS on line A after it was decoded: H returns to
     # 12, messages 12 to 15 are reported as a bad range, and line B's copy
@@ -1526,8 +1530,7 @@ def ring_wrap(s, out):
     # Strategy 0 sends 40 orders into a 16-record ring and strategy 1, killed,
     # rejects the same 40 triggers. The host moves both tails every few
     # packets, so each ring wraps and its phase bit flips on every pass.
-    standard(s, LAYOUT_A, instruments=2, limits={1: dict(kill=1)},
-             slot_for=lambda st, instr: firing_slot(st, instr) if st in (0, 1) else None)
+    firing_setup(s, (0, 1), limits={1: dict(kill=1)})
     strat_ring(s, 0, 4)
     strat_ring(s, 1, 4)
     session_ring(s, 0, 4)
@@ -1551,7 +1554,7 @@ def ring_full(s, out):
     # Strategy 0's ring holds 8 records and the host never reads it: the
     # first 8 sent records are written and the other 12 dropped and counted.
     # The orders themselves go out untouched.
-    standard(s, LAYOUT_A, instruments=2, slot_for=lambda st, instr: firing_slot(st, instr) if st == 0 else None)
+    firing_setup(s, (0,))
     strat_ring(s, 0, 3)
     session_ring(s, 0, 6)
     frames = [packet_payload(LAYOUT_A, n, [quote_at(0, 10000 + n, 99)]) for n in range(20)]
@@ -1569,7 +1572,7 @@ def ring_session_full(s, out):
     # session gets no grant. Orders 5 to 8 wait in strategy 0's queue and
     # orders 9 and 10 find it full. Once the host moves the tail the queued
     # orders go out, and the ring holds one record for each of the 8 frames.
-    standard(s, LAYOUT_A, instruments=2, slot_for=lambda st, instr: firing_slot(st, instr) if st == 0 else None)
+    firing_setup(s, (0,))
     s.emit("allow queue_full")
     session_ring(s, 0, 2)
     frames = [packet_payload(LAYOUT_A, n, [quote_at(0, 10000 + n, 99)]) for n in range(10)]
@@ -1596,8 +1599,7 @@ def ring_session_random(s, out):
     # ring holds.
     other = s.build["strats"] // 2
     firing = (0, 1, other)
-    standard(s, LAYOUT_A, instruments=2,
-             slot_for=lambda st, instr: firing_slot(st, instr, size=97 + firing.index(st)) if st in firing else None)
+    firing_setup(s, firing, slot=lambda st, instr: firing_slot(st, instr, size=97 + firing.index(st)))
     s.emit("allow queue_full")
     session_ring(s, 0, 2)
     session_ring(s, 1, 10)
@@ -1729,7 +1731,7 @@ def host_arp():
 
 
 def host_setup(s):
-    standard(s, LAYOUT_A, instruments=2, slot_for=lambda st, instr: firing_slot(st, instr) if st == 0 else None)
+    firing_setup(s, (0,))
     session_ring(s, 0, 6)
     s.emit("host-rx on")
 
@@ -1793,6 +1795,29 @@ def host_tx_port(s, out):
 
 
 @case
+def host_contention(s, out):
+    # Strategies 0 to 3 share session 0 and fire 16 orders in four
+    # back-to-back packets, while the host queues four TCP frames on the same
+    # session. With orders waiting, each host frame waits for at most three
+    # order grants, and orders and host frames carry one contiguous run of
+    # sequence numbers.
+    order_port = s.build["feed_ports"]
+    firing_setup(s, range(4))
+    one_session(s, range(4))
+    session_ring(s, 0, 6)
+    frames = [packet_payload(LAYOUT_A, n, [quote_at(0, 10000 + n, 99)]) for n in range(4)]
+    s.emit("feed %s lines=a" % pcap_of(out, "host_contention_feed", frames, spacing=None))
+    s.emit("wait 120")
+    s.emit("host %s session=0" % host_pcap(out, "host_contention_tcp", [host_tcp(10 + 8 * n) for n in range(4)]))
+    s.emit("drain")
+    s.emit("host-share port=0 most=3 waited=1")
+    for st in range(4):
+        counters(s, st, orders=4)
+    s.read(Script.port_reg(order_port, 0x14), val=16 + 4)
+    s.emit("rings")
+
+
+@case
 def host_rx(s, out):
     # Every frame that is not a feed frame reaches m_axis whole, with its
     # port and verdict. With tready held low the frames that find no buffer
@@ -1824,11 +1849,7 @@ def one_session(s, strats, weights=None):
         s.write(0x1000 + 64 * st, 0)
         if weights:
             s.write(0x1004 + 64 * st, weights[st])
-        template = order_template(st)
-        for chunk in range(4):
-            b = Bits()
-            b.value = int.from_bytes(template[32 * chunk:32 * chunk + 32], "little")
-            s.table(None, UNIT_TXB + port, 0, st * 4 + chunk, b)
+        load_template(s, port, st, order_template(st))
 
 
 def share_case(s, out, name, weights, grants, tolerance):
@@ -1838,7 +1859,7 @@ def share_case(s, out, name, weights, grants, tolerance):
     strats = list(range(build["strats"]))
     s.emit("allow queue_full")
     instruments = build["strats"] // WAYS
-    standard(s, LAYOUT_A, instruments=instruments, slot_for=lambda st, instr: firing_slot(st, instr))
+    firing_setup(s, strats, instruments=instruments)
     one_session(s, strats, weights)
     packets = (grants * 27) // (12 * build["strats"]) + 400
     frames = [packet_payload(LAYOUT_A, n * instruments, [quote_at(i, 10000 + n % 1000, 99) for i in range(instruments)])
@@ -1869,12 +1890,12 @@ def weighted_share(s, out):
     share_case(s, out, "weighted_share", SHARE_WEIGHTS, SHARE_SLOTS_SHORT, 3)
 
 
-@spread_case
+@case
 def fair_share_full(s, out):
     share_case(s, out, "fair_share_full", None, SHARE_SLOTS, 2)
 
 
-@spread_case
+@case
 def weighted_share_full(s, out):
     share_case(s, out, "weighted_share_full", SHARE_WEIGHTS, SHARE_SLOTS, 3)
 
@@ -1884,8 +1905,7 @@ def s3_equal_share(s, out):
     # S3: strategy 0 fires about once per frame time and strategy 1 always
     # has orders queued. Both have weight 1 and must share the port equally.
     s.emit("allow queue_full")
-    standard(s, LAYOUT_A, instruments=1,
-             slot_for=lambda st, instr: firing_slot(st, instr, size=99 if st == 0 else 98) if st in (0, 1) else None)
+    firing_setup(s, (0, 1), instruments=1, slot=lambda st, instr: firing_slot(st, instr, size=99 if st == 0 else 98))
     one_session(s, [0, 1])
     frames = []
     for n in range(1500):
@@ -1897,6 +1917,15 @@ def s3_equal_share(s, out):
     s.emit("share port=0 from=100 count=10000 tol10=20 label=s3_equal_share")
 
 
+def aggressor_setup(s):
+    """Strategy 0 fires 124-byte orders on every quote, strategy 1 on quotes of bid size 98."""
+    aggressor = field_slot(LAYOUT_A, "quote", "bid_sz", CMP_GE, 0)
+    standard(s, LAYOUT_A, instruments=1,
+             slot_for=lambda st, instr: aggressor(st, instr) if st == 0 else firing_slot(1, instr, size=98) if st == 1
+             else None)
+    long_template(s, 0)
+
+
 @case
 def isolation(s, out):
     # Strategy 1 (session 1) fires now and then. In the second phase
@@ -1905,12 +1934,7 @@ def isolation(s, out):
     # order frame and the gap: 148 bytes, 37 cycles, and 2 cycles more for
     # the PCS gap cycles in that time.
     s.emit("allow queue_full")
-    standard(s, LAYOUT_A, instruments=1,
-             slot_for=lambda st, instr: (slot_word(0, type_index(LAYOUT_A, "quote"), instr,
-                                                   [(field(LAYOUT_A, "quote", "bid_sz"), CMP_GE, 0)], tmpl=0,
-                                                   psrc=field(LAYOUT_A, "quote", "bid_px"), poff=0, qty=1)
-                                         if st == 0 else firing_slot(1, instr, size=98) if st == 1 else None))
-    long_template(s, 0)
+    aggressor_setup(s)
     s.write(0x1030, 1)
     frames = []
     for n in range(240):
@@ -1936,12 +1960,7 @@ def isolation_mixed(s, out):
     # worst reaction of strategy 1 is compared with a phase where strategy 0
     # is killed.
     s.emit("allow queue_full")
-    standard(s, LAYOUT_A, instruments=1,
-             slot_for=lambda st, instr: (slot_word(0, type_index(LAYOUT_A, "quote"), instr,
-                                                   [(field(LAYOUT_A, "quote", "bid_sz"), CMP_GE, 0)], tmpl=0,
-                                                   psrc=field(LAYOUT_A, "quote", "bid_px"), poff=0, qty=1)
-                                         if st == 0 else firing_slot(1, instr, size=98) if st == 1 else None))
-    long_template(s, 0)
+    aggressor_setup(s)
     s.write(Script.strat_reg(0, 0x04), 4)
     rng = random.Random(97)
     seq = 0
@@ -1969,8 +1988,7 @@ def isolation_mixed(s, out):
 def saturating(s, out, name, packets):
     """Strategies 0 and 1 on session 0, both firing on every quote."""
     s.emit("allow queue_full")
-    standard(s, LAYOUT_A, instruments=1,
-             slot_for=lambda st, instr: firing_slot(st, instr) if st in (0, 1) else None)
+    firing_setup(s, (0, 1), instruments=1)
     one_session(s, [0, 1])
     frames = [packet_payload(LAYOUT_A, 8 * n, [quote_at(0, 10000 + n % 1000, 99) for _ in range(8)])
               for n in range(packets)]
@@ -2027,7 +2045,7 @@ def kill_flush(s, out):
     # port carries on.
     port = s.build["feed_ports"]
     other = s.build["strats"] // 2
-    standard(s, LAYOUT_A, instruments=2, slot_for=lambda st, instr: firing_slot(st, instr) if st in (0, other) else None)
+    firing_setup(s, (0, other))
     s.write(0x0008, 1 << port)
     s.emit("feed %s lines=a" % pcap_of(out, "kill_flush_0", four_quotes(0, 3)))
     s.emit("wait 600")
@@ -2051,7 +2069,7 @@ def hist_totals(s, out):
     # The reaction histogram of each firing strategy, read bin by bin in its
     # own window, adds up to the orders it sent.
     firing = [0, 1, 2, 3]
-    standard(s, LAYOUT_A, instruments=2, slot_for=lambda st, instr: firing_slot(st, instr) if st in firing else None)
+    firing_setup(s, firing)
     s.emit("allow queue_full")
     # reset leaves the bins unknown, so each strategy clears its own first
     for st in firing:
@@ -2070,8 +2088,8 @@ def reject_coalesce(s, out):
     build = s.build
     strats = range(build["strats"])
     instruments = build["strats"] // WAYS
-    standard(s, LAYOUT_A, instruments=instruments, limits={st: dict(kill=1) for st in strats},
-             slot_for=lambda st, instr: firing_slot(st, instr, size=5))
+    firing_setup(s, strats, instruments=instruments, limits={st: dict(kill=1) for st in strats},
+                 slot=lambda st, instr: firing_slot(st, instr, size=5))
     s.emit("allow no_orders")
     for st in strats:
         strat_ring(s, st, 12)
@@ -2089,7 +2107,7 @@ def reject_coalesce(s, out):
 def window_isolation(s, out):
     # Strategy 1 reaches none of strategy 0's counters, ring registers or
     # histogram bins, and its own window holds only its own.
-    standard(s, LAYOUT_A, instruments=2, slot_for=lambda st, instr: firing_slot(st, instr) if st in (0, 1) else None)
+    firing_setup(s, (0, 1))
     strat_ring(s, 0, 6)
     s.emit("feed %s lines=a" % pcap_of(out, "window_isolation", four_quotes(0, 4)))
     s.emit("drain")
