@@ -282,6 +282,11 @@ def run(ids, build_root):
 
 def verdict(results):
     waived = sum(1 for line in results if line.startswith("WAIVED"))
+    known = sum(1 for line in results if line.startswith("KNOWN"))
+    killed = sum(1 for line in results if " killed by " in line)
+    proved = sum(1 for line in results if line.endswith("proved equivalent"))
+    print("mutants: %d rows, %d killed, %d proved equivalent, %d waived, %d known survivors, %d failed"
+          % (len(results), killed, proved, waived, known, len(results) - killed - proved - waived - known))
     if waived > 2:
         print("FAIL mutants: %d waived survivors, at most 2 allowed" % waived)
     return waived <= 2 and all(line.split()[0] in ("PASS", "WAIVED", "KNOWN") for line in results)
