@@ -50,7 +50,6 @@ module ut_host_cmd (
 
   // staging region, 32 words from REG_DATA0
   localparam STAGE_SPAN = 7;
-  localparam STAGE_WORDS = 32;
   localparam [WORD_W-1:0] DATA0_WORD = REG_DATA0[OFFSET_W-1:2];
   localparam integer INDEX_SLOT = {18'd0, REG_INDEX[OFFSET_W-1:2] - DATA0_WORD};
   localparam integer CMD_SLOT = {18'd0, REG_CMD[OFFSET_W-1:2] - DATA0_WORD};
@@ -70,6 +69,7 @@ module ut_host_cmd (
   localparam [1:0] BUS_IDLE = 2'd0;
   localparam [1:0] BUS_LOAD = 2'd1;
   localparam [1:0] BUS_REQ = 2'd2;
+  localparam [1:0] BUS_ACK = 2'd3;
 
   // ==========================================================================
   // Ports
@@ -149,19 +149,22 @@ module ut_host_cmd (
   reg [WIN_IDX_W-1:0] host_rr_q;
   reg host_cfg_req_q;
   reg [CFG_W-1:0] host_cfg_q;
+  reg host_cfg_err_q;
   reg host_pick_valid;
   reg [WIN_IDX_W-1:0] host_pick;
   wire [WINDOWS-1:0] host_wait;
   wire [WINDOWS-1:0] host_busy;
   wire [WINDOWS-1:0] host_start;
-  wire host_bus_done = (host_bus_state_q == BUS_REQ) && cfg_ack_i;
+  wire host_bus_done = (host_bus_state_q == BUS_ACK);
   wire host_bus_take = (host_bus_state_q == BUS_IDLE) && host_pick_valid;
 
   // ==========================================================================
   // Window staging
   // ==========================================================================
   wire [WINDOWS*SNAP_W-1:0] host_snap_all;
+  wire [WINDOWS*SNAP_W-1:0] host_snap_data;
   wire [WINDOWS*32-1:0] host_stage_word;
+  wire [31:0] host_rd_slot = {{(34 - STAGE_SPAN) {1'b0}}, rd_word_i[STAGE_SPAN-3:0]};
 
   genvar w;
   generate
@@ -180,7 +183,7 @@ module ut_host_cmd (
       reg                          refuse;
       integer                      j;
       wire    [              31:0] cmd_next;
-      wire    [STAGE_WORDS*32-1:0] view;
+      reg     [              31:0] stage_word;
       wire                         hit = wr_en_i && (wr_window_i == w);
       wire                         finish = host_bus_done && (host_bus_window_q == w);
 
@@ -239,7 +242,7 @@ module ut_host_cmd (
           end
           // A read result lands after any host write of the same cycle.
           if (finish && !host_bus_write_q) begin
-            data_q <= cfg_rdata_i;
+            data_q <= host_cfg_q[CFG_DATA_LSB+:CFG_DATA_W];
           end
         end
       end
@@ -278,7 +281,7 @@ module ut_host_cmd (
           if (finish) begin
             busy_q  <= 1'b0;
             done_q  <= 1'b1;
-            error_q <= cfg_err_i;
+            error_q <= host_cfg_err_q;
           end
         end
       end
@@ -297,14 +300,27 @@ module ut_host_cmd (
       };
 
       // read view
-      assign view[0+:CFG_DATA_W] = data_q;
-      assign view[INDEX_SLOT*32-1:CFG_DATA_W] = {(INDEX_SLOT * 32 - CFG_DATA_W) {1'b0}};
-      assign view[INDEX_SLOT*32+:32] = {{(32 - INDEX_W) {1'b0}}, index_q};
-      assign view[CMD_SLOT*32+:32] = cmd_word;
-      assign view[STATUS_SLOT*32+:32] = cmd_status;
-      assign view[STAGE_WORDS*32-1:(STATUS_SLOT+1)*32] = {((STAGE_WORDS - STATUS_SLOT - 1) * 32) {1'b0}};
+      always @* begin
+        stage_word = 32'd0;
+        for (j = 0; j < DATA_WORDS; j = j + 1) begin
+          if (host_rd_slot == j) begin
+            stage_word = data_q[j*32+:32];
+          end
+        end
+        if (host_rd_slot == INDEX_SLOT) begin
+          stage_word = {{(32 - INDEX_W) {1'b0}}, index_q};
+        end
+        if (host_rd_slot == CMD_SLOT) begin
+          stage_word = cmd_word;
+        end
+        if (host_rd_slot == STATUS_SLOT) begin
+          stage_word = cmd_status;
+        end
+      end
 
-      assign host_stage_word[w*32+:32] = view[rd_word_i[STAGE_SPAN-3:0]*32+:32];
+      assign host_stage_word[w*32+:32] = stage_word;
+      assign host_snap_data[w*SNAP_W+:SNAP_W] = host_start[w] ? host_snap_all[w*SNAP_W+:SNAP_W] :
+          {SNAP_W{1'b0}};
 
       if (w > 0) begin : g_strat
         assign strat_slot_busy_o[w-1] = busy_q && write_q && unit_is_trg(
@@ -321,6 +337,16 @@ module ut_host_cmd (
   // Snapshot RAM
   // ==========================================================================
   wire [SNAP_W-1:0] host_snap_rdata;
+  reg  [SNAP_W-1:0] host_snap_wdata;
+  integer m;
+
+  // At most one window starts a command in a cycle.
+  always @* begin
+    host_snap_wdata = {SNAP_W{1'b0}};
+    for (m = 0; m < WINDOWS; m = m + 1) begin
+      host_snap_wdata = host_snap_wdata | host_snap_data[m*SNAP_W+:SNAP_W];
+    end
+  end
 
   ut_ram_1r1w #(
       .WIDTH (SNAP_W),
@@ -333,7 +359,7 @@ module ut_host_cmd (
       .rdata_o(host_snap_rdata),
       .we_i   (|host_start),
       .waddr_i(wr_window_i[WIN_IDX_W-1:0]),
-      .wdata_i(host_snap_all[wr_window_i*SNAP_W+:SNAP_W])
+      .wdata_i(host_snap_wdata)
   );
 
   // ==========================================================================
@@ -385,7 +411,7 @@ module ut_host_cmd (
         BUS_REQ: begin
           if (cfg_ack_i) begin
             host_cfg_req_q   <= 1'b0;
-            host_bus_state_q <= BUS_IDLE;
+            host_bus_state_q <= BUS_ACK;
           end
         end
         default: begin
@@ -396,8 +422,23 @@ module ut_host_cmd (
     end
   end
 
+  // The answer is registered before the window takes it, the read data in
+  // the request's own data field, which no unit reads once the request has
+  // dropped. The request drops in the cycle after the acknowledge, because a
+  // unit takes a request that is still high once its acknowledge has ended.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_cfg_err_q <= 1'b0;
+    end else if ((host_bus_state_q == BUS_REQ) && cfg_ack_i) begin
+      host_cfg_err_q <= cfg_err_i;
+    end
+  end
+
   // request record, held while cfg_req_o is high
   always @(posedge clk) begin
+    if ((host_bus_state_q == BUS_REQ) && cfg_ack_i) begin
+      host_cfg_q[CFG_DATA_LSB+:CFG_DATA_W] <= cfg_rdata_i;
+    end
     if (host_bus_state_q == BUS_LOAD) begin
       host_cfg_q <= {CFG_W{1'b0}};
       host_cfg_q[CFG_WRITE] <= host_snap_rdata[SNAP_WRITE];
@@ -417,11 +458,22 @@ module ut_host_cmd (
   // ==========================================================================
   // Read select
   // ==========================================================================
+  reg [31:0] host_rd_stage;
+
+  always @* begin
+    host_rd_stage = 32'd0;
+    for (m = 0; m < WINDOWS; m = m + 1) begin
+      if ({{(32 - WIN_W) {1'b0}}, rd_window_i} == m) begin
+        host_rd_stage = host_stage_word[m*32+:32];
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_data_o <= 32'd0;
     end else if (rd_en_i && rd_word_i[WORD_W-1:STAGE_SPAN-2] == REG_DATA0[OFFSET_W-1:STAGE_SPAN]) begin
-      rd_data_o <= host_stage_word[rd_window_i*32+:32];
+      rd_data_o <= host_rd_stage;
     end else begin
       rd_data_o <= 32'd0;
     end

@@ -82,9 +82,7 @@ module ut_host_evt_regs (
   localparam [2:0] RW_RATE = 3'd6;
   localparam [2:0] RW_DEPTH = 3'd7;
 
-  wire [31:0] evr_wr_mask = {
-    {8{wr_strb_i[3]}}, {8{wr_strb_i[2]}}, {8{wr_strb_i[1]}}, {8{wr_strb_i[0]}}
-  };
+  `include "ut_host_decode.vh"
 
   // Offset bits outside the compared range are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -121,9 +119,8 @@ module ut_host_evt_regs (
     end
   endfunction
 
-  wire evr_wr_swin = wr_en_i && (wr_window_i != {WIN_W{1'b0}}) && swin_hit(wr_word_i);
-  wire evr_wr_sess = wr_en_i && (wr_window_i == {WIN_W{1'b0}}) && sess_hit(wr_word_i);
-  wire [WIN_W-1:0] evr_wr_strat = wr_window_i - 1'b1;
+  wire evr_wr_swin = host_wr_swin && swin_hit(wr_word_i);
+  wire evr_wr_sess = host_wr_global && sess_hit(wr_word_i);
   wire [SESS_IDX_W-1:0] evr_wr_session = wr_word_i[SESS_SPAN-3:SESS_SPAN-2-SESS_IDX_W];
   wire [2:0] evr_wr_field = ring_word_of(evr_wr_sess, wr_word_i[2:0]);
 
@@ -163,12 +160,12 @@ module ut_host_evt_regs (
       if (IS_SESSION) begin : g_sess_hit
         assign hit = evr_wr_sess && (evr_wr_session == INDEX[SESS_IDX_W-1:0]);
       end else begin : g_strat_hit
-        assign hit = evr_wr_swin && (evr_wr_strat == INDEX[WIN_W-1:0]);
+        assign hit = evr_wr_swin && (host_wr_strat == INDEX[WIN_W-1:0]);
       end
 
       assign tail_hit = hit && (evr_wr_field == RW_TAIL);
       assign tail_next = tail_hit ?
-          ((tail_q & ~evr_wr_mask[15:0]) | (wr_data_i[15:0] & evr_wr_mask[15:0])) : tail_q;
+          ((tail_q & ~host_wr_mask[15:0]) | (wr_data_i[15:0] & host_wr_mask[15:0])) : tail_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -183,20 +180,20 @@ module ut_host_evt_regs (
           depth_q  <= 16'd0;
         end else begin
           if (hit && evr_wr_field == RW_LO) begin
-            lo_q <= (lo_q & ~evr_wr_mask[31:6]) | (wr_data_i[31:6] & evr_wr_mask[31:6]);
+            lo_q <= (lo_q & ~host_wr_mask[31:6]) | (wr_data_i[31:6] & host_wr_mask[31:6]);
           end
           if (hit && evr_wr_field == RW_HI) begin
-            hi_q <= (hi_q & ~evr_wr_mask) | (wr_data_i & evr_wr_mask);
+            hi_q <= (hi_q & ~host_wr_mask) | (wr_data_i & host_wr_mask);
           end
           if (hit && evr_wr_field == RW_SIZE && wr_strb_i[0]) begin
             size_q <= wr_data_i[4:0];
           end
           tail_q <= tail_next;
           if (hit && evr_wr_field == RW_RATE) begin
-            rate_q <= (rate_q & ~evr_wr_mask) | (wr_data_i & evr_wr_mask);
+            rate_q <= (rate_q & ~host_wr_mask) | (wr_data_i & host_wr_mask);
           end
           if (hit && evr_wr_field == RW_DEPTH) begin
-            depth_q <= (depth_q & ~evr_wr_mask[15:0]) | (wr_data_i[15:0] & evr_wr_mask[15:0]);
+            depth_q <= (depth_q & ~host_wr_mask[15:0]) | (wr_data_i[15:0] & host_wr_mask[15:0]);
           end
 
           // A write error wins over a host write in the same cycle.
@@ -265,17 +262,28 @@ module ut_host_evt_regs (
   // ==========================================================================
   // Read select
   // ==========================================================================
+  // The ring is picked first and its word second, both as AND-OR selects.
+  reg [RING_WORDS*32-1:0] evr_rd_ring_view;
   reg [31:0] evr_rd_view;
+  integer i;
 
   always @* begin
-    evr_rd_view = 32'd0;
-    if (evr_rd_swin) begin
-      evr_rd_view = evr_view[({{(32 - STRAT_IDX_W) {1'b0}}, evr_rd_strat} * RING_WORDS +
-                              {29'd0, evr_rd_field}) * 32+:32];
+    evr_rd_ring_view = {(RING_WORDS * 32) {1'b0}};
+    for (i = 0; i < UT_STRATS; i = i + 1) begin
+      if (evr_rd_swin && {{(32 - STRAT_IDX_W) {1'b0}}, evr_rd_strat} == i) begin
+        evr_rd_ring_view = evr_rd_ring_view | evr_view[i*RING_WORDS*32+:RING_WORDS*32];
+      end
     end
-    if (evr_rd_sess) begin
-      evr_rd_view = evr_view[((UT_STRATS + {{(32 - SESS_IDX_W) {1'b0}}, evr_rd_session}) *
-                              RING_WORDS + {29'd0, evr_rd_field}) * 32+:32];
+    for (i = 0; i < UT_SESSIONS; i = i + 1) begin
+      if (evr_rd_sess && {{(32 - SESS_IDX_W) {1'b0}}, evr_rd_session} == i) begin
+        evr_rd_ring_view = evr_rd_ring_view | evr_view[(UT_STRATS+i)*RING_WORDS*32+:RING_WORDS*32];
+      end
+    end
+    evr_rd_view = 32'd0;
+    for (i = 0; i < RING_WORDS; i = i + 1) begin
+      if ({29'd0, evr_rd_field} == i) begin
+        evr_rd_view = evr_rd_view | evr_rd_ring_view[i*32+:32];
+      end
     end
   end
 

@@ -446,9 +446,13 @@ module ut_host_evt_stage (
         stx = stg_stx_q[i*STX_W+:STX_W];
       end
     end
-    if (stg_take_index >= SRC_REASON) begin
-      co = stg_co_q[({{(32 - STRAT_IDX_W) {1'b0}}, take_strat_i} * REASONS +
-                     stg_take_index - SRC_REASON)*CO_W+:CO_W];
+    // an AND-OR over the slots, far smaller than a shifter over all of them
+    for (i = 0; i < S; i = i + 1) begin
+      for (j = 0; j < REASONS; j = j + 1) begin
+        if ({{(32 - STRAT_IDX_W) {1'b0}}, take_strat_i} == i && stg_take_index == SRC_REASON + j) begin
+          co = co | stg_co_q[(i*REASONS+j)*CO_W+:CO_W];
+        end
+      end
     end
 
     if (stg_take_src < SRC_LF) begin
