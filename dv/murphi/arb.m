@@ -203,9 +203,28 @@ end;
 -- Arbiter decisions
 -- ----------------------------------------------------------------------------
 
--- The head of a buffer is served as soon as it covers H or is a duplicate.
--- Nothing is decided while a cut-through packet waits for its verdict, so a
--- rollback never has a later decision on top of it.
+-- A head that covers H or is a duplicate is decided in a cycle after its
+-- header fields arrive, one head a cycle. Nothing is decided while a decoded
+-- packet waits for its verdict, so a rollback never has a later decision on
+-- top of it.
+function decidable (l : line_t) : boolean;
+begin
+  return !dec.busy & buf_n[l] > 0 & buf[l][0].s <= h;
+end;
+
+function holds (l : line_t) : boolean;
+begin
+  return decidable(l) & buf[l][0].s + buf[l][0].c > h;
+end;
+
+-- A decidable head is decided in the next cycle, so only the other line's
+-- header can come first. Losses, verdicts and host reads wait for it, which
+-- only removes orders that lead to the same states.
+function pending () : boolean;
+begin
+  return decidable(0) | decidable(1);
+end;
+
 procedure serve (l : line_t);
 var
   e : entry_t;
@@ -246,22 +265,14 @@ begin
   endif;
 end;
 
-procedure settle (first : line_t);
-var
-  l    : line_t;
-  more : boolean;
-begin
-  l    := first;
-  more := true;
-  while more do
-    more := false;
-    for pass : line_t do
-      if !dec.busy & buf_n[l] > 0 & buf[l][0].s <= h then
-        serve(l);
-        more := true;
-      endif;
-      l := 1 - l;
-    end;
+-- A head holding H goes first, and line A first when both hold it.
+ruleset l : line_t do
+  rule "decide"
+    decidable(l)
+    & !(holds(1 - l) & (!holds(l) | l = 1))
+  ==>
+  begin
+    serve(l);
   end;
 end;
 
@@ -273,7 +284,7 @@ end;
 -- never reaches the arbiter.
 ruleset l : line_t; c : cnt_t do
   rule "lose"
-    pub[l] + c <= MSGS & faults < FAULTS
+    pub[l] + c <= MSGS & faults < FAULTS & !pending()
   ==>
   begin
     take_fault();
@@ -296,7 +307,6 @@ begin
     buf[l][buf_n[l]].good    := false;
     buf_n[l] := buf_n[l] + 1;
     verdict[l].where := W_BUF;
-    settle(l);
   endif;
 end;
 
@@ -337,12 +347,12 @@ end;
 -- Frame verdict
 -- ----------------------------------------------------------------------------
 
-ruleset l : line_t; ok : boolean; first : line_t do
+ruleset l : line_t; ok : boolean do
   rule "verdict"
     verdict[l].where != W_NONE
+    & !pending()
     & (ok -> !verdict[l].corrupt)
     & (ok | verdict[l].corrupt | faults < FAULTS)
-    & (first = 0 | verdict[l].where = W_DEC)
   ==>
   begin
     if !ok & !verdict[l].corrupt then
@@ -371,6 +381,9 @@ ruleset l : line_t; ok : boolean; first : line_t do
       assert buf_n[l] > 0 & !buf[l][buf_n[l] - 1].good "verdict for a packet not held";
       if ok then
         buf[l][buf_n[l] - 1].good := true;
+        if pos[l] < verdict[l].fin then
+          pos[l] := verdict[l].fin;
+        endif;
       else
         buf_n[l] := buf_n[l] - 1;
         undefine buf[l][buf_n[l]];
@@ -388,7 +401,6 @@ ruleset l : line_t; ok : boolean; first : line_t do
     endswitch;
 
     verdict_clear(l);
-    settle(first);
   end;
 end;
 
@@ -396,34 +408,33 @@ end;
 -- Hole timeout and gap
 -- ----------------------------------------------------------------------------
 
--- A hole becomes a gap only on a held packet with a good verdict. The timer
--- may expire at any time while the hole waits, which covers every setting.
-ruleset first : line_t do
-  rule "gap"
-    !dec.busy
-    & exists l : line_t do
-        head_waits(l) & buf[l][0].good
-        & (TIMEOUT = 1
-           | dead[1 - l]
-           | buf_n[l] = BUF
-           | (head_waits(1 - l) & buf[1 - l][0].good))
-      end
-  ==>
-  var
-    target : seq_t;
-  begin
-    target := MSGS + CMAX;
-    for l : line_t do
-      if head_waits(l) & buf[l][0].good & buf[l][0].s < target then
-        target := buf[l][0].s;
-      endif;
-    end;
-    report(h, target);
-    new_cause();
-    h := target;
-    dead_check();
-    settle(first);
+-- A hole becomes a gap only on a held packet with a good verdict, and only
+-- in a cycle that decides nothing. The timer may expire at any time while
+-- the hole waits, which covers every setting.
+rule "gap"
+  !dec.busy
+  & !decidable(0) & !decidable(1)
+  & exists l : line_t do
+      head_waits(l) & buf[l][0].good
+      & (TIMEOUT = 1
+         | dead[1 - l]
+         | buf_n[l] = BUF
+         | (head_waits(1 - l) & buf[1 - l][0].good))
+    end
+==>
+var
+  target : seq_t;
+begin
+  target := MSGS + CMAX;
+  for l : line_t do
+    if head_waits(l) & buf[l][0].good & buf[l][0].s < target then
+      target := buf[l][0].s;
+    endif;
   end;
+  report(h, target);
+  new_cause();
+  h := target;
+  dead_check();
 end;
 
 -- ----------------------------------------------------------------------------
@@ -431,7 +442,7 @@ end;
 -- ----------------------------------------------------------------------------
 
 rule "host reads events"
-  host_gen != gen
+  host_gen != gen & !pending()
 ==>
 begin
   host_gen := gen;
@@ -439,7 +450,7 @@ end;
 
 -- The clear names the newest generation the host has read.
 rule "host clears stale"
-  stale
+  stale & !pending()
 ==>
 begin
   if host_gen = gen then

@@ -4,7 +4,11 @@
 # ============================================================================
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-out="$root/build/murphi"
+build=${BUILD_ROOT:-build}
+case "$build" in
+  /*) out="$build/murphi" ;;
+  *) out="$root/$build/murphi" ;;
+esac
 mkdir -p "$out"
 status=0
 
@@ -18,7 +22,7 @@ for model in arb seq; do
     && grep -q "No error found" "$log"; then
     echo "PASS model-$model"
   else
-    echo "FAIL model-$model (log in build/murphi/$model.log)"
+    echo "FAIL model-$model (log in $out/$model.log)"
     status=1
   fi
 done
