@@ -8,6 +8,9 @@ FORMAL_RTL   ?= rtl
 FORMAL_BUILD ?= $(BUILD_ROOT)/formal
 FORMAL_TIME  ?= 1800
 
+# host_firewall takes about half an hour at depth 21
+FORMAL_TIME_host_firewall ?= 3600
+
 FORMAL_PROOFS := txb_session host_firewall sched_wait sched_remap arb_order
 FORMAL_CI     := txb_session
 
@@ -17,8 +20,8 @@ FORMAL_CI     := txb_session
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
-	@FORMAL_RTL=$(FORMAL_RTL) FORMAL_BUILD=$(FORMAL_BUILD) FORMAL_TIME=$(FORMAL_TIME) \
-	  dv/formal/prove.sh $* prove cover
+	@FORMAL_RTL=$(FORMAL_RTL) FORMAL_BUILD=$(FORMAL_BUILD) \
+	  FORMAL_TIME=$(or $(FORMAL_TIME_$*),$(FORMAL_TIME)) dv/formal/prove.sh $* prove cover
 
 # the proofs that finish within a few minutes, without covers
 formal-ci: $(addprefix formal-ci-,$(FORMAL_CI))

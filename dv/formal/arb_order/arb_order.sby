@@ -8,9 +8,9 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 10
+prove: depth 12
 cover: mode cover
-cover: depth 10
+cover: depth 11
 
 [engines]
 prove: smtbmc yices

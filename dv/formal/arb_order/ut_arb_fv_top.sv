@@ -23,7 +23,8 @@ module ut_arb_fv_top (
   `include "ut_defs.vh"
 
   localparam LINES = 2;
-  localparam TABLE_W = 4;
+  localparam TABLE_W = 6;
+  localparam TABLE = 1 << TABLE_W;
 
   input wire clk;
   input wire [LINES-1:0] beat_valid_i;
@@ -61,9 +62,10 @@ module ut_arb_fv_top (
   // of the first beat, a tag that counts frames and one verdict per frame. A
   // line starts its next frame only after the verdict of the last one, which
   // the arbiter relies on. Only the header bytes that hold the sequence
-  // number and the count are free: sequence numbers run from 0 to 15 and
-  // counts from 0 to 3, so that packets overlap, repeat and leave gaps
-  // within a few frames. Every other byte is 0.
+  // number and the count are free: sequence numbers take bits 3:0 and bit 12,
+  // and counts run from 0 to 3, so that packets overlap, repeat and leave
+  // gaps within a few frames, and a gap can leave a line 4,096 behind. Every
+  // other byte is 0.
   reg [LINES-1:0] fv_in_frame_q;
   reg [LINES-1:0] fv_second_q;
   reg [LINES-1:0] fv_owed_q;
@@ -84,7 +86,14 @@ module ut_arb_fv_top (
         fv_beat[line*BT_W+BT_DATA_LSB+:BT_DATA_W] = 32'd0;
       end else if (fv_second_q[line]) begin
         fv_beat[line*BT_W+BT_DATA_LSB+:BT_DATA_W] = {
-          6'd0, beat_data_i[line*BT_DATA_W+24+:2], 8'd0, 4'd0, beat_data_i[line*BT_DATA_W+8+:4], 8'd0
+          6'd0,
+          beat_data_i[line*BT_DATA_W+24+:2],
+          8'd0,
+          4'd0,
+          beat_data_i[line*BT_DATA_W+8+:4],
+          3'd0,
+          beat_data_i[line*BT_DATA_W+4],
+          4'd0
         };
       end else begin
         fv_beat[line*BT_W+BT_DATA_LSB+:BT_DATA_W] = 32'd0;
@@ -212,8 +221,8 @@ module ut_arb_fv_top (
   // Verdicts are kept per line and tag. A delivered packet counts once its
   // verdict is good, and every good packet must start at or after the end
   // of the last good one.
-  reg [LINES*16-1:0] fv_known_q;
-  reg [LINES*16-1:0] fv_good_q;
+  reg [LINES*TABLE-1:0] fv_known_q;
+  reg [LINES*TABLE-1:0] fv_good_q;
   reg fv_next_set_q;
   reg [SEQ_W-1:0] fv_end_q;
   reg fv_wait_q;
@@ -243,19 +252,19 @@ module ut_arb_fv_top (
 
   always @(posedge clk or negedge fv_rst_n) begin
     if (!fv_rst_n) begin
-      fv_known_q    <= {LINES * 16{1'b0}};
-      fv_good_q     <= {LINES * 16{1'b0}};
+      fv_known_q    <= {LINES * TABLE{1'b0}};
+      fv_good_q     <= {LINES * TABLE{1'b0}};
       fv_next_set_q <= 1'b0;
       fv_end_q      <= {SEQ_W{1'b0}};
       fv_wait_q     <= 1'b0;
     end else begin
       for (line = 0; line < LINES; line = line + 1) begin
         if (fv_beat_valid[line] && !fv_in_frame_q[line]) begin
-          fv_known_q[line*16+fv_tag_q[line*TAG_W+:TABLE_W]] <= 1'b0;
+          fv_known_q[line*TABLE+fv_tag_q[line*TAG_W+:TABLE_W]] <= 1'b0;
         end
         if (vd_valid_i[line]) begin
-          fv_known_q[line*16+fv_vd[line*VD_W+VD_TAG_LSB+:TABLE_W]] <= 1'b1;
-          fv_good_q[line*16+fv_vd[line*VD_W+VD_TAG_LSB+:TABLE_W]]  <= vd_good_i[line];
+          fv_known_q[line*TABLE+fv_vd[line*VD_W+VD_TAG_LSB+:TABLE_W]] <= 1'b1;
+          fv_good_q[line*TABLE+fv_vd[line*VD_W+VD_TAG_LSB+:TABLE_W]]  <= vd_good_i[line];
         end
       end
 
@@ -312,5 +321,15 @@ module ut_arb_fv_top (
 
   c_skip :
   cover property (@(posedge clk) fv_carries && (fv_skip != 0));
+
+  // gap on the hole timer, a dead line, and H taken back
+  c_hole_timeout :
+  cover property (@(posedge clk) u_arb.ab_gap && (u_arb.ab_gap_cause == GC_TIMEOUT));
+
+  c_dead :
+  cover property (@(posedge clk) fv_rst_n && (u_arb.ab_dead != {LINES{1'b0}}));
+
+  c_seq_back :
+  cover property (@(posedge clk) u_arb.ab_rollback && (u_arb.ab_commit_q != u_arb.ab_next_q));
 
 endmodule

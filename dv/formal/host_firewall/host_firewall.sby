@@ -8,9 +8,9 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 18
+prove: depth 21
 cover: mode cover
-cover: depth 18
+cover: depth 20
 
 [engines]
 prove: smtbmc bitwuzla

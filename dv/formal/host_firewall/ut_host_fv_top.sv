@@ -485,4 +485,24 @@ module ut_host_fv_top (
   c_read_block :
   cover property (@(posedge clk) fv_check && fv_read_block && (fv_block_offset == 16'h0008));
 
+  // victim reads its window after a record of the attacker's ring retires
+  reg fv_recorded_q;
+
+  wire [UT_STRATS-1:0] fv_attacker_bit = {{(UT_STRATS - 1) {1'b0}}, 1'b1} << fv_attacker;
+  wire fv_attacker_retire = |(u_host.host_ring_retire[UT_STRATS-1:0] & fv_attacker_bit);
+
+  always @(posedge clk or negedge fv_rst_n) begin
+    if (!fv_rst_n) begin
+      fv_recorded_q <= 1'b0;
+    end else if (fv_attacker_retire) begin
+      fv_recorded_q <= 1'b1;
+    end
+  end
+
+  c_attacker_ring_record :
+  cover property (@(posedge clk) fv_rst_n && fv_attacker_retire);
+
+  c_read_after_record :
+  cover property (@(posedge clk) fv_check && fv_read_window && fv_recorded_q);
+
 endmodule
