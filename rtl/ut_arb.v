@@ -3,7 +3,10 @@
 // ============================================================================
 
 module ut_arb #(
-    parameter FEED = 0
+    parameter FEED       = 0,
+    parameter PKT_WORDS  = 192,
+    parameter PKT_DEPTH  = 32,
+    parameter DEAD_SHIFT = 12
 ) (
     clk,
     rst_n,
@@ -129,9 +132,11 @@ module ut_arb #(
   generate
     for (line = 0; line < LINES; line = line + 1) begin : g_line
       ut_arb_line #(
-          .BEAT_W(EB_W),
-          .DEPTH (EB_DEPTH),
-          .ADDR_W(EB_ADDR_W)
+          .BEAT_W   (EB_W),
+          .DEPTH    (EB_DEPTH),
+          .ADDR_W   (EB_ADDR_W),
+          .PKT_WORDS(PKT_WORDS),
+          .PKT_DEPTH(PKT_DEPTH)
       ) u_line (
           .clk            (clk),
           .rst_n          (rst_n),
@@ -301,7 +306,7 @@ module ut_arb #(
   // delivery order of packets that wait in a buffer
   wire ab_order_valid;
   wire ab_order_line;
-  localparam ORDER_DEPTH = 64;
+  localparam ORDER_DEPTH = 2 * PKT_DEPTH;
   reg ab_order_push;
   reg ab_order_pop;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
@@ -401,7 +406,8 @@ module ut_arb #(
   wire [LINES-1:0] ab_raise = ab_vd_done & ab_vd_good;
 
   ut_arb_feed #(
-      .FEED(FEED)
+      .FEED      (FEED),
+      .DEAD_SHIFT(DEAD_SHIFT)
   ) u_feed (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -3,7 +3,8 @@
 // ============================================================================
 
 module ut_arb_feed #(
-    parameter FEED = 0
+    parameter FEED       = 0,
+    parameter DEAD_SHIFT = 12
 ) (
     clk,
     rst_n,
@@ -37,7 +38,6 @@ module ut_arb_feed #(
   `include "ut_defs.vh"
 
   localparam LINES = 2;
-  localparam DEAD_SHIFT = 12;
   localparam CAUSE_DEPTH = 8;
   localparam CAUSE_W = 4;
 

@@ -3,9 +3,11 @@
 // ============================================================================
 
 module ut_arb_line #(
-    parameter BEAT_W = 62,
-    parameter DEPTH  = 1024,
-    parameter ADDR_W = 10
+    parameter BEAT_W    = 62,
+    parameter DEPTH     = 1024,
+    parameter ADDR_W    = 10,
+    parameter PKT_WORDS = 192,
+    parameter PKT_DEPTH = 32
 ) (
     clk,
     rst_n,
@@ -114,11 +116,10 @@ module ut_arb_line #(
   // --------------------------------------------------------------------------
   // Room for one packet of a 1,536-byte payload is kept free at every start,
   // so a packet admitted whole always fits. Longer packets are cut short.
-  localparam integer PKT_WORDS_INT = 192;
+  localparam integer PKT_WORDS_INT = PKT_WORDS;
   localparam integer ROOM_INT = DEPTH - PKT_WORDS_INT - 2;
-  localparam [PTR_W-1:0] PKT_WORDS = PKT_WORDS_INT[PTR_W-1:0];
+  localparam [PTR_W-1:0] PKT_LIMIT = PKT_WORDS_INT[PTR_W-1:0];
   localparam [PTR_W-1:0] ROOM_WORDS = ROOM_INT[PTR_W-1:0];
-  localparam PKT_DEPTH = 32;
   localparam PKT_CNT_W = $clog2(PKT_DEPTH) + 1;
   localparam HD_W = SEQ_W + COUNT_W + 1;
   localparam ACT_W = 1 + AD_SKIP_W + SEQ_W + COUNT_W;
@@ -144,7 +145,7 @@ module ut_arb_line #(
   wire [LANES-1:0] ln_msg_lanes;
   wire ln_msg = |ln_msg_lanes;
   wire ln_cut = ln_admit && !ln_sof && !in_beat_i[BT_EOF] && ln_msg && wr_slot_now &&
-      (ln_pkt_words_q >= PKT_WORDS - 1'b1);
+      (ln_pkt_words_q >= PKT_LIMIT - 1'b1);
   wire ln_take = in_valid_i && (ln_sof || ln_in_pkt_q) && ln_admit;
   wire ln_eof = in_beat_i[BT_EOF] || ln_cut;
 
