@@ -12,7 +12,7 @@ FORMAL_TIME  ?= 1800
 FORMAL_TIME_host_firewall ?= 3600
 
 FORMAL_PROOFS := txb_session host_firewall sched_wait sched_remap arb_order
-FORMAL_CI     := txb_session
+FORMAL_CI     := txb_session sched_remap
 
 .PHONY: formal formal-ci $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-ci-,$(FORMAL_CI))
 
