@@ -356,6 +356,10 @@ module tb_arb;
   // jump in that order must be covered by reported gaps. Messages from bad
   // frames must later fall in a reported bad range.
   int expected_next = 0;
+  bit behind_measure = 0;
+  int behind_worst = 0;
+  int behind_first = 0;
+  int behind_case_worst = 0;
   int delivered = 0;
   int bad_delivered = 0;
   int lives = 0;
@@ -472,6 +476,12 @@ module tb_arb;
               ad[AD_PORT_LSB+:PORT_W],
               ad[31:0]
           );
+        if (behind_measure && ad[AD_PORT_LSB] == 1'b1) begin
+          int extra;
+          extra = int'(16'(cyc - ad[AD_STAMP_LSB+:16])) - 1;
+          if (extra > behind_worst) behind_worst = extra;
+          if (ad[AD_SOP]) behind_first = extra;
+        end
         for (int l = 0; l < 4; l++) if (be[l]) rx_bytes.push_back(ad[8*l+:8]);
         if (!ad[AD_SOP] && (ad[AD_SEQ_LSB+:SEQ_W] != pkt_seq || ad[AD_CNT_LSB+:AD_CNT_W] != pkt_count))
           $fatal(1, "sequence or count changed inside a packet at %0d", cyc);
@@ -1042,11 +1052,16 @@ module tb_arb;
     end
   endtask
 
+  // A CLEAR naming the current generation of a stale feed clears stale in
+  // the next cycle unless a cause arrives with it.
   task automatic host_clear(input logic [31:0] value);
+    bit clears;
     @(negedge clk);
+    clears = value[8] && stale && value[7:0] == stale_gen;
     clear_valid = 1'b1;
     clear = value;
     @(negedge clk);
+    if (clears && stale && !gap) $fatal(1, "stale still set the cycle after its CLEAR at %0d", cyc);
     clear_valid = 1'b0;
     clear = '0;
     repeat (2) @(negedge clk);
@@ -1335,6 +1350,54 @@ module tb_arb;
     check_settled(from, base);
   endtask
 
+  // Line A's copy is bad and decoded first, and line B's good copy starts
+  // lag cycles later. With a lag of 0 both header fields complete in one
+  // cycle and line A wins. B's message bytes arrive while A's copy is
+  // decoding or waiting for its verdict, so B's copy is read from its buffer
+  // after the rollback. Its beats leave no earlier than the cycle after A's
+  // verdict and no later than a few cycles after it.
+  task automatic case_bad_copy_ahead(input int count, input int lag);
+    int s = base;
+    int from;
+    int finish_a;
+    int finish_b;
+    int first_msg_b;
+    int replays_before;
+    int lives_before;
+    int bad_before;
+    clean_start();
+    from = expected_next;
+    replays_before = replays;
+    lives_before = lives;
+    bad_before = bad_delivered;
+    place_packet(0, 0, s, count, 1'b0, finish_a, 1'b0, 3);
+    place_packet(1, lag, s, count, 1'b0, finish_b, 1'b1, 3);
+    first_msg_b = lag + 4;
+    behind_worst = -1;
+    behind_first = -1;
+    behind_measure = 1;
+    play_slots(finish_b + 4);
+    // a long copy read from the buffer outlasts one drain window
+    for (int i = 0; i < 4000 && expected_next < s + count; i++) @(posedge clk);
+    drain();
+    behind_measure = 0;
+    expect_event(0, EV_GAP, GC_BAD, s, s + count - 1, -1);
+    expect_event(1, EV_STALE, GC_BAD, -1, -1, -1);
+    if (ev_log.size() != 2 || bad_delivered - bad_before != count)
+      $fatal(1, "bad copy ahead: %0d events, %0d bad messages decoded", ev_log.size(),
+             bad_delivered - bad_before);
+    if (replays - replays_before != 1 || lives - lives_before != 1)
+      $fatal(1, "bad copy ahead: %0d buffer reads and %0d bypasses, expected 1 and 1",
+             replays - replays_before, lives - lives_before);
+    // A's verdict reaches the arbiter 3 cycles after its last beat
+    if (behind_first < finish_a + 3 - first_msg_b || behind_first > finish_a + 3 - first_msg_b + 4)
+      $fatal(1, "bad copy ahead: B's first beat %0d cycles late, A ended at %0d, B began at %0d",
+             behind_first, finish_a, lag);
+    if (behind_worst > behind_case_worst) behind_case_worst = behind_worst;
+    base = s + count;
+    check_settled(from, base);
+  endtask
+
   // Line A loses packet 1 and holds packet 2, whose verdict is bad. It is
   // discarded, so no hole opens and the timer closes nothing.
   task automatic case_held_bad();
@@ -1424,6 +1487,9 @@ module tb_arb;
     base += total;
     check_settled(from, base);
   endtask
+
+  int behind_counts[4] = '{1, 4, 12, 95};
+  int behind_lags[4] = '{0, 1, 3, 6};
 
   initial begin
     set_layout(0);
@@ -1596,6 +1662,17 @@ module tb_arb;
     case_bad_after_decode();
     $display("%0d case_dead_line at %0d", cyc, base);
     case_dead_line();
+
+    // a good copy behind the other line's bad copy, up to a 1,536-byte payload
+    set_traffic(0, 0, 1);
+    foreach (behind_counts[i]) begin
+      foreach (behind_lags[j]) begin
+        $display("%0d case_bad_copy_ahead %0d+%0d lag %0d", cyc, base, behind_counts[i],
+                 behind_lags[j]);
+        case_bad_copy_ahead(behind_counts[i], behind_lags[j]);
+      end
+    end
+    $display("bad copy ahead: worst extra latency %0d cycles", behind_case_worst);
 
     // random drops, swaps and bad verdicts on both lines
     for (int i = 0; i < 4; i++) begin
