@@ -16,7 +16,8 @@ SIM_OPT      ?= -O2
 SIM_MAKEARGS  = OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SIM_OPT)
 
 # Tests that ran longest in the last measured run start first.
-SIM_FIRST    := line_rate ab_random reaction_sweep s3_equal_share fair_share weighted_share
+SIM_FIRST    := line_rate ab_random s3_equal_share isolation_mixed reaction_sweep ring_session_random \
+                fair_share weighted_share
 
 sim_list = dv/tests/cases/$(1)
 # The cases of a build are written once, into its normal build folder, and the
