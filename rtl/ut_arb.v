@@ -3,10 +3,11 @@
 // ============================================================================
 
 module ut_arb #(
-    parameter FEED       = 0,
-    parameter PKT_WORDS  = 192,
-    parameter PKT_DEPTH  = 32,
-    parameter DEAD_SHIFT = 12
+    parameter FEED        = 0,
+    parameter PKT_WORDS   = 192,
+    parameter PKT_DEPTH   = 32,
+    parameter DEAD_SHIFT  = 12,
+    parameter ORDER_DEPTH = 64
 ) (
     clk,
     rst_n,
@@ -306,7 +307,6 @@ module ut_arb #(
   // delivery order of packets that wait in a buffer
   wire ab_order_valid;
   wire ab_order_line;
-  localparam ORDER_DEPTH = 2 * PKT_DEPTH;
   reg ab_order_push;
   reg ab_order_pop;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
