@@ -202,8 +202,13 @@ module ut_host_evt (
   // ==========================================================================
   // Session record queues, one per order port
   // ==========================================================================
+  // A session record uses every transmit field but the decoder stamp and the
+  // message sequence, so the queues hold the rest.
+  localparam SQ_LOW_W = STX_DEC_LSB;
+  localparam SQ_W = SQ_LOW_W + 16;
+
   wire [      OP-1:0] evt_sq_valid;
-  wire [OP*STX_W-1:0] evt_sq_data;
+  wire [ OP*SQ_W-1:0] evt_sq_data;
   // The hold keeps every queue from filling, which the bound checker asserts.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [      OP-1:0] evt_sq_ready;
@@ -214,17 +219,17 @@ module ut_host_evt (
   generate
     for (g = 0; g < OP; g = g + 1) begin : g_sq
       ut_fifo #(
-          .WIDTH(STX_W),
+          .WIDTH(SQ_W),
           .DEPTH(SESS_QUEUE)
       ) u_queue (
           .clk       (clk),
           .rst_n     (rst_n),
           .wr_valid_i(stx_valid_i[FP+g]),
           .wr_ready_o(evt_sq_ready[g]),
-          .wr_data_i (stx_i[(FP+g)*STX_W+:STX_W]),
+          .wr_data_i ({stx_i[(FP+g)*STX_W+STX_TXC_LSB+:16], stx_i[(FP+g)*STX_W+:SQ_LOW_W]}),
           .rd_valid_o(evt_sq_valid[g]),
           .rd_ready_i(evt_sq_pop[g]),
-          .rd_data_o (evt_sq_data[g*STX_W+:STX_W]),
+          .rd_data_o (evt_sq_data[g*SQ_W+:SQ_W]),
           .level_o   (evt_sq_level[g*3+:3])
       );
     end
@@ -256,7 +261,7 @@ module ut_host_evt (
   always @* begin : p_sq_ready
     reg [SESS_IDX_W-1:0] session;
     for (i = 0; i < OP; i = i + 1) begin
-      session = evt_sq_data[i*STX_W+STX_SESSION_LSB+:SESS_IDX_W];
+      session = evt_sq_data[i*SQ_W+STX_SESSION_LSB+:SESS_IDX_W];
       evt_sq_ready_to_go[i] = evt_sq_valid[i] && (!ring_enable_i[S+session] ||
           (!evt_full[S+session] && evt_can_capture));
     end
@@ -273,7 +278,13 @@ module ut_host_evt (
         evt_sq_pick = port;
       end
     end
-    evt_sq_head             = evt_sq_data[evt_sq_pick*STX_W+:STX_W];
+    evt_sq_head             = {STX_W{1'b0}};
+    for (i = 0; i < OP; i = i + 1) begin
+      if (evt_sq_pick == i[PORT_IDX_W-1:0]) begin
+        evt_sq_head[0+:SQ_LOW_W]     = evt_sq_data[i*SQ_W+:SQ_LOW_W];
+        evt_sq_head[STX_TXC_LSB+:16]     = evt_sq_data[i*SQ_W+SQ_LOW_W+:16];
+      end
+    end
     evt_sq_session          = evt_sq_head[STX_SESSION_LSB+:SESS_IDX_W];
     evt_sq_write            = evt_sq_any && ring_enable_i[S+evt_sq_session];
     evt_sq_pop              = {OP{1'b0}};
