@@ -15,6 +15,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <sstream>
 #include <string>
 #include <vector>
@@ -316,7 +317,11 @@ class Harness {
   std::string wire_name(int port, const std::vector<uint8_t>& bytes);
   std::deque<TxFrame> wire_queue_[kPorts];
   std::map<int, WireSession> wire_sessions_;
-  std::map<std::string, int> wire_tuple_session_;       // -2 when two sessions share the tuple
+  struct WireTuple {
+    std::set<int> sessions;
+    int latest = -1;
+  };
+  std::map<std::string, WireTuple> wire_tuple_session_;
   size_t wire_orders_known_ = 0;
   std::vector<uint32_t> wire_rewrites_[kSessions];      // SND_NXT values the host wrote
   std::deque<WireHost> wire_host_[kPorts];
@@ -391,6 +396,7 @@ class Harness {
   bool reaction_failed_ = false;
   std::string reaction_pattern(const ModelOrder& order, int copy, uint64_t decide, uint64_t start);
   uint64_t orders_sent_ = 0, orders_queue_rejected_ = 0, orders_aborted_ = 0, orders_void_ = 0;
+  uint64_t orders_optional_ = 0;  // fired against a CLEAR in flight and not sent
   uint64_t orders_bad_dropped_ = 0, orders_late_failed_ = 0, orders_killed_ = 0, orders_ttl_ = 0;
   // Orders with a bad verdict that the wire never carried, where the
   // verdict's timing leaves the outcome open: never fired, rejected with
@@ -649,8 +655,9 @@ void Harness::sample_outputs() {
     const ModelFrame& frame = to_model_.begin()->second;
     if (model_.port_in_reset(frame.port)) driven_[size_t(frame.id)].ignored = true;
     if (opt_.verbose)
-      std::printf("frame %d on port %d to the model at cycle %llu%s\n", frame.id, frame.port,
-                  (unsigned long long)cycle_, model_.port_in_reset(frame.port) ? " (port in soft reset)" : "");
+      std::printf("frame %d on port %d to the model at cycle %llu%s%s\n", frame.id, frame.port,
+                  (unsigned long long)cycle_, frame.bad ? " (bad)" : "",
+                  model_.port_in_reset(frame.port) ? " (port in soft reset)" : "");
     model_.rx_frame(frame);
     to_model_.erase(to_model_.begin());
   }
@@ -1067,9 +1074,9 @@ void Harness::wire_sequence(bool final) {
     if (order.frame.size() < 38) continue;
     std::string tuple(order.frame.begin() + 26, order.frame.begin() + 38);
     tuple += char(kFeedPorts + order.order_port);
-    auto known = wire_tuple_session_.find(tuple);
-    if (known == wire_tuple_session_.end()) wire_tuple_session_[tuple] = order.session;
-    else if (known->second != order.session) known->second = -2;
+    WireTuple& known = wire_tuple_session_[tuple];
+    known.sessions.insert(order.session);
+    known.latest = order.session;
   }
 
   for (int port = kFeedPorts; port < kPorts; port++) {
@@ -1122,13 +1129,22 @@ void Harness::wire_frame(int port, const TxFrame& frame) {
     std::string tuple(b.begin() + 26, b.begin() + 38);
     tuple += char(port);
     auto known = wire_tuple_session_.find(tuple);
-    if (known == wire_tuple_session_.end() || known->second < 0) {
+    if (known == wire_tuple_session_.end()) {
       if (!frame.aborted)
         fail("sequence invariant: " + wire_name(port, b) + " frame at cycle " + std::to_string(frame.start_cycle) +
              " belongs to no session that a fired order or a host frame names");
       return;
     }
-    session = known->second;
+    // A template that strategies on several sessions fire belongs to the
+    // session whose next number the frame carries, else to the latest.
+    session = known->second.latest;
+    if (known->second.sessions.size() > 1)
+      for (int candidate : known->second.sessions) {
+        const WireSession& state = wire_sessions_[candidate];
+        const std::vector<uint32_t>& rewrites = wire_rewrites_[candidate];
+        if ((state.known && state.next == seq) || std::find(rewrites.begin(), rewrites.end(), seq) != rewrites.end())
+          session = candidate;
+      }
   }
 
   uint32_t length = 0;
@@ -2381,16 +2397,19 @@ void Harness::match_orders(bool final) {
     };
     int found = -1;
     const std::vector<int>& open = open_[size_t(order_port)];
+    // An optional order ahead of the head may never have fired.
     std::vector<std::vector<int>> head(kStrats, std::vector<int>(kFeeds, -1));
     for (int index : open) {
       size_t i = size_t(index);
       const ModelOrder& order = model_.orders[i];
       if (!open_for(i)) continue;
-      if (head[order.strat][order.feed] < 0) head[order.strat][order.feed] = int(i);
+      int& first = head[order.strat][order.feed];
+      if (first < 0 || model_.orders[size_t(first)].optional) first = int(i);
     }
     auto in_turn = [&](size_t i) {
       const ModelOrder& order = model_.orders[i];
-      if (head[order.strat][order.feed] != int(i)) return false;
+      int firm = head[order.strat][order.feed];
+      if (int(i) > firm) return false;
       uint64_t mine = first_decide(i);
       for (int f = 0; f < kFeeds; f++) {
         int other = head[order.strat][f];
@@ -2452,6 +2471,12 @@ void Harness::match_orders(bool final) {
       if (index >= found) break;
       ModelOrder& skipped = model_.orders[i];
       if (order_done_[i] || skipped.reason != kPass || skipped.strat != order.strat) continue;
+      if (skipped.optional && skipped.feed == order.feed) {
+        order_done_[i] = 1;
+        model_.release(skipped.risk_slot, skipped.qty);
+        orders_optional_++;
+        continue;
+      }
       if (skipped.feed != order.feed && first_decide(i) + kFeedOrderWindow >= first_decide(size_t(found))) continue;
       if (skipped.bad || skipped.leg_bad) continue;
       order_done_[i] = 1;
@@ -2800,6 +2825,8 @@ uint64_t Harness::first_decide(size_t index) {
     for (const RxSent& sent : rx_[copy.port].sent)
       if (sent.id == id) decide = std::min(decide, sent.byte_cycle(copy.payload_off + order.decide_offset));
   }
+  // a packet read from its elastic buffer fires when the decoder reaches the byte
+  if (order.held) decide = std::max(decide, order.read_cycle);
   decide_cache_[index] = decide;
   return decide;
 }
@@ -2815,6 +2842,9 @@ void Harness::close_orders(bool void_them) {
     order_done_[i] = 1;
     if (void_them) {
       orders_void_++;
+    } else if (order.optional) {
+      model_.release(order.risk_slot, order.qty);
+      orders_optional_++;
     } else if (model_.killed_at(order.strat, kNever - 1) && !model_.killed_at(order.strat, order.risk_cycle)) {
       order.reason = kRejKill;
       model_.add_reject(order.strat, kRejKill);
@@ -2994,6 +3024,8 @@ int Harness::run() {
               (unsigned long long)model_.stats.fires, (unsigned long long)orders_sent_,
               (unsigned long long)orders_queue_rejected_, (unsigned long long)orders_aborted_,
               (unsigned long long)orders_void_);
+  std::printf("%s: %llu orders fired against a CLEAR in flight were not sent\n", opt_.name.c_str(),
+              (unsigned long long)orders_optional_);
   std::printf("%s: %llu dropped for a bad verdict, %llu late-failed, %llu killed, %llu gaps, %llu bad ranges, "
               "%llu dead lines, %llu messages on a stale feed\n",
               opt_.name.c_str(), (unsigned long long)orders_bad_dropped_, (unsigned long long)orders_late_failed_,

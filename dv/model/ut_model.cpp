@@ -843,6 +843,10 @@ void Model::advance(uint64_t horizon) {
       continue;
     }
     if (events_.empty() || event_at >= horizon) break;
+
+    // a message of a stale feed waits until every CLEAR that may reach it is known
+    const Event& next = events_.begin()->second;
+    if (next.kind == Event::kMessage && feed_[next.feed].stale && event_at + kClearWindow + 1 >= horizon) break;
     Event event = events_.begin()->second;
     events_.erase(events_.begin());
     now_ = std::max(now_, event_at);
@@ -853,7 +857,13 @@ void Model::advance(uint64_t horizon) {
 void Model::handle(uint64_t cycle, const Event& event) {
   int f = event.feed;
   switch (event.kind) {
-    case Event::kCount: count_arrived(f, event.packet, cycle); break;
+    case Event::kCount:
+      // Both lines' count fields of one cycle are in before either is
+      // decided, so that line A wins between equals.
+      count_arrived(f, event.packet, cycle);
+      for (auto it = events_.begin(); it != events_.end() && it->first.first == cycle; ++it)
+        if (it->second.kind == Event::kCount && it->second.feed == f) return;
+      break;
     case Event::kVerdict: verdict_arrived(f, event.packet, cycle); break;
     case Event::kMessage:
       message(f, event.packet, event.start, event.length, event.type_index, event.seq);
@@ -1242,9 +1252,19 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
   }
 
   // no trigger while the feed is stale, nor for an aged message
+  bool optional = false;
   if (feed.stale) {
-    stats.stale_fires++;
-    return;
+    for (const auto& pending : events_) {
+      if (pending.first.first > now_ + kClearWindow) break;
+      const Event& host = pending.second;
+      if (host.kind == Event::kHost && host.feed == f && host.offset == 0x04 && ((host.data >> 8) & 1) &&
+          (host.data & 0xFF) == feed.generation && pending.first.first > now_)
+        optional = true;
+    }
+    if (!optional) {
+      stats.stale_fires++;
+      return;
+    }
   }
   if (held && feed.age_limit != 0) {
     errors.push_back("held packet with AGE_LIMIT set: trigger outcome depends on cycles");
@@ -1429,8 +1449,10 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     order.frame_id = packet.frame.id;
     order.decide_offset = decide;
     order.decide_cycle = packet.frame.cycle_of(base + decide);
+    order.read_cycle = held ? std::max(order.decide_cycle, packet.decode_start + decide / 4) : order.decide_cycle;
     order.held = held;
     order.held_for = held ? packet.held_for : 0;
+    order.optional = optional;
     order.strat = owner;
     order.way = k;
     order.row = arm.row[k];

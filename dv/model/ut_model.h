@@ -57,6 +57,10 @@ enum GapCause { kGapPassed = 1, kGapDead = 2, kGapTimeout = 3, kGapFull = 4, kGa
 constexpr uint64_t kVerdictDelay = 4;
 constexpr uint64_t kNever = ~0ull;
 
+// A clearing CLEAR accepted within this many cycles after a message of a
+// stale feed leaves free whether the message's triggers fire.
+constexpr uint64_t kClearWindow = 8;
+
 // ----------------------------------------------------------------------------
 // 320-bit staging data
 // ----------------------------------------------------------------------------
@@ -95,7 +99,9 @@ struct ModelOrder {
   uint64_t instr_cycle = 0;           // pin cycle of the instrument field's last byte
   bool leg = false;                   // the trigger read a leg
   bool held = false;                  // packet waited in an elastic buffer
+  uint64_t read_cycle = 0;            // cycle the decoder delivered the deciding byte
   int held_for = 0;                   // kHeld* causes of that wait
+  bool optional = false;              // fired on a stale feed just before a clearing CLEAR, may not exist
   int strat = 0;
   int way = 0;
   int row = 0;
