@@ -8,9 +8,9 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 12
+prove: depth 13
 cover: mode cover
-cover: depth 11
+cover: depth 13
 
 [engines]
 prove: smtbmc yices

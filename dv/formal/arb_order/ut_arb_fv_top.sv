@@ -22,9 +22,12 @@ module ut_arb_fv_top (
   `include "ut_build.vh"
   `include "ut_defs.vh"
 
-  localparam LINES = 2;
-  localparam TABLE_W = 6;
-  localparam TABLE = 1 << TABLE_W;
+  // A buffer of 16 words takes 4 packets, so a line fills it in four frames.
+  localparam LINES     = 2;
+  localparam PKT_WORDS = 8;
+  localparam PKT_DEPTH = 4;
+  localparam TABLE_W   = 6;
+  localparam TABLE     = 1 << TABLE_W;
 
   input wire clk;
   input wire [LINES-1:0] beat_valid_i;
@@ -183,7 +186,10 @@ module ut_arb_fv_top (
   wire [AD_W-1:0] ad;
 
   ut_arb #(
-      .FEED(0)
+      .FEED       (0),
+      .PKT_WORDS  (PKT_WORDS),
+      .PKT_DEPTH  (PKT_DEPTH),
+      .ORDER_DEPTH(2 * PKT_DEPTH)
   ) u_arb (
       .clk           (clk),
       .rst_n         (fv_rst_n),
@@ -322,9 +328,15 @@ module ut_arb_fv_top (
   c_skip :
   cover property (@(posedge clk) fv_carries && (fv_skip != 0));
 
-  // gap on the hole timer, a dead line, and H taken back
+  // gaps on the hole timer and on a full buffer, a dead line, and H taken back
   c_hole_timeout :
   cover property (@(posedge clk) u_arb.ab_gap && (u_arb.ab_gap_cause == GC_TIMEOUT));
+
+  c_full :
+  cover property (@(posedge clk) fv_rst_n && (u_arb.ab_full != {LINES{1'b0}}));
+
+  c_gap_full :
+  cover property (@(posedge clk) u_arb.ab_gap && (u_arb.ab_gap_cause == GC_FULL));
 
   c_dead :
   cover property (@(posedge clk) fv_rst_n && (u_arb.ab_dead != {LINES{1'b0}}));

@@ -23,6 +23,7 @@ prep -top ut_host_fv_top
 [files]
 dv/formal/host_firewall/ut_build.vh
 rtl/include/ut_defs.vh
+rtl/include/ut_host_decode.vh
 rtl/ut_ram_1p.v
 rtl/ut_ram_1r1w.v
 rtl/ut_fifo.v
