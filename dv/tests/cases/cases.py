@@ -1403,6 +1403,31 @@ def ab_dead_line_a(s, out):
 
 
 @case
+def held_cross_feed(s, out):
+    # Line A of feed 0 loses packet 2, so packets 3 to 5 wait in its elastic
+    # buffer until line B, about three packets behind, delivers packet 2.
+    # Meanwhile strategy 0 fires on feed 1, and those orders go out first
+    # although their deciding bytes reach the pins after those of the held
+    # packets. The spread build fires on both feeds, the quote build on
+    # feed 0 alone.
+    firing_setup(s, (0,))
+    frames = four_quotes(0, 6)
+    s.emit("feed %s lines=a" % pcap_of(out, "held_cross_feed_a", frames[:2] + frames[3:]))
+    s.emit("feed %s lines=b skew=2000" % pcap_of(out, "held_cross_feed_b", frames))
+    orders = 6
+    if s.build["feeds"] > 1:
+        name = "held_cross_feed_c.pcap"
+        write_pcap(os.path.join(out, name), [feed_frame(p, feed=1) for p in four_quotes(0, 6)], 300)
+        s.emit("wait 2000")
+        s.emit("feed %s lines=c" % name)
+        orders += 6
+    s.emit("drain")
+    s.read(Script.feed_reg(0, 0x00), val=0)
+    s.read(Script.feed_reg(0, 0x18), val=24)
+    counters(s, 0, orders=orders)
+
+
+@case
 def ab_bad_decoded(s, out):
     # Packet 3 fails its FCS on line A after it was decoded: H returns to
     # 12, messages 12 to 15 are reported as a bad range, and line B's copy
