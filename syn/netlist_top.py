@@ -2,13 +2,19 @@
 # ============================================================================
 # netlist_top.py : file list of ut_top with unit netlists
 # ============================================================================
-# A unit parameter that the netlist no longer has is declared again with its
-# synthesized value. The list fails when an instance of ut_top could need
-# another netlist than the one synthesized.
+# Each netlist is flattened onto the Liberty functions of its cells before
+# Verilator reads it. With the platform's Verilog cell models, whose flops
+# are UDP tables, three units of 95,000 cells gave 229 MB of C++, against
+# 39 MB for ut_dec alone when flattened. A unit parameter that the netlist no
+# longer has is declared again with its synthesized value. The list fails
+# when an instance of ut_top could need another netlist than the one
+# synthesized.
 
 import argparse
+import glob
 import os
 import re
+import subprocess
 import sys
 
 from netlist_x import box_modules, write_ram_models
@@ -64,7 +70,8 @@ def main():
     parser.add_argument("--units", required=True)
     parser.add_argument("--syn-work", required=True)
     parser.add_argument("--rtl", required=True)
-    parser.add_argument("--cells", required=True)
+    parser.add_argument("--liberty", required=True)
+    parser.add_argument("--yosys", default="yosys")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     units = args.units.split()
@@ -90,7 +97,11 @@ def main():
     needed = {defined[module] for module in seen}
     kept = [name for name in files if name not in removed or name in needed]
 
-    # Unit netlists
+    # Unit netlists on the cells' Liberty functions
+    libraries = sorted(path for path in glob.glob(os.path.join(args.liberty, "*_RVT_TT_*"))
+                       if "FAKE" not in path)
+    if not libraries:
+        fail("no standard cell Liberty in " + args.liberty)
     netlists = []
     boxes = {}
     for unit in units:
@@ -111,11 +122,26 @@ def main():
             if name == "FEED" and value == "0" and build_count(args.rtl, args.build, "UT_FEEDS") == 1:
                 continue
             fail("{} needs one netlist per {} value".format(unit, name))
+        boxes_file = os.path.join(args.syn_work, "objects", "asap7", unit, args.build, "ram_boxes.v")
+        flat = os.path.join(args.out, unit + "_flat.v")
+        if not os.path.exists(flat) or os.path.getmtime(flat) < os.path.getmtime(netlist):
+            script = "read_liberty -ignore_miss_func {}; {}read_verilog {}; hierarchy -top {}; " \
+                     "flatten; opt_clean; write_verilog -noattr {}".format(
+                         " ".join(libraries),
+                         "read_verilog -lib {}; ".format(boxes_file) if os.path.exists(boxes_file) else "",
+                         netlist, unit, flat + ".tmp")
+            log = os.path.join(args.out, unit + "_flat.log")
+            with open(log, "w") as handle:
+                result = subprocess.run([args.yosys, "-q", "-p", script], stdout=handle,
+                                        stderr=subprocess.STDOUT)
+            if result.returncode != 0:
+                fail("flattening {} failed, see {}".format(unit, log))
+            os.replace(flat + ".tmp", flat)
         copy = os.path.join(args.out, unit + "_netlist.v")
         header = re.compile(r"^module {}\(".format(re.escape(unit)))
         found = False
         in_header = False
-        with open(netlist) as source, open(copy, "w") as target:
+        with open(flat) as source, open(copy, "w") as target:
             for line in source:
                 target.write(line)
                 if not found and header.match(line):
@@ -129,26 +155,20 @@ def main():
             fail("no module {} in {}".format(unit, netlist))
         netlists.append(copy)
         try:
-            for box in box_modules(os.path.join(args.syn_work, "objects", "asap7", unit, args.build,
-                                                "ram_boxes.v")):
+            for box in box_modules(boxes_file):
                 boxes[box["name"]] = box
         except ValueError as error:
             fail(str(error))
 
     rams = os.path.join(args.out, "ram_models.v")
     write_ram_models(rams, [boxes[name] for name in sorted(boxes)])
-    models = sorted(os.path.join(args.cells, name) for name in os.listdir(args.cells)
-                    if "RVT" in name and name.endswith(".v"))
-    if not models:
-        fail("no standard cell models in " + args.cells)
-
     with open(os.path.join(args.out, "gl.f"), "w") as handle:
         for entry in entries:
             if entry.startswith("+"):
                 handle.write(entry.replace("rtl/", os.path.abspath(args.rtl) + "/") + "\n")
         for name in kept:
             handle.write(os.path.join(os.path.abspath(args.rtl), name) + "\n")
-        for path in netlists + [rams] + models + [os.path.join(args.cells, "empty.v")]:
+        for path in netlists + [rams]:
             handle.write(os.path.abspath(path) + "\n")
     print("netlist-top {}: {} as netlists, {} RAM shapes".format(args.build, " ".join(units),
                                                                   len(boxes)))

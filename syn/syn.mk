@@ -97,10 +97,10 @@ $(foreach build,$(GL_BUILDS),$(addprefix netlist-x-$(build)-,$(SYN_UNITS))): net
 # ----------------------------------------------------------------------------
 # The harness is built with the units in GL_TOP_UNITS as their netlists and
 # the rest as RTL, without the bound checkers, which look inside the RTL.
-# ut_txb has one netlist for the first order port only, so it stays RTL.
+# ut_txb has one netlist for the first order port only, so it stays RTL. The
+# default list holds the units whose C++ builds here in reasonable time.
 GL_TOP_BUILD ?= quote
-GL_TOP_UNITS ?= ut_rxmac ut_parse ut_arb ut_dec ut_book ut_trg ut_risk ut_sched ut_host ut_time \
-                ut_host_rx ut_host_tx
+GL_TOP_UNITS ?= ut_rxmac ut_parse ut_dec ut_time ut_host_rx ut_host_tx
 GL_TOP_TEST  ?= main_b
 GL_TOP_LIST   = dv/tests/cases/$(if $(filter spread,$(GL_TOP_BUILD)),tests_spread.txt,tests.txt)
 GL_TOP        = $(GL_WORK)/top-$(GL_TOP_BUILD)
@@ -111,7 +111,8 @@ GL_MAKEARGS   = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 netlist-top:
 	@mkdir -p $(GL_TOP)
 	@python3 syn/netlist_top.py --build $(GL_TOP_BUILD) --units "$(GL_TOP_UNITS)" \
-	  --syn-work $(SYN_WORK) --rtl $(SYN_RTL) --cells $(GL_CELLS) --out $(GL_TOP)
+	  --syn-work $(SYN_WORK) --rtl $(SYN_RTL) --liberty $(FLOW_HOME)/platforms/asap7/lib/NLDM \
+	  --yosys $(YOSYS) --out $(GL_TOP)
 	@sed -n 's/^ *localparam *\([A-Z0-9_]*\) *= *\([0-9]*\);.*/constexpr long long \1 = \2;/p' \
 	  $(SYN_RTL)/include/$(GL_TOP_BUILD)/ut_build.vh > $(GL_TOP)/ut_params.h
 	@start=$$(date +%s); \
