@@ -3,7 +3,8 @@
 // ============================================================================
 
 module ut_book #(
-    parameter FEED = 0
+    parameter FEED   = 0,
+    parameter INSTRS = 0
 ) (
     clk,
     rst_n,
@@ -35,7 +36,11 @@ module ut_book #(
   `include "ut_defs.vh"
 
   localparam IDS = 1 << MSGID_W;
-  localparam BK_ADDR_W = $clog2(UT_INSTRS);
+  // A reduced count is for layout only. Instruments at or above it alias
+  // lower entries, because the RAMs take the low instrument bits.
+  localparam BOOK_INSTRS = INSTRS > 0 ? INSTRS : UT_INSTRS;
+  localparam BK_ADDR_W = $clog2(BOOK_INSTRS);
+  localparam FRAME_W = PORT_W + TAG_W;
 
   input wire clk;
   input wire rst_n;
@@ -104,7 +109,7 @@ module ut_book #(
 
   ut_ram_1r1w #(
       .WIDTH (BK_W),
-      .DEPTH (UT_INSTRS),
+      .DEPTH (BOOK_INSTRS),
       .ADDR_W(BK_ADDR_W)
   ) u_book_ram (
       .clk    (clk),
@@ -123,6 +128,7 @@ module ut_book #(
   wire [IDS-1:0] bk_ctx_write;
   wire [IDS*INSTR_W-1:0] bk_ctx_instr;
   wire [IDS*BK_W-1:0] bk_ctx_entry;
+  wire [IDS*FRAME_W-1:0] bk_ctx_frame;
   wire [IDS-1:0] bk_ctx_merge;
 
   wire bk_merge_write;
@@ -155,7 +161,8 @@ module ut_book #(
           .ready_o      (bk_ctx_ready[ctx]),
           .write_o      (bk_ctx_write[ctx]),
           .instr_o      (bk_ctx_instr[ctx*INSTR_W+:INSTR_W]),
-          .entry_o      (bk_ctx_entry[ctx*BK_W+:BK_W])
+          .entry_o      (bk_ctx_entry[ctx*BK_W+:BK_W]),
+          .frame_o      (bk_ctx_frame[ctx*FRAME_W+:FRAME_W])
       );
     end
   endgenerate
@@ -188,17 +195,22 @@ module ut_book #(
   reg [MSGID_W-1:0] bk_sel_id;
   reg [INSTR_W-1:0] bk_sel_instr;
   reg [BK_W-1:0] bk_sel_entry;
+  /* verilator lint_off UNUSEDSIGNAL */  // no leg mirror in the quote build
+  reg [FRAME_W-1:0] bk_sel_frame;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @* begin
     bk_sel_write = 1'b0;
     bk_sel_id    = {MSGID_W{1'b0}};
     bk_sel_instr = {INSTR_W{1'b0}};
     bk_sel_entry = {BK_W{1'b0}};
+    bk_sel_frame = {FRAME_W{1'b0}};
     for (id = 0; id < IDS; id = id + 1) begin
       bk_sel_write = bk_sel_write | (bk_ctx_merge[id] & bk_ctx_write[id]);
       bk_sel_id = bk_sel_id | ({MSGID_W{bk_ctx_merge[id]}} & id[MSGID_W-1:0]);
       bk_sel_instr = bk_sel_instr | ({INSTR_W{bk_ctx_merge[id]}} & bk_ctx_instr[id*INSTR_W+:INSTR_W]);
       bk_sel_entry = bk_sel_entry | ({BK_W{bk_ctx_merge[id]}} & bk_ctx_entry[id*BK_W+:BK_W]);
+      bk_sel_frame = bk_sel_frame | ({FRAME_W{bk_ctx_merge[id]}} & bk_ctx_frame[id*FRAME_W+:FRAME_W]);
     end
   end
 
@@ -272,7 +284,8 @@ module ut_book #(
   // Host access
   // --------------------------------------------------------------------------
   ut_book_cfg #(
-      .FEED(FEED)
+      .FEED  (FEED),
+      .INSTRS(BOOK_INSTRS)
   ) u_cfg (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -298,11 +311,38 @@ module ut_book #(
   // --------------------------------------------------------------------------
   // Leg mirror
   // --------------------------------------------------------------------------
+  // A host write leaves the entry with no leg frame.
   generate
     if (UT_SPREAD != 0) begin : g_leg
+      reg leg_msg_wb;
+      reg [FRAME_W-1:0] leg_frame_wb;
+      reg [LEG_W-1:0] leg_wdata;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          leg_msg_wb <= 1'b0;
+        end else begin
+          leg_msg_wb <= bk_msg_merge;
+        end
+      end
+
+      always @(posedge clk) begin
+        leg_frame_wb <= bk_sel_frame;
+      end
+
+      always @* begin
+        leg_wdata = {LEG_W{1'b0}};
+        leg_wdata[LEG_BID+:PRICE_W] = bk_wb_entry[BK_BID_PX+:PRICE_W];
+        leg_wdata[LEG_ASK+:PRICE_W] = bk_wb_entry[BK_ASK_PX+:PRICE_W];
+        if (leg_msg_wb) begin
+          leg_wdata[LEG_FRAME] = 1'b1;
+          {leg_wdata[LEG_PORT_LSB+:PORT_W], leg_wdata[LEG_TAG_LSB+:TAG_W]} = leg_frame_wb;
+        end
+      end
+
       ut_ram_1r1w #(
           .WIDTH (LEG_W),
-          .DEPTH (UT_INSTRS),
+          .DEPTH (BOOK_INSTRS),
           .ADDR_W(BK_ADDR_W)
       ) u_leg_ram (
           .clk    (clk),
@@ -311,7 +351,7 @@ module ut_book #(
           .rdata_o(leg_rd_data_o),
           .we_i   (bk_wb_valid),
           .waddr_i(bk_wb_instr[BK_ADDR_W-1:0]),
-          .wdata_i({bk_wb_entry[BK_ASK_PX+:PRICE_W], bk_wb_entry[BK_BID_PX+:PRICE_W]})
+          .wdata_i(leg_wdata)
       );
     end else begin : g_no_leg
       assign leg_rd_data_o = {LEG_W{1'b0}};

@@ -3,7 +3,8 @@
 // ============================================================================
 
 module ut_book_cfg #(
-    parameter FEED = 0
+    parameter FEED   = 0,
+    parameter INSTRS = 0
 ) (
     clk,
     rst_n,
@@ -34,6 +35,7 @@ module ut_book_cfg #(
   localparam CFG_UNIT_W = CFG_DATA_LSB - CFG_UNIT_LSB;
   localparam [CFG_UNIT_W-1:0] BOOK_UNIT = CFG_UNIT_BOOK + FEED;
   localparam BOOK_FORCE = CFG_DATA_LSB + BK_W;
+  localparam BOOK_INSTRS = INSTRS > 0 ? INSTRS : UT_INSTRS;
 
   localparam STATE_W = 3;
   localparam [STATE_W-1:0] ST_IDLE = 3'd0;
@@ -77,7 +79,7 @@ module ut_book_cfg #(
   wire [CFG_INDEX_W-1:0] cfg_index = cfg_i[CFG_INDEX_LSB+:CFG_INDEX_W];
   wire cfg_bad = !cfg_i[CFG_ADMIN] ||
                  cfg_i[CFG_TABLE_LSB+:CFG_TABLE_W] != TBL_BOOK_ENTRY ||
-                 cfg_index >= UT_INSTRS;
+                 cfg_index >= BOOK_INSTRS;
 
   assign index_o = cfg_index[INSTR_W-1:0];
   assign entry_o = cfg_i[CFG_DATA_LSB+:BK_W];

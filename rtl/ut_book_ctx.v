@@ -24,7 +24,8 @@ module ut_book_ctx #(
     ready_o,
     write_o,
     instr_o,
-    entry_o
+    entry_o,
+    frame_o
 );
 
   `include "ut_build.vh"
@@ -38,7 +39,7 @@ module ut_book_ctx #(
   input wire clk;
   input wire rst_n;
   input wire mh_valid_i;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the identifier and sequence are used
+  /* verilator lint_off UNUSEDSIGNAL */  // only the identifier, sequence and frame are used
   input wire [MH_W-1:0] mh_i;
   input wire is_valid_i;
   input wire [IS_W-1:0] is_i;  // stamp unused
@@ -57,6 +58,7 @@ module ut_book_ctx #(
   output wire write_o;
   output wire [INSTR_W-1:0] instr_o;
   output wire [BK_W-1:0] entry_o;
+  output wire [PORT_W+TAG_W-1:0] frame_o;
 
   // --------------------------------------------------------------------------
   // Message events
@@ -69,6 +71,7 @@ module ut_book_ctx #(
   reg [BOOK_FIELDS-1:0] ctx_mask_q;
   reg [INSTR_W-1:0] ctx_instr_q;
   reg [SEQ_W-1:0] ctx_seq_q;
+  reg [PORT_W+TAG_W-1:0] ctx_frame_q;
   reg [BK_W-1:0] ctx_entry_q;
 
   wire ctx_alloc = mh_valid_i && mh_i[MH_ID_LSB+:MSGID_W] == CTX_ID;
@@ -147,7 +150,8 @@ module ut_book_ctx #(
 
   always @(posedge clk) begin
     if (ctx_alloc) begin
-      ctx_seq_q <= mh_i[MH_SEQ_LSB+:SEQ_W];
+      ctx_seq_q   <= mh_i[MH_SEQ_LSB+:SEQ_W];
+      ctx_frame_q <= {mh_i[MH_PORT_LSB+:PORT_W], mh_i[MH_TAG_LSB+:TAG_W]};
     end
 
     if (ctx_is) begin
@@ -177,6 +181,7 @@ module ut_book_ctx #(
   assign ready_o = ctx_live_q && ctx_held_q && ctx_last_q;
   assign write_o = ctx_write_q;
   assign instr_o = ctx_instr_q;
+  assign frame_o = ctx_frame_q;
 
   reg [BK_W-1:0] ctx_merged;
 

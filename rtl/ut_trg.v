@@ -29,8 +29,6 @@ module ut_trg #(
     fr_sof_tag_i,
     vd_valid_i,
     vd_i,
-    leg_mh_valid_i,
-    leg_mh_i,
     bank_req_i,
     bank_o,
     row_base_i,
@@ -83,8 +81,6 @@ module ut_trg #(
   input wire [UT_FEED_PORTS*TAG_W-1:0] fr_sof_tag_i;
   input wire [UT_PORTS-1:0] vd_valid_i;
   input wire [UT_PORTS*VD_W-1:0] vd_i;
-  input wire leg_mh_valid_i;
-  input wire [MH_W-1:0] leg_mh_i;
   input wire [UT_STRATS-1:0] bank_req_i;
   output wire [UT_STRATS-1:0] bank_o;
   input wire [UT_STRATS*ROW_W-1:0] row_base_i;
@@ -291,13 +287,27 @@ module ut_trg #(
   );
 
   // ---------------------------------------------------------------------------
+  // Stage 6: leg entry
+  // ---------------------------------------------------------------------------
+  wire [LEG_W-1:0] trg_leg_s6;
+
+  generate
+    if (UT_SPREAD != 0) begin : g_leg
+      assign trg_leg_s6 = leg_rd_data_i;
+    end else begin : g_no_leg
+      assign trg_leg_s6 = {LEG_W{1'b0}};
+    end
+  endgenerate
+
+  wire trg_leg_frame_s6 = trg_leg_s6[LEG_FRAME];
+  wire [PORT_W-1:0] trg_leg_port_s6 = trg_leg_s6[LEG_PORT_LSB+:PORT_W];
+  wire [TAG_W-1:0] trg_leg_tag_s6 = trg_leg_s6[LEG_TAG_LSB+:TAG_W];
+
+  // ---------------------------------------------------------------------------
   // Stages 5 and 6: verdicts of the deciding and leg frames
   // ---------------------------------------------------------------------------
   wire trg_vsb_known_s6;
   wire trg_vsb_bad_s6;
-  wire trg_leg_dep_s6;
-  wire [PORT_W-1:0] trg_leg_port_s6;
-  wire [TAG_W-1:0] trg_leg_tag_s6;
   wire trg_vsb_leg_known_s6;
   wire trg_vsb_leg_bad_s6;
 
@@ -310,13 +320,10 @@ module ut_trg #(
       .vd_i          (vd_i),
       .own_port_i    (trg_port_s5),
       .own_tag_i     (trg_tag_s5),
-      .leg_mh_valid_i(leg_mh_valid_i),
-      .leg_mh_i      (leg_mh_i),
+      .leg_port_i    (trg_leg_port_s6),
+      .leg_tag_i     (trg_leg_tag_s6),
       .own_known_o   (trg_vsb_known_s6),
       .own_bad_o     (trg_vsb_bad_s6),
-      .leg_dep_o     (trg_leg_dep_s6),
-      .leg_port_o    (trg_leg_port_s6),
-      .leg_tag_o     (trg_leg_tag_s6),
       .leg_known_o   (trg_vsb_leg_known_s6),
       .leg_bad_o     (trg_vsb_leg_bad_s6)
   );
@@ -346,11 +353,15 @@ module ut_trg #(
 
   wire trg_vd_known_s6 = trg_vsb_known_s6 || trg_own_hit_s6;
   wire trg_vd_bad_s6 = trg_vsb_known_s6 ? trg_vsb_bad_s6 : trg_own_hit_bad_s6;
+
+  // An entry with no leg frame, or whose frame was known good by the read
+  // cycle, gives no dependency. A verdict arriving now is still carried.
+  wire trg_leg_dep_s6 = trg_leg_frame_s6 && !(trg_vsb_leg_known_s6 && !trg_vsb_leg_bad_s6);
   wire trg_leg_known_s6 = trg_vsb_leg_known_s6 || trg_leg_hit_s6;
   wire trg_leg_bad_s6 = trg_vsb_leg_known_s6 ? trg_vsb_leg_bad_s6 : trg_leg_hit_bad_s6;
 
   // ---------------------------------------------------------------------------
-  // Stage 6: mid before the message and leg data
+  // Stage 6: mid before the message
   // ---------------------------------------------------------------------------
   wire [BOOKVAL_W-1:0] trg_br_bid = br_i[BE_ENTRY_LSB+BK_BID_PX+:BOOKVAL_W];
   wire [BOOKVAL_W-1:0] trg_br_ask = br_i[BE_ENTRY_LSB+BK_ASK_PX+:BOOKVAL_W];
@@ -359,16 +370,6 @@ module ut_trg #(
       {trg_br_ask[BOOKVAL_W-1], trg_br_ask};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [PRICE_W-1:0] trg_mid_s6 = trg_mid_sum[BOOKVAL_W:1];
-
-  wire [LEG_W-1:0] trg_leg_s6;
-
-  generate
-    if (UT_SPREAD != 0) begin : g_leg
-      assign trg_leg_s6 = leg_rd_data_i;
-    end else begin : g_no_leg
-      assign trg_leg_s6 = {LEG_W{1'b0}};
-    end
-  endgenerate
 
   // ---------------------------------------------------------------------------
   // Ways

@@ -1,5 +1,5 @@
 // ============================================================================
-// ut_trg_vsb.v : frame verdict scoreboard and leg frame tracking
+// ut_trg_vsb.v : frame verdict scoreboard
 // ============================================================================
 
 module ut_trg_vsb (
@@ -11,13 +11,10 @@ module ut_trg_vsb (
     vd_i,
     own_port_i,
     own_tag_i,
-    leg_mh_valid_i,
-    leg_mh_i,
+    leg_port_i,
+    leg_tag_i,
     own_known_o,
     own_bad_o,
-    leg_dep_o,
-    leg_port_o,
-    leg_tag_o,
     leg_known_o,
     leg_bad_o
 );
@@ -37,17 +34,12 @@ module ut_trg_vsb (
   input wire [UT_PORTS*VD_W-1:0] vd_i;
   input wire [PORT_W-1:0] own_port_i;
   input wire [TAG_W-1:0] own_tag_i;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the frame fields, and none in the quote build
-  input wire leg_mh_valid_i;
-  input wire [MH_W-1:0] leg_mh_i;
-  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [PORT_W-1:0] leg_port_i;
+  input wire [TAG_W-1:0] leg_tag_i;
   output reg own_known_o;
   output reg own_bad_o;
-  output wire leg_dep_o;
-  output wire [PORT_W-1:0] leg_port_o;
-  output wire [TAG_W-1:0] leg_tag_o;
-  output wire leg_known_o;
-  output wire leg_bad_o;
+  output reg leg_known_o;
+  output reg leg_bad_o;
 
   integer port;
   integer tag;
@@ -134,108 +126,14 @@ module ut_trg_vsb (
   end
 
   // ---------------------------------------------------------------------------
-  // Leg frame
+  // Leg frame lookup
   // ---------------------------------------------------------------------------
-  // The arbiter decides no packet while a decoded one waits for its verdict,
-  // so the leg feed's latest decoded frame is the only one whose values in
-  // the leg mirror can still turn out bad. It stays tracked after the leg
-  // decoder goes idle, and its verdict is kept once seen, because a later
-  // frame on its port reuses the tag.
-  generate
-    if (UT_SPREAD != 0) begin : g_leg
-      reg leg_seen_q;
-      reg [PORT_W-1:0] leg_port_q;
-      reg [TAG_W-1:0] leg_tag_q;
-      reg leg_known_q;
-      reg leg_bad_q;
-      reg leg_dep_s6;
-      reg [PORT_W-1:0] leg_port_s6;
-      reg [TAG_W-1:0] leg_tag_s6;
-      reg leg_known_s6;
-      reg leg_bad_s6;
-      wire [PORT_W-1:0] leg_mh_port = leg_mh_i[MH_PORT_LSB+:PORT_W];
-      wire [TAG_W-1:0] leg_mh_tag = leg_mh_i[MH_TAG_LSB+:TAG_W];
-      wire leg_hit;
-      wire leg_hit_bad;
-      wire leg_mh_hit;
-      wire leg_mh_hit_bad;
-
-      ut_trg_snoop u_leg_snoop (
-          .vd_valid_i(vd_valid_i),
-          .vd_i      (vd_i),
-          .port_i    (leg_port_q),
-          .tag_i     (leg_tag_q),
-          .hit_o     (leg_hit),
-          .bad_o     (leg_hit_bad)
-      );
-
-      ut_trg_snoop u_leg_mh_snoop (
-          .vd_valid_i(vd_valid_i),
-          .vd_i      (vd_i),
-          .port_i    (leg_mh_port),
-          .tag_i     (leg_mh_tag),
-          .hit_o     (leg_mh_hit),
-          .bad_o     (leg_mh_hit_bad)
-      );
-
-      wire leg_known_now = leg_known_q || leg_hit;
-      wire leg_bad_now = leg_known_q ? leg_bad_q : leg_hit_bad;
-
-      // tracked frame and its verdict
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          leg_seen_q  <= 1'b0;
-          leg_port_q  <= {PORT_W{1'b0}};
-          leg_tag_q   <= {TAG_W{1'b0}};
-          leg_known_q <= 1'b0;
-          leg_bad_q   <= 1'b0;
-        end else if (leg_mh_valid_i) begin
-          leg_seen_q <= 1'b1;
-          leg_port_q <= leg_mh_port;
-          leg_tag_q  <= leg_mh_tag;
-          if (leg_seen_q && leg_mh_port == leg_port_q && leg_mh_tag == leg_tag_q) begin
-            leg_known_q <= leg_known_now;
-            leg_bad_q   <= leg_bad_now;
-          end else begin
-            {leg_known_q, leg_bad_q} <= lookup(
-                vsb_known_q, vsb_bad_q, leg_mh_port, leg_mh_tag, leg_mh_hit, leg_mh_hit_bad
-            );
-          end
-        end else begin
-          leg_known_q <= leg_known_now;
-          leg_bad_q   <= leg_bad_now;
-        end
-      end
-
-      // an order depends on the frame unless it is already known good
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          leg_dep_s6   <= 1'b0;
-          leg_port_s6  <= {PORT_W{1'b0}};
-          leg_tag_s6   <= {TAG_W{1'b0}};
-          leg_known_s6 <= 1'b0;
-          leg_bad_s6   <= 1'b0;
-        end else begin
-          leg_dep_s6   <= leg_seen_q && !(leg_known_now && !leg_bad_now);
-          leg_port_s6  <= leg_port_q;
-          leg_tag_s6   <= leg_tag_q;
-          leg_known_s6 <= leg_known_now;
-          leg_bad_s6   <= leg_bad_now;
-        end
-      end
-
-      assign leg_dep_o   = leg_dep_s6;
-      assign leg_port_o  = leg_port_s6;
-      assign leg_tag_o   = leg_tag_s6;
-      assign leg_known_o = leg_known_s6;
-      assign leg_bad_o   = leg_bad_s6;
-    end else begin : g_no_leg
-      assign leg_dep_o   = 1'b0;
-      assign leg_port_o  = {PORT_W{1'b0}};
-      assign leg_tag_o   = {TAG_W{1'b0}};
-      assign leg_known_o = 1'b0;
-      assign leg_bad_o   = 1'b0;
-    end
-  endgenerate
+  // The leg entry's frame arrives from the leg mirror in the cycle after its
+  // read, so the registered scoreboard holds the verdicts of the read cycle.
+  // The entry may be older than the latest frame of its port and tag, and
+  // then it takes that frame's state.
+  always @* begin
+    {leg_known_o, leg_bad_o} = lookup(vsb_known_q, vsb_bad_q, leg_port_i, leg_tag_i, 1'b0, 1'b0);
+  end
 
 endmodule

@@ -92,7 +92,9 @@ module ut_trg_way (
   input wire [STAMP_W-1:0] snap_bl_stamp_i;
   input wire pair_valid_i;
   input wire [INSTR_W-1:0] pair_instr_i;
+  /* verilator lint_off UNUSEDSIGNAL */  // the entry's frame arrives decoded on the leg_* ports
   input wire [LEG_W-1:0] leg_i;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire leg_dep_i;
   input wire [PORT_W-1:0] leg_port_i;
   input wire [TAG_W-1:0] leg_tag_i;

@@ -141,9 +141,13 @@ localparam BE_ID_LSB    = 0;
 localparam BE_ENTRY_LSB = 3;
 localparam BE_W         = 227;
 
+// leg mirror entry, with the frame of the message that last wrote it
 localparam LEG_BID      = 0;
 localparam LEG_ASK      = 32;
-localparam LEG_W        = 64;
+localparam LEG_PORT_LSB = 64;
+localparam LEG_TAG_LSB  = 67;
+localparam LEG_FRAME    = 75;
+localparam LEG_W        = 76;
 
 // ----------------------------------------------------------------------------
 // Order request: trg -> risk -> sched

@@ -2,7 +2,10 @@
 // tb_book.sv : ut_book unit testbench
 // ============================================================================
 
-module tb_book;
+// INSTRS above 0 runs the book at a reduced instrument count.
+module tb_book #(
+    parameter INSTRS = 0
+);
 
   `include "ut_build.vh"
   `include "ut_defs.vh"
@@ -11,6 +14,7 @@ module tb_book;
   // Settings
   // --------------------------------------------------------------------------
   localparam FEED = 0;
+  localparam BOOK_INSTRS = INSTRS > 0 ? INSTRS : UT_INSTRS;
   localparam IDS = 1 << MSGID_W;
   localparam BOOK_FIELDS = 6;
   localparam MAX_CYCLES = 200000;
@@ -53,7 +57,8 @@ module tb_book;
   logic refused_o;
 
   ut_book #(
-      .FEED(FEED)
+      .FEED  (FEED),
+      .INSTRS(INSTRS)
   ) dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -100,6 +105,8 @@ module tb_book;
     bit in_range;
     int is_cycle;
     logic [SEQ_W-1:0] seq;
+    logic [PORT_W-1:0] port;
+    logic [TAG_W-1:0] tag;
     logic [BOOK_FIELDS-1:0] mask;
     logic [BOOK_FIELDS*BOOKVAL_W-1:0] value;
     bit merges;
@@ -174,6 +181,9 @@ module tb_book;
   int count_host_err;
   int count_no_answer;
   int count_leg;
+  int count_leg_frame;
+  int count_leg_host;
+  int count_leg_same;
   int count_spacing[5];
   int count_bl_after;
   int count_bl_before;
@@ -181,11 +191,20 @@ module tb_book;
   int count_reset_first;
   int last_merge_cycle[int];
 
-  function automatic void leg_write(int merge_cycle, int instr, logic [BK_W-1:0] entry);
+  // A message write carries its frame, a host write none.
+  function automatic void leg_write(int merge_cycle, int instr, logic [BK_W-1:0] entry, bit frame,
+                                    logic [PORT_W-1:0] port, logic [TAG_W-1:0] tag);
     leg_write_t write;
     write.commit = merge_cycle + 2;
     write.instr  = instr;
-    write.data   = {entry[BK_ASK_PX+:PRICE_W], entry[BK_BID_PX+:PRICE_W]};
+    write.data   = '0;
+    write.data[LEG_BID+:PRICE_W] = entry[BK_BID_PX+:PRICE_W];
+    write.data[LEG_ASK+:PRICE_W] = entry[BK_ASK_PX+:PRICE_W];
+    if (frame) begin
+      write.data[LEG_FRAME] = 1'b1;
+      write.data[LEG_PORT_LSB+:PORT_W] = port;
+      write.data[LEG_TAG_LSB+:TAG_W] = tag;
+    end
     leg_pending.push_back(write);
   endfunction
 
@@ -331,6 +350,8 @@ module tb_book;
     msg.in_range = in_range;
     msg.seq = next_seq;
     next_seq = next_seq + 1;
+    msg.port = PORT_W'(rand_range(0, UT_FEED_PORTS - 1));
+    msg.tag = TAG_W'($urandom);
     msg.mask = mask;
     msg.value = '0;
     msg.merges = 0;
@@ -369,6 +390,8 @@ module tb_book;
     mh = '0;
     mh[MH_ID_LSB+:MSGID_W] = msg.id[MSGID_W-1:0];
     mh[MH_SEQ_LSB+:SEQ_W] = msg.seq;
+    mh[MH_PORT_LSB+:PORT_W] = msg.port;
+    mh[MH_TAG_LSB+:TAG_W] = msg.tag;
     mh[MH_STAMP_LSB+:STAMP_W] = t_start[STAMP_W-1:0];
     if (sch_mh_valid[t_start]) $fatal(1, "tb_book: two MH in cycle %0d", t_start);
     sch_mh_valid[t_start] = 1'b1;
@@ -545,7 +568,7 @@ module tb_book;
       case (fault)
         0: cfg_i = cfg_record(rand_range(0, 1), BOOK_TABLE, index, 0, BOOK_UNIT, data);
         1:
-        cfg_i = cfg_record(rand_range(0, 1), BOOK_TABLE, rand_range(UT_INSTRS, 65535), 1, BOOK_UNIT,
+        cfg_i = cfg_record(rand_range(0, 1), BOOK_TABLE, rand_range(BOOK_INSTRS, 65535), 1, BOOK_UNIT,
                            data);
         2: cfg_i = cfg_record(rand_range(0, 1), rand_range(1, 15), index, 1, BOOK_UNIT, data);
         default: cfg_i = cfg_record(1, BOOK_TABLE, index, 0, BOOK_UNIT, data);
@@ -594,7 +617,7 @@ module tb_book;
       if (msgs[m].mask != 0) begin
         entry[BK_SEQ+:SEQ_W] = msgs[m].seq;
         model[msgs[m].instr] = entry;
-        leg_write(s, msgs[m].instr, entry);
+        leg_write(s, msgs[m].instr, entry, 1'b1, msgs[m].port, msgs[m].tag);
         count_bm_write++;
         if (last_merge_cycle.exists(msgs[m].instr) && s - last_merge_cycle[msgs[m].instr] <= 4)
           count_spacing[s-last_merge_cycle[msgs[m].instr]]++;
@@ -627,7 +650,7 @@ module tb_book;
         if (host_force && newer(model[host_index][BK_SEQ+:SEQ_W], host_entry[BK_SEQ+:SEQ_W]))
           count_forced_old++;
         model[host_index] = host_entry;
-        leg_write(s, host_index, host_entry);
+        leg_write(s, host_index, host_entry, 1'b0, '0, '0);
         if (last_merge_cycle.exists(host_index) && s - last_merge_cycle[host_index] <= 2)
           count_fwd_host++;
         last_merge_cycle[host_index] = s;
@@ -686,7 +709,15 @@ module tb_book;
       fail("cfg_err_o or cfg_rdata_o without acknowledge");
     end
 
-    // leg mirror
+    // Leg mirror. A write that reaches the RAM in the read's own cycle is not
+    // seen by that read.
+    if (UT_SPREAD != 0 && leg_rd_pending) begin
+      foreach (leg_pending[i]) begin
+        if (leg_pending[i].commit == s + 1 && leg_pending[i].instr == leg_rd_instr_q &&
+            leg_model.exists(leg_rd_instr_q) && leg_pending[i].data != leg_model[leg_rd_instr_q])
+          count_leg_same++;
+      end
+    end
     while (leg_pending.size() > 0 && leg_pending[0].commit <= s) begin
       leg_model[leg_pending[0].instr] = leg_pending[0].data;
       void'(leg_pending.pop_front());
@@ -702,6 +733,8 @@ module tb_book;
              leg_model[leg_rd_instr_q]
              ));
       count_leg++;
+      if (leg_rd_data_o[LEG_FRAME]) count_leg_frame++;
+      else count_leg_host++;
     end
   endtask
 
@@ -868,9 +901,9 @@ module tb_book;
     hot = '{};
     known = '{};
     host_queue.push_back(0);
-    host_queue.push_back(UT_INSTRS - 1);
+    host_queue.push_back(BOOK_INSTRS - 1);
     while (host_queue.size() < 2 + HOT_INSTRS + WARM_INSTRS) begin
-      instr = rand_range(1, UT_INSTRS - 2);
+      instr = rand_range(1, BOOK_INSTRS - 2);
       if (!queued(instr)) host_queue.push_back(instr);
     end
     for (int k = 0; k < HOT_INSTRS; k++) hot.push_back(host_queue[2+k]);
@@ -927,11 +960,14 @@ module tb_book;
     $display("tb_book: merge spacing 1..4: %0d %0d %0d %0d, host after merge %0d", count_spacing[1],
              count_spacing[2], count_spacing[3], count_spacing[4], count_fwd_host);
     $display("tb_book: book-last after strobe %0d, before %0d", count_bl_after, count_bl_before);
+    $display("tb_book: leg entries of a frame %0d, of a host write %0d, read in the write cycle %0d",
+             count_leg_frame, count_leg_host, count_leg_same);
 
     if (count_spacing[1] == 0 || count_spacing[2] == 0 || count_spacing[3] == 0 || count_spacing[4] == 0 ||
         count_refused == 0 || count_forced_old == 0 || count_host_err == 0 || count_no_answer == 0 ||
         count_oor == 0 || count_reset_first != 3 || count_bl_after == 0 || count_bl_before == 0 || count_fwd_host == 0 ||
-        (UT_SPREAD != 0 && count_leg == 0))
+        (UT_SPREAD != 0 && (count_leg == 0 || count_leg_frame == 0 || count_leg_host == 0 ||
+                            count_leg_same == 0)))
       fail("a case was never exercised");
     if (errors != 0) $fatal(1, "tb_book: %0d errors", errors);
     $display("PASS tb_book cycles %0d", cycle);

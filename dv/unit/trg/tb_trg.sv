@@ -23,7 +23,7 @@ module tb_trg;
   localparam OTHER = UT_FEEDS > 1 ? 1 - FEED : FEED;
   localparam TAGS = 1 << TAG_W;
   localparam NEVER = MAX_CYCLES;
-  localparam int LEG_READ_AT[3] = '{1, 14, 50};
+  localparam LEG_INSTR = 7;
 
   localparam [4:0] TRG_UNIT = CFG_UNIT_TRG + FEED;
   localparam ARM_PAIR_LSB = UT_WAYS * AR_WAY_W;
@@ -63,8 +63,6 @@ module tb_trg;
   logic [UT_FEED_PORTS*TAG_W-1:0] fr_sof_tag_i;
   logic [UT_PORTS-1:0] vd_valid_i;
   logic [UT_PORTS*VD_W-1:0] vd_i;
-  logic leg_mh_valid_i;
-  logic [MH_W-1:0] leg_mh_i;
   logic [UT_STRATS-1:0] bank_req_i;
   logic [UT_STRATS-1:0] bank_o;
   logic [UT_STRATS*ROW_W-1:0] row_base_i;
@@ -106,8 +104,6 @@ module tb_trg;
       .fr_sof_tag_i  (fr_sof_tag_i),
       .vd_valid_i    (vd_valid_i),
       .vd_i          (vd_i),
-      .leg_mh_valid_i(leg_mh_valid_i),
-      .leg_mh_i      (leg_mh_i),
       .bank_req_i    (bank_req_i),
       .bank_o        (bank_o),
       .row_base_i    (row_base_i),
@@ -148,10 +144,7 @@ module tb_trg;
   bit [UT_FEED_PORTS*TAG_W-1:0] s_sof_tag[MAX_CYCLES];
   bit [UT_PORTS-1:0] s_vd_v[MAX_CYCLES];
   bit [UT_PORTS*VD_W-1:0] s_vd[MAX_CYCLES];
-  bit s_leg_mh_v[MAX_CYCLES];
-  bit [MH_W-1:0] s_leg_mh[MAX_CYCLES];
-  bit s_leg_idle[MAX_CYCLES];
-  int s_leg_last[MAX_CYCLES];
+  bit s_leg_wr[MAX_CYCLES];
   bit [UT_STRATS-1:0] s_bank_req[MAX_CYCLES];
   int s_lanes[MAX_CYCLES];
 
@@ -178,7 +171,16 @@ module tb_trg;
 
   int now;
   bit [UT_STRATS-1:0] bank_req_now;
-  bit [LEG_W-1:0] leg_mem[TEST_INSTRS+1];
+
+  // Leg mirror model: a write in cycle c is seen by reads after cycle c, as
+  // the RAM returns the old word to a read in the cycle of the write.
+  typedef struct {
+    int c;
+    bit [LEG_W-1:0] d;
+  } leg_write_t;
+
+  bit [LEG_W-1:0] leg_init[TEST_INSTRS+1];
+  leg_write_t leg_hist[int][$];
 
   // --------------------------------------------------------------------------
   // Reference tables
@@ -217,11 +219,11 @@ module tb_trg;
   int n_vd_reuse;
   int n_leg_dep;
   int n_leg_dep_bad;
-  int n_leg_idle;
-  int n_leg_idle_dep;
-  int n_leg_idle_bad;
-  int n_leg_busy_bad;
   int n_leg_good;
+  int n_leg_host;
+  int n_leg_same;
+  int n_leg_reuse;
+  int n_leg_bad_sent;
   int n_sweep_known[int];
   int n_sweep_pending[int];
 
@@ -545,7 +547,6 @@ module tb_trg;
   bit [TAG_W-1:0] cur_tag;
   bit [STAMP_W-1:0] cur_sof;
   int cur_sof_c;
-  int leg_last_global = -1;
 
   function automatic int entry(int port, bit [TAG_W-1:0] tag);
     return port * TAGS + int'(tag);
@@ -647,45 +648,105 @@ module tb_trg;
     end
   endfunction
 
-  // packets of the other feed, with their frames in the spread build
+  // --------------------------------------------------------------------------
+  // Leg mirror entries
+  // --------------------------------------------------------------------------
+  function automatic bit [LEG_W-1:0] leg_word(bit [31:0] bid, bit [31:0] ask, bit frame, int port,
+                                              bit [TAG_W-1:0] tag);
+    bit [LEG_W-1:0] w;
+    w = '0;
+    w[LEG_BID+:32] = bid;
+    w[LEG_ASK+:32] = ask;
+    if (frame) begin
+      w[LEG_FRAME] = 1'b1;
+      w[LEG_PORT_LSB+:PORT_W] = PORT_W'(port);
+      w[LEG_TAG_LSB+:TAG_W] = tag;
+    end
+    return w;
+  endfunction
+
+  // entry of an instrument as a read in cycle r returns it
+  function automatic bit [LEG_W-1:0] leg_at(int instr, int r);
+    int last_c;
+    bit [LEG_W-1:0] w;
+    if (instr > TEST_INSTRS) instr = 0;
+    w = leg_init[instr];
+    last_c = -1;
+    if (leg_hist.exists(instr)) begin
+      foreach (leg_hist[instr][i]) begin
+        if (leg_hist[instr][i].c < r && leg_hist[instr][i].c > last_c) begin
+          last_c = leg_hist[instr][i].c;
+          w = leg_hist[instr][i].d;
+        end
+      end
+    end
+    return w;
+  endfunction
+
+  // one write a cycle, in the first free cycle at or after c
+  function automatic int put_leg_write(int c, int instr, bit [LEG_W-1:0] w);
+    while (s_leg_wr[c]) c++;
+    s_leg_wr[c] = 1'b1;
+    leg_hist[instr].push_back('{c, w});
+    return c;
+  endfunction
+
+  // whether a later frame took the port and tag of the entry's frame by cycle r
+  function automatic bit leg_reused(int instr, int r);
+    int last_c;
+    bit [LEG_W-1:0] w;
+    int key;
+    if (instr > TEST_INSTRS) instr = 0;
+    w = leg_init[instr];
+    last_c = -1;
+    if (leg_hist.exists(instr)) begin
+      foreach (leg_hist[instr][i]) begin
+        if (leg_hist[instr][i].c < r && leg_hist[instr][i].c > last_c) begin
+          last_c = leg_hist[instr][i].c;
+          w = leg_hist[instr][i].d;
+        end
+      end
+    end
+    if (!w[LEG_FRAME]) return 1'b0;
+    key = entry(int'(w[LEG_PORT_LSB+:PORT_W]), w[LEG_TAG_LSB+:TAG_W]);
+    if (!fev.exists(key)) return 1'b0;
+    foreach (fev[key][i]) begin
+      if (fev[key][i].sof && fev[key][i].c > last_c && fev[key][i].c <= r) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Packets of the other feed in the spread build: their frames and the leg
+  // entries their messages write. Host writes leave entries with no frame.
   function automatic void gen_leg_stream(int first, int last);
     int c;
     int len;
     int port;
     bit [TAG_W-1:0] tag;
     int sof_c;
-    bit [MH_W-1:0] mh;
-    int last_mh;
+    if (UT_SPREAD == 0) return;
     c = first;
     while (c < last - 60) begin
       c += $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 20);
       len = $urandom_range(4, 40);
       port = 2 * OTHER + $urandom_range(0, 1);
-      tag = TAG_W'($urandom);
-      if (UT_SPREAD != 0) begin
-        tag_next[port] += $urandom_range(1, 3);
-        tag = TAG_W'(tag_next[port]);
-        sof_c = put_sof(port, tag, c > first + 10 ? c - $urandom_range(1, 10) : first);
-        void'(put_vd(port, tag, sof_c + 1 + $urandom_range(len / 2, len + 15),
-                     $urandom_range(0, 99) < 75));
-      end
-      for (int x = c; x < c + len; x++) s_leg_idle[x] = 1'b0;
+      tag_next[port] += $urandom_range(1, 3);
+      tag = TAG_W'(tag_next[port]);
+      sof_c = put_sof(port, tag, c > first + 10 ? c - $urandom_range(1, 10) : first);
+      void'(put_vd(port, tag, sof_c + 1 + $urandom_range(len / 2, len + 15),
+                   $urandom_range(0, 99) < 75));
       for (int x = c + 1; x < c + len; x += $urandom_range(1, 5)) begin
-        mh = '0;
-        mh[MH_ID_LSB+:MSGID_W] = MSGID_W'($urandom);
-        mh[MH_PORT_LSB+:PORT_W] = PORT_W'(port);
-        mh[MH_TAG_LSB+:TAG_W] = tag;
-        s_leg_mh_v[x] = 1'b1;
-        s_leg_mh[x] = mh;
+        if ($urandom_range(0, 2) != 0) begin
+          void'(put_leg_write(x + $urandom_range(2, 5), $urandom_range(0, TEST_INSTRS),
+                              leg_word(small_word(), small_word(), 1'b1, port, tag)));
+        end
+        if ($urandom_range(0, 5) == 0) begin
+          void'(put_leg_write(x + $urandom_range(0, 5), $urandom_range(0, TEST_INSTRS),
+                              leg_word(small_word(), small_word(), 1'b0, 0, '0)));
+        end
       end
       c += len;
     end
-    last_mh = leg_last_global;
-    for (int x = first; x <= last; x++) begin
-      if (s_leg_mh_v[x]) last_mh = x;
-      s_leg_last[x] = last_mh;
-    end
-    leg_last_global = last_mh;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -719,8 +780,6 @@ module tb_trg;
       fr_sof_tag_i <= s_sof_tag[now];
       vd_valid_i <= s_vd_v[now];
       vd_i <= s_vd[now];
-      leg_mh_valid_i <= s_leg_mh_v[now];
-      leg_mh_i <= s_leg_mh[now];
     end else begin
       mh_valid_i  <= 1'b0;
       is_valid_i  <= 1'b0;
@@ -734,10 +793,9 @@ module tb_trg;
       dec_idle_i  <= 1'b1;
       fr_sof_valid_i <= '0;
       vd_valid_i <= '0;
-      leg_mh_valid_i <= 1'b0;
     end
-    leg_rd_data_i <= leg_rd_seen && leg_rd_instr_seen <= TEST_INSTRS ?
-        leg_mem[leg_rd_instr_seen] : {$urandom, $urandom};
+    leg_rd_data_i <= leg_rd_seen ? leg_at(int'(leg_rd_instr_seen), now - 1) :
+        LEG_W'({$urandom, $urandom, $urandom});
   end
 
   always @(negedge clk) begin
@@ -989,7 +1047,6 @@ module tb_trg;
     bit fire;
     bit leg_miss;
     bit leg_used;
-    bit leg_idle;
     bit [ORD_W-1:0] ord;
     vq_t vq;
   } cand_t;
@@ -1034,7 +1091,7 @@ module tb_trg;
     int o;
     if (m.is_c < 0 || !m.in_range) return;
     arm = ref_arm[m.instr];
-    leg = leg_mem[arm[ARM_PAIR_LSB+:INSTR_W]<=TEST_INSTRS?arm[ARM_PAIR_LSB+:INSTR_W] : 0];
+    leg = leg_at(int'(arm[ARM_PAIR_LSB+:INSTR_W]), m.is_c + 1);
     for (int k = 0; k < UT_WAYS; k++) begin
       if (!arm[k*AR_WAY_W+AR_WAY_W-1]) continue;
       row = arm[k*AR_WAY_W+:ROW_W];
@@ -1194,22 +1251,21 @@ module tb_trg;
       cd.vq.port = m.port;
       cd.vq.tag = m.tag;
       cd.vq.ref_c = m.mh_c;
-      // the leg frame is the leg feed's last decoded one, idle or not, unless
-      // it is known good when the leg is read
+      // The leg frame is the one that last wrote the entry, looked up by its
+      // port and tag in the read cycle. No dependency is kept on a frame
+      // known good by then or on an entry that a host write left.
       cd.vq.dep = 1'b0;
       cd.vq.leg_port = 0;
       cd.vq.leg_tag = '0;
       cd.vq.leg_ref_c = 0;
-      cd.leg_idle = s_leg_idle[m.is_c+1];
-      if (leg_used && s_leg_last[m.is_c] >= 0) begin
-        leg_frame_port = s_leg_mh[s_leg_last[m.is_c]][MH_PORT_LSB+:PORT_W];
-        leg_frame_tag = s_leg_mh[s_leg_last[m.is_c]][MH_TAG_LSB+:TAG_W];
-        cd.vq.dep = verdict_seen(leg_frame_port, leg_frame_tag, s_leg_last[m.is_c], m.is_c + 1) !=
-            2'b10;
+      if (leg_used && leg[LEG_FRAME]) begin
+        leg_frame_port = int'(leg[LEG_PORT_LSB+:PORT_W]);
+        leg_frame_tag = leg[LEG_TAG_LSB+:TAG_W];
+        cd.vq.dep = verdict_seen(leg_frame_port, leg_frame_tag, m.is_c + 1, m.is_c + 1) != 2'b10;
         if (cd.vq.dep) begin
           cd.vq.leg_port = leg_frame_port;
           cd.vq.leg_tag = leg_frame_tag;
-          cd.vq.leg_ref_c = s_leg_last[m.is_c];
+          cd.vq.leg_ref_c = m.is_c + 1;
         end
       end
       if (need_book && m.bm_c > m.is_c + 3) n_book_wait++;
@@ -1239,14 +1295,19 @@ module tb_trg;
         if (!s_leg_stale[m.mh_c]) n_leg_stale_mid++;
         continue;
       end
-      if (cd.leg_used && cd.leg_idle) n_leg_idle++;
-      if (cd.leg_used && !cd.vq.dep) n_leg_good++;
-      if (cd.vq.dep && verdict_seen(cd.vq.leg_port, cd.vq.leg_tag, cd.vq.leg_ref_c, NEVER) == 2'b11)
-      begin
-        if (cd.leg_idle) n_leg_idle_bad++;
-        else n_leg_busy_bad++;
+      if (cd.leg_used) begin
+        leg_frame_port = int'(leg[LEG_PORT_LSB+:PORT_W]);
+        leg_frame_tag = leg[LEG_TAG_LSB+:TAG_W];
+        if (!leg[LEG_FRAME]) n_leg_host++;
+        else if (!cd.vq.dep) n_leg_good++;
+        else if (verdict_seen(leg_frame_port, leg_frame_tag, m.is_c + 1, NEVER) == 2'b11) begin
+          n_leg_bad_sent++;
+        end
+        if (s_leg_wr[m.is_c+1] && leg_at(int'(arm[ARM_PAIR_LSB+:INSTR_W]), m.is_c + 2) != leg) begin
+          n_leg_same++;
+        end
+        if (leg_reused(int'(arm[ARM_PAIR_LSB+:INSTR_W]), m.is_c + 1)) n_leg_reuse++;
       end
-      if (cd.vq.dep && cd.leg_idle) n_leg_idle_dep++;
       if (sent.exists(cd.strat)) begin
         e_extra[cd.x+2][cd.strat] = 1;
         if (sent[cd.strat] == cd.x) n_tie++;
@@ -1290,10 +1351,7 @@ module tb_trg;
       s_sof_tag[c] = '0;
       s_vd_v[c] = '0;
       s_vd[c] = '0;
-      s_leg_mh_v[c] = 0;
-      s_leg_mh[c] = '0;
-      s_leg_idle[c] = 1;
-      s_leg_last[c] = leg_last_global;
+      s_leg_wr[c] = 0;
       s_bank_req[c] = bank_req_now;
       e_ord_v[c] = 0;
       e_extra[c] = 0;
@@ -1741,30 +1799,87 @@ module tb_trg;
   endtask
 
   // --------------------------------------------------------------------------
-  // Directed: leg frame verdicts around the leg decoder going idle
+  // Directed: the leg frame of each leg mirror entry
   // --------------------------------------------------------------------------
-  // Each leg packet is followed by messages read while the leg decoder is
-  // busy, after it went idle but before the verdict, and after the verdict.
-  // The verdict is bad after the decoder went idle, bad before, and good.
-  task automatic test_leg_idle();
-    msg_t m;
-    int leg_c;
-    int port;
+  function automatic bit [TAG_W-1:0] leg_start(int port, int c);
     bit [TAG_W-1:0] tag;
-    bit [MH_W-1:0] mh;
-    int last_mh;
-    int idle_bad;
-    int busy_bad;
-    int idle_dep;
-    int good;
+    tag_next[port]++;
+    tag = TAG_W'(tag_next[port]);
+    if (put_sof(port, tag, c) != c) $fatal(1, "tb_trg: leg Start moved off cycle %0d", c);
+    return tag;
+  endfunction
+
+  function automatic void leg_verdict(int port, bit [TAG_W-1:0] tag, int c, bit good);
+    if (put_vd(port, tag, c, good) != c) $fatal(1, "tb_trg: leg verdict moved off cycle %0d", c);
+  endfunction
+
+  function automatic void leg_entry(int c, int instr, bit frame, int port, bit [TAG_W-1:0] tag);
+    if (put_leg_write(c, instr, leg_word(small_word(), small_word(), frame, port, tag)) != c) begin
+      $fatal(1, "tb_trg: leg write moved off cycle %0d", c);
+    end
+  endfunction
+
+  // a trade on the own feed, in a good frame, starting at c or after the last message
+  function automatic msg_t leg_reader(int c);
+    msg_t m;
+    if (c <= last_me_c + 1) c = last_me_c + 2;
+    cur_port = 2 * FEED + $urandom_range(0, 1);
+    tag_next[cur_port]++;
+    cur_tag = TAG_W'(tag_next[cur_port]);
+    cur_sof = STAMP_W'($urandom);
+    cur_sof_c = put_sof(cur_port, cur_tag, c - 6);
+    void'(put_vd(cur_port, cur_tag, c + 40, 1'b1));
+    m = gen_message(c, 1'b1, T_TRADE, BANK_INSTR);
+    msgs.push_back(m);
+    return m;
+  endfunction
+
+  // the order of the leg slot for message m: sent or not, its leg frame and
+  // the final verdict of that frame
+  task automatic expect_leg(string what, msg_t m, bit sent, bit dep, int port,
+                            bit [TAG_W-1:0] tag, bit bad);
+    int x;
+    longint key;
+    x = -1;
+    for (int c = m.is_c + 3; c < m.is_c + 24; c++) begin
+      key = longint'(c) * UT_WAYS + 2;
+      if (e_ord_v[c][2] && e_ord[key][ORD_SEQ_LSB+:SEQ_W] == m.seq) x = c;
+    end
+    if (sent != (x >= 0)) $fatal(1, "tb_trg: %s: order sent %0d, expected %0d", what, x >= 0, sent);
+    if (x < 0) return;
+    key = longint'(x) * UT_WAYS + 2;
+    if (e_vq[key].dep != dep) $fatal(1, "tb_trg: %s: leg dependency %0d", what, e_vq[key].dep);
+    if (!dep) return;
+    if (e_vq[key].leg_port != port || e_vq[key].leg_tag != tag ||
+        verdict_seen(port, tag, e_vq[key].leg_ref_c, NEVER) != {1'b1, bad}) begin
+      $fatal(1, "tb_trg: %s: leg frame %0d/%0d verdict %b, expected %0d/%0d bad %0d", what,
+             e_vq[key].leg_port, e_vq[key].leg_tag,
+             verdict_seen(port, tag, e_vq[key].leg_ref_c, NEVER), port, tag, bad);
+    end
+  endtask
+
+  task automatic test_leg_entry();
+    localparam SLOT = 100;
+    msg_t m[16];
+    int lp0;
+    int lp1;
+    int base;
+    int r;
+    bit [TAG_W-1:0] wtag[3];
+    bit [TAG_W-1:0] gtag;
+    bit [TAG_W-1:0] ntag;
+    bit [TAG_W-1:0] btag;
+    bit [TAG_W-1:0] ptag;
+    bit [TAG_W-1:0] rtag[2];
+    int stale_end;
+    int reuse;
     if (UT_SPREAD == 0) return;
-    idle_bad = n_leg_idle_bad;
-    busy_bad = n_leg_busy_bad;
-    idle_dep = n_leg_idle_dep;
-    good = n_leg_good;
+    reuse = n_leg_reuse;
+    lp0 = 2 * OTHER;
+    lp1 = 2 * OTHER + 1;
     msgs.delete();
     batch_first = now + 10;
-    batch_last  = batch_first + 3 * 80 + 60;
+    batch_last  = batch_first + 8 * SLOT + 80;
     clear_cycles(batch_first, batch_last);
     last_is_c = 0;
     last_me_c = 0;
@@ -1772,51 +1887,82 @@ module tb_trg;
     knob_missing_pct = 0;
     knob_age_bad_pct = 0;
     knob_range_bad_pct = 0;
-    leg_c = batch_first + 20;
-    for (int k = 0; k < 3; k++) begin
-      port = 2 * OTHER + k % 2;
-      tag_next[port]++;
-      tag = TAG_W'(tag_next[port]);
-      void'(put_sof(port, tag, leg_c - 3));
-      for (int x = leg_c; x < leg_c + 8; x++) s_leg_idle[x] = 1'b0;
-      for (int x = leg_c + 1; x < leg_c + 8; x += 3) begin
-        mh = '0;
-        mh[MH_ID_LSB+:MSGID_W] = MSGID_W'(x);
-        mh[MH_PORT_LSB+:PORT_W] = PORT_W'(port);
-        mh[MH_TAG_LSB+:TAG_W] = tag;
-        s_leg_mh_v[x] = 1'b1;
-        s_leg_mh[x] = mh;
-      end
-      if (put_vd(port, tag, k == 1 ? leg_c + 7 : leg_c + 40, k == 2) != (k == 1 ? leg_c + 7 :
-                                                                         leg_c + 40)) begin
-        $fatal(1, "tb_trg: leg verdict moved");
-      end
 
-      foreach (LEG_READ_AT[i]) begin
-        cur_port = 2 * FEED + i % 2;
-        tag_next[cur_port]++;
-        cur_tag = TAG_W'(tag_next[cur_port]);
-        cur_sof = STAMP_W'($urandom);
-        cur_sof_c = put_sof(cur_port, cur_tag, leg_c + LEG_READ_AT[i] - 6);
-        void'(put_vd(cur_port, cur_tag, leg_c + LEG_READ_AT[i] + 20, 1'b1));
-        m = gen_message(leg_c + LEG_READ_AT[i], 1'b1, T_TRADE, BANK_INSTR);
-        msgs.push_back(m);
-      end
-      leg_c += 80;
+    // entry of a frame still pending at the read, then bad early, bad late, good
+    base = batch_first + 20;
+    for (int k = 0; k < 3; k++) begin
+      wtag[k] = leg_start(lp1, base + 6);
+      m[k] = leg_reader(base + 12);
+      r = m[k].is_c + 1;
+      leg_entry(r - 2, LEG_INSTR, 1'b1, lp1, wtag[k]);
+      leg_verdict(lp1, wtag[k], k == 1 ? r + 40 : r + 2, k == 2);
+      base += SLOT / 2;
     end
-    last_mh = leg_last_global;
-    for (int x = batch_first; x <= batch_last; x++) begin
-      if (s_leg_mh_v[x]) last_mh = x;
-      s_leg_last[x] = last_mh;
+
+    // entry of an older good frame while a newer leg frame is pending
+    base += SLOT / 2;
+    gtag = leg_start(lp0, base);
+    leg_entry(base + 4, LEG_INSTR, 1'b1, lp0, gtag);
+    leg_verdict(lp0, gtag, base + 6, 1'b1);
+    ntag = leg_start(lp1, base + 8);
+    leg_entry(base + 12, LEG_INSTR + 1, 1'b1, lp1, ntag);
+    m[3] = leg_reader(base + 16);
+    leg_verdict(lp1, ntag, m[3].is_c + 40, 1'b0);
+
+    // Entry of a bad frame: blocked while stale, rejected when read after a
+    // CLEAR, free of any leg frame once a host write replaced it.
+    base += SLOT;
+    btag = leg_start(lp0, base);
+    leg_entry(base + 4, LEG_INSTR, 1'b1, lp0, btag);
+    leg_verdict(lp0, btag, base + 6, 1'b0);
+    m[4] = leg_reader(base + 12);
+    stale_end = m[4].me_c + 12;
+    for (int c = base + 7; c < stale_end; c++) s_leg_stale[c] = 1'b1;
+    m[5] = leg_reader(stale_end + 2);
+    leg_entry(m[5].me_c + 4, LEG_INSTR, 1'b0, 0, '0);
+    m[6] = leg_reader(m[5].me_c + 8);
+
+    // read in the cycle the entry is written
+    base += 2 * SLOT;
+    gtag = leg_start(lp0, base);
+    leg_entry(base + 4, LEG_INSTR, 1'b1, lp0, gtag);
+    leg_verdict(lp0, gtag, base + 6, 1'b1);
+    ptag = leg_start(lp1, base + 8);
+    m[7] = leg_reader(base + 12);
+    leg_entry(m[7].is_c + 1, LEG_INSTR, 1'b1, lp1, ptag);
+    m[8] = leg_reader(m[7].me_c + 4);
+    leg_verdict(lp1, ptag, m[8].is_c + 40, 1'b0);
+
+    // An entry older than a later frame of its port and tag takes that
+    // frame's verdict, pending then bad, or good before the read.
+    base += SLOT;
+    for (int k = 0; k < 2; k++) begin
+      rtag[k] = leg_start(lp0, base);
+      leg_entry(base + 4, LEG_INSTR, 1'b1, lp0, rtag[k]);
+      leg_verdict(lp0, rtag[k], base + 6, 1'b1);
+      if (put_sof(lp0, rtag[k], base + 10) != base + 10) $fatal(1, "tb_trg: reused Start moved");
+      if (k == 1) leg_verdict(lp0, rtag[k], base + 14, 1'b1);
+      m[9+k] = leg_reader(base + 18);
+      if (k == 0) leg_verdict(lp0, rtag[k], m[9].is_c + 3, 1'b0);
+      base += SLOT / 2;
     end
-    leg_last_global = last_mh;
+    if (last_me_c > batch_last - 30) $fatal(1, "tb_trg: leg entry test overflows its window");
+
     foreach (msgs[i]) evaluate(msgs[i]);
+    for (int k = 0; k < 3; k++) begin
+      expect_leg($sformatf("pending leg frame %0d", k), m[k], 1, 1, lp1, wtag[k], k < 2);
+    end
+    expect_leg("older good entry, newer frame pending", m[3], 1, 0, 0, '0, 0);
+    expect_leg("bad entry while stale", m[4], 0, 0, 0, '0, 0);
+    expect_leg("bad entry after a clear", m[5], 1, 1, lp0, btag, 1);
+    expect_leg("host entry after a clear", m[6], 1, 0, 0, '0, 0);
+    expect_leg("read in the write cycle", m[7], 1, 0, 0, '0, 0);
+    expect_leg("read after the write cycle", m[8], 1, 1, lp1, ptag, 1);
+    expect_leg("reused tag pending", m[9], 1, 1, lp0, rtag[0], 1);
+    expect_leg("reused tag good", m[10], 1, 0, 0, '0, 0);
     expect_banks(batch_first, batch_last);
     run_batch();
-    if (n_leg_idle_bad == idle_bad || n_leg_busy_bad == busy_bad || n_leg_idle_dep == idle_dep ||
-        n_leg_good == good) begin
-      $fatal(1, "tb_trg: a leg verdict case did not fire an order");
-    end
+    if (n_leg_reuse - reuse < 2) $fatal(1, "tb_trg: no read of an entry whose tag was reused");
   endtask
 
   // --------------------------------------------------------------------------
@@ -1872,7 +2018,6 @@ module tb_trg;
     for (int c = batch_first; c <= batch_last; c++) s_active[c] = 0;
     while (now < batch_last + 2) @(posedge clk);
     reset_c = batch_last;
-    leg_last_global = -1;
     monitor_on = 1;
 
     // traffic after the reset is checked in full
@@ -1899,7 +2044,7 @@ module tb_trg;
       row_base_i[s*ROW_W+:ROW_W] = row_base[s];
       row_count_i[s*(ROW_W+1)+:ROW_W+1] = row_count[s];
     end
-    for (int i = 0; i <= TEST_INSTRS; i++) leg_mem[i] = {small_word(), small_word()};
+    for (int i = 0; i <= TEST_INSTRS; i++) leg_init[i] = leg_word(small_word(), small_word(), 0, 0, '0);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -1932,7 +2077,7 @@ module tb_trg;
 
     test_bank_switch();
     test_verdicts();
-    test_leg_idle();
+    test_leg_entry();
     test_identifier_reuse();
     test_reset();
 
@@ -1946,17 +2091,17 @@ module tb_trg;
     $display("tb_trg: orders of a frame known bad sent while stale %0d", n_stale_bad_fire);
     $display("tb_trg: verdict known %0d bad %0d pending %0d reuse %0d", n_vd_known, n_vd_bad,
              n_vd_pending, n_vd_reuse);
-    $display("tb_trg: leg dependent %0d (leg bad %0d), leg read on an idle feed %0d", n_leg_dep,
-             n_leg_dep_bad, n_leg_idle);
-    $display("tb_trg: leg frame pending on an idle feed %0d, bad there %0d, bad while busy %0d, good %0d",
-             n_leg_idle_dep, n_leg_idle_bad, n_leg_busy_bad, n_leg_good);
+    $display("tb_trg: leg dependent %0d (leg bad %0d), leg frame good %0d, host entry %0d",
+             n_leg_dep, n_leg_dep_bad, n_leg_good, n_leg_host);
+    $display("tb_trg: leg read in its write cycle %0d, reused leg tag %0d, bad leg frame sent %0d",
+             n_leg_same, n_leg_reuse, n_leg_bad_sent);
     if (n_stale_mid < 3 || n_vd_known < 20 || n_vd_bad < 5 || n_vd_pending < 20 ||
         n_stale_bad_fire < 3) begin
       $fatal(1, "tb_trg: a stale or verdict scenario was not exercised");
     end
     if (UT_SPREAD != 0 && (n_leg_stale_mid < 3 || n_leg_dep < 10 || n_leg_dep_bad < 2 ||
-                           n_leg_idle < 2 || n_leg_idle_dep < 2 || n_leg_idle_bad < 1 ||
-                           n_leg_busy_bad < 1 || n_leg_good < 2)) begin
+                           n_leg_good < 2 || n_leg_host < 2 || n_leg_same < 1 ||
+                           n_leg_bad_sent < 1)) begin
       $fatal(1, "tb_trg: a leg scenario was not exercised");
     end
     if (n_tie < 3) $fatal(1, "tb_trg: no same-cycle tie between ways of a strategy");
