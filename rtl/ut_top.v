@@ -520,8 +520,8 @@ module ut_top (
     end
   end
 
-  wire [        UT_FEED_PORTS-1:0] fr_sof_valid;
-  wire [  UT_FEED_PORTS*TAG_W-1:0] fr_sof_tag;
+  wire [      UT_FEED_PORTS-1:0] fr_sof_valid;
+  wire [UT_FEED_PORTS*TAG_W-1:0] fr_sof_tag;
 
   generate
     for (port = 0; port < UT_FEED_PORTS; port = port + 1) begin : g_sof
@@ -570,7 +570,6 @@ module ut_top (
 
       // the quote build has no other feed for legs
       wire leg_stale = (F > 1) ? arb_stale[OTHER] : 1'b0;
-      wire leg_mh_valid = (F > 1) ? mh_valid[OTHER] : 1'b0;
 
       ut_arb #(
           .FEED(feed)
@@ -692,8 +691,6 @@ module ut_top (
           .fr_sof_tag_i  (fr_sof_tag),
           .vd_valid_i    (vd_bus_valid),
           .vd_i          (vd_bus),
-          .leg_mh_valid_i(leg_mh_valid),
-          .leg_mh_i      (mh[OTHER*MH_W+:MH_W]),
           .bank_req_i    (host_bank_req),
           .bank_o        (trg_bank[feed*S+:S]),
           .row_base_i    (host_strat_row_base),
