@@ -208,8 +208,9 @@ module ut_host_axil (
   wire [AXIL_ADDR_W-1:2] host_awaddr_d = host_aw_take ? s_axil_awaddr[AXIL_ADDR_W-1:2] : host_awaddr_q;
   wire [AXIL_USER_W-1:0] host_awuser_d = host_aw_take ? s_axil_awuser : host_awuser_q;
 
-  assign wr_next_en_o = host_wr_go_d &&
-      window_allowed(host_awaddr_d[AXIL_ADDR_W-1:WINDOW_SHIFT], host_awuser_d);
+  assign wr_next_en_o = host_wr_go_d && window_allowed(
+      host_awaddr_d[AXIL_ADDR_W-1:WINDOW_SHIFT], host_awuser_d
+  );
   assign wr_next_window_o = host_awaddr_d[AXIL_ADDR_W-1:WINDOW_SHIFT];
   assign wr_next_word_o = host_awaddr_d[OFFSET_W-1:2];
   assign wr_next_data_o = host_w_take ? s_axil_wdata[UT_PORTS-1:0] : host_wdata_q[UT_PORTS-1:0];

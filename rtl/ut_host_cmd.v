@@ -169,23 +169,23 @@ module ut_host_cmd (
   genvar w;
   generate
     for (w = 0; w < WINDOWS; w = w + 1) begin : g_window
-      reg     [    CFG_DATA_W-1:0] data_q;
-      reg     [       INDEX_W-1:0] index_q;
-      reg     [       TABLE_W-1:0] table_q;
-      reg     [        UNIT_W-1:0] unit_q;
-      reg                          write_q;
-      reg                          busy_q;
-      reg                          wait_q;
-      reg                          done_q;
-      reg                          error_q;
-      reg     [              31:0] cmd_word;
-      reg     [              31:0] cmd_status;
-      reg                          refuse;
-      integer                      j;
-      wire    [              31:0] cmd_next;
-      reg     [              31:0] stage_word;
-      wire                         hit = wr_en_i && (wr_window_i == w);
-      wire                         finish = host_bus_done && (host_bus_window_q == w);
+      reg     [CFG_DATA_W-1:0] data_q;
+      reg     [   INDEX_W-1:0] index_q;
+      reg     [   TABLE_W-1:0] table_q;
+      reg     [    UNIT_W-1:0] unit_q;
+      reg                      write_q;
+      reg                      busy_q;
+      reg                      wait_q;
+      reg                      done_q;
+      reg                      error_q;
+      reg     [          31:0] cmd_word;
+      reg     [          31:0] cmd_status;
+      reg                      refuse;
+      integer                  j;
+      wire    [          31:0] cmd_next;
+      reg     [          31:0] stage_word;
+      wire                     hit = wr_en_i && (wr_window_i == w);
+      wire                     finish = host_bus_done && (host_bus_window_q == w);
 
       // command word as written, merged with the stored fields
       always @* begin
@@ -337,7 +337,7 @@ module ut_host_cmd (
   // Snapshot RAM
   // ==========================================================================
   wire [SNAP_W-1:0] host_snap_rdata;
-  reg  [SNAP_W-1:0] host_snap_wdata;
+  reg [SNAP_W-1:0] host_snap_wdata;
   integer m;
 
   // At most one window starts a command in a cycle.

@@ -144,8 +144,8 @@ module ut_host_regs (
   // PORT_RESET takes the write a cycle ahead of the other registers, so that
   // the soft reset leaves from its flop in the cycle after the handshake. Its
   // bits sit in byte 0.
-  wire host_port_reset_wr = wr_next_en_i && wr_next_strb_i && (wr_next_window_i == {WIN_W{1'b0}}) &&
-      (wr_next_word_i == word_of(REG_PORT_RESET));
+  wire host_next_global = wr_next_en_i && wr_next_strb_i && (wr_next_window_i == {WIN_W{1'b0}});
+  wire host_port_reset_wr = host_next_global && (wr_next_word_i == REG_PORT_RESET[OFFSET_W-1:2]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

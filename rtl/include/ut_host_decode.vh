@@ -15,13 +15,6 @@
     end
   endfunction
 
-  function automatic [WORD_W-1:0] word_of;
-    input [OFFSET_W-1:0] offset;
-    begin
-      word_of = offset[OFFSET_W-1:2];
-    end
-  endfunction
-
   // write strobe and window, not every block uses every signal
   wire [31:0] host_wr_mask = {
     {8{wr_strb_i[3]}}, {8{wr_strb_i[2]}}, {8{wr_strb_i[1]}}, {8{wr_strb_i[0]}}
