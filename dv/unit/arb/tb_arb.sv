@@ -1398,6 +1398,31 @@ module tb_arb;
     check_settled(from, base);
   endtask
 
+  // Both copies arrive in one cycle and line A's good copy is decoded. Line
+  // B's bad copy waits for A's verdict. A B verdict in the same cycle as A's
+  // drops B's copy as bad, and a B verdict one cycle later leaves it to be
+  // dropped as a duplicate first.
+  task automatic case_dup_verdict(input int later);
+    int s = base;
+    int from;
+    int finish_a;
+    int finish_b;
+    int dups_before;
+    clean_start();
+    from = expected_next;
+    dups_before = dups;
+    place_packet(0, 0, s, 3, 1'b0, finish_a, 1'b1, 3);
+    place_packet(1, 0, s, 3, 1'b0, finish_b, 1'b0, 3 + later);
+    play_slots(finish_a + 8);
+    drain();
+    if (ev_log.size() != 0) $fatal(1, "duplicate with a bad verdict caused a cause");
+    if (dups - dups_before != later)
+      $fatal(1, "B verdict %0d cycles after A's: %0d duplicates counted, expected %0d", later,
+             dups - dups_before, later);
+    base = s + 3;
+    check_settled(from, base);
+  endtask
+
   // Line A loses packet 1 and holds packet 2, whose verdict is bad. It is
   // discarded, so no hole opens and the timer closes nothing.
   task automatic case_held_bad();
@@ -1673,6 +1698,12 @@ module tb_arb;
       end
     end
     $display("bad copy ahead: worst extra latency %0d cycles", behind_case_worst);
+
+    // a waiting duplicate whose own bad verdict comes with or after the
+    // verdict it waits for
+    $display("%0d case_dup_verdict at %0d", cyc, base);
+    case_dup_verdict(0);
+    case_dup_verdict(1);
 
     // random drops, swaps and bad verdicts on both lines
     for (int i = 0; i < 4; i++) begin
