@@ -87,25 +87,18 @@ module ut_risk_relq (
   // Rotating transmit lane select
   // --------------------------------------------------------------------------
   reg [LANE_W-1:0] rq_ptr_q;
-  reg [LANE_W-1:0] rq_sel;
-  reg rq_found;
-  integer offset;
-  integer index;
+  wire [LANE_W-1:0] rq_sel;
+  wire rq_found;
 
-  always @(*) begin
-    rq_sel   = rq_ptr_q;
-    rq_found = 1'b0;
-    for (offset = LANES_TXB - 1; offset >= 0; offset = offset - 1) begin
-      index = offset + {{(32 - LANE_W) {1'b0}}, rq_ptr_q};
-      if (index >= LANES_TXB) begin
-        index = index - LANES_TXB;
-      end
-      if (rq_rd_valid[index]) begin
-        rq_sel   = index[LANE_W-1:0];
-        rq_found = 1'b1;
-      end
-    end
-  end
+  ut_rr_pick #(
+      .N(LANES_TXB),
+      .W(LANE_W)
+  ) u_pick (
+      .req_i  (rq_rd_valid),
+      .ptr_i  (rq_ptr_q),
+      .pick_o (rq_sel),
+      .found_o(rq_found)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
