@@ -33,6 +33,37 @@ export VERILOG_TOP_PARAMS   = PORT $(if $(filter spread,$(UT_BUILD)),4,2)
 endif
 
 # ----------------------------------------------------------------------------
+# Layouts by part
+# ----------------------------------------------------------------------------
+# Units past 40,000 cells are laid out one part at a time. Each part takes
+# the parameters that its unit gives it in the build named by UT_BUILD. The
+# parts without parameters need no setting here: ut_risk_gate, ut_txb_patch,
+# ut_txb_xgmii, ut_host_cmd, ut_host_cnt, ut_host_limits, ut_host_evt_regs
+# and ut_host_regs.
+UT_SPREAD_BUILD = $(filter spread,$(UT_BUILD))
+
+# one line of the A/B arbiter with its elastic buffer (BEAT_W = BT_W + 2 stamps)
+ifeq ($(UNIT),ut_arb_line)
+export VERILOG_TOP_PARAMS   = BEAT_W 78 DEPTH 1024 ADDR_W 10
+endif
+
+# the deficit round robin of one order port
+ifeq ($(UNIT),ut_sched_arb)
+export VERILOG_TOP_PARAMS   = N $(if $(UT_SPREAD_BUILD),16,8)
+endif
+
+# the session and sequence state of the first order port
+ifeq ($(UNIT),ut_txb_session)
+export VERILOG_TOP_PARAMS   = PORT $(if $(UT_SPREAD_BUILD),4,2)
+endif
+
+# The book is laid out at 128 instruments, where the book and the leg mirror
+# fit fakeregfile_128x64 columns. Synthesis keeps the full 16,384.
+ifeq ($(UNIT)$(UT_RAM_MACROS),ut_book1)
+export VERILOG_TOP_PARAMS   = INSTRS 128
+endif
+
+# ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
 # -noabc skips the generic ABC pass inside synth. That pass breaks up the
@@ -43,7 +74,7 @@ export ADDER_MAP_FILE         =
 export ABC_CLOCK_PERIOD_IN_PS = 3103
 export SYNTH_MEMORY_MAX_BITS  = 4096
 export SYNTH_CANONICALIZE_TCL = $(UT_ROOT)/syn/canonicalize.tcl
-export UT_SHARED_MODULES      = ut_risk_gate ut_trg_way
+export UT_SHARED_MODULES      = ut_risk_gate ut_trg_way ut_sched_queue ut_sched_bucket ut_sched_snoop
 export UT_RAM_BOX_BITS        = 4096
 export UT_RAM_MACROS         ?= 0
 
@@ -56,9 +87,10 @@ endif
 
 # On the flat netlist ABC's speed script ran for over 25 minutes on ut_dec and
 # over 10 minutes on ut_risk (about 300,000 AIG nodes) without finishing, and
-# ut_host never finished. These units, and ut_trg with its eight ways, are
-# mapped one sub-module at a time.
-ifneq ($(filter $(UNIT),ut_dec ut_trg ut_risk ut_host),)
+# ut_host never finished. The spread ut_sched, with 16 queues on four order
+# ports, was still in ABC after 15 minutes. These units, and ut_trg with its
+# eight ways, are mapped one sub-module at a time.
+ifneq ($(filter $(UNIT),ut_dec ut_trg ut_risk ut_host ut_sched),)
 export SYNTH_HIERARCHICAL     = 1
 endif
 
