@@ -8,7 +8,7 @@ FORMAL_RTL   ?= rtl
 FORMAL_BUILD ?= $(BUILD_ROOT)/formal
 FORMAL_TIME  ?= 1800
 
-# host_firewall takes about half an hour at depth 21
+# host_firewall takes about 18 minutes at depth 21
 FORMAL_TIME_host_firewall ?= 3600
 
 FORMAL_PROOFS := txb_session host_firewall sched_wait sched_remap arb_order
