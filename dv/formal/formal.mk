@@ -8,8 +8,9 @@ FORMAL_RTL   ?= rtl
 FORMAL_BUILD ?= $(BUILD_ROOT)/formal
 FORMAL_TIME  ?= 1800
 
-# host_firewall takes about 18 minutes at depth 21
+# the two BMC proofs take 18 and 37 minutes on a shared machine
 FORMAL_TIME_host_firewall ?= 3600
+FORMAL_TIME_arb_order     ?= 3600
 
 FORMAL_PROOFS := txb_session host_firewall sched_wait sched_remap arb_order
 FORMAL_CI     := txb_session sched_remap
