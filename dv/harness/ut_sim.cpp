@@ -2460,6 +2460,8 @@ void Harness::match_orders(bool final) {
       fail(std::string(where) + ": no open model order matches (length " + std::to_string(frame.bytes.size()) +
            ", TCP sequence " + hex32(seq) + ", words at 56 and 60 " + hex32(word(56)) + " " + hex32(word(60)) +
            (frame.aborted ? ", aborted" : "") + ")");
+      // the frame still held the port, for the idle-port check of later orders
+      port_last_end_[size_t(seen.port)] = std::max(port_last_end_[size_t(seen.port)], frame.end_cycle);
       continue;
     }
 

@@ -505,6 +505,7 @@ bool Model::table_book(int f, bool write, Window& w) {
     }
     for (int i = 0; i < 7; i++) entry.v[i] = uint32_t(w.data.get(32 * i, 32));
     entry.known = true;
+    entry.writer.reset();
   } else {
     Wide out;
     for (int i = 0; i < 7; i++) out.set(32 * i, 32, entry.v[i]);
@@ -864,7 +865,12 @@ void Model::handle(uint64_t cycle, const Event& event) {
       for (auto it = events_.begin(); it != events_.end() && it->first.first == cycle; ++it)
         if (it->second.kind == Event::kCount && it->second.feed == f) return;
       break;
-    case Event::kVerdict: verdict_arrived(f, event.packet, cycle); break;
+    case Event::kVerdict:
+      // every verdict of the cycle is taken before a packet is decided
+      verdict_arrived(f, event.packet, cycle);
+      for (auto it = events_.begin(); it != events_.end() && it->first.first == cycle; ++it)
+        if (it->second.kind == Event::kVerdict && it->second.feed == f) return;
+      break;
     case Event::kMessage:
       message(f, event.packet, event.start, event.length, event.type_index, event.seq);
       return;
@@ -1248,6 +1254,7 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
       if (fd.enable && fd.role >= kBookRoleFirst) after.v[fd.role - kBookRoleFirst] = uint32_t(value[k]);
     }
     after.v[6] = seq;
+    after.writer = packet_ref;
     feed.book[int(instr)] = after;
   }
 
@@ -1430,9 +1437,8 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     order.verdict_cycle = packet.frame.end_cycle();
     uint64_t decided = packet.frame.cycle_of(base + decide);
 
-    // The leg frame is the last frame whose messages the leg feed delivered,
-    // also after that feed's decoder went idle.
-    PacketRef leg_packet = kFeeds > 1 && leg_read ? feed_[kFeeds - 1 - f].delivered : PacketRef();
+    // The leg frame is the frame whose message last wrote the leg entry read.
+    PacketRef leg_packet = kFeeds > 1 && leg_read ? feed_[kFeeds - 1 - f].book[arm.pair].writer : PacketRef();
     if (leg_packet) {
       order.leg_frame_id = leg_packet->frame.id;
       order.leg_bad = leg_packet->frame.bad;

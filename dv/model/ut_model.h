@@ -246,9 +246,11 @@ class Model {
     int hdr_len = 0, seq_off = 0, seq_w = 1, cnt_off = 0, cnt_w = 1, len_off = 0, len_w = 1, type_off = 0;
     bool seq_big = false, cnt_big = false, len_big = false;
   };
+  struct Packet;
   struct BookEntry {
     bool known = false;
     uint32_t v[7] = {0, 0, 0, 0, 0, 0, 0};  // bid px, bid sz, ask px, ask sz, trd px, trd sz, seq
+    std::shared_ptr<Packet> writer;          // frame of the message that last wrote it, none after the host
   };
   struct ArmEntry {
     bool way_known[8] = {false, false, false, false, false, false, false, false};
