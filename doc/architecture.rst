@@ -169,7 +169,7 @@ Memory               Geometry (full size)            Type
 Elastic buffer       2 per feed, 1,024 x 64 bits     1P, alternate write and read
 Decoder type table   32 types x 12 fields per feed   registers
 Book                 16,384 x 224 bits per feed      1R1W
-Leg mirror (spread)  16,384 x 64 bits per feed       1R1W
+Leg mirror (spread)  16,384 x 76 bits per feed       1R1W
 Arm list             16,384 x 95 bits per feed       1P, datapath read priority
 Trigger slots        8 ways x 512 x 572 bits         1P each, datapath read priority
 Risk slots           1,024/S x 64 bits per strategy  1R1W

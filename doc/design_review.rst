@@ -158,12 +158,12 @@ below. They are settled in the specification and covered as listed.
        error on feed 1 had corrupted, and kept reading it while feed 1 was
        stale.
      - high
-     - Leg terms are false while the leg's feed is stale. An order that
-       read a leg depends on the leg feed's last decoded frame, also after
-       the leg decoder went idle, until that frame's verdict is known good.
-     - ``s1_leg_bad`` (spread), ``test-trg`` (leg frame bad before and
-       after its decoder went idle, and good); ``s1_leg_idle`` is a known
-       issue
+     - Leg terms are false while the leg's feed is stale. Each leg mirror
+       entry keeps the frame that last wrote it, and an order that read a
+       leg depends on that frame until its verdict is known good. An entry
+       of a host write carries none.
+     - ``s1_leg_bad``, ``s1_leg_idle`` (spread), ``test-trg`` and
+       ``test-book`` (spread)
    * - S2
      - A host refresh from a snapshot at sequence 200 overwrote a feed
        update at 205 on the same instrument.

@@ -246,7 +246,10 @@ both lines present a packet in one cycle, a packet that holds H is decided
 first, and line A wins between equals. The first line to present a packet is
 therefore the one whose header fields complete first, whichever line started
 first. A packet that ends before its header fields are complete is dropped
-and not counted as a duplicate.
+and not counted as a duplicate. Neither is a packet whose bad verdict
+reaches the arbiter no later than the cycle in which it is decided, which
+includes a verdict in the cycle that ends the wait for another packet's
+verdict. Such a packet is dropped as bad.
 
 The decoder never receives header bytes. A decoded packet starts at the beat
 that holds its first message byte, and S and C travel with it. Each line has
@@ -306,7 +309,11 @@ the feed's 8-bit stale generation, which ``STATUS`` shows with the stale bit.
 A write of ``CLEAR`` with bit 8 set names a generation in bits 7:0 and clears
 stale only when that generation is the current one, so a cause that arrived
 after the host read ``STATUS`` is never cleared unseen. A cause in the cycle
-of a ``CLEAR`` wins, so stale stays set. While a feed is stale
+of a ``CLEAR`` wins, so stale stays set. A ``CLEAR`` that clears stale
+reaches the triggers a few cycles after its write is accepted, so the outcome
+for a message whose deciding byte is received, or read from an elastic
+buffer, in the 8 cycles before that write is free: its triggers may fire or
+not. A later message is evaluated with stale clear. While a feed is stale
 no trigger of that feed fires and every leg term that reads it is false. The
 book keeps updating.
 
@@ -510,6 +517,17 @@ or that frame's verdict is known good in the cycle after the instrument
 strobe, when the leg mirror is read. A leg frame verdict that is known bad by
 then rejects the order with reason 10.
 
+Every message that updates a book entry also writes its leg mirror entry,
+also when the bid and ask prices are unchanged, and so becomes the entry's
+leg frame. The leg frame's verdict is looked up by port and tag, so an entry
+last written 256 or more frames earlier on its port takes the state of the
+latest frame with the same port and tag. The order is then rejected or
+aborted when that later frame is pending and turns bad, or was bad, although
+the entry's own frame was good. An order is never sent on a leg frame verdict
+that is known bad. The host must rewrite, before its ``CLEAR``, every entry
+that a bad frame may have written, because an entry left as a bad frame
+wrote it is rejected with reason 10 until its tag is reused.
+
 Banks
 -----
 
@@ -578,7 +596,10 @@ Scheduling
 ==========
 
 A passing order enters its strategy's queue of 4 orders, with the session the
-strategy maps to at that time (``SESSION``). The risk gate holds one credit
+strategy maps to at that time (``SESSION``). Orders of one strategy enter
+its queue in the order the decoder delivers their deciding bytes, so an order
+from a packet read from an elastic buffer may follow an order of the other
+feed whose deciding byte reached the pins later. The risk gate holds one credit
 per free entry of each strategy's queue, 4 after reset. A passing order takes
 one. The scheduler returns one each time an order leaves the queue, granted
 or dropped, also an order granted in the cycle it arrives. An order that
@@ -770,7 +791,9 @@ Host frames
 
 The host transmit stream carries frames of up to 128 bytes without FCS. Each
 line port holds one host frame. A frame waits on ``s_axis`` (``tready`` low)
-while its port's buffer is full. A longer frame is taken whole, dropped and
+while its port's buffer is full. The stream passes a register of two beats
+ahead of the ports, so ``tready`` falls once two beats wait there. A longer
+frame is taken whole, dropped and
 counted in the port's ``TX_REFUSED``. On a feed port a host frame is sent as
 soon as the port is idle. On an order port it is granted by the scheduler.
 
@@ -961,8 +984,10 @@ ones the models fix, and the arbiter and the transmit unit follow them.
 Arbitration rules
 -----------------
 
-The arbiter decides a packet when its header fields have arrived. A packet whose
-range holds H is decoded at once and H moves to S+C, but H, the line
+The arbiter decides one packet a cycle, in a cycle after the packet's
+sequence and count fields have arrived. A packet whose range holds H is
+decided ahead of a duplicate, and line A goes first when both lines hold H.
+A packet whose range holds H is decoded at once and H moves to S+C, but H, the line
 positions and the dead and gap decisions are committed only by a good frame
 verdict. While a decoded packet waits for its verdict, no other packet is
 decided and the other line's packets wait in its elastic buffer. A rollback
@@ -1124,20 +1149,22 @@ The arbitration model leaves out sequence and generation wrap (an 8-bit
 generation can be cleared by mistake after 256 unread causes), beats and the
 skip count, decoder stalls other than as a delay before a decision, a corrupt
 count field, host writes of ``NEXT_SEQ``, the age limit and the second feed of
-the spread build. The sequence model leaves out the other sessions of the
-port, the acknowledgement, window and checksum, byte lengths and sequence
-wrap, exposure releases and events, and scheduler weights, throttles and
-time-to-live.
+the spread build. A loss, a frame verdict or a host read that would fall
+between a header and its decision is taken before the header instead, which
+reaches the same states with fewer orders. The sequence model leaves out the
+other sessions of the port, the acknowledgement, window and checksum, byte
+lengths and sequence wrap, exposure releases and events, and scheduler
+weights, throttles and time-to-live.
 
-The results of ``make model`` with rumur 2025.02.02 on two threads are listed
-below.
+The results of the two models with rumur 2025.02.02 on one thread are listed
+below. ``make model`` runs them on two threads.
 
-======= ============ ============= ==========
+======= ============ ============= ======================
 Model   States       Rules fired   Run time
-======= ============ ============= ==========
-arb     3,807,888    16,787,046    120 s
-seq     360,705      1,389,890     2 s
-======= ============ ============= ==========
+======= ============ ============= ======================
+arb     8,517,517    22,797,183    583 s (247 s of CPU)
+seq     360,705      1,389,890     9 s (3 s of CPU)
+======= ============ ============= ======================
 
 Register map
 ============

@@ -31,7 +31,12 @@ with its reason in ``dv/tests/known_issues.txt`` is still run and is printed
 as ``KNOWN``. Every top-level run checks the invariants of the requirements:
 each order traces to one accepted message and one armed trigger that the
 model confirms, and each session's frames carry contiguous sequence numbers.
-Every order is checked on its own against its strategy's kill switch,
+The sequence check reads the wire alone: every good order or host frame of a
+session must carry the number that follows the previous good frame of the
+session, and a frame cut with an Error character the number that the next
+good frame reuses. A run fails at the first frame that breaks this, and also
+when it checked no frame while the model passed orders. Every order is checked
+on its own against its strategy's kill switch,
 quantity and notional limits and token bucket, while the band, exposure and
 position decisions are checked by matching the model's.
 
@@ -76,10 +81,13 @@ there.
    * - Gap arbitration
      - B fills a gap that A later duplicates, hole timeout, a full buffer, a
        line 4,096 messages behind declared dead and its return, reordering,
-       and random loss and bit errors on both lines.
+       and random loss and bit errors on both lines. Orders of one strategy
+       from a packet read from an elastic buffer and from the other feed
+       leave in the order the decoder delivers their deciding bytes.
      - ``ab_fill``, ``ab_hole_timeout``, ``ab_hole_wait``,
        ``ab_timer_rollback``, ``ab_buffer_full``, ``ab_dead_line``,
-       ``ab_reorder``, ``ab_random``
+       ``ab_dead_line_a`` (both builds), ``ab_reorder``, ``ab_random``,
+       ``held_cross_feed`` (both builds)
    * - Deficit round robin
      - 16 equal strategies saturating one session over 100,000 slots, each
        within 2% of its share, and weights 1 to 4 within 3% (R12). Strategy
@@ -87,7 +95,8 @@ there.
        gets half the port (S3).
      - ``fair_share``, ``weighted_share`` (10,000 slots),
        ``fair_share_full``, ``weighted_share_full`` (100,000 slots, in
-       ``make perf``), ``s3_equal_share``
+       ``make perf``, also with the 8 strategies of the quote build),
+       ``s3_equal_share``
    * - Throttles and queue limits
      - Session throttle and share bucket rates, time-to-live and kill flush
        of queued orders.
@@ -102,7 +111,10 @@ there.
      - Session frames patched with ``SND_NXT`` and ``IPID`` between orders,
        a retransmission, a non-IPv4 frame, a frame addressed by port, the
        128-byte limit, and host-path frames of every port on ``m_axis``.
-     - ``host_tx``, ``host_tx_arp``, ``host_tx_port``, ``host_rx``
+       Host frames on a session where orders of four strategies wait, each
+       granted within four grants of the port.
+     - ``host_tx``, ``host_tx_arp``, ``host_tx_port``, ``host_rx``,
+       ``host_contention`` (both builds)
    * - Event and session rings
      - Ring wrap with the phase bit, a full ring and its drop count, gap and
        stale records, a full session ring holding its grants (R7), rejects
@@ -117,7 +129,11 @@ there.
        copy, loss and bad FCS on both lines, PCS gap cycles, packets of one
        to twelve messages, and a deciding path per strategy. Every order on
        an idle port and session meets 16 cycles, and the worst of each path
-       is printed with its pattern.
+       is printed with its pattern. Every test also prints the worst
+       reaction and the order count of each class the target leaves out
+       (held behind a pending verdict, held ahead of H for a hole, held while
+       the decoder reads a buffer, port busy within 4 cycles, ring tail wait,
+       throttle or share bucket, soft reset).
      - ``reaction_sweep`` (both builds), ``reaction_sweep_full`` (in
        ``make perf``)
    * - Line rate
@@ -131,9 +147,9 @@ Formal proofs
 
 SymbiYosys proves the rules below at reduced sizes on the committed RTL.
 ``make formal`` runs every proof with its covers, ``make formal-ci`` runs
-``txb_session`` alone, and each prints ``PASS formal-<name>`` or
-``FAIL formal-<name>: <reason>``. A time-out, an undecided result or a missed
-cover fails. Each proof lives in its folder under ``dv/formal``, and each
+``txb_session`` and ``sched_remap`` without covers, and each prints
+``PASS formal-<name>`` or ``FAIL formal-<name>: <reason>``. A time-out, an
+undecided result or a missed cover fails. Each proof lives in its folder under ``dv/formal``, and each
 property is written again as concurrent SVA in ``dv/checkers/ut_<unit>_prop.sv``,
 which the unit benches and the harness compile. The proofs are listed below.
 
@@ -160,9 +176,9 @@ which the unit benches and the harness compile. The proofs are listed below.
        register of strategy V reads its reset value in V's window and in
        the global window, V's limits keep their reset values, and every
        table command carries A without the admin bit.
-     - BMC, depth 18
+     - BMC, depth 21
      - 2 strategies, 2 sessions
-     - PASS, 9 min
+     - PASS, 18 min
    * - ``sched_wait``
      - A strategy that bids on its port without a break is granted within 6
        grants of the port. No grant goes to a strategy whose kill switch is
@@ -181,22 +197,49 @@ which the unit benches and the harness compile. The proofs are listed below.
        the end of the last good packet, so good messages leave in order and
        at most once. No packet is delivered while another waits for its
        verdict.
-     - BMC, depth 10
-     - 2 KiB buffers, sequence numbers 0 to 15, counts 0 to 3
-     - PASS, 1 min
+     - BMC, depth 13
+     - buffers of 16 words and 4 packets, 8-word packet room, sequence
+       numbers 0 to 15 and 4,096 to 4,111, counts 0 to 3
+     - PASS, 37 min
 
 In ``host_firewall`` no record, reject, late fail or feed event names V,
 because those reach V's counters and ring by design, and reads of any user
 observe the registers one at a time. A register write followed by a read of
 V takes about 8 cycles and a table command with its acknowledgement about
-12, so depth 18 covers every single write. It also reaches a ring record of
-A written and retired, but not a later read of V, which would need about 22
-cycles. In ``arb_order`` both lines send frames with a Layout B header and
+12. A record of A's ring retires at step 17 and V reads its window after it
+at step 18, so depth 21 checks the properties for two cycles past that read.
+In ``arb_order`` both lines send frames with a Layout B header and
 one verdict per frame before the line's next frame, ``NEXT_SEQ`` is written
-once, ``HOLE_TIMEOUT`` is 3 and the host sends no ``CLEAR``. Depth 10 is the
-depth at which a second good packet, a packet that starts with a skip and a
-rollback are all reached, and each further cycle multiplies the solver time
-by about four. The scheduler proofs pass orders only against a queue credit
+once, ``HOLE_TIMEOUT`` is 3 and the host sends no ``CLEAR``. Its covers
+reach the cases below by step 12, and depth 13 checks the order in every
+step up to the last of them.
+
+.. list-table:: Cases reached by ``arb_order``
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Case
+     - Step
+   * - Rollback that takes H back, packet that starts with a skip
+     - 5
+   * - Good packet after its verdict
+     - 6
+   * - Gap on the hole timer
+     - 8
+   * - Second good packet
+     - 9
+   * - Dead line (a gap to 4,096 or more past its position)
+     - 10
+   * - Full buffer, and a gap that it causes
+     - 12
+
+The buffer sizes are set through the arbiter's ``PKT_WORDS``, ``PKT_DEPTH``
+and ``ORDER_DEPTH`` parameters and the proof's own ``UT_EBUF_BYTES``. At the
+shipped sizes a full buffer needs 32 packets on one line, about 97 cycles,
+which is out of reach of BMC. PDR was tried at the reduced sizes and was
+still at frame 5 after 16 minutes, so the proof is bounded.
+
+The scheduler proofs pass orders only against a queue credit
 and hold the weights. The bound of 6 is four visits of the lightest weight
 plus the host's grant, and it was the smallest bound that held (5 failed)
 before the idle refill, which only shortens waits. The SVA twin uses 4(N-1)
