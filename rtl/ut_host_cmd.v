@@ -150,8 +150,8 @@ module ut_host_cmd (
   reg host_cfg_req_q;
   reg [CFG_W-1:0] host_cfg_q;
   reg host_cfg_err_q;
-  reg host_pick_valid;
-  reg [WIN_IDX_W-1:0] host_pick;
+  wire host_pick_valid;
+  wire [WIN_IDX_W-1:0] host_pick;
   wire [WINDOWS-1:0] host_wait;
   wire [WINDOWS-1:0] host_busy;
   wire [WINDOWS-1:0] host_start;
@@ -365,24 +365,15 @@ module ut_host_cmd (
   // ==========================================================================
   // Round-robin pick
   // ==========================================================================
-  integer k;
-
-  // Lowest waiting window at or above the pointer, else the lowest overall.
-  always @* begin
-    host_pick_valid = 1'b0;
-    host_pick       = {WIN_IDX_W{1'b0}};
-    for (k = WINDOWS - 1; k >= 0; k = k - 1) begin
-      if (host_wait[k]) begin
-        host_pick_valid = 1'b1;
-        host_pick       = k[WIN_IDX_W-1:0];
-      end
-    end
-    for (k = WINDOWS - 1; k >= 0; k = k - 1) begin
-      if (host_wait[k] && k >= host_rr_q) begin
-        host_pick = k[WIN_IDX_W-1:0];
-      end
-    end
-  end
+  ut_rr_pick #(
+      .N(WINDOWS),
+      .W(WIN_IDX_W)
+  ) u_pick (
+      .req_i  (host_wait),
+      .ptr_i  (host_rr_q),
+      .pick_o (host_pick),
+      .found_o(host_pick_valid)
+  );
 
   // ==========================================================================
   // Bus master

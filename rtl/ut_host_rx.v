@@ -306,25 +306,18 @@ module ut_host_rx (
   // Round-robin frame select
   // ==========================================================================
   reg [PORT_SEL_W-1:0] hr_ptr_q;
-  reg [PORT_SEL_W-1:0] hr_pick;
-  reg hr_found;
-  integer offset;
-  integer index;
+  wire [PORT_SEL_W-1:0] hr_pick;
+  wire hr_found;
 
-  always @(*) begin
-    hr_pick  = hr_ptr_q;
-    hr_found = 1'b0;
-    for (offset = UT_PORTS - 1; offset >= 0; offset = offset - 1) begin
-      index = offset + {{(32 - PORT_SEL_W) {1'b0}}, hr_ptr_q};
-      if (index >= UT_PORTS) begin
-        index = index - UT_PORTS;
-      end
-      if (hr_ready[index]) begin
-        hr_pick  = index[PORT_SEL_W-1:0];
-        hr_found = 1'b1;
-      end
-    end
-  end
+  ut_rr_pick #(
+      .N(UT_PORTS),
+      .W(PORT_SEL_W)
+  ) u_pick (
+      .req_i  (hr_ready),
+      .ptr_i  (hr_ptr_q),
+      .pick_o (hr_pick),
+      .found_o(hr_found)
+  );
 
   wire hr_start = !hr_send_q && hr_found;
 

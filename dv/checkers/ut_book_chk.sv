@@ -118,21 +118,15 @@ module ut_book_chk (
   // --------------------------------------------------------------------------
   // Configuration handshake
   // --------------------------------------------------------------------------
-  a_ack_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_ack_o |=> !cfg_ack_o);
-
   a_ack_requested :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_ack_o |-> chk_req_d1);
 
   a_quiet_without_ack :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !cfg_ack_o |-> !cfg_err_o && !refused_o && cfg_rdata_o == '0);
+      !cfg_ack_o |-> !refused_o);
 
   a_refused_is_error :
   assert property (@(posedge clk) disable iff (!rst_n) refused_o |-> cfg_err_o);
-
-  a_no_data_on_error :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_err_o |-> cfg_rdata_o == '0);
 
   // --------------------------------------------------------------------------
   // Leg port

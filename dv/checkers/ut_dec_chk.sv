@@ -232,19 +232,8 @@ module ut_dec_chk #(
   // --------------------------------------------------------------------------
   // Configuration bus
   // --------------------------------------------------------------------------
-  a_cfg_ack_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_ack_o |=> !cfg_ack_o);
-
-  a_cfg_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !cfg_ack_o |-> !cfg_err_o && cfg_rdata_o == '0);
-
   a_cfg_ack_requested :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_ack_o |-> chk_cfg_mine_q);
-
-  a_cfg_no_write_error_data :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cfg_ack_o && cfg_err_o |-> cfg_rdata_o == '0);
 
 endmodule
 

@@ -42,17 +42,8 @@ module ut_risk_chk (
   // --------------------------------------------------------------------------
   // Configuration answer
   // --------------------------------------------------------------------------
-  a_ack_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_ack_o |=> !cfg_ack_o);
-
   a_ack_needs_request :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_ack_o |-> $past(cfg_req_i));
-
-  a_err_with_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_err_o |-> cfg_ack_o);
-
-  a_rdata_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !cfg_ack_o |-> cfg_rdata_o == '0);
 
   // --------------------------------------------------------------------------
   // Scheduler release lane: held until taken

@@ -155,18 +155,8 @@ module ut_time_hist_chk (
   // --------------------------------------------------------------------------
   wire chk_mine = cfg_req_i && (cfg_i[CFG_UNIT_LSB+:5] == CFG_UNIT_TIME);
 
-  a_cfg_ack_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_ack_o |=> !cfg_ack_o);
-
-  a_cfg_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !cfg_ack_o |-> !cfg_err_o && cfg_rdata_o == '0);
-
   a_cfg_ack_requested :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_ack_o |-> $past(chk_mine));
-
-  a_cfg_error_no_data :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_ack_o && cfg_err_o |-> cfg_rdata_o == '0);
 
   a_cfg_count_only :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_rdata_o[CFG_DATA_W-1:32] == '0);

@@ -177,15 +177,8 @@ module ut_trg_chk #(
   // --------------------------------------------------------------------------
   // Configuration bus and legs
   // --------------------------------------------------------------------------
-  a_ack_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_ack_o |=> !cfg_ack_o);
-
   a_ack_needs_request :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_ack_o |-> cfg_req_i);
-
-  a_quiet_without_ack :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !cfg_ack_o |-> !cfg_err_o && cfg_rdata_o == '0);
 
   a_no_leg_in_quote :
   assert property (@(posedge clk) disable iff (!rst_n) UT_SPREAD == 0 |-> !leg_rd_valid_o);

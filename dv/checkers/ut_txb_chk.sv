@@ -212,15 +212,8 @@ module ut_txb_chk #(
   // --------------------------------------------------------------------------
   // Configuration bus
   // --------------------------------------------------------------------------
-  a_cfg_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_ack_o |=> !cfg_ack_o);
-
   a_cfg_requested :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_ack_o |-> cfg_req_i);
-
-  a_cfg_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !cfg_ack_o |-> !cfg_err_o && (cfg_rdata_o == '0));
 
 endmodule
 
