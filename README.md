@@ -42,12 +42,14 @@ every build and run.
 | `make test`              | unit and top-level tests of both builds             |
 | `make elab`              | Yosys elaboration of both builds, no latch or loop  |
 | `make mutants`           | the deliberate test bugs of `dv/mutants/mutants.tsv` |
-| `make formal-ci`         | the proofs short enough for CI (`txb_session`)      |
+| `make formal-ci`         | the proofs short enough for CI (`txb_session`, `sched_remap`) |
 | `make formal`            | every proof with its covers (outside CI)            |
 | `make perf`              | the long runs of `dv/tests/cases/tests_perf*.txt` (outside CI) |
-| `make coverage`          | unit and top-level tests of both builds with coverage, a table per unit (outside CI) |
+| `make coverage`          | unit and top-level tests of both builds with coverage, a table per unit and build (outside CI); `make coverage-quote` and `make coverage-spread` measure one build |
 | `make model`             | Murphi models (outside CI)                          |
 | `make synth`             | unit synthesis and timing on ASAP7, flop check between units (outside CI) |
+| `make netlist-x`         | every unit netlist of both builds from X through reset in Icarus (outside CI) |
+| `make netlist-top`       | `main_b` in the harness with unit netlists in place of their RTL (outside CI) |
 | `make pnr UNIT=ut_time VARIANT=quote` | layout of one unit on ASAP7 (outside CI) |
 
 `./build/quote/ut_sim --feed gen:burst16 --seed 11 --drop-b 0.001 --pcap-out
@@ -55,8 +57,8 @@ orders.pcap` runs the harness on generated traffic with every trigger slot
 armed after `make test`, and `tshark -r orders.pcap -o ip.check_checksum:TRUE
 -o tcp.check_checksum:TRUE` checks the orders' checksums.
 
-A `.ci/run` on a clean clone took 19 minutes on this machine's 8 cores
-(1,115 s in make, 187 passed, 0 failed). Its jobs add up to about 6,300 s of
+A `.ci/run` on a clean clone took 24 minutes on this machine's 8 cores
+(1,358 s in make, 199 passed, 0 failed). Its jobs add up to about 7,100 s of
 wall time, so a 2-core machine should need about an hour; that figure is an
 estimate, not a run. The longest jobs are the two harness builds, the spread
 host bench and the mutants of the scheduler and transmit units.
@@ -79,7 +81,8 @@ host bench and the mutants of the scheduler and transmit units.
   generation and the host clear; dead lines and their return; rollback of H
   on a bad verdict after decode.
 - Frame verdicts follow every order, including the leg frame of a spread
-  trigger after the leg decoder went idle: a scoreboard in the trigger unit
+  trigger, which is the frame that last wrote the leg mirror entry read: a
+  scoreboard in the trigger unit
   and a verdict bus snooped by the risk gates, scheduler queues and transmit
   units. A bad verdict rejects, drops, aborts on the wire with an Error
   character and rollback, or reports a late fail that can kill the strategy.
@@ -104,7 +107,7 @@ Every figure below names the make target or test that measured it.
 
 | Figure                                   | Target or test           | Measured        |
 |------------------------------------------|--------------------------|-----------------|
-| Reaction, worst order of the quote list  | `make test-top`, every test | 16 cycles in `main_b` (target 16) |
+| Reaction, worst order of the quote list  | `make test-top`, every test | 16 cycles in `reaction_sweep`, 15 in every other test (target 16) |
 | Reaction, first packet after a bad frame on its line | `r6_fcs_on_wire`, `r6_fcs_late`, `r6_bad_queued`, `ab_corrupt_seq` | 14 cycles, both builds (target 16) |
 | Line rate, every slot armed, one-message packets up to the largest | `line_rate`, both builds | no message lost (quote: 31,170 messages, 1,848 orders) |
 | Equal share, A firing once per frame time against a saturating B (S3) | `s3_equal_share` | 0.00 % (quote and spread) |
@@ -114,18 +117,20 @@ Every figure below names the make target or test that measured it.
 | Weights 1 to 4 at the top level, 10,000 slots | `weighted_share` (spread) | 0.00 % (target 3 %) |
 | Fair and weighted share at the top level, 100,000 slots | `fair_share_full`, `weighted_share_full` (`make perf`) | not measured (see known issues) |
 | Isolation, rise of a victim's worst reaction | `isolation` | 38 cycles (quote), 37 (spread), limit 39 |
-| Isolation, victim of weight 1, 2 or 4 on the aggressor's session and another | `isolation_mixed` | 35 cycles (quote), 36 (spread), limit 39 |
+| Isolation, victim of weight 1, 2 or 4 on the aggressor's session and another | `isolation_mixed` | 35 cycles (quote), 35 (spread), limit 39 |
 | Victim's worst wait beyond its own frame, unit level | `make test-sched`, both builds | 37 cycles (limit 37) |
 | Session throttle and share bucket rates  | `session_throttle`, `share_bucket` | 0.00 % from the programmed rate |
 | Rejects on every message, all accounted in coalesced records (R15) | `reject_coalesce` | 800 per strategy in 95 records |
-| Murphi models                            | `make model`             | 2 of 2 pass (arb 3.8 M states, seq 0.36 M states), not rerun since the arbiter's header change |
+| Murphi models                            | `make model`             | 2 of 2 pass (arb 8.5 M states, seq 0.36 M states) |
 
 ### Reaction by path
 
 Reaction is counted from the receive cycle of the deciding byte to the
 transmit cycle of the Start character, on an idle session and port. The
 stages of each path are given below with the worst order measured by
-`reaction_sweep` (quote seed 94, spread seed 95). The sweep draws the A/B lag
+`reaction_sweep` (quote seed 94 over its whole run, spread seed 95 up to
+cycle 41,816, where block and model part, see known issues) and by the other
+top-level tests of the CI run. The sweep draws the A/B lag
 of every packet from -60 to +60 cycles, spoils the leading copy of 3 % of the
 packets, loses and corrupts 2 % on each line and mixes packets of one to
 twelve messages with PCS gap cycles in both directions. The cycle column
@@ -145,7 +150,7 @@ The instrument field is the deciding field on the longest path.
 | 14    | sched     | grant                                             | 14    |
 | 15    | txb       | Start character in the output register            | 15    |
 
-The worst order of this path took 16 cycles in both builds.
+The worst order of this path took 16 cycles in both builds (`reaction_sweep`).
 
 A field after the slot read (a late field) goes from the decoder straight to
 the condition terms, so stages 6 to 8 shrink to one term stage.
@@ -158,7 +163,8 @@ the condition terms, so stages 6 to 8 shrink to one term stage.
 | 11    | sched | grant                                       | 11    |
 | 12    | txb   | Start character                             | 12    |
 
-The worst order of this path took 14 cycles in both builds.
+The worst order of this path took 15 cycles in both builds (`reaction_sweep`,
+`ab_random`).
 
 On the spread leg path the leg mirror is read in stage 7 beside the slot
 rows, so the stages are those of the instrument path. The specification does
@@ -169,7 +175,7 @@ decided.
 
 | Path                             | Stages                 | Worst, spread |
 |----------------------------------|------------------------|---------------|
-| Leg term, own feed's byte deciding | as the instrument path | 16 (`reaction_sweep`) |
+| Leg term, own feed's byte deciding | as the instrument path | 16 (`reaction_sweep`), 15 (`sp_leg`) |
 
 The first packet after a bad frame or a lost packet on its line takes the
 bypass as any other first arrival, so its stages are those of the
@@ -177,18 +183,36 @@ instrument path.
 
 | Path                                   | Worst, quote | Worst, spread | Test                      |
 |----------------------------------------|--------------|---------------|---------------------------|
-| First packet after a bad frame         | 14           | 14            | `r6_*`, `ab_corrupt_seq`  |
+| First packet after a bad frame         | 15           | 15            | `reaction_sweep`, `r6_*`, `ab_corrupt_seq` |
 | First packet after a loss on its line  | 15           | 15            | `reaction_sweep`          |
 
-The target does not cover a packet held in an elastic buffer (ahead of H for
-a hole, or behind the other line's copy while that copy's verdict is
-pending), an order whose port sent a frame within 4 cycles before its
-deciding byte, a session that waits for a ring tail write, a throttle or a
-share bucket, or a soft reset. The harness leaves those orders out, taking
-the held packets from the model, and fails any other order over 16 cycles
-with its pattern. The sweep figures come from the orders checked before the
-point where the block and the model disagree on a stale cause (see known
-issues).
+The target does not cover a packet held in an elastic buffer (ahead of H
+for a hole, behind the other line's copy while that copy's verdict is
+pending, or while the decoder still reads an earlier buffered packet), an
+order whose port sent a frame within 4 cycles before its deciding byte, a
+session that waits for a ring tail write, a throttle or a share bucket, or a
+soft reset. The held packets are excluded because each feed has one decoder
+and the first arrival wins, so a packet cannot overtake the one being
+decoded. The harness takes the held packets from the model, leaves those
+orders out of the target and fails any other order over 16 cycles with its
+pattern. Every test prints the worst reaction of each excluded class, and
+the worst of the CI run (`make test`) are listed below. One order can fall
+in several classes, so a long hole wait also shows as a held and a busy
+order.
+
+| Excluded class                              | Worst (cycles) | Test                              |
+|---------------------------------------------|----------------|-----------------------------------|
+| Held ahead of H for a hole (hole timer off) | 28,115         | `ab_hole_wait` (quote)            |
+| Held ahead of H, random loss                | 5,117          | `reaction_sweep` (spread)         |
+| Held while the decoder reads a buffered packet | 5,117       | `reaction_sweep` (spread)         |
+| Held behind a pending verdict               | 902            | `ab_random` (spread)              |
+| Port busy within 4 cycles                   | 20,616         | `reaction_sweep` (spread)         |
+| Ring tail wait                              | 5,415          | `ring_session_full` (quote)       |
+| Throttle or share bucket                    | 841            | `session_throttle` (both builds)  |
+| Soft reset                                  | 6,411          | `s6_tag_reuse` (quote)            |
+
+A good copy held behind the other line's bad copy waits up to 387 cycles in
+`make test-arb` (a 1,536-byte bad copy).
 
 ### Formal proofs, coverage and mutants
 
@@ -203,13 +227,22 @@ builds. A bounded depth is the one at which the cases named in
 | `txb_session`  | PDR (unbounded) | quote counts, first order port                | 8 min    | pass   |
 | `sched_wait`   | PDR (unbounded) | 2 strategies, 2 sessions, 1 order port         | 14 min   | pass   |
 | `sched_remap`  | PDR (unbounded) | as `sched_wait`, session map free              | 8 min    | pass   |
-| `host_firewall`| BMC, depth 18   | 2 strategies, 2 sessions                       | 9 min    | pass to depth 18 |
-| `arb_order`    | BMC, depth 10   | 2 KiB buffers, sequence 0 to 15, counts 0 to 3 | 1 min    | pass to depth 10 |
+| `host_firewall`| BMC, depth 21   | 2 strategies, 2 sessions                       | 18 min   | pass to depth 21 |
+| `arb_order`    | BMC, depth 13   | buffers of 16 words and 4 packets, sequence 0 to 15 and 4,096 to 4,111, counts 0 to 3 | 37 min | pass to depth 13 |
+
+`host_firewall` reaches a read of the victim's window after a record of the
+other strategy's ring retires (steps 17 and 18). The covers of `arb_order`
+reach a rollback of H at step 5, the hole timeout at step 8, a dead line at
+step 10 and a full buffer with the gap it causes at step 12. PDR on
+`arb_order` at these sizes was still at frame 5 after 16 minutes, so the
+proof is bounded. `make formal-ci` runs `txb_session` and `sched_remap`. The
+run times were taken on a loaded machine.
 
 `make coverage` merged the unit and top-level runs of the quote build
-(Verilator's line, branch and toggle points, per unit). Every unit meets the
-goal of 90 % of lines and branches. The spread runs are part of the target
-and were not measured.
+(Verilator's line, branch and toggle points, per unit) before the latest RTL
+changes. Every unit meets the goal of 90 % of lines and branches. Coverage is
+kept outside CI, because collecting it made a unit bench's build and run
+take 25 % longer and the runs alone twice as long.
 
 | Unit   | Lines   | Branches | Toggles |
 |--------|---------|----------|---------|
@@ -228,57 +261,83 @@ and were not measured.
 
 Every cover group bin of `dv/checkers/ut_cov_*.sv` was hit except line A
 declared dead or returning and a host frame granted or waiting under
-contention.
+contention, which the top-level tests `ab_dead_line_a` and `host_contention`
+now drive (coverage not yet rerun). Of the spread build only the unit
+benches of ut_host (99.4 % lines, 99.4 % branches), ut_risk (100 %, 97.2 %),
+ut_txb (100 %, 99.5 %) and the shared modules (100 %, 100 %) were
+measured.
 
-`dv/mutants/mutants.tsv` holds 62 deliberate test bugs, each applied to a
-copy of the RTL and run against its unit test by `make mutants`. M17, M34 and
-M56 are proved equivalent with eqy (`dv/mutants/equivalent.txt`), M08 and
-M10 are waived with their reasons, and the survivors listed under known
-issues have no killing test.
+`dv/mutants/mutants.tsv` holds 61 deliberate test bugs, each applied to a
+copy of the RTL and run against its unit test by `make mutants`, which first
+checks that every row's line is still in the RTL. M17, M34, M36, M56 and M68
+are proved equivalent with eqy (`dv/mutants/equivalent.txt`), M08 and M10
+are waived with their reasons, and the survivors listed under known issues
+have no killing test. In the CI run 52 rows were killed.
 
-The synthesis figures below come from `make synth` at the slow corner
-before placement, at 3,103 ps. The memories are boxes with the macros'
-timing, and the area is that of the standard cells alone. Each row is one
-instance of the unit. The block total counts every instance of the build
-(four or eight ut_rxmac, ut_parse and ut_txb, one or two ut_arb, ut_dec,
-ut_book and ut_trg) and uses the order-port ut_txb for every port. A row
-with "earlier RTL" in its area column gives the last run before the present
-RTL, where the run on the present RTL did not finish. A partial total leaves
-out every unit without a present figure. The ut_arb (quote) run predates the
-arbiter's header change, and the ut_trg (quote) run predates a small change
-of ut_trg_sel. Every unit that finished meets the clock.
+The synthesis figures below come from `make synth-<unit> SYN_BUILD=<build>`
+at the slow corner before placement, at 3,103 ps. The memories are boxes
+with the macros' timing, and the area is that of the standard cells alone.
+Each row is one instance of the unit. Every run that finished meets the
+clock with no negative slack. A row marked "not finished" did not complete
+on the present RTL: the runs shared the machine with the rest of the work,
+and the spread ut_trg was stopped after 25 minutes of mapping ut_trg_msg. A
+row marked "earlier RTL" gives the last run before a later change of the
+unit (ut_risk: the release queue's lane select; ut_trg: the leg frame per
+leg mirror entry; ut_host: the changes listed below the table). No block
+total is given while rows are missing; the quote rows that finished add up
+to 670,268 cells and 96,092 flops without ut_trg and ut_host.
 
-| Unit       | Build  | Cells               | Flops   | Area (um2)  | Worst slack (ps) | Register to register (ps) |
-|------------|--------|---------------------|---------|-------------|------------------|---------------------------|
-| ut_rxmac   | quote  | 2,035               | 188     | 274         | +1,926           | +1,926                    |
-| ut_parse   | quote  | 7,087               | 998     | 938         | +1,415           | +1,949                    |
-| ut_arb     | quote  | 54,255              | 8,732   | 7,306       | +622             | +622                      |
-| ut_dec     | quote  | 86,909              | 12,556  | earlier RTL | +382             | +1,028                    |
-| ut_book    | quote  | 27,160              | 3,467   | earlier RTL | +1,800           | +2,229                    |
-| ut_trg     | quote  | 313,599             | 24,806  | 37,292      | +1,196           | +1,400                    |
-| ut_risk    | quote  | 153,688             | 18,705  | 21,594      | +1,076           | +1,512                    |
-| ut_sched   | quote  | 62,292              | 8,146   | 8,330       | +953             | +1,484                    |
-| ut_txb     | quote  | 50,394              | 8,242   | 6,875       | +1,606           | +2,065                    |
-| ut_host    | quote  | 279,927             | 33,981  | 35,910      | +401             | +401                      |
-| ut_time    | quote  | 4,030               | 577     | 570         | +1,635           | +1,998                    |
-| ut_host_rx | quote  | 6,565               | 969     | earlier RTL | +1,804           | +2,349                    |
-| ut_host_tx | quote  | 150                 | 5       | 14          | +1,690           | +2,675                    |
-| total      | quote  | 1,106,005 (partial) | 132,664 | 143,364     |                  |                           |
-| ut_rxmac   | spread | 2,035               | 188     | earlier RTL | +1,927           | +1,927                    |
-| ut_parse   | spread | 7,087               | 998     | earlier RTL | +1,415           | +1,949                    |
-| ut_arb     | spread | 54,255              | 8,732   | earlier RTL | +622             | +622                      |
-| ut_dec     | spread | not finished        |         |             |                  |                           |
-| ut_book    | spread | not finished        |         |             |                  |                           |
-| ut_trg     | spread | not finished        |         |             |                  |                           |
-| ut_risk    | spread | 370,548             | 46,992  | 52,910      | +1,068           | +1,485                    |
-| ut_sched   | spread | not finished        |         |             |                  |                           |
-| ut_txb     | spread | 52,716              | 8,177   | earlier RTL | +1,618           | +2,058                    |
-| ut_host    | spread | not finished        |         |             |                  |                           |
-| ut_time    | spread | 5,025               | 623     | earlier RTL | +1,680           | +1,994                    |
-| ut_host_rx | spread | 11,354              | 1,592   | earlier RTL | +1,674           | +2,052                    |
-| ut_host_tx | spread | not finished        |         |             |                  |                           |
-| total      | spread | 370,548 (partial)   | 46,992  | 52,910      |                  |                           |
+| Unit       | Build  | Cells         | Flops   | Area (um2)  | Worst slack (ps) | Register to register (ps) |
+|------------|--------|---------------|---------|-------------|------------------|---------------------------|
+| ut_rxmac   | quote  | 2,035         | 188     | 274         | +1,926           | +1,926                    |
+| ut_parse   | quote  | 7,087         | 998     | 938         | +1,415           | +1,949                    |
+| ut_arb     | quote  | 72,825        | 11,830  | 9,716       | +735             | +930                      |
+| ut_dec     | quote  | 85,196        | 12,491  | 11,136      | +312             | +1,174                    |
+| ut_book    | quote  | 27,743        | 3,467   | 3,622       | +1,836           | +2,186                    |
+| ut_trg     | quote  | 313,599 (earlier RTL) | 24,806 | 37,292 | +1,196          | +1,400                    |
+| ut_risk    | quote  | 153,688 (earlier RTL) | 18,705 | 21,594 | +1,076          | +1,512                    |
+| ut_sched   | quote  | 80,501        | 10,150  | 10,602      | +486             | +1,205                    |
+| ut_txb     | quote  | 50,593        | 8,242   | 6,874       | +1,561           | +2,016                    |
+| ut_host    | quote  | 199,400 (synthesis only, no timing) | 33,718 |  |                  |                           |
+| ut_time    | quote  | 4,030         | 577     | 570         | +1,635           | +1,998                    |
+| ut_host_rx | quote  | 6,565         | 969     | 862         | +1,804           | +2,349                    |
+| ut_host_tx | quote  | 860           | 191     | 133         | +2,200           | +2,719                    |
+| ut_rxmac   | spread | 2,035         | 188     | 274         | +1,926           | +1,926                    |
+| ut_parse   | spread | 7,087         | 998     | 938         | +1,415           | +1,949                    |
+| ut_dec     | spread | 85,196        | 12,491  | 11,136      | +312             | +1,174                    |
+| ut_risk    | spread | 370,548 (earlier RTL) | 46,992 | 52,910 | +1,068          | +1,485                    |
+| ut_arb, ut_book, ut_trg, ut_sched, ut_txb, ut_host, ut_time, ut_host_rx, ut_host_tx | spread | not finished | | | | |
 
+ut_sched is now mapped one sub-module at a time with one copy of its queue,
+bucket and snoop, because the flat mapper ran for over 20 minutes on the
+spread ut_sched without finishing. The shared copies cannot take
+per-strategy constants, so part of its rise from 62,292 cells (flat, earlier
+RTL) is the method.
+
+ut_host was 279,927 cells and 33,981 flops. Its event staging now selects
+records and ring fields with AND-OR selects instead of wide shifters, and the
+session record queues keep only the fields a session record uses. The cells
+and flops of its sub-modules before and after (quote, `make synth-ut_host`,
+mapping only) are listed below.
+
+| Sub-module                  | Cells before | Cells after | Flops before | Flops after |
+|-----------------------------|--------------|-------------|--------------|-------------|
+| ut_host_evt_stage           | 153,736      | 79,773      | 14,007       | 14,126      |
+| ut_host_evt, session queues | 33,368       | 30,881      | 4,394        | 4,010       |
+| ut_host_cmd                 | 26,762       | 23,122      | 3,546        | 3,548       |
+| command snapshot RAM (flops)| 15,480       | 15,480      | 3,510        | 3,510       |
+| ut_host_limits              | 14,582       | 14,692      | 2,696        | 2,696       |
+| ut_host_cnt                 | 12,246       | 12,486      | 2,210        | 2,210       |
+| ut_host_evt_regs            | 11,838       | 11,002      | 1,968        | 1,968       |
+| ut_host_evt_stamp (2)       | 7,687        | 7,672       | 890          | 890         |
+| ut_host_regs                | 3,703        | 3,733       | 635          | 635         |
+| ut_host and ut_host_axil    | 527          | 559         | 125          | 125         |
+| total                       | 279,929      | 199,400     | 33,981       | 33,718      |
+
+The staged reject records (80 per-strategy, per-reason slots, 11,520 flops in
+quote) stay in flops, because up to one write per strategy and feed can land
+in one cycle, which one RAM port cannot take. The staging data and the
+command snapshot are under 4,096 bits in quote and map to flops either way.
 ut_dec, ut_trg, ut_risk and ut_host are mapped one sub-module at a time.
 The front end elaborates one module per instance, so the risk gates and
 trigger ways are pointed at one copy before mapping (`syn/canonicalize.tcl`).
@@ -291,26 +350,37 @@ read, a constant or a block input. An input driven from logic is either
 listed in `syn/unit_links.tsv` with its reason or fails. Each one is timed
 from the port slack of the two units' own runs, with 20 % of the period left
 for the wire and the glue, and is "not timed" while one of the two runs is
-missing. The inputs not driven by a flop are listed below.
+missing. The soft reset of every port now leaves ut_host from a flop and the
+host transmit stream leaves ut_host_tx from a register with a skid entry, so
+neither is listed any more. The configuration answers are registered inside
+ut_host, behind the OR of every unit's registered acknowledge. The quote
+inputs not driven by a flop are listed below (`make synth-links` on the
+present RTL). The spread build has 12 such inputs, all listed and none timed,
+because most spread unit runs are missing. The check fails in both builds
+while an input is not timed.
 
 | Unit input            | Build | Driven from                             | Slack (ps) | Status            |
 |-----------------------|-------|-----------------------------------------|------------|-------------------|
 | ut_host.cfg_ack_i     | quote | every unit's cfg_ack_o                  | not timed  | listed, not timed |
 | ut_host.cfg_err_i     | quote | every unit's cfg_err_o                  | not timed  | listed, not timed |
 | ut_host.cfg_rdata_i   | quote | every unit's cfg_rdata_o                | not timed  | listed, not timed |
-| ut_host.rx_bad_i      | quote | ut_parse.vd_o, ut_parse.vd_valid_o      | +1,928     | listed            |
-| ut_host.sess_grant_i  | quote | ut_sched.sess_grant_o                   | +1,237     | listed            |
-| ut_host_rx.soft_rst_i | quote | ut_host.port_soft_rst_o                 | not timed  | fails             |
-| ut_parse.soft_rst_i   | quote | ut_host.port_soft_rst_o                 | +1,293     | fails             |
-| ut_rxmac.soft_rst_i   | quote | ut_host.port_soft_rst_o                 | +1,502     | fails             |
-| ut_sched.rel_ready_i  | quote | ut_risk.rel_ready_o                     | +1,189     | listed            |
-| ut_trg.fr_sof_valid_i | quote | ut_rxmac.rx_beat_o, ut_rxmac.rx_valid_o | +1,960     | listed            |
-| ut_txb.hs_data_i      | quote | ut_host_tx.hs_data_o                    | +1,719     | fails             |
-| ut_txb.hs_keep_i      | quote | ut_host_tx.hs_keep_o                    | +1,418     | fails             |
-| ut_txb.hs_last_i      | quote | ut_host_tx.hs_last_o                    | +1,613     | fails             |
-| ut_txb.hs_user_i      | quote | ut_host_tx.hs_user_o                    | +1,768     | fails             |
-| ut_txb.hs_valid_i     | quote | ut_host_tx.hs_valid_o                   | +1,380     | fails             |
-| ut_txb.soft_rst_i     | quote | ut_host.port_soft_rst_o                 | +1,305     | fails             |
+| ut_host.rx_bad_i      | quote | ut_parse.vd_o, ut_parse.vd_valid_o      | not timed  | listed, not timed |
+| ut_host.sess_grant_i  | quote | ut_sched.sess_grant_o                   | not timed  | listed, not timed |
+| ut_sched.rel_ready_i  | quote | ut_risk.rel_ready_o                     | +1,046     | listed            |
+| ut_trg.fr_sof_valid_i | quote | ut_rxmac.rx_beat_o, ut_rxmac.rx_valid_o | not timed  | listed, not timed |
+
+`make netlist-x` starts each unit netlist from X in Icarus with the
+platform's cell models and the RAM wrappers' RTL in place of the macro
+boxes, releases reset and fails if a control output listed in
+`syn/netlist_x.tsv` is unknown in reset or in the 8 cycles after. It passes
+on the 14 netlists that exist (quote ut_rxmac, ut_parse, ut_dec, ut_time,
+ut_host_rx, ut_host_tx, ut_txb, ut_arb, ut_sched, ut_risk and ut_book, spread
+ut_rxmac, ut_parse and ut_dec) and fails as a whole while the others are
+missing. `make netlist-top` builds the harness with the netlists of ut_rxmac,
+ut_parse, ut_dec, ut_time, ut_host_rx and ut_host_tx (quote) in place of
+their RTL, and `main_b` passes on it with a worst reaction of 16 cycles. The
+other units stay RTL there, because their netlists are too large to build
+in the harness on this machine.
 
 `make pnr UNIT=<unit> VARIANT=<build>` takes one unit through the OpenROAD
 flow with the same `syn/config.mk` and `syn/ut_unit.sdc`. The RAM wrappers
@@ -327,6 +397,7 @@ extracted parasitics, at the slow (WC) and fast (BC) corners.
 | ut_rxmac   | quote | +1,666.7    | 0.0          | +8.6       | 0.0         | +2,243.2    | 0.0          | +4.9       | 0.0         |
 | ut_time    | quote | +1,626.4    | 0.0          | +17.1      | 0.0         | +2,084.3    | 0.0          | +3.9       | 0.0         |
 | ut_host_rx | quote | +1,367.9    | 0.0          | +20.3      | 0.0         | +1,587.1    | 0.0          | +4.7       | 0.0         |
+| ut_parse   | quote | +1,001.5    | 0.0          | +10.1      | 0.0         | +1,817.7    | 0.0          | +1.9       | 0.0         |
 
 The area, utilisation, router violations and power of the same layouts are
 listed below.
@@ -337,23 +408,30 @@ listed below.
 | ut_rxmac   | quote | 320             | 0                | 47.4            | 0   | 0.94          | 1.57          |
 | ut_time    | quote | 685             | 562              | 43.0            | 0   | 4.79          | 5.44          |
 | ut_host_rx | quote | 1,312           | 4,494            | 41.3            | 0   | 32.11         | 33.42         |
+| ut_parse   | quote | 974             | 0                | 41.6            | 0   | 1.66          | 2.66          |
 
 ut_rxmac and ut_host_tx were laid out while the port delays were still
 taken from the ideal clock edge, which is the harder case for hold at the
-inputs. A layout past about 25,000 cells does not fit beside the team's other
-work (60,000 cells take about 18 GB), so the large units are laid out by
-parts or not at all:
+inputs. The ut_parse layout took 72 minutes at 3 threads, 62 of them in
+detailed routing, with a peak of 3.0 GB. One layout is run at a time, and a
+unit past 40,000 cells is laid out at reduced sizes or by parts. Each part
+below has its setting in `syn/config.mk` and elaborates as a top, but none
+has been laid out yet:
 
-- ut_trg (313,599 cells) is split to one trigger way with its slot RAM
-  (`make pnr UNIT=ut_trg_way_slot`, top in `syn/ut_trg_way_slot.v`), and
-  ut_risk (153,688 cells) to one risk gate with its slot RAMs
-  (`make pnr UNIT=ut_risk_gate`). Neither layout has run yet.
-- The ut_parse layout (quote) reached detailed routing and did not finish.
-- ut_sched (spread) was still in synthesis and did not finish.
-- ut_arb (54,255 cells), ut_txb (48,508), ut_dec, ut_sched and ut_host are
-  not laid out.
-- ut_book is not laid out, because the book (16,384 x 224 bits) and the leg
-  mirror must be 1R1W and the platform has no dual-port macro of their shape.
+- ut_trg by one trigger way with its slot RAM (`make pnr UNIT=ut_trg_way_slot`,
+  top in `syn/ut_trg_way_slot.v`) and ut_risk by one risk gate with its slot
+  RAMs (`make pnr UNIT=ut_risk_gate`).
+- ut_arb by one line (`ut_arb_line`), ut_sched by its arbiter
+  (`ut_sched_arb`), ut_txb by its session tables (`ut_txb_session`),
+  `ut_txb_patch` and `ut_txb_xgmii`.
+- ut_host by its sub-modules `ut_host_cmd`, `ut_host_cnt`, `ut_host_limits`,
+  `ut_host_evt_regs` and `ut_host_regs`. ut_host_evt_stage (79,773 cells)
+  has no part small enough.
+- ut_book at 128 instruments (`INSTRS`), where the book and the leg mirror
+  map to the platform's 1R1W register-file macros. At full size they have no
+  macro of their shape.
+- ut_dec is not laid out, because its type table alone (ut_dec_table) is
+  71,995 cells and the type count is not a parameter.
 
 The memories, their shapes and the ASAP7 macros that can hold them are
 listed below (R13). The fakeram macros are one-port and the fakeregfile
@@ -363,7 +441,7 @@ macros 1R1W.
 |-------------------------|------|----------------------|---------------------------|-------------|
 | Elastic buffer          | 1P   | 1,024 x 126          | 2, 4                      | 4 fakeram7_256x256 |
 | Book                    | 1R1W | 16,384 x 224         | 1, 2                      | none fits   |
-| Leg mirror              | 1R1W | 16,384 x 64          | 0, 2                      | none fits   |
+| Leg mirror              | 1R1W | 16,384 x 76          | 0, 2                      | none fits   |
 | Trigger slots           | 1P   | 512 x 572            | 8, 16                     | 6 fakeram7_256x256 |
 | Arm list                | 1P   | 16,384 x 95          | 1, 2                      | 24 fakeram7_2048x39 |
 | Templates               | 1P   | 512 x 256            | 2, 4                      | 2 fakeram7_256x256 |
@@ -376,47 +454,49 @@ macros 1R1W.
 
 Each line is a failing test, a missed target or a feature not yet built.
 
-- `reaction_sweep` (both builds): the block takes one stale cause more than
-  the model on random loss with a bad leading copy, so the host's clear
-  naming the block's generation leaves the model stale, and later orders
-  match no model order. The per-path figures above come from the orders
-  checked before that point.
-- `ab_random` on the spread build sends order frames from cycle 127,775
-  that carry the model's price and quantity with another TCP sequence
-  number. The RTL before the arbiter change gives the same. This is not
-  triaged.
-- `s1_leg_idle` (spread): an order cut on the wire for a bad leg frame
-  shows a control character other than Terminate after its Error character,
-  and an order that read a leg entry written by a host book write after a
-  bad leg frame is rejected for that frame, because the leg frame is the
-  leg feed's last decoded frame, not the frame that wrote the entry read.
-- The 100,000-slot share runs (`fair_share_full`, `weighted_share_full`) of
-  `make perf` ran out of stimulus at 98,324 frames. Their packet count has
-  been raised and they have not been run again. The test lists run 10,000
-  slots.
+- `reaction_sweep` (both builds). Quote runs its whole length (193,770
+  cycles). The block sends no order for strategy 7's message 4,865 (deciding
+  byte at cycle 166,602), which the model expects 168 cycles after a bad
+  frame's gap (messages 4,836 to 4,847), so each later order of that session
+  carries one sequence number less than the model's and matches no model
+  order from cycle 168,315. This is not triaged further. Spread stops at
+  cycle 41,816: the block sends no order for feed 0 message 491 (strategies 8
+  and 12), whose leg entry the bad line A copy of a leg feed frame was
+  writing while the instrument field arrived. The model takes the entry's
+  previous frame, because it applies a leg frame's writes at the frame's end,
+  and the specification does not state in which cycle a leg update becomes
+  visible to the other feed's triggers. The block's reject of those orders
+  was not confirmed from its records.
+- The 100,000-slot share runs (`fair_share_full`, `weighted_share_full`,
+  spread, and their 8-strategy quote twins in `make perf`) were started and
+  stopped unfinished, so there is no figure. The stimulus offers about
+  108,000 frames against the 100,200 that the window needs. The test lists
+  run 10,000 slots.
 - A good copy whose first message byte arrives while the other line's bad
   copy is still decoding or waiting for its verdict is read from the buffer,
-  because sending it on the bypass could duplicate messages.
-- Synthesis on the present RTL did not finish for the units marked in the
-  synthesis table, and ut_arb, ut_dec, ut_book and ut_host_rx were not rerun
-  after their last change. The flop check between units fails for the
-  inputs marked "fails": the soft reset of every port
-  (`ut_host.port_soft_rst_o` has a write bypass) and the host transmit
-  stream (`ut_host_tx` passes `s_axis` through).
-- Layout was not run for the units listed under the layout tables, and the
-  book and leg mirror have no ASAP7 macro of their shape.
-- Mutants M36, M62 and M68 (constants of a feed port's session state),
-  M65 (the reset value of the scheduler's granted flags) and M66 (a host
-  frame parse condition in ut_txb_host) survive their unit tests. Each
-  fault is held to be unobservable, but none is proved equivalent (eqy on
-  ut_txb does not prove M36).
-- The proofs `host_firewall` and `arb_order` are bounded (depths 18 and 10);
-  `host_firewall` does not reach a read of the victim's registers after the
-  other strategy's ring record, and `arb_order` does not reach the hole
-  timer or a full buffer. Only `txb_session` runs in CI.
-- Coverage of the spread build was not measured, and two cover points are
-  not hit (line A dead or returning, a host frame under contention).
-- `dv/tests/cases/cases.py` still repeats set-up runs across tests. The
-  `word_at` function and the write strobe and window decode are written
-  again in `ut_host_regs.v`, `ut_host_limits.v` and `ut_host_evt_regs.v`,
-  where one shared include would serve all three.
+  because the feed has one decoder and the first arrival wins. It waits up
+  to 387 cycles in `make test-arb` (a 1,536-byte bad copy).
+- A leg mirror entry written 256 or more frames earlier on its port takes
+  the verdict of the latest frame with the same port and tag, so its order
+  can be rejected although its own frame was good (`test-trg`, spread).
+- Synthesis did not finish on the present RTL for the rows marked in the
+  synthesis table (most of the spread build, quote ut_trg and ut_host with
+  timing), so there is no block total and the flop check still has inputs
+  that are not timed. `make netlist-x` fails as a whole while those netlists
+  are missing.
+- Layout was run for five quote units only. The parts of the large units
+  listed under the layout tables, ut_dec and the spread build are not laid
+  out.
+- Mutants M62 (the constant send sequence of a feed port, seen on `stx_o`
+  only while `stx_valid_o` is low, so it is not equivalent at the unit's
+  ports) and M65 (the reset value of the scheduler's granted flags, which
+  acts only while every share bucket is empty; eqy did not finish in 30
+  minutes) survive without a killing test or a proof.
+- `arb_order` is bounded (BMC depth 13 at 16-word, 4-packet buffers), and
+  PDR did not converge. `host_firewall` is bounded at depth 21. The early
+  PORT_RESET write path of ut_host_axil is not in the firewall proof.
+- Coverage of the spread build was measured only for the unit benches of
+  ut_host, ut_risk and ut_txb, and the quote figures predate the latest RTL
+  changes.
+- The staged reject records of ut_host (11,520 flops in quote) stay in
+  flops.
