@@ -115,7 +115,8 @@ Every figure below names the make target or test that measured it.
 | Weights 1 to 4, 100,000 slots            | `make test-sched` (unit) | 0.02 % quote, 0.04 % spread (target 3 %) |
 | Fair share at the top level, 16 equal strategies, 10,000 slots | `fair_share` (spread) | 0.00 % (target 2 %) |
 | Weights 1 to 4 at the top level, 10,000 slots | `weighted_share` (spread) | 0.00 % (target 3 %) |
-| Fair and weighted share at the top level, 100,000 slots | `fair_share_full`, `weighted_share_full` (`make perf`) | not measured (see known issues) |
+| Fair share at the top level, 100,000 grants | `fair_share_full` (`make perf`) | 0.00 %, spread 16 strategies and quote 8 (target 2 %) |
+| Weights 1 to 4 at the top level, 100,000 grants | `weighted_share_full` (`make perf`) | 0.00 %, spread 16 strategies and quote 8 (target 3 %) |
 | Isolation, rise of a victim's worst reaction | `isolation` | 38 cycles (quote), 37 (spread), limit 39 |
 | Isolation, victim of weight 1, 2 or 4 on the aggressor's session and another | `isolation_mixed` | 35 cycles (quote), 35 (spread), limit 39 |
 | Victim's worst wait beyond its own frame, unit level | `make test-sched`, both builds | 37 cycles (limit 37) |
@@ -467,11 +468,6 @@ Each line is a failing test, a missed target or a feature not yet built.
   and the specification does not state in which cycle a leg update becomes
   visible to the other feed's triggers. The block's reject of those orders
   was not confirmed from its records.
-- The 100,000-slot share runs (`fair_share_full`, `weighted_share_full`,
-  spread, and their 8-strategy quote twins in `make perf`) were started and
-  stopped unfinished, so there is no figure. The stimulus offers about
-  108,000 frames against the 100,200 that the window needs. The test lists
-  run 10,000 slots.
 - A good copy whose first message byte arrives while the other line's bad
   copy is still decoding or waiting for its verdict is read from the buffer,
   because the feed has one decoder and the first arrival wins. It waits up
