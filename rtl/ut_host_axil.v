@@ -139,31 +139,27 @@ module ut_host_axil (
   assign s_axil_awready = rst_n && !host_aw_held_q;
   assign s_axil_wready  = rst_n && !host_w_held_q;
 
+  // next state of the write channels, also decoded for the early write below
+  wire host_aw_held_d = host_aw_take || (host_aw_held_q && !host_wr_go);
+  wire host_w_held_d = host_w_take || (host_w_held_q && !host_wr_go);
+  wire host_bvalid_d = host_wr_go || (host_bvalid_q && !s_axil_bready);
+  wire [AXIL_ADDR_W-1:2] host_awaddr_d = host_aw_take ? s_axil_awaddr[AXIL_ADDR_W-1:2] : host_awaddr_q;
+  wire [AXIL_USER_W-1:0] host_awuser_d = host_aw_take ? s_axil_awuser : host_awuser_q;
+
   // address and data holding
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_aw_held_q <= 1'b0;
       host_w_held_q  <= 1'b0;
     end else begin
-      if (host_aw_take) begin
-        host_aw_held_q <= 1'b1;
-      end else if (host_wr_go) begin
-        host_aw_held_q <= 1'b0;
-      end
-
-      if (host_w_take) begin
-        host_w_held_q <= 1'b1;
-      end else if (host_wr_go) begin
-        host_w_held_q <= 1'b0;
-      end
+      host_aw_held_q <= host_aw_held_d;
+      host_w_held_q  <= host_w_held_d;
     end
   end
 
   always @(posedge clk) begin
-    if (host_aw_take) begin
-      host_awaddr_q <= s_axil_awaddr[AXIL_ADDR_W-1:2];
-      host_awuser_q <= s_axil_awuser;
-    end
+    host_awaddr_q <= host_awaddr_d;
+    host_awuser_q <= host_awuser_d;
     if (host_w_take) begin
       host_wdata_q <= s_axil_wdata;
       host_wstrb_q <= s_axil_wstrb;
@@ -176,11 +172,9 @@ module ut_host_axil (
       host_bvalid_q <= 1'b0;
       host_bresp_q  <= RESP_OKAY;
     end else begin
+      host_bvalid_q <= host_bvalid_d;
       if (host_wr_go) begin
-        host_bvalid_q <= 1'b1;
-        host_bresp_q  <= (!host_wr_allowed || wr_err_i) ? RESP_SLVERR : RESP_OKAY;
-      end else if (s_axil_bready) begin
-        host_bvalid_q <= 1'b0;
+        host_bresp_q <= (!host_wr_allowed || wr_err_i) ? RESP_SLVERR : RESP_OKAY;
       end
     end
   end
@@ -201,12 +195,7 @@ module ut_host_axil (
   // channel inputs, so that a register can take it a cycle early and drive
   // its output from the flop alone. Only byte 0 is carried, which is all that
   // PORT_RESET uses.
-  wire host_aw_held_d = host_aw_take || (host_aw_held_q && !host_wr_go);
-  wire host_w_held_d = host_w_take || (host_w_held_q && !host_wr_go);
-  wire host_bvalid_d = host_wr_go || (host_bvalid_q && !s_axil_bready);
   wire host_wr_go_d = host_aw_held_d && host_w_held_d && !host_bvalid_d;
-  wire [AXIL_ADDR_W-1:2] host_awaddr_d = host_aw_take ? s_axil_awaddr[AXIL_ADDR_W-1:2] : host_awaddr_q;
-  wire [AXIL_USER_W-1:0] host_awuser_d = host_aw_take ? s_axil_awuser : host_awuser_q;
 
   assign wr_next_en_o = host_wr_go_d && window_allowed(
       host_awaddr_d[AXIL_ADDR_W-1:WINDOW_SHIFT], host_awuser_d
