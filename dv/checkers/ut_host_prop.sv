@@ -34,6 +34,7 @@ module ut_host_prop (
     strat_share_depth_o,
     strat_kill_o,
     bank_req_o,
+    port_soft_rst_o,
     cfg_req_o,
     cfg_o
 );
@@ -76,6 +77,7 @@ module ut_host_prop (
   input logic [UT_STRATS*16-1:0] strat_share_depth_o;
   input logic [UT_STRATS-1:0] strat_kill_o;
   input logic [UT_STRATS-1:0] bank_req_o;
+  input logic [UT_PORTS-1:0] port_soft_rst_o;
   input logic cfg_req_o;
   input logic [CFG_W-1:0] cfg_o;
 
@@ -202,6 +204,22 @@ module ut_host_prop (
   endgenerate
 
   // --------------------------------------------------------------------------
+  // Port soft resets
+  // --------------------------------------------------------------------------
+  // PORT_RESET loads a cycle early, so it changes in the cycle its write is
+  // performed.
+  logic [UT_PORTS-1:0] prop_port_reset_q;
+
+  always_ff @(posedge clk) begin
+    prop_port_reset_q <= port_soft_rst_o;
+  end
+
+  a_port_reset_admin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prop_live && (port_soft_rst_o != prop_port_reset_q) |->
+      prop_global_write && prop_admin && (host_wr_word == REG_PORT_RESET[WINDOW_SHIFT-1:2]));
+
+  // --------------------------------------------------------------------------
   // Table commands carry their window's ID
   // --------------------------------------------------------------------------
   a_command_owner :
@@ -244,6 +262,7 @@ bind ut_host ut_host_prop ut_host_prop_i (
     .strat_share_depth_o (strat_share_depth_o),
     .strat_kill_o        (strat_kill_o),
     .bank_req_o          (bank_req_o),
+    .port_soft_rst_o     (port_soft_rst_o),
     .cfg_req_o           (cfg_req_o),
     .cfg_o               (cfg_o)
 );
