@@ -668,6 +668,30 @@ module tb_sched;
              total, worst * 100.0, tolerance * 100.0, drr_checked);
   endtask
 
+  // grants of each strategy in the first slots of port 0
+  task automatic count_grants(int slots);
+    while (port_log[0].size() < slots) wait_cycles(100);
+    for (int s = 0; s < N; s++) grants[s] = 0;
+    for (int i = 0; i < slots; i++) grants[port_log[0][i]]++;
+  endtask
+
+  // Strategies 0 to 2 saturate port 0 with the weights written, and their
+  // shares follow the weights that take effect.
+  task automatic three_shares(string name, int slots, int written[3], int effect[3]);
+    real expect_share[N];
+    bit used[N];
+    drr_on = 1;
+    frame_len[0] = 2;
+    for (int s = 0; s < 3; s++) weight[s*3+:3] = 3'(written[s]);
+    wait_cycles(2);
+    for (int s = 0; s < 3; s++) mode[s] = 1;
+    for (int s = 0; s < N; s++) used[s] = (s < 3);
+    for (int s = 0; s < 3; s++)
+      expect_share[s] = real'(effect[s]) / real'(effect[0] + effect[1] + effect[2]);
+    while (port_log[0].size() < slots) wait_cycles(100);
+    check_shares(name, expect_share, used, 0.03);
+  endtask
+
   // ==========================================================================
   // Tests
   // ==========================================================================
@@ -724,10 +748,8 @@ module tb_sched;
       expect_share[s] = 1.0 / N;
       used[s] = 1;
     end
-    while (port_log[0].size() < grant_slots) wait_cycles(100);
+    count_grants(grant_slots);
     for (int s = 0; s < N; s++) mode[s] = 0;
-    for (int s = 0; s < N; s++) grants[s] = 0;
-    for (int i = 0; i < grant_slots; i++) grants[port_log[0][i]]++;
     check_shares("equal", expect_share, used, 0.02);
     drain(1000);
   endtask
@@ -747,32 +769,16 @@ module tb_sched;
     wait_cycles(2);
     for (int s = 0; s < N; s++) mode[s] = 1;
     for (int s = 0; s < N; s++) expect_share[s] = real'(s % 4 + 1) / real'(sum);
-    while (port_log[0].size() < grant_slots) wait_cycles(100);
+    count_grants(grant_slots);
     for (int s = 0; s < N; s++) mode[s] = 0;
-    for (int s = 0; s < N; s++) grants[s] = 0;
-    for (int i = 0; i < grant_slots; i++) grants[port_log[0][i]]++;
     check_shares("weighted", expect_share, used, 0.03);
     drain(1000);
   endtask
 
   // weight 0 counts as 1 and weights above 4 as 4
   task automatic test_weight_limits();
-    real expect_share[N];
-    bit used[N];
     start("weights 0 and above 4");
-    drr_on = 1;
-    frame_len[0] = 2;
-    weight[0*3+:3] = 3'd0;
-    weight[1*3+:3] = 3'd7;
-    weight[2*3+:3] = 3'd2;
-    wait_cycles(2);
-    for (int s = 0; s < 3; s++) mode[s] = 1;
-    for (int s = 0; s < N; s++) used[s] = (s < 3);
-    expect_share[0] = 1.0 / 7.0;
-    expect_share[1] = 4.0 / 7.0;
-    expect_share[2] = 2.0 / 7.0;
-    while (port_log[0].size() < 7000) wait_cycles(100);
-    check_shares("limits", expect_share, used, 0.03);
+    three_shares("limits", 7000, '{0, 7, 2}, '{1, 4, 2});
     drain(1000);
   endtask
 
@@ -790,9 +796,7 @@ module tb_sched;
     for (int s = 0; s < N; s++) used[s] = (s < 2);
     expect_share[0] = 0.5;
     expect_share[1] = 0.5;
-    while (port_log[0].size() < slots) wait_cycles(100);
-    for (int s = 0; s < N; s++) grants[s] = 0;
-    for (int i = 0; i < slots; i++) grants[port_log[0][i]]++;
+    count_grants(slots);
     check_shares("S3", expect_share, used, 0.03);
     drain(1000);
 
@@ -821,24 +825,10 @@ module tb_sched;
 
   // weight 4 against weight 1: one frame per visit
   task automatic test_visits();
-    real expect_share[N];
-    bit used[N];
     int run = 0;
     int longest = 0;
     start("one frame per visit (R12)");
-    drr_on = 1;
-    frame_len[0] = 2;
-    weight[0*3+:3] = 3'd4;
-    weight[1*3+:3] = 3'd1;
-    weight[2*3+:3] = 3'd4;
-    wait_cycles(2);
-    for (int s = 0; s < 3; s++) mode[s] = 1;
-    for (int s = 0; s < N; s++) used[s] = (s < 3);
-    expect_share[0] = 4.0 / 9.0;
-    expect_share[1] = 1.0 / 9.0;
-    expect_share[2] = 4.0 / 9.0;
-    while (port_log[0].size() < 9000) wait_cycles(100);
-    check_shares("R12", expect_share, used, 0.03);
+    three_shares("R12", 9000, '{4, 1, 4}, '{4, 1, 4});
     // the two weight-4 strategies alternate, never two frames in a row
     for (int i = 1; i < port_log[0].size(); i++) begin
       if (port_log[0][i] == port_log[0][i-1]) begin
