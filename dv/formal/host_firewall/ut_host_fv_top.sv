@@ -465,6 +465,10 @@ module ut_host_fv_top (
        (strat_share_depth_o[fv_victim*16+:16] == 16'd0) &&
        !bank_req_o[fv_victim]));
 
+  // PORT_RESET takes its write a cycle early, from the channel inputs
+  a_port_reset :
+  assert property (@(posedge clk) !fv_rst_n || (port_soft_rst_o == {UT_PORTS{1'b0}}));
+
   // tables: every command is the attacker's own
   a_command_owner :
   assert property (@(posedge clk) !fv_rst_n || !cfg_req_o ||
@@ -481,6 +485,13 @@ module ut_host_fv_top (
 
   c_attacker_record :
   cover property (@(posedge clk) fv_rst_n && fv_b_taken);
+
+  wire fv_port_reset_try = u_host.u_axil.host_wr_go_d &&
+      (u_host.u_axil.host_awaddr_d[AXIL_ADDR_W-1:2] == REG_PORT_RESET[15:2]) &&
+      u_host.host_wr_next_strb && (u_host.host_wr_next_data != {UT_PORTS{1'b0}});
+
+  c_port_reset_try :
+  cover property (@(posedge clk) fv_rst_n && fv_port_reset_try);
 
   c_read_block :
   cover property (@(posedge clk) fv_check && fv_read_block && (fv_block_offset == 16'h0008));
