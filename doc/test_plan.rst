@@ -174,11 +174,12 @@ which the unit benches and the harness compile. The proofs are listed below.
    * - ``host_firewall``
      - With every write carrying strategy ID A and no admin bit, every
        register of strategy V reads its reset value in V's window and in
-       the global window, V's limits keep their reset values, and every
-       table command carries A without the admin bit.
+       the global window, V's limits keep their reset values, every table
+       command carries A without the admin bit, and no port's soft reset
+       leaves its reset value.
      - BMC, depth 21
      - 2 strategies, 2 sessions
-     - PASS, 18 min
+     - PASS, 20 min
    * - ``sched_wait``
      - A strategy that bids on its port without a break is granted within 6
        grants of the port. No grant goes to a strategy whose kill switch is
@@ -208,6 +209,10 @@ observe the registers one at a time. A register write followed by a read of
 V takes about 8 cycles and a table command with its acknowledgement about
 12. A record of A's ring retires at step 17 and V reads its window after it
 at step 18, so depth 21 checks the properties for two cycles past that read.
+``PORT_RESET`` is loaded a cycle ahead of the other registers, from the
+write that the AXI channels will complete in the next cycle, and a write of A
+to it reaches that early decode at step 2. The soft reset property was seen
+to fail when the early decode was given no firewall check.
 In ``arb_order`` both lines send frames with a Layout B header and
 one verdict per frame before the line's next frame, ``NEXT_SEQ`` is written
 once, ``HOLE_TIMEOUT`` is 3 and the host sends no ``CLEAR``. Its covers
@@ -236,8 +241,30 @@ step up to the last of them.
 The buffer sizes are set through the arbiter's ``PKT_WORDS``, ``PKT_DEPTH``
 and ``ORDER_DEPTH`` parameters and the proof's own ``UT_EBUF_BYTES``. At the
 shipped sizes a full buffer needs 32 packets on one line, about 97 cycles,
-which is out of reach of BMC. PDR was tried at the reduced sizes and was
-still at frame 5 after 16 minutes, so the proof is bounded.
+which is out of reach of BMC. Three attempts at an unbounded proof found
+none, so the proof is bounded. They are listed below with their run times.
+
+.. list-table:: Unbounded attempts on ``arb_order``
+   :header-rows: 1
+   :widths: 36 32 32
+
+   * - Sizes
+     - Method
+     - Outcome
+   * - as in the table above
+     - abc PDR
+     - still at frame 5 after 16 min
+   * - buffers of 8 words and 2 packets, 4-word packet room, 4 order
+       entries
+     - abc PDR
+     - still at frame 7 after 31 min
+   * - as the row above
+     - k-induction, smtbmc with yices, depth 14, no helper invariants
+     - induction step still open at step 3 after 11 min, stopped
+
+For the PDR run at 8-word buffers the design is mapped to gates and every
+undefined constant, such as an index past the end of a vector, is made a
+free input, because ``abc`` takes no undefined bits.
 
 The scheduler proofs pass orders only against a queue credit
 and hold the weights. The bound of 6 is four visits of the lightest weight
@@ -245,3 +272,51 @@ plus the host's grant, and it was the smallest bound that held (5 failed)
 before the idle refill, which only shortens waits. The SVA twin uses 4(N-1)
 order grants plus one host grant in three for the full builds, which is 38
 for 8 strategies and 80 for 16.
+
+Mutant equivalence proofs
+=========================
+
+A surviving mutant that no test can kill is proved equivalent to the RTL with
+eqy, from the mutant's copy against the committed tree. The command of each
+proof is kept with the mutant in ``dv/mutants/equivalent.txt``, and its
+configuration in ``dv/mutants/eqy``. Both copies start from the state after
+reset, so that a changed reset value is checked against the state that the
+reset really leaves. The proofs are listed below with their run times at one
+job.
+
+.. list-table:: Mutant equivalence proofs
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Mutants
+     - Proof
+     - Boundary and run time
+   * - M36, M62
+     - ``txb_feed.eqy``
+     - ``ut_txb`` as a feed port, with ``stx_o`` compared under
+       ``stx_valid_o`` as the host and the histogram read it. 873
+       partitions, 5 of them by PDR, about 5 min each.
+   * - M68
+     - ``txb_session_feed.eqy``
+     - ``ut_txb_session`` as a feed port.
+   * - M34
+     - ``sched_arb.eqy``
+     - ``ut_sched_arb``.
+   * - M17
+     - ``trg_way.eqy``
+     - the present trigger way.
+   * - M56
+     - ``time_adjust.eqy``
+     - ``ut_time``.
+
+A partition whose proof needs a reset value is given to PDR, because the SAT
+strategy starts from any state and reports such a partition as not
+equivalent.
+
+M65, the reset value of the scheduler's granted flags, has no proof. Its
+flags are read only in the first cycle after reset, where every bid also
+needs a share bucket's ok, still 0, and a take from a bucket at its reset
+level 0 changes nothing. Eqy on ``ut_sched`` from the reset state makes
+11,019 one-bit partitions and proves about two a second, about 90 minutes for
+a run, and partitions collected per submodule fail the SAT strategy for the
+reason above.
