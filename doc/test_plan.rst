@@ -281,8 +281,7 @@ eqy, from the mutant's copy against the committed tree. The command of each
 proof is kept with the mutant in ``dv/mutants/equivalent.txt``, and its
 configuration in ``dv/mutants/eqy``. Both copies start from the state after
 reset, so that a changed reset value is checked against the state that the
-reset really leaves. The proofs are listed below with their run times at one
-job.
+reset really leaves. The proofs are listed below.
 
 .. list-table:: Mutant equivalence proofs
    :header-rows: 1
@@ -290,12 +289,13 @@ job.
 
    * - Mutants
      - Proof
-     - Boundary and run time
+     - Boundary
    * - M36, M62
      - ``txb_feed.eqy``
      - ``ut_txb`` as a feed port, with ``stx_o`` compared under
-       ``stx_valid_o`` as the host and the histogram read it. 873
-       partitions, 5 of them by PDR, about 5 min each.
+       ``stx_valid_o`` as the host and the histogram read it. 867
+       partitions, 5 of them by PDR, in 5 min at one job and 3 min at two
+       for each mutant.
    * - M68
      - ``txb_session_feed.eqy``
      - ``ut_txb_session`` as a feed port.
