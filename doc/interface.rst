@@ -313,9 +313,13 @@ of a ``CLEAR`` wins, so stale stays set. A ``CLEAR`` that clears stale
 reaches the triggers a few cycles after its write is accepted, so the outcome
 for a message whose deciding byte is received, or read from an elastic
 buffer, in the 8 cycles before that write is free: its triggers may fire or
-not. A later message is evaluated with stale clear. While a feed is stale
-no trigger of that feed fires and every leg term that reads it is false. The
-book keeps updating.
+not. A later message is evaluated with stale clear. The deciding byte is
+the last byte that the way reads, and the cycle in which a byte is read from
+an elastic buffer is not specified beyond coming after the cycle it was
+received. A message read from a buffer may therefore fire or not whenever
+that read can fall in those 8 cycles. While a feed is stale no trigger of
+that feed fires and every leg term that reads it is false. The book keeps
+updating.
 
 A line whose position (the end of its last good packet) is 4,096 or more
 messages behind committed H is dead. Its buffer is flushed, its packets are

@@ -2249,6 +2249,54 @@ def reaction_sweep_full(s, out):
     sweep_case(s, out, "reaction_sweep_full", 10 * SWEEP_BURSTS)
 
 
+
+# ----------------------------------------------------------------------------
+# CLEAR while buffered packets are read
+# ----------------------------------------------------------------------------
+CLEAR_HELD_WAITS = (140, 180, 220, 264)
+
+
+def clear_held_slot(st, instr):
+    """Strategy st fires on quotes of instrument 2*st with bid size 99."""
+    return firing_slot(st, instr) if st < WAYS and instr == 2 * st else None
+
+
+@case
+def stale_clear_held(s, out):
+    # Line A's copy of the first packet of each round is decoded and fails
+    # its FCS, so the feed goes stale. Line B's copy and the three packets of
+    # line A behind it are read from the elastic buffers, and line A's last
+    # packet passes, while the CLEAR naming the new generation is accepted.
+    # Every other message fires a strategy, so deciding bytes are received or
+    # read in the 8 cycles before the write, where the outcome is free, and
+    # after it, where the order must be sent. Each round places the write
+    # later.
+    standard(s, LAYOUT_A, instruments=2 * WAYS, slot_for=clear_held_slot)
+    seq, fired = 0, 0
+    for number, wait in enumerate(CLEAR_HELD_WAITS):
+        frames = [packet_payload(LAYOUT_A, seq, [quote_at(1, 9000 + m, 5) for m in range(12)])]
+        seq += 12
+        for _ in range(4):
+            msgs = []
+            for m in range(8):
+                if m % 2:
+                    msgs.append(quote_at(1, 9100 + m, 5))
+                else:
+                    msgs.append(quote_at(2 * (fired % WAYS), 9200 + fired, 99))
+                    fired += 1
+            frames.append(packet_payload(LAYOUT_A, seq, msgs))
+            seq += 8
+        generation = number + 1
+        name = pcap_of(out, "stale_clear_held_%d" % number, frames, spacing=None)
+        s.emit("feed %s lines=ab skew=40 bada=0" % name)
+        s.emit("wait %d" % wait)
+        s.write(Script.feed_reg(0, 0x04), 0x100 | generation)
+        s.emit("drain")
+        s.read(Script.feed_reg(0, 0x00), val=generation << 8)
+        s.read(Script.feed_reg(0, 0x30), val=seq - 44)
+        s.read(Script.feed_reg(0, 0x34), val=seq - 33)
+    s.read(Script.feed_reg(0, 0x18), val=seq + 12 * len(CLEAR_HELD_WAITS))
+
 # ----------------------------------------------------------------------------
 # Driver
 # ----------------------------------------------------------------------------
