@@ -2253,7 +2253,7 @@ def reaction_sweep_full(s, out):
 # ----------------------------------------------------------------------------
 # CLEAR while buffered packets are read
 # ----------------------------------------------------------------------------
-CLEAR_HELD_WAITS = (140, 180, 220, 264)
+CLEAR_HELD_WAITS = (140, 176, 184, 192, 212, 220, 228, 264)
 
 
 def clear_held_slot(st, instr):
