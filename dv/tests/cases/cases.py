@@ -2249,7 +2249,6 @@ def reaction_sweep_full(s, out):
     sweep_case(s, out, "reaction_sweep_full", 10 * SWEEP_BURSTS)
 
 
-
 # ----------------------------------------------------------------------------
 # CLEAR while buffered packets are read
 # ----------------------------------------------------------------------------
@@ -2296,6 +2295,7 @@ def stale_clear_held(s, out):
         s.read(Script.feed_reg(0, 0x30), val=seq - 44)
         s.read(Script.feed_reg(0, 0x34), val=seq - 33)
     s.read(Script.feed_reg(0, 0x18), val=seq + 12 * len(CLEAR_HELD_WAITS))
+
 
 # ----------------------------------------------------------------------------
 # Driver
