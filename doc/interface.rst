@@ -1203,10 +1203,6 @@ wrap, except ``FW_COUNT``, which saturates. A read returns every event up to
 the cycle before the read is performed. The fastest counter (``REJECTS`` or a
 ``REASON`` counter of the spread build) advances by at most 3 a cycle and
 wraps no sooner than 4.4 s, so software that reads each counter at least once
-a second and adds the difference modulo 2^32 keeps an exact wider count. A read returns every event up to
-the cycle before the read is performed. The fastest counter (``REJECTS`` or a
-``REASON`` counter of the spread build) advances by at most 3 a cycle and
-wraps no sooner than 4.4 s, so software that reads each counter at least once
 a second and adds the difference modulo 2^32 keeps an exact wider count.
 
 ============ ======================== ===== ============ ==============================================
