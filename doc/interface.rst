@@ -409,7 +409,41 @@ positive. Setting the write's ``FORCE`` bit skips this check. Host writes are
 ordered with messages in the order they reach the book.
 
 In the spread build each feed also keeps a leg mirror of every instrument's
-bid and ask price, which the other feed's triggers read.
+bid and ask price, which the other feed's triggers read. The mirror entry is
+written with the book entry, also when the prices are unchanged, and holds
+the bid and ask price after the update and the serial of the frame that wrote
+it (section 8.2). A host write leaves the entry with no frame.
+
+A leg update becomes visible to the other feed's leg reads as the book writes
+it, without waiting for its frame's verdict. A leg read is made for a message
+at its instrument field. In the rule below every cycle is the receive cycle
+at the XGMII pins of the last byte of a field. Take a leg message whose last
+book-role field is received in cycle B and whose instrument field is received
+in cycle I, and let V be the later of B + 2 and I + 3. The read for a message
+of the other feed whose instrument field is received in cycle R returns the
+entry as listed below.
+
+=================== ==========================================================
+Reading message     Leg read returns
+=================== ==========================================================
+R at or after V     the entry after the update
+R = V - 1           the entry before the update, because the read is made in
+                    the cycle the entry is written
+R before V - 1      the entry before the update
+=================== ==========================================================
+
+The same rule holds when either packet was read from an elastic buffer, with
+each field counted from the cycle its last byte reaches the decoder, less the
+fixed delay from the pins to the decoder of a packet that passes with no
+added delay. An instrument that the decoder delivers a cycle late (the second
+of two instruments completed in one beat) counts one cycle later. There is no
+forwarding into leg reads, so an update that has not reached V leaves the
+entry as the previous update wrote it, together with that update's frame.
+
+A read of an entry that a frame still in flight is writing therefore returns
+the updates of that frame that have reached V, and the order then depends on
+that frame (section 8.2). An update of that frame that has not reached V is
+not seen, and the order depends on the frame of the update it read.
 
 Triggers
 ========
@@ -505,28 +539,38 @@ price source never fires.
 
 In the spread build an order whose way read a leg term also depends on the
 leg frame, which is the frame whose message last wrote the leg mirror entry
-that the trigger read. Each leg mirror entry keeps the port and tag of that
-frame beside its prices. An entry last written by a host book write has no
-leg frame, so an order that reads it carries no leg dependency. Because the
-arbiter decides no packet while a decoded packet waits for its verdict, only
-the leg feed's last decoded frame can have a verdict that is still unknown,
-and an entry written by an earlier bad frame is never read, because the leg
-feed is then stale and its leg terms are false. The order carries the leg
-frame's port and tag (``ORD_LEG_DEP`` set) unless the entry has no leg frame
-or that frame's verdict is known good in the cycle after the instrument
-strobe, when the leg mirror is read. A leg frame verdict that is known bad by
-then rejects the order with reason 10.
+that the trigger read (section 7). Every message that updates a book entry
+writes its leg mirror entry and so becomes the entry's leg frame. Each feed
+numbers its decoded frames with a 16-bit serial that advances at the first
+delivered message of every packet, and a leg mirror entry keeps the serial of
+its leg frame. An entry last written by a host book write has no leg frame.
 
-Every message that updates a book entry also writes its leg mirror entry,
-also when the bid and ask prices are unchanged, and so becomes the entry's
-leg frame. The leg frame's verdict is looked up by port and tag, so an entry
-last written 256 or more frames earlier on its port takes the state of the
-latest frame with the same port and tag. The order is then rejected or
-aborted when that later frame is pending and turns bad, or was bad, although
-the entry's own frame was good. An order is never sent on a leg frame verdict
-that is known bad. The host must rewrite, before its ``CLEAR``, every entry
-that a bad frame may have written, because an entry left as a bad frame
-wrote it is rejected with reason 10 until its tag is reused.
+Because the arbiter decides no packet while a decoded packet waits for its
+verdict, only the leg feed's last decoded frame can have a verdict that is
+still unknown. For a read, that frame is the frame of the last message
+delivered by the leg feed's decoder whose type byte is received no later than
+one cycle after the reading message's instrument field, counted as in section
+7. A reset sets the serial to 0 and leaves no frame pending. An entry that
+holds that frame's serial gives the order a leg dependency (``ORD_LEG_DEP``
+set, with that frame's port and tag) unless that frame's verdict is known
+good in the cycle after the instrument strobe, when the leg mirror is read. A
+leg frame verdict that is known bad by then rejects the order with reason 10.
+The verdict is always the frame's own, never that of a later frame with the
+same port and tag. An entry with no leg frame, or with the serial of an
+earlier frame, carries no leg dependency and counts as good. An entry written
+by an earlier bad frame is not read in normal operation, because the leg feed
+is stale from that frame's verdict and its leg terms are false.
+
+The serial repeats every 65,536 decoded frames of the leg feed. An entry last
+written a whole multiple of 65,536 frames before the leg feed's last decoded
+frame is therefore taken as that frame's, and its order is rejected or
+aborted if that frame is pending and turns bad, although the entry's own frame
+was good. This is the only alias. An order is never sent on a leg frame
+verdict that is known bad. As for the feed's own book, the host must rewrite,
+before its ``CLEAR``, every entry that a bad frame may have written. An entry
+left as a bad frame wrote it is rejected with reason 10 while that frame is
+the leg feed's last decoded frame, and counts as good once a later frame has
+been decoded.
 
 Banks
 -----
