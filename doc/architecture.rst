@@ -103,12 +103,23 @@ it.
 
 Frame verdicts reach the order holders as a bus of one verdict per port and
 cycle, registered once at the top level. The trigger unit looks up the state
-of the deciding frame (and of the leg frame) in its scoreboard when it
-creates an order, and every later holder (trigger stages, risk gates,
-scheduler queues, transmit unit) compares the pending frames it holds with
-the bus in every cycle. An order stops comparing once it knows its verdict,
+of the deciding frame in its scoreboard when it creates an order, and every
+later holder (trigger stages, risk gates, scheduler queues, transmit unit)
+compares the pending frames it holds with the bus in every cycle. An order stops comparing once it knows its verdict,
 so a reused tag never reaches it. A table of verdicts read at every stage
 would need a 256-entry read port per holder, which the bus avoids.
+
+A leg mirror entry holds its bid and ask price and the 16-bit serial of the
+frame that last wrote it. Each book counts its decoded frames at the first
+message of every packet and reports the serial, port and tag of its last
+decoded frame to the other feed's trigger unit. That unit looks up the
+frame's verdict in its scoreboard once, in the cycle the frame is reported,
+and then takes it from the verdict bus, so a later frame with the same port
+and tag cannot change it. An entry that holds the reported serial depends on
+that frame, and any other entry is settled. The serial compare is one 16-bit
+equality between the leg mirror's read register and the reported serial
+register of the other feed's book, and its result is registered in the
+ways' context registers with the leg terms.
 
 Every timestamp inside the block is a 16-bit cycle stamp. The event master
 converts a stamp into nanoseconds when it writes a record, from the clock's
@@ -169,7 +180,7 @@ Memory               Geometry (full size)            Type
 Elastic buffer       2 per feed, 1,024 x 64 bits     1P, alternate write and read
 Decoder type table   32 types x 12 fields per feed   registers
 Book                 16,384 x 224 bits per feed      1R1W
-Leg mirror (spread)  16,384 x 76 bits per feed       1R1W
+Leg mirror (spread)  16,384 x 81 bits per feed       1R1W
 Arm list             16,384 x 95 bits per feed       1P, datapath read priority
 Trigger slots        8 ways x 512 x 572 bits         1P each, datapath read priority
 Risk slots           1,024/S x 64 bits per strategy  1R1W

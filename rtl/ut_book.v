@@ -28,6 +28,10 @@ module ut_book #(
     leg_rd_valid_i,
     leg_rd_instr_i,
     leg_rd_data_o,
+    leg_frame_new_o,
+    leg_frame_serial_o,
+    leg_frame_port_o,
+    leg_frame_tag_o,
     oor_o,
     refused_o
 );
@@ -40,7 +44,6 @@ module ut_book #(
   // lower entries, because the RAMs take the low instrument bits.
   localparam BOOK_INSTRS = INSTRS > 0 ? INSTRS : UT_INSTRS;
   localparam BK_ADDR_W = $clog2(BOOK_INSTRS);
-  localparam FRAME_W = PORT_W + TAG_W;
 
   input wire clk;
   input wire rst_n;
@@ -66,6 +69,10 @@ module ut_book #(
   input wire [INSTR_W-1:0] leg_rd_instr_i;
   /* verilator lint_on UNUSEDSIGNAL */
   output wire [LEG_W-1:0] leg_rd_data_o;
+  output wire leg_frame_new_o;
+  output wire [SERIAL_W-1:0] leg_frame_serial_o;
+  output wire [PORT_W-1:0] leg_frame_port_o;
+  output wire [TAG_W-1:0] leg_frame_tag_o;
   output reg oor_o;
   output wire refused_o;
 
@@ -122,13 +129,20 @@ module ut_book #(
   );
 
   // --------------------------------------------------------------------------
+  // Frame serial
+  // --------------------------------------------------------------------------
+  // Each decoded frame takes the next serial at its first message, and the
+  // message carries it to the leg mirror.
+  wire [SERIAL_W-1:0] bk_mh_serial;
+
+  // --------------------------------------------------------------------------
   // Message contexts
   // --------------------------------------------------------------------------
   wire [IDS-1:0] bk_ctx_ready;
   wire [IDS-1:0] bk_ctx_write;
   wire [IDS*INSTR_W-1:0] bk_ctx_instr;
   wire [IDS*BK_W-1:0] bk_ctx_entry;
-  wire [IDS*FRAME_W-1:0] bk_ctx_frame;
+  wire [IDS*SERIAL_W-1:0] bk_ctx_serial;
   wire [IDS-1:0] bk_ctx_merge;
 
   wire bk_merge_write;
@@ -146,6 +160,7 @@ module ut_book #(
           .rst_n        (rst_n),
           .mh_valid_i   (mh_valid_i),
           .mh_i         (mh_i),
+          .mh_serial_i  (bk_mh_serial),
           .is_valid_i   (is_valid_i),
           .is_i         (is_i),
           .fl_valid_i   (fl_valid_i),
@@ -162,7 +177,7 @@ module ut_book #(
           .write_o      (bk_ctx_write[ctx]),
           .instr_o      (bk_ctx_instr[ctx*INSTR_W+:INSTR_W]),
           .entry_o      (bk_ctx_entry[ctx*BK_W+:BK_W]),
-          .frame_o      (bk_ctx_frame[ctx*FRAME_W+:FRAME_W])
+          .serial_o     (bk_ctx_serial[ctx*SERIAL_W+:SERIAL_W])
       );
     end
   endgenerate
@@ -196,7 +211,7 @@ module ut_book #(
   reg [INSTR_W-1:0] bk_sel_instr;
   reg [BK_W-1:0] bk_sel_entry;
   /* verilator lint_off UNUSEDSIGNAL */  // no leg mirror in the quote build
-  reg [FRAME_W-1:0] bk_sel_frame;
+  reg [SERIAL_W-1:0] bk_sel_serial;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @* begin
@@ -204,13 +219,14 @@ module ut_book #(
     bk_sel_id    = {MSGID_W{1'b0}};
     bk_sel_instr = {INSTR_W{1'b0}};
     bk_sel_entry = {BK_W{1'b0}};
-    bk_sel_frame = {FRAME_W{1'b0}};
+    bk_sel_serial = {SERIAL_W{1'b0}};
     for (id = 0; id < IDS; id = id + 1) begin
       bk_sel_write = bk_sel_write | (bk_ctx_merge[id] & bk_ctx_write[id]);
       bk_sel_id = bk_sel_id | ({MSGID_W{bk_ctx_merge[id]}} & id[MSGID_W-1:0]);
       bk_sel_instr = bk_sel_instr | ({INSTR_W{bk_ctx_merge[id]}} & bk_ctx_instr[id*INSTR_W+:INSTR_W]);
       bk_sel_entry = bk_sel_entry | ({BK_W{bk_ctx_merge[id]}} & bk_ctx_entry[id*BK_W+:BK_W]);
-      bk_sel_frame = bk_sel_frame | ({FRAME_W{bk_ctx_merge[id]}} & bk_ctx_frame[id*FRAME_W+:FRAME_W]);
+      bk_sel_serial = bk_sel_serial | ({SERIAL_W{bk_ctx_merge[id]}} &
+          bk_ctx_serial[id*SERIAL_W+:SERIAL_W]);
     end
   end
 
@@ -314,20 +330,45 @@ module ut_book #(
   // A host write leaves the entry with no leg frame.
   generate
     if (UT_SPREAD != 0) begin : g_leg
+      reg [SERIAL_W-1:0] leg_serial_q;
+      reg leg_new_q;
+      reg [PORT_W-1:0] leg_port_q;
+      reg [TAG_W-1:0] leg_tag_q;
       reg leg_msg_wb;
-      reg [FRAME_W-1:0] leg_frame_wb;
+      reg [SERIAL_W-1:0] leg_serial_wb;
       reg [LEG_W-1:0] leg_wdata;
 
+      wire leg_pkt_first = mh_valid_i && mh_i[MH_PKT_FIRST];
+
+      assign bk_mh_serial = leg_pkt_first ? leg_serial_q + 1'b1 : leg_serial_q;
+
+      // last decoded frame
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          leg_msg_wb <= 1'b0;
+          leg_serial_q <= {SERIAL_W{1'b0}};
+          leg_new_q    <= 1'b0;
+          leg_port_q   <= {PORT_W{1'b0}};
+          leg_tag_q    <= {TAG_W{1'b0}};
+          leg_msg_wb   <= 1'b0;
         end else begin
+          leg_serial_q <= bk_mh_serial;
+          leg_new_q    <= leg_pkt_first;
+          if (leg_pkt_first) begin
+            leg_port_q <= mh_i[MH_PORT_LSB+:PORT_W];
+            leg_tag_q  <= mh_i[MH_TAG_LSB+:TAG_W];
+          end
           leg_msg_wb <= bk_msg_merge;
         end
       end
 
+      assign leg_frame_new_o    = leg_new_q;
+      assign leg_frame_serial_o = leg_serial_q;
+      assign leg_frame_port_o   = leg_port_q;
+      assign leg_frame_tag_o    = leg_tag_q;
+
+      // entry write
       always @(posedge clk) begin
-        leg_frame_wb <= bk_sel_frame;
+        leg_serial_wb <= bk_sel_serial;
       end
 
       always @* begin
@@ -336,7 +377,7 @@ module ut_book #(
         leg_wdata[LEG_ASK+:PRICE_W] = bk_wb_entry[BK_ASK_PX+:PRICE_W];
         if (leg_msg_wb) begin
           leg_wdata[LEG_FRAME] = 1'b1;
-          {leg_wdata[LEG_PORT_LSB+:PORT_W], leg_wdata[LEG_TAG_LSB+:TAG_W]} = leg_frame_wb;
+          leg_wdata[LEG_SERIAL_LSB+:SERIAL_W] = leg_serial_wb;
         end
       end
 
@@ -354,7 +395,12 @@ module ut_book #(
           .wdata_i(leg_wdata)
       );
     end else begin : g_no_leg
-      assign leg_rd_data_o = {LEG_W{1'b0}};
+      assign bk_mh_serial       = {SERIAL_W{1'b0}};
+      assign leg_rd_data_o      = {LEG_W{1'b0}};
+      assign leg_frame_new_o    = 1'b0;
+      assign leg_frame_serial_o = {SERIAL_W{1'b0}};
+      assign leg_frame_port_o   = {PORT_W{1'b0}};
+      assign leg_frame_tag_o    = {TAG_W{1'b0}};
     end
   endgenerate
 

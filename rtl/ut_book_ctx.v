@@ -9,6 +9,7 @@ module ut_book_ctx #(
     rst_n,
     mh_valid_i,
     mh_i,
+    mh_serial_i,
     is_valid_i,
     is_i,
     fl_valid_i,
@@ -25,7 +26,7 @@ module ut_book_ctx #(
     write_o,
     instr_o,
     entry_o,
-    frame_o
+    serial_o
 );
 
   `include "ut_build.vh"
@@ -39,7 +40,7 @@ module ut_book_ctx #(
   input wire clk;
   input wire rst_n;
   input wire mh_valid_i;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the identifier, sequence and frame are used
+  /* verilator lint_off UNUSEDSIGNAL */  // only the identifier and sequence are used
   input wire [MH_W-1:0] mh_i;
   input wire is_valid_i;
   input wire [IS_W-1:0] is_i;  // stamp unused
@@ -48,6 +49,7 @@ module ut_book_ctx #(
   input wire me_valid_i;
   input wire [ME_W-1:0] me_i;  // the book ignores ME_OK
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [SERIAL_W-1:0] mh_serial_i;
   input wire capture_i;
   input wire [BK_W-1:0] fwd_entry_i;
   input wire snoop_write_i;
@@ -58,7 +60,7 @@ module ut_book_ctx #(
   output wire write_o;
   output wire [INSTR_W-1:0] instr_o;
   output wire [BK_W-1:0] entry_o;
-  output wire [PORT_W+TAG_W-1:0] frame_o;
+  output wire [SERIAL_W-1:0] serial_o;
 
   // --------------------------------------------------------------------------
   // Message events
@@ -71,7 +73,7 @@ module ut_book_ctx #(
   reg [BOOK_FIELDS-1:0] ctx_mask_q;
   reg [INSTR_W-1:0] ctx_instr_q;
   reg [SEQ_W-1:0] ctx_seq_q;
-  reg [PORT_W+TAG_W-1:0] ctx_frame_q;
+  reg [SERIAL_W-1:0] ctx_serial_q;
   reg [BK_W-1:0] ctx_entry_q;
 
   wire ctx_alloc = mh_valid_i && mh_i[MH_ID_LSB+:MSGID_W] == CTX_ID;
@@ -150,8 +152,8 @@ module ut_book_ctx #(
 
   always @(posedge clk) begin
     if (ctx_alloc) begin
-      ctx_seq_q   <= mh_i[MH_SEQ_LSB+:SEQ_W];
-      ctx_frame_q <= {mh_i[MH_PORT_LSB+:PORT_W], mh_i[MH_TAG_LSB+:TAG_W]};
+      ctx_seq_q <= mh_i[MH_SEQ_LSB+:SEQ_W];
+      ctx_serial_q <= mh_serial_i;
     end
 
     if (ctx_is) begin
@@ -178,10 +180,10 @@ module ut_book_ctx #(
   // --------------------------------------------------------------------------
   // Merge result
   // --------------------------------------------------------------------------
-  assign ready_o = ctx_live_q && ctx_held_q && ctx_last_q;
-  assign write_o = ctx_write_q;
-  assign instr_o = ctx_instr_q;
-  assign frame_o = ctx_frame_q;
+  assign ready_o  = ctx_live_q && ctx_held_q && ctx_last_q;
+  assign write_o  = ctx_write_q;
+  assign instr_o  = ctx_instr_q;
+  assign serial_o = ctx_serial_q;
 
   reg [BK_W-1:0] ctx_merged;
 

@@ -23,6 +23,10 @@ module ut_trg #(
     leg_rd_valid_o,
     leg_rd_instr_o,
     leg_rd_data_i,
+    leg_frame_new_i,
+    leg_frame_serial_i,
+    leg_frame_port_i,
+    leg_frame_tag_i,
     leg_stale_i,
     stale_i,
     fr_sof_valid_i,
@@ -75,6 +79,10 @@ module ut_trg #(
   /* verilator lint_off UNUSEDSIGNAL */  // no leg mirror in the quote build
   input wire [LEG_W-1:0] leg_rd_data_i;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire leg_frame_new_i;
+  input wire [SERIAL_W-1:0] leg_frame_serial_i;
+  input wire [PORT_W-1:0] leg_frame_port_i;
+  input wire [TAG_W-1:0] leg_frame_tag_i;
   input wire leg_stale_i;
   input wire stale_i;
   input wire [UT_FEED_PORTS-1:0] fr_sof_valid_i;
@@ -300,8 +308,7 @@ module ut_trg #(
   endgenerate
 
   wire trg_leg_frame_s6 = trg_leg_s6[LEG_FRAME];
-  wire [PORT_W-1:0] trg_leg_port_s6 = trg_leg_s6[LEG_PORT_LSB+:PORT_W];
-  wire [TAG_W-1:0] trg_leg_tag_s6 = trg_leg_s6[LEG_TAG_LSB+:TAG_W];
+  wire [SERIAL_W-1:0] trg_leg_serial_s6 = trg_leg_s6[LEG_SERIAL_LSB+:SERIAL_W];
 
   // ---------------------------------------------------------------------------
   // Stages 5 and 6: verdicts of the deciding and leg frames
@@ -310,6 +317,8 @@ module ut_trg #(
   wire trg_vsb_bad_s6;
   wire trg_vsb_leg_known_s6;
   wire trg_vsb_leg_bad_s6;
+  wire trg_leg_hit_s6;
+  wire trg_leg_hit_bad_s6;
 
   ut_trg_vsb u_vsb (
       .clk           (clk),
@@ -320,18 +329,19 @@ module ut_trg #(
       .vd_i          (vd_i),
       .own_port_i    (trg_port_s5),
       .own_tag_i     (trg_tag_s5),
-      .leg_port_i    (trg_leg_port_s6),
-      .leg_tag_i     (trg_leg_tag_s6),
+      .leg_new_i     (leg_frame_new_i),
+      .leg_port_i    (leg_frame_port_i),
+      .leg_tag_i     (leg_frame_tag_i),
       .own_known_o   (trg_vsb_known_s6),
       .own_bad_o     (trg_vsb_bad_s6),
       .leg_known_o   (trg_vsb_leg_known_s6),
-      .leg_bad_o     (trg_vsb_leg_bad_s6)
+      .leg_bad_o     (trg_vsb_leg_bad_s6),
+      .leg_hit_o     (trg_leg_hit_s6),
+      .leg_hit_bad_o (trg_leg_hit_bad_s6)
   );
 
   wire trg_own_hit_s6;
   wire trg_own_hit_bad_s6;
-  wire trg_leg_hit_s6;
-  wire trg_leg_hit_bad_s6;
 
   ut_trg_snoop u_own_snoop (
       .vd_valid_i(vd_valid_i),
@@ -342,21 +352,15 @@ module ut_trg #(
       .bad_o     (trg_own_hit_bad_s6)
   );
 
-  ut_trg_snoop u_leg_snoop (
-      .vd_valid_i(vd_valid_i),
-      .vd_i      (vd_i),
-      .port_i    (trg_leg_port_s6),
-      .tag_i     (trg_leg_tag_s6),
-      .hit_o     (trg_leg_hit_s6),
-      .bad_o     (trg_leg_hit_bad_s6)
-  );
-
   wire trg_vd_known_s6 = trg_vsb_known_s6 || trg_own_hit_s6;
   wire trg_vd_bad_s6 = trg_vsb_known_s6 ? trg_vsb_bad_s6 : trg_own_hit_bad_s6;
 
-  // An entry with no leg frame, or whose frame was known good by the read
-  // cycle, gives no dependency. A verdict arriving now is still carried.
-  wire trg_leg_dep_s6 = trg_leg_frame_s6 && !(trg_vsb_leg_known_s6 && !trg_vsb_leg_bad_s6);
+  // Only the leg feed's last decoded frame can still be pending, so an entry
+  // of an earlier frame is settled and gives no dependency, and neither does
+  // the pending frame once it is known good by the read cycle. A verdict
+  // arriving now is still carried.
+  wire trg_leg_pending_s6 = trg_leg_frame_s6 && trg_leg_serial_s6 == leg_frame_serial_i;
+  wire trg_leg_dep_s6 = trg_leg_pending_s6 && !(trg_vsb_leg_known_s6 && !trg_vsb_leg_bad_s6);
   wire trg_leg_known_s6 = trg_vsb_leg_known_s6 || trg_leg_hit_s6;
   wire trg_leg_bad_s6 = trg_vsb_leg_known_s6 ? trg_vsb_leg_bad_s6 : trg_leg_hit_bad_s6;
 
@@ -419,8 +423,8 @@ module ut_trg #(
           .pair_instr_i   (trg_pair_instr_s6),
           .leg_i          (trg_leg_s6),
           .leg_dep_i      (trg_leg_dep_s6),
-          .leg_port_i     (trg_leg_port_s6),
-          .leg_tag_i      (trg_leg_tag_s6),
+          .leg_port_i     (leg_frame_port_i),
+          .leg_tag_i      (leg_frame_tag_i),
           .leg_known_i    (trg_leg_known_s6),
           .leg_bad_i      (trg_leg_bad_s6),
           .vd_valid_i     (vd_valid_i),

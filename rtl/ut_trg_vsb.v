@@ -11,12 +11,15 @@ module ut_trg_vsb (
     vd_i,
     own_port_i,
     own_tag_i,
+    leg_new_i,
     leg_port_i,
     leg_tag_i,
     own_known_o,
     own_bad_o,
     leg_known_o,
-    leg_bad_o
+    leg_bad_o,
+    leg_hit_o,
+    leg_hit_bad_o
 );
 
   `include "ut_build.vh"
@@ -34,12 +37,15 @@ module ut_trg_vsb (
   input wire [UT_PORTS*VD_W-1:0] vd_i;
   input wire [PORT_W-1:0] own_port_i;
   input wire [TAG_W-1:0] own_tag_i;
+  input wire leg_new_i;
   input wire [PORT_W-1:0] leg_port_i;
   input wire [TAG_W-1:0] leg_tag_i;
   output reg own_known_o;
   output reg own_bad_o;
   output reg leg_known_o;
   output reg leg_bad_o;
+  output wire leg_hit_o;
+  output wire leg_hit_bad_o;
 
   integer port;
   integer tag;
@@ -126,14 +132,32 @@ module ut_trg_vsb (
   end
 
   // ---------------------------------------------------------------------------
-  // Leg frame lookup
+  // Pending leg frame
   // ---------------------------------------------------------------------------
-  // The leg entry's frame arrives from the leg mirror in the cycle after its
-  // read, so the registered scoreboard holds the verdicts of the read cycle.
-  // The entry may be older than the latest frame of its port and tag, and
-  // then it takes that frame's state.
-  always @* begin
-    {leg_known_o, leg_bad_o} = lookup(vsb_known_q, vsb_bad_q, leg_port_i, leg_tag_i, 1'b0, 1'b0);
+  // The verdict of the leg feed's last decoded frame is looked up once, when
+  // that frame starts, and then taken from the bus, so a later frame with the
+  // same port and tag cannot change it. Nothing is pending before the first
+  // frame.
+  ut_trg_snoop u_leg_snoop (
+      .vd_valid_i(vd_valid_i),
+      .vd_i      (vd_i),
+      .port_i    (leg_port_i),
+      .tag_i     (leg_tag_i),
+      .hit_o     (leg_hit_o),
+      .bad_o     (leg_hit_bad_o)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leg_known_o <= 1'b1;
+      leg_bad_o   <= 1'b0;
+    end else if (leg_new_i) begin
+      {leg_known_o, leg_bad_o} <=
+          lookup(vsb_known_q, vsb_bad_q, leg_port_i, leg_tag_i, leg_hit_o, leg_hit_bad_o);
+    end else if (!leg_known_o) begin
+      leg_known_o <= leg_hit_o;
+      leg_bad_o   <= leg_hit_bad_o;
+    end
   end
 
 endmodule

@@ -18,6 +18,10 @@ module ut_book_chk (
     bm_o,
     oor_o,
     leg_rd_data_o,
+    leg_frame_new_o,
+    leg_frame_serial_o,
+    mh_valid_i,
+    mh_i,
     bk_ctx_ready,
     bk_msg_merge,
     bk_host_merge,
@@ -45,6 +49,10 @@ module ut_book_chk (
   input logic [BE_W-1:0] bm_o;
   input logic oor_o;
   input logic [LEG_W-1:0] leg_rd_data_o;
+  input logic leg_frame_new_o;
+  input logic [SERIAL_W-1:0] leg_frame_serial_o;
+  input logic mh_valid_i;
+  input logic [MH_W-1:0] mh_i;
   input logic [IDS-1:0] bk_ctx_ready;
   input logic bk_msg_merge;
   input logic bk_host_merge;
@@ -133,6 +141,42 @@ module ut_book_chk (
   // --------------------------------------------------------------------------
   a_no_leg_in_quote :
   assert property (@(posedge clk) disable iff (!rst_n) UT_SPREAD != 0 || leg_rd_data_o == '0);
+
+  // --------------------------------------------------------------------------
+  // Frame serial
+  // --------------------------------------------------------------------------
+  logic chk_mh_seen;
+  logic [PORT_W+TAG_W-1:0] chk_mh_frame;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_mh_seen <= 1'b0;
+    end else if (mh_valid_i) begin
+      chk_mh_seen <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mh_valid_i) chk_mh_frame <= {mh_i[MH_PORT_LSB+:PORT_W], mh_i[MH_TAG_LSB+:TAG_W]};
+  end
+
+  // The serial counts packets, so a message of another frame must start one.
+  a_new_frame_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mh_valid_i && chk_mh_seen && {mh_i[MH_PORT_LSB+:PORT_W], mh_i[MH_TAG_LSB+:TAG_W]} !=
+       chk_mh_frame) |-> mh_i[MH_PKT_FIRST]);
+
+  a_serial_steps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leg_frame_new_o |-> leg_frame_serial_o == $past(leg_frame_serial_o) + 1'b1);
+
+  a_serial_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!leg_frame_new_o && $past(rst_n)) |-> $stable(leg_frame_serial_o));
+
+  a_serial_quote :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      UT_SPREAD != 0 || (!leg_frame_new_o && leg_frame_serial_o == '0));
 
 endmodule
 

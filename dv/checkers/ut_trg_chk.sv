@@ -13,6 +13,10 @@ module ut_trg_chk #(
     br_valid_i,
     br_i,
     leg_rd_valid_o,
+    leg_frame_new_i,
+    leg_frame_serial_i,
+    leg_entry_valid_s6_i,
+    leg_entry_serial_s6_i,
     stale_i,
     leg_stale_i,
     bank_req_i,
@@ -40,6 +44,10 @@ module ut_trg_chk #(
   input wire br_valid_i;
   input wire [BE_W-1:0] br_i;
   input wire leg_rd_valid_o;
+  input wire leg_frame_new_i;
+  input wire [SERIAL_W-1:0] leg_frame_serial_i;
+  input wire leg_entry_valid_s6_i;
+  input wire [SERIAL_W-1:0] leg_entry_serial_s6_i;
   input wire stale_i;
   input wire leg_stale_i;
   input wire [UT_STRATS-1:0] bank_req_i;
@@ -183,31 +191,41 @@ module ut_trg_chk #(
   a_no_leg_in_quote :
   assert property (@(posedge clk) disable iff (!rst_n) UT_SPREAD == 0 |-> !leg_rd_valid_o);
 
+  // The pending frame's verdict is reloaded in the cycle its serial appears,
+  // so no entry may hold that serial yet.
+  a_leg_serial_not_written_yet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (leg_frame_new_i && leg_entry_valid_s6_i) |-> leg_entry_serial_s6_i != leg_frame_serial_i);
+
 endmodule
 
 bind ut_trg ut_trg_chk #(
     .FEED(FEED)
 ) ut_trg_chk_i (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .mh_valid_i    (mh_valid_i),
-    .mh_i          (mh_i),
-    .dec_idle_i    (dec_idle_i),
-    .br_valid_i    (br_valid_i),
-    .br_i          (br_i),
-    .leg_rd_valid_o(leg_rd_valid_o),
-    .stale_i       (stale_i),
-    .leg_stale_i   (leg_stale_i),
-    .bank_req_i    (bank_req_i),
-    .bank_o        (bank_o),
-    .cfg_req_i     (cfg_req_i),
-    .cfg_ack_o     (cfg_ack_o),
-    .cfg_err_o     (cfg_err_o),
-    .cfg_rdata_o   (cfg_rdata_o),
-    .ord_valid_o   (ord_valid_o),
-    .ord_o         (ord_o),
-    .load_s6_i     (trg_valid_s6),
-    .id_s6_i       (trg_id_s6),
-    .ev_valid_s8_i (trg_ev_valid_s8),
-    .ev_id_s8_i    (trg_ev_id_s8)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .mh_valid_i           (mh_valid_i),
+    .mh_i                 (mh_i),
+    .dec_idle_i           (dec_idle_i),
+    .br_valid_i           (br_valid_i),
+    .br_i                 (br_i),
+    .leg_rd_valid_o       (leg_rd_valid_o),
+    .leg_frame_new_i      (leg_frame_new_i),
+    .leg_frame_serial_i   (leg_frame_serial_i),
+    .leg_entry_valid_s6_i (trg_valid_s6 && trg_pair_valid_s6 && trg_leg_frame_s6),
+    .leg_entry_serial_s6_i(trg_leg_serial_s6),
+    .stale_i              (stale_i),
+    .leg_stale_i          (leg_stale_i),
+    .bank_req_i           (bank_req_i),
+    .bank_o               (bank_o),
+    .cfg_req_i            (cfg_req_i),
+    .cfg_ack_o            (cfg_ack_o),
+    .cfg_err_o            (cfg_err_o),
+    .cfg_rdata_o          (cfg_rdata_o),
+    .ord_valid_o          (ord_valid_o),
+    .ord_o                (ord_o),
+    .load_s6_i            (trg_valid_s6),
+    .id_s6_i              (trg_id_s6),
+    .ev_valid_s8_i        (trg_ev_valid_s8),
+    .ev_id_s8_i           (trg_ev_id_s8)
 );

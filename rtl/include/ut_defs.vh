@@ -26,6 +26,7 @@ localparam PRICE_W      = 32;
 localparam QTY_W        = 32;
 localparam SEQ_W        = 32;
 localparam STAMP_W      = 16;
+localparam SERIAL_W     = 16;
 localparam BOOKVAL_W    = 32;
 localparam FIELDS       = 12;
 localparam TYPES        = 32;
@@ -141,13 +142,12 @@ localparam BE_ID_LSB    = 0;
 localparam BE_ENTRY_LSB = 3;
 localparam BE_W         = 227;
 
-// leg mirror entry, with the frame of the message that last wrote it
-localparam LEG_BID      = 0;
-localparam LEG_ASK      = 32;
-localparam LEG_PORT_LSB = 64;
-localparam LEG_TAG_LSB  = 67;
-localparam LEG_FRAME    = 75;
-localparam LEG_W        = 76;
+// leg mirror entry, with the serial of the frame that last wrote it
+localparam LEG_BID        = 0;
+localparam LEG_ASK        = 32;
+localparam LEG_SERIAL_LSB = 64;
+localparam LEG_FRAME      = 80;
+localparam LEG_W          = 81;
 
 // ----------------------------------------------------------------------------
 // Order request: trg -> risk -> sched

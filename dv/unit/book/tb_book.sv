@@ -53,6 +53,10 @@ module tb_book #(
   logic leg_rd_valid_i;
   logic [INSTR_W-1:0] leg_rd_instr_i;
   logic [LEG_W-1:0] leg_rd_data_o;
+  logic leg_frame_new_o;
+  logic [SERIAL_W-1:0] leg_frame_serial_o;
+  logic [PORT_W-1:0] leg_frame_port_o;
+  logic [TAG_W-1:0] leg_frame_tag_o;
   logic oor_o;
   logic refused_o;
 
@@ -60,30 +64,34 @@ module tb_book #(
       .FEED  (FEED),
       .INSTRS(INSTRS)
   ) dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .mh_valid_i    (mh_valid_i),
-      .mh_i          (mh_i),
-      .is_valid_i    (is_valid_i),
-      .is_i          (is_i),
-      .fl_valid_i    (fl_valid_i),
-      .fl_i          (fl_i),
-      .me_valid_i    (me_valid_i),
-      .me_i          (me_i),
-      .cfg_req_i     (cfg_req_i),
-      .cfg_i         (cfg_i),
-      .cfg_ack_o     (cfg_ack_o),
-      .cfg_err_o     (cfg_err_o),
-      .cfg_rdata_o   (cfg_rdata_o),
-      .br_valid_o    (br_valid_o),
-      .br_o          (br_o),
-      .bm_valid_o    (bm_valid_o),
-      .bm_o          (bm_o),
-      .leg_rd_valid_i(leg_rd_valid_i),
-      .leg_rd_instr_i(leg_rd_instr_i),
-      .leg_rd_data_o (leg_rd_data_o),
-      .oor_o         (oor_o),
-      .refused_o     (refused_o)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mh_valid_i        (mh_valid_i),
+      .mh_i              (mh_i),
+      .is_valid_i        (is_valid_i),
+      .is_i              (is_i),
+      .fl_valid_i        (fl_valid_i),
+      .fl_i              (fl_i),
+      .me_valid_i        (me_valid_i),
+      .me_i              (me_i),
+      .cfg_req_i         (cfg_req_i),
+      .cfg_i             (cfg_i),
+      .cfg_ack_o         (cfg_ack_o),
+      .cfg_err_o         (cfg_err_o),
+      .cfg_rdata_o       (cfg_rdata_o),
+      .br_valid_o        (br_valid_o),
+      .br_o              (br_o),
+      .bm_valid_o        (bm_valid_o),
+      .bm_o              (bm_o),
+      .leg_rd_valid_i    (leg_rd_valid_i),
+      .leg_rd_instr_i    (leg_rd_instr_i),
+      .leg_rd_data_o     (leg_rd_data_o),
+      .leg_frame_new_o   (leg_frame_new_o),
+      .leg_frame_serial_o(leg_frame_serial_o),
+      .leg_frame_port_o  (leg_frame_port_o),
+      .leg_frame_tag_o   (leg_frame_tag_o),
+      .oor_o             (oor_o),
+      .refused_o         (refused_o)
   );
 
   initial clk = 1'b0;
@@ -107,6 +115,8 @@ module tb_book #(
     logic [SEQ_W-1:0] seq;
     logic [PORT_W-1:0] port;
     logic [TAG_W-1:0] tag;
+    bit pkt_first;
+    logic [SERIAL_W-1:0] serial;
     logic [BOOK_FIELDS-1:0] mask;
     logic [BOOK_FIELDS*BOOKVAL_W-1:0] value;
     bit merges;
@@ -125,6 +135,7 @@ module tb_book #(
   logic [ME_W-1:0] sch_me[MAX_CYCLES];
   int sch_is_msg[MAX_CYCLES];
   int sch_merge_msg[MAX_CYCLES];
+  int sch_mh_msg[MAX_CYCLES];
 
   int cycle;
   int next_id;
@@ -147,6 +158,14 @@ module tb_book #(
 
   leg_write_t leg_pending[$];
   logic [LEG_W-1:0] leg_model[int];
+
+  // last decoded frame as the book reports it
+  logic [SERIAL_W-1:0] frame_serial;
+  logic [PORT_W-1:0] frame_port;
+  logic [TAG_W-1:0] frame_tag;
+  logic [PORT_W-1:0] gen_port;
+  logic [TAG_W-1:0] gen_tag;
+  bit gen_all_first;
 
   typedef enum int {
     HO_NONE,
@@ -184,6 +203,8 @@ module tb_book #(
   int count_leg_frame;
   int count_leg_host;
   int count_leg_same;
+  int count_frames;
+  int count_serial_wrap;
   int count_spacing[5];
   int count_bl_after;
   int count_bl_before;
@@ -191,9 +212,9 @@ module tb_book #(
   int count_reset_first;
   int last_merge_cycle[int];
 
-  // A message write carries its frame, a host write none.
+  // A message write carries its frame serial, a host write none.
   function automatic void leg_write(int merge_cycle, int instr, logic [BK_W-1:0] entry, bit frame,
-                                    logic [PORT_W-1:0] port, logic [TAG_W-1:0] tag);
+                                    logic [SERIAL_W-1:0] serial);
     leg_write_t write;
     write.commit = merge_cycle + 2;
     write.instr  = instr;
@@ -202,8 +223,7 @@ module tb_book #(
     write.data[LEG_ASK+:PRICE_W] = entry[BK_ASK_PX+:PRICE_W];
     if (frame) begin
       write.data[LEG_FRAME] = 1'b1;
-      write.data[LEG_PORT_LSB+:PORT_W] = port;
-      write.data[LEG_TAG_LSB+:TAG_W] = tag;
+      write.data[LEG_SERIAL_LSB+:SERIAL_W] = serial;
     end
     leg_pending.push_back(write);
   endfunction
@@ -274,6 +294,7 @@ module tb_book #(
       sch_me[c]        = '0;
       sch_is_msg[c]    = -1;
       sch_merge_msg[c] = -1;
+      sch_mh_msg[c]    = -1;
     end
   endfunction
 
@@ -350,8 +371,15 @@ module tb_book #(
     msg.in_range = in_range;
     msg.seq = next_seq;
     next_seq = next_seq + 1;
-    msg.port = PORT_W'(rand_range(0, UT_FEED_PORTS - 1));
-    msg.tag = TAG_W'($urandom);
+    // a third of the messages start a frame
+    msg.pkt_first = gen_all_first || rand_range(0, 2) == 0;
+    if (msg.pkt_first) begin
+      gen_port = PORT_W'(rand_range(0, UT_FEED_PORTS - 1));
+      gen_tag  = TAG_W'($urandom);
+    end
+    msg.port = gen_port;
+    msg.tag = gen_tag;
+    msg.serial = '0;
     msg.mask = mask;
     msg.value = '0;
     msg.merges = 0;
@@ -392,10 +420,12 @@ module tb_book #(
     mh[MH_SEQ_LSB+:SEQ_W] = msg.seq;
     mh[MH_PORT_LSB+:PORT_W] = msg.port;
     mh[MH_TAG_LSB+:TAG_W] = msg.tag;
+    mh[MH_PKT_FIRST] = msg.pkt_first;
     mh[MH_STAMP_LSB+:STAMP_W] = t_start[STAMP_W-1:0];
     if (sch_mh_valid[t_start]) $fatal(1, "tb_book: two MH in cycle %0d", t_start);
     sch_mh_valid[t_start] = 1'b1;
     sch_mh[t_start] = mh;
+    sch_mh_msg[t_start] = msgs.size();
 
     // instrument strobe and its field lane
     if (msg.has_is) begin
@@ -457,6 +487,15 @@ module tb_book #(
     end
     msgs.push_back(msg);
     return t_end;
+  endfunction
+
+  // One-message frames with no instrument, one a cycle, to move the frame
+  // serial on. Returns the cycle of the last event.
+  function automatic int gen_frames(int t, int count);
+    gen_all_first = 1;
+    for (int k = 0; k < count; k++) void'(add_msg(t + k, 0, 0, 0, 1, 0, '0, 0, 0, -1));
+    gen_all_first = 0;
+    return t + count - 1;
   endfunction
 
   // Random traffic. Returns the cycle of the last event.
@@ -599,9 +638,35 @@ module tb_book #(
     s = cycle - 1;
 
     if (in_reset) begin
-      if (br_valid_o || bm_valid_o || cfg_ack_o || oor_o || refused_o)
+      if (br_valid_o || bm_valid_o || cfg_ack_o || oor_o || refused_o || leg_frame_new_o)
         fail("output active in reset");
+      frame_serial = '0;
+      frame_port = '0;
+      frame_tag = '0;
       return;
+    end
+
+    // Frame serial. The message takes the serial of its frame when its MH is
+    // sampled, and the book reports the last frame a cycle later.
+    m = (s >= 0) ? sch_mh_msg[s] : -1;
+    if (m >= 0 && msgs[m].pkt_first) begin
+      frame_serial++;
+      frame_port = msgs[m].port;
+      frame_tag = msgs[m].tag;
+      count_frames++;
+      if (frame_serial == 0) count_serial_wrap++;
+    end
+    if (m >= 0) msgs[m].serial = frame_serial;
+    if (UT_SPREAD == 0) begin
+      if (leg_frame_new_o !== 1'b0 || leg_frame_serial_o !== '0 || leg_frame_port_o !== '0 ||
+          leg_frame_tag_o !== '0)
+        fail("leg frame outputs in the quote build");
+    end else if (leg_frame_new_o !== (m >= 0 && msgs[m].pkt_first) ||
+                 leg_frame_serial_o !== frame_serial || leg_frame_port_o !== frame_port ||
+                 leg_frame_tag_o !== frame_tag) begin
+      fail($sformatf("leg frame: got %b %0d %0d/%0d expected %b %0d %0d/%0d", leg_frame_new_o,
+                     leg_frame_serial_o, leg_frame_port_o, leg_frame_tag_o,
+                     m >= 0 && msgs[m].pkt_first, frame_serial, frame_port, frame_tag));
     end
 
     // host write that merged in the previous cycle
@@ -617,7 +682,7 @@ module tb_book #(
       if (msgs[m].mask != 0) begin
         entry[BK_SEQ+:SEQ_W] = msgs[m].seq;
         model[msgs[m].instr] = entry;
-        leg_write(s, msgs[m].instr, entry, 1'b1, msgs[m].port, msgs[m].tag);
+        leg_write(s, msgs[m].instr, entry, 1'b1, msgs[m].serial);
         count_bm_write++;
         if (last_merge_cycle.exists(msgs[m].instr) && s - last_merge_cycle[msgs[m].instr] <= 4)
           count_spacing[s-last_merge_cycle[msgs[m].instr]]++;
@@ -650,7 +715,7 @@ module tb_book #(
         if (host_force && newer(model[host_index][BK_SEQ+:SEQ_W], host_entry[BK_SEQ+:SEQ_W]))
           count_forced_old++;
         model[host_index] = host_entry;
-        leg_write(s, host_index, host_entry, 1'b0, '0, '0);
+        leg_write(s, host_index, host_entry, 1'b0, '0);
         if (last_merge_cycle.exists(host_index) && s - last_merge_cycle[host_index] <= 2)
           count_fwd_host++;
         last_merge_cycle[host_index] = s;
@@ -871,6 +936,12 @@ module tb_book #(
     host_random = 0;
     in_reset = 0;
     leg_rd_pending = 0;
+    frame_serial = '0;
+    frame_port = '0;
+    frame_tag = '0;
+    gen_port = '0;
+    gen_tag = '0;
+    gen_all_first = 0;
     clear_schedule(0);
 
     rst_n = 1'b0;
@@ -937,6 +1008,15 @@ module tb_book #(
     t = gen_random(cycle + 1, 1500, 70, 4, 2);
     run_until(t);
 
+    // frame serial across its 16-bit wrap, then traffic that writes the leg
+    // mirror with the wrapped serial
+    last_is_cycle = cycle;
+    t = gen_frames(cycle + 1, (1 << SERIAL_W) - int'(frame_serial) - 200);
+    run_until(t);
+    last_is_cycle = cycle;
+    t = gen_random(cycle + 1, 1500, 70, 4, 2);
+    run_until(t);
+
     // reset in mid-traffic, then more traffic
     for (int r = 0; r < 3; r++) begin
       last_is_cycle = cycle;
@@ -962,10 +1042,12 @@ module tb_book #(
     $display("tb_book: book-last after strobe %0d, before %0d", count_bl_after, count_bl_before);
     $display("tb_book: leg entries of a frame %0d, of a host write %0d, read in the write cycle %0d",
              count_leg_frame, count_leg_host, count_leg_same);
+    $display("tb_book: frames %0d, serial wraps %0d", count_frames, count_serial_wrap);
 
     if (count_spacing[1] == 0 || count_spacing[2] == 0 || count_spacing[3] == 0 || count_spacing[4] == 0 ||
         count_refused == 0 || count_forced_old == 0 || count_host_err == 0 || count_no_answer == 0 ||
         count_oor == 0 || count_reset_first != 3 || count_bl_after == 0 || count_bl_before == 0 || count_fwd_host == 0 ||
+        count_serial_wrap == 0 ||
         (UT_SPREAD != 0 && (count_leg == 0 || count_leg_frame == 0 || count_leg_host == 0 ||
                             count_leg_same == 0)))
       fail("a case was never exercised");

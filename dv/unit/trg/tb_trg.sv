@@ -57,6 +57,10 @@ module tb_trg;
   logic leg_rd_valid_o;
   logic [INSTR_W-1:0] leg_rd_instr_o;
   logic [LEG_W-1:0] leg_rd_data_i;
+  logic leg_frame_new_i;
+  logic [SERIAL_W-1:0] leg_frame_serial_i;
+  logic [PORT_W-1:0] leg_frame_port_i;
+  logic [TAG_W-1:0] leg_frame_tag_i;
   logic leg_stale_i;
   logic stale_i;
   logic [UT_FEED_PORTS-1:0] fr_sof_valid_i;
@@ -80,43 +84,47 @@ module tb_trg;
   ut_trg #(
       .FEED(FEED)
   ) dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .mh_valid_i    (mh_valid_i),
-      .mh_i          (mh_i),
-      .is_valid_i    (is_valid_i),
-      .is_i          (is_i),
-      .fl_valid_i    (fl_valid_i),
-      .fl_i          (fl_i),
-      .me_valid_i    (me_valid_i),
-      .me_i          (me_i),
-      .dec_idle_i    (dec_idle_i),
-      .br_valid_i    (br_valid_i),
-      .br_i          (br_i),
-      .bm_valid_i    (bm_valid_i),
-      .bm_i          (bm_i),
-      .leg_rd_valid_o(leg_rd_valid_o),
-      .leg_rd_instr_o(leg_rd_instr_o),
-      .leg_rd_data_i (leg_rd_data_i),
-      .leg_stale_i   (leg_stale_i),
-      .stale_i       (stale_i),
-      .fr_sof_valid_i(fr_sof_valid_i),
-      .fr_sof_tag_i  (fr_sof_tag_i),
-      .vd_valid_i    (vd_valid_i),
-      .vd_i          (vd_i),
-      .bank_req_i    (bank_req_i),
-      .bank_o        (bank_o),
-      .row_base_i    (row_base_i),
-      .row_count_i   (row_count_i),
-      .cfg_req_i     (cfg_req_i),
-      .cfg_i         (cfg_i),
-      .cfg_ack_o     (cfg_ack_o),
-      .cfg_err_o     (cfg_err_o),
-      .cfg_rdata_o   (cfg_rdata_o),
-      .ord_valid_o   (ord_valid_o),
-      .ord_o         (ord_o),
-      .extra_o       (extra_o),
-      .leg_miss_o    (leg_miss_o)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mh_valid_i        (mh_valid_i),
+      .mh_i              (mh_i),
+      .is_valid_i        (is_valid_i),
+      .is_i              (is_i),
+      .fl_valid_i        (fl_valid_i),
+      .fl_i              (fl_i),
+      .me_valid_i        (me_valid_i),
+      .me_i              (me_i),
+      .dec_idle_i        (dec_idle_i),
+      .br_valid_i        (br_valid_i),
+      .br_i              (br_i),
+      .bm_valid_i        (bm_valid_i),
+      .bm_i              (bm_i),
+      .leg_rd_valid_o    (leg_rd_valid_o),
+      .leg_rd_instr_o    (leg_rd_instr_o),
+      .leg_rd_data_i     (leg_rd_data_i),
+      .leg_frame_new_i   (leg_frame_new_i),
+      .leg_frame_serial_i(leg_frame_serial_i),
+      .leg_frame_port_i  (leg_frame_port_i),
+      .leg_frame_tag_i   (leg_frame_tag_i),
+      .leg_stale_i       (leg_stale_i),
+      .stale_i           (stale_i),
+      .fr_sof_valid_i    (fr_sof_valid_i),
+      .fr_sof_tag_i      (fr_sof_tag_i),
+      .vd_valid_i        (vd_valid_i),
+      .vd_i              (vd_i),
+      .bank_req_i        (bank_req_i),
+      .bank_o            (bank_o),
+      .row_base_i        (row_base_i),
+      .row_count_i       (row_count_i),
+      .cfg_req_i         (cfg_req_i),
+      .cfg_i             (cfg_i),
+      .cfg_ack_o         (cfg_ack_o),
+      .cfg_err_o         (cfg_err_o),
+      .cfg_rdata_o       (cfg_rdata_o),
+      .ord_valid_o       (ord_valid_o),
+      .ord_o             (ord_o),
+      .extra_o           (extra_o),
+      .leg_miss_o        (leg_miss_o)
   );
 
   initial clk = 1'b0;
@@ -145,6 +153,12 @@ module tb_trg;
   bit [UT_PORTS-1:0] s_vd_v[MAX_CYCLES];
   bit [UT_PORTS*VD_W-1:0] s_vd[MAX_CYCLES];
   bit s_leg_wr[MAX_CYCLES];
+  // the leg feed's last decoded frame: its serial, port, tag and first cycle
+  bit s_lf_new[MAX_CYCLES];
+  bit [SERIAL_W-1:0] s_lf_serial[MAX_CYCLES];
+  int s_lf_port[MAX_CYCLES];
+  bit [TAG_W-1:0] s_lf_tag[MAX_CYCLES];
+  int s_lf_n[MAX_CYCLES];
   bit [UT_STRATS-1:0] s_bank_req[MAX_CYCLES];
   int s_lanes[MAX_CYCLES];
 
@@ -173,14 +187,31 @@ module tb_trg;
   bit [UT_STRATS-1:0] bank_req_now;
 
   // Leg mirror model: a write in cycle c is seen by reads after cycle c, as
-  // the RAM returns the old word to a read in the cycle of the write.
+  // the RAM returns the old word to a read in the cycle of the write. A write
+  // of a message names its leg frame, a host write none (-1).
   typedef struct {
     int c;
     bit [LEG_W-1:0] d;
+    int frame;
   } leg_write_t;
 
   bit [LEG_W-1:0] leg_init[TEST_INSTRS+1];
   leg_write_t leg_hist[int][$];
+
+  // decoded frames of the leg feed, in order
+  typedef struct {
+    int port;
+    bit [TAG_W-1:0] tag;
+    bit [SERIAL_W-1:0] serial;
+    int n;
+  } leg_frame_t;
+
+  leg_frame_t leg_frames[$];
+  bit [SERIAL_W-1:0] lf_serial;
+  int lf_port;
+  bit [TAG_W-1:0] lf_tag;
+  int lf_n = -1;
+  int lf_vd_c = -1;
 
   // --------------------------------------------------------------------------
   // Reference tables
@@ -223,6 +254,7 @@ module tb_trg;
   int n_leg_host;
   int n_leg_same;
   int n_leg_reuse;
+  int n_leg_settled;
   int n_leg_bad_sent;
   int n_sweep_known[int];
   int n_sweep_pending[int];
@@ -651,101 +683,133 @@ module tb_trg;
   // --------------------------------------------------------------------------
   // Leg mirror entries
   // --------------------------------------------------------------------------
-  function automatic bit [LEG_W-1:0] leg_word(bit [31:0] bid, bit [31:0] ask, bit frame, int port,
-                                              bit [TAG_W-1:0] tag);
+  function automatic bit [LEG_W-1:0] leg_word(bit [31:0] bid, bit [31:0] ask, int frame);
     bit [LEG_W-1:0] w;
     w = '0;
     w[LEG_BID+:32] = bid;
     w[LEG_ASK+:32] = ask;
-    if (frame) begin
+    if (frame >= 0) begin
       w[LEG_FRAME] = 1'b1;
-      w[LEG_PORT_LSB+:PORT_W] = PORT_W'(port);
-      w[LEG_TAG_LSB+:TAG_W] = tag;
+      w[LEG_SERIAL_LSB+:SERIAL_W] = leg_frames[frame].serial;
     end
     return w;
+  endfunction
+
+  // index of the last write of an instrument's entry before cycle r, or -1
+  function automatic int leg_last(int instr, int r);
+    int last_c;
+    int k;
+    k = -1;
+    last_c = -1;
+    if (!leg_hist.exists(instr)) return -1;
+    foreach (leg_hist[instr][i]) begin
+      if (leg_hist[instr][i].c < r && leg_hist[instr][i].c > last_c) begin
+        last_c = leg_hist[instr][i].c;
+        k = i;
+      end
+    end
+    return k;
   endfunction
 
   // entry of an instrument as a read in cycle r returns it
   function automatic bit [LEG_W-1:0] leg_at(int instr, int r);
-    int last_c;
-    bit [LEG_W-1:0] w;
+    int k;
     if (instr > TEST_INSTRS) instr = 0;
-    w = leg_init[instr];
-    last_c = -1;
-    if (leg_hist.exists(instr)) begin
-      foreach (leg_hist[instr][i]) begin
-        if (leg_hist[instr][i].c < r && leg_hist[instr][i].c > last_c) begin
-          last_c = leg_hist[instr][i].c;
-          w = leg_hist[instr][i].d;
-        end
-      end
-    end
-    return w;
+    k = leg_last(instr, r);
+    return k < 0 ? leg_init[instr] : leg_hist[instr][k].d;
   endfunction
 
   // one write a cycle, in the first free cycle at or after c
-  function automatic int put_leg_write(int c, int instr, bit [LEG_W-1:0] w);
+  function automatic int put_leg_write(int c, int instr, bit [LEG_W-1:0] w, int frame);
     while (s_leg_wr[c]) c++;
     s_leg_wr[c] = 1'b1;
-    leg_hist[instr].push_back('{c, w});
+    leg_hist[instr].push_back('{c, w, frame});
     return c;
   endfunction
 
   // whether a later frame took the port and tag of the entry's frame by cycle r
   function automatic bit leg_reused(int instr, int r);
-    int last_c;
-    bit [LEG_W-1:0] w;
+    int k;
+    int f;
     int key;
     if (instr > TEST_INSTRS) instr = 0;
-    w = leg_init[instr];
-    last_c = -1;
-    if (leg_hist.exists(instr)) begin
-      foreach (leg_hist[instr][i]) begin
-        if (leg_hist[instr][i].c < r && leg_hist[instr][i].c > last_c) begin
-          last_c = leg_hist[instr][i].c;
-          w = leg_hist[instr][i].d;
-        end
-      end
-    end
-    if (!w[LEG_FRAME]) return 1'b0;
-    key = entry(int'(w[LEG_PORT_LSB+:PORT_W]), w[LEG_TAG_LSB+:TAG_W]);
+    k = leg_last(instr, r);
+    if (k < 0 || leg_hist[instr][k].frame < 0) return 1'b0;
+    f = leg_hist[instr][k].frame;
+    key = entry(leg_frames[f].port, leg_frames[f].tag);
     if (!fev.exists(key)) return 1'b0;
     foreach (fev[key][i]) begin
-      if (fev[key][i].sof && fev[key][i].c > last_c && fev[key][i].c <= r) return 1'b1;
+      if (fev[key][i].sof && fev[key][i].c > leg_hist[instr][k].c && fev[key][i].c <= r) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // The leg feed decodes a frame from cycle n, with its serial moved on by
+  // step. The arbiter decides no packet before the verdict of the last
+  // decoded one, so n is pushed past that verdict.
+  function automatic int leg_decode(int port, bit [TAG_W-1:0] tag, int n, int step);
+    if (n <= lf_vd_c) n = lf_vd_c + 1;
+    if (n <= lf_n) n = lf_n + 1;
+    if (n > batch_last - 20) $fatal(1, "tb_trg: leg frame decoded past the batch at %0d", n);
+    lf_serial = lf_serial + SERIAL_W'(step);
+    lf_port = port;
+    lf_tag = tag;
+    lf_n = n;
+    lf_vd_c = NEVER;
+    s_lf_new[n] = 1'b1;
+    for (int c = n; c <= batch_last; c++) begin
+      s_lf_serial[c] = lf_serial;
+      s_lf_port[c] = lf_port;
+      s_lf_tag[c] = lf_tag;
+      s_lf_n[c] = lf_n;
+    end
+    leg_frames.push_back('{port, tag, lf_serial, n});
+    return leg_frames.size() - 1;
+  endfunction
+
+  // the verdict of the last decoded leg frame, on the bus from cycle c
+  function automatic int leg_decoded_verdict(int port, bit [TAG_W-1:0] tag, int c, bit good);
+    c = put_vd(port, tag, c, good);
+    lf_vd_c = c;
+    return c;
   endfunction
 
   // Packets of the other feed in the spread build: their frames and the leg
   // entries their messages write. Host writes leave entries with no frame.
   function automatic void gen_leg_stream(int first, int last);
     int c;
+    int n;
     int len;
     int port;
     bit [TAG_W-1:0] tag;
     int sof_c;
+    int frame;
     if (UT_SPREAD == 0) return;
     c = first;
-    while (c < last - 60) begin
+    while (c < last - 100) begin
       c += $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 20);
-      len = $urandom_range(4, 40);
+      len = $urandom_range(8, 40);
       port = 2 * OTHER + $urandom_range(0, 1);
       tag_next[port] += $urandom_range(1, 3);
       tag = TAG_W'(tag_next[port]);
       sof_c = put_sof(port, tag, c > first + 10 ? c - $urandom_range(1, 10) : first);
-      void'(put_vd(port, tag, sof_c + 1 + $urandom_range(len / 2, len + 15),
-                   $urandom_range(0, 99) < 75));
-      for (int x = c + 1; x < c + len; x += $urandom_range(1, 5)) begin
+      n = c > sof_c ? c : sof_c + 1;
+      if (n <= lf_vd_c) n = lf_vd_c + 1;
+      if (n > last - 80) break;
+      frame = leg_decode(port, tag, n, 1);
+      void'(leg_decoded_verdict(port, tag, sof_c + 1 + $urandom_range(len / 2, len + 15),
+                                $urandom_range(0, 99) < 75));
+      for (int x = n + 1; x < n + len - 5; x += $urandom_range(1, 5)) begin
         if ($urandom_range(0, 2) != 0) begin
           void'(put_leg_write(x + $urandom_range(2, 5), $urandom_range(0, TEST_INSTRS),
-                              leg_word(small_word(), small_word(), 1'b1, port, tag)));
+                              leg_word(small_word(), small_word(), frame), frame));
         end
         if ($urandom_range(0, 5) == 0) begin
           void'(put_leg_write(x + $urandom_range(0, 5), $urandom_range(0, TEST_INSTRS),
-                              leg_word(small_word(), small_word(), 1'b0, 0, '0)));
+                              leg_word(small_word(), small_word(), -1), -1));
         end
       end
-      c += len;
+      c = n + len;
     end
   endfunction
 
@@ -780,6 +844,10 @@ module tb_trg;
       fr_sof_tag_i <= s_sof_tag[now];
       vd_valid_i <= s_vd_v[now];
       vd_i <= s_vd[now];
+      leg_frame_new_i <= s_lf_new[now];
+      leg_frame_serial_i <= s_lf_serial[now];
+      leg_frame_port_i <= PORT_W'(s_lf_port[now]);
+      leg_frame_tag_i <= s_lf_tag[now];
     end else begin
       mh_valid_i  <= 1'b0;
       is_valid_i  <= 1'b0;
@@ -793,6 +861,7 @@ module tb_trg;
       dec_idle_i  <= 1'b1;
       fr_sof_valid_i <= '0;
       vd_valid_i <= '0;
+      leg_frame_new_i <= 1'b0;
     end
     leg_rd_data_i <= leg_rd_seen ? leg_at(int'(leg_rd_instr_seen), now - 1) :
         LEG_W'({$urandom, $urandom, $urandom});
@@ -1072,8 +1141,8 @@ module tb_trg;
     bit static_false;
     bit leg_miss;
     bit leg_used;
-    int leg_frame_port;
-    bit [TAG_W-1:0] leg_frame_tag;
+    int p6;
+    bit [1:0] lv;
     bit need_book;
     bit missing;
     int last_c;
@@ -1251,21 +1320,24 @@ module tb_trg;
       cd.vq.port = m.port;
       cd.vq.tag = m.tag;
       cd.vq.ref_c = m.mh_c;
-      // The leg frame is the one that last wrote the entry, looked up by its
-      // port and tag in the read cycle. No dependency is kept on a frame
-      // known good by then or on an entry that a host write left.
+      // The entry depends on the leg feed's last decoded frame when that frame
+      // wrote it, which the serial of the entry tells in stage 6. No
+      // dependency is kept on that frame once it is known good by the read
+      // cycle, nor on an earlier frame or a host write. A reset leaves no
+      // frame pending.
       cd.vq.dep = 1'b0;
       cd.vq.leg_port = 0;
       cd.vq.leg_tag = '0;
       cd.vq.leg_ref_c = 0;
-      if (leg_used && leg[LEG_FRAME]) begin
-        leg_frame_port = int'(leg[LEG_PORT_LSB+:PORT_W]);
-        leg_frame_tag = leg[LEG_TAG_LSB+:TAG_W];
-        cd.vq.dep = verdict_seen(leg_frame_port, leg_frame_tag, m.is_c + 1, m.is_c + 1) != 2'b10;
+      p6 = m.is_c + 2;
+      if (leg_used && leg[LEG_FRAME] && leg[LEG_SERIAL_LSB+:SERIAL_W] == s_lf_serial[p6] &&
+          s_lf_n[p6] > reset_c) begin
+        lv = verdict_seen(s_lf_port[p6], s_lf_tag[p6], s_lf_n[p6], m.is_c + 1);
+        cd.vq.dep = lv != 2'b10;
         if (cd.vq.dep) begin
-          cd.vq.leg_port = leg_frame_port;
-          cd.vq.leg_tag = leg_frame_tag;
-          cd.vq.leg_ref_c = m.is_c + 1;
+          cd.vq.leg_port = s_lf_port[p6];
+          cd.vq.leg_tag = s_lf_tag[p6];
+          cd.vq.leg_ref_c = s_lf_n[p6];
         end
       end
       if (need_book && m.bm_c > m.is_c + 3) n_book_wait++;
@@ -1296,13 +1368,12 @@ module tb_trg;
         continue;
       end
       if (cd.leg_used) begin
-        leg_frame_port = int'(leg[LEG_PORT_LSB+:PORT_W]);
-        leg_frame_tag = leg[LEG_TAG_LSB+:TAG_W];
         if (!leg[LEG_FRAME]) n_leg_host++;
         else if (!cd.vq.dep) n_leg_good++;
-        else if (verdict_seen(leg_frame_port, leg_frame_tag, m.is_c + 1, NEVER) == 2'b11) begin
+        else if (verdict_seen(cd.vq.leg_port, cd.vq.leg_tag, cd.vq.leg_ref_c, NEVER) == 2'b11) begin
           n_leg_bad_sent++;
         end
+        if (leg[LEG_FRAME] && leg[LEG_SERIAL_LSB+:SERIAL_W] != s_lf_serial[m.is_c+2]) n_leg_settled++;
         if (s_leg_wr[m.is_c+1] && leg_at(int'(arm[ARM_PAIR_LSB+:INSTR_W]), m.is_c + 2) != leg) begin
           n_leg_same++;
         end
@@ -1352,6 +1423,11 @@ module tb_trg;
       s_vd_v[c] = '0;
       s_vd[c] = '0;
       s_leg_wr[c] = 0;
+      s_lf_new[c] = 0;
+      s_lf_serial[c] = lf_serial;
+      s_lf_port[c] = lf_port;
+      s_lf_tag[c] = lf_tag;
+      s_lf_n[c] = lf_n;
       s_bank_req[c] = bank_req_now;
       e_ord_v[c] = 0;
       e_extra[c] = 0;
@@ -1801,20 +1877,29 @@ module tb_trg;
   // --------------------------------------------------------------------------
   // Directed: the leg frame of each leg mirror entry
   // --------------------------------------------------------------------------
-  function automatic bit [TAG_W-1:0] leg_start(int port, int c);
+  // A leg frame starts at c and is decoded from two cycles later, its tag and
+  // serial moved on by step from the port's and the feed's last frame.
+  function automatic int leg_start(int port, int c, int step);
     bit [TAG_W-1:0] tag;
-    tag_next[port]++;
+    tag_next[port] += step;
     tag = TAG_W'(tag_next[port]);
     if (put_sof(port, tag, c) != c) $fatal(1, "tb_trg: leg Start moved off cycle %0d", c);
-    return tag;
+    return leg_decode(port, tag, c + 2, step);
   endfunction
 
-  function automatic void leg_verdict(int port, bit [TAG_W-1:0] tag, int c, bit good);
-    if (put_vd(port, tag, c, good) != c) $fatal(1, "tb_trg: leg verdict moved off cycle %0d", c);
+  function automatic void leg_verdict(int frame, int c, bit good);
+    int v;
+    if (frame == leg_frames.size() - 1) begin
+      v = leg_decoded_verdict(leg_frames[frame].port, leg_frames[frame].tag, c, good);
+    end else begin
+      v = put_vd(leg_frames[frame].port, leg_frames[frame].tag, c, good);
+    end
+    if (v != c) $fatal(1, "tb_trg: leg verdict moved off cycle %0d", c);
   endfunction
 
-  function automatic void leg_entry(int c, int instr, bit frame, int port, bit [TAG_W-1:0] tag);
-    if (put_leg_write(c, instr, leg_word(small_word(), small_word(), frame, port, tag)) != c) begin
+  function automatic void leg_entry(int c, int instr, int frame);
+    if (frame >= 0 && c < leg_frames[frame].n + 2) $fatal(1, "tb_trg: leg write before its frame");
+    if (put_leg_write(c, instr, leg_word(small_word(), small_word(), frame), frame) != c) begin
       $fatal(1, "tb_trg: leg write moved off cycle %0d", c);
     end
   endfunction
@@ -1834,12 +1919,14 @@ module tb_trg;
     return m;
   endfunction
 
-  // the order of the leg slot for message m: sent or not, its leg frame and
-  // the final verdict of that frame
-  task automatic expect_leg(string what, msg_t m, bit sent, bit dep, int port,
-                            bit [TAG_W-1:0] tag, bit bad);
+  // The order of the leg slot for message m: sent or not, and for a leg
+  // dependency its frame and the final verdict of that frame. An order with
+  // no dependency cannot be rejected or aborted for a leg frame.
+  task automatic expect_leg(string what, msg_t m, bit sent, bit dep, int frame, bit bad);
     int x;
     longint key;
+    int port;
+    bit [TAG_W-1:0] tag;
     x = -1;
     for (int c = m.is_c + 3; c < m.is_c + 24; c++) begin
       key = longint'(c) * UT_WAYS + 2;
@@ -1850,6 +1937,8 @@ module tb_trg;
     key = longint'(x) * UT_WAYS + 2;
     if (e_vq[key].dep != dep) $fatal(1, "tb_trg: %s: leg dependency %0d", what, e_vq[key].dep);
     if (!dep) return;
+    port = leg_frames[frame].port;
+    tag  = leg_frames[frame].tag;
     if (e_vq[key].leg_port != port || e_vq[key].leg_tag != tag ||
         verdict_seen(port, tag, e_vq[key].leg_ref_c, NEVER) != {1'b1, bad}) begin
       $fatal(1, "tb_trg: %s: leg frame %0d/%0d verdict %b, expected %0d/%0d bad %0d", what,
@@ -1860,17 +1949,22 @@ module tb_trg;
 
   task automatic test_leg_entry();
     localparam SLOT = 100;
+    localparam AGE_COUNT = 5;
+    localparam int AGES[AGE_COUNT] = '{255, 256, 257, 70000, 65536};
     msg_t m[16];
+    msg_t aged[AGE_COUNT];
     int lp0;
     int lp1;
     int base;
     int r;
-    bit [TAG_W-1:0] wtag[3];
-    bit [TAG_W-1:0] gtag;
-    bit [TAG_W-1:0] ntag;
-    bit [TAG_W-1:0] btag;
-    bit [TAG_W-1:0] ptag;
-    bit [TAG_W-1:0] rtag[2];
+    int wf[3];
+    int gf;
+    int nf;
+    int bf;
+    int sf;
+    int pf;
+    int old_frame[AGE_COUNT];
+    int new_frame[AGE_COUNT];
     int stale_end;
     int reuse;
     if (UT_SPREAD == 0) return;
@@ -1879,7 +1973,7 @@ module tb_trg;
     lp1 = 2 * OTHER + 1;
     msgs.delete();
     batch_first = now + 10;
-    batch_last  = batch_first + 8 * SLOT + 80;
+    batch_last  = batch_first + 15 * SLOT + 80;
     clear_cycles(batch_first, batch_last);
     last_is_c = 0;
     last_me_c = 0;
@@ -1891,75 +1985,89 @@ module tb_trg;
     // entry of a frame still pending at the read, then bad early, bad late, good
     base = batch_first + 20;
     for (int k = 0; k < 3; k++) begin
-      wtag[k] = leg_start(lp1, base + 6);
+      wf[k] = leg_start(lp1, base + 6, 1);
       m[k] = leg_reader(base + 12);
       r = m[k].is_c + 1;
-      leg_entry(r - 2, LEG_INSTR, 1'b1, lp1, wtag[k]);
-      leg_verdict(lp1, wtag[k], k == 1 ? r + 40 : r + 2, k == 2);
-      base += SLOT / 2;
+      leg_entry(r - 2, LEG_INSTR, wf[k]);
+      leg_verdict(wf[k], k == 1 ? r + 40 : r + 2, k == 2);
+      base += SLOT;
     end
 
     // entry of an older good frame while a newer leg frame is pending
     base += SLOT / 2;
-    gtag = leg_start(lp0, base);
-    leg_entry(base + 4, LEG_INSTR, 1'b1, lp0, gtag);
-    leg_verdict(lp0, gtag, base + 6, 1'b1);
-    ntag = leg_start(lp1, base + 8);
-    leg_entry(base + 12, LEG_INSTR + 1, 1'b1, lp1, ntag);
+    gf = leg_start(lp0, base, 1);
+    leg_entry(base + 4, LEG_INSTR, gf);
+    leg_verdict(gf, base + 6, 1'b1);
+    nf = leg_start(lp1, base + 8, 1);
+    leg_entry(base + 12, LEG_INSTR + 1, nf);
     m[3] = leg_reader(base + 16);
-    leg_verdict(lp1, ntag, m[3].is_c + 40, 1'b0);
+    leg_verdict(nf, m[3].is_c + 40, 1'b0);
 
-    // Entry of a bad frame: blocked while stale, rejected when read after a
-    // CLEAR, free of any leg frame once a host write replaced it.
+    // Entry of a bad frame that is still the last decoded one: blocked while
+    // stale, rejected when read after a CLEAR, free of any leg frame once a
+    // host write replaced it.
     base += SLOT;
-    btag = leg_start(lp0, base);
-    leg_entry(base + 4, LEG_INSTR, 1'b1, lp0, btag);
-    leg_verdict(lp0, btag, base + 6, 1'b0);
+    bf = leg_start(lp0, base, 1);
+    leg_entry(base + 4, LEG_INSTR, bf);
+    leg_verdict(bf, base + 6, 1'b0);
     m[4] = leg_reader(base + 12);
     stale_end = m[4].me_c + 12;
     for (int c = base + 7; c < stale_end; c++) s_leg_stale[c] = 1'b1;
     m[5] = leg_reader(stale_end + 2);
-    leg_entry(m[5].me_c + 4, LEG_INSTR, 1'b0, 0, '0);
+    leg_entry(m[5].me_c + 4, LEG_INSTR, -1);
     m[6] = leg_reader(m[5].me_c + 8);
 
-    // read in the cycle the entry is written
+    // An entry of a bad frame counts as good once a later frame is decoded,
+    // which is why the host rewrites such entries before its CLEAR.
     base += 2 * SLOT;
-    gtag = leg_start(lp0, base);
-    leg_entry(base + 4, LEG_INSTR, 1'b1, lp0, gtag);
-    leg_verdict(lp0, gtag, base + 6, 1'b1);
-    ptag = leg_start(lp1, base + 8);
-    m[7] = leg_reader(base + 12);
-    leg_entry(m[7].is_c + 1, LEG_INSTR, 1'b1, lp1, ptag);
-    m[8] = leg_reader(m[7].me_c + 4);
-    leg_verdict(lp1, ptag, m[8].is_c + 40, 1'b0);
+    sf = leg_start(lp1, base, 1);
+    leg_entry(base + 4, LEG_INSTR, sf);
+    leg_verdict(sf, base + 6, 1'b0);
+    nf = leg_start(lp0, base + 10, 1);
+    leg_verdict(nf, base + 14, 1'b1);
+    m[11] = leg_reader(base + 20);
 
-    // An entry older than a later frame of its port and tag takes that
-    // frame's verdict, pending then bad, or good before the read.
+    // read in the cycle the entry is written
     base += SLOT;
-    for (int k = 0; k < 2; k++) begin
-      rtag[k] = leg_start(lp0, base);
-      leg_entry(base + 4, LEG_INSTR, 1'b1, lp0, rtag[k]);
-      leg_verdict(lp0, rtag[k], base + 6, 1'b1);
-      if (put_sof(lp0, rtag[k], base + 10) != base + 10) $fatal(1, "tb_trg: reused Start moved");
-      if (k == 1) leg_verdict(lp0, rtag[k], base + 14, 1'b1);
-      m[9+k] = leg_reader(base + 18);
-      if (k == 0) leg_verdict(lp0, rtag[k], m[9].is_c + 3, 1'b0);
-      base += SLOT / 2;
+    gf = leg_start(lp0, base, 1);
+    leg_entry(base + 4, LEG_INSTR, gf);
+    leg_verdict(gf, base + 6, 1'b1);
+    pf = leg_start(lp1, base + 8, 1);
+    m[7] = leg_reader(base + 12);
+    leg_entry(m[7].is_c + 1, LEG_INSTR, pf);
+    m[8] = leg_reader(m[7].me_c + 4);
+    leg_verdict(pf, m[8].is_c + 40, 1'b0);
+
+    // An entry written 255, 256, 257, 70,000 and 65,536 frames before the
+    // pending frame of its port, read while that frame is pending and turning
+    // bad behind the read. The port's tag repeats every 256 frames, the
+    // serial only every 65,536.
+    for (int k = 0; k < AGE_COUNT; k++) begin
+      base += SLOT;
+      old_frame[k] = leg_start(lp0, base, 1);
+      leg_entry(base + 4, LEG_INSTR, old_frame[k]);
+      leg_verdict(old_frame[k], base + 6, 1'b1);
+      new_frame[k] = leg_start(lp0, base + 10, AGES[k]);
+      aged[k] = leg_reader(base + 18);
+      leg_verdict(new_frame[k], aged[k].is_c + 3, 1'b0);
     end
     if (last_me_c > batch_last - 30) $fatal(1, "tb_trg: leg entry test overflows its window");
 
     foreach (msgs[i]) evaluate(msgs[i]);
     for (int k = 0; k < 3; k++) begin
-      expect_leg($sformatf("pending leg frame %0d", k), m[k], 1, 1, lp1, wtag[k], k < 2);
+      expect_leg($sformatf("pending leg frame %0d", k), m[k], 1, 1, wf[k], k < 2);
     end
-    expect_leg("older good entry, newer frame pending", m[3], 1, 0, 0, '0, 0);
-    expect_leg("bad entry while stale", m[4], 0, 0, 0, '0, 0);
-    expect_leg("bad entry after a clear", m[5], 1, 1, lp0, btag, 1);
-    expect_leg("host entry after a clear", m[6], 1, 0, 0, '0, 0);
-    expect_leg("read in the write cycle", m[7], 1, 0, 0, '0, 0);
-    expect_leg("read after the write cycle", m[8], 1, 1, lp1, ptag, 1);
-    expect_leg("reused tag pending", m[9], 1, 1, lp0, rtag[0], 1);
-    expect_leg("reused tag good", m[10], 1, 0, 0, '0, 0);
+    expect_leg("older good entry, newer frame pending", m[3], 1, 0, -1, 0);
+    expect_leg("bad entry while stale", m[4], 0, 0, -1, 0);
+    expect_leg("bad entry after a clear", m[5], 1, 1, bf, 1);
+    expect_leg("host entry after a clear", m[6], 1, 0, -1, 0);
+    expect_leg("bad entry of a settled frame", m[11], 1, 0, -1, 0);
+    expect_leg("read in the write cycle", m[7], 1, 0, -1, 0);
+    expect_leg("read after the write cycle", m[8], 1, 1, pf, 1);
+    for (int k = 0; k < AGE_COUNT; k++) begin
+      expect_leg($sformatf("entry %0d frames old", AGES[k]), aged[k], 1,
+                 AGES[k] % (1 << SERIAL_W) == 0, new_frame[k], 1);
+    end
     expect_banks(batch_first, batch_last);
     run_batch();
     if (n_leg_reuse - reuse < 2) $fatal(1, "tb_trg: no read of an entry whose tag was reused");
@@ -2044,7 +2152,7 @@ module tb_trg;
       row_base_i[s*ROW_W+:ROW_W] = row_base[s];
       row_count_i[s*(ROW_W+1)+:ROW_W+1] = row_count[s];
     end
-    for (int i = 0; i <= TEST_INSTRS; i++) leg_init[i] = leg_word(small_word(), small_word(), 0, 0, '0);
+    for (int i = 0; i <= TEST_INSTRS; i++) leg_init[i] = leg_word(small_word(), small_word(), -1);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -2095,12 +2203,13 @@ module tb_trg;
              n_leg_dep, n_leg_dep_bad, n_leg_good, n_leg_host);
     $display("tb_trg: leg read in its write cycle %0d, reused leg tag %0d, bad leg frame sent %0d",
              n_leg_same, n_leg_reuse, n_leg_bad_sent);
+    $display("tb_trg: leg entry of a settled frame %0d", n_leg_settled);
     if (n_stale_mid < 3 || n_vd_known < 20 || n_vd_bad < 5 || n_vd_pending < 20 ||
         n_stale_bad_fire < 3) begin
       $fatal(1, "tb_trg: a stale or verdict scenario was not exercised");
     end
     if (UT_SPREAD != 0 && (n_leg_stale_mid < 3 || n_leg_dep < 10 || n_leg_dep_bad < 2 ||
-                           n_leg_good < 2 || n_leg_host < 2 || n_leg_same < 1 ||
+                           n_leg_good < 2 || n_leg_host < 2 || n_leg_same < 1 || n_leg_settled < 5 ||
                            n_leg_bad_sent < 1)) begin
       $fatal(1, "tb_trg: a leg scenario was not exercised");
     end
