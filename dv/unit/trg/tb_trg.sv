@@ -795,9 +795,11 @@ module tb_trg;
       sof_c = put_sof(port, tag, c > first + 10 ? c - $urandom_range(1, 10) : first);
       n = c > sof_c ? c : sof_c + 1;
       if (n <= lf_vd_c) n = lf_vd_c + 1;
-      if (n > last - 80) break;
+      if (n > last - 150) break;
       frame = leg_decode(port, tag, n, 1);
-      void'(leg_decoded_verdict(port, tag, sof_c + 1 + $urandom_range(len / 2, len + 15),
+      // a third of the frames stay pending long after their last write
+      void'(leg_decoded_verdict(port, tag, sof_c + 1 + ($urandom_range(0, 2) == 0 ?
+                                $urandom_range(len + 20, len + 90) : $urandom_range(len / 2, len + 15)),
                                 $urandom_range(0, 99) < 75));
       for (int x = n + 1; x < n + len - 5; x += $urandom_range(1, 5)) begin
         if ($urandom_range(0, 2) != 0) begin
@@ -1951,8 +1953,12 @@ module tb_trg;
     localparam SLOT = 100;
     localparam AGE_COUNT = 5;
     localparam int AGES[AGE_COUNT] = '{255, 256, 257, 70000, 65536};
+    localparam SWEEP_COUNT = 10;
     msg_t m[16];
     msg_t aged[AGE_COUNT];
+    msg_t swept[SWEEP_COUNT];
+    int swept_frame[SWEEP_COUNT];
+    int swept_vd[SWEEP_COUNT];
     int lp0;
     int lp1;
     int base;
@@ -1973,7 +1979,7 @@ module tb_trg;
     lp1 = 2 * OTHER + 1;
     msgs.delete();
     batch_first = now + 10;
-    batch_last  = batch_first + 15 * SLOT + 80;
+    batch_last  = batch_first + 26 * SLOT + 80;
     clear_cycles(batch_first, batch_last);
     last_is_c = 0;
     last_me_c = 0;
@@ -2051,6 +2057,19 @@ module tb_trg;
       aged[k] = leg_reader(base + 18);
       leg_verdict(new_frame[k], aged[k].is_c + 3, 1'b0);
     end
+
+    // The pending frame's verdict from one cycle before the read to three
+    // after it, good and bad. Only a good verdict by the read cycle leaves
+    // the order without a dependency.
+    for (int k = 0; k < SWEEP_COUNT; k++) begin
+      base += SLOT;
+      swept_frame[k] = leg_start(lp1, base, 1);
+      swept[k] = leg_reader(base + 12);
+      r = swept[k].is_c + 1;
+      leg_entry(r - 3, LEG_INSTR, swept_frame[k]);
+      swept_vd[k] = r - 1 + k / 2;
+      leg_verdict(swept_frame[k], swept_vd[k], k % 2 == 0);
+    end
     if (last_me_c > batch_last - 30) $fatal(1, "tb_trg: leg entry test overflows its window");
 
     foreach (msgs[i]) evaluate(msgs[i]);
@@ -2067,6 +2086,11 @@ module tb_trg;
     for (int k = 0; k < AGE_COUNT; k++) begin
       expect_leg($sformatf("entry %0d frames old", AGES[k]), aged[k], 1,
                  AGES[k] % (1 << SERIAL_W) == 0, new_frame[k], 1);
+    end
+    for (int k = 0; k < SWEEP_COUNT; k++) begin
+      expect_leg($sformatf("pending frame, verdict good %0d, %0d cycles after the read", k % 2 == 0,
+                           swept_vd[k] - swept[k].is_c - 1), swept[k], 1,
+                 k % 2 == 1 || swept_vd[k] > swept[k].is_c + 1, swept_frame[k], k % 2 == 1);
     end
     expect_banks(batch_first, batch_last);
     run_batch();
