@@ -1495,6 +1495,9 @@ Two messages update one instrument, at any spacing     applied in message order,
 Host book write and a message on one instrument        applied in the order they reach the book; the
                                                        host write waits for a cycle with no message
                                                        and is refused if the entry is newer
+Leg update and a leg read of that entry (spread)       the read sees the update when its instrument
+                                                       field is received at V or later (section 7),
+                                                       and the entry before it otherwise
 Order and host fill, cancel or release on one risk     applied one after the other, orders first in a
 slot                                                   cycle; each sees the other's result
 Two strategies on one session                          one frame at a time, round robin; sequence
