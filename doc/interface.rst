@@ -1509,7 +1509,7 @@ cycle                                                  is granted for the first 
 Two ways of one strategy fire on one message           first in time, then lowest way; the rest counted
 Bank switch and a firing trigger                       the message uses the banks sampled at its
                                                        packet's start
-Both lines present a packet in one cycle           a packet that holds H first, line A first
+Both lines present a packet in one cycle               a packet that holds H first, line A first
                                                        between equals
 Two feeds fire one strategy in one cycle (spread)      feed 0's order first, feed 1's a cycle later;
                                                        a third order finding the wait register full
