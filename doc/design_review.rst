@@ -159,8 +159,9 @@ below. They are settled in the specification and covered as listed.
        stale.
      - high
      - Leg terms are false while the leg's feed is stale. Each leg mirror
-       entry keeps the frame that last wrote it, and an order that read a
-       leg depends on that frame until its verdict is known good. An entry
+       entry keeps the 16-bit serial of the frame that last wrote it, and an
+       order that read an entry holding the serial of the leg feed's pending
+       frame depends on that frame until its verdict is known good. An entry
        of a host write carries none.
      - ``s1_leg_bad``, ``s1_leg_idle`` (spread), ``test-trg`` and
        ``test-book`` (spread)
