@@ -313,9 +313,13 @@ of a ``CLEAR`` wins, so stale stays set. A ``CLEAR`` that clears stale
 reaches the triggers a few cycles after its write is accepted, so the outcome
 for a message whose deciding byte is received, or read from an elastic
 buffer, in the 8 cycles before that write is free: its triggers may fire or
-not. A later message is evaluated with stale clear. While a feed is stale
-no trigger of that feed fires and every leg term that reads it is false. The
-book keeps updating.
+not. A later message is evaluated with stale clear. The deciding byte is
+the last byte that the way reads, and the cycle in which a byte is read from
+an elastic buffer is not specified beyond coming after the cycle it was
+received. A message read from a buffer may therefore fire or not whenever
+that read can fall in those 8 cycles. While a feed is stale no trigger of
+that feed fires and every leg term that reads it is false. The book keeps
+updating.
 
 A line whose position (the end of its last good packet) is 4,096 or more
 messages behind committed H is dead. Its buffer is flushed, its packets are
@@ -409,7 +413,41 @@ positive. Setting the write's ``FORCE`` bit skips this check. Host writes are
 ordered with messages in the order they reach the book.
 
 In the spread build each feed also keeps a leg mirror of every instrument's
-bid and ask price, which the other feed's triggers read.
+bid and ask price, which the other feed's triggers read. The mirror entry is
+written with the book entry, also when the prices are unchanged, and holds
+the bid and ask price after the update and the serial of the frame that wrote
+it (section 8.2). A host write leaves the entry with no frame.
+
+A leg update becomes visible to the other feed's leg reads as the book writes
+it, without waiting for its frame's verdict. A leg read is made for a message
+at its instrument field. In the rule below every cycle is the receive cycle
+at the XGMII pins of the last byte of a field. Take a leg message whose last
+book-role field is received in cycle B and whose instrument field is received
+in cycle I, and let V be the later of B + 2 and I + 3. The read for a message
+of the other feed whose instrument field is received in cycle R returns the
+entry as listed below.
+
+=================== ==========================================================
+Reading message     Leg read returns
+=================== ==========================================================
+R at or after V     the entry after the update
+R = V - 1           the entry before the update, because the read is made in
+                    the cycle the entry is written
+R before V - 1      the entry before the update
+=================== ==========================================================
+
+The same rule holds when either packet was read from an elastic buffer, with
+each field counted from the cycle its last byte reaches the decoder, less the
+fixed delay from the pins to the decoder of a packet that passes with no
+added delay. An instrument that the decoder delivers a cycle late (the second
+of two instruments completed in one beat) counts one cycle later. There is no
+forwarding into leg reads, so an update that has not reached V leaves the
+entry as the previous update wrote it, together with that update's frame.
+
+A read of an entry that a frame still in flight is writing therefore returns
+the updates of that frame that have reached V, and the order then depends on
+that frame (section 8.2). An update of that frame that has not reached V is
+not seen, and the order depends on the frame of the update it read.
 
 Triggers
 ========
@@ -505,28 +543,38 @@ price source never fires.
 
 In the spread build an order whose way read a leg term also depends on the
 leg frame, which is the frame whose message last wrote the leg mirror entry
-that the trigger read. Each leg mirror entry keeps the port and tag of that
-frame beside its prices. An entry last written by a host book write has no
-leg frame, so an order that reads it carries no leg dependency. Because the
-arbiter decides no packet while a decoded packet waits for its verdict, only
-the leg feed's last decoded frame can have a verdict that is still unknown,
-and an entry written by an earlier bad frame is never read, because the leg
-feed is then stale and its leg terms are false. The order carries the leg
-frame's port and tag (``ORD_LEG_DEP`` set) unless the entry has no leg frame
-or that frame's verdict is known good in the cycle after the instrument
-strobe, when the leg mirror is read. A leg frame verdict that is known bad by
-then rejects the order with reason 10.
+that the trigger read (section 7). Every message that updates a book entry
+writes its leg mirror entry and so becomes the entry's leg frame. Each feed
+numbers its decoded frames with a 16-bit serial that advances at the first
+delivered message of every packet, and a leg mirror entry keeps the serial of
+its leg frame. An entry last written by a host book write has no leg frame.
 
-Every message that updates a book entry also writes its leg mirror entry,
-also when the bid and ask prices are unchanged, and so becomes the entry's
-leg frame. The leg frame's verdict is looked up by port and tag, so an entry
-last written 256 or more frames earlier on its port takes the state of the
-latest frame with the same port and tag. The order is then rejected or
-aborted when that later frame is pending and turns bad, or was bad, although
-the entry's own frame was good. An order is never sent on a leg frame verdict
-that is known bad. The host must rewrite, before its ``CLEAR``, every entry
-that a bad frame may have written, because an entry left as a bad frame
-wrote it is rejected with reason 10 until its tag is reused.
+Because the arbiter decides no packet while a decoded packet waits for its
+verdict, only the leg feed's last decoded frame can have a verdict that is
+still unknown. For a read, that frame is the frame of the last message
+delivered by the leg feed's decoder whose type byte is received no later than
+one cycle after the reading message's instrument field, counted as in section
+7. A reset sets the serial to 0 and leaves no frame pending. An entry that
+holds that frame's serial gives the order a leg dependency (``ORD_LEG_DEP``
+set, with that frame's port and tag) unless that frame's verdict is known
+good in the cycle after the instrument strobe, when the leg mirror is read. A
+leg frame verdict that is known bad by then rejects the order with reason 10.
+The verdict is always the frame's own, never that of a later frame with the
+same port and tag. An entry with no leg frame, or with the serial of an
+earlier frame, carries no leg dependency and counts as good. An entry written
+by an earlier bad frame is not read in normal operation, because the leg feed
+is stale from that frame's verdict and its leg terms are false.
+
+The serial repeats every 65,536 decoded frames of the leg feed. An entry last
+written a whole multiple of 65,536 frames before the leg feed's last decoded
+frame is therefore taken as that frame's, and its order is rejected or
+aborted if that frame is pending and turns bad, although the entry's own frame
+was good. This is the only alias. An order is never sent on a leg frame
+verdict that is known bad. As for the feed's own book, the host must rewrite,
+before its ``CLEAR``, every entry that a bad frame may have written. An entry
+left as a bad frame wrote it is rejected with reason 10 while that frame is
+the leg feed's last decoded frame, and counts as good once a later frame has
+been decoded.
 
 Banks
 -----
@@ -1199,10 +1247,6 @@ wrap, except ``FW_COUNT``, which saturates. A read returns every event up to
 the cycle before the read is performed. The fastest counter (``REJECTS`` or a
 ``REASON`` counter of the spread build) advances by at most 3 a cycle and
 wraps no sooner than 4.4 s, so software that reads each counter at least once
-a second and adds the difference modulo 2^32 keeps an exact wider count. A read returns every event up to
-the cycle before the read is performed. The fastest counter (``REJECTS`` or a
-``REASON`` counter of the spread build) advances by at most 3 a cycle and
-wraps no sooner than 4.4 s, so software that reads each counter at least once
 a second and adds the difference modulo 2^32 keeps an exact wider count.
 
 ============ ======================== ===== ============ ==============================================
@@ -1451,6 +1495,9 @@ Two messages update one instrument, at any spacing     applied in message order,
 Host book write and a message on one instrument        applied in the order they reach the book; the
                                                        host write waits for a cycle with no message
                                                        and is refused if the entry is newer
+Leg update and a leg read of that entry (spread)       the read sees the update when its instrument
+                                                       field is received at V or later (section 7),
+                                                       and the entry before it otherwise
 Order and host fill, cancel or release on one risk     applied one after the other, orders first in a
 slot                                                   cycle; each sees the other's result
 Two strategies on one session                          one frame at a time, round robin; sequence
@@ -1462,7 +1509,7 @@ cycle                                                  is granted for the first 
 Two ways of one strategy fire on one message           first in time, then lowest way; the rest counted
 Bank switch and a firing trigger                       the message uses the banks sampled at its
                                                        packet's start
-Both lines present a packet in one cycle           a packet that holds H first, line A first
+Both lines present a packet in one cycle               a packet that holds H first, line A first
                                                        between equals
 Two feeds fire one strategy in one cycle (spread)      feed 0's order first, feed 1's a cycle later;
                                                        a third order finding the wait register full
