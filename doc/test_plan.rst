@@ -260,8 +260,8 @@ none, so the proof is bounded. They are listed below with their run times.
      - still at frame 7 after 31 min
    * - as the row above
      - k-induction, smtbmc with yices, depth 14, no helper invariants
-     - after 23 min the induction step fails on ``a_waiting_in_order``
-       from a state that no run reaches, and no helper invariants were
+     - after 23 min the induction step fails on ``a_waiting_in_order``;
+       its counterexample was not examined and no helper invariants were
        written
 
 For the PDR run at 8-word buffers the design is mapped to gates and every
