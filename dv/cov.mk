@@ -30,8 +30,11 @@ $(eval $(call sim_suite,cov-spread,$(COV_ROOT)/spread,tests_spread.txt,$(COV_TIM
 # Runs and report
 # ----------------------------------------------------------------------------
 # A failing run still leaves its data, so the runs are made with -k and the
-# report counts the data files it found. `make coverage-spread` (or -quote)
-# measures one build alone.
+# report counts the data files it found. The target fails when a build or a
+# run failed, even if the figures meet the goal. `make coverage-spread` (or
+# -quote) measures one build alone.
+cov_verdict = [ $$runs = 0 ] || echo "FAIL $(1): a build or run failed, see above"; \
+  [ $$runs = 0 ] && [ $$report = 0 ]
 cov_runs = $(COV_ROOT)/$(1)/ut_sim test-top-cov-$(1) $(foreach unit,$(UNITS),cov-run-$(1)-$(unit))
 cov_count = $(words $(UNITS) $($(1)_NAMES))
 
@@ -39,16 +42,18 @@ coverage-runs: $(call cov_runs,spread) $(call cov_runs,quote)
 
 coverage:
 	@rm -rf $(COV_DATA)
-	+@$(MAKE) --no-print-directory -k coverage-runs; \
+	+@$(MAKE) --no-print-directory -k coverage-runs; runs=$$?; \
 	  python3 dv/coverage.py --goal $(COV_GOAL) --out $(COV_ROOT) \
-	    --expect $(words $(foreach variant,$(VARIANTS),$(UNITS)) $(quote_NAMES) $(spread_NAMES)) $(COV_DATA)
+	    --expect $(words $(foreach variant,$(VARIANTS),$(UNITS)) $(quote_NAMES) $(spread_NAMES)) $(COV_DATA); \
+	  report=$$?; $(call cov_verdict,coverage)
 
 $(addprefix coverage-,$(VARIANTS)): coverage-%:
 	@mkdir -p $(COV_DATA)
 	@rm -f $(COV_DATA)/unit_$*_*.dat $(COV_DATA)/cov-$*_*.dat
-	+@$(MAKE) --no-print-directory -k $(call cov_runs,$*); \
+	+@$(MAKE) --no-print-directory -k $(call cov_runs,$*); runs=$$?; \
 	  python3 dv/coverage.py --goal $(COV_GOAL) --out $(COV_ROOT) --build $* \
-	    --expect $(call cov_count,$*) $(COV_DATA)
+	    --expect $(call cov_count,$*) $(COV_DATA); \
+	  report=$$?; $(call cov_verdict,coverage-$*)
 
 coverage-report:
 	@python3 dv/coverage.py --goal $(COV_GOAL) --out $(COV_ROOT) $(COV_DATA)

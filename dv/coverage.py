@@ -8,7 +8,8 @@
 
 Within a build a point counts as hit when any of its runs hit it, whichever
 hierarchy it was seen in, so unit benches and top-level runs add up. Each
-build must meet the goal for every unit on its own.
+build must meet the goal for every unit on its own, and every cover group bin
+must be hit in every build measured unless it is waived below.
 """
 import argparse
 import collections
@@ -21,6 +22,7 @@ RECORD = re.compile(r"^C '(.*)' (\d+)$")
 UNIT_FILE = re.compile(r"^rtl/ut_([a-z0-9]+)[a-z0-9_]*\.v$")
 SHARED = {"ram", "fifo", "rst", "crc32", "csum", "rr", "top"}
 KINDS = ("line", "branch", "toggle")
+UNITS = ("arb", "book", "dec", "host", "parse", "risk", "rxmac", "sched", "shared", "time", "trg", "txb")
 BUILDS = ("quote", "spread")
 DATA_FILE = re.compile(r"^(?:unit_|cov-)(quote|spread)_")
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -32,6 +34,13 @@ SOURCES = {}
 # Lines and branches that no run of one build can reach. Each entry holds the
 # build, the RTL file, a text that names the line, and the reason.
 EXCLUDE = [
+]
+
+# ----------------------------------------------------------------------------
+# Cover group bins that one build cannot hit
+# ----------------------------------------------------------------------------
+# Each entry holds the build, the cover group, the bin and the reason.
+BIN_WAIVERS = [
 ]
 
 
@@ -73,27 +82,29 @@ def excluded(build, path, line):
     return None
 
 
-def read(paths):
+def read(paths, errors):
     points = {}
     bins = {}
     for path in paths:
         with open(path, errors="replace") as handle:
-            for text in handle:
-                match = RECORD.match(text.rstrip("\n"))
+            for number, text in enumerate(handle, 1):
+                text = text.rstrip("\n")
+                match = RECORD.match(text)
                 if not match:
+                    if text and not text.startswith("#"):
+                        errors.append("%s:%d is not a coverage record" % (os.path.basename(path), number))
                     continue
                 info = fields(match.group(1))
                 count = int(match.group(2))
                 kind = info.get("t", "")
                 if kind == "covergroup":
                     group = info.get("page", "").split("/", 1)[-1]
-                    key = (group, info.get("h", ""))
+                    name = info.get("h", "")
+                    key = (group, name[len(group) + 1:] if name.startswith(group + ".") else name)
                     bins[key] = bins.get(key, 0) + count
                     continue
-                if kind == "user":
-                    kind = "cover"
                 unit = unit_of(info.get("f", ""))
-                if unit is None or kind not in KINDS + ("cover",):
+                if unit is None or kind not in KINDS:
                     continue
                 key = (unit, kind, info.get("f"), info.get("l"), info.get("n"), info.get("o"),
                        info.get("S", ""))
@@ -125,6 +136,9 @@ def table(build, points, goal, out):
             missed[unit].append("%s:%s %s %s" % (path, line, kind, comment))
 
     units = sorted({unit for unit, _kind in totals})
+    for unit in UNITS:
+        if unit not in units:
+            errors.append("%s build: no coverage point of unit %s" % (build, unit))
     print("%s build" % build)
     print("%-8s %20s %20s %22s  %s" % ("unit", "lines", "branches", "toggles", "goal"))
     short = []
@@ -133,6 +147,9 @@ def table(build, points, goal, out):
         for kind in KINDS:
             hit, total = totals[(unit, kind)]
             row.append("%6.1f %% (%d/%d)" % (percent(hit, total), hit, total))
+        for kind in ("line", "branch"):
+            if not totals[(unit, kind)][1]:
+                errors.append("%s build: unit %s has no %s point" % (build, unit, kind))
         line_pct = percent(*totals[(unit, "line")])
         branch_pct = percent(*totals[(unit, "branch")])
         met = line_pct >= goal and branch_pct >= goal
@@ -172,21 +189,19 @@ def main():
             by_build[build].append(path)
 
     # one table per build
-    all_bins = {}
+    bins_of = {}
     used = set()
     for build in builds:
         if not by_build[build]:
             failed.append("no coverage data of the %s build in %s" % (build, args.data))
             continue
-        points, bins = read(by_build[build])
+        points, bins_of[build] = read(by_build[build], failed)
         short, build_used, errors = table(build, points, args.goal, args.out)
         used |= build_used
         failed += errors
         if short:
             failed.append("%s build: %s under %.0f %% of lines or branches"
                           % (build, ", ".join(short), args.goal))
-        for key, count in bins.items():
-            all_bins[key] = all_bins.get(key, 0) + count
         print()
 
     # an exclusion that matches nothing has gone stale
@@ -194,16 +209,35 @@ def main():
         if entry[0] in builds and entry not in used:
             failed.append("exclusion matches no point: %s %s '%s'" % tuple(entry[:3]))
 
-    # cover groups of both builds, bin by bin
-    groups = collections.defaultdict(list)
-    for (group, bin_name), count in sorted(all_bins.items()):
-        groups[group].append((bin_name, count))
-    for group, entries in sorted(groups.items()):
-        hit = sum(1 for _name, count in entries if count)
-        print("covergroup %-18s %3d of %3d bins" % (group, hit, len(entries)))
-        for name, count in entries:
-            if not count:
-                print("  missed %s" % name)
+    # cover group bins, a count per build
+    measured = [build for build in builds if build in bins_of]
+    keys = sorted(set().union(*[set(bins_of[build]) for build in measured])) if measured else []
+    if measured and not keys:
+        failed.append("no cover group bin in the coverage data")
+    print("%-50s %s" % ("cover group bin", " ".join("%10s" % build for build in measured)))
+    waived = set()
+    for group, bin_name in keys:
+        row = []
+        for build in measured:
+            count = bins_of[build].get((group, bin_name))
+            waiver = next((entry for entry in BIN_WAIVERS
+                           if entry[:3] == (build, group, bin_name)), None)
+            if waiver:
+                waived.add(waiver)
+                if count:
+                    failed.append("%s build: bin %s %s is waived but was hit" % (build, group, bin_name))
+                row.append("%10s" % "waived")
+            elif count is None:
+                failed.append("%s build: bin %s %s was not elaborated" % (build, group, bin_name))
+                row.append("%10s" % "absent")
+            else:
+                if not count:
+                    failed.append("%s build: bin %s %s missed" % (build, group, bin_name))
+                row.append("%10d" % count)
+        print("%-50s %s" % ("%s %s" % (group, bin_name), " ".join(row)))
+    for entry in BIN_WAIVERS:
+        if entry[0] in measured and entry not in waived:
+            failed.append("bin waiver matches no bin: %s %s %s" % tuple(entry[:3]))
 
     if args.expect and len(paths) < args.expect:
         failed.append("%d of %d runs left no data" % (args.expect - len(paths), args.expect))
