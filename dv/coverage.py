@@ -32,8 +32,21 @@ SOURCES = {}
 # Exclusions
 # ----------------------------------------------------------------------------
 # Lines and branches that no run of one build can reach. Each entry holds the
-# build, the RTL file, a text that names the line, and the reason.
+# build, the RTL file, a text that names the line, the point's kind as
+# Verilator names it (if, else, cond_then, case and so on), and the reason.
 EXCLUDE = [
+    ("quote", "rtl/ut_risk_gate.v", "if (RJ_LANES > 1) begin", "if",
+     "the early reject lane exists only with two feeds, and the quote build has one"),
+    ("quote", "rtl/ut_rxmac.v", "default: mac_state_d = ST_IDLE;", "case",
+     "the state register is reset and only loaded with its three states"),
+    ("spread", "rtl/ut_rxmac.v", "default: mac_state_d = ST_IDLE;", "case",
+     "the state register is reset and only loaded with its three states"),
+    ("quote", "rtl/ut_arb_feed.v", "end else if (ht_count_q != 32'hFFFF_FFFF) begin", "else",
+     "the hole timer saturates after 2^32 cycles (13 s), beyond any run"),
+    ("spread", "rtl/ut_arb_feed.v", "end else if (ht_count_q != 32'hFFFF_FFFF) begin", "else",
+     "the hole timer saturates after 2^32 cycles (13 s), beyond any run"),
+    ("spread", "rtl/ut_risk.v", "assign rel_ready_o = ({1'b0, rk_sched_strat} >= STRAT_LIMIT)",
+     "cond_then", "every strategy number of the release record is a strategy of the spread build"),
 ]
 
 # ----------------------------------------------------------------------------
@@ -66,7 +79,7 @@ def build_of(path):
     return match.group(1) if match else None
 
 
-def excluded(build, path, line):
+def excluded(build, path, line, comment):
     if path not in SOURCES:
         try:
             with open(os.path.join(ROOT, path)) as handle:
@@ -77,7 +90,7 @@ def excluded(build, path, line):
     number = int(line) if line and line.isdigit() else 0
     text = lines[number - 1] if 0 < number <= len(lines) else ""
     for entry in EXCLUDE:
-        if entry[0] == build and entry[1] == path and entry[2] in text:
+        if entry[0] == build and entry[1] == path and entry[2] in text and entry[3] == comment:
             return entry
     return None
 
@@ -123,7 +136,7 @@ def table(build, points, goal, out):
     used = set()
     errors = []
     for (unit, kind, path, line, column, comment, span), count in sorted(points.items()):
-        entry = excluded(build, path, line) if kind != "toggle" else None
+        entry = excluded(build, path, line, comment) if kind != "toggle" else None
         if entry:
             used.add(entry)
             if count:
@@ -204,10 +217,15 @@ def main():
                           % (build, ", ".join(short), args.goal))
         print()
 
-    # an exclusion that matches nothing has gone stale
+    # exclusions with their reasons, and those gone stale
     for entry in EXCLUDE:
-        if entry[0] in builds and entry not in used:
-            failed.append("exclusion matches no point: %s %s '%s'" % tuple(entry[:3]))
+        if entry[0] not in builds:
+            continue
+        if entry in used:
+            print("excluded %s %s '%s' %s: %s" % entry)
+        else:
+            failed.append("exclusion matches no point: %s %s '%s' %s" % tuple(entry[:4]))
+    print()
 
     # cover group bins, a count per build
     measured = [build for build in builds if build in bins_of]
