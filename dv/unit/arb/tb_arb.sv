@@ -1261,59 +1261,60 @@ module tb_arb;
     check_settled(from, base);
   endtask
 
-  // Line B goes silent until it is 4,096 messages behind and dead. A hole
-  // is then a gap at once, B's packets are dropped, and CLEAR returns B.
-  task automatic case_dead_line();
-    int ta = 0;
-    int tb = 0;
+  // One line goes silent until it is 4,096 messages behind and dead. A hole
+  // is then a gap at once, its packets are dropped, and CLEAR returns it.
+  task automatic case_dead_line(input int late);
+    int live = 1 - late;
+    int tl = 0;
+    int td = 0;
     int s = base;
     int dups_before;
     int out_before;
     int from;
     clean_start();
     from = expected_next;
-    put(0, ta, s, 4);
-    put(1, tb, s, 4);
-    play_slots(ta);
+    put(live, tl, s, 4);
+    put(late, td, s, 4);
+    play_slots(tl);
     drain();
-    // B's position is now s + 4
-    ta = 0;
-    for (int i = 0; i < 257; i++) put(0, ta, s + 4 + 16 * i, 16);
-    play_slots(ta);
+    // the late line's position is now s + 4
+    tl = 0;
+    for (int i = 0; i < 257; i++) put(live, tl, s + 4 + 16 * i, 16);
+    play_slots(tl);
     drain();
-    if (dead != 2'b10) $fatal(1, "dead lines %b, expected line B only", dead);
+    if (dead != 2'(1 << late)) $fatal(1, "dead lines %b, expected line %0d only", dead, late);
     expect_event(0, EV_DEAD, GC_BEHIND, s + 4 + 4096, -1, -1);
-    if (ev_log[0].line != 1) $fatal(1, "dead record for line %0d", ev_log[0].line);
+    if (ev_log[0].line != late) $fatal(1, "dead record for line %0d", ev_log[0].line);
     s  = s + 4 + 16 * 257;
 
-    // hole with B dead: gap at once on A's verdict
-    ta = 0;
-    put(0, ta, s + 2, 2);
-    play_slots(ta);
+    // hole with the other line dead: gap at once on the verdict
+    tl = 0;
+    put(live, tl, s + 2, 2);
+    play_slots(tl);
     drain();
     expect_event(1, EV_GAP, GC_DEAD, s, s + 1, -1);
     expect_event(2, EV_STALE, GC_DEAD, -1, -1, -1);
 
-    // B's packets are dropped while it is dead
+    // packets of the dead line are dropped
     dups_before = dups;
     out_before = packets_out;
-    tb = 0;
-    put(1, tb, s + 4, 2);
-    play_slots(tb);
+    td = 0;
+    put(late, td, s + 4, 2);
+    play_slots(td);
     drain();
     if (dups != dups_before || packets_out != out_before || next_seq_out != s + 4)
       $fatal(1, "dead line's packet was taken");
 
-    // CLEAR bit 17 returns B at committed H
-    host_clear(32'h2_0000);
-    if (dead != 2'b00) $fatal(1, "line B still dead after CLEAR");
-    ta = 0;
-    tb = 3;
+    // CLEAR bit 16 or 17 returns the line at committed H
+    host_clear(32'h1_0000 << late);
+    if (dead != 2'b00) $fatal(1, "line %0d still dead after CLEAR", late);
+    tl = 0;
+    td = 3;
     for (int i = 0; i < 4; i++) begin
-      put(0, ta, s + 4 + 2 * i, 2);
-      put(1, tb, s + 4 + 2 * i, 2);
+      put(live, tl, s + 4 + 2 * i, 2);
+      put(late, td, s + 4 + 2 * i, 2);
     end
-    play_slots(ta > tb ? ta : tb);
+    play_slots(tl > td ? tl : td);
     drain();
     if (ev_log.size() != 3 || dead != 2'b00) $fatal(1, "events after the line returned");
     base = s + 12;
@@ -1686,7 +1687,9 @@ module tb_arb;
     $display("%0d case_bad_after_decode at %0d", cyc, base);
     case_bad_after_decode();
     $display("%0d case_dead_line at %0d", cyc, base);
-    case_dead_line();
+    case_dead_line(1);
+    $display("%0d case_dead_line_a at %0d", cyc, base);
+    case_dead_line(0);
 
     // a good copy behind the other line's bad copy, up to a 1,536-byte payload
     set_traffic(0, 0, 1);

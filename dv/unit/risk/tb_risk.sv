@@ -786,6 +786,22 @@ module tb_risk;
     drain();
   endtask
 
+  // A scheduler release that names no strategy of this build is taken and
+  // dropped. The gate named by its low bits must keep its slot unchanged.
+  task automatic test_foreign_release();
+    int s = 3;
+    if (UT_STRATS >= (1 << STRAT_W)) return;
+    host_op(1'b1, 0, s * SHARE + 2, 1'b1, int'(RS_OP_SET), 40, 1'b0, 0);
+    drain();
+    put_release(O, s + UT_STRATS, 2, 15);
+    put_release(O, s + UT_STRATS, 2, 7);
+    drain_sched();
+    expect_slot(s, 2, 40, 0);
+    put_release(O, s, 2, 15);
+    drain_sched();
+    expect_slot(s, 2, 25, 0);
+  endtask
+
   // orders, fills and releases on one slot at every spacing
   task automatic test_forwarding();
     int s = 3;
@@ -1319,6 +1335,7 @@ module tb_risk;
 
     test_reset_limits();
     test_boundaries();
+    test_foreign_release();
     test_forwarding();
     test_collide();
     test_verdicts();
