@@ -428,7 +428,7 @@ module tb_hostrx;
 
   // Soft reset with frames stored and in mid-frame. The frame on the stream
   // is finished, the one stored behind it and the one cut are lost.
-  task automatic cut_frame(int port, int beats, frame_c f);
+  task automatic cut_frame(int port, int beats, frame_c f, bit reset_last = 1'b0);
     for (int b = 0; b < beats; b++) begin
       hrx_valid[port] = 1'b1;
       hrx_beat[port*BT_W+:BT_W] = '0;
@@ -438,6 +438,7 @@ module tb_hostrx;
       hrx_beat[port*BT_W+BT_SOF] = (b == 0);
       hrx_beat[port*BT_W+BT_TAG_LSB+:TAG_W] = f.tag[TAG_W-1:0];
       beat_frame[port] = f;
+      if (reset_last && b == beats - 1) soft_rst[port] = 1'b1;
       idle(1);
     end
     hrx_valid[port] = 1'b0;
@@ -465,6 +466,7 @@ module tb_hostrx;
     frame_c sending;
     frame_c stored;
     frame_c cut;
+    frame_c cut_in_reset;
     ready_pct = 0;
     send_frame(port, 120);
     sending = frames[$];
@@ -483,6 +485,13 @@ module tb_hostrx;
     cut_frame(port, 3, cut);
     soft_reset_port(port, cut.tag);
 
+    // a frame whose third beat arrives in the first cycle of the soft reset
+    cut_in_reset = new_frame(port, 40, 1'b1);
+    cut_in_reset.state = FS_DISCARD;
+    expect_q[port].push_back(cut_in_reset);
+    cut_frame(port, 3, cut_in_reset, 1'b1);
+    soft_reset_port(port, cut_in_reset.tag);
+
     // a frame in the first cycle after the reset is taken
     send_frame(port, 77);
     ready_pct = 100;
@@ -490,6 +499,7 @@ module tb_hostrx;
     if (sending.state != FS_SENT) $fatal(1, "the frame on the stream was not finished");
     if (stored.state == FS_SENT) $fatal(1, "soft reset kept a stored frame");
     if (cut.state == FS_SENT) $fatal(1, "the frame cut by soft reset came out");
+    if (cut_in_reset.state == FS_SENT) $fatal(1, "the frame cut in the first reset cycle came out");
     if (dropped_room + dropped_long != drops_before) $fatal(1, "soft reset counted a drop");
     foreach (frames[k]) begin
       if (frames[k].id >= first_id && frames[k].state == FS_DISCARD) begin

@@ -85,6 +85,8 @@ module tb_parse;
   int bad_frames = 0;
   logic [7:0] ref_tag = 8'd0;
   int gap_percent = 20;
+  // extra cycles between a frame's last beat and its receive verdict
+  int vd_lag_max = 0;
 
   localparam int ROUTE_HOST = 0;
   localparam int ROUTE_FEED = 1;
@@ -340,8 +342,10 @@ module tb_parse;
     bit feed_started = 0;
     bit feed_done = 0;
     bit cut;
+    int lag = 0;
     verdict_t v;
 
+    if (vd_lag_max > 0) lag = $urandom_range(0, vd_lag_max);
     route = ref_parse(f, pstart, pend, ok);
     cut   = (cut_at >= 0);
     if ($test$plusargs("trace"))
@@ -398,11 +402,11 @@ module tb_parse;
       if (route == ROUTE_HOST && (!cut || ref_decided(f, words)))
         push_beat(host_exp, 0, data, be, w == 0, eof);
       if (eof) begin
-        v.cyc  = cyc + 1;
+        v.cyc  = cyc + 1 + lag;
         v.good = rx_good;
         v.tag  = ref_tag;
         rx_vd_sched.push_back(v);
-        v.cyc  = cyc + 2;
+        v.cyc  = cyc + 2 + lag;
         v.good = rx_good && ok;
         vd_exp.push_back(v);
       end
@@ -673,6 +677,23 @@ module tb_parse;
     s = default_spec();
     s.truncate = 12;
     run(s, 1);
+
+    // receive verdicts up to three cycles late, so that the checks wait
+    vd_lag_max = 3;
+    for (int i = 0; i < 48; i++) begin
+      s = default_spec();
+      s.vlan = i % 2;
+      s.payload = 20 + $urandom_range(0, 60);
+      case (i % 6)
+        1: s.bad_udp_sum = 1;
+        2: s.ulen_delta = -2;
+        3: s.proto = 8'd6;
+        4: s.bad_ip_sum = 1;
+        default: ;
+      endcase
+      run(s, (i % 8) != 7);
+    end
+    vd_lag_max = 0;
 
     // soft reset on each path, next frame right after
     s = default_spec();
