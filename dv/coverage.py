@@ -37,10 +37,13 @@ SOURCES = {}
 EXCLUDE = [
     ("quote", "rtl/ut_risk_gate.v", "if (RJ_LANES > 1) begin", "if",
      "the early reject lane exists only with two feeds, and the quote build has one"),
-    ("quote", "rtl/ut_rxmac.v", "default: mac_state_d = ST_IDLE;", "case",
-     "the state register is reset and only loaded with its three states"),
-    ("spread", "rtl/ut_rxmac.v", "default: mac_state_d = ST_IDLE;", "case",
-     "the state register is reset and only loaded with its three states"),
+    ("quote", "rtl/ut_top.v", "wire leg_stale = (F > 1) ? arb_stale[OTHER] : 1'b0;", "cond_then",
+     "the quote build has no other feed for a leg"),
+    ("quote", "rtl/ut_trg_way.v", "if (opd_leg(trg_opd[j]) && trg_leg_ok) begin", "if",
+     "leg operands are false in the quote build"),
+    ("quote", "rtl/ut_trg_sel.v",
+     "if (ev_ord_i[way*ORD_W+ORD_LEG_DEP] && !ev_ord_i[way*ORD_W+ORD_LEG_KNOWN]) begin", "if",
+     "no order of the quote build depends on a leg"),
     ("quote", "rtl/ut_arb_feed.v", "end else if (ht_count_q != 32'hFFFF_FFFF) begin", "else",
      "the hole timer saturates after 2^32 cycles (13 s), beyond any run"),
     ("spread", "rtl/ut_arb_feed.v", "end else if (ht_count_q != 32'hFFFF_FFFF) begin", "else",
@@ -96,32 +99,46 @@ def excluded(build, path, line, comment):
 
 
 def read(paths, errors):
-    points = {}
-    bins = {}
+    # Counts are summed by the record's key without its hierarchy, so that
+    # each point is split into fields once.
+    raw = collections.defaultdict(int)
     for path in paths:
         with open(path, errors="replace") as handle:
             for number, text in enumerate(handle, 1):
-                text = text.rstrip("\n")
-                match = RECORD.match(text)
-                if not match:
-                    if text and not text.startswith("#"):
-                        errors.append("%s:%d is not a coverage record" % (os.path.basename(path), number))
-                    continue
-                info = fields(match.group(1))
-                count = int(match.group(2))
-                kind = info.get("t", "")
-                if kind == "covergroup":
-                    group = info.get("page", "").split("/", 1)[-1]
-                    name = info.get("h", "")
-                    key = (group, name[len(group) + 1:] if name.startswith(group + ".") else name)
-                    bins[key] = bins.get(key, 0) + count
-                    continue
-                unit = unit_of(info.get("f", ""))
-                if unit is None or kind not in KINDS:
-                    continue
-                key = (unit, kind, info.get("f"), info.get("l"), info.get("n"), info.get("o"),
-                       info.get("S", ""))
-                points[key] = points.get(key, 0) + count
+                if text.startswith("C '"):
+                    # points outside the RTL and the cover groups are skipped unread
+                    if "\x02rtl/ut_" not in text and "\x02covergroup" not in text:
+                        continue
+                    match = RECORD.match(text.rstrip("\n"))
+                    if match:
+                        key = match.group(1)
+                        if "\x02covergroup" not in key:
+                            start = key.find("\x01h\x02")
+                            if start >= 0:
+                                stop = key.find("\x01", start + 1)
+                                key = key[:start] + (key[stop:] if stop >= 0 else "")
+                        raw[key] += int(match.group(2))
+                        continue
+                if text.strip() and not text.startswith("#"):
+                    errors.append("%s:%d is not a coverage record" % (os.path.basename(path), number))
+
+    points = {}
+    bins = {}
+    for record, count in raw.items():
+        info = fields(record)
+        kind = info.get("t", "")
+        if kind == "covergroup":
+            group = info.get("page", "").split("/", 1)[-1]
+            name = info.get("h", "")
+            key = (group, name[len(group) + 1:] if name.startswith(group + ".") else name)
+            bins[key] = bins.get(key, 0) + count
+            continue
+        unit = unit_of(info.get("f", ""))
+        if unit is None or kind not in KINDS:
+            continue
+        key = (unit, kind, info.get("f"), info.get("l"), info.get("n"), info.get("o"),
+               info.get("S", ""))
+        points[key] = points.get(key, 0) + count
     return points, bins
 
 
