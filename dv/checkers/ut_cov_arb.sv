@@ -85,42 +85,56 @@ module ut_cov_arb (
   // --------------------------------------------------------------------------
   // Cover groups
   // --------------------------------------------------------------------------
-  covergroup cg_ab_arrival @(posedge clk);
-    cp_lead: coverpoint ab_sel iff (rst_n && cov_first) {
+  // The group is sampled with arguments from the block below, because
+  // Verilator reads the signals of one instance in every instance of a group
+  // that names them itself.
+  covergroup cg_ab_arrival with function sample (
+      logic first, logic lead, logic dup, logic [31:0] skew, logic gap, logic [3:0] cause,
+      logic [1:0] dead_edge, logic [1:0] dead, logic rollback, logic line, logic [1:0] bad_other
+  );
+    cp_lead: coverpoint lead iff (first) {
       bins line_a = {1'b0};
       bins line_b = {1'b1};
     }
-    cp_skew: coverpoint cov_skew iff (rst_n && cov_dup) {
+    cp_skew: coverpoint skew iff (dup) {
       bins aligned = {[0 : 7]};
       bins near = {[8 : 127]};
       bins far = {[128 : 2047]};
       bins distant = {[2048 : $]};
     }
-    cp_loss: coverpoint ab_gap_cause iff (rst_n && ab_gap) {
+    cp_loss: coverpoint cause iff (gap) {
       bins passed = {GC_PASSED};
       bins dead = {GC_DEAD};
       bins timeout = {GC_TIMEOUT};
       bins full = {GC_FULL};
     }
-    cp_dead_a: coverpoint dead_o[0] iff (rst_n && dead_o[0] != cov_dead_q[0]) {
+    cp_dead_a: coverpoint dead[0] iff (dead_edge[0]) {
       bins declared = {1'b1};
       bins returned = {1'b0};
     }
-    cp_dead_b: coverpoint dead_o[1] iff (rst_n && dead_o[1] != cov_dead_q[1]) {
+    cp_dead_b: coverpoint dead[1] iff (dead_edge[1]) {
       bins declared = {1'b1};
       bins returned = {1'b0};
     }
-    cp_bad_first: coverpoint ab_dec_line_q iff (rst_n && ab_rollback) {
+    cp_bad_first: coverpoint line iff (rollback) {
       bins line_a = {1'b0};
       bins line_b = {1'b1};
     }
-    cp_bad_copy: coverpoint cov_bad_other iff (rst_n && cov_bad_other != 2'b00) {
+    cp_bad_copy: coverpoint bad_other iff (bad_other != 2'b00) {
       bins line_a = {2'b01};
       bins line_b = {2'b10};
     }
   endgroup
 
   cg_ab_arrival cov_ab_arrival = new;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cov_ab_arrival.sample(cov_first, ab_sel, cov_dup, cov_skew, ab_gap, ab_gap_cause,
+                            dead_o ^ cov_dead_q, dead_o, ab_rollback, ab_dec_line_q,
+                            cov_bad_other);
+    end
+  end
 
 endmodule
 

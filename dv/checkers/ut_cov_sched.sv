@@ -76,24 +76,34 @@ module ut_cov_sched_arb #(
     input logic [  1:0] extra_o
 );
 
-  // Extra rounds mean that the winner held less than a frame of credit.
-  covergroup cg_sched_arb @(posedge clk);
-    cp_deficit: coverpoint extra_o iff (rst_n && decided_o) {
+  // The group is sampled with arguments from the module's own block, because
+  // Verilator reads the signals of one instance in every instance of a group
+  // that names them itself.
+  covergroup cg_sched_arb with function sample (
+      logic decided, logic [1:0] extra, logic contended, logic alone, logic grant
+  );
+    // extra rounds mean that the winner held less than a frame of credit
+    cp_deficit: coverpoint extra iff (decided) {
       bins full_frame = {2'd0};
       bins one_round = {2'd1};
       bins two_rounds = {2'd2};
       bins three_rounds = {2'd3};
     }
-    cp_host: coverpoint host_grant_o iff (rst_n && host_valid_i && req_i != '0) {
+    cp_host: coverpoint grant iff (contended) {
       bins contended_grant = {1'b1};
       bins contended_wait = {1'b0};
     }
-    cp_host_alone: coverpoint host_grant_o iff (rst_n && host_valid_i && req_i == '0) {
-      bins grant = {1'b1};
-    }
+    cp_host_alone: coverpoint grant iff (alone) {bins grant = {1'b1};}
   endgroup
 
   cg_sched_arb cov_sched_arb = new;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cov_sched_arb.sample(decided_o, extra_o, host_valid_i && req_i != '0,
+                           host_valid_i && req_i == '0, host_grant_o);
+    end
+  end
 
 endmodule
 

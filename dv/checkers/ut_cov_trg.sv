@@ -23,17 +23,26 @@ module ut_cov_trg_msg (
   wire cov_pending = trg_bank_pending != '0;
 
   // A request made inside a packet waits for the first message of the next.
-  covergroup cg_bank_switch @(posedge clk);
-    cp_switch: coverpoint trg_pkt_first iff (rst_n && trg_bank_switch && cov_pending) {
+  // The group is sampled with arguments, because Verilator reads the signals
+  // of one instance in every instance of a group that names them itself.
+  covergroup cg_bank_switch with function sample (
+      logic switched, logic first, logic deferred, logic idle
+  );
+    cp_switch: coverpoint first iff (switched) {
       bins at_packet_start = {1'b1};
       bins while_idle = {1'b0};
     }
-    cp_deferred: coverpoint dec_idle_i iff (rst_n && cov_pending && !trg_bank_switch) {
-      bins in_packet = {1'b0};
-    }
+    cp_deferred: coverpoint idle iff (deferred) {bins in_packet = {1'b0};}
   endgroup
 
   cg_bank_switch cov_bank_switch = new;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cov_bank_switch.sample(trg_bank_switch && cov_pending, trg_pkt_first,
+                             cov_pending && !trg_bank_switch, dec_idle_i);
+    end
+  end
 
 endmodule
 
