@@ -85,9 +85,9 @@ module ut_cov_arb (
   // --------------------------------------------------------------------------
   // Cover groups
   // --------------------------------------------------------------------------
-  // The group is sampled with arguments from the block below, because
-  // Verilator reads the signals of one instance in every instance of a group
-  // that names them itself.
+  // The group is sampled with arguments from the block below. A group that
+  // names module signals itself reads them from one instance only, in the
+  // present simulator release, whatever instance it belongs to.
   covergroup cg_ab_arrival with function sample (
       logic first, logic lead, logic dup, logic [31:0] skew, logic gap, logic [3:0] cause,
       logic [1:0] dead_edge, logic [1:0] dead, logic rollback, logic line, logic [1:0] bad_other

@@ -76,9 +76,9 @@ module ut_cov_sched_arb #(
     input logic [  1:0] extra_o
 );
 
-  // The group is sampled with arguments from the module's own block, because
-  // Verilator reads the signals of one instance in every instance of a group
-  // that names them itself.
+  // The group is sampled with arguments from the block below. A group that
+  // names module signals itself reads them from one instance only, in the
+  // present simulator release, whatever instance it belongs to.
   covergroup cg_sched_arb with function sample (
       logic decided, logic [1:0] extra, logic contended, logic alone, logic grant
   );

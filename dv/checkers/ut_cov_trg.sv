@@ -23,8 +23,9 @@ module ut_cov_trg_msg (
   wire cov_pending = trg_bank_pending != '0;
 
   // A request made inside a packet waits for the first message of the next.
-  // The group is sampled with arguments, because Verilator reads the signals
-  // of one instance in every instance of a group that names them itself.
+  // The group is sampled with arguments from the block below. A group that
+  // names module signals itself reads them from one instance only, in the
+  // present simulator release, whatever instance it belongs to.
   covergroup cg_bank_switch with function sample (
       logic switched, logic first, logic deferred, logic idle
   );
