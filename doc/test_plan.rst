@@ -245,3 +245,150 @@ plus the host's grant, and it was the smallest bound that held (5 failed)
 before the idle refill, which only shortens waits. The SVA twin uses 4(N-1)
 order grants plus one host grant in three for the full builds, which is 38
 for 8 strategies and 80 for 16.
+
+Coverage
+========
+
+Coverage is collected outside CI, because it doubles the run time of the
+tests. ``make coverage`` measures both builds, and ``make coverage-quote`` or
+``make coverage-spread`` measures one. Every unit bench and the harness of
+the build are compiled again with Verilator's line, branch, toggle and user
+coverage and with the cover checkers ``dv/checkers/ut_cov_*.sv`` bound in.
+The unit benches run as in ``make test`` and the top-level tests with the
+options of their lists, and ``dv/coverage.py`` merges the data of each build.
+A point counts as hit when any run of the build hit it in any instance, so
+the unit and top-level runs add up. Points are grouped into units by the RTL
+file name. The RAM, FIFO, reset, CRC, checksum and round-robin wrappers and
+``ut_top`` form the shared group.
+
+Every unit must reach 90 % of its line points and 90 % of its branch points
+in each build. Toggle points are reported without a goal. The target fails
+when a unit misses the goal or has no line or branch point, when a build or
+run fails or leaves no data, when a data line cannot be read, when a cover
+group bin is missed without a waiver, and when an exclusion or waiver matches
+no point or matches a point that was hit. The points that stay uncovered are
+written to ``uncovered_<build>_<unit>.txt`` in the coverage folder. The
+measured figures, the commit and the runs they come from are given in the
+README.
+
+Exclusions
+----------
+
+A point is excluded only where no run of the build can reach it. The
+exclusions held in ``dv/coverage.py`` are listed below.
+
+.. list-table:: Coverage exclusions
+   :header-rows: 1
+   :widths: 12 30 12 46
+
+   * - Build
+     - Line
+     - Point
+     - Reason
+   * - quote
+     - ``ut_risk_gate``, ``if (RJ_LANES > 1)``, twice
+     - if
+     - The early reject lane exists only with two feeds.
+   * - quote
+     - ``ut_top``, ``leg_stale`` of the other feed
+     - cond_then
+     - The quote build has no other feed for a leg.
+   * - quote
+     - ``ut_trg_way``, leg operand used
+     - if
+     - Leg operands are false in the quote build.
+   * - quote
+     - ``ut_trg_sel``, leg verdict of an order that depends on a leg
+     - if
+     - No order of the quote build depends on a leg.
+   * - both
+     - ``ut_arb_feed``, hole timer increment
+     - else
+     - The hole timer saturates after 2^32 cycles (13 s), beyond any run.
+   * - spread
+     - ``ut_risk``, ``rel_ready_o`` for an unknown strategy
+     - cond_then
+     - Every strategy number of a release names a strategy of the spread
+       build.
+
+Cover groups
+------------
+
+The cover checkers sample the cases below. Every bin must be hit in each
+build measured. A group in a checker that is bound to a unit with several
+instances (an arbiter per feed or per order port) is sampled with
+arguments from each instance's own block, so that every instance counts.
+
+.. list-table:: Cover groups and the tests that reach them
+   :header-rows: 1
+   :widths: 18 22 36 24
+
+   * - Group
+     - Bins
+     - Case
+     - Reached by
+   * - ``cg_ab_arrival``
+     - ``cp_lead`` line_a, line_b
+     - Each line delivers the first copy of a packet.
+     - ``tb_arb``, ``ab_fill``, ``ab_dead_line_a``
+   * -
+     - ``cp_skew`` aligned (0 to 7 cycles), near (to 127), far (to 2,047),
+       distant (2,048 or more)
+     - Lag of the duplicate behind its first copy.
+     - ``tb_arb``, ``ab_fill``, ``ab_reorder``
+   * -
+     - ``cp_loss`` passed, dead, timeout, full
+     - Cause of each gap.
+     - ``tb_arb``, ``ab_lost_both``, ``ab_hole_timeout``,
+       ``ab_buffer_full``, ``ab_dead_line``
+   * -
+     - ``cp_dead_a``, ``cp_dead_b`` declared, returned
+     - Each line declared dead and returning.
+     - ``tb_arb``, ``ab_dead_line_a``, ``ab_dead_line``
+   * -
+     - ``cp_bad_first`` line_a, line_b
+     - A bad verdict on the copy being decoded rolls H back.
+     - ``tb_arb``, ``ab_held_rollback``, ``ab_timer_rollback``
+   * -
+     - ``cp_bad_copy`` line_a, line_b
+     - A bad verdict on a copy that is not being decoded.
+     - ``tb_arb``, ``ab_held_bad``, ``ab_random``
+   * - ``cg_reject``
+     - ``cp_reason``, one bin for each reject reason
+     - Every reject reason reaches the event rings.
+     - ``tb_host``, ``risk_rejects``, ``ttl_flush``, ``r6_bad_queued``
+   * - ``cg_verdict_stage``
+     - trigger, risk, queue, grant, on_wire, after_end
+     - A bad feed verdict meets the order at each stage of its path.
+     - ``tb_trg`` (trigger), ``tb_host`` (risk, queue), ``tb_txb`` (grant),
+       ``r6_bad_queued``, ``r6_fcs_late``
+   * - ``cg_ring``
+     - ``cp_empty`` and ``cp_wrap`` strategy, session, and
+       ``cp_full_strategy``, ``cp_full_session``, ``cp_error_set``,
+       ``cp_error_held``, ``cp_session_hold``
+     - Records into empty rings, ring wrap, full rings, ring write errors and
+       a session held by its full ring.
+     - ``tb_host`` (every bin, the write errors only there), ``ring_wrap``,
+       ``ring_full``, ``ring_session_full``
+   * - ``cg_sched_state``
+     - ``cp_throttle_empty``, ``cp_share_empty``, ``cp_session_hold``,
+       ``cp_kill``
+     - A candidate waits for its session throttle, its share bucket or a
+       held session, and a strategy is killed.
+     - ``tb_sched``, ``session_throttle``, ``share_bucket``,
+       ``ring_session_full``, ``kill_flush``
+   * -
+     - ``cp_deficit`` full_frame, one_round, two_rounds, three_rounds
+     - Extra deficit rounds before the winner holds a frame of credit.
+     - ``tb_sched``, ``main_a``, ``host_contention``
+   * -
+     - ``cp_host`` contended_grant, contended_wait, and ``cp_host_alone``
+       grant
+     - A host frame granted or waiting while orders bid, and granted alone.
+     - ``tb_sched``, ``host_contention``, ``host_tx_port``
+   * - ``cg_bank_switch``
+     - ``cp_switch`` at_packet_start, while_idle, and ``cp_deferred``
+       in_packet
+     - A bank switch at the first message of a packet or while idle, and a
+       request held inside a packet.
+     - ``tb_trg`` (every bin), ``bank_switch``, ``bank_switch_ebuf``
