@@ -8,7 +8,8 @@
 
 Within a build a point counts as hit when any of its runs hit it, whichever
 hierarchy it was seen in, so unit benches and top-level runs add up. Each
-build must meet the goal for every unit on its own.
+build must meet the goal for every unit on its own, and every cover group bin
+must be hit in every build measured unless it is waived below.
 """
 import argparse
 import collections
@@ -21,6 +22,7 @@ RECORD = re.compile(r"^C '(.*)' (\d+)$")
 UNIT_FILE = re.compile(r"^rtl/ut_([a-z0-9]+)[a-z0-9_]*\.v$")
 SHARED = {"ram", "fifo", "rst", "crc32", "csum", "rr", "top"}
 KINDS = ("line", "branch", "toggle")
+UNITS = ("arb", "book", "dec", "host", "parse", "risk", "rxmac", "sched", "shared", "time", "trg", "txb")
 BUILDS = ("quote", "spread")
 DATA_FILE = re.compile(r"^(?:unit_|cov-)(quote|spread)_")
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -30,8 +32,31 @@ SOURCES = {}
 # Exclusions
 # ----------------------------------------------------------------------------
 # Lines and branches that no run of one build can reach. Each entry holds the
-# build, the RTL file, a text that names the line, and the reason.
+# build, the RTL file, a text that names the line, the point's kind as
+# Verilator names it (if, else, cond_then, case and so on), and the reason.
 EXCLUDE = [
+    ("quote", "rtl/ut_risk_gate.v", "if (RJ_LANES > 1) begin", "if",
+     "the early reject lane exists only with two feeds, and the quote build has one"),
+    ("quote", "rtl/ut_top.v", "wire leg_stale = (F > 1) ? arb_stale[OTHER] : 1'b0;", "cond_then",
+     "the quote build has no other feed for a leg"),
+    ("quote", "rtl/ut_trg_way.v", "if (opd_leg(trg_opd[j]) && trg_leg_ok) begin", "if",
+     "leg operands are false in the quote build"),
+    ("quote", "rtl/ut_trg_sel.v",
+     "if (ev_ord_i[way*ORD_W+ORD_LEG_DEP] && !ev_ord_i[way*ORD_W+ORD_LEG_KNOWN]) begin", "if",
+     "no order of the quote build depends on a leg"),
+    ("quote", "rtl/ut_arb_feed.v", "end else if (ht_count_q != 32'hFFFF_FFFF) begin", "else",
+     "the hole timer saturates after 2^32 cycles (13 s), beyond any run"),
+    ("spread", "rtl/ut_arb_feed.v", "end else if (ht_count_q != 32'hFFFF_FFFF) begin", "else",
+     "the hole timer saturates after 2^32 cycles (13 s), beyond any run"),
+    ("spread", "rtl/ut_risk.v", "assign rel_ready_o = ({1'b0, rk_sched_strat} >= STRAT_LIMIT)",
+     "cond_then", "every strategy number of the release record is a strategy of the spread build"),
+]
+
+# ----------------------------------------------------------------------------
+# Cover group bins that one build cannot hit
+# ----------------------------------------------------------------------------
+# Each entry holds the build, the cover group, the bin and the reason.
+BIN_WAIVERS = [
 ]
 
 
@@ -57,7 +82,7 @@ def build_of(path):
     return match.group(1) if match else None
 
 
-def excluded(build, path, line):
+def excluded(build, path, line, comment):
     if path not in SOURCES:
         try:
             with open(os.path.join(ROOT, path)) as handle:
@@ -68,36 +93,52 @@ def excluded(build, path, line):
     number = int(line) if line and line.isdigit() else 0
     text = lines[number - 1] if 0 < number <= len(lines) else ""
     for entry in EXCLUDE:
-        if entry[0] == build and entry[1] == path and entry[2] in text:
+        if entry[0] == build and entry[1] == path and entry[2] in text and entry[3] == comment:
             return entry
     return None
 
 
-def read(paths):
-    points = {}
-    bins = {}
+def read(paths, errors):
+    # Counts are summed by the record's key without its hierarchy, so that
+    # each point is split into fields once.
+    raw = collections.defaultdict(int)
     for path in paths:
         with open(path, errors="replace") as handle:
-            for text in handle:
-                match = RECORD.match(text.rstrip("\n"))
-                if not match:
-                    continue
-                info = fields(match.group(1))
-                count = int(match.group(2))
-                kind = info.get("t", "")
-                if kind == "covergroup":
-                    group = info.get("page", "").split("/", 1)[-1]
-                    key = (group, info.get("h", ""))
-                    bins[key] = bins.get(key, 0) + count
-                    continue
-                if kind == "user":
-                    kind = "cover"
-                unit = unit_of(info.get("f", ""))
-                if unit is None or kind not in KINDS + ("cover",):
-                    continue
-                key = (unit, kind, info.get("f"), info.get("l"), info.get("n"), info.get("o"),
-                       info.get("S", ""))
-                points[key] = points.get(key, 0) + count
+            for number, text in enumerate(handle, 1):
+                if text.startswith("C '"):
+                    # points outside the RTL and the cover groups are skipped unread
+                    if "\x02rtl/ut_" not in text and "\x02covergroup" not in text:
+                        continue
+                    match = RECORD.match(text.rstrip("\n"))
+                    if match:
+                        key = match.group(1)
+                        if "\x02covergroup" not in key:
+                            start = key.find("\x01h\x02")
+                            if start >= 0:
+                                stop = key.find("\x01", start + 1)
+                                key = key[:start] + (key[stop:] if stop >= 0 else "")
+                        raw[key] += int(match.group(2))
+                        continue
+                if text.strip() and not text.startswith("#"):
+                    errors.append("%s:%d is not a coverage record" % (os.path.basename(path), number))
+
+    points = {}
+    bins = {}
+    for record, count in raw.items():
+        info = fields(record)
+        kind = info.get("t", "")
+        if kind == "covergroup":
+            group = info.get("page", "").split("/", 1)[-1]
+            name = info.get("h", "")
+            key = (group, name[len(group) + 1:] if name.startswith(group + ".") else name)
+            bins[key] = bins.get(key, 0) + count
+            continue
+        unit = unit_of(info.get("f", ""))
+        if unit is None or kind not in KINDS:
+            continue
+        key = (unit, kind, info.get("f"), info.get("l"), info.get("n"), info.get("o"),
+               info.get("S", ""))
+        points[key] = points.get(key, 0) + count
     return points, bins
 
 
@@ -112,7 +153,7 @@ def table(build, points, goal, out):
     used = set()
     errors = []
     for (unit, kind, path, line, column, comment, span), count in sorted(points.items()):
-        entry = excluded(build, path, line) if kind != "toggle" else None
+        entry = excluded(build, path, line, comment) if kind != "toggle" else None
         if entry:
             used.add(entry)
             if count:
@@ -125,6 +166,9 @@ def table(build, points, goal, out):
             missed[unit].append("%s:%s %s %s" % (path, line, kind, comment))
 
     units = sorted({unit for unit, _kind in totals})
+    for unit in UNITS:
+        if unit not in units:
+            errors.append("%s build: no coverage point of unit %s" % (build, unit))
     print("%s build" % build)
     print("%-8s %20s %20s %22s  %s" % ("unit", "lines", "branches", "toggles", "goal"))
     short = []
@@ -133,6 +177,9 @@ def table(build, points, goal, out):
         for kind in KINDS:
             hit, total = totals[(unit, kind)]
             row.append("%6.1f %% (%d/%d)" % (percent(hit, total), hit, total))
+        for kind in ("line", "branch"):
+            if not totals[(unit, kind)][1]:
+                errors.append("%s build: unit %s has no %s point" % (build, unit, kind))
         line_pct = percent(*totals[(unit, "line")])
         branch_pct = percent(*totals[(unit, "branch")])
         met = line_pct >= goal and branch_pct >= goal
@@ -172,38 +219,60 @@ def main():
             by_build[build].append(path)
 
     # one table per build
-    all_bins = {}
+    bins_of = {}
     used = set()
     for build in builds:
         if not by_build[build]:
             failed.append("no coverage data of the %s build in %s" % (build, args.data))
             continue
-        points, bins = read(by_build[build])
+        points, bins_of[build] = read(by_build[build], failed)
         short, build_used, errors = table(build, points, args.goal, args.out)
         used |= build_used
         failed += errors
         if short:
             failed.append("%s build: %s under %.0f %% of lines or branches"
                           % (build, ", ".join(short), args.goal))
-        for key, count in bins.items():
-            all_bins[key] = all_bins.get(key, 0) + count
         print()
 
-    # an exclusion that matches nothing has gone stale
+    # exclusions with their reasons, and those gone stale
     for entry in EXCLUDE:
-        if entry[0] in builds and entry not in used:
-            failed.append("exclusion matches no point: %s %s '%s'" % tuple(entry[:3]))
+        if entry[0] not in builds:
+            continue
+        if entry in used:
+            print("excluded %s %s '%s' %s: %s" % entry)
+        else:
+            failed.append("exclusion matches no point: %s %s '%s' %s" % tuple(entry[:4]))
+    print()
 
-    # cover groups of both builds, bin by bin
-    groups = collections.defaultdict(list)
-    for (group, bin_name), count in sorted(all_bins.items()):
-        groups[group].append((bin_name, count))
-    for group, entries in sorted(groups.items()):
-        hit = sum(1 for _name, count in entries if count)
-        print("covergroup %-18s %3d of %3d bins" % (group, hit, len(entries)))
-        for name, count in entries:
-            if not count:
-                print("  missed %s" % name)
+    # cover group bins, a count per build
+    measured = [build for build in builds if build in bins_of]
+    keys = sorted(set().union(*[set(bins_of[build]) for build in measured])) if measured else []
+    if measured and not keys:
+        failed.append("no cover group bin in the coverage data")
+    print("%-50s %s" % ("cover group bin", " ".join("%10s" % build for build in measured)))
+    waived = set()
+    for group, bin_name in keys:
+        row = []
+        for build in measured:
+            count = bins_of[build].get((group, bin_name))
+            waiver = next((entry for entry in BIN_WAIVERS
+                           if entry[:3] == (build, group, bin_name)), None)
+            if waiver:
+                waived.add(waiver)
+                if count:
+                    failed.append("%s build: bin %s %s is waived but was hit" % (build, group, bin_name))
+                row.append("%10s" % "waived")
+            elif count is None:
+                failed.append("%s build: bin %s %s was not elaborated" % (build, group, bin_name))
+                row.append("%10s" % "absent")
+            else:
+                if not count:
+                    failed.append("%s build: bin %s %s missed" % (build, group, bin_name))
+                row.append("%10d" % count)
+        print("%-50s %s" % ("%s %s" % (group, bin_name), " ".join(row)))
+    for entry in BIN_WAIVERS:
+        if entry[0] in measured and entry not in waived:
+            failed.append("bin waiver matches no bin: %s %s %s" % tuple(entry[:3]))
 
     if args.expect and len(paths) < args.expect:
         failed.append("%d of %d runs left no data" % (args.expect - len(paths), args.expect))
