@@ -1484,6 +1484,46 @@ firing trigger depends on at the XGMII pins to the transmit cycle carrying
 the order's Start character, on an idle session and port. The target is at
 most 16 cycles, also when the instrument field is the deciding field.
 
+Waits outside the target
+------------------------
+
+An order that waits for one of the causes below is outside the target, but
+its wait is still bounded. Each cause ends in a known cycle, its release.
+The order's Start character follows the latest release that applies by at
+most 16 cycles, plus 4 cycles and 38 cycles for every frame that its port
+has on the wire at that release or sends ahead of it, plus every cycle of
+the order's wait in which ``xgmii_tx_ready`` of its port is low. The 38
+cycles are the longest frame an order port sends (a 128-byte host frame
+with preamble and FCS) and the 12-byte gap. The release of each cause is
+listed below.
+
+=========================================== ==================================================
+Cause                                       Release
+=========================================== ==================================================
+Packet held ahead of H for a hole           the cycle the decoder reads the deciding byte,
+                                            after the hole is filled or becomes a gap, which
+                                            is at most ``HOLE_TIMEOUT`` cycles after it
+                                            opened when the timer runs
+Packet held behind a decoded packet whose   the cycle the decoder reads the deciding byte,
+verdict is pending                          after that verdict, which comes at most 8 cycles
+                                            after the pending frame's last FCS byte
+Packet held while the decoder reads an      the cycle the decoder reads the deciding byte,
+earlier packet from a buffer                after it has read the earlier packet
+Port sent a frame that ended less than 4    the deciding byte, with the frames ahead counted
+cycles before the deciding byte, or is      as above
+sending one
+Session held by its full transmit ring      the response of the ``RING_TAIL`` write that
+                                            frees room in the ring
+Session throttle or strategy share bucket   the cycle in which both hold one frame, at their
+                                            programmed rates after the frames they last gave
+Port soft reset                             the second cycle after ``PORT_RESET`` clears
+=========================================== ==================================================
+
+The decoder reads a held packet from its elastic buffer at four bytes a
+cycle from its release, after the packets ahead of it. A hole opens at the
+good verdict of the held packet past H, and a gap is taken under the rules
+of section 5.1, so a packet behind several holes waits for each in turn.
+
 Errors
 ======
 

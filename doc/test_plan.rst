@@ -66,7 +66,10 @@ there.
    * - Leg verdict
      - Spread build: a feed 0 trigger that read a leg of a feed 1 frame whose
        FCS fails is dropped (S1), also when it reads the leg after the leg
-       feed delivered its last message and before the frame's verdict.
+       feed delivered its last message and before the frame's verdict. A
+       leg read sees a leg message's write from the cycle the specification
+       gives, also while the writing frame is still arriving, and depends on
+       that frame's verdict (``reaction_sweep``, spread).
      - ``s1_leg_bad``, ``s1_leg_idle``
    * - Stale generation
      - Two stale causes, and a clear naming the older generation is ignored
@@ -129,11 +132,14 @@ there.
        copy, loss and bad FCS on both lines, PCS gap cycles, packets of one
        to twelve messages, and a deciding path per strategy. Every order on
        an idle port and session meets 16 cycles, and the worst of each path
-       is printed with its pattern. Every test also prints the worst
-       reaction and the order count of each class the target leaves out
-       (held behind a pending verdict, held ahead of H for a hole, held while
-       the decoder reads a buffer, port busy within 4 cycles, ring tail wait,
-       throttle or share bucket, soft reset).
+       is printed with its pattern. An order that waits for a cause the
+       target leaves out (held behind a pending verdict, held ahead of H for
+       a hole, held while the decoder reads a buffer, port busy within 4
+       cycles, ring tail wait, throttle or share bucket, soft reset) must
+       start within the bound of the specification's Reaction section for
+       the causes that apply, and fails past all of them. A late order is
+       counted in the class that explains most of its wait, and every test
+       prints the worst of each class beside its bound.
      - ``reaction_sweep`` (both builds), ``reaction_sweep_full`` (in
        ``make perf``)
    * - Line rate

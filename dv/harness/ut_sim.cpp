@@ -66,6 +66,11 @@ constexpr uint64_t kOutcomeSettle = 300;
 constexpr uint64_t kGrantSlack = 8;
 constexpr uint8_t kAdmin = 0x10;
 
+// Longest frame an order port sends, with preamble, FCS and gap: a 128-byte
+// host frame takes 152 bytes on the wire.
+constexpr uint64_t kLongestFrameCycles = 38;
+constexpr uint64_t kPortBusyMargin = 4;
+
 // orders the reaction target leaves out, by class
 constexpr const char* kExcludedPending = "held-pending-verdict";
 constexpr const char* kExcludedHole = "held-hole";
@@ -392,7 +397,32 @@ class Harness {
     std::string pattern;
   };
   std::map<std::string, PathWorst> path_worst_;
-  std::map<std::string, PathWorst> excluded_worst_;
+  struct ClassWorst {
+    int reaction = -1;
+    int64_t bound = 0;
+    size_t orders = 0;
+    int64_t margin = INT64_MIN;       // largest start minus bound
+    std::string pattern;
+  };
+  std::map<std::string, ClassWorst> excluded_worst_;
+  size_t excluded_flagged_ = 0;
+
+  // waits the target leaves out, and what bounds them
+  struct PortFrame {
+    uint64_t start = 0, end = 0;
+  };
+  std::vector<PortFrame> port_frames_[kPorts];
+  std::vector<uint64_t> tx_stalls_[kPorts];
+  std::vector<uint64_t> tail_writes_[kSessions];
+  struct Replay {
+    uint64_t level = 0, cycle = 0;
+    bool seen = false;
+  };
+  Replay session_replay_[kSessions], share_replay_[kStrats];
+  void port_frame(int port, uint64_t start, uint64_t end);
+  uint64_t stalls_between(int port, uint64_t from, uint64_t to) const;
+  uint64_t bucket_release(Replay& replay, uint32_t rate, uint32_t depth) const;
+  void bucket_take(Replay& replay, uint64_t start, uint32_t rate, uint32_t depth);
   bool reaction_failed_ = false;
   std::string reaction_pattern(const ModelOrder& order, int copy, uint64_t decide, uint64_t start);
   uint64_t orders_sent_ = 0, orders_queue_rejected_ = 0, orders_aborted_ = 0, orders_void_ = 0;
@@ -455,7 +485,9 @@ void Harness::drive_inputs() {
     put_bits(top_->xgmii_rxc, 4 * p, 4, control);
     put_bits(top_->xgmii_rx_valid, p, 1, valid);
     if (valid && !(data == 0x07070707 && control == 0xF)) last_rx_activity_ = cycle_;
-    put_bits(top_->xgmii_tx_ready, p, 1, tx_[p].ready_now());
+    bool ready = tx_[p].ready_now();
+    put_bits(top_->xgmii_tx_ready, p, 1, ready);
+    if (!ready && p >= kFeedPorts) tx_stalls_[p].push_back(cycle_);
   }
 
   // register port
@@ -619,8 +651,14 @@ void Harness::sample_outputs() {
         }
       }
       uint32_t offset = a.addr & 0xFFFFF;
-      if (offset >= 0x2000 && offset < 0x2000 + 32u * kSessions && offset % 32 == 0x18)
+      if (offset >= 0x2000 && offset < 0x2000 + 32u * kSessions && offset % 32 == 0x18) {
         tail_moved_[(offset - 0x2000) / 32] = at;
+        tail_writes_[(offset - 0x2000) / 32].push_back(at);
+      }
+      if (offset >= 0x2000 && offset < 0x2000 + 32u * kSessions && offset % 32 < 0x08)
+        session_replay_[(offset - 0x2000) / 32] = Replay{0, at, false};
+      if (offset >= 0x1000 && offset < 0x1000 + 64u * kStrats && (offset % 64 == 0x38 || offset % 64 == 0x3C))
+        share_replay_[(offset - 0x1000) / 64] = Replay{0, at, false};
       std::vector<std::function<void()>> hooks;
       hooks.swap(on_next_write_);
       for (auto& hook : hooks) hook();
@@ -1048,6 +1086,13 @@ bool Harness::take_host_frame(const SeenFrame& seen) {
   port_grants_[seen.port].push_back({frame.start_cycle, host.taken, true});
   host_frames_sent_++;
   port_last_end_[size_t(seen.port)] = std::max(port_last_end_[size_t(seen.port)], frame.end_cycle);
+  port_frame(seen.port, frame.start_cycle, frame.end_cycle);
+  if (on_session) {
+    uint32_t rate = 0, depth = 0, mask = 0;
+    model_.axil_read(0x2000 + 32 * uint32_t(host.session), kAdmin, rate, mask);
+    model_.axil_read(0x2004 + 32 * uint32_t(host.session), kAdmin, depth, mask);
+    bucket_take(session_replay_[host.session], frame.start_cycle, rate, depth & 0xFFFF);
+  }
   return true;
 }
 
@@ -2462,6 +2507,7 @@ void Harness::match_orders(bool final) {
            (frame.aborted ? ", aborted" : "") + ")");
       // the frame still held the port, for the idle-port check of later orders
       port_last_end_[size_t(seen.port)] = std::max(port_last_end_[size_t(seen.port)], frame.end_cycle);
+      port_frame(seen.port, frame.start_cycle, frame.end_cycle);
       continue;
     }
 
@@ -2540,6 +2586,16 @@ void Harness::match_orders(bool final) {
       strat_aborted_[size_t(order.strat)].push_back(found);
       orders_aborted_++;
       port_last_end_[size_t(seen.port)] = std::max(port_last_end_[size_t(seen.port)], frame.end_cycle);
+      port_frame(seen.port, frame.start_cycle, frame.end_cycle);
+      {
+        uint32_t rate = 0, depth = 0, share_rate = 0, share_depth = 0, mask = 0;
+        model_.axil_read(0x2000 + 32 * uint32_t(order.session), kAdmin, rate, mask);
+        model_.axil_read(0x2004 + 32 * uint32_t(order.session), kAdmin, depth, mask);
+        model_.axil_read(0x1038 + 64 * uint32_t(order.strat), kAdmin, share_rate, mask);
+        model_.axil_read(0x103C + 64 * uint32_t(order.strat), kAdmin, share_depth, mask);
+        bucket_take(session_replay_[order.session], frame.start_cycle, rate, depth & 0xFFFF);
+        bucket_take(share_replay_[order.strat], frame.start_cycle, share_rate, share_depth & 0xFFFF);
+      }
       continue;
     }
 
@@ -2619,38 +2675,99 @@ void Harness::match_orders(bool final) {
     int reaction = int(frame.start_cycle - decide);
     reaction_all_max_ = std::max(reaction_all_max_, reaction);
 
-    // classes the target leaves out, each with its own worst figure
-    std::vector<const char*> excluded;
+    // Classes the target leaves out. Each names the cycle that ends its
+    // wait, and the order then has its own 16 cycles, plus the frames that
+    // the port sends ahead of it and the cycles its PCS is not ready.
+    struct Wait {
+      const char* name;
+      uint64_t release;
+    };
+    std::vector<Wait> waits;
     if (order.held) {
-      if (order.held_for & kHeldPending) excluded.push_back(kExcludedPending);
-      if (order.held_for & kHeldHole) excluded.push_back(kExcludedHole);
-      if (order.held_for & kHeldDecoder) excluded.push_back(kExcludedDecoder);
-      if (!(order.held_for & (kHeldPending | kHeldHole | kHeldDecoder))) excluded.push_back(kExcludedHeldOther);
+      const char* name = order.held_for & kHeldHole      ? kExcludedHole
+                         : order.held_for & kHeldPending ? kExcludedPending
+                         : order.held_for & kHeldDecoder ? kExcludedDecoder
+                                                         : kExcludedHeldOther;
+      waits.push_back({name, std::max(decide, order.read_cycle)});
     }
-    if (port_last_end_[size_t(seen.port)] + 4 > decide) excluded.push_back(kExcludedPortBusy);
-    // a session held by its full ring waits for the host to free a record
-    if (model_.session_ring(order.session).enabled() && tail_moved_[order.session] >= decide)
-      excluded.push_back(kExcludedRingTail);
+    uint32_t rate = 0, depth = 0, share_rate = 0, share_depth = 0;
     {
-      // a throttle or share bucket may hold an otherwise idle session
-      uint32_t depth = 0, share = 0, mask = 0;
+      uint32_t mask = 0;
+      model_.axil_read(0x2000 + 32 * uint32_t(order.session), kAdmin, rate, mask);
       model_.axil_read(0x2004 + 32 * uint32_t(order.session), kAdmin, depth, mask);
-      model_.axil_read(0x103C + 64 * uint32_t(order.strat), kAdmin, share, mask);
-      if ((depth & 0xFFFF) || (share & 0xFFFF)) excluded.push_back(kExcludedThrottle);
+      model_.axil_read(0x1038 + 64 * uint32_t(order.strat), kAdmin, share_rate, mask);
+      model_.axil_read(0x103C + 64 * uint32_t(order.strat), kAdmin, share_depth, mask);
+      depth &= 0xFFFF;
+      share_depth &= 0xFFFF;
+    }
+    if (depth || share_depth) {
+      uint64_t release = decide;
+      if (depth) release = std::max(release, bucket_release(session_replay_[order.session], rate, depth));
+      if (share_depth) release = std::max(release, bucket_release(share_replay_[order.strat], share_rate, share_depth));
+      waits.push_back({kExcludedThrottle, release});
+    }
+    // a session held by its full ring waits for the host to free a record
+    if (model_.session_ring(order.session).enabled()) {
+      const std::vector<uint64_t>& tails = tail_writes_[order.session];
+      auto after = std::upper_bound(tails.begin(), tails.end(), frame.start_cycle);
+      if (after != tails.begin() && *(after - 1) >= decide) waits.push_back({kExcludedRingTail, *(after - 1)});
     }
     for (const auto& span : reset_spans_[seen.port])
       if (span.first <= frame.start_cycle && span.second >= decide) {
-        excluded.push_back(kExcludedSoftReset);
+        waits.push_back({kExcludedSoftReset, span.second == ~0ull ? frame.start_cycle : span.second + 2});
         break;
       }
-    for (const char* name : excluded) {
-      PathWorst& worst = excluded_worst_[name];
+    uint64_t release = decide;
+    for (const Wait& wait : waits) release = std::max(release, wait.release);
+
+    // frames on the wire at the release or started after it, ahead of this one
+    uint64_t ahead = 0;
+    {
+      const std::vector<PortFrame>& frames = port_frames_[seen.port];
+      for (size_t i = frames.size(); i-- > 0;) {
+        if (frames[i].end + kPortBusyMargin <= release) break;
+        if (frames[i].start < frame.start_cycle) ahead++;
+      }
+    }
+    uint64_t port_wait = ahead ? kPortBusyMargin + kLongestFrameCycles * ahead : 0;
+    uint64_t stalls = stalls_between(seen.port, decide, frame.start_cycle);
+    if (ahead) waits.push_back({kExcludedPortBusy, decide + port_wait});
+    std::vector<const char*> excluded;
+    for (const Wait& wait : waits) excluded.push_back(wait.name);
+    excluded_flagged_ += !waits.empty();
+
+    // A late order goes to the class that explains most of its wait, and
+    // fails when it starts after the bound of every class that applies.
+    if (reaction > kReactionTarget && !waits.empty()) {
+      int64_t bound = int64_t(release - decide) + kReactionTarget + int64_t(port_wait + stalls);
+      const Wait* cause = &waits.front();
+      for (const Wait& wait : waits) {
+        uint64_t part = wait.name == kExcludedPortBusy ? port_wait : wait.release - decide;
+        uint64_t best = cause->name == kExcludedPortBusy ? port_wait : cause->release - decide;
+        if (part > best) cause = &wait;
+      }
+      ClassWorst& worst = excluded_worst_[cause->name];
       worst.orders++;
+      std::string pattern;
+      if (reaction > worst.reaction || reaction - bound > worst.margin || reaction > bound) {
+        char text[240];
+        std::snprintf(text, sizeof text,
+                      "strategy %d feed %d message %u, deciding byte at cycle %llu, released at %llu, %llu frames "
+                      "ahead, %llu transmit stalls, Start at cycle %llu",
+                      order.strat, order.feed, order.msg_seq, (unsigned long long)decide,
+                      (unsigned long long)release, (unsigned long long)ahead, (unsigned long long)stalls,
+                      (unsigned long long)frame.start_cycle);
+        pattern = text;
+      }
       if (reaction > worst.reaction) {
         worst.reaction = reaction;
-        worst.pattern = "strategy " + std::to_string(order.strat) + " start at cycle " +
-                        std::to_string(frame.start_cycle);
+        worst.bound = bound;
+        worst.pattern = pattern;
       }
+      worst.margin = std::max(worst.margin, int64_t(reaction) - bound);
+      if (reaction > bound)
+        fail(std::string(where) + ": reaction " + std::to_string(reaction) + " cycles over the bound of " +
+             std::to_string(bound) + " of every class that applies (" + cause->name + "), " + pattern);
     }
     bool idle_port = excluded.empty();
     if (idle_port) {
@@ -2708,8 +2825,38 @@ void Harness::match_orders(bool final) {
                   idle_port ? "" : " (excluded from the target)");
     if (opt_.verbose) std::printf("  deciding byte on%s\n", copy_cycles.c_str());
     port_last_end_[size_t(seen.port)] = frame.end_cycle;
+    port_frame(seen.port, frame.start_cycle, frame.end_cycle);
+    bucket_take(session_replay_[order.session], frame.start_cycle, rate, depth);
+    bucket_take(share_replay_[order.strat], frame.start_cycle, share_rate, share_depth);
   }
   seen_ = later;
+}
+
+// ----------------------------------------------------------------------------
+// Waits the reaction target leaves out
+// ----------------------------------------------------------------------------
+void Harness::port_frame(int port, uint64_t start, uint64_t end) { port_frames_[port].push_back({start, end}); }
+
+uint64_t Harness::stalls_between(int port, uint64_t from, uint64_t to) const {
+  const std::vector<uint64_t>& stalls = tx_stalls_[port];
+  return uint64_t(std::lower_bound(stalls.begin(), stalls.end(), to) - std::lower_bound(stalls.begin(), stalls.end(), from));
+}
+
+// The replay takes a bucket as empty after each write of its rate or depth
+// and takes one frame at each Start, so its level never exceeds the block's
+// and the cycle it gives is never early.
+uint64_t Harness::bucket_release(Replay& replay, uint32_t rate, uint32_t depth) const {
+  uint64_t full = uint64_t(depth) << 16;
+  if (replay.level >= 0x10000 || full < 0x10000) return replay.cycle;
+  if (rate == 0) return kNever / 2;
+  return replay.cycle + (0x10000 - replay.level + rate - 1) / rate;
+}
+
+void Harness::bucket_take(Replay& replay, uint64_t start, uint32_t rate, uint32_t depth) {
+  uint64_t full = uint64_t(depth) << 16;
+  if (start > replay.cycle) replay.level = std::min(full, replay.level + uint64_t(rate) * (start - replay.cycle));
+  replay.cycle = std::max(replay.cycle, start);
+  replay.level = replay.level >= 0x10000 ? replay.level - 0x10000 : 0;
 }
 
 // Message, deciding field, copy and line timing of a measured order
@@ -2777,6 +2924,10 @@ void Harness::settle_verdicts(bool final) {
                                    ", before its frame ended");
       if (sent.start > verdict + kVerdictSlack)
         fail(std::string(what) + " was started at cycle " + std::to_string(sent.start) + ", after the verdict");
+      // A cut long after the verdict was made by another frame's verdict.
+      if (sent.start <= verdict && sent.end > verdict + kVerdictSlack)
+        fail(std::string(what) + " was cut at cycle " + std::to_string(sent.end) + ", " +
+             std::to_string(sent.end - verdict) + " cycles after the verdict of the frame it depends on");
     } else if (sent.on_wire) {
       model_.outcome[i] = kOutcomeLateFail;
       orders_late_failed_++;
@@ -3037,14 +3188,17 @@ int Harness::run() {
   for (const auto& path : path_worst_)
     std::printf("reaction path %s: worst %d cycles over %zu orders, %s\n", path.first.c_str(), path.second.reaction,
                 path.second.orders, path.second.pattern.c_str());
+  std::printf("reaction excluded: %zu orders in a class the target leaves out, late ones by class below\n",
+              excluded_flagged_);
   for (const char* name : {kExcludedPending, kExcludedHole, kExcludedDecoder, kExcludedHeldOther, kExcludedPortBusy,
                            kExcludedRingTail, kExcludedThrottle, kExcludedSoftReset}) {
     auto worst = excluded_worst_.find(name);
     if (worst == excluded_worst_.end())
-      std::printf("reaction excluded %s max - cycles, 0 orders\n", name);
+      std::printf("reaction excluded %s max - cycles, 0 late orders\n", name);
     else
-      std::printf("reaction excluded %s max %d cycles, %zu orders, worst %s\n", name, worst->second.reaction,
-                  worst->second.orders, worst->second.pattern.c_str());
+      std::printf("reaction excluded %s max %d cycles, bound %lld, %zu late orders, largest excess %lld, worst %s\n",
+                  name, worst->second.reaction, (long long)worst->second.bound, worst->second.orders,
+                  (long long)worst->second.margin, worst->second.pattern.c_str());
   }
   std::printf("reaction max %d cycles\n", reaction_max_);
   if (reaction_all_max_ != reaction_max_)

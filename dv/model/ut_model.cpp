@@ -55,6 +55,9 @@ void Model::reset() {
     feed.h = feed.h_commit = 0;
     feed.pending.reset();
     feed.delivered.reset();
+    feed.serial = 0;
+    feed.last_instr = kNever;
+    feed.decoded.clear();
     feed.dropped.clear();
     for (int line = 0; line < 2; line++) {
       feed.position[line] = 0;
@@ -102,6 +105,7 @@ bool Model::window_allowed(uint32_t window, uint8_t user) const {
 }
 
 int Model::axil_write(uint32_t addr, uint32_t data, uint8_t strb, uint8_t user, uint64_t cycle) {
+  host_cycle_ = cycle;
   uint32_t window = addr >> 16;
   uint32_t offset = addr & 0xFFFC;
   if (!window_allowed(window, user)) {
@@ -506,6 +510,9 @@ bool Model::table_book(int f, bool write, Window& w) {
     for (int i = 0; i < 7; i++) entry.v[i] = uint32_t(w.data.get(32 * i, 32));
     entry.known = true;
     entry.writer.reset();
+    std::deque<LegWrite>& history = feed_[f].leg[int(w.index)];
+    history.push_back({host_cycle_, entry.v[0], entry.v[2], 0, PacketRef()});
+    if (history.size() > 16) history.pop_front();
   } else {
     Wide out;
     for (int i = 0; i < 7; i++) out.set(32 * i, 32, entry.v[i]);
@@ -872,7 +879,10 @@ void Model::handle(uint64_t cycle, const Event& event) {
         if (it->second.kind == Event::kVerdict && it->second.feed == f) return;
       break;
     case Event::kMessage:
-      message(f, event.packet, event.start, event.length, event.type_index, event.seq);
+      message(f, event.packet, event.start, event.length, event.type_index, event.seq, event.strobe);
+      return;
+    case Event::kLeg:
+      leg_write(f, event.packet, event.start, event.length, event.type_index, event.strobe);
       return;
     case Event::kHost: host_event(f, event.offset, event.data, cycle); break;
   }
@@ -1156,6 +1166,7 @@ void Model::decode(int f, const PacketRef& packet_ref, uint32_t first, uint64_t 
   }
   packet.decode_end = feed.decoder_free;
 
+  bool first_delivered = true;
   for (uint32_t i = 0; i < packet.count; i++) {
     size_t need = size_t(std::max(l.len_off + l.len_w, l.type_off + 1));
     if (pos + need > end) break;
@@ -1190,11 +1201,115 @@ void Model::decode(int f, const PacketRef& packet_ref, uint32_t first, uint64_t 
       event.length = avail;
       event.type_index = type_index;
       event.seq = packet.seq + i;
+
+      // frame serial, decoded frame at the type byte, and the instrument
+      // cycle, where the second of two instruments in one cycle counts later
+      if (first_delivered) {
+        feed.serial = (feed.serial + 1) & 0xFFFF;
+        packet.serial = feed.serial;
+        first_delivered = false;
+      }
+      feed.decoded.push_back({decoder_cycle(packet, pos + size_t(l.type_off)), packet_ref});
+      if (feed.decoded.size() > 256) feed.decoded.pop_front();
+      const Type& type = feed.type[type_index];
+      for (const Field& fd : type.field) {
+        if (!fd.enable || fd.role != 1) continue;
+        if (size_t(fd.offset + fd.width) <= avail) {
+          uint64_t instr_at = decoder_cycle(packet, pos + size_t(fd.offset + fd.width - 1));
+          event.strobe = instr_at == feed.last_instr ? instr_at + 1 : instr_at;
+          feed.last_instr = instr_at;
+        }
+        break;
+      }
       schedule(at, event);
+
+      // the leg mirror write, in the cycle of the last book-role field
+      if (kFeeds > 1) {
+        size_t book_last = 0;
+        bool book = false, complete = true;
+        for (const Field& fd : type.field) {
+          if (!fd.enable || fd.role < kBookRoleFirst) continue;
+          book = true;
+          complete = complete && size_t(fd.offset + fd.width) <= avail;
+          book_last = std::max(book_last, pos + size_t(fd.offset + fd.width - 1));
+        }
+        if (book && complete) {
+          event.kind = Event::kLeg;
+          schedule(decoder_cycle(packet, book_last), event);
+        }
+      }
     }
     if (cut) break;
     pos += length;
   }
+}
+
+// Cycle in which a payload byte reaches the decoder: at the pins for a
+// packet that passes, or at four bytes a cycle from the read's start for a
+// packet read from its buffer.
+uint64_t Model::decoder_cycle(const Packet& packet, size_t offset) const {
+  uint64_t at = packet.frame.cycle_of(packet.payload_off + offset);
+  if (packet.held) at = std::max(at, packet.decode_start + (offset + 1) / 4);
+  return at;
+}
+
+// A message with book-role fields writes its instrument's leg mirror entry
+// with the bid and ask prices after it, and becomes the entry's leg frame.
+void Model::leg_write(int f, const PacketRef& packet_ref, size_t start, size_t avail, int type_index,
+                      uint64_t strobe) {
+  Feed& feed = feed_[f];
+  const Packet& packet = *packet_ref;
+  const Type& type = feed.type[type_index];
+  const std::vector<uint8_t>& b = packet.frame.bytes;
+  size_t base = packet.payload_off;
+
+  int64_t instr = -1;
+  size_t book_last = 0;
+  for (const Field& fd : type.field) {
+    if (!fd.enable) continue;
+    if (fd.role == 1 && instr < 0) {
+      if (size_t(fd.offset + fd.width) > avail) return;
+      instr = int64_t(get_bytes(b, base + start + fd.offset, fd.width, fd.big));
+    }
+    if (fd.role >= kBookRoleFirst) book_last = std::max(book_last, start + size_t(fd.offset + fd.width - 1));
+  }
+  if (instr < 0 || instr >= kInstrs) return;
+
+  // prices after the message, over the entry as every earlier message left it
+  const BookEntry& entry = feed.book[int(instr)];
+  LegWrite write;
+  write.bid = entry.v[0];
+  write.ask = entry.v[2];
+  for (const Field& fd : type.field) {
+    if (!fd.enable || (fd.role != 2 && fd.role != 4)) continue;
+    uint32_t value = uint32_t(get_bytes(b, base + start + fd.offset, fd.width, fd.big));
+    if (fd.role == 2) write.bid = value;
+    if (fd.role == 4) write.ask = value;
+  }
+  write.visible = std::max(decoder_cycle(packet, book_last) + kLegAfterBook, strobe + kLegAfterInstr);
+  write.serial = packet.serial;
+  write.writer = packet_ref;
+  std::deque<LegWrite>& history = feed.leg[int(instr)];
+  history.push_back(write);
+  if (history.size() > 16) history.pop_front();
+}
+
+// Frame of the last message a feed's decoder delivered, by its type byte
+Model::PacketRef Model::last_decoded(int f, uint64_t cycle) const {
+  const auto& decoded = feed_[f].decoded;
+  for (auto it = decoded.rbegin(); it != decoded.rend(); ++it)
+    if (it->first <= cycle) return it->second;
+  return PacketRef();
+}
+
+// The last write of a leg mirror entry that a read in this cycle sees
+const Model::LegWrite* Model::leg_seen(int f, int instr, uint64_t cycle) const {
+  auto it = feed_[f].leg.find(instr);
+  if (it == feed_[f].leg.end()) return nullptr;
+  const LegWrite* seen = nullptr;
+  for (const LegWrite& write : it->second)
+    if (write.visible <= cycle) seen = &write;
+  return seen;
 }
 
 int Model::bank_at(int strat, uint64_t cycle) const {
@@ -1204,7 +1319,8 @@ int Model::bank_at(int strat, uint64_t cycle) const {
   return bank;
 }
 
-void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t avail, int type_index, uint32_t seq) {
+void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t avail, int type_index, uint32_t seq,
+                    uint64_t strobe) {
   Feed& feed = feed_[f];
   const Packet& packet = *packet_ref;
   bool held = packet.held;
@@ -1289,6 +1405,7 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
   uint64_t packet_start = packet.decode_start;
   size_t type_byte = start + size_t(feed.layout.type_off);
 
+
   std::vector<std::vector<ModelOrder>> fired(kStrats);
 
   for (int k = 0; k < kWays; k++) {
@@ -1324,6 +1441,7 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     bool ready = true;
     bool leg_miss = false;
     bool leg_read = false;
+    PacketRef leg_writer;
     size_t decide = std::max(type_byte, last[instr_field]);
     int decide_by = -1;
     auto raise = [&](size_t byte, int by) {
@@ -1382,7 +1500,13 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
         }
         leg_read = true;
         const BookEntry& other = feed_[kFeeds - 1 - f].book[arm.pair];
-        int64_t leg_bid = int32_t(other.v[0]), leg_ask = int32_t(other.v[2]);
+        const LegWrite* seen = leg_seen(kFeeds - 1 - f, arm.pair, strobe);
+        int64_t leg_bid = int32_t(seen ? seen->bid : other.v[0]), leg_ask = int32_t(seen ? seen->ask : other.v[2]);
+        if (!seen && other.writer) errors.push_back("leg read of an entry with no write in its history");
+        // Only the leg feed's last decoded frame can be pending, and the
+        // entry depends on it when it holds that frame's serial.
+        PacketRef pending = last_decoded(kFeeds - 1 - f, strobe + 1);
+        leg_writer = seen && seen->writer && pending && seen->serial == pending->serial ? pending : PacketRef();
         if (opd >= 26) {
           if (!book_done) {
             ready = false;
@@ -1437,8 +1561,8 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     order.verdict_cycle = packet.frame.end_cycle();
     uint64_t decided = packet.frame.cycle_of(base + decide);
 
-    // The leg frame is the frame whose message last wrote the leg entry read.
-    PacketRef leg_packet = kFeeds > 1 && leg_read ? feed_[kFeeds - 1 - f].book[arm.pair].writer : PacketRef();
+    // The leg frame is the frame whose write of the leg entry the read saw.
+    PacketRef leg_packet = kFeeds > 1 && leg_read ? leg_writer : PacketRef();
     if (leg_packet) {
       order.leg_frame_id = leg_packet->frame.id;
       order.leg_bad = leg_packet->frame.bad;

@@ -61,6 +61,12 @@ constexpr uint64_t kNever = ~0ull;
 // stale feed leaves free whether the message's triggers fire.
 constexpr uint64_t kClearWindow = 8;
 
+// A leg update is seen by reads whose instrument field is received at or
+// after the later of these many cycles past the writer's last book-role field
+// and past its instrument field.
+constexpr uint64_t kLegAfterBook = 2;
+constexpr uint64_t kLegAfterInstr = 3;
+
 // ----------------------------------------------------------------------------
 // 320-bit staging data
 // ----------------------------------------------------------------------------
@@ -247,6 +253,13 @@ class Model {
     bool seq_big = false, cnt_big = false, len_big = false;
   };
   struct Packet;
+  // one write of a leg mirror entry, seen from its visible cycle on
+  struct LegWrite {
+    uint64_t visible = 0;
+    uint32_t bid = 0, ask = 0;
+    uint32_t serial = 0;
+    std::shared_ptr<Packet> writer;          // none after a host write
+  };
   struct BookEntry {
     bool known = false;
     uint32_t v[7] = {0, 0, 0, 0, 0, 0, 0};  // bid px, bid sz, ask px, ask sz, trd px, trd sz, seq
@@ -275,6 +288,7 @@ class Model {
     uint64_t decode_end = 0;
     bool held = false;
     int held_for = 0;
+    uint32_t serial = 0;        // 16-bit decoded frame serial of its feed
   };
   using PacketRef = std::shared_ptr<Packet>;
   struct Feed {
@@ -283,6 +297,7 @@ class Model {
     Layout layout;
     Type type[32];
     std::map<int, BookEntry> book;
+    std::map<int, std::deque<LegWrite>> leg;
     std::map<int, ArmEntry> arm;
     std::vector<std::array<Slot, 2>> slot;  // way * rows + row
 
@@ -304,14 +319,18 @@ class Model {
     uint64_t timer_start = 0;
     uint64_t decoder_free = 0;
     PacketRef delivered;              // packet of the last message delivered, for leg verdicts
+    uint32_t serial = 0;
+    uint64_t last_instr = kNever;     // instrument cycle of the last message delivered
+    std::deque<std::pair<uint64_t, PacketRef>> decoded;  // type byte cycle of delivered messages
   };
   struct Event {
-    enum Kind { kVerdict, kCount, kMessage, kHost } kind;
+    enum Kind { kVerdict, kCount, kMessage, kLeg, kHost } kind;
     int feed = 0;
     PacketRef packet;
     size_t start = 0, length = 0;     // message
     int type_index = 0;
     uint32_t seq = 0;
+    uint64_t strobe = 0;              // instrument cycle, for leg reads and writes
     uint32_t offset = 0, data = 0;    // host write
   };
   struct Strat {
@@ -378,7 +397,12 @@ class Model {
   uint64_t timer_expiry(int feed) const;
   bool stale_at(int feed, uint64_t cycle) const;
   void decode(int feed, const PacketRef& packet, uint32_t first_index, uint64_t cycle);
-  void message(int feed, const PacketRef& packet, size_t start, size_t length, int type_index, uint32_t seq);
+  void message(int feed, const PacketRef& packet, size_t start, size_t length, int type_index, uint32_t seq,
+               uint64_t strobe);
+  uint64_t decoder_cycle(const Packet& packet, size_t offset) const;
+  void leg_write(int feed, const PacketRef& packet, size_t start, size_t length, int type_index, uint64_t strobe);
+  PacketRef last_decoded(int feed, uint64_t cycle) const;
+  const LegWrite* leg_seen(int feed, int instr, uint64_t cycle) const;
   int bank_at(int strat, uint64_t cycle) const;
   void risk(ModelOrder& order, uint64_t cycle);
   void build_frame(ModelOrder& order);
@@ -397,4 +421,5 @@ class Model {
   RingConfig strat_ring_[kStrats];
   RingConfig session_ring_[kSessions];
   uint64_t now_ = 0;
+  uint64_t host_cycle_ = 0;           // cycle of the register write being served
 };
