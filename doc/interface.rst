@@ -1553,6 +1553,10 @@ verdict is pending                          after that verdict, which comes at m
                                             after the pending frame's last FCS byte
 Packet held while the decoder reads an      the cycle the decoder reads the deciding byte,
 earlier packet from a buffer                after it has read the earlier packet
+Packet read from its buffer for another     the cycle the decoder reads the deciding byte
+reason of section 5 (a decoder stall,
+header fields close to the first message
+byte)
 Port sent a frame that ended less than 4    the deciding byte, with the frames ahead counted
 cycles before the deciding byte, or is      as above
 sending one

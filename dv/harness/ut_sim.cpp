@@ -2469,19 +2469,29 @@ void Harness::match_orders(bool final) {
 
     // IPv4 ident and checksum are checked on their own below
     auto differs = [](size_t at) { return at != 18 && at != 19 && at != 24 && at != 25 && at != 50 && at != 51; };
-    for (int index : open) {
-      size_t i = size_t(index);
-      if (!open_for(i)) continue;
-      if (!opt_.allow_queue_full && strat_ttl(model_.orders[i].strat) == 0 && !in_turn(i)) continue;
-      std::vector<uint8_t> want = model_.patch_session(model_.orders[i]);
-      size_t compare = frame.aborted ? std::min(frame.bytes.size(), want.size()) : want.size();
-      if (!frame.aborted && frame.bytes.size() != want.size()) continue;
-      bool same = true;
-      for (size_t b = 0; b < compare && same; b++)
-        if (differs(b) && frame.bytes[b] != want[b]) same = false;
-      if (same) {
-        found = int(i);
-        break;
+    // An optional order is passed over for the firm order behind it when the
+    // frame starts late enough to be the firm one's, and is taken only when
+    // no other order matches.
+    for (int pass = 0; pass < 2 && found < 0; pass++) {
+      for (int index : open) {
+        size_t i = size_t(index);
+        if (!open_for(i)) continue;
+        if (!opt_.allow_queue_full && strat_ttl(model_.orders[i].strat) == 0 && !in_turn(i)) continue;
+        const ModelOrder& candidate = model_.orders[i];
+        int firm = head[candidate.strat][candidate.feed];
+        if (pass == 0 && candidate.optional && firm > int(i) &&
+            frame.start_cycle >= first_decide(size_t(firm)) + kEarliestGrant)
+          continue;
+        std::vector<uint8_t> want = model_.patch_session(candidate);
+        size_t compare = frame.aborted ? std::min(frame.bytes.size(), want.size()) : want.size();
+        if (!frame.aborted && frame.bytes.size() != want.size()) continue;
+        bool same = true;
+        for (size_t b = 0; b < compare && same; b++)
+          if (differs(b) && frame.bytes[b] != want[b]) same = false;
+        if (same) {
+          found = int(i);
+          break;
+        }
       }
     }
     if (found < 0 && !final) {

@@ -910,6 +910,23 @@ uint64_t Model::timer_expiry(int f) const {
   return feed.timer_start + feed.hole_timeout;
 }
 
+// A stale cause of a feed that reaches its trigger units between a few
+// cycles before the deciding byte and the last cycle a way can be evaluated
+bool Model::stale_turns(int f, uint64_t cycle) const {
+  uint64_t from = cycle > kStaleBefore ? cycle - kStaleBefore : 0, to = cycle + kStaleAfter;
+  for (const auto& span : feed_[f].stale_spans)
+    if (span.first >= from && span.first <= to) return true;
+  const Feed& feed = feed_[f];
+  for (const auto& pending : events_) {
+    if (pending.first.first > to) break;
+    const Event& event = pending.second;
+    if (event.kind == Event::kVerdict && event.feed == f && event.packet == feed.pending && event.packet->frame.bad &&
+        pending.first.first >= from)
+      return true;
+  }
+  return false;
+}
+
 bool Model::stale_at(int f, uint64_t cycle) const {
   for (const auto& span : feed_[f].stale_spans)
     if (span.first <= cycle && cycle < span.second) return true;
@@ -1494,10 +1511,6 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
           valid = false;
           return;
         }
-        if (stale_at(kFeeds - 1 - f, packet.frame.cycle_of(base + decide))) {
-          valid = false;
-          return;
-        }
         leg_read = true;
         const BookEntry& other = feed_[kFeeds - 1 - f].book[arm.pair];
         const LegWrite* seen = leg_seen(kFeeds - 1 - f, arm.pair, strobe);
@@ -1556,6 +1569,15 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     if (leg_miss && owner < kStrats) strat_[owner].leg_miss++;
     if (!ready || !fire || owner >= kStrats) continue;
     if (!price_valid) errors.push_back("order priced from an operand that is not a price source");
+
+    // Leg terms are false while the leg feed is stale. A stale cause that
+    // reaches the trigger unit while the way is evaluated leaves the order free.
+    bool leg_optional = false;
+    if (leg_read) {
+      uint64_t at = decoder_cycle(packet, decide);
+      leg_optional = stale_turns(kFeeds - 1 - f, at);
+      if (!leg_optional && stale_at(kFeeds - 1 - f, at)) continue;
+    }
     ModelOrder order;
     order.bad = packet.frame.bad;
     order.verdict_cycle = packet.frame.end_cycle();
@@ -1582,7 +1604,7 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     order.read_cycle = held ? std::max(order.decide_cycle, packet.decode_start + decide / 4) : order.decide_cycle;
     order.held = held;
     order.held_for = held ? packet.held_for : 0;
-    order.optional = optional;
+    order.optional = optional || leg_optional;
     order.strat = owner;
     order.way = k;
     order.row = arm.row[k];

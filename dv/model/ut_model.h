@@ -61,6 +61,13 @@ constexpr uint64_t kNever = ~0ull;
 // stale feed leaves free whether the message's triggers fire.
 constexpr uint64_t kClearWindow = 8;
 
+// A stale cause reaches the trigger units 1 to 8 cycles after the frame's
+// last FCS byte, which the model takes as 4, and a way is evaluated up to 9
+// cycles after its deciding byte, so a cause this close to the deciding byte
+// leaves a leg term's outcome free.
+constexpr uint64_t kStaleBefore = 4;
+constexpr uint64_t kStaleAfter = 12;
+
 // A leg update is seen by reads whose instrument field is received at or
 // after the later of these many cycles past the writer's last book-role field
 // and past its instrument field.
@@ -396,6 +403,7 @@ class Model {
   void drop_packet(int feed, const PacketRef& packet);
   uint64_t timer_expiry(int feed) const;
   bool stale_at(int feed, uint64_t cycle) const;
+  bool stale_turns(int feed, uint64_t cycle) const;
   void decode(int feed, const PacketRef& packet, uint32_t first_index, uint64_t cycle);
   void message(int feed, const PacketRef& packet, size_t start, size_t length, int type_index, uint32_t seq,
                uint64_t strobe);
