@@ -3154,10 +3154,11 @@ int Harness::run() {
   if (opt_.verbose)
     for (const ModelOrder& order : model_.orders)
       std::printf("model order %d: feed %d message %u strategy %d way %d price %d qty %u side %d reason %d "
-                  "decide byte %zu cycle %llu frame %d%s leg frame %d%s\n",
+                  "decide byte %zu cycle %llu frame %d%s leg frame %d%s%s%s\n",
                   order.number, order.feed, order.msg_seq, order.strat, order.way, int32_t(order.price), order.qty,
                   order.side, order.reason, order.decide_offset, (unsigned long long)order.decide_cycle,
-                  order.frame_id, order.bad ? " (bad)" : "", order.leg_frame_id, order.leg_bad ? " (bad)" : "");
+                  order.frame_id, order.bad ? " (bad)" : "", order.leg_frame_id, order.leg_bad ? " (bad)" : "",
+                  order.held ? ", held" : "", order.optional ? ", optional" : "");
   if (opt_.verbose)
     for (const ModelGap& gap : model_.gaps)
       std::printf("model gap: feed %d cause %d messages %u to %u at cycle %llu\n", gap.feed, gap.cause, gap.first,

@@ -927,6 +927,30 @@ bool Model::stale_turns(int f, uint64_t cycle) const {
   return false;
 }
 
+// Stale state of a feed for a deciding byte read in this cycle: clear, free
+// when a clearing CLEAR is accepted within the next kClearWindow cycles, or
+// stale.
+int Model::stale_state(int f, uint64_t cycle) const {
+  const Feed& feed = feed_[f];
+  for (auto span = feed.stale_spans.rbegin(); span != feed.stale_spans.rend(); ++span) {
+    if (span->first > cycle) continue;
+    if (span->second <= cycle) return kStaleClear;
+    uint64_t clear = span->second;
+    if (clear == kNever)
+      for (const auto& pending : events_) {
+        if (pending.first.first > cycle + kClearWindow) break;
+        const Event& host = pending.second;
+        if (host.kind == Event::kHost && host.feed == f && host.offset == 0x04 && ((host.data >> 8) & 1) &&
+            (host.data & 0xFF) == feed.generation) {
+          clear = pending.first.first;
+          break;
+        }
+      }
+    return clear != kNever && clear <= cycle + kClearWindow ? kStaleFree : kStaleFirm;
+  }
+  return kStaleClear;
+}
+
 bool Model::stale_at(int f, uint64_t cycle) const {
   for (const auto& span : feed_[f].stale_spans)
     if (span.first <= cycle && cycle < span.second) return true;
@@ -1391,20 +1415,13 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     feed.book[int(instr)] = after;
   }
 
-  // no trigger while the feed is stale, nor for an aged message
-  bool optional = false;
-  if (feed.stale) {
-    for (const auto& pending : events_) {
-      if (pending.first.first > now_ + kClearWindow) break;
-      const Event& host = pending.second;
-      if (host.kind == Event::kHost && host.feed == f && host.offset == 0x04 && ((host.data >> 8) & 1) &&
-          (host.data & 0xFF) == feed.generation && pending.first.first > now_)
-        optional = true;
-    }
-    if (!optional) {
-      stats.stale_fires++;
-      return;
-    }
+  // No trigger fires for a deciding byte read while the feed is stale. The
+  // ways are decided one by one below, and a message read wholly inside a
+  // stale span that no CLEAR ends soon fires nothing.
+  uint64_t strobe_read = decoder_cycle(packet, std::max(start + size_t(feed.layout.type_off), last[instr_field]));
+  if (feed.stale && stale_state(f, strobe_read) == kStaleFirm) {
+    stats.stale_fires++;
+    return;
   }
   if (held && feed.age_limit != 0) {
     errors.push_back("held packet with AGE_LIMIT set: trigger outcome depends on cycles");
@@ -1579,6 +1596,13 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
       if (!leg_optional && stale_at(kFeeds - 1 - f, at)) continue;
     }
     ModelOrder order;
+    uint64_t decide_read = decoder_cycle(packet, decide);
+    int own_stale = stale_state(f, decide_read);
+    if (own_stale == kStaleFirm) {
+      stats.stale_fires++;
+      continue;
+    }
+    bool optional = own_stale == kStaleFree;
     order.bad = packet.frame.bad;
     order.verdict_cycle = packet.frame.end_cycle();
     uint64_t decided = packet.frame.cycle_of(base + decide);
