@@ -406,6 +406,7 @@ class Harness {
   };
   std::map<std::string, ClassWorst> excluded_worst_;
   size_t excluded_flagged_ = 0;
+  size_t excluded_ambiguous_ = 0;   // over the bound, but a later identical order fits it
 
   // waits the target leaves out, and what bounds them
   struct PortFrame {
@@ -2756,10 +2757,32 @@ void Harness::match_orders(bool final) {
         uint64_t best = cause->name == kExcludedPortBusy ? port_wait : cause->release - decide;
         if (part > best) cause = &wait;
       }
+      // Where queues may overflow, a later open order of the strategy with
+      // the same frame may be the one sent, the matched one having been
+      // rejected for a full queue, so the bound holds if it holds for that one.
+      bool other_fits = false;
+      if (reaction > bound && opt_.allow_queue_full) {
+        std::vector<uint8_t> sent_bytes = model_.patch_session(order);
+        for (int index : open_[size_t(order_port)]) {
+          size_t j = size_t(index);
+          if (int(j) <= found || order_done_[j] || model_.orders[j].strat != order.strat) continue;
+          uint64_t later = first_decide(j);
+          if (later >= frame.start_cycle || int64_t(frame.start_cycle - later) > bound) continue;
+          std::vector<uint8_t> want = model_.patch_session(model_.orders[j]);
+          bool same = want.size() == sent_bytes.size();
+          for (size_t b = 0; b < want.size() && same; b++)
+            if (b != 18 && b != 19 && b != 24 && b != 25 && b != 50 && b != 51 && want[b] != sent_bytes[b]) same = false;
+          if (same) {
+            other_fits = true;
+            break;
+          }
+        }
+        if (other_fits) excluded_ambiguous_++;
+      }
       ClassWorst& worst = excluded_worst_[cause->name];
-      worst.orders++;
+      worst.orders += !other_fits;
       std::string pattern;
-      if (reaction > worst.reaction || reaction - bound > worst.margin || reaction > bound) {
+      if (!other_fits && (reaction > worst.reaction || reaction - bound > worst.margin || reaction > bound)) {
         char text[240];
         std::snprintf(text, sizeof text,
                       "strategy %d feed %d message %u, deciding byte at cycle %llu, released at %llu, %llu frames "
@@ -2769,13 +2792,13 @@ void Harness::match_orders(bool final) {
                       (unsigned long long)frame.start_cycle);
         pattern = text;
       }
-      if (reaction > worst.reaction) {
+      if (!other_fits && reaction > worst.reaction) {
         worst.reaction = reaction;
         worst.bound = bound;
         worst.pattern = pattern;
       }
-      worst.margin = std::max(worst.margin, int64_t(reaction) - bound);
-      if (reaction > bound)
+      if (!other_fits) worst.margin = std::max(worst.margin, int64_t(reaction) - bound);
+      if (reaction > bound && !other_fits)
         fail(std::string(where) + ": reaction " + std::to_string(reaction) + " cycles over the bound of " +
              std::to_string(bound) + " of every class that applies (" + cause->name + "), " + pattern);
     }
@@ -3199,8 +3222,9 @@ int Harness::run() {
   for (const auto& path : path_worst_)
     std::printf("reaction path %s: worst %d cycles over %zu orders, %s\n", path.first.c_str(), path.second.reaction,
                 path.second.orders, path.second.pattern.c_str());
-  std::printf("reaction excluded: %zu orders in a class the target leaves out, late ones by class below\n",
-              excluded_flagged_);
+  std::printf("reaction excluded: %zu orders in a class the target leaves out, late ones by class below, %zu over "
+              "their bound that a later identical order of a full queue fits\n",
+              excluded_flagged_, excluded_ambiguous_);
   for (const char* name : {kExcludedPending, kExcludedHole, kExcludedDecoder, kExcludedHeldOther, kExcludedPortBusy,
                            kExcludedRingTail, kExcludedThrottle, kExcludedSoftReset}) {
     auto worst = excluded_worst_.find(name);
