@@ -313,9 +313,13 @@ of a ``CLEAR`` wins, so stale stays set. A ``CLEAR`` that clears stale
 reaches the triggers a few cycles after its write is accepted, so the outcome
 for a message whose deciding byte is received, or read from an elastic
 buffer, in the 8 cycles before that write is free: its triggers may fire or
-not. A later message is evaluated with stale clear. While a feed is stale
-no trigger of that feed fires and every leg term that reads it is false. The
-book keeps updating.
+not. A later message is evaluated with stale clear. The deciding byte is
+the last byte that the way reads, and the cycle in which a byte is read from
+an elastic buffer is not specified beyond coming after the cycle it was
+received. A message read from a buffer may therefore fire or not whenever
+that read can fall in those 8 cycles. While a feed is stale no trigger of
+that feed fires and every leg term that reads it is false. The book keeps
+updating.
 
 A line whose position (the end of its last good packet) is 4,096 or more
 messages behind committed H is dead. Its buffer is flushed, its packets are
@@ -1240,10 +1244,6 @@ Global window
 
 The registers of the global window are listed below. Counters are 32-bit and
 wrap, except ``FW_COUNT``, which saturates. A read returns every event up to
-the cycle before the read is performed. The fastest counter (``REJECTS`` or a
-``REASON`` counter of the spread build) advances by at most 3 a cycle and
-wraps no sooner than 4.4 s, so software that reads each counter at least once
-a second and adds the difference modulo 2^32 keeps an exact wider count. A read returns every event up to
 the cycle before the read is performed. The fastest counter (``REJECTS`` or a
 ``REASON`` counter of the spread build) advances by at most 3 a cycle and
 wraps no sooner than 4.4 s, so software that reads each counter at least once
