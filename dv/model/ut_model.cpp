@@ -927,18 +927,19 @@ bool Model::stale_turns(int f, uint64_t cycle) const {
   return false;
 }
 
-// Stale state of a feed for a deciding byte read in this cycle: clear, free
-// when a clearing CLEAR is accepted within the next kClearWindow cycles, or
-// stale.
-int Model::stale_state(int f, uint64_t cycle) const {
+// Stale state of a feed for a deciding byte read in a cycle from first to
+// last: clear, free when some of those reads fall in the kClearWindow cycles
+// before a clearing CLEAR or on either side of a stale cause, or stale.
+int Model::stale_state(int f, uint64_t first, uint64_t last) const {
   const Feed& feed = feed_[f];
   for (auto span = feed.stale_spans.rbegin(); span != feed.stale_spans.rend(); ++span) {
-    if (span->first > cycle) continue;
-    if (span->second <= cycle) return kStaleClear;
+    if (span->first > last) continue;
+    if (span->second <= first) return kStaleClear;
+    if (span->first > first) return kStaleFree;
     uint64_t clear = span->second;
     if (clear == kNever)
       for (const auto& pending : events_) {
-        if (pending.first.first > cycle + kClearWindow) break;
+        if (pending.first.first > last + kClearWindow) break;
         const Event& host = pending.second;
         if (host.kind == Event::kHost && host.feed == f && host.offset == 0x04 && ((host.data >> 8) & 1) &&
             (host.data & 0xFF) == feed.generation) {
@@ -946,7 +947,7 @@ int Model::stale_state(int f, uint64_t cycle) const {
           break;
         }
       }
-    return clear != kNever && clear <= cycle + kClearWindow ? kStaleFree : kStaleFirm;
+    return clear != kNever && clear <= last + kClearWindow ? kStaleFree : kStaleFirm;
   }
   return kStaleClear;
 }
@@ -1418,8 +1419,9 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
   // No trigger fires for a deciding byte read while the feed is stale. The
   // ways are decided one by one below, and a message read wholly inside a
   // stale span that no CLEAR ends soon fires nothing.
-  uint64_t strobe_read = decoder_cycle(packet, std::max(start + size_t(feed.layout.type_off), last[instr_field]));
-  if (feed.stale && stale_state(f, strobe_read) == kStaleFirm) {
+  size_t strobe_byte = std::max(start + size_t(feed.layout.type_off), last[instr_field]);
+  uint64_t strobe_first = held ? packet.frame.cycle_of(base + strobe_byte) : decoder_cycle(packet, strobe_byte);
+  if (feed.stale && stale_state(f, strobe_first, held ? now_ + kHeldReadSlack : now_) == kStaleFirm) {
     stats.stale_fires++;
     return;
   }
@@ -1596,8 +1598,11 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
       if (!leg_optional && stale_at(kFeeds - 1 - f, at)) continue;
     }
     ModelOrder order;
+    // A byte read from a buffer may be read from its receive cycle on, up
+    // to a little past the model's estimate of the read.
     uint64_t decide_read = decoder_cycle(packet, decide);
-    int own_stale = stale_state(f, decide_read);
+    int own_stale = held ? stale_state(f, packet.frame.cycle_of(base + decide), decide_read + kHeldReadSlack)
+                         : stale_state(f, decide_read, decide_read);
     if (own_stale == kStaleFirm) {
       stats.stale_fires++;
       continue;

@@ -61,6 +61,8 @@ constexpr uint64_t kNever = ~0ull;
 // stale feed leaves free whether the message's triggers fire.
 constexpr uint64_t kClearWindow = 8;
 enum StaleState { kStaleClear = 0, kStaleFree, kStaleFirm };
+// cycles past the model's estimate by which a buffered byte may be read
+constexpr uint64_t kHeldReadSlack = 4;
 
 // A stale cause reaches the trigger units 1 to 8 cycles after the frame's
 // last FCS byte, which the model takes as 4, and a way is evaluated up to 9
@@ -405,7 +407,7 @@ class Model {
   uint64_t timer_expiry(int feed) const;
   bool stale_at(int feed, uint64_t cycle) const;
   bool stale_turns(int feed, uint64_t cycle) const;
-  int stale_state(int feed, uint64_t cycle) const;
+  int stale_state(int feed, uint64_t first, uint64_t last) const;
   void decode(int feed, const PacketRef& packet, uint32_t first_index, uint64_t cycle);
   void message(int feed, const PacketRef& packet, size_t start, size_t length, int type_index, uint32_t seq,
                uint64_t strobe);
