@@ -1567,10 +1567,11 @@ Session throttle or strategy share bucket   the cycle in which both hold one fra
 Port soft reset                             the second cycle after ``PORT_RESET`` clears
 =========================================== ==================================================
 
-The decoder reads a held packet from its elastic buffer at four bytes a
-cycle from its release, after the packets ahead of it. A hole opens at the
-good verdict of the held packet past H, and a gap is taken under the rules
-of section 5.1, so a packet behind several holes waits for each in turn.
+The decoder reads a held packet from its elastic buffer no slower than four
+bytes a cycle from its release, after the packets ahead of it. A hole opens
+at the good verdict of the held packet past H, and a gap is taken under the
+rules of section 5.1, so a packet behind several holes waits for each in
+turn.
 
 Errors
 ======

@@ -73,8 +73,12 @@ there.
      - ``s1_leg_bad``, ``s1_leg_idle``
    * - Stale generation
      - Two stale causes, and a clear naming the older generation is ignored
-       (R8).
-     - ``ab_lost_both``, ``ab_stale_gen``
+       (R8). A clear accepted while buffered packets of the stale feed are
+       read: an order whose deciding byte can be read in the 8 cycles before
+       the write is free, one read after it is sent and one read earlier is
+       not.
+     - ``ab_lost_both``, ``ab_stale_gen``, ``stale_clear_held`` (both
+       builds)
    * - Verdict commit
      - A corrupt sequence field with a bad FCS changes neither H nor a line's
        dead state, a bad verdict after decode rolls H back, and held packets
