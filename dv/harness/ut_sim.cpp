@@ -2459,7 +2459,8 @@ void Harness::match_orders(bool final) {
       uint64_t mine = first_decide(i);
       for (int f = 0; f < kFeeds; f++) {
         int other = head[order.strat][f];
-        if (other < 0 || f == order.feed) continue;
+        // an optional order may never have fired, so it holds no other back
+        if (other < 0 || f == order.feed || model_.orders[size_t(other)].optional) continue;
         uint64_t theirs = first_decide(size_t(other));
         if (theirs + kFeedOrderWindow < mine) return false;
         if (theirs == mine && f < order.feed && model_.orders[size_t(other)].decide_offset == order.decide_offset)
@@ -2479,10 +2480,14 @@ void Harness::match_orders(bool final) {
         if (!open_for(i)) continue;
         if (!opt_.allow_queue_full && strat_ttl(model_.orders[i].strat) == 0 && !in_turn(i)) continue;
         const ModelOrder& candidate = model_.orders[i];
-        int firm = head[candidate.strat][candidate.feed];
-        if (pass == 0 && candidate.optional && firm > int(i) &&
-            frame.start_cycle >= first_decide(size_t(firm)) + kEarliestGrant)
-          continue;
+        bool later_firm = false;
+        for (int f = 0; f < kFeeds && pass == 0 && candidate.optional; f++) {
+          int firm = head[candidate.strat][f];
+          if (firm >= 0 && !model_.orders[size_t(firm)].optional &&
+              frame.start_cycle >= first_decide(size_t(firm)) + kEarliestGrant)
+            later_firm = true;
+        }
+        if (later_firm) continue;
         std::vector<uint8_t> want = model_.patch_session(candidate);
         size_t compare = frame.aborted ? std::min(frame.bytes.size(), want.size()) : want.size();
         if (!frame.aborted && frame.bytes.size() != want.size()) continue;
