@@ -3198,7 +3198,7 @@ int Harness::run() {
               (unsigned long long)wire_retx_seen_, wire_sessions_.size());
   {
     size_t passed = 0;
-    for (const ModelOrder& order : model_.orders) passed += order.reason == kPass;
+    for (const ModelOrder& order : model_.orders) passed += order.reason == kPass && !order.optional;
     if (wire_checked_ == 0 && (passed > 0 || orders_sent_ > 0))
       fail("sequence invariant: no good frame was checked, although " + std::to_string(passed) +
            " orders passed the model's risk gate");
