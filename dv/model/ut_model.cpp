@@ -55,6 +55,9 @@ void Model::reset() {
     feed.h = feed.h_commit = 0;
     feed.pending.reset();
     feed.delivered.reset();
+    feed.serial = 0;
+    feed.last_instr = kNever;
+    feed.decoded.clear();
     feed.dropped.clear();
     for (int line = 0; line < 2; line++) {
       feed.position[line] = 0;
@@ -102,6 +105,7 @@ bool Model::window_allowed(uint32_t window, uint8_t user) const {
 }
 
 int Model::axil_write(uint32_t addr, uint32_t data, uint8_t strb, uint8_t user, uint64_t cycle) {
+  host_cycle_ = cycle;
   uint32_t window = addr >> 16;
   uint32_t offset = addr & 0xFFFC;
   if (!window_allowed(window, user)) {
@@ -506,6 +510,9 @@ bool Model::table_book(int f, bool write, Window& w) {
     for (int i = 0; i < 7; i++) entry.v[i] = uint32_t(w.data.get(32 * i, 32));
     entry.known = true;
     entry.writer.reset();
+    std::deque<LegWrite>& history = feed_[f].leg[int(w.index)];
+    history.push_back({host_cycle_, entry.v[0], entry.v[2], 0, PacketRef()});
+    if (history.size() > 16) history.pop_front();
   } else {
     Wide out;
     for (int i = 0; i < 7; i++) out.set(32 * i, 32, entry.v[i]);
@@ -872,7 +879,10 @@ void Model::handle(uint64_t cycle, const Event& event) {
         if (it->second.kind == Event::kVerdict && it->second.feed == f) return;
       break;
     case Event::kMessage:
-      message(f, event.packet, event.start, event.length, event.type_index, event.seq);
+      message(f, event.packet, event.start, event.length, event.type_index, event.seq, event.strobe);
+      return;
+    case Event::kLeg:
+      leg_write(f, event.packet, event.start, event.length, event.type_index, event.strobe);
       return;
     case Event::kHost: host_event(f, event.offset, event.data, cycle); break;
   }
@@ -898,6 +908,48 @@ uint64_t Model::timer_expiry(int f) const {
   const Feed& feed = feed_[f];
   if (!feed.timer_on || feed.hole_timeout == 0 || feed.pending) return kNever;
   return feed.timer_start + feed.hole_timeout;
+}
+
+// A stale cause of a feed that reaches its trigger units between a few
+// cycles before the deciding byte and the last cycle a way can be evaluated
+bool Model::stale_turns(int f, uint64_t cycle) const {
+  uint64_t from = cycle > kStaleBefore ? cycle - kStaleBefore : 0, to = cycle + kStaleAfter;
+  for (const auto& span : feed_[f].stale_spans)
+    if (span.first >= from && span.first <= to) return true;
+  const Feed& feed = feed_[f];
+  for (const auto& pending : events_) {
+    if (pending.first.first > to) break;
+    const Event& event = pending.second;
+    if (event.kind == Event::kVerdict && event.feed == f && event.packet == feed.pending && event.packet->frame.bad &&
+        pending.first.first >= from)
+      return true;
+  }
+  return false;
+}
+
+// Stale state of a feed for a deciding byte read in a cycle from first to
+// last: clear, free when some of those reads fall in the kClearWindow cycles
+// before a clearing CLEAR or on either side of a stale cause, or stale.
+int Model::stale_state(int f, uint64_t first, uint64_t last) const {
+  const Feed& feed = feed_[f];
+  for (auto span = feed.stale_spans.rbegin(); span != feed.stale_spans.rend(); ++span) {
+    if (span->first > last) continue;
+    if (span->second <= first) return kStaleClear;
+    if (span->first > first) return kStaleFree;
+    uint64_t clear = span->second;
+    if (clear == kNever)
+      for (const auto& pending : events_) {
+        if (pending.first.first > last + kClearWindow) break;
+        const Event& host = pending.second;
+        if (host.kind == Event::kHost && host.feed == f && host.offset == 0x04 && ((host.data >> 8) & 1) &&
+            (host.data & 0xFF) == feed.generation) {
+          clear = pending.first.first;
+          break;
+        }
+      }
+    return clear != kNever && clear <= last + kClearWindow ? kStaleFree : kStaleFirm;
+  }
+  return kStaleClear;
 }
 
 bool Model::stale_at(int f, uint64_t cycle) const {
@@ -1156,6 +1208,7 @@ void Model::decode(int f, const PacketRef& packet_ref, uint32_t first, uint64_t 
   }
   packet.decode_end = feed.decoder_free;
 
+  bool first_delivered = true;
   for (uint32_t i = 0; i < packet.count; i++) {
     size_t need = size_t(std::max(l.len_off + l.len_w, l.type_off + 1));
     if (pos + need > end) break;
@@ -1190,11 +1243,115 @@ void Model::decode(int f, const PacketRef& packet_ref, uint32_t first, uint64_t 
       event.length = avail;
       event.type_index = type_index;
       event.seq = packet.seq + i;
+
+      // frame serial, decoded frame at the type byte, and the instrument
+      // cycle, where the second of two instruments in one cycle counts later
+      if (first_delivered) {
+        feed.serial = (feed.serial + 1) & 0xFFFF;
+        packet.serial = feed.serial;
+        first_delivered = false;
+      }
+      feed.decoded.push_back({decoder_cycle(packet, pos + size_t(l.type_off)), packet_ref});
+      if (feed.decoded.size() > 256) feed.decoded.pop_front();
+      const Type& type = feed.type[type_index];
+      for (const Field& fd : type.field) {
+        if (!fd.enable || fd.role != 1) continue;
+        if (size_t(fd.offset + fd.width) <= avail) {
+          uint64_t instr_at = decoder_cycle(packet, pos + size_t(fd.offset + fd.width - 1));
+          event.strobe = instr_at == feed.last_instr ? instr_at + 1 : instr_at;
+          feed.last_instr = instr_at;
+        }
+        break;
+      }
       schedule(at, event);
+
+      // the leg mirror write, in the cycle of the last book-role field
+      if (kFeeds > 1) {
+        size_t book_last = 0;
+        bool book = false, complete = true;
+        for (const Field& fd : type.field) {
+          if (!fd.enable || fd.role < kBookRoleFirst) continue;
+          book = true;
+          complete = complete && size_t(fd.offset + fd.width) <= avail;
+          book_last = std::max(book_last, pos + size_t(fd.offset + fd.width - 1));
+        }
+        if (book && complete) {
+          event.kind = Event::kLeg;
+          schedule(decoder_cycle(packet, book_last), event);
+        }
+      }
     }
     if (cut) break;
     pos += length;
   }
+}
+
+// Cycle in which a payload byte reaches the decoder: at the pins for a
+// packet that passes, or at four bytes a cycle from the read's start for a
+// packet read from its buffer.
+uint64_t Model::decoder_cycle(const Packet& packet, size_t offset) const {
+  uint64_t at = packet.frame.cycle_of(packet.payload_off + offset);
+  if (packet.held) at = std::max(at, packet.decode_start + (offset + 1) / 4);
+  return at;
+}
+
+// A message with book-role fields writes its instrument's leg mirror entry
+// with the bid and ask prices after it, and becomes the entry's leg frame.
+void Model::leg_write(int f, const PacketRef& packet_ref, size_t start, size_t avail, int type_index,
+                      uint64_t strobe) {
+  Feed& feed = feed_[f];
+  const Packet& packet = *packet_ref;
+  const Type& type = feed.type[type_index];
+  const std::vector<uint8_t>& b = packet.frame.bytes;
+  size_t base = packet.payload_off;
+
+  int64_t instr = -1;
+  size_t book_last = 0;
+  for (const Field& fd : type.field) {
+    if (!fd.enable) continue;
+    if (fd.role == 1 && instr < 0) {
+      if (size_t(fd.offset + fd.width) > avail) return;
+      instr = int64_t(get_bytes(b, base + start + fd.offset, fd.width, fd.big));
+    }
+    if (fd.role >= kBookRoleFirst) book_last = std::max(book_last, start + size_t(fd.offset + fd.width - 1));
+  }
+  if (instr < 0 || instr >= kInstrs) return;
+
+  // prices after the message, over the entry as every earlier message left it
+  const BookEntry& entry = feed.book[int(instr)];
+  LegWrite write;
+  write.bid = entry.v[0];
+  write.ask = entry.v[2];
+  for (const Field& fd : type.field) {
+    if (!fd.enable || (fd.role != 2 && fd.role != 4)) continue;
+    uint32_t value = uint32_t(get_bytes(b, base + start + fd.offset, fd.width, fd.big));
+    if (fd.role == 2) write.bid = value;
+    if (fd.role == 4) write.ask = value;
+  }
+  write.visible = std::max(decoder_cycle(packet, book_last) + kLegAfterBook, strobe + kLegAfterInstr);
+  write.serial = packet.serial;
+  write.writer = packet_ref;
+  std::deque<LegWrite>& history = feed.leg[int(instr)];
+  history.push_back(write);
+  if (history.size() > 16) history.pop_front();
+}
+
+// Frame of the last message a feed's decoder delivered, by its type byte
+Model::PacketRef Model::last_decoded(int f, uint64_t cycle) const {
+  const auto& decoded = feed_[f].decoded;
+  for (auto it = decoded.rbegin(); it != decoded.rend(); ++it)
+    if (it->first <= cycle) return it->second;
+  return PacketRef();
+}
+
+// The last write of a leg mirror entry that a read in this cycle sees
+const Model::LegWrite* Model::leg_seen(int f, int instr, uint64_t cycle) const {
+  auto it = feed_[f].leg.find(instr);
+  if (it == feed_[f].leg.end()) return nullptr;
+  const LegWrite* seen = nullptr;
+  for (const LegWrite& write : it->second)
+    if (write.visible <= cycle) seen = &write;
+  return seen;
 }
 
 int Model::bank_at(int strat, uint64_t cycle) const {
@@ -1204,7 +1361,8 @@ int Model::bank_at(int strat, uint64_t cycle) const {
   return bank;
 }
 
-void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t avail, int type_index, uint32_t seq) {
+void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t avail, int type_index, uint32_t seq,
+                    uint64_t strobe) {
   Feed& feed = feed_[f];
   const Packet& packet = *packet_ref;
   bool held = packet.held;
@@ -1258,20 +1416,14 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     feed.book[int(instr)] = after;
   }
 
-  // no trigger while the feed is stale, nor for an aged message
-  bool optional = false;
-  if (feed.stale) {
-    for (const auto& pending : events_) {
-      if (pending.first.first > now_ + kClearWindow) break;
-      const Event& host = pending.second;
-      if (host.kind == Event::kHost && host.feed == f && host.offset == 0x04 && ((host.data >> 8) & 1) &&
-          (host.data & 0xFF) == feed.generation && pending.first.first > now_)
-        optional = true;
-    }
-    if (!optional) {
-      stats.stale_fires++;
-      return;
-    }
+  // No trigger fires for a deciding byte read while the feed is stale. The
+  // ways are decided one by one below, and a message read wholly inside a
+  // stale span that no CLEAR ends soon fires nothing.
+  size_t strobe_byte = std::max(start + size_t(feed.layout.type_off), last[instr_field]);
+  uint64_t strobe_first = held ? packet.frame.cycle_of(base + strobe_byte) : decoder_cycle(packet, strobe_byte);
+  if (feed.stale && stale_state(f, strobe_first, held ? now_ + kHeldReadSlack : now_) == kStaleFirm) {
+    stats.stale_fires++;
+    return;
   }
   if (held && feed.age_limit != 0) {
     errors.push_back("held packet with AGE_LIMIT set: trigger outcome depends on cycles");
@@ -1288,6 +1440,7 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
   // starts it, about when the packets before it have been decoded.
   uint64_t packet_start = packet.decode_start;
   size_t type_byte = start + size_t(feed.layout.type_off);
+
 
   std::vector<std::vector<ModelOrder>> fired(kStrats);
 
@@ -1324,6 +1477,7 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     bool ready = true;
     bool leg_miss = false;
     bool leg_read = false;
+    PacketRef leg_writer;
     size_t decide = std::max(type_byte, last[instr_field]);
     int decide_by = -1;
     auto raise = [&](size_t byte, int by) {
@@ -1376,13 +1530,15 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
           valid = false;
           return;
         }
-        if (stale_at(kFeeds - 1 - f, packet.frame.cycle_of(base + decide))) {
-          valid = false;
-          return;
-        }
         leg_read = true;
         const BookEntry& other = feed_[kFeeds - 1 - f].book[arm.pair];
-        int64_t leg_bid = int32_t(other.v[0]), leg_ask = int32_t(other.v[2]);
+        const LegWrite* seen = leg_seen(kFeeds - 1 - f, arm.pair, strobe);
+        int64_t leg_bid = int32_t(seen ? seen->bid : other.v[0]), leg_ask = int32_t(seen ? seen->ask : other.v[2]);
+        if (!seen && other.writer) errors.push_back("leg read of an entry with no write in its history");
+        // Only the leg feed's last decoded frame can be pending, and the
+        // entry depends on it when it holds that frame's serial.
+        PacketRef pending = last_decoded(kFeeds - 1 - f, strobe + 1);
+        leg_writer = seen && seen->writer && pending && seen->serial == pending->serial ? pending : PacketRef();
         if (opd >= 26) {
           if (!book_done) {
             ready = false;
@@ -1432,13 +1588,32 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     if (leg_miss && owner < kStrats) strat_[owner].leg_miss++;
     if (!ready || !fire || owner >= kStrats) continue;
     if (!price_valid) errors.push_back("order priced from an operand that is not a price source");
+
+    // Leg terms are false while the leg feed is stale. A stale cause that
+    // reaches the trigger unit while the way is evaluated leaves the order free.
+    bool leg_optional = false;
+    if (leg_read) {
+      uint64_t at = decoder_cycle(packet, decide);
+      leg_optional = stale_turns(kFeeds - 1 - f, at);
+      if (!leg_optional && stale_at(kFeeds - 1 - f, at)) continue;
+    }
     ModelOrder order;
+    // A byte read from a buffer may be read from its receive cycle on, up
+    // to a little past the model's estimate of the read.
+    uint64_t decide_read = decoder_cycle(packet, decide);
+    int own_stale = held ? stale_state(f, packet.frame.cycle_of(base + decide), decide_read + kHeldReadSlack)
+                         : stale_state(f, decide_read, decide_read);
+    if (own_stale == kStaleFirm) {
+      stats.stale_fires++;
+      continue;
+    }
+    bool optional = own_stale == kStaleFree;
     order.bad = packet.frame.bad;
     order.verdict_cycle = packet.frame.end_cycle();
     uint64_t decided = packet.frame.cycle_of(base + decide);
 
-    // The leg frame is the frame whose message last wrote the leg entry read.
-    PacketRef leg_packet = kFeeds > 1 && leg_read ? feed_[kFeeds - 1 - f].book[arm.pair].writer : PacketRef();
+    // The leg frame is the frame whose write of the leg entry the read saw.
+    PacketRef leg_packet = kFeeds > 1 && leg_read ? leg_writer : PacketRef();
     if (leg_packet) {
       order.leg_frame_id = leg_packet->frame.id;
       order.leg_bad = leg_packet->frame.bad;
@@ -1458,7 +1633,7 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     order.read_cycle = held ? std::max(order.decide_cycle, packet.decode_start + decide / 4) : order.decide_cycle;
     order.held = held;
     order.held_for = held ? packet.held_for : 0;
-    order.optional = optional;
+    order.optional = optional || leg_optional;
     order.strat = owner;
     order.way = k;
     order.row = arm.row[k];
