@@ -1038,7 +1038,10 @@ decided ahead of a duplicate, and line A goes first when both lines hold H.
 A packet whose range holds H is decoded at once and H moves to S+C, but H, the line
 positions and the dead and gap decisions are committed only by a good frame
 verdict. While a decoded packet waits for its verdict, no other packet is
-decided and the other line's packets wait in its elastic buffer. A rollback
+decided and the other line's packets wait in its elastic buffer. A waiting
+packet can be decided in the cycle in which a good verdict arrives. A bad
+verdict takes that cycle for the rollback, so the first decision after it is
+made in the next cycle. A rollback
 therefore never has a later decision on top of it, and the other line's copy
 of a bad packet is still held to repair it. The outcome of each event is
 listed below.
@@ -1529,7 +1532,10 @@ Reaction
 Reaction is counted from the receive cycle carrying the last byte that the
 firing trigger depends on at the XGMII pins to the transmit cycle carrying
 the order's Start character, on an idle session and port. The target is at
-most 16 cycles, also when the instrument field is the deciding field.
+most 16 cycles, also when the instrument field is the deciding field. The
+byte counted is that of the copy the arbiter delivers, which need not be the
+copy whose byte was received first when PCS gaps fall differently on the two
+lines.
 
 Waits outside the target
 ------------------------
