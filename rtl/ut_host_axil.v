@@ -145,6 +145,8 @@ module ut_host_axil (
   wire host_bvalid_d = host_wr_go || (host_bvalid_q && !s_axil_bready);
   wire [AXIL_ADDR_W-1:2] host_awaddr_d = host_aw_take ? s_axil_awaddr[AXIL_ADDR_W-1:2] : host_awaddr_q;
   wire [AXIL_USER_W-1:0] host_awuser_d = host_aw_take ? s_axil_awuser : host_awuser_q;
+  wire [31:0] host_wdata_d = host_w_take ? s_axil_wdata : host_wdata_q;
+  wire [3:0] host_wstrb_d = host_w_take ? s_axil_wstrb : host_wstrb_q;
 
   // address and data holding
   always @(posedge clk or negedge rst_n) begin
@@ -160,10 +162,8 @@ module ut_host_axil (
   always @(posedge clk) begin
     host_awaddr_q <= host_awaddr_d;
     host_awuser_q <= host_awuser_d;
-    if (host_w_take) begin
-      host_wdata_q <= s_axil_wdata;
-      host_wstrb_q <= s_axil_wstrb;
-    end
+    host_wdata_q  <= host_wdata_d;
+    host_wstrb_q  <= host_wstrb_d;
   end
 
   // write response
@@ -202,8 +202,8 @@ module ut_host_axil (
   );
   assign wr_next_window_o = host_awaddr_d[AXIL_ADDR_W-1:WINDOW_SHIFT];
   assign wr_next_word_o = host_awaddr_d[OFFSET_W-1:2];
-  assign wr_next_data_o = host_w_take ? s_axil_wdata[UT_PORTS-1:0] : host_wdata_q[UT_PORTS-1:0];
-  assign wr_next_strb_o = host_w_take ? s_axil_wstrb[0] : host_wstrb_q[0];
+  assign wr_next_data_o = host_wdata_d[UT_PORTS-1:0];
+  assign wr_next_strb_o = host_wstrb_d[0];
 
   // ==========================================================================
   // Read channel
