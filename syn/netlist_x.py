@@ -147,7 +147,9 @@ def write_testbench(path, unit, ports, controls):
         handle.write("\n".join(lines) + "\n")
 
 
-def read_controls(path, unit):
+def read_table(path):
+    """Two-column tab table of the syn folder, as a dictionary of its rows."""
+    rows = {}
     with open(path) as handle:
         for line in handle:
             if not line.strip() or line.startswith("#"):
@@ -155,9 +157,10 @@ def read_controls(path, unit):
             fields = line.rstrip("\n").split("\t")
             if len(fields) != 2:
                 raise ValueError("unparsed line in {}: {}".format(path, line.rstrip()))
-            if fields[0] == unit:
-                return fields[1].split()
-    return None
+            if fields[0] in rows:
+                raise ValueError("{} listed twice in {}".format(fields[0], path))
+            rows[fields[0]] = fields[1]
+    return rows
 
 
 def run(command, log, timeout):
@@ -193,7 +196,7 @@ def main():
     if not models or not os.path.exists(empty):
         fail(unit, build, "no standard cell models in " + args.cells)
     try:
-        controls = read_controls(args.controls, unit)
+        controls = read_table(args.controls).get(unit, "").split()
         boxes = box_modules(args.boxes)
     except ValueError as error:
         fail(unit, build, str(error))

@@ -11,6 +11,8 @@ import json
 import os
 import sys
 
+from netlist_x import read_table
+
 PERIOD = 3103.0
 UNIT_BUDGET = 0.8 * PERIOD
 UNITS = ("ut_rxmac", "ut_parse", "ut_arb", "ut_dec", "ut_book", "ut_trg", "ut_risk",
@@ -103,19 +105,6 @@ class PortSlack:
         return self.tables[unit].get((direction, name), "missing")
 
 
-def read_waivers(path):
-    waivers = {}
-    with open(path) as handle:
-        for line in handle:
-            if not line.strip() or line.startswith("#"):
-                continue
-            fields = line.rstrip("\n").split("\t")
-            if len(fields) != 2:
-                raise SystemExit("FAIL unit links: unparsed line in {}: {}".format(path, line.rstrip()))
-            waivers[fields[0]] = fields[1]
-    return waivers
-
-
 def main():
     if len(sys.argv) != 5:
         print("FAIL unit links: usage: unit_links.py JSON BUILD REPORTS WAIVERS")
@@ -123,7 +112,11 @@ def main():
     json_path, build, reports, waiver_path = sys.argv[1:]
     design = Design(json_path)
     slacks = PortSlack(reports, build)
-    waivers = read_waivers(waiver_path)
+    try:
+        waivers = read_table(waiver_path)
+    except ValueError as error:
+        print("FAIL unit links: " + str(error))
+        sys.exit(1)
     top = design.modules.get("ut_top")
     if top is None:
         print("FAIL unit links: no ut_top in " + json_path)
