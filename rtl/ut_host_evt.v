@@ -81,6 +81,13 @@ module ut_host_evt (
   localparam STAMP_LAT = 5;
   localparam DONE_LAT = STAMP_LAT + 1;
 
+  // An entry keeps the record without its stamps, which the stamp pipeline
+  // takes at capture. A session record carries its frame kind, abort flag
+  // and length in the kind, reason and count fields.
+  localparam ENT_LOW_W = RC_SOF_LSB;
+  localparam ENT_HIGH_W = RC_TCPSEQ_LSB + 32 - RC_PRICE_LSB;
+  localparam ENT_W = ENT_LOW_W + ENT_HIGH_W;
+
   localparam [3:0] AXI_ID = 4'd0;
   localparam [7:0] AXI_LEN = 8'd3;
   localparam [2:0] AXI_SIZE = 3'd4;
@@ -142,6 +149,35 @@ module ut_host_evt (
 
   integer i;
   genvar g;
+
+  // Stamp fields and the session-only fields are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [ENT_W-1:0] entry_of;
+    input [RC_W-1:0] rec;
+    begin
+      entry_of = {rec[RC_PRICE_LSB+:ENT_HIGH_W], rec[0+:ENT_LOW_W]};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // records owed after one grant and one record in a cycle
+  function automatic [OUT_W-1:0] owed_step;
+    input [OUT_W-1:0] owed;
+    input grant;
+    input record;
+    begin
+      owed_step = owed + {{(OUT_W - 1) {1'b0}}, grant} - {{(OUT_W - 1) {1'b0}}, record};
+    end
+  endfunction
+
+  function automatic [RC_W-1:0] record_of;
+    input [ENT_W-1:0] entry;
+    begin
+      record_of = {RC_W{1'b0}};
+      record_of[0+:ENT_LOW_W] = entry[0+:ENT_LOW_W];
+      record_of[RC_PRICE_LSB+:ENT_HIGH_W] = entry[ENT_LOW_W+:ENT_HIGH_W];
+    end
+  endfunction
 
   // ==========================================================================
   // Ring occupancy
@@ -207,14 +243,14 @@ module ut_host_evt (
   localparam SQ_LOW_W = STX_DEC_LSB;
   localparam SQ_W = SQ_LOW_W + 16;
 
-  wire [      OP-1:0] evt_sq_valid;
-  wire [ OP*SQ_W-1:0] evt_sq_data;
+  wire [     OP-1:0] evt_sq_valid;
+  wire [OP*SQ_W-1:0] evt_sq_data;
   // The hold keeps every queue from filling, which the bound checker asserts.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [      OP-1:0] evt_sq_ready;
+  wire [     OP-1:0] evt_sq_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [    OP*3-1:0] evt_sq_level;
-  reg  [      OP-1:0] evt_sq_pop;
+  wire [   OP*3-1:0] evt_sq_level;
+  reg  [     OP-1:0] evt_sq_pop;
 
   generate
     for (g = 0; g < OP; g = g + 1) begin : g_sq
@@ -278,11 +314,11 @@ module ut_host_evt (
         evt_sq_pick = port;
       end
     end
-    evt_sq_head             = {STX_W{1'b0}};
+    evt_sq_head = {STX_W{1'b0}};
     for (i = 0; i < OP; i = i + 1) begin
       if (evt_sq_pick == i[PORT_IDX_W-1:0]) begin
         evt_sq_head[0+:SQ_LOW_W]     = evt_sq_data[i*SQ_W+:SQ_LOW_W];
-        evt_sq_head[STX_TXC_LSB+:16]     = evt_sq_data[i*SQ_W+SQ_LOW_W+:16];
+        evt_sq_head[STX_TXC_LSB+:16] = evt_sq_data[i*SQ_W+SQ_LOW_W+:16];
       end
     end
     evt_sq_session          = evt_sq_head[STX_SESSION_LSB+:SESS_IDX_W];
@@ -308,10 +344,10 @@ module ut_host_evt (
   // session record in the common layout
   always @* begin
     evt_cap_rec = {RC_W{1'b0}};
-    evt_cap_rec[RC_FKIND_LSB+:2] = evt_sq_head[STX_KIND_LSB+:2];
-    evt_cap_rec[RC_ABORT] = evt_sq_head[STX_ABORT];
+    evt_cap_rec[RC_KIND_LSB+:2] = evt_sq_head[STX_KIND_LSB+:2];
+    evt_cap_rec[RC_REASON_LSB] = evt_sq_head[STX_ABORT];
     evt_cap_rec[RC_STRAT_LSB+:4] = evt_sq_head[STX_STRAT_LSB+:4];
-    evt_cap_rec[RC_LEN_LSB+:16] = evt_sq_head[STX_LEN_LSB+:16];
+    evt_cap_rec[RC_COUNT_LSB+:16] = evt_sq_head[STX_LEN_LSB+:16];
     evt_cap_rec[RC_TCPSEQ_LSB+:32] = evt_sq_head[STX_SEQ_LSB+:32];
     evt_cap_rec[RC_CLORD_LSB+:32] = evt_sq_head[STX_CLORD_LSB+:32];
     evt_cap_rec[RC_SESSION_LSB+:4] = evt_sq_head[STX_SESSION_LSB+:4];
@@ -354,27 +390,24 @@ module ut_host_evt (
   // state of every count, so the scheduler sees it in the first cycle in
   // which it could grant the session again, and a tail write releases it in
   // the following cycle.
-  reg  [       K*OUT_W-1:0] evt_owed_q;
-  reg  [      OP*OUT_W-1:0] evt_port_owed_q;
-  reg  [              K-1:0] evt_hold_d;
+  reg  [ K*OUT_W-1:0] evt_owed_q;
+  reg  [OP*OUT_W-1:0] evt_port_owed_q;
+  reg  [       K-1:0] evt_hold_d;
 
-  wire [              K-1:0] evt_leave;
-  wire [              K-1:0] evt_alloc_take;
-  wire [             OP-1:0] evt_port_grant;
-  wire [             OP-1:0] evt_port_arrive;
+  wire [       K-1:0] evt_leave;
+  wire [       K-1:0] evt_alloc_take;
+  wire [      OP-1:0] evt_port_grant;
+  wire [      OP-1:0] evt_port_arrive;
 
   generate
     for (g = 0; g < K; g = g + 1) begin : g_hold
       localparam integer RING = S + g;
 
-      wire [      OUT_W-1:0] owed = evt_owed_q[g*OUT_W+:OUT_W];
-      wire [      OUT_W-1:0] owed_next = owed + {{(OUT_W - 1) {1'b0}}, sess_grant_i[g]} -
-          {{(OUT_W - 1) {1'b0}}, evt_leave[g]};
-      wire [           15:0] alloc_next = evt_alloc_q[RING*17+:16] +
-          {15'd0, evt_alloc_take[g]};
-      wire [           15:0] used_next = alloc_next - ring_tail_next_i[g*16+:16];
-      wire [           17:0] total_next = {2'd0, used_next} +
-          {{(18 - OUT_W) {1'b0}}, owed_next};
+      wire [OUT_W-1:0] owed = evt_owed_q[g*OUT_W+:OUT_W];
+      wire [OUT_W-1:0] owed_next = owed_step(owed, sess_grant_i[g], evt_leave[g]);
+      wire [15:0] alloc_next = evt_alloc_q[RING*17+:16] + {15'd0, evt_alloc_take[g]};
+      wire [15:0] used_next = alloc_next - ring_tail_next_i[g*16+:16];
+      wire [17:0] total_next = {2'd0, used_next} + {{(18 - OUT_W) {1'b0}}, owed_next};
 
       // a ring of 65,536 records holds 65,535
       wire [           17:0] room = (ring_log2_i[RING*5+:5] == 5'd16) ? 18'd65535 :
@@ -404,13 +437,12 @@ module ut_host_evt (
   generate
     for (g = 0; g < OP; g = g + 1) begin : g_port_hold
       wire [OUT_W-1:0] owed = evt_port_owed_q[g*OUT_W+:OUT_W];
-      wire [OUT_W-1:0] owed_next = owed + {{(OUT_W - 1) {1'b0}}, evt_port_grant[g]} -
-          {{(OUT_W - 1) {1'b0}}, evt_port_arrive[g]};
+      wire [OUT_W-1:0] owed_next = owed_step(owed, evt_port_grant[g], evt_port_arrive[g]);
       wire [LEVEL_W-1:0] level = evt_sq_level[g*LEVEL_W+:LEVEL_W];
       wire [LEVEL_W-1:0] level_next = level + {{(LEVEL_W - 1) {1'b0}}, evt_port_arrive[g]} -
           {{(LEVEL_W - 1) {1'b0}}, evt_sq_pop[g]};
 
-      assign evt_port_grant[g] = |sess_grant_i[g*SESS_PER_PORT+:SESS_PER_PORT];
+      assign evt_port_grant[g]  = |sess_grant_i[g*SESS_PER_PORT+:SESS_PER_PORT];
       assign evt_port_arrive[g] = stx_valid_i[FP+g];
 
       always @* begin
@@ -440,7 +472,7 @@ module ut_host_evt (
   // ==========================================================================
   // Entries: record, address and stamps of each burst in flight
   // ==========================================================================
-  reg [OUTSTANDING*RC_W-1:0] ent_rec_q;
+  reg [OUTSTANDING*ENT_W-1:0] ent_rec_q;
   reg [OUTSTANDING*RING_IDX_W-1:0] ent_ring_q;
   reg [OUTSTANDING-1:0] ent_session_q;
   reg [OUTSTANDING-1:0] ent_phase_q;
@@ -467,7 +499,7 @@ module ut_host_evt (
 
   always @(posedge clk) begin
     if (evt_capture) begin
-      ent_rec_q[ent_cap_idx*RC_W+:RC_W] <= evt_cap_rec;
+      ent_rec_q[ent_cap_idx*ENT_W+:ENT_W] <= entry_of(evt_cap_rec);
       ent_ring_q[ent_cap_idx*RING_IDX_W+:RING_IDX_W] <= evt_cap_ring;
       ent_session_q[ent_cap_idx] <= evt_cap_session;
       ent_phase_q[ent_cap_idx] <= !evt_cap_alloc[evt_cap_log2];
@@ -489,16 +521,26 @@ module ut_host_evt (
     end
   end
 
-  // stamps, read from the entry in the cycle after capture
+  // stamps, taken at capture
   wire [ENT_IDX_W-1:0] pipe_idx_s1 = pipe_idx_q[0+:ENT_IDX_W];
-  wire [RC_W-1:0] pipe_rec_s1 = ent_rec_q[pipe_idx_s1*RC_W+:RC_W];
+  reg pipe_sof_en_s1;
+  reg [15:0] pipe_sof_s1;
+  reg pipe_txc_en_s1;
+  reg [15:0] pipe_txc_s1;
   wire [63:0] pipe_rx_ns;
   wire [63:0] pipe_tx_ns;
 
+  always @(posedge clk) begin
+    pipe_sof_en_s1 <= evt_cap_rec[RC_SOF_EN];
+    pipe_sof_s1    <= evt_cap_rec[RC_SOF_LSB+:16];
+    pipe_txc_en_s1 <= evt_cap_rec[RC_TXC_EN];
+    pipe_txc_s1    <= evt_cap_rec[RC_TXC_LSB+:16];
+  end
+
   ut_host_evt_stamp u_rx_stamp (
       .clk     (clk),
-      .enable_i(pipe_rec_s1[RC_SOF_EN]),
-      .stamp_i (pipe_rec_s1[RC_SOF_LSB+:16]),
+      .enable_i(pipe_sof_en_s1),
+      .stamp_i (pipe_sof_s1),
       .cycle_i (time_stamp_i),
       .now_i   (time_now_i),
       .incr_i  (time_incr_i),
@@ -507,8 +549,8 @@ module ut_host_evt (
 
   ut_host_evt_stamp u_tx_stamp (
       .clk     (clk),
-      .enable_i(pipe_rec_s1[RC_TXC_EN]),
-      .stamp_i (pipe_rec_s1[RC_TXC_LSB+:16]),
+      .enable_i(pipe_txc_en_s1),
+      .stamp_i (pipe_txc_s1),
       .cycle_i (time_stamp_i),
       .now_i   (time_now_i),
       .incr_i  (time_incr_i),
@@ -622,7 +664,7 @@ module ut_host_evt (
   // ==========================================================================
   // Record layout
   // ==========================================================================
-  wire [RC_W-1:0] evt_w_rec = ent_rec_q[evt_w_idx*RC_W+:RC_W];
+  wire [RC_W-1:0] evt_w_rec = record_of(ent_rec_q[evt_w_idx*ENT_W+:ENT_W]);
   wire evt_w_phase = ent_phase_q[evt_w_idx];
   wire [63:0] evt_w_rx = ent_rx_ns_q[evt_w_idx*64+:64];
   wire [63:0] evt_w_tx = ent_tx_ns_q[evt_w_idx*64+:64];
@@ -632,10 +674,10 @@ module ut_host_evt (
     evt_w_record = 512'd0;
     if (ent_session_q[evt_w_idx]) begin
       evt_w_record[0] = evt_w_phase;
-      evt_w_record[5:4] = evt_w_rec[RC_FKIND_LSB+:2];
-      evt_w_record[8] = evt_w_rec[RC_ABORT];
+      evt_w_record[5:4] = evt_w_rec[RC_KIND_LSB+:2];
+      evt_w_record[8] = evt_w_rec[RC_REASON_LSB];
       evt_w_record[15:12] = evt_w_rec[RC_STRAT_LSB+:4];
-      evt_w_record[31:16] = evt_w_rec[RC_LEN_LSB+:16];
+      evt_w_record[31:16] = evt_w_rec[RC_COUNT_LSB+:16];
       evt_w_record[63:32] = evt_w_rec[RC_TCPSEQ_LSB+:32];
       evt_w_record[95:64] = evt_w_rec[RC_CLORD_LSB+:32];
       evt_w_record[99:96] = evt_w_rec[RC_SESSION_LSB+:4];

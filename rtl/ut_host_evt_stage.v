@@ -49,6 +49,40 @@ module ut_host_evt_stage (
   localparam DROP_W = 5;
   localparam [15:0] COUNT_MAX = 16'hFFFF;
 
+  // gap, stale and dead slot
+  localparam FS_TYPE_LSB = 0;
+  localparam FS_REASON_LSB = 4;
+  localparam FS_COUNT_LSB = 8;
+  localparam FS_FIRST_LSB = 24;
+  localparam FS_LAST_LSB = 56;
+  localparam FS_LINE = 88;
+  localparam FS_SOF_LSB = 89;
+  localparam FS_W = 105;
+
+  // late-fail slot
+  localparam LS_TYPE_LSB = 0;
+  localparam LS_STRAT_LSB = 4;
+  localparam LS_SESSION_LSB = 8;
+  localparam LS_SEQ_LSB = 12;
+  localparam LS_SOF_LSB = 44;
+  localparam LS_TXC_LSB = 60;
+  localparam LS_CLORD_LSB = 76;
+  localparam LS_TCPSEQ_LSB = 108;
+  localparam LS_W = 140;
+
+  // sent or aborted order slot
+  localparam XS_STRAT_LSB = 0;
+  localparam XS_ABORT = 4;
+  localparam XS_SESSION_LSB = 5;
+  localparam XS_MSEQ_LSB = 9;
+  localparam XS_SOF_LSB = 41;
+  localparam XS_TXC_LSB = 57;
+  localparam XS_PRICE_LSB = 73;
+  localparam XS_QTY_LSB = 105;
+  localparam XS_CLORD_LSB = 137;
+  localparam XS_SEQ_LSB = 169;
+  localparam XS_W = 201;
+
   // ==========================================================================
   // Ports
   // ==========================================================================
@@ -82,6 +116,61 @@ module ut_host_evt_stage (
   genvar s;
   genvar r;
   genvar k;
+
+  // ==========================================================================
+  // Slot packing
+  // ==========================================================================
+  // A slot keeps only the fields that its record carries.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [FS_W-1:0] feed_slot;
+    input [EV_W-1:0] ev;
+    begin
+      feed_slot = {
+        ev[EV_SOF_LSB+:16],
+        ev[EV_AUX_LSB+32],
+        ev[EV_AUX_LSB+:32],
+        ev[EV_SEQ_LSB+:32],
+        ev[EV_COUNT_LSB+:16],
+        ev[EV_REASON_LSB+:4],
+        ev[EV_TYPE_LSB+:4]
+      };
+    end
+  endfunction
+
+  function automatic [LS_W-1:0] late_slot;
+    input [EV_W-1:0] ev;
+    begin
+      late_slot = {
+        ev[EV_AUX_LSB+32+:32],
+        ev[EV_AUX_LSB+:32],
+        ev[EV_TXC_LSB+:16],
+        ev[EV_SOF_LSB+:16],
+        ev[EV_SEQ_LSB+:32],
+        ev[EV_REASON_LSB+:4],
+        ev[EV_STRAT_LSB+:4],
+        ev[EV_TYPE_LSB+:4]
+      };
+    end
+  endfunction
+
+  function automatic [XS_W-1:0] order_slot;
+    input [STX_W-1:0] stx;
+    begin
+      order_slot = {
+        stx[STX_SEQ_LSB+:32],
+        stx[STX_CLORD_LSB+:32],
+        stx[STX_QTY_LSB+:32],
+        stx[STX_PRICE_LSB+:32],
+        stx[STX_TXC_LSB+:16],
+        stx[STX_SOF_LSB+:16],
+        stx[STX_MSEQ_LSB+:32],
+        stx[STX_SESSION_LSB+:4],
+        stx[STX_ABORT],
+        stx[STX_STRAT_LSB+:4]
+      };
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Candidate selection
@@ -151,7 +240,7 @@ module ut_host_evt_stage (
   // ==========================================================================
   // Feed event slots
   // ==========================================================================
-  reg [FEED_SLOTS*EV_W-1:0] stg_feed_q;
+  reg [FEED_SLOTS*FS_W-1:0] stg_feed_q;
   reg [FEED_SLOTS*S-1:0] stg_feed_pend_q;
   reg [FEED_SLOTS*S-1:0] stg_feed_drop;
 
@@ -190,10 +279,10 @@ module ut_host_evt_stage (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          stg_feed_q[k*EV_W+:EV_W] <= {EV_W{1'b0}};
+          stg_feed_q[k*FS_W+:FS_W] <= {FS_W{1'b0}};
           stg_feed_pend_q[k*S+:S]  <= {S{1'b0}};
         end else if (arrive) begin
-          stg_feed_q[k*EV_W+:EV_W] <= feed_ev_i[FEED*EV_W+:EV_W];
+          stg_feed_q[k*FS_W+:FS_W] <= feed_slot(feed_ev_i[FEED*EV_W+:EV_W]);
           stg_feed_pend_q[k*S+:S]  <= {S{1'b1}};
         end else begin
           stg_feed_pend_q[k*S+:S] <= stg_feed_pend_q[k*S+:S] & ~clear;
@@ -205,9 +294,9 @@ module ut_host_evt_stage (
   // ==========================================================================
   // Late-fail and transmit slots, one of each per order port
   // ==========================================================================
-  reg [OP*EV_W-1:0] stg_lf_q;
+  reg [OP*LS_W-1:0] stg_lf_q;
   reg [OP-1:0] stg_lf_valid_q;
-  reg [OP*STX_W-1:0] stg_stx_q;
+  reg [OP*XS_W-1:0] stg_stx_q;
   reg [OP-1:0] stg_stx_valid_q;
   reg [OP*S-1:0] stg_lf_drop;
   reg [OP*S-1:0] stg_stx_drop;
@@ -216,8 +305,8 @@ module ut_host_evt_stage (
     for (k = 0; k < OP; k = k + 1) begin : g_port
       wire lf_arrive = lf_valid_i[FP+k];
       wire stx_arrive = stx_valid_i[FP+k] && (stx_i[(FP+k)*STX_W+STX_KIND_LSB+:2] == KIND_ORDER);
-      wire [STRAT_W-1:0] lf_owner = stg_lf_q[k*EV_W+EV_STRAT_LSB+:STRAT_W];
-      wire [STRAT_W-1:0] stx_owner = stg_stx_q[k*STX_W+STX_STRAT_LSB+:STRAT_W];
+      wire [STRAT_W-1:0] lf_owner = stg_lf_q[k*LS_W+LS_STRAT_LSB+:STRAT_W];
+      wire [STRAT_W-1:0] stx_owner = stg_stx_q[k*XS_W+XS_STRAT_LSB+:STRAT_W];
       wire lf_clear = stg_clear[lf_owner[STRAT_IDX_W-1:0]*SOURCES+SRC_LF+k];
       wire stx_clear = stg_clear[stx_owner[STRAT_IDX_W-1:0]*SOURCES+SRC_STX+k];
 
@@ -231,20 +320,20 @@ module ut_host_evt_stage (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          stg_lf_q[k*EV_W+:EV_W]    <= {EV_W{1'b0}};
-          stg_lf_valid_q[k]         <= 1'b0;
-          stg_stx_q[k*STX_W+:STX_W] <= {STX_W{1'b0}};
-          stg_stx_valid_q[k]        <= 1'b0;
+          stg_lf_q[k*LS_W+:LS_W]  <= {LS_W{1'b0}};
+          stg_lf_valid_q[k]       <= 1'b0;
+          stg_stx_q[k*XS_W+:XS_W] <= {XS_W{1'b0}};
+          stg_stx_valid_q[k]      <= 1'b0;
         end else begin
           if (lf_arrive) begin
-            stg_lf_q[k*EV_W+:EV_W] <= lf_i[(FP+k)*EV_W+:EV_W];
+            stg_lf_q[k*LS_W+:LS_W] <= late_slot(lf_i[(FP+k)*EV_W+:EV_W]);
             stg_lf_valid_q[k]      <= 1'b1;
           end else if (lf_clear) begin
             stg_lf_valid_q[k] <= 1'b0;
           end
           if (stx_arrive) begin
-            stg_stx_q[k*STX_W+:STX_W] <= stx_i[(FP+k)*STX_W+:STX_W];
-            stg_stx_valid_q[k]        <= 1'b1;
+            stg_stx_q[k*XS_W+:XS_W] <= order_slot(stx_i[(FP+k)*STX_W+:STX_W]);
+            stg_stx_valid_q[k]      <= 1'b1;
           end else if (stx_clear) begin
             stg_stx_valid_q[k] <= 1'b0;
           end
@@ -377,9 +466,9 @@ module ut_host_evt_stage (
       end
       for (k = 0; k < OP; k = k + 1) begin : g_port_live
         assign stg_live[s*SOURCES+SRC_LF+k] = stg_lf_valid_q[k] &&
-            (stg_lf_q[k*EV_W+EV_STRAT_LSB+:STRAT_W] == s);
+            (stg_lf_q[k*LS_W+LS_STRAT_LSB+:STRAT_W] == s);
         assign stg_live[s*SOURCES+SRC_STX+k] = stg_stx_valid_q[k] &&
-            (stg_stx_q[k*STX_W+STX_STRAT_LSB+:STRAT_W] == s);
+            (stg_stx_q[k*XS_W+XS_STRAT_LSB+:STRAT_W] == s);
       end
       for (r = 0; r < REASONS; r = r + 1) begin : g_reason_live
         assign stg_live[s*SOURCES+SRC_REASON+r] = stg_co_valid_q[s*REASONS+r];
@@ -424,26 +513,31 @@ module ut_host_evt_stage (
   // Record of the taken candidate
   // ==========================================================================
   always @* begin : p_record
-    reg [ EV_W-1:0] ev;
-    reg [STX_W-1:0] stx;
-    reg [ CO_W-1:0] co;
+    reg [FS_W-1:0] fs;
+    // the owner field repeats the taken strategy
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [LS_W-1:0] ls;
+    reg [XS_W-1:0] xs;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [CO_W-1:0] co;
     rec_o = {RC_W{1'b0}};
     rec_o[RC_STRAT_LSB+:4] = {{(4 - STRAT_IDX_W) {1'b0}}, take_strat_i};
-    ev = {EV_W{1'b0}};
-    stx = {STX_W{1'b0}};
+    fs = {FS_W{1'b0}};
+    ls = {LS_W{1'b0}};
+    xs = {XS_W{1'b0}};
     co = {CO_W{1'b0}};
     for (i = 0; i < FEED_SLOTS; i = i + 1) begin
       if (stg_take_index == i) begin
-        ev = stg_feed_q[i*EV_W+:EV_W];
+        fs = stg_feed_q[i*FS_W+:FS_W];
         rec_o[RC_FEED] = (i >= FEED_KINDS);
       end
     end
     for (i = 0; i < OP; i = i + 1) begin
       if (stg_take_index == SRC_LF + i) begin
-        ev = stg_lf_q[i*EV_W+:EV_W];
+        ls = stg_lf_q[i*LS_W+:LS_W];
       end
       if (stg_take_index == SRC_STX + i) begin
-        stx = stg_stx_q[i*STX_W+:STX_W];
+        xs = stg_stx_q[i*XS_W+:XS_W];
       end
     end
     // an AND-OR over the slots, far smaller than a shifter over all of them
@@ -457,38 +551,38 @@ module ut_host_evt_stage (
 
     if (stg_take_src < SRC_LF) begin
       // gap, stale or dead, copied for every strategy
-      rec_o[RC_KIND_LSB+:4]   = ev[EV_TYPE_LSB+:4];
-      rec_o[RC_REASON_LSB+:4] = ev[EV_REASON_LSB+:4];
-      rec_o[RC_COUNT_LSB+:16] = ev[EV_COUNT_LSB+:16];
-      rec_o[RC_FIRST_LSB+:32] = ev[EV_SEQ_LSB+:32];
-      rec_o[RC_LAST_LSB+:32]  = ev[EV_AUX_LSB+:32];
-      rec_o[RC_LINE]          = ev[EV_AUX_LSB+32];
-      rec_o[RC_SOF_LSB+:16]   = ev[EV_SOF_LSB+:16];
+      rec_o[RC_KIND_LSB+:4]   = fs[FS_TYPE_LSB+:4];
+      rec_o[RC_REASON_LSB+:4] = fs[FS_REASON_LSB+:4];
+      rec_o[RC_COUNT_LSB+:16] = fs[FS_COUNT_LSB+:16];
+      rec_o[RC_FIRST_LSB+:32] = fs[FS_FIRST_LSB+:32];
+      rec_o[RC_LAST_LSB+:32]  = fs[FS_LAST_LSB+:32];
+      rec_o[RC_LINE]          = fs[FS_LINE];
+      rec_o[RC_SOF_LSB+:16]   = fs[FS_SOF_LSB+:16];
       rec_o[RC_SOF_EN]        = 1'b1;
     end else if (stg_take_src < SRC_STX) begin
       // late fail, with the session in the reason field
-      rec_o[RC_KIND_LSB+:4]    = ev[EV_TYPE_LSB+:4];
-      rec_o[RC_FIRST_LSB+:32]  = ev[EV_SEQ_LSB+:32];
-      rec_o[RC_SESSION_LSB+:4] = ev[EV_REASON_LSB+:4];
-      rec_o[RC_SOF_LSB+:16]    = ev[EV_SOF_LSB+:16];
+      rec_o[RC_KIND_LSB+:4]    = ls[LS_TYPE_LSB+:4];
+      rec_o[RC_FIRST_LSB+:32]  = ls[LS_SEQ_LSB+:32];
+      rec_o[RC_SESSION_LSB+:4] = ls[LS_SESSION_LSB+:4];
+      rec_o[RC_SOF_LSB+:16]    = ls[LS_SOF_LSB+:16];
       rec_o[RC_SOF_EN]         = 1'b1;
-      rec_o[RC_TXC_LSB+:16]    = ev[EV_TXC_LSB+:16];
+      rec_o[RC_TXC_LSB+:16]    = ls[LS_TXC_LSB+:16];
       rec_o[RC_TXC_EN]         = 1'b1;
-      rec_o[RC_CLORD_LSB+:32]  = ev[EV_AUX_LSB+:32];
-      rec_o[RC_TCPSEQ_LSB+:32] = ev[EV_AUX_LSB+32+:32];
+      rec_o[RC_CLORD_LSB+:32]  = ls[LS_CLORD_LSB+:32];
+      rec_o[RC_TCPSEQ_LSB+:32] = ls[LS_TCPSEQ_LSB+:32];
     end else if (stg_take_src < SRC_REASON) begin
       // sent or aborted order
-      rec_o[RC_KIND_LSB+:4]    = stx[STX_ABORT] ? EV_ABORT : EV_SENT;
-      rec_o[RC_FIRST_LSB+:32]  = stx[STX_MSEQ_LSB+:32];
-      rec_o[RC_SESSION_LSB+:4] = stx[STX_SESSION_LSB+:4];
-      rec_o[RC_SOF_LSB+:16]    = stx[STX_SOF_LSB+:16];
+      rec_o[RC_KIND_LSB+:4]    = xs[XS_ABORT] ? EV_ABORT : EV_SENT;
+      rec_o[RC_FIRST_LSB+:32]  = xs[XS_MSEQ_LSB+:32];
+      rec_o[RC_SESSION_LSB+:4] = xs[XS_SESSION_LSB+:4];
+      rec_o[RC_SOF_LSB+:16]    = xs[XS_SOF_LSB+:16];
       rec_o[RC_SOF_EN]         = 1'b1;
-      rec_o[RC_TXC_LSB+:16]    = stx[STX_TXC_LSB+:16];
+      rec_o[RC_TXC_LSB+:16]    = xs[XS_TXC_LSB+:16];
       rec_o[RC_TXC_EN]         = 1'b1;
-      rec_o[RC_PRICE_LSB+:32]  = stx[STX_PRICE_LSB+:32];
-      rec_o[RC_QTY_LSB+:32]    = stx[STX_QTY_LSB+:32];
-      rec_o[RC_CLORD_LSB+:32]  = stx[STX_CLORD_LSB+:32];
-      rec_o[RC_TCPSEQ_LSB+:32] = stx[STX_SEQ_LSB+:32];
+      rec_o[RC_PRICE_LSB+:32]  = xs[XS_PRICE_LSB+:32];
+      rec_o[RC_QTY_LSB+:32]    = xs[XS_QTY_LSB+:32];
+      rec_o[RC_CLORD_LSB+:32]  = xs[XS_CLORD_LSB+:32];
+      rec_o[RC_TCPSEQ_LSB+:32] = xs[XS_SEQ_LSB+:32];
     end else begin
       // coalesced rejects of one reason
       rec_o[RC_KIND_LSB+:4]   = EV_REJECT;
