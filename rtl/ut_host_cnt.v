@@ -75,12 +75,12 @@ module ut_host_cnt (
   localparam [3:0] FEED_W_LAST = FR_AGE_COUNT[5:2];
 
   // A counter is flushed into the RAM at least every 3N/2 cycles, because a
-  // host read takes at most one cycle in three. Its pending count must hold
-  // that many cycles of its largest increment: 4 a cycle, or 19 for drops.
+  // host read takes at most one cycle in three. Its pending count is sized
+  // for that many cycles of its own largest increment.
   localparam INC_W = DROP_W;
-  localparam DELTA_W = 12;
-  localparam DROP_DELTA_W = 15;
-  localparam PAD_W = DROP_DELTA_W;
+  localparam FLUSH_CYCLES = (3 * N + 1) / 2;
+  localparam DROP_MOST = 2 + (RJL + 1) + 3 * F + 2 * OP;
+  localparam PAD_W = $clog2(FLUSH_CYCLES * DROP_MOST + 1);
 
   // ==========================================================================
   // Ports
@@ -125,6 +125,26 @@ module ut_host_cnt (
   genvar s;
   genvar r;
   genvar n;
+
+  // largest increment of one counter in a cycle
+  function automatic integer most_per_cycle;
+    input integer index;
+    integer word;
+    begin
+      word = index % STRAT_CNT;
+      if (index >= PORT_FIRST) begin
+        most_per_cycle = 1;
+      end else if (word == K_RING_DROP) begin
+        most_per_cycle = DROP_MOST;
+      end else if (word == 1 || word >= K_REASON1) begin
+        most_per_cycle = RJL + 1;
+      end else if (word == 2 || word == 3) begin
+        most_per_cycle = 1;
+      end else begin
+        most_per_cycle = OP;
+      end
+    end
+  endfunction
 
   // ==========================================================================
   // Increments of this cycle
@@ -258,7 +278,7 @@ module ut_host_cnt (
     end
   end
 
-  wire cnt_host_s0 = rd_en_i && (cnt_strat_hit || cnt_port_hit || cnt_feed_hit);
+  wire               cnt_host_s0 = rd_en_i && (cnt_strat_hit || cnt_port_hit || cnt_feed_hit);
 
   // ==========================================================================
   // Pending counts
@@ -266,15 +286,14 @@ module ut_host_cnt (
   // Each cycle one counter is flushed: the host's when it reads one, else
   // the next in the sweep. Its pending count moves into the read-modify-write
   // and restarts from this cycle's increment.
-  reg  [ADDR_W-1:0] cnt_sweep_q;
-  wire [ADDR_W-1:0] cnt_addr_s0 = cnt_host_s0 ? cnt_host_addr : cnt_sweep_q;
-  wire [ N*PAD_W-1:0] cnt_delta;
-  reg  [     N-1:0] cnt_stored_q;
+  reg  [ ADDR_W-1:0] cnt_sweep_q;
+  wire [ ADDR_W-1:0] cnt_addr_s0 = cnt_host_s0 ? cnt_host_addr : cnt_sweep_q;
+  wire [N*PAD_W-1:0] cnt_delta;
+  reg  [      N-1:0] cnt_stored_q;
 
   generate
     for (n = 0; n < N; n = n + 1) begin : g_delta
-      localparam integer WIDTH = (n < PORT_FIRST && (n % STRAT_CNT) == K_RING_DROP) ?
-          DROP_DELTA_W : DELTA_W;
+      localparam integer WIDTH = $clog2(FLUSH_CYCLES * most_per_cycle(n) + 1);
 
       reg  [WIDTH-1:0] delta_q;
       wire [INC_W-1:0] inc = cnt_inc[n*INC_W+:INC_W];
@@ -308,13 +327,13 @@ module ut_host_cnt (
   // ==========================================================================
   // A counter never written since reset reads as 0, so the RAM needs no
   // clearing pass.
-  reg              cnt_valid_s1;
-  reg              cnt_host_s1;
+  reg cnt_valid_s1;
+  reg cnt_host_s1;
   reg [ADDR_W-1:0] cnt_addr_s1;
-  reg [ PAD_W-1:0] cnt_take_s1;
-  reg              cnt_stored_s1;
-  reg              cnt_fwd_s1;
-  reg [      31:0] cnt_fwd_data_s1;
+  reg [PAD_W-1:0] cnt_take_s1;
+  reg cnt_stored_s1;
+  reg cnt_fwd_s1;
+  reg [31:0] cnt_fwd_data_s1;
 
   wire [31:0] cnt_rdata_s1;
   wire [31:0] cnt_base_s1 = cnt_fwd_s1 ? cnt_fwd_data_s1 : (cnt_stored_s1 ? cnt_rdata_s1 : 32'd0);
@@ -337,8 +356,8 @@ module ut_host_cnt (
       end
       cnt_stored_q[cnt_addr_s0] <= 1'b1;
       cnt_valid_s1 <= 1'b1;
-      cnt_host_s1  <= cnt_host_s0;
-      cnt_fwd_s1   <= cnt_fwd_s0;
+      cnt_host_s1 <= cnt_host_s0;
+      cnt_fwd_s1 <= cnt_fwd_s0;
     end
   end
 
