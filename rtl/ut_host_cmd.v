@@ -55,16 +55,6 @@ module ut_host_cmd (
   localparam integer CMD_SLOT = {18'd0, REG_CMD[OFFSET_W-1:2] - DATA0_WORD};
   localparam integer STATUS_SLOT = {18'd0, REG_CMD_STATUS[OFFSET_W-1:2] - DATA0_WORD};
 
-  // command snapshot kept while the command waits for the bus
-  localparam SNAP_WRITE = 0;
-  localparam SNAP_TABLE_LSB = 1;
-  localparam SNAP_UNIT_LSB = SNAP_TABLE_LSB + TABLE_W;
-  localparam SNAP_INDEX_LSB = SNAP_UNIT_LSB + UNIT_W;
-  localparam SNAP_STRAT_LSB = SNAP_INDEX_LSB + INDEX_W;
-  localparam SNAP_ADMIN = SNAP_STRAT_LSB + STRAT_W;
-  localparam SNAP_DATA_LSB = SNAP_ADMIN + 1;
-  localparam SNAP_W = SNAP_DATA_LSB + CFG_DATA_W;
-
   // bus master states
   localparam [1:0] BUS_IDLE = 2'd0;
   localparam [1:0] BUS_LOAD = 2'd1;
@@ -145,10 +135,9 @@ module ut_host_cmd (
   // ==========================================================================
   reg [1:0] host_bus_state_q;
   reg [WIN_IDX_W-1:0] host_bus_window_q;
-  reg host_bus_write_q;
   reg [WIN_IDX_W-1:0] host_rr_q;
   reg host_cfg_req_q;
-  reg [CFG_W-1:0] host_cfg_q;
+  reg [CFG_DATA_W-1:0] host_answer_q;
   reg host_cfg_err_q;
   wire host_pick_valid;
   wire [WIN_IDX_W-1:0] host_pick;
@@ -161,8 +150,9 @@ module ut_host_cmd (
   // ==========================================================================
   // Window staging
   // ==========================================================================
-  wire [WINDOWS*SNAP_W-1:0] host_snap_all;
-  wire [WINDOWS*SNAP_W-1:0] host_snap_data;
+  wire [WINDOWS*CFG_W-1:0] host_snap_all;
+  wire [WINDOWS*CFG_W-1:0] host_snap_data;
+  wire [CFG_W-1:0] host_snap_rdata;
   wire [WINDOWS*32-1:0] host_stage_word;
   wire [31:0] host_rd_slot = {{(34 - STAGE_SPAN) {1'b0}}, rd_word_i[STAGE_SPAN-3:0]};
 
@@ -184,6 +174,7 @@ module ut_host_cmd (
       integer                  j;
       wire    [          31:0] cmd_next;
       reg     [          31:0] stage_word;
+      reg     [     CFG_W-1:0] snap;
       wire                     hit = wr_en_i && (wr_window_i == w);
       wire                     finish = host_bus_done && (host_bus_window_q == w);
 
@@ -241,8 +232,8 @@ module ut_host_cmd (
             end
           end
           // A read result lands after any host write of the same cycle.
-          if (finish && !host_bus_write_q) begin
-            data_q <= host_cfg_q[CFG_DATA_LSB+:CFG_DATA_W];
+          if (finish && !host_snap_rdata[CFG_WRITE]) begin
+            data_q <= host_answer_q;
           end
         end
       end
@@ -289,15 +280,19 @@ module ut_host_cmd (
       assign host_wait[w] = wait_q;
       assign host_busy[w] = busy_q;
 
-      assign host_snap_all[w*SNAP_W+:SNAP_W] = {
-        data_q,
-        w == 0,
-        host_wr_strat,
-        index_q,
-        cmd_next[CMD_UNIT_LSB+:UNIT_W],
-        cmd_next[CMD_TABLE_LSB+:TABLE_W],
-        cmd_next[CMD_WRITE]
-      };
+      // request as it goes on the bus, with strategy 0 for the admin
+      always @* begin
+        snap                           = {CFG_W{1'b0}};
+        snap[CFG_WRITE]                = cmd_next[CMD_WRITE];
+        snap[CFG_TABLE_LSB+:TABLE_W]   = cmd_next[CMD_TABLE_LSB+:TABLE_W];
+        snap[CFG_INDEX_LSB+:INDEX_W]   = index_q;
+        snap[CFG_STRAT_LSB+:STRAT_W]   = (w == 0) ? {STRAT_W{1'b0}} : host_wr_strat;
+        snap[CFG_ADMIN]                = (w == 0);
+        snap[CFG_UNIT_LSB+:UNIT_W]     = cmd_next[CMD_UNIT_LSB+:UNIT_W];
+        snap[CFG_DATA_LSB+:CFG_DATA_W] = data_q;
+      end
+
+      assign host_snap_all[w*CFG_W+:CFG_W] = snap;
 
       // read view
       always @* begin
@@ -319,8 +314,8 @@ module ut_host_cmd (
       end
 
       assign host_stage_word[w*32+:32] = stage_word;
-      assign host_snap_data[w*SNAP_W+:SNAP_W] = host_start[w] ? host_snap_all[w*SNAP_W+:SNAP_W] :
-          {SNAP_W{1'b0}};
+      assign host_snap_data[w*CFG_W+:CFG_W] = host_start[w] ? host_snap_all[w*CFG_W+:CFG_W] :
+          {CFG_W{1'b0}};
 
       if (w > 0) begin : g_strat
         assign strat_slot_busy_o[w-1] = busy_q && write_q && unit_is_trg(
@@ -336,20 +331,19 @@ module ut_host_cmd (
   // ==========================================================================
   // Snapshot RAM
   // ==========================================================================
-  wire [SNAP_W-1:0] host_snap_rdata;
-  reg [SNAP_W-1:0] host_snap_wdata;
+  reg [CFG_W-1:0] host_snap_wdata;
   integer m;
 
   // At most one window starts a command in a cycle.
   always @* begin
-    host_snap_wdata = {SNAP_W{1'b0}};
+    host_snap_wdata = {CFG_W{1'b0}};
     for (m = 0; m < WINDOWS; m = m + 1) begin
-      host_snap_wdata = host_snap_wdata | host_snap_data[m*SNAP_W+:SNAP_W];
+      host_snap_wdata = host_snap_wdata | host_snap_data[m*CFG_W+:CFG_W];
     end
   end
 
   ut_ram_1r1w #(
-      .WIDTH (SNAP_W),
+      .WIDTH (CFG_W),
       .DEPTH (WINDOWS),
       .ADDR_W(WIN_IDX_W)
   ) u_snap (
@@ -382,7 +376,6 @@ module ut_host_cmd (
     if (!rst_n) begin
       host_bus_state_q  <= BUS_IDLE;
       host_bus_window_q <= {WIN_IDX_W{1'b0}};
-      host_bus_write_q  <= 1'b0;
       host_rr_q         <= {WIN_IDX_W{1'b0}};
       host_cfg_req_q    <= 1'b0;
     end else begin
@@ -395,7 +388,6 @@ module ut_host_cmd (
           end
         end
         BUS_LOAD: begin
-          host_bus_write_q <= host_snap_rdata[SNAP_WRITE];
           host_cfg_req_q   <= 1'b1;
           host_bus_state_q <= BUS_REQ;
         end
@@ -413,10 +405,9 @@ module ut_host_cmd (
     end
   end
 
-  // The answer is registered before the window takes it, the read data in
-  // the request's own data field, which no unit reads once the request has
-  // dropped. The request drops in the cycle after the acknowledge, because a
-  // unit takes a request that is still high once its acknowledge has ended.
+  // The answer is registered before the window takes it. The request drops
+  // in the cycle after the acknowledge, because a unit takes a request that
+  // is still high once its acknowledge has ended.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_cfg_err_q <= 1'b0;
@@ -425,26 +416,15 @@ module ut_host_cmd (
     end
   end
 
-  // request record, held while cfg_req_o is high
   always @(posedge clk) begin
     if ((host_bus_state_q == BUS_REQ) && cfg_ack_i) begin
-      host_cfg_q[CFG_DATA_LSB+:CFG_DATA_W] <= cfg_rdata_i;
-    end
-    if (host_bus_state_q == BUS_LOAD) begin
-      host_cfg_q <= {CFG_W{1'b0}};
-      host_cfg_q[CFG_WRITE] <= host_snap_rdata[SNAP_WRITE];
-      host_cfg_q[CFG_TABLE_LSB+:TABLE_W] <= host_snap_rdata[SNAP_TABLE_LSB+:TABLE_W];
-      host_cfg_q[CFG_INDEX_LSB+:INDEX_W] <= host_snap_rdata[SNAP_INDEX_LSB+:INDEX_W];
-      host_cfg_q[CFG_UNIT_LSB+:UNIT_W] <= host_snap_rdata[SNAP_UNIT_LSB+:UNIT_W];
-      host_cfg_q[CFG_DATA_LSB+:CFG_DATA_W] <= host_snap_rdata[SNAP_DATA_LSB+:CFG_DATA_W];
-      host_cfg_q[CFG_ADMIN] <= host_snap_rdata[SNAP_ADMIN];
-      host_cfg_q[CFG_STRAT_LSB+:STRAT_W]      <= host_snap_rdata[SNAP_ADMIN] ? {STRAT_W{1'b0}} :
-          host_snap_rdata[SNAP_STRAT_LSB+:STRAT_W];
+      host_answer_q <= cfg_rdata_i;
     end
   end
 
   assign cfg_req_o = host_cfg_req_q;
-  assign cfg_o     = host_cfg_q;
+  // The snapshot read holds the request until the next command is taken.
+  assign cfg_o     = host_snap_rdata;
 
   // ==========================================================================
   // Read select
