@@ -908,6 +908,7 @@ module tb_host;
   int next_seq_pulses[UT_FEEDS];
   logic [SEQ_W-1:0] next_seq_seen;
   bit count_enable = 0;
+  bit count_every_cycle = 0;
 
   initial for (int f = 0; f < UT_FEEDS; f++) next_seq_pulses[f] = 0;
 
@@ -940,6 +941,10 @@ module tb_host;
         gap_first[f*SEQ_W+:SEQ_W] = $urandom;
         gap_last[f*SEQ_W+:SEQ_W] = $urandom;
       end
+    end else if (count_every_cycle) begin
+      rf = '1; rb = '1; tf = '1; rd = '1; tr = '1; fm = '1; fd = '1; fo = '1;
+      fg = '1; fu = '1; ft = '1; fa = '1; se = '1; sl = '1;
+      gap_first = feed_gap_first_i; gap_last = feed_gap_last_i;
     end else begin
       rf = '0; rb = '0; tf = '0; rd = '0; tr = '0; fm = '0; fd = '0; fo = '0;
       fg = '0; fu = '0; ft = '0; fa = '0; se = '0; sl = '0;
@@ -2238,6 +2243,20 @@ module tb_host;
     end
   endfunction
 
+  // Every counter input is high in every cycle while counter reads follow
+  // each other as fast as the bench issues them, so that the pending counts
+  // reach their longest time between two flushes.
+  task automatic counter_rate_test();
+    count_every_cycle = 1;
+    repeat (400) begin
+      void'(queue_read(0, port_reg($urandom_range(UT_PORTS - 1), PR_RX_FRAMES), owner(0), ACT_OKAY));
+    end
+    wait (read_done == read_queued);
+    count_every_cycle = 0;
+    repeat (3) @(posedge clk);
+    check_all_reads();
+  endtask
+
   task automatic check_all_reads();
     for (int w = 0; w < WINDOWS; w++) begin
       window_offsets(w);
@@ -2844,6 +2863,7 @@ module tb_host;
     count_enable = 0;
     repeat (3) @(posedge clk);
     check_all_reads();
+    counter_rate_test();
     feed_status_test();
 
     firewall_test();
