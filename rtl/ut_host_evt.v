@@ -499,11 +499,22 @@ module ut_host_evt (
 
   always @(posedge clk) begin
     if (evt_capture) begin
-      ent_rec_q[ent_cap_idx*ENT_W+:ENT_W] <= entry_of(evt_cap_rec);
       ent_ring_q[ent_cap_idx*RING_IDX_W+:RING_IDX_W] <= evt_cap_ring;
       ent_session_q[ent_cap_idx] <= evt_cap_session;
       ent_phase_q[ent_cap_idx] <= !evt_cap_alloc[evt_cap_log2];
       ent_slot_q[ent_cap_idx*16+:16] <= evt_cap_alloc[15:0] & evt_cap_mask;
+    end
+  end
+
+  // one load enable per entry
+  wire [ENT_W-1:0] ent_cap_entry = entry_of(evt_cap_rec);
+  integer e;
+
+  always @(posedge clk) begin
+    for (e = 0; e < OUTSTANDING; e = e + 1) begin
+      if (evt_capture && ent_cap_idx == e[ENT_IDX_W-1:0]) begin
+        ent_rec_q[e*ENT_W+:ENT_W] <= ent_cap_entry;
+      end
     end
   end
 
@@ -537,24 +548,14 @@ module ut_host_evt (
     pipe_txc_s1    <= evt_cap_rec[RC_TXC_LSB+:16];
   end
 
-  ut_host_evt_stamp u_rx_stamp (
+  ut_host_evt_stamp u_stamp (
       .clk     (clk),
-      .enable_i(pipe_sof_en_s1),
-      .stamp_i (pipe_sof_s1),
+      .enable_i({pipe_txc_en_s1, pipe_sof_en_s1}),
+      .stamp_i ({pipe_txc_s1, pipe_sof_s1}),
       .cycle_i (time_stamp_i),
       .now_i   (time_now_i),
       .incr_i  (time_incr_i),
-      .ns_o    (pipe_rx_ns)
-  );
-
-  ut_host_evt_stamp u_tx_stamp (
-      .clk     (clk),
-      .enable_i(pipe_txc_en_s1),
-      .stamp_i (pipe_txc_s1),
-      .cycle_i (time_stamp_i),
-      .now_i   (time_now_i),
-      .incr_i  (time_incr_i),
-      .ns_o    (pipe_tx_ns)
+      .ns_o    ({pipe_tx_ns, pipe_rx_ns})
   );
 
   // address, low half then high half
@@ -664,7 +665,18 @@ module ut_host_evt (
   // ==========================================================================
   // Record layout
   // ==========================================================================
-  wire [RC_W-1:0] evt_w_rec = record_of(ent_rec_q[evt_w_idx*ENT_W+:ENT_W]);
+  reg [ENT_W-1:0] evt_w_entry;
+
+  always @* begin
+    evt_w_entry = {ENT_W{1'b0}};
+    for (i = 0; i < OUTSTANDING; i = i + 1) begin
+      if (evt_w_idx == i[ENT_IDX_W-1:0]) begin
+        evt_w_entry = ent_rec_q[i*ENT_W+:ENT_W];
+      end
+    end
+  end
+
+  wire [RC_W-1:0] evt_w_rec = record_of(evt_w_entry);
   wire evt_w_phase = ent_phase_q[evt_w_idx];
   wire [63:0] evt_w_rx = ent_rx_ns_q[evt_w_idx*64+:64];
   wire [63:0] evt_w_tx = ent_tx_ns_q[evt_w_idx*64+:64];
