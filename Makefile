@@ -23,7 +23,7 @@ LINT_WAIVERS := -Wno-UNUSEDPARAM
 # build runs as a sub-make on the jobserver of the calling make.
 VFLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
           --output-groups 4 -Wno-fatal -Wno-UNUSEDPARAM -Wno-DECLFILENAME
-UNIT_OPT      ?= -O1
+UNIT_OPT      ?= -O0
 UNIT_MAKEARGS  = OPT_FAST=$(UNIT_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # C++ object cache, shared by every bench, the harness and the mutant copies
@@ -31,9 +31,15 @@ OBJCACHE ?= $(shell command -v ccache 2> /dev/null)
 CCACHE_DIR ?= $(abspath $(BUILD_ROOT))/ccache
 export OBJCACHE CCACHE_DIR
 
-# build and run times, one line each
-TIMES = $(BUILD_ROOT)/times.log
-now   = $$(date +%s)
+# Build and run times, one line per job: kind, name, wall and CPU seconds.
+# The CPU figure is the user and system time of the recipe shell's finished
+# children (cutime and cstime of its stat), which the machine's load does not
+# inflate. A recipe that logs its time keeps its commands in one shell.
+TIMES    = $(BUILD_ROOT)/times.log
+CLK_TCK := $(shell getconf CLK_TCK)
+now      = $$(date +%s)
+cpu_time = $$(awk '{ printf "%.1f", ($$16 + $$17) / $(CLK_TCK) }' /proc/$$$$/stat)
+log_job  = echo "$(1) $$(( $(now) - start )) s $(cpu_time) cpu" >> $(TIMES)
 
 .PHONY: all lint test elab model mutants mutants-check clean test-top-spread test-units-spread \
         $(addprefix test-,$(UNITS)) $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
@@ -47,11 +53,16 @@ lint: $(addprefix lint-,$(VARIANTS))
 
 $(addprefix lint-,$(VARIANTS)): lint-%:
 	@mkdir -p $(BUILD_ROOT)/$*
-	@$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f rtl/$*.f --top-module ut_top \
-	  > $(BUILD_ROOT)/$*/lint.log 2>&1 \
-	  && echo "PASS lint-verilator-$*" || { cat $(BUILD_ROOT)/$*/lint.log; echo "FAIL lint-verilator-$*"; exit 1; }
-	@$(SLANG) -q -f rtl/$*.f --top ut_top > $(BUILD_ROOT)/$*/slang.log 2>&1 \
-	  && echo "PASS lint-slang-$*" || { cat $(BUILD_ROOT)/$*/slang.log; echo "FAIL lint-slang-$*"; exit 1; }
+	@start=$(now); status=0; \
+	  $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f rtl/$*.f --top-module ut_top \
+	    > $(BUILD_ROOT)/$*/lint.log 2>&1 \
+	    && echo "PASS lint-verilator-$*" \
+	    || { cat $(BUILD_ROOT)/$*/lint.log; echo "FAIL lint-verilator-$*"; status=1; }; \
+	  $(SLANG) -q -f rtl/$*.f --top ut_top > $(BUILD_ROOT)/$*/slang.log 2>&1 \
+	    && echo "PASS lint-slang-$*" \
+	    || { cat $(BUILD_ROOT)/$*/slang.log; echo "FAIL lint-slang-$*"; status=1; }; \
+	  $(call log_job,lint $*); \
+	  exit $$status
 
 # ----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net
@@ -63,8 +74,11 @@ ELAB_SCRIPT = read_slang -f rtl/$*.f --top ut_top; hierarchy -check -top ut_top;
 
 $(addprefix elab-,$(VARIANTS)): elab-%:
 	@mkdir -p $(BUILD_ROOT)/$*
-	@TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_ROOT)/$*/elab.log -p '$(ELAB_SCRIPT)' > /dev/null 2>&1 \
-	  && echo "PASS elab-$*" || { grep -iE "error|warning|problem" $(BUILD_ROOT)/$*/elab.log | head -20; echo "FAIL elab-$*"; exit 1; }
+	@start=$(now); \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_ROOT)/$*/elab.log -p '$(ELAB_SCRIPT)' > /dev/null 2>&1; status=$$?; \
+	  $(call log_job,elab $*); \
+	  [ $$status = 0 ] && echo "PASS elab-$*" \
+	  || { grep -iE "error|warning|problem" $(BUILD_ROOT)/$*/elab.log | head -20; echo "FAIL elab-$*"; exit 1; }
 
 # ----------------------------------------------------------------------------
 # Tests
@@ -89,14 +103,14 @@ $(3)/$(1)/$(2)/Vtb_$(2): $$(wildcard rtl/*.v rtl/include/*.vh rtl/include/$(1)/*
 	    && $$(MAKE) -s -C $(3)/$(1)/$(2) -f Vtb_$(2).mk $$(UNIT_MAKEARGS) ; } \
 	  > $(3)/$(1)/$(2)/build.log 2>&1 \
 	  || { tail -40 $(3)/$(1)/$(2)/build.log; echo "FAIL $(6)-$(2)$(if $(filter spread,$(1)),-spread): build"; exit 1; }; \
-	  echo "build $(3)/$(1)/$(2) $$$$(($$(now) - start)) s" >> $(TIMES)
+	  $$(call log_job,build $(3)/$(1)/$(2))
 
 $(6)-run-$(1)-$(2): $(3)/$(1)/$(2)/Vtb_$(2)
 	@$(if $(7),mkdir -p $(7); )start=$$(now); \
 	  timeout 600 $(3)/$(1)/$(2)/Vtb_$(2) +verilator+rand+reset+2 +verilator+seed+$$(SEED) \
 	    $(if $(7),+verilator+coverage+file+$(7)/unit_$(1)_$(2).dat) \
 	    > $(3)/$(1)/$(2)/run.log 2>&1; rc=$$$$?; \
-	  echo "run $(3)/$(1)/$(2) $$$$(($$(now) - start)) s" >> $(TIMES); \
+	  $$(call log_job,run $(3)/$(1)/$(2)); \
 	  [ $$$$rc = 0 ] && grep -q "^PASS tb_$(2)" $(3)/$(1)/$(2)/run.log \
 	  && echo "PASS $(6)-$(2)$(if $(filter spread,$(1)),-spread)" \
 	  || { tail -20 $(3)/$(1)/$(2)/run.log; echo "FAIL $(6)-$(2)$(if $(filter spread,$(1)),-spread)"; exit 1; }
@@ -105,8 +119,13 @@ endef
 
 UNIT_CHECKERS := $(filter-out dv/checkers/ut_cov_%,$(wildcard dv/checkers/*.sv))
 
+# The test benches keep every module a class of its own, so that a mutant
+# copy of a bench compiles again only the output groups that hold the changed
+# module and takes the testbench's objects from the object cache.
+UNIT_TEST_VFLAGS := -fno-inline
+
 $(foreach variant,$(VARIANTS),$(foreach unit,$(UNITS),\
-  $(eval $(call unit_rule,$(variant),$(unit),$(BUILD_ROOT)/unit,,$(UNIT_CHECKERS),test))))
+  $(eval $(call unit_rule,$(variant),$(unit),$(BUILD_ROOT)/unit,$(UNIT_TEST_VFLAGS),$(UNIT_CHECKERS),test))))
 
 $(foreach unit,$(UNITS),$(eval test-$(unit): test-run-$(VARIANT)-$(unit)))
 
@@ -138,7 +157,7 @@ mutants-check:
 define mutant_rule
 mutant-$(1): $(BUILD_ROOT)/unit/$(if $(filter %-spread,$(2)),spread,quote)/$(patsubst %-spread,%,$(2))/Vtb_$(patsubst %-spread,%,$(2))
 	+@start=$$(now); python3 dv/mutants/mutants.py run --build-root $(BUILD_ROOT) $(1) > /dev/null; \
-	  echo "mutant $(1) $$$$(($$(now) - start)) s" >> $(TIMES)
+	  $$(call log_job,mutant $(1))
 .PHONY: mutant-$(1)
 endef
 

@@ -12,7 +12,7 @@ PERF_TIMEOUT ?= 7200
 
 SIM_VFLAGS   := --cc --exe --assert --x-assign unique --x-initial unique \
                 -Wno-fatal -Wno-lint -Wno-style
-SIM_OPT      ?= -O2
+SIM_OPT      ?= -O1
 SIM_MAKEARGS  = OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SIM_OPT)
 
 # Tests that ran longest in the last measured run start first.
@@ -50,19 +50,21 @@ $(2)/obj_top/Vut_top.mk: $(4) $$(shell sed -n 's/^\(rtl\/[^ ]*\.v\)$$$$/\1/p' rt
 	  -CFLAGS "-std=c++17 -I$$(abspath $(2)) -I$$(abspath dv/model) -I$$(abspath dv/harness)" \
 	  -LDFLAGS -lz $$(abspath $(SIM_SOURCES)) > $(2)/verilate.log 2>&1 \
 	  || { tail -40 $(2)/verilate.log; echo "FAIL harness-$(1): verilate"; exit 1; }; \
-	  echo "verilate $(2)/obj_top $$$$(($$(now) - start)) s" >> $(TIMES)
+	  $$(call log_job,verilate $(2)/obj_top)
 
 $(2)/ut_sim: $(2)/obj_top/Vut_top.mk $(2)/ut_params.h $(2)/std.cfg sim-objects-$(1)
 	+@start=$$(now); \
 	  $$(MAKE) -s -C $(2)/obj_top -f Vut_top.mk $$(SIM_MAKEARGS) > $(2)/build.log 2>&1 \
 	  || { tail -40 $(2)/build.log; echo "FAIL harness-$(1): build"; exit 1; }; \
-	  echo "build $(2)/ut_sim $$$$(($$(now) - start)) s" >> $(TIMES)
+	  $$(call log_job,build $(2)/ut_sim)
 
 ifeq ($(2),$(BUILD_ROOT)/$(1))
 $(2)/cases/.done: $(wildcard dv/tests/cases/*.py)
 	@mkdir -p $(2)
-	@python3 dv/tests/cases/cases.py --variant $(1) --out $(2)/cases > $(2)/cases.log 2>&1 \
-	  || { tail -20 $(2)/cases.log; echo "FAIL cases-$(1)"; exit 1; }
+	@start=$$(now); \
+	  python3 dv/tests/cases/cases.py --variant $(1) --out $(2)/cases > $(2)/cases.log 2>&1 \
+	  || { tail -20 $(2)/cases.log; echo "FAIL cases-$(1)"; exit 1; }; \
+	  $$(call log_job,cases $(1))
 	@touch $$@
 endif
 
@@ -89,7 +91,7 @@ $$(addprefix top-$(1)-,$$($(1)_NAMES)): top-$(1)-%: $(2)/ut_sim $(call sim_cases
 	  timeout $(4) $(2)/ut_sim --name $$* --config $(call sim_cases,$(2))/$$*.cfg $$$$args $(if $(5),--coverage-out $(5)/$(1)_$$*.dat) \
 	    > $(2)/logs-$(1)/$$*.log 2>&1; \
 	  echo $$$$? > $(2)/logs-$(1)/$$*.rc; \
-	  echo "top $(1)/$$* $$$$(($$(now) - start)) s" >> $(TIMES)
+	  $$(call log_job,top $(1)/$$*)
 
 test-top-$(1): $$(addprefix top-$(1)-,$$($(1)_NAMES))
 	@[ -f $(call sim_list,$(3)) ] || { echo "FAIL test-top-$(1): no list $(call sim_list,$(3))"; exit 1; }

@@ -21,12 +21,22 @@ FORMAL_CI     := txb_session sched_remap
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
-	@FORMAL_RTL=$(FORMAL_RTL) FORMAL_BUILD=$(FORMAL_BUILD) \
-	  FORMAL_TIME=$(or $(FORMAL_TIME_$*),$(FORMAL_TIME)) dv/formal/prove.sh $* prove cover
+	@start=$(now); \
+	  FORMAL_RTL=$(FORMAL_RTL) FORMAL_BUILD=$(FORMAL_BUILD) \
+	  FORMAL_TIME=$(or $(FORMAL_TIME_$*),$(FORMAL_TIME)) dv/formal/prove.sh $* prove cover; status=$$?; \
+	  $(call log_job,formal $*); \
+	  exit $$status
 
-# the proofs that finish within a few minutes, without covers
+# The CI proofs, without covers. A proof whose full size takes too long under
+# load runs a reduced task here and keeps the full one in `make formal`.
+FORMAL_CI_TIME          ?= 1200
+FORMAL_CI_TASK_txb_session := prove_ci
+
 formal-ci: $(addprefix formal-ci-,$(FORMAL_CI))
 
 $(addprefix formal-ci-,$(FORMAL_CI)): formal-ci-%:
-	@FORMAL_RTL=$(FORMAL_RTL) FORMAL_BUILD=$(FORMAL_BUILD) FORMAL_TIME=1200 \
-	  dv/formal/prove.sh $* prove
+	@start=$(now); \
+	  FORMAL_RTL=$(FORMAL_RTL) FORMAL_BUILD=$(FORMAL_BUILD) FORMAL_TIME=$(FORMAL_CI_TIME) \
+	  dv/formal/prove.sh $* $(or $(FORMAL_CI_TASK_$*),prove); status=$$?; \
+	  $(call log_job,formal-ci $*); \
+	  exit $$status

@@ -11,7 +11,7 @@ out=${FORMAL_BUILD:-build/formal}
 limit=${FORMAL_TIME:-1800}
 
 mkdir -p "$out"
-sed "s#^rtl/#$rtl/#" "dv/formal/$name/$name.sby" > "$out/$name.sby"
+sed -E "s#^([a-z_]+: *)?rtl/#\1$rtl/#" "dv/formal/$name/$name.sby" > "$out/$name.sby"
 
 # a proof without tasks runs once
 if ! grep -q '^\[tasks\]' "$out/$name.sby"; then

@@ -156,8 +156,6 @@ def run_one(row, build_root):
             return "PASS mutant-%s proved equivalent" % ident
         return "FAIL mutant-%s equivalence proof failed" % ident
 
-    # The copy shares the object cache of the main build, so only the objects
-    # that the fault changes are compiled again.
     # a test named test-UNIT-spread runs the spread build of the bench
     unit = test[len("test-"):]
     variant = "quote"
@@ -166,9 +164,9 @@ def run_one(row, build_root):
     env = dict(os.environ)
     env.setdefault("CCACHE_DIR", os.path.join(ROOT, build_root, "ccache"))
     bench = "build/unit/%s/%s/Vtb_%s" % (variant, unit, unit)
-    # Most objects change with the fault, and one run of a unit test takes
-    # seconds, so the mutant bench is compiled without optimization.
-    build = subprocess.run(["make", "-s", "BUILD_ROOT=build", "VARIANT=" + variant, "UNIT_OPT=-O0", bench],
+    # The bench is built with the options of the main bench, so that the
+    # objects of every unchanged module come from the object cache.
+    build = subprocess.run(["make", "-s", "BUILD_ROOT=build", "VARIANT=" + variant, bench],
                            cwd=work, env=env, capture_output=True, text=True)
     if build.returncode != 0:
         return "FAIL mutant-%s does not build, not a kill" % ident

@@ -176,6 +176,16 @@ module ut_txb_session_fv #(
 
 endmodule
 
+// The session arrays of one port, highest session first. The CI task builds
+// two sessions per port and defines FV_TWO_SESSIONS.
+`ifdef FV_TWO_SESSIONS
+`define FV_PORT_SESSIONS(name) {u_session.g_session.name[1], u_session.g_session.name[0]}
+`else
+`define FV_PORT_SESSIONS(name) \
+  {u_session.g_session.name[3], u_session.g_session.name[2], \
+   u_session.g_session.name[1], u_session.g_session.name[0]}
+`endif
+
 bind ut_txb ut_txb_session_fv #(
     .PORT(PORT)
 ) ut_txb_session_fv_i (
@@ -190,10 +200,7 @@ bind ut_txb ut_txb_session_fv #(
     .write_local  (u_session.txb_cfg_local),
     .write_mask   (u_session.txb_cfg_mask),
     .write_data   (u_session.txb_cfg_data),
-    .snd_nxt      ({u_session.g_session.snd_nxt_q[3], u_session.g_session.snd_nxt_q[2],
-                    u_session.g_session.snd_nxt_q[1], u_session.g_session.snd_nxt_q[0]}),
-    .clord        ({u_session.g_session.clord_q[3], u_session.g_session.clord_q[2],
-                    u_session.g_session.clord_q[1], u_session.g_session.clord_q[0]}),
-    .ipid         ({u_session.g_session.ipid_q[3], u_session.g_session.ipid_q[2],
-                    u_session.g_session.ipid_q[1], u_session.g_session.ipid_q[0]})
+    .snd_nxt      (`FV_PORT_SESSIONS(snd_nxt_q)),
+    .clord        (`FV_PORT_SESSIONS(clord_q)),
+    .ipid         (`FV_PORT_SESSIONS(ipid_q))
 );
