@@ -23,8 +23,11 @@ LINT_WAIVERS := -Wno-UNUSEDPARAM
 # build runs as a sub-make on the jobserver of the calling make.
 VFLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
           --output-groups 4 -Wno-fatal -Wno-UNUSEDPARAM -Wno-DECLFILENAME
-UNIT_OPT      ?= -O0
-UNIT_MAKEARGS  = OPT_FAST=$(UNIT_OPT) OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# The scheduler bench runs for minutes at -O0, as does each of its mutants, so
+# it keeps -O1.
+UNIT_OPT       ?= -O0
+UNIT_OPT_sched ?= -O1
+unit_makeargs   = OPT_FAST=$(or $(UNIT_OPT_$(1)),$(UNIT_OPT)) OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # C++ object cache, shared by every bench, the harness and the mutant copies
 OBJCACHE ?= $(shell command -v ccache 2> /dev/null)
@@ -100,7 +103,7 @@ $(3)/$(1)/$(2)/Vtb_$(2): $$(wildcard rtl/*.v rtl/include/*.vh rtl/include/$(1)/*
 	  { $$(VERILATOR) $$(VFLAGS) $(4) -f rtl/$(1).f $(5) \
 	    $$(if $$(wildcard dv/unit/$(2)/files.f),-f dv/unit/$(2)/files.f) dv/unit/$(2)/tb_$(2).sv \
 	    --top-module tb_$(2) -Mdir $(3)/$(1)/$(2) \
-	    && $$(MAKE) -s -C $(3)/$(1)/$(2) -f Vtb_$(2).mk $$(UNIT_MAKEARGS) ; } \
+	    && $$(MAKE) -s -C $(3)/$(1)/$(2) -f Vtb_$(2).mk $$(call unit_makeargs,$(2)) ; } \
 	  > $(3)/$(1)/$(2)/build.log 2>&1 \
 	  || { tail -40 $(3)/$(1)/$(2)/build.log; echo "FAIL $(6)-$(2)$(if $(filter spread,$(1)),-spread): build"; exit 1; }; \
 	  $$(call log_job,build $(3)/$(1)/$(2))
