@@ -12,7 +12,7 @@ PERF_TIMEOUT ?= 7200
 
 SIM_VFLAGS   := --cc --exe --assert --x-assign unique --x-initial unique \
                 -Wno-fatal -Wno-lint -Wno-style
-SIM_OPT      ?= -O1
+SIM_OPT      ?= -O2
 SIM_MAKEARGS  = OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SIM_OPT)
 
 # Tests that ran longest in the last measured run start first.
