@@ -852,9 +852,12 @@ void Model::advance(uint64_t horizon) {
     }
     if (events_.empty() || event_at >= horizon) break;
 
-    // a message of a stale feed waits until every CLEAR that may reach it is known
+    // a message of a stale feed, or of the feed it reads legs from, waits
+    // until every CLEAR that may reach it is known
     const Event& next = events_.begin()->second;
-    if (next.kind == Event::kMessage && feed_[next.feed].stale && event_at + kClearWindow + 1 >= horizon) break;
+    bool stale = feed_[next.feed].stale || (kFeeds > 1 && feed_[kFeeds - 1 - next.feed].stale);
+    if (next.kind == Event::kMessage && stale && event_at + kVerdictLatest - kVerdictDelay + kClearWindow + 1 >= horizon)
+      break;
     Event event = events_.begin()->second;
     events_.erase(events_.begin());
     now_ = std::max(now_, event_at);
@@ -927,18 +930,24 @@ bool Model::stale_turns(int f, uint64_t cycle) const {
   return false;
 }
 
-// Stale state of a feed for a deciding byte read in this cycle: clear, free
-// when a clearing CLEAR is accepted within the next kClearWindow cycles, or
-// stale.
-int Model::stale_state(int f, uint64_t cycle) const {
+// Stale state of a feed for a deciding byte received at the pins in cycle
+// received and read by the decoder in cycle read, which may run up to late
+// cycles past the estimate. The latest stale span begun by the estimated read
+// decides. The byte may be read in any cycle of that range, so its way must
+// fire only when the clearing CLEAR was accepted no later than the receive
+// cycle, and fires nothing only when the CLEAR comes more than kClearWindow
+// cycles after the latest read.
+int Model::stale_state(int f, uint64_t received, uint64_t read, uint64_t late) const {
   const Feed& feed = feed_[f];
+  uint64_t latest = read + late;
   for (auto span = feed.stale_spans.rbegin(); span != feed.stale_spans.rend(); ++span) {
-    if (span->first > cycle) continue;
-    if (span->second <= cycle) return kStaleClear;
+    if (span->first > read) continue;
     uint64_t clear = span->second;
+
+    // a CLEAR still queued, also one of the current cycle
     if (clear == kNever)
       for (const auto& pending : events_) {
-        if (pending.first.first > cycle + kClearWindow) break;
+        if (pending.first.first > latest + kClearWindow) break;
         const Event& host = pending.second;
         if (host.kind == Event::kHost && host.feed == f && host.offset == 0x04 && ((host.data >> 8) & 1) &&
             (host.data & 0xFF) == feed.generation) {
@@ -946,15 +955,11 @@ int Model::stale_state(int f, uint64_t cycle) const {
           break;
         }
       }
-    return clear != kNever && clear <= cycle + kClearWindow ? kStaleFree : kStaleFirm;
+
+    if (clear <= received) return kStaleClear;
+    return clear <= latest + kClearWindow ? kStaleFree : kStaleFirm;
   }
   return kStaleClear;
-}
-
-bool Model::stale_at(int f, uint64_t cycle) const {
-  for (const auto& span : feed_[f].stale_spans)
-    if (span.first <= cycle && cycle < span.second) return true;
-  return false;
 }
 
 // ----------------------------------------------------------------------------
@@ -1416,10 +1421,15 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
   }
 
   // No trigger fires for a deciding byte read while the feed is stale. The
-  // ways are decided one by one below, and a message read wholly inside a
-  // stale span that no CLEAR ends soon fires nothing.
-  uint64_t strobe_read = decoder_cycle(packet, std::max(start + size_t(feed.layout.type_off), last[instr_field]));
-  if (feed.stale && stale_state(f, strobe_read) == kStaleFirm) {
+  // ways are decided one by one below, and a message whose first and last
+  // possible deciding bytes both fall in a stale span that no CLEAR ends soon
+  // fires nothing.
+  uint64_t read_late = held ? kVerdictLatest - kVerdictDelay : 0;
+  auto own_stale = [&](size_t byte) {
+    return stale_state(f, packet.frame.cycle_of(base + byte), decoder_cycle(packet, byte), read_late);
+  };
+  size_t strobe_byte = std::max(start + size_t(feed.layout.type_off), last[instr_field]);
+  if (feed.stale && own_stale(strobe_byte) == kStaleFirm && own_stale(start + avail - 1) == kStaleFirm) {
     stats.stale_fires++;
     return;
   }
@@ -1588,21 +1598,26 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     if (!price_valid) errors.push_back("order priced from an operand that is not a price source");
 
     // Leg terms are false while the leg feed is stale. A stale cause that
-    // reaches the trigger unit while the way is evaluated leaves the order free.
+    // reaches the trigger unit while the way is evaluated leaves the order
+    // free, and so does a CLEAR of the leg feed close to the deciding byte.
     bool leg_optional = false;
     if (leg_read) {
-      uint64_t at = decoder_cycle(packet, decide);
-      leg_optional = stale_turns(kFeeds - 1 - f, at);
-      if (!leg_optional && stale_at(kFeeds - 1 - f, at)) continue;
+      int leg_feed = kFeeds - 1 - f;
+      leg_optional = stale_turns(leg_feed, decoder_cycle(packet, decide));
+      if (!leg_optional) {
+        int leg_stale = stale_state(leg_feed, packet.frame.cycle_of(base + decide), decoder_cycle(packet, decide),
+                                    read_late);
+        if (leg_stale == kStaleFirm) continue;
+        leg_optional = leg_stale == kStaleFree;
+      }
     }
     ModelOrder order;
-    uint64_t decide_read = decoder_cycle(packet, decide);
-    int own_stale = stale_state(f, decide_read);
-    if (own_stale == kStaleFirm) {
+    int stale = own_stale(decide);
+    if (stale == kStaleFirm) {
       stats.stale_fires++;
       continue;
     }
-    bool optional = own_stale == kStaleFree;
+    bool optional = stale == kStaleFree;
     order.bad = packet.frame.bad;
     order.verdict_cycle = packet.frame.end_cycle();
     uint64_t decided = packet.frame.cycle_of(base + decide);

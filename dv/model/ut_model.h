@@ -57,10 +57,15 @@ enum GapCause { kGapPassed = 1, kGapDead = 2, kGapTimeout = 3, kGapFull = 4, kGa
 constexpr uint64_t kVerdictDelay = 4;
 constexpr uint64_t kNever = ~0ull;
 
-// A clearing CLEAR accepted within this many cycles after a message of a
-// stale feed leaves free whether the message's triggers fire.
+// A clearing CLEAR accepted within this many cycles after the deciding byte
+// of a stale feed leaves free whether the way fires.
 constexpr uint64_t kClearWindow = 8;
 enum StaleState { kStaleClear = 0, kStaleFree, kStaleFirm };
+
+// A verdict reaches the arbiter at most this many cycles after the frame's
+// last FCS byte, so a packet released by it may be read this much later
+// than the model's estimate.
+constexpr uint64_t kVerdictLatest = 8;
 
 // A stale cause reaches the trigger units 1 to 8 cycles after the frame's
 // last FCS byte, which the model takes as 4, and a way is evaluated up to 9
@@ -115,7 +120,7 @@ struct ModelOrder {
   bool held = false;                  // packet waited in an elastic buffer
   uint64_t read_cycle = 0;            // cycle the decoder delivered the deciding byte
   int held_for = 0;                   // kHeld* causes of that wait
-  bool optional = false;              // fired on a stale feed just before a clearing CLEAR, may not exist
+  bool optional = false;              // fired on a stale feed near a clearing CLEAR, may not exist
   int strat = 0;
   int way = 0;
   int row = 0;
@@ -403,9 +408,8 @@ class Model {
   void dead_check(int feed, uint64_t cycle);
   void drop_packet(int feed, const PacketRef& packet);
   uint64_t timer_expiry(int feed) const;
-  bool stale_at(int feed, uint64_t cycle) const;
   bool stale_turns(int feed, uint64_t cycle) const;
-  int stale_state(int feed, uint64_t cycle) const;
+  int stale_state(int feed, uint64_t received, uint64_t read, uint64_t late) const;
   void decode(int feed, const PacketRef& packet, uint32_t first_index, uint64_t cycle);
   void message(int feed, const PacketRef& packet, size_t start, size_t length, int type_index, uint32_t seq,
                uint64_t strobe);
