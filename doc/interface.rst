@@ -1247,10 +1247,6 @@ wrap, except ``FW_COUNT``, which saturates. A read returns every event up to
 the cycle before the read is performed. The fastest counter (``REJECTS`` or a
 ``REASON`` counter of the spread build) advances by at most 3 a cycle and
 wraps no sooner than 4.4 s, so software that reads each counter at least once
-a second and adds the difference modulo 2^32 keeps an exact wider count. A read returns every event up to
-the cycle before the read is performed. The fastest counter (``REJECTS`` or a
-``REASON`` counter of the spread build) advances by at most 3 a cycle and
-wraps no sooner than 4.4 s, so software that reads each counter at least once
 a second and adds the difference modulo 2^32 keeps an exact wider count.
 
 ============ ======================== ===== ============ ==============================================
@@ -1571,10 +1567,11 @@ Session throttle or strategy share bucket   the cycle in which both hold one fra
 Port soft reset                             the second cycle after ``PORT_RESET`` clears
 =========================================== ==================================================
 
-The decoder reads a held packet from its elastic buffer at four bytes a
-cycle from its release, after the packets ahead of it. A hole opens at the
-good verdict of the held packet past H, and a gap is taken under the rules
-of section 5.1, so a packet behind several holes waits for each in turn.
+The decoder reads a held packet from its elastic buffer no slower than four
+bytes a cycle from its release, after the packets ahead of it. A hole opens
+at the good verdict of the held packet past H, and a gap is taken under the
+rules of section 5.1, so a packet behind several holes waits for each in
+turn.
 
 Errors
 ======

@@ -856,7 +856,7 @@ void Model::advance(uint64_t horizon) {
     // until every CLEAR that may reach it is known
     const Event& next = events_.begin()->second;
     bool stale = feed_[next.feed].stale || (kFeeds > 1 && feed_[kFeeds - 1 - next.feed].stale);
-    if (next.kind == Event::kMessage && stale && event_at + kVerdictLatest - kVerdictDelay + kClearWindow + 1 >= horizon)
+    if (next.kind == Event::kMessage && stale && event_at + kHeldReadSlack + kClearWindow + 1 >= horizon)
       break;
     Event event = events_.begin()->second;
     events_.erase(events_.begin());
@@ -930,24 +930,23 @@ bool Model::stale_turns(int f, uint64_t cycle) const {
   return false;
 }
 
-// Stale state of a feed for a deciding byte received at the pins in cycle
-// received and read by the decoder in cycle read, which may run up to late
-// cycles past the estimate. The latest stale span begun by the estimated read
-// decides. The byte may be read in any cycle of that range, so its way must
-// fire only when the clearing CLEAR was accepted no later than the receive
-// cycle, and fires nothing only when the CLEAR comes more than kClearWindow
-// cycles after the latest read.
-int Model::stale_state(int f, uint64_t received, uint64_t read, uint64_t late) const {
+// Stale state of a feed for a deciding byte that can be read in any cycle
+// from first to last. The way must fire when every such read comes at or
+// after a clearing CLEAR, fires nothing when every read falls in a stale span
+// more than kClearWindow cycles before its CLEAR, and is free otherwise,
+// also when a stale cause starts within the range.
+int Model::stale_state(int f, uint64_t first, uint64_t last) const {
   const Feed& feed = feed_[f];
-  uint64_t latest = read + late;
   for (auto span = feed.stale_spans.rbegin(); span != feed.stale_spans.rend(); ++span) {
-    if (span->first > read) continue;
+    if (span->first > last) continue;
+    if (span->second <= first) return kStaleClear;
+    if (span->first > first) return kStaleFree;
     uint64_t clear = span->second;
 
-    // a CLEAR still queued, also one of the current cycle
+    // a CLEAR still queued, also one accepted in the current cycle
     if (clear == kNever)
       for (const auto& pending : events_) {
-        if (pending.first.first > latest + kClearWindow) break;
+        if (pending.first.first > last + kClearWindow) break;
         const Event& host = pending.second;
         if (host.kind == Event::kHost && host.feed == f && host.offset == 0x04 && ((host.data >> 8) & 1) &&
             (host.data & 0xFF) == feed.generation) {
@@ -956,8 +955,8 @@ int Model::stale_state(int f, uint64_t received, uint64_t read, uint64_t late) c
         }
       }
 
-    if (clear <= received) return kStaleClear;
-    return clear <= latest + kClearWindow ? kStaleFree : kStaleFirm;
+    if (clear <= first) return kStaleClear;
+    return clear != kNever && clear <= last + kClearWindow ? kStaleFree : kStaleFirm;
   }
   return kStaleClear;
 }
@@ -1421,15 +1420,11 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
   }
 
   // No trigger fires for a deciding byte read while the feed is stale. The
-  // ways are decided one by one below, and a message whose first and last
-  // possible deciding bytes both fall in a stale span that no CLEAR ends soon
-  // fires nothing.
-  uint64_t read_late = held ? kVerdictLatest - kVerdictDelay : 0;
-  auto own_stale = [&](size_t byte) {
-    return stale_state(f, packet.frame.cycle_of(base + byte), decoder_cycle(packet, byte), read_late);
-  };
+  // ways are decided one by one below, and a message read wholly inside a
+  // stale span that no CLEAR ends soon fires nothing.
   size_t strobe_byte = std::max(start + size_t(feed.layout.type_off), last[instr_field]);
-  if (feed.stale && own_stale(strobe_byte) == kStaleFirm && own_stale(start + avail - 1) == kStaleFirm) {
+  uint64_t strobe_first = held ? packet.frame.cycle_of(base + strobe_byte) : decoder_cycle(packet, strobe_byte);
+  if (feed.stale && stale_state(f, strobe_first, held ? now_ + kHeldReadSlack : now_) == kStaleFirm) {
     stats.stale_fires++;
     return;
   }
@@ -1601,23 +1596,26 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     // reaches the trigger unit while the way is evaluated leaves the order
     // free, and so does a CLEAR of the leg feed close to the deciding byte.
     bool leg_optional = false;
+    uint64_t decide_received = packet.frame.cycle_of(base + decide);
+    uint64_t decide_latest = decoder_cycle(packet, decide) + (held ? kHeldReadSlack : 0);
     if (leg_read) {
       int leg_feed = kFeeds - 1 - f;
       leg_optional = stale_turns(leg_feed, decoder_cycle(packet, decide));
       if (!leg_optional) {
-        int leg_stale = stale_state(leg_feed, packet.frame.cycle_of(base + decide), decoder_cycle(packet, decide),
-                                    read_late);
+        int leg_stale = stale_state(leg_feed, decide_received, decide_latest);
         if (leg_stale == kStaleFirm) continue;
         leg_optional = leg_stale == kStaleFree;
       }
     }
     ModelOrder order;
-    int stale = own_stale(decide);
-    if (stale == kStaleFirm) {
+    // A byte read from a buffer may be read from its receive cycle on, up
+    // to a little past the model's estimate of the read.
+    int own_stale = stale_state(f, decide_received, decide_latest);
+    if (own_stale == kStaleFirm) {
       stats.stale_fires++;
       continue;
     }
-    bool optional = stale == kStaleFree;
+    bool optional = own_stale == kStaleFree;
     order.bad = packet.frame.bad;
     order.verdict_cycle = packet.frame.end_cycle();
     uint64_t decided = packet.frame.cycle_of(base + decide);
