@@ -3192,8 +3192,9 @@ int Harness::run() {
               (unsigned long long)wire_checked_, (unsigned long long)wire_based_, (unsigned long long)wire_aborted_,
               (unsigned long long)wire_retx_seen_, wire_sessions_.size());
   {
+    // an optional order may never have fired
     size_t passed = 0;
-    for (const ModelOrder& order : model_.orders) passed += order.reason == kPass;
+    for (const ModelOrder& order : model_.orders) passed += order.reason == kPass && !order.optional;
     if (wire_checked_ == 0 && (passed > 0 || orders_sent_ > 0))
       fail("sequence invariant: no good frame was checked, although " + std::to_string(passed) +
            " orders passed the model's risk gate");
