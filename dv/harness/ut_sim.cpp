@@ -3197,6 +3197,7 @@ int Harness::run() {
               (unsigned long long)wire_checked_, (unsigned long long)wire_based_, (unsigned long long)wire_aborted_,
               (unsigned long long)wire_retx_seen_, wire_sessions_.size());
   {
+    // an optional order may never have fired
     size_t passed = 0;
     for (const ModelOrder& order : model_.orders) passed += order.reason == kPass && !order.optional;
     if (wire_checked_ == 0 && (passed > 0 || orders_sent_ > 0))

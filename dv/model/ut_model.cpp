@@ -852,9 +852,12 @@ void Model::advance(uint64_t horizon) {
     }
     if (events_.empty() || event_at >= horizon) break;
 
-    // a message of a stale feed waits until every CLEAR that may reach it is known
+    // a message of a stale feed, or of the feed it reads legs from, waits
+    // until every CLEAR that may reach it is known
     const Event& next = events_.begin()->second;
-    if (next.kind == Event::kMessage && feed_[next.feed].stale && event_at + kClearWindow + 1 >= horizon) break;
+    bool stale = feed_[next.feed].stale || (kFeeds > 1 && feed_[kFeeds - 1 - next.feed].stale);
+    if (next.kind == Event::kMessage && stale && event_at + kHeldReadSlack + kClearWindow + 1 >= horizon)
+      break;
     Event event = events_.begin()->second;
     events_.erase(events_.begin());
     now_ = std::max(now_, event_at);
@@ -927,9 +930,11 @@ bool Model::stale_turns(int f, uint64_t cycle) const {
   return false;
 }
 
-// Stale state of a feed for a deciding byte read in a cycle from first to
-// last: clear, free when some of those reads fall in the kClearWindow cycles
-// before a clearing CLEAR or on either side of a stale cause, or stale.
+// Stale state of a feed for a deciding byte that can be read in any cycle
+// from first to last. The way must fire when every such read comes at or
+// after a clearing CLEAR, fires nothing when every read falls in a stale span
+// more than kClearWindow cycles before its CLEAR, and is free otherwise,
+// also when a stale cause starts within the range.
 int Model::stale_state(int f, uint64_t first, uint64_t last) const {
   const Feed& feed = feed_[f];
   for (auto span = feed.stale_spans.rbegin(); span != feed.stale_spans.rend(); ++span) {
@@ -937,6 +942,8 @@ int Model::stale_state(int f, uint64_t first, uint64_t last) const {
     if (span->second <= first) return kStaleClear;
     if (span->first > first) return kStaleFree;
     uint64_t clear = span->second;
+
+    // a CLEAR still queued, also one accepted in the current cycle
     if (clear == kNever)
       for (const auto& pending : events_) {
         if (pending.first.first > last + kClearWindow) break;
@@ -947,15 +954,11 @@ int Model::stale_state(int f, uint64_t first, uint64_t last) const {
           break;
         }
       }
+
+    if (clear <= first) return kStaleClear;
     return clear != kNever && clear <= last + kClearWindow ? kStaleFree : kStaleFirm;
   }
   return kStaleClear;
-}
-
-bool Model::stale_at(int f, uint64_t cycle) const {
-  for (const auto& span : feed_[f].stale_spans)
-    if (span.first <= cycle && cycle < span.second) return true;
-  return false;
 }
 
 // ----------------------------------------------------------------------------
@@ -1590,19 +1593,24 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     if (!price_valid) errors.push_back("order priced from an operand that is not a price source");
 
     // Leg terms are false while the leg feed is stale. A stale cause that
-    // reaches the trigger unit while the way is evaluated leaves the order free.
+    // reaches the trigger unit while the way is evaluated leaves the order
+    // free, and so does a CLEAR of the leg feed close to the deciding byte.
     bool leg_optional = false;
+    uint64_t decide_received = packet.frame.cycle_of(base + decide);
+    uint64_t decide_latest = decoder_cycle(packet, decide) + (held ? kHeldReadSlack : 0);
     if (leg_read) {
-      uint64_t at = decoder_cycle(packet, decide);
-      leg_optional = stale_turns(kFeeds - 1 - f, at);
-      if (!leg_optional && stale_at(kFeeds - 1 - f, at)) continue;
+      int leg_feed = kFeeds - 1 - f;
+      leg_optional = stale_turns(leg_feed, decoder_cycle(packet, decide));
+      if (!leg_optional) {
+        int leg_stale = stale_state(leg_feed, decide_received, decide_latest);
+        if (leg_stale == kStaleFirm) continue;
+        leg_optional = leg_stale == kStaleFree;
+      }
     }
     ModelOrder order;
     // A byte read from a buffer may be read from its receive cycle on, up
     // to a little past the model's estimate of the read.
-    uint64_t decide_read = decoder_cycle(packet, decide);
-    int own_stale = held ? stale_state(f, packet.frame.cycle_of(base + decide), decide_read + kHeldReadSlack)
-                         : stale_state(f, decide_read, decide_read);
+    int own_stale = stale_state(f, decide_received, decide_latest);
     if (own_stale == kStaleFirm) {
       stats.stale_fires++;
       continue;

@@ -57,8 +57,8 @@ enum GapCause { kGapPassed = 1, kGapDead = 2, kGapTimeout = 3, kGapFull = 4, kGa
 constexpr uint64_t kVerdictDelay = 4;
 constexpr uint64_t kNever = ~0ull;
 
-// A clearing CLEAR accepted within this many cycles after a message of a
-// stale feed leaves free whether the message's triggers fire.
+// A clearing CLEAR accepted within this many cycles after the deciding byte
+// of a stale feed leaves free whether the way fires.
 constexpr uint64_t kClearWindow = 8;
 enum StaleState { kStaleClear = 0, kStaleFree, kStaleFirm };
 // cycles past the model's estimate by which a buffered byte may be read
@@ -117,7 +117,7 @@ struct ModelOrder {
   bool held = false;                  // packet waited in an elastic buffer
   uint64_t read_cycle = 0;            // cycle the decoder delivered the deciding byte
   int held_for = 0;                   // kHeld* causes of that wait
-  bool optional = false;              // fired on a stale feed just before a clearing CLEAR, may not exist
+  bool optional = false;              // fired on a stale feed near a clearing CLEAR, may not exist
   int strat = 0;
   int way = 0;
   int row = 0;
@@ -405,7 +405,6 @@ class Model {
   void dead_check(int feed, uint64_t cycle);
   void drop_packet(int feed, const PacketRef& packet);
   uint64_t timer_expiry(int feed) const;
-  bool stale_at(int feed, uint64_t cycle) const;
   bool stale_turns(int feed, uint64_t cycle) const;
   int stale_state(int feed, uint64_t first, uint64_t last) const;
   void decode(int feed, const PacketRef& packet, uint32_t first_index, uint64_t cycle);
