@@ -29,12 +29,18 @@ all on one 322.265625 MHz clock.
 
 ## Build and test
 
-The test command is `make lint formal-ci test elab mutants`, which `.ci/run`
-calls with one make job per core after it installs the packages it needs
-(tshark, zlib1g-dev, ccache and scapy). Verilator 5, slang, Yosys with
-read_slang and SymbiYosys must be on the path. Both builds are rules of one
-make, the longest jobs start first, and `build/times.log` records the time of
-every build and run.
+The test command is `make lint formal-ci test elab mutants`. `.ci/run`
+installs the packages it needs (tshark, zlib1g-dev, ccache and scapy), then
+runs `make formal-ci` in a make of its own at normal priority and the other
+targets beside it at a lower priority with one job per core, so that a
+loaded machine slows the builds rather than the time-limited proofs.
+Verilator 5, slang, Yosys with read_slang and SymbiYosys must be on the
+path. Both builds are rules of one make, and every job writes one line to
+`build/times.log` with its wall seconds and its CPU seconds (user and system
+time of its processes). `.ci/run` ends with their sums and the line
+`N passed, N failed`. Unit benches are built at -O0 without module inlining,
+except the scheduler bench at -O1, so that a mutant recompiles only the
+changed module's output groups. The harness is built at -O2.
 
 | Target                   | What it runs                                        |
 |--------------------------|-----------------------------------------------------|
@@ -42,7 +48,7 @@ every build and run.
 | `make test`              | unit and top-level tests of both builds             |
 | `make elab`              | Yosys elaboration of both builds, no latch or loop  |
 | `make mutants`           | the deliberate test bugs of `dv/mutants/mutants.tsv` |
-| `make formal-ci`         | the proofs short enough for CI (`txb_session`, `sched_remap`) |
+| `make formal-ci`         | the proofs short enough for CI (`txb_session` task `prove_ci`, `sched_remap`) |
 | `make formal`            | every proof with its covers (outside CI)            |
 | `make perf`              | the long runs of `dv/tests/cases/tests_perf*.txt` (outside CI) |
 | `make coverage`          | unit and top-level tests of both builds with coverage, a table per unit and build (outside CI); `make coverage-quote` and `make coverage-spread` measure one build |
@@ -57,11 +63,15 @@ orders.pcap` runs the harness on generated traffic with every trigger slot
 armed after `make test`, and `tshark -r orders.pcap -o ip.check_checksum:TRUE
 -o tcp.check_checksum:TRUE` checks the orders' checksums.
 
-A `.ci/run` on a clean clone took 24 minutes on this machine's 8 cores
-(1,358 s in make, 199 passed, 0 failed). Its jobs add up to about 7,100 s of
-wall time, so a 2-core machine should need about an hour; that figure is an
-estimate, not a run. The longest jobs are the two harness builds, the spread
-host bench and the mutants of the scheduler and transmit units.
+A `.ci/run` on a clean clone of the present main took 31 minutes on this
+machine's 8 cores (1,859 s in make, 203 passed, 0 failed) while a layout and
+a unit synthesis shared the machine. Its 236 jobs add up to 11,121 s of wall
+time and 8,140 s of CPU time, so a 2-core machine should need about 70
+minutes (an estimate from the CPU sum, not a run). The target of 6,000 s is
+not met (known issues). The slowest CI proof took 130 s (`sched_remap`),
+`txb_session` in its CI task 79 s. The longest jobs are the two harness
+builds, the spread host and trigger bench builds, the case generation of
+each build and the eqy proofs of the equivalent mutants.
 
 ## Features that work now
 
@@ -81,11 +91,12 @@ host bench and the mutants of the scheduler and transmit units.
   generation and the host clear; dead lines and their return; rollback of H
   on a bad verdict after decode.
 - Frame verdicts follow every order, including the leg frame of a spread
-  trigger, which is the frame that last wrote the leg mirror entry read: a
-  scoreboard in the trigger unit
-  and a verdict bus snooped by the risk gates, scheduler queues and transmit
-  units. A bad verdict rejects, drops, aborts on the wire with an Error
-  character and rollback, or reports a late fail that can kill the strategy.
+  trigger: an order that read a leg mirror entry holding the 16-bit serial
+  of the leg feed's pending frame depends on that frame. A scoreboard in
+  the trigger unit and a verdict bus snooped by the risk gates, scheduler
+  queues and transmit units carry the verdicts. A bad verdict rejects,
+  drops, aborts on the wire with an Error character and rollback, or
+  reports a late fail that can kill the strategy.
 - Weighted deficit round robin per order port with a rotating tie-break and
   full credit for a strategy idle for one maximum frame time, session
   throttles, share buckets, time-to-live, kill flush, host frames at one
@@ -129,9 +140,11 @@ Every figure below names the make target or test that measured it.
 Reaction is counted from the receive cycle of the deciding byte to the
 transmit cycle of the Start character, on an idle session and port. The
 stages of each path are given below with the worst order measured by
-`reaction_sweep` (quote seed 94 over its whole run, spread seed 95 up to
-cycle 41,816, where block and model part, see known issues) and by the other
-top-level tests of the CI run. The sweep draws the A/B lag
+`reaction_sweep` (quote seed 94 over its whole run of 193,770 cycles, which
+passes, and spread seed 95 up to cycle 175,611, where block and model part,
+see known issues) and by the other top-level tests of the CI run. The
+count starts at the byte of the copy that the arbiter delivers. The sweep
+draws the A/B lag
 of every packet from -60 to +60 cycles, spoils the leading copy of 3 % of the
 packets, loses and corrupts 2 % on each line and mixes packets of one to
 twelve messages with PCS gap cycles in both directions. The cycle column
@@ -168,11 +181,11 @@ The worst order of this path took 15 cycles in both builds (`reaction_sweep`,
 `ab_random`).
 
 On the spread leg path the leg mirror is read in stage 7 beside the slot
-rows, so the stages are those of the instrument path. The specification does
-not state in which cycle a leg venue's update becomes visible to the other
-feed's triggers, so a leg venue's byte is not checked as the deciding byte,
-and the figure is that of orders with a leg term whose own feed's byte
-decided.
+rows, so the stages are those of the instrument path. A leg venue's update
+is visible to a leg read from the later of two cycles after its last
+book-role field and three after its instrument field, counted at the pins
+(doc/interface.rst, Book). The figure below is that of orders with a leg
+term whose own feed's byte decided.
 
 | Path                             | Stages                 | Worst, spread |
 |----------------------------------|------------------------|---------------|
@@ -187,30 +200,29 @@ instrument path.
 | First packet after a bad frame         | 15           | 15            | `reaction_sweep`, `r6_*`, `ab_corrupt_seq` |
 | First packet after a loss on its line  | 15           | 15            | `reaction_sweep`          |
 
-The target does not cover a packet held in an elastic buffer (ahead of H
-for a hole, behind the other line's copy while that copy's verdict is
-pending, or while the decoder still reads an earlier buffered packet), an
-order whose port sent a frame within 4 cycles before its deciding byte, a
-session that waits for a ring tail write, a throttle or a share bucket, or a
-soft reset. The held packets are excluded because each feed has one decoder
-and the first arrival wins, so a packet cannot overtake the one being
-decoded. The harness takes the held packets from the model, leaves those
-orders out of the target and fails any other order over 16 cycles with its
-pattern. Every test prints the worst reaction of each excluded class, and
-the worst of the CI run (`make test`) are listed below. One order can fall
-in several classes, so a long hole wait also shows as a held and a busy
-order.
+The target does not cover an order that waits for one of the causes listed
+in doc/interface.rst (Reaction): a packet held in an elastic buffer (ahead
+of H for a hole, behind a decoded packet whose verdict is pending, or while
+the decoder reads an earlier buffered packet), a port that sent a frame
+within 4 cycles before the deciding byte, a session held by its full ring,
+a throttle or a share bucket, and a soft reset. Each cause has a release
+cycle, and the order's Start character must follow the latest release that
+applies by at most 16 cycles plus 4 cycles and 38 for every frame that its
+port sends ahead of it, plus the transmit PCS gap cycles. The harness
+assigns every order over 16 cycles to the cause that explains most of its
+wait, checks it against that bound and fails an order over every bound that
+applies. The worst order of each class and its bound, from the top-level
+tests of the CI lists, are listed below.
 
-| Excluded class                              | Worst (cycles) | Test                              |
-|---------------------------------------------|----------------|-----------------------------------|
-| Held ahead of H for a hole (hole timer off) | 28,115         | `ab_hole_wait` (quote)            |
-| Held ahead of H, random loss                | 5,117          | `reaction_sweep` (spread)         |
-| Held while the decoder reads a buffered packet | 5,117       | `reaction_sweep` (spread)         |
-| Held behind a pending verdict               | 902            | `ab_random` (spread)              |
-| Port busy within 4 cycles                   | 20,616         | `reaction_sweep` (spread)         |
-| Ring tail wait                              | 5,415          | `ring_session_full` (quote)       |
-| Throttle or share bucket                    | 841            | `session_throttle` (both builds)  |
-| Soft reset                                  | 6,411          | `s6_tag_reuse` (quote)            |
+| Excluded class                              | Quote, worst / bound (test)            | Spread, worst / bound (test)        |
+|---------------------------------------------|----------------------------------------|-------------------------------------|
+| Held behind a pending verdict               | 573 / 619 (`line_rate`)                | 745 / 824 (`ab_random`)             |
+| Held ahead of H for a hole                  | 28,115 / 29,010 (`ab_hole_wait`, timer off) | 2,040 / 2,145 (`held_cross_feed`) |
+| Held while the decoder reads a buffer       | 800 / 869 (`line_rate`)                | 665 / 711 (`ab_random`)             |
+| Port busy within 4 cycles                   | 441 / 679 (`host_contention`)          | 4,302 / 6,269 (`weighted_share`)    |
+| Ring tail wait                              | 5,415 / 5,591 (`ring_session_full`)    | none late                           |
+| Throttle or share bucket                    | 841 / 879 (`session_throttle`)         | 841 / 879 (`session_throttle`)      |
+| Soft reset                                  | 6,411 / 6,620 (`s6_tag_reuse`)         | 1,400 / 1,457 (`soft_order_mid`)    |
 
 A good copy held behind the other line's bad copy waits up to 387 cycles in
 `make test-arb` (a 1,536-byte bad copy).
@@ -228,86 +240,107 @@ builds. A bounded depth is the one at which the cases named in
 | `txb_session`  | PDR (unbounded) | quote counts, first order port                | 8 min    | pass   |
 | `sched_wait`   | PDR (unbounded) | 2 strategies, 2 sessions, 1 order port         | 14 min   | pass   |
 | `sched_remap`  | PDR (unbounded) | as `sched_wait`, session map free              | 8 min    | pass   |
-| `host_firewall`| BMC, depth 21   | 2 strategies, 2 sessions                       | 18 min   | pass to depth 21 |
+| `host_firewall`| BMC, depth 21   | 2 strategies, 2 sessions                       | 20 min   | pass to depth 21 |
 | `arb_order`    | BMC, depth 13   | buffers of 16 words and 4 packets, sequence 0 to 15 and 4,096 to 4,111, counts 0 to 3 | 37 min | pass to depth 13 |
 
-`host_firewall` reaches a read of the victim's window after a record of the
-other strategy's ring retires (steps 17 and 18). The covers of `arb_order`
-reach a rollback of H at step 5, the hole timeout at step 8, a dead line at
-step 10 and a full buffer with the gap it causes at step 12. PDR on
-`arb_order` at these sizes was still at frame 5 after 16 minutes, so the
-proof is bounded. `make formal-ci` runs `txb_session` and `sched_remap`. The
-run times were taken on a loaded machine.
+`make formal-ci` runs `sched_remap` as above and `txb_session` as its task
+`prove_ci`, with two templates and two sessions a port; `make formal` keeps
+the full quote counts. `host_firewall` reaches a read of the victim's
+window after a record of the other strategy's ring retires (steps 17 and
+18), and it now also holds every port's soft reset at its reset value
+against writes without the admin bit, including the early `PORT_RESET`
+write decoded from the AXI channels. The covers of `arb_order` reach a
+rollback of H at step 5, the hole timeout at step 8, a dead line at step 10
+and a full buffer with the gap it causes at step 12. Two unbounded attempts
+did not converge: PDR at 8-word buffers, 2 packets and 4 order entries was
+still at frame 7 after 31 minutes, and k-induction at depth 14 failed its
+induction step after 23 minutes without helper invariants. The run times
+were taken on a loaded machine.
 
-`make coverage` merged the unit and top-level runs of the quote build
-(Verilator's line, branch and toggle points, per unit) before the latest RTL
-changes. Every unit meets the goal of 90 % of lines and branches. Coverage is
-kept outside CI, because collecting it made a unit bench's build and run
-take 25 % longer and the runs alone twice as long.
+`make coverage-quote` merged the unit and top-level runs of the quote build
+(Verilator's line, branch and toggle points, per unit) on the RTL before the
+leg mirror serial and the host changes listed below the synthesis table.
+Every unit meets the goal of 90 % of lines and branches, and every one of
+the 57 cover group bins of `dv/checkers/ut_cov_*.sv` is hit. A cover group
+bound to a unit with several instances now samples each instance's own
+signals, because Verilator's generated sampling read one instance for all
+of them. Coverage is kept outside CI, because collecting it doubles the run
+time of the tests.
 
 | Unit   | Lines   | Branches | Toggles |
 |--------|---------|----------|---------|
-| arb    | 100 %   | 98.2 %   | 99.7 %  |
-| book   | 100 %   | 100 %    | 98.6 %  |
-| dec    | 100 %   | 100 %    | 97.4 %  |
-| host   | 99.5 %  | 99.5 %   | 92.7 %  |
-| parse  | 100 %   | 98.1 %   | 100 %   |
-| risk   | 100 %   | 97.9 %   | 98.2 %  |
+| arb    | 100 %   | 98.8 %   | 99.6 %  |
+| book   | 100 %   | 100 %    | 98.4 %  |
+| dec    | 100 %   | 100 %    | 97.5 %  |
+| host   | 100 %   | 99.8 %   | 92.9 %  |
+| parse  | 100 %   | 100 %    | 100 %   |
+| risk   | 100 %   | 100 %    | 98.2 %  |
 | rxmac  | 100 %   | 100 %    | 99.7 %  |
-| sched  | 100 %   | 98.9 %   | 98.3 %  |
-| shared | 100 %   | 92.9 %   | 92.9 %  |
+| sched  | 100 %   | 98.9 %   | 97.7 %  |
+| shared | 100 %   | 100 %    | 92.8 %  |
 | time   | 100 %   | 100 %    | 100 %   |
-| trg    | 100 %   | 98.0 %   | 96.5 %  |
-| txb    | 100 %   | 99.5 %   | 95.3 %  |
+| trg    | 100 %   | 99.5 %   | 96.3 %  |
+| txb    | 100 %   | 99.5 %   | 95.6 %  |
 
-Every cover group bin of `dv/checkers/ut_cov_*.sv` was hit except line A
-declared dead or returning and a host frame granted or waiting under
-contention, which the top-level tests `ab_dead_line_a` and `host_contention`
-now drive (coverage not yet rerun). Of the spread build only the unit
-benches of ut_host (99.4 % lines, 99.4 % branches), ut_risk (100 %, 97.2 %),
-ut_txb (100 %, 99.5 %) and the shared modules (100 %, 100 %) were
-measured.
+The exclusions, each with its reason, are listed in `doc/test_plan.rst`
+(Coverage). The spread build is not measured on the present RTL:
+`make coverage-spread` needs about 85 minutes at two jobs and did not finish
+beside the other runs. Its last figures cover only the unit benches of
+ut_host (99.4 % lines, 99.4 % branches), ut_risk (100 %, 97.2 %), ut_txb
+(100 %, 99.5 %) and the shared modules (100 %, 100 %), on earlier RTL.
 
 `dv/mutants/mutants.tsv` holds 61 deliberate test bugs, each applied to a
 copy of the RTL and run against its unit test by `make mutants`, which first
-checks that every row's line is still in the RTL. M17, M34, M36, M56 and M68
-are proved equivalent with eqy (`dv/mutants/equivalent.txt`), M08 and M10
-are waived with their reasons, and the survivors listed under known issues
-have no killing test. In the CI run 52 rows were killed.
+checks that every row's line is still in the RTL. M17, M34, M36, M56, M62
+and M68 are proved equivalent with eqy (`dv/mutants/equivalent.txt`), M08
+and M10 are waived with their reasons, and M65 survives without a killing
+test or a proof (known issues). 52 rows are killed.
 
 The synthesis figures below come from `make synth-<unit> SYN_BUILD=<build>`
 at the slow corner before placement, at 3,103 ps. The memories are boxes
 with the macros' timing, and the area is that of the standard cells alone.
-Each row is one instance of the unit. Every run that finished meets the
-clock with no negative slack. A row marked "not finished" did not complete
-on the present RTL: the runs shared the machine with the rest of the work,
-and the spread ut_trg was stopped after 25 minutes of mapping ut_trg_msg. A
-row marked "earlier RTL" gives the last run before a later change of the
-unit (ut_risk: the release queue's lane select; ut_trg: the leg frame per
-leg mirror entry; ut_host: the changes listed below the table). No block
-total is given while rows are missing; the quote rows that finished add up
-to 670,268 cells and 96,092 flops without ut_trg and ut_host.
+Each row is one instance of the unit, on the present RTL: the rows whose
+unit has not changed since its run keep that run's figures. Every run meets
+the clock with no negative slack. The runs shared the machine with the
+other work, so their times are not given.
 
-| Unit       | Build  | Cells         | Flops   | Area (um2)  | Worst slack (ps) | Register to register (ps) |
-|------------|--------|---------------|---------|-------------|------------------|---------------------------|
-| ut_rxmac   | quote  | 2,035         | 188     | 274         | +1,926           | +1,926                    |
-| ut_parse   | quote  | 7,087         | 998     | 938         | +1,415           | +1,949                    |
-| ut_arb     | quote  | 72,825        | 11,830  | 9,716       | +735             | +930                      |
-| ut_dec     | quote  | 85,196        | 12,491  | 11,136      | +312             | +1,174                    |
-| ut_book    | quote  | 27,743        | 3,467   | 3,622       | +1,836           | +2,186                    |
-| ut_trg     | quote  | 313,599 (earlier RTL) | 24,806 | 37,292 | +1,196          | +1,400                    |
-| ut_risk    | quote  | 153,688 (earlier RTL) | 18,705 | 21,594 | +1,076          | +1,512                    |
-| ut_sched   | quote  | 80,501        | 10,150  | 10,602      | +486             | +1,205                    |
-| ut_txb     | quote  | 50,593        | 8,242   | 6,874       | +1,561           | +2,016                    |
-| ut_host    | quote  | 199,400 (synthesis only, no timing) | 33,718 |  |                  |                           |
-| ut_time    | quote  | 4,030         | 577     | 570         | +1,635           | +1,998                    |
-| ut_host_rx | quote  | 6,565         | 969     | 862         | +1,804           | +2,349                    |
-| ut_host_tx | quote  | 860           | 191     | 133         | +2,200           | +2,719                    |
-| ut_rxmac   | spread | 2,035         | 188     | 274         | +1,926           | +1,926                    |
-| ut_parse   | spread | 7,087         | 998     | 938         | +1,415           | +1,949                    |
-| ut_dec     | spread | 85,196        | 12,491  | 11,136      | +312             | +1,174                    |
-| ut_risk    | spread | 370,548 (earlier RTL) | 46,992 | 52,910 | +1,068          | +1,485                    |
-| ut_arb, ut_book, ut_trg, ut_sched, ut_txb, ut_host, ut_time, ut_host_rx, ut_host_tx | spread | not finished | | | | |
+| Unit       | Build  | Cells   | Flops   | Area (um2)  | Worst slack (ps) | Register to register (ps) |
+|------------|--------|---------|---------|-------------|------------------|---------------------------|
+| ut_rxmac   | quote  | 2,035   | 188     | 274         | +1,926           | +1,926                    |
+| ut_parse   | quote  | 7,087   | 998     | 938         | +1,415           | +1,949                    |
+| ut_arb     | quote  | 72,825  | 11,830  | 9,716       | +735             | +930                      |
+| ut_dec     | quote  | 85,196  | 12,491  | 11,136      | +312             | +1,174                    |
+| ut_book    | quote  | 26,429  | 3,467   | 3,542       | +1,840           | +2,180                    |
+| ut_trg     | quote  | 315,824 | 24,808  | 37,501      | +1,272           | +1,441                    |
+| ut_risk    | quote  | 155,320 | 18,705  | 21,681      | +934             | +1,378                    |
+| ut_sched   | quote  | 80,501  | 10,150  | 10,602      | +486             | +1,205                    |
+| ut_txb     | quote  | 50,593  | 8,242   | 6,874       | +1,561           | +2,016                    |
+| ut_host    | quote  | 195,093 | 32,576  | 27,825      | +934             | +934                      |
+| ut_time    | quote  | 4,030   | 577     | 570         | +1,635           | +1,998                    |
+| ut_host_rx | quote  | 6,565   | 969     | 862         | +1,804           | +2,349                    |
+| ut_host_tx | quote  | 860     | 191     | 133         | +2,200           | +2,719                    |
+| ut_rxmac   | spread | 2,035   | 188     | 274         | +1,926           | +1,926                    |
+| ut_parse   | spread | 7,087   | 998     | 938         | +1,415           | +1,949                    |
+| ut_arb     | spread | 72,825  | 11,830  | 9,716       | +735             | +930                      |
+| ut_dec     | spread | 85,196  | 12,491  | 11,136      | +312             | +1,174                    |
+| ut_book    | spread | 28,344  | 3,639   | 3,762       | +1,825           | +2,244                    |
+| ut_trg     | spread | 326,535 | 26,240  | 38,974      | +1,183           | +1,353                    |
+| ut_risk    | spread | 373,268 | 46,992  | 52,585      | +943             | +1,390                    |
+| ut_sched   | spread | 181,122 | 20,348  | 23,538      | +232             | +804                      |
+| ut_txb     | spread | 53,426  | 8,242   | 7,188       | +1,596           | +2,082                    |
+| ut_host    | spread | not run on the present RTL |  |        |                  |                           |
+| ut_time    | spread | 5,025   | 623     | 686         | +1,680           | +1,994                    |
+| ut_host_rx | spread | 11,268  | 1,592   | 1,453       | +1,679           | +2,205                    |
+| ut_host_tx | spread | 904     | 199     | 143         | +2,154           | +2,670                    |
+
+One instance of each quote unit adds up to 1,002,358 cells and 125,192
+flops, and the block repeats the per-port units. The spread build has no such
+total while its ut_host has not run on the present RTL. The spread ut_trg
+finished for the first time, in 76 minutes, most of them in the mapping of
+ut_trg_msg. Its worst path runs from
+a message field into a way's fire flop; the leg mirror's serial compare is
+one 16-bit equality between the mirror's read register and the reported
+serial register of the leg feed's book.
 
 ut_sched is now mapped one sub-module at a time with one copy of its queue,
 bucket and snoop, because the flat mapper ran for over 20 minutes on the
@@ -315,30 +348,35 @@ spread ut_sched without finishing. The shared copies cannot take
 per-strategy constants, so part of its rise from 62,292 cells (flat, earlier
 RTL) is the method.
 
-ut_host was 279,927 cells and 33,981 flops. Its event staging now selects
-records and ring fields with AND-OR selects instead of wide shifters, and the
-session record queues keep only the fields a session record uses. The cells
-and flops of its sub-modules before and after (quote, `make synth-ut_host`,
-mapping only) are listed below.
+ut_host was 279,927 cells and 33,981 flops before its event staging used
+AND-OR selects and its session record queues were narrowed, and 198,868
+cells and 33,718 flops after (`make synth-ut_host`, quote). Since then the
+staged gap, late-fail and order records are packed as they arrive, the
+burst entries drop the stamps that are now taken at capture, each pending
+counter count is sized for its largest increment between two flushes, the
+command snapshot is written in the bus layout and its held read drives the
+configuration request, and the two stamp pipelines are one. With these changes `make synth-ut_host` gives 195,093 cells and 32,576 flops (quote).
+The generic counts of the changed sub-modules before and after (quote,
+Yosys `synth -flatten -noabc` and `stat`, one sub-module at a time, the
+counter RAM boxed as in the flow) are listed below.
 
-| Sub-module                  | Cells before | Cells after | Flops before | Flops after |
-|-----------------------------|--------------|-------------|--------------|-------------|
-| ut_host_evt_stage           | 153,736      | 79,773      | 14,007       | 14,126      |
-| ut_host_evt, session queues | 33,368       | 30,881      | 4,394        | 4,010       |
-| ut_host_cmd                 | 26,762       | 23,122      | 3,546        | 3,548       |
-| command snapshot RAM (flops)| 15,480       | 15,480      | 3,510        | 3,510       |
-| ut_host_limits              | 14,582       | 14,692      | 2,696        | 2,696       |
-| ut_host_cnt                 | 12,246       | 12,486      | 2,210        | 2,210       |
-| ut_host_evt_regs            | 11,838       | 11,002      | 1,968        | 1,968       |
-| ut_host_evt_stamp (2)       | 7,687        | 7,672       | 890          | 890         |
-| ut_host_regs                | 3,703        | 3,733       | 635          | 635         |
-| ut_host and ut_host_axil    | 527          | 559         | 125          | 125         |
-| total                       | 279,929      | 199,400     | 33,981       | 33,718      |
+| Sub-module                           | Cells before | Cells after | Flops before | Flops after |
+|--------------------------------------|--------------|-------------|--------------|-------------|
+| ut_host_evt_stage                    | 77,451       | 77,105      | 14,158       | 13,985      |
+| ut_host_evt_stamp (both stamps)      | 8,524        | 8,142       | 890          | 634         |
+| ut_host_evt with staging and stamps  | 109,144      | 106,226     | 18,802       | 18,447      |
+| ut_host_cmd with its snapshot        | 31,255       | 30,894      | 7,058        | 7,026       |
+| ut_host_cnt                          | 15,705       | 12,233      | 2,210        | 1,675       |
 
 The staged reject records (80 per-strategy, per-reason slots, 11,520 flops in
-quote) stay in flops, because up to one write per strategy and feed can land
-in one cycle, which one RAM port cannot take. The staging data and the
-command snapshot are under 4,096 bits in quote and map to flops either way.
+quote) stay in flops. In one cycle a strategy can reject on each of its
+lanes, each with its own reason (the risk gate and the scheduler, and in the
+spread build also the gate's early queue-full or frame reject), so 2 or 3
+of its slots can be written at once, and every strategy can do so in the
+same cycle. A bank per strategy (10 x 144 bits) is under 4,096 bits and
+would need 2 or 3 write ports, and one shared RAM would need 16 or 48
+writes a cycle. The staging data and the command snapshot are under 4,096
+bits in quote and map to flops either way.
 ut_dec, ut_trg, ut_risk and ut_host are mapped one sub-module at a time.
 The front end elaborates one module per instance, so the risk gates and
 trigger ways are pointed at one copy before mapping (`syn/canonicalize.tcl`).
@@ -354,11 +392,16 @@ for the wire and the glue, and is "not timed" while one of the two runs is
 missing. The soft reset of every port now leaves ut_host from a flop and the
 host transmit stream leaves ut_host_tx from a register with a skid entry, so
 neither is listed any more. The configuration answers are registered inside
-ut_host, behind the OR of every unit's registered acknowledge. The quote
-inputs not driven by a flop are listed below (`make synth-links` on the
-present RTL). The spread build has 12 such inputs, all listed and none timed,
-because most spread unit runs are missing. The check fails in both builds
-while an input is not timed.
+ut_host, behind the OR of every unit's registered acknowledge. A register
+after that OR would delay the acknowledge by a cycle, and a unit that still
+sees its request would serve it twice, so these three stay listed. The
+ports' receive verdict to ut_host and the session grant could leave ut_parse
+and ut_sched from flops with no change at the ports, which is not done yet.
+The quote inputs not driven by a flop are listed below, from the last run of
+`make synth-links`, which was not repeated on the present RTL because it
+reads every unit's report from one work folder and the runs above were not
+all repeated in one. The spread build has 12 such inputs, all listed and
+none timed. The check fails in both builds while an input is not timed.
 
 | Unit input            | Build | Driven from                             | Slack (ps) | Status            |
 |-----------------------|-------|-----------------------------------------|------------|-------------------|
@@ -373,8 +416,9 @@ while an input is not timed.
 `make netlist-x` starts each unit netlist from X in Icarus with the
 platform's cell models and the RAM wrappers' RTL in place of the macro
 boxes, releases reset and fails if a control output listed in
-`syn/netlist_x.tsv` is unknown in reset or in the 8 cycles after. It passes
-on the 14 netlists that exist (quote ut_rxmac, ut_parse, ut_dec, ut_time,
+`syn/netlist_x.tsv` is unknown in reset or in the 8 cycles after. It was not
+run on the present netlists. In its last run it passed
+on the 14 netlists that existed (quote ut_rxmac, ut_parse, ut_dec, ut_time,
 ut_host_rx, ut_host_tx, ut_txb, ut_arb, ut_sched, ut_risk and ut_book, spread
 ut_rxmac, ut_parse and ut_dec) and fails as a whole while the others are
 missing. `make netlist-top` builds the harness with the netlists of ut_rxmac,
@@ -442,7 +486,7 @@ macros 1R1W.
 |-------------------------|------|----------------------|---------------------------|-------------|
 | Elastic buffer          | 1P   | 1,024 x 126          | 2, 4                      | 4 fakeram7_256x256 |
 | Book                    | 1R1W | 16,384 x 224         | 1, 2                      | none fits   |
-| Leg mirror              | 1R1W | 16,384 x 76          | 0, 2                      | none fits   |
+| Leg mirror              | 1R1W | 16,384 x 81          | 0, 2                      | none fits   |
 | Trigger slots           | 1P   | 512 x 572            | 8, 16                     | 6 fakeram7_256x256 |
 | Arm list                | 1P   | 16,384 x 95          | 1, 2                      | 24 fakeram7_2048x39 |
 | Templates               | 1P   | 512 x 256            | 2, 4                      | 2 fakeram7_256x256 |
@@ -453,46 +497,71 @@ macros 1R1W.
 
 ## Known issues
 
-Each line is a failing test, a missed target or a feature not yet built.
+Each line is a failing test, a missed target, a feature not yet built or a
+weakness found and not yet mended.
 
-- `reaction_sweep` (both builds). Quote runs its whole length (193,770
-  cycles). The block sends no order for strategy 7's message 4,865 (deciding
-  byte at cycle 166,602), which the model expects 168 cycles after a bad
-  frame's gap (messages 4,836 to 4,847), so each later order of that session
-  carries one sequence number less than the model's and matches no model
-  order from cycle 168,315. This is not triaged further. Spread stops at
-  cycle 41,816: the block sends no order for feed 0 message 491 (strategies 8
-  and 12), whose leg entry the bad line A copy of a leg feed frame was
-  writing while the instrument field arrived. The model takes the entry's
-  previous frame, because it applies a leg frame's writes at the frame's end,
-  and the specification does not state in which cycle a leg update becomes
-  visible to the other feed's triggers. The block's reject of those orders
-  was not confirmed from its records.
+- `reaction_sweep` (spread) runs its whole length (208,395 cycles), every
+  sent order matches the model and the sequence invariant holds over 709
+  frames, but at the end strategies 6, 8 and 13 count one reason 10 reject
+  fewer than the model, and strategy 15 none against one. This is not
+  triaged. The likely cause is that the specification does not state the
+  cycle in which a leg term samples the leg feed's stale state, so an order
+  whose leg frame turns bad near its evaluation may be rejected or not fire.
+  The model leaves such an order free when the stale cause falls from 4
+  cycles before to 12 after its deciding byte, a window of its own.
+- `reaction_sweep_full` (`make perf`) fails in both builds, on an earlier
+  model. Quote ran 1,824,231 cycles and parts at cycle 739,273, where both
+  copies of a packet are bad and the model decides the waiting copy in the
+  cycle of the first copy's bad verdict, so it counts a second stale cause.
+  The specification (A/B arbitration) now states that a bad verdict takes
+  that cycle for the rollback, as the block does, and the model does not yet
+  follow it. Spread ran 1,875,278 cycles and fails at cycle 128,528 with a
+  reaction of 17 cycles measured from the copy whose byte arrived first; the
+  specification (Reaction) now counts the delivered copy's byte, which gives
+  16, and the harness does not yet follow it. The worst reactions by path
+  were 16 cycles for the instrument field and 15 for every other path in
+  quote, and 17 for the instrument field, 16 for the leg read and 15 for
+  every other path in spread.
+- The model is lenient in places. A stale cause that starts inside the range
+  of cycles in which a deciding byte can be read makes the order free, so
+  buffered packets read after a gap are not checked (5 orders in
+  `ab_buffer_full`). A new stale cause between a message and a CLEAR leaves
+  the order free instead of ruling it out. When a strategy's first firing
+  way is free and a later one is firm, the one model order is free. A free
+  order that is not sent returns its exposure to the harness's books but not
+  its bucket token. In `risk_rejects` 4 orders over their bound pass because
+  a later identical order of a full queue fits it.
+- The pending leg frame's verdict is looked up by port and tag when the
+  frame is reported, so a packet held in an elastic buffer while its port
+  receives 256 more frames would take a newer frame's state. The deciding
+  frame's own lookup has the same exposure.
 - A good copy whose first message byte arrives while the other line's bad
   copy is still decoding or waiting for its verdict is read from the buffer,
   because the feed has one decoder and the first arrival wins. It waits up
   to 387 cycles in `make test-arb` (a 1,536-byte bad copy).
-- A leg mirror entry written 256 or more frames earlier on its port takes
-  the verdict of the latest frame with the same port and tag, so its order
-  can be rejected although its own frame was good (`test-trg`, spread).
-- Synthesis did not finish on the present RTL for the rows marked in the
-  synthesis table (most of the spread build, quote ut_trg and ut_host with
-  timing), so there is no block total and the flop check still has inputs
-  that are not timed. `make netlist-x` fails as a whole while those netlists
-  are missing.
+- The summed job time of a CI run is 8,140 CPU seconds against the target of
+  6,000 (about 70 minutes on 2 cores). The harness builds (1,922 CPU
+  seconds), the unit bench builds, the mutants with eqy proofs (M36, M62 and
+  M17) and the case generation are the largest shares.
+- The spread ut_host has no synthesis run on the present RTL, so the spread
+  build has no total. `make synth-links` and `make netlist-x` were not run on
+  the present RTL, and the flop check has inputs that are not timed.
 - Layout was run for five quote units only. The parts of the large units
   listed under the layout tables, ut_dec and the spread build are not laid
-  out.
-- Mutants M62 (the constant send sequence of a feed port, seen on `stx_o`
-  only while `stx_valid_o` is low, so it is not equivalent at the unit's
-  ports) and M65 (the reset value of the scheduler's granted flags, which
-  acts only while every share bucket is empty; eqy did not finish in 30
-  minutes) survive without a killing test or a proof.
-- `arb_order` is bounded (BMC depth 13 at 16-word, 4-packet buffers), and
-  PDR did not converge. `host_firewall` is bounded at depth 21. The early
-  PORT_RESET write path of ut_host_axil is not in the firewall proof.
-- Coverage of the spread build was measured only for the unit benches of
-  ut_host, ut_risk and ut_txb, and the quote figures predate the latest RTL
+  out. The layout of ut_book at 128 instruments (quote,
+  `make pnr UNIT=ut_book VARIANT=quote`) was still in detailed routing, with
+  10,680 router violations left after its first pass, when the work stopped.
+- Mutant M65 (the reset value of the scheduler's granted flags, which acts
+  only in the first cycle after reset while every share bucket is empty)
+  survives without a killing test or a proof: eqy on ut_sched from the reset
+  state needs about 90 minutes, and partitions grouped per sub-module fail
+  its SAT strategy.
+- `arb_order` is bounded (BMC depth 13 at 16-word, 4-packet buffers). PDR at
+  smaller buffers did not converge in 31 minutes, and k-induction at depth 14
+  failed its induction step without helper invariants. `host_firewall` is
+  bounded at depth 21.
+- Coverage of the spread build is not measured on the present RTL, and the
+  quote figures were taken before the leg mirror serial and the host
   changes.
-- The staged reject records of ut_host (11,520 flops in quote) stay in
-  flops.
+- The narrower pending counts of ut_host_cnt rely on the register port
+  accepting at most one read every three cycles, which no assertion guards.
