@@ -318,8 +318,8 @@ the last byte that the way reads, and the cycle in which a byte is read from
 an elastic buffer is not specified beyond coming after the cycle it was
 received. A message read from a buffer may therefore fire or not whenever
 that read can fall in those 8 cycles. While a feed is stale no trigger of
-that feed fires and every leg term that reads it is false. The book keeps
-updating.
+that feed fires, and a leg term of the other feed whose leg read falls in
+that time is false (section 7). The book keeps updating.
 
 A line whose position (the end of its last good packet) is 4,096 or more
 messages behind committed H is dead. Its buffer is flushed, its packets are
@@ -449,6 +449,53 @@ the updates of that frame that have reached V, and the order then depends on
 that frame (section 8.2). An update of that frame that has not reached V is
 not seen, and the order depends on the frame of the update it read.
 
+The leg read of a message whose instrument field is received in cycle R,
+counted as above, is made in cycle R + 6. In that cycle the read takes the
+entry, the stale state of the leg feed and the verdict of the leg frame
+(section 8.2), and the way is evaluated on these three values however late
+its own fields arrive. A leg term is false when the leg feed is stale in the
+read cycle. A stale cause or a ``CLEAR`` of the leg feed after the read
+cycle does not change the result, so an order whose leg frame turns bad
+after the read is sent and then meets that frame's verdict (section 11.3).
+
+The stale state of the leg feed changes for leg reads as listed below. T is
+the receive cycle of the character that ends the leg frame on its line
+(normally its Terminate, or the first cycle of a soft reset of the port that
+cuts the frame), and W is the cycle in which the response to the ``CLEAR``
+write is first presented on ``s_axil_bvalid``.
+
+========================================= ====================================
+Event on the leg feed                     Leg reads that see it
+========================================= ====================================
+Bad verdict of a decoded packet           the verdict from R = T - 2, the stale
+                                          state from R = T - 1
+``CLEAR`` that clears stale               R = W - 5 and later
+Gap                                       every read in a cycle after the one
+                                          in which the gap is taken
+========================================= ====================================
+
+The outcome for a way with a leg term, whose other terms hold, when its leg
+frame turns out bad is listed below. An entry of another frame is one last
+written by an earlier frame or by a host write.
+
+============ =================================== ===========================
+Reading R    Entry of the bad frame              Entry of another frame
+============ =================================== ===========================
+T - 3 or     sent with a leg dependency, and the sent
+earlier      verdict acts where it meets the
+             order
+T - 2        rejected with reason 10             sent
+T - 1 or     does not fire until the ``CLEAR``   does not fire until the
+later                                            ``CLEAR``
+============ =================================== ===========================
+
+The cycle in which a gap is taken is fixed only within the waits of section
+5.1 (a decoded packet waiting for its verdict, a packet being decided, and
+the records of the previous cause not yet queued). The outcome of a way with
+a leg term is therefore free, fired or not, when its read cycle comes after
+the first cycle in which the gap's cause holds and no later than the cycle
+in which the last of those waits ends.
+
 Triggers
 ========
 
@@ -518,7 +565,7 @@ A way fires when all four terms are true. A field that the way reads must
 have arrived before the message ended, otherwise the way does not fire. A
 leg term is false in the quote build, when the pair is not set, when the pair
 differs from the slot's ``LEG`` (counted as a leg miss for the owner), and
-while the other feed is stale.
+when the other feed is stale in the cycle of the leg read (section 7).
 
 Each way is evaluated once per message, as soon as every input it reads is
 complete. Book values count as complete when the message's last book-role
@@ -1501,6 +1548,10 @@ Host book write and a message on one instrument        applied in the order they
 Leg update and a leg read of that entry (spread)       the read sees the update when its instrument
                                                        field is received at V or later (section 7),
                                                        and the entry before it otherwise
+Leg read and a stale cause or ``CLEAR`` of the leg     the read takes the leg feed's stale state and
+feed (spread)                                          leg frame verdict of its own cycle, R + 6
+                                                       (section 7); the outcome is free only where a
+                                                       gap's cycle is open
 Order and host fill, cancel or release on one risk     applied one after the other, orders first in a
 slot                                                   cycle; each sees the other's result
 Two strategies on one session                          one frame at a time, round robin; sequence
