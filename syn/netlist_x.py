@@ -12,6 +12,8 @@ import re
 import subprocess
 import sys
 
+from syn_table import read_table
+
 RESET_CYCLES = 4
 CHECK_CYCLES = 8
 HALF_PERIOD_NS = 1.5515
@@ -145,22 +147,6 @@ def write_testbench(path, unit, ports, controls):
     lines.append("endmodule")
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")
-
-
-def read_table(path):
-    """Two-column tab table of the syn folder, as a dictionary of its rows."""
-    rows = {}
-    with open(path) as handle:
-        for line in handle:
-            if not line.strip() or line.startswith("#"):
-                continue
-            fields = line.rstrip("\n").split("\t")
-            if len(fields) != 2:
-                raise ValueError("unparsed line in {}: {}".format(path, line.rstrip()))
-            if fields[0] in rows:
-                raise ValueError("{} listed twice in {}".format(fields[0], path))
-            rows[fields[0]] = fields[1]
-    return rows
 
 
 def run(command, log, timeout):

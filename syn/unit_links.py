@@ -11,7 +11,7 @@ import json
 import os
 import sys
 
-from netlist_x import read_table
+from syn_table import read_table
 
 PERIOD = 3103.0
 UNIT_BUDGET = 0.8 * PERIOD
