@@ -1196,6 +1196,94 @@ module tb_sched;
     end
   endtask
 
+  // Reset asserted between two edges while every port is busy. Nothing held
+  // before it comes out after it, the share bucket filled before it starts
+  // empty, and an order and a host frame presented in the first cycle after
+  // it are granted.
+  task automatic test_reset_traffic();
+    int held = 0;
+    int phase;
+    int released_at;
+    order_t first;
+    order_t waiting;
+    start("reset in mid-traffic, then the first cycle");
+    for (int s = 0; s < N; s++) begin
+      session[s*SESSION_W+:SESSION_W] = SESSION_W'((s % O) * SPP + (s / O) % SPP);
+      weight[s*3+:3] = 3'(s % 4 + 1);
+      ttl[s*16+:16] = 16'(200);
+    end
+    for (int p = 0; p < O; p++) frame_len[p] = 6;
+    share_rate[1*32+:32] = ONE_FRAME / 16;
+    share_depth[1*16+:16] = 16'd2;
+    host_req[0] = 1'b1;
+    host_on_session[0] = 1'b1;
+    rel_ready_pct = 50;
+    tx_ready_pct = 90;
+    wait_cycles(2);
+    for (int s = 0; s < N; s++) mode[s] = (s != 1);
+    wait_cycles($urandom_range(300, 400));
+    for (int s = 0; s < N; s++) held += pend[s].size();
+    if (held < N) fail($sformatf("reset: only %0d orders held before the reset", held));
+    // between the edges, away from the falling edge that drives the stimulus
+    phase = $urandom_range(1, 4);
+    #(phase > 2 ? phase + 2 : phase);
+    rst_n = 1'b0;
+    #1;
+    if (gr_valid !== '0 || rj_valid !== '0 || rel_valid !== 1'b0 || sq_credit !== '0 || sess_grant !== '0)
+      fail("reset: an output is still active in reset");
+
+    // the bench forgets what the reset discarded
+    for (int s = 0; s < N; s++) begin
+      pend[s].delete();
+      manual[s].delete();
+      credit[s] = QUEUE_DEPTH;
+      mode[s] = 0;
+      ttl[s*16+:16] = '0;
+      last_grant[s] = -100000;
+      backlog[s] = 0;
+    end
+    for (int p = 0; p < UT_PORTS; p++) vd_pend_valid[p] = 0;
+    host_req = '0;
+    host_on_session = '0;
+    rel_ready_pct = 100;
+    tx_ready_pct = 100;
+    share_rate[1*32+:32] = '0;
+    session[1*SESSION_W+:SESSION_W] = SESSION_W'(SPP);
+    wait_cycles(3);
+
+    // first cycle: an order on port 0, an order behind an empty share bucket
+    // and a host frame off the sessions on port 1
+    first = order_of(0);
+    waiting = order_of(1);
+    send(0, first);
+    send(1, waiting);
+    host_req[1] = 1'b1;
+    host_session[1*SESSION_W+:SESSION_W] = SESSION_W'(SPP);
+    rst_n = 1'b1;
+    released_at = cycle;
+    wait_cycles(1);
+    if (!gr_valid[1] || gr[1*GR_W+GR_KIND_LSB+:2] != KIND_HOST)
+      fail("reset: host frame of the first cycle not granted in that cycle");
+    while (host_grants[1] == 0 && cycle < released_at + 20) wait_cycles(1);
+    host_req[1] = 1'b0;
+    wait_cycles(10);
+    // The bucket flags are control state, so reset leaves them empty and an
+    // off bucket shows as available only from the second cycle.
+    if (last_grant_seq != int'(first.seq) || last_latency > 2)
+      fail($sformatf("reset: first-cycle order granted %0d cycles after it arrived", last_latency));
+    if (host_grants[1] != 1) fail($sformatf("reset: %0d host grants, expected 1", host_grants[1]));
+    $display("   reset: %0d orders held at the reset, first-cycle order granted after %0d cycles", held,
+             last_latency);
+
+    // the share bucket that was full before the reset starts empty
+    wait_cycles(200);
+    if (grants[1] != 0) fail("reset: share bucket kept its level through the reset");
+    share_rate[1*32+:32] = ONE_FRAME / 4;
+    wait_cycles(12);
+    if (grants[1] != 1) fail("reset: order behind the share bucket not granted after its refill");
+    drain(1000);
+  endtask
+
   // Orders queued for a session keep their port when the strategy is moved
   // to a session of another port, and are still granted there while another
   // strategy keeps bidding.
@@ -1298,6 +1386,7 @@ module tb_sched;
       test_hold();
       test_overload(200000);
       test_remap();
+      test_reset_traffic();
     end
     test_isolation(1, 1, 1, 150);
     test_isolation(N - 1, 2, 1, 150);
