@@ -292,9 +292,14 @@ ut_host (99.4 % lines, 99.4 % branches), ut_risk (100 %, 97.2 %), ut_txb
 `dv/mutants/mutants.tsv` holds 61 deliberate test bugs, each applied to a
 copy of the RTL and run against its unit test by `make mutants`, which first
 checks that every row's line is still in the RTL. M17, M34, M36, M56, M62
-and M68 are proved equivalent with eqy (`dv/mutants/equivalent.txt`), M08
-and M10 are waived with their reasons, and M65 survives without a killing
-test or a proof (known issues). 52 rows are killed.
+and M68 are proved equivalent with eqy (`dv/mutants/equivalent.txt`). M65,
+the reset value of the scheduler's granted flags, is proved equivalent by a
+SymbiYosys miter of the original and the mutated ut_sched (quote build)
+from reset, in which every other register of the two copies is compared, by
+k-induction at depth 2. No smaller module holds the flags, and eqy on the
+whole ut_sched needs about 90 minutes, while this proof took 254 s in
+`make mutants` (M65 alone, 237 CPU seconds). M08 and M10 are waived with
+their reasons, and 52 rows are killed.
 
 The synthesis figures below come from `make synth-<unit> SYN_BUILD=<build>`
 at the slow corner before placement, at 3,103 ps. The memories are boxes
@@ -551,11 +556,6 @@ weakness found and not yet mended.
   out. The layout of ut_book at 128 instruments (quote,
   `make pnr UNIT=ut_book VARIANT=quote`) was still in detailed routing, with
   10,680 router violations left after its first pass, when the work stopped.
-- Mutant M65 (the reset value of the scheduler's granted flags, which acts
-  only in the first cycle after reset while every share bucket is empty)
-  survives without a killing test or a proof: eqy on ut_sched from the reset
-  state needs about 90 minutes, and partitions grouped per sub-module fail
-  its SAT strategy.
 - `arb_order` is bounded (BMC depth 13 at 16-word, 4-packet buffers). PDR at
   smaller buffers did not converge in 31 minutes, and k-induction at depth 14
   failed its induction step without helper invariants. `host_firewall` is
