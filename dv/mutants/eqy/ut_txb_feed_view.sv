@@ -84,41 +84,8 @@ module ut_txb_feed_view (
   ut_txb #(
       .PORT(0)
   ) u_txb (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .soft_rst_i       (soft_rst_i),
-      .stamp_i          (stamp_i),
-      .gr_valid_i       (gr_valid_i),
-      .gr_i             (gr_i),
-      .ready_o          (ready_o),
-      .vd_valid_i       (vd_valid_i),
-      .vd_i             (vd_i),
-      .xg_txd_o         (xg_txd_o),
-      .xg_txc_o         (xg_txc_o),
-      .xg_tx_ready_i    (xg_tx_ready_i),
-      .hs_valid_i       (hs_valid_i),
-      .hs_ready_o       (hs_ready_o),
-      .hs_data_i        (hs_data_i),
-      .hs_keep_i        (hs_keep_i),
-      .hs_last_i        (hs_last_i),
-      .hs_user_i        (hs_user_i),
-      .host_req_o       (host_req_o),
-      .host_session_o   (host_session_o),
-      .host_on_session_o(host_on_session_o),
-      .host_retx_o      (host_retx_o),
-      .refused_o        (refused_o),
-      .cfg_req_i        (cfg_req_i),
-      .cfg_i            (cfg_i),
-      .cfg_ack_o        (cfg_ack_o),
-      .cfg_err_o        (cfg_err_o),
-      .cfg_rdata_o      (cfg_rdata_o),
-      .stx_valid_o      (stx_valid_o),
-      .stx_o            (view_stx),
-      .rel_valid_o      (rel_valid_o),
-      .rel_o            (rel_o),
-      .lf_valid_o       (lf_valid_o),
-      .lf_o             (lf_o),
-      .tx_frame_o       (tx_frame_o)
+      .*,
+      .stx_o(view_stx)
   );
 
   // The host and the histogram read a record only while its valid is set.
