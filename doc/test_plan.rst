@@ -325,13 +325,19 @@ A partition whose proof needs a reset value is given to PDR, because the SAT
 strategy starts from any state and reports such a partition as not
 equivalent.
 
-M65, the reset value of the scheduler's granted flags, has no proof. Its
-flags are read only in the first cycle after reset, where every bid also
-needs a share bucket's ok, still 0, and a take from a bucket at its reset
-level 0 changes nothing. Eqy on ``ut_sched`` from the reset state makes
-11,019 one-bit partitions and proves about two a second, about 90 minutes for
-a run, and partitions collected per submodule fail the SAT strategy for the
-reason above.
+M65, the reset value of the scheduler's granted flags, is proved with
+SymbiYosys rather than eqy (``sched_granted.sby``, quote build). Eqy on
+``ut_sched`` from the reset state makes 11,019 one-bit partitions and proves
+about two a second, about 90 minutes for a run, and partitions collected per
+submodule fail the SAT strategy for the reason above. The proof is a miter of
+the original and the mutated ``ut_sched``, both started from the state after
+reset, that compares the outputs and every register but the granted flags,
+by k-induction at depth 2 with reset left free. The flags are read only in
+the first cycle after reset, where every bid also needs a share bucket's ok,
+still 0, so one cycle later the two copies hold the same state. The same
+proof fails at its base case when the flags are compared too, and gives no
+proof on the killed mutant M57. On the spread build its induction step did
+not finish in 20 minutes, so the row names the quote bench only.
 
 Coverage
 ========
