@@ -21,6 +21,7 @@ module ut_parse #(
     host_beat_o,
     vd_valid_o,
     vd_o,
+    vd_bad_o,
     drop_o
 );
 
@@ -43,6 +44,7 @@ module ut_parse #(
   output reg [BT_W-1:0] host_beat_o;
   output reg vd_valid_o;
   output reg [VD_W-1:0] vd_o;
+  output reg vd_bad_o;
   output reg drop_o;
 
   // --------------------------------------------------------------------------
@@ -474,6 +476,7 @@ module ut_parse #(
   // those checks are not frame errors.
   wire pa_frame_ok = !pa_ipv4_q || !pa_ip_pass_q || (pa_ip_len_ok && (!pa_udp_q || pa_udp_ok));
   wire pa_result_ok = pa_end_q ? pa_frame_ok : (pa_held_q && pa_held_ok_q);
+  wire pa_vd_good = rx_vd_i[VD_GOOD] && pa_result_ok;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -483,6 +486,7 @@ module ut_parse #(
       pa_held_ok_q <= 1'b0;
       vd_valid_o   <= 1'b0;
       vd_o         <= {VD_W{1'b0}};
+      vd_bad_o     <= 1'b0;
     end else begin
       drop_o   <= pa_decided && (pa_route_d == ROUTE_DROP);
       pa_end_q <= pa_take && rx_eof;
@@ -493,8 +497,9 @@ module ut_parse #(
         pa_held_ok_q <= pa_frame_ok;
       end
       vd_valid_o <= rx_vd_valid_i;
+      vd_bad_o   <= rx_vd_valid_i && !pa_vd_good;
       if (rx_vd_valid_i) begin
-        vd_o[VD_GOOD]           <= rx_vd_i[VD_GOOD] && pa_result_ok;
+        vd_o[VD_GOOD]           <= pa_vd_good;
         vd_o[VD_TAG_LSB+:TAG_W] <= rx_vd_i[VD_TAG_LSB+:TAG_W];
       end
     end

@@ -15,6 +15,7 @@ module ut_rxmac #(
     stamp_i,
     rx_valid_o,
     rx_beat_o,
+    rx_sof_o,
     rx_vd_valid_o,
     rx_vd_o,
     rx_frame_o,
@@ -39,6 +40,7 @@ module ut_rxmac #(
   input wire [STAMP_W-1:0] stamp_i;
   output reg rx_valid_o;
   output reg [BT_W-1:0] rx_beat_o;
+  output reg rx_sof_o;
   output reg rx_vd_valid_o;
   output reg [VD_W-1:0] rx_vd_o;
   output reg rx_frame_o;
@@ -198,11 +200,15 @@ module ut_rxmac #(
   reg mac_error_s1;
   reg mac_abort_s1;
 
+  // rx_sof_o repeats the start flag of a valid beat from a flop of its own,
+  // so that the frame start leaves the unit registered.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_valid_o <= 1'b0;
+      rx_sof_o   <= 1'b0;
     end else begin
       rx_valid_o <= mac_beat_d;
+      rx_sof_o   <= mac_beat_d && mac_sof_pending_q;
     end
   end
 

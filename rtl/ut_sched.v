@@ -129,6 +129,18 @@ module ut_sched (
     end
   endfunction
 
+  // one-hot of a session, zero past the last session
+  function automatic [UT_SESSIONS-1:0] session_bit;
+    input [SESSION_W-1:0] session;
+    integer index;
+    begin
+      session_bit = {UT_SESSIONS{1'b0}};
+      for (index = 0; index < UT_SESSIONS; index = index + 1) begin
+        session_bit[index] = (session == index[SESSION_W-1:0]);
+      end
+    end
+  endfunction
+
   // flag of one session
   function automatic session_flag;
     input [UT_SESSIONS-1:0] flags;
@@ -292,6 +304,7 @@ module ut_sched (
   reg sc_won_any;
   integer s;
   integer p;
+  integer k;
 
   // A strategy is visited by the port its next order waits for, so a
   // SESSION write with orders still queued cannot starve them on their port.
@@ -300,8 +313,10 @@ module ut_sched (
     sc_won_any = 1'b0;
     for (s = 0; s < N; s = s + 1) begin
       sc_quarters = quantum(weight_i[s*3+:3]);
-      sc_sum = {{(GAIN_W - CREDIT_W) {1'b0}},
-                (sc_refill[s] ? CREDIT_FRAME : sc_credit_q[s*CREDIT_W+:CREDIT_W])};
+      sc_sum = {
+        {(GAIN_W - CREDIT_W) {1'b0}},
+        (sc_refill[s] ? CREDIT_FRAME : sc_credit_q[s*CREDIT_W+:CREDIT_W])
+      };
       sc_won_any = 1'b0;
       for (p = 0; p < O; p = p + 1) begin
         if (arb_decided[p] && (arb_won[p*N+s] ||
@@ -399,8 +414,6 @@ module ut_sched (
   /* verilator lint_off UNUSEDSIGNAL */  // bad flag is carried in the record
   wire [O-1:0] gr_held_bad;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [O-1:0] gr_new_q;
-  reg [O-1:0] gr_on_session_q;
 
   generate
     for (port = 0; port < O; port = port + 1) begin : g_grant
@@ -416,13 +429,9 @@ module ut_sched (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gr_valid_o      <= {O{1'b0}};
-      gr_new_q        <= {O{1'b0}};
-      gr_on_session_q <= {O{1'b0}};
+      gr_valid_o <= {O{1'b0}};
     end else begin
-      gr_valid_o      <= arb_grant_valid | arb_host_grant | (gr_valid_o & ~txb_ready_i);
-      gr_new_q        <= arb_grant_valid | arb_host_grant;
-      gr_on_session_q <= arb_grant_valid | (arb_host_grant & host_on_session_i);
+      gr_valid_o <= arb_grant_valid | arb_host_grant | (gr_valid_o & ~txb_ready_i);
     end
   end
 
@@ -444,23 +453,46 @@ module ut_sched (
 
   // Throttle tokens are taken a cycle after the decision, while the port's
   // grant register is still full. Retransmissions take one as well, since
-  // the exchange counts every message on the session.
-  reg [UT_SESSIONS-1:0] sc_sess_take;
+  // the exchange counts every message on the session. The token pulse is
+  // registered from the decision, so that it leaves the unit from a flop in
+  // the same cycle as before. An order is granted only on its session's
+  // port, so each candidate's session is decoded within the port alone.
+  reg [N*SESSIONS_PER_PORT-1:0] sc_cand_bits;
+  reg [UT_SESSIONS-1:0] sc_sess_take_d;
+  reg [UT_SESSIONS-1:0] sc_sess_take_q;
 
   always @(*) begin
-    sc_sess_take = {UT_SESSIONS{1'b0}};
+    for (s = 0; s < N; s = s + 1) begin
+      for (k = 0; k < SESSIONS_PER_PORT; k = k + 1) begin
+        sc_cand_bits[s*SESSIONS_PER_PORT+k] =
+            (sc_cand_session[s*SESSION_W+:PORT_SHIFT] == k[PORT_SHIFT-1:0]);
+      end
+    end
+    sc_sess_take_d = {UT_SESSIONS{1'b0}};
     for (p = 0; p < O; p = p + 1) begin
-      for (s = 0; s < UT_SESSIONS; s = s + 1) begin
-        if (gr_new_q[p] && gr_on_session_q[p] &&
-            gr_o[p*GR_W+GR_SESSION_LSB+:SESSION_W] == s[SESSION_W-1:0]) begin
-          sc_sess_take[s] = 1'b1;
+      for (s = 0; s < N; s = s + 1) begin
+        if (arb_grant[p*N+s]) begin
+          sc_sess_take_d[p*SESSIONS_PER_PORT+:SESSIONS_PER_PORT] =
+              sc_sess_take_d[p*SESSIONS_PER_PORT+:SESSIONS_PER_PORT] |
+              sc_cand_bits[s*SESSIONS_PER_PORT+:SESSIONS_PER_PORT];
         end
+      end
+      if (arb_host_grant[p] && host_on_session_i[p]) begin
+        sc_sess_take_d = sc_sess_take_d | session_bit(host_session_i[p*SESSION_W+:SESSION_W]);
       end
     end
   end
 
-  assign sess_take = sc_sess_take;
-  assign sess_grant_o = sc_sess_take;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sc_sess_take_q <= {UT_SESSIONS{1'b0}};
+    end else begin
+      sc_sess_take_q <= sc_sess_take_d;
+    end
+  end
+
+  assign sess_take = sc_sess_take_q;
+  assign sess_grant_o = sc_sess_take_q;
 
   // ==========================================================================
   // Release lane, one record at a time in rotation

@@ -430,9 +430,10 @@ module ut_top (
   wire [     P*BT_W-1:0] rx_beat;
   wire [          P-1:0] rx_vd_valid;
   wire [     P*VD_W-1:0] rx_vd;
-  // start stamps of each port's last four frames, by tag; order ports carry
-  // no feed, so theirs are not read
+  // frame starts and the start stamps of each port's last four frames, by
+  // tag; order ports carry no feed, so theirs are not read
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [          P-1:0] rx_sof;
   wire [P*4*STAMP_W-1:0] rx_sof_stamp;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -468,6 +469,7 @@ module ut_top (
           .stamp_i      (time_stamp),
           .rx_valid_o   (rx_valid[port]),
           .rx_beat_o    (rx_beat[port*BT_W+:BT_W]),
+          .rx_sof_o     (rx_sof[port]),
           .rx_vd_valid_o(rx_vd_valid[port]),
           .rx_vd_o      (rx_vd[port*VD_W+:VD_W]),
           .rx_frame_o   (rx_frame[port]),
@@ -494,11 +496,9 @@ module ut_top (
           .host_beat_o  (pa_host_beat[port*BT_W+:BT_W]),
           .vd_valid_o   (pa_vd_valid[port]),
           .vd_o         (pa_vd[port*VD_W+:VD_W]),
+          .vd_bad_o     (rx_bad[port]),
           .drop_o       (pa_drop[port])
       );
-
-      // the parse verdict also holds the UDP checks
-      assign rx_bad[port] = pa_vd_valid[port] && !pa_vd[port*VD_W+VD_GOOD];
     end
   endgenerate
 
@@ -525,7 +525,7 @@ module ut_top (
 
   generate
     for (port = 0; port < UT_FEED_PORTS; port = port + 1) begin : g_sof
-      assign fr_sof_valid[port] = rx_valid[port] && rx_beat[port*BT_W+BT_SOF];
+      assign fr_sof_valid[port] = rx_sof[port];
       assign fr_sof_tag[port*TAG_W+:TAG_W] = rx_beat[port*BT_W+BT_TAG_LSB+:TAG_W];
     end
   endgenerate

@@ -11,6 +11,8 @@ module ut_parse_chk (
     host_valid_o,
     host_beat_o,
     vd_valid_o,
+    vd_o,
+    vd_bad_o,
     pa_hold_wr,
     pa_hold_ready,
     pa_route_wr,
@@ -30,6 +32,8 @@ module ut_parse_chk (
   input logic host_valid_o;
   input logic [BT_W-1:0] host_beat_o;
   input logic vd_valid_o;
+  input logic [VD_W-1:0] vd_o;
+  input logic vd_bad_o;
   input logic pa_hold_wr;
   input logic pa_hold_ready;
   input logic pa_route_wr;
@@ -88,6 +92,9 @@ module ut_parse_chk (
   // --------------------------------------------------------------------------
   a_one_verdict_per_frame :
   assert property (@(posedge clk) disable iff (!rst_n) vd_valid_o == $past(rx_vd_valid_i));
+
+  a_bad_flop :
+  assert property (@(posedge clk) disable iff (!rst_n) vd_bad_o == (vd_valid_o && !vd_o[VD_GOOD]));
 
   a_hold_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) pa_hold_wr |-> pa_hold_ready);

@@ -7,6 +7,7 @@ module ut_rxmac_chk (
     rst_n,
     rx_valid_o,
     rx_beat_o,
+    rx_sof_o,
     rx_vd_valid_o,
     rx_vd_o,
     rx_frame_o,
@@ -20,6 +21,7 @@ module ut_rxmac_chk (
   input logic rst_n;
   input logic rx_valid_o;
   input logic [BT_W-1:0] rx_beat_o;
+  input logic rx_sof_o;
   input logic rx_vd_valid_o;
   input logic [VD_W-1:0] rx_vd_o;
   input logic rx_frame_o;
@@ -59,6 +61,9 @@ module ut_rxmac_chk (
       chk_tag_q      <= rx_beat_o[BT_TAG_LSB+:TAG_W];
     end
   end
+
+  a_sof_flop :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_sof_o == (rx_valid_o && chk_sof));
 
   a_sof_outside_frame :
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid_o |-> (chk_sof == !chk_in_frame_q));

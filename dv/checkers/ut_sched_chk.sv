@@ -8,10 +8,12 @@ module ut_sched_chk (
     pass_valid_i,
     sess_hold_i,
     txb_ready_i,
+    host_on_session_i,
     gr_valid_o,
     gr_o,
-    gr_new_q,
-    gr_on_session_q,
+    arb_grant_valid,
+    arb_host_grant,
+    sess_grant_o,
     rj_valid_o,
     rj_o,
     rel_valid_o,
@@ -31,10 +33,12 @@ module ut_sched_chk (
   input logic [UT_STRATS-1:0] pass_valid_i;
   input logic [UT_SESSIONS-1:0] sess_hold_i;
   input logic [UT_ORDER_PORTS-1:0] txb_ready_i;
+  input logic [UT_ORDER_PORTS-1:0] host_on_session_i;
   input logic [UT_ORDER_PORTS-1:0] gr_valid_o;
   input logic [UT_ORDER_PORTS*GR_W-1:0] gr_o;
-  input logic [UT_ORDER_PORTS-1:0] gr_new_q;
-  input logic [UT_ORDER_PORTS-1:0] gr_on_session_q;
+  input logic [UT_ORDER_PORTS-1:0] arb_grant_valid;
+  input logic [UT_ORDER_PORTS-1:0] arb_host_grant;
+  input logic [UT_SESSIONS-1:0] sess_grant_o;
   input logic [UT_STRATS-1:0] rj_valid_o;
   input logic [UT_STRATS*RJ_W-1:0] rj_o;
   input logic rel_valid_o;
@@ -48,6 +52,38 @@ module ut_sched_chk (
   logic [UT_SESSIONS-1:0] chk_hold_q;
 
   always_ff @(posedge clk) chk_hold_q <= sess_hold_i;
+
+  // grants loaded in the last cycle, and those that count on their session
+  logic [UT_ORDER_PORTS-1:0] gr_new_q;
+  logic [UT_ORDER_PORTS-1:0] gr_on_session_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gr_new_q        <= '0;
+      gr_on_session_q <= '0;
+    end else begin
+      gr_new_q        <= arb_grant_valid | arb_host_grant;
+      gr_on_session_q <= arb_grant_valid | (arb_host_grant & host_on_session_i);
+    end
+  end
+
+  // session grant flop against the grant registers
+  logic [UT_SESSIONS-1:0] chk_sess_grant;
+
+  always_comb begin
+    chk_sess_grant = '0;
+    for (int p = 0; p < UT_ORDER_PORTS; p++) begin
+      for (int k = 0; k < UT_SESSIONS; k++) begin
+        if (gr_new_q[p] && gr_on_session_q[p] &&
+            int'(gr_o[p*GR_W+GR_SESSION_LSB+:SESSION_W]) == k) begin
+          chk_sess_grant[k] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_sess_grant_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) sess_grant_o == chk_sess_grant);
 
   for (genvar p = 0; p < UT_ORDER_PORTS; p++) begin : g_port
     wire [SESSION_W-1:0] chk_session = gr_o[p*GR_W+GR_SESSION_LSB+:SESSION_W];

@@ -300,8 +300,12 @@ The synthesis figures below come from `make synth-<unit> SYN_BUILD=<build>`
 at the slow corner before placement, at 3,103 ps. The memories are boxes
 with the macros' timing, and the area is that of the standard cells alone.
 Each row is one instance of the unit, on the present RTL: the rows whose
-unit has not changed since its run keep that run's figures. Every run meets
-the clock with no negative slack. The runs shared the machine with the
+unit has not changed since its run keep that run's figures. The rows of
+ut_rxmac, ut_parse and ut_sched are from the RTL before the frame start,
+the port verdict and the session grant left these units from flops, which
+adds one flop to ut_rxmac and ut_parse and 4 (quote) or 8 (spread) to
+ut_sched. They are not repeated on the present RTL. Every run meets the clock with no negative
+slack. The runs shared the machine with the
 other work, so their times are not given.
 
 | Unit       | Build  | Cells   | Flops   | Area (um2)  | Worst slack (ps) | Register to register (ps) |
@@ -395,23 +399,35 @@ neither is listed any more. The configuration answers are registered inside
 ut_host, behind the OR of every unit's registered acknowledge. A register
 after that OR would delay the acknowledge by a cycle, and a unit that still
 sees its request would serve it twice, so these three stay listed. The
-ports' receive verdict to ut_host and the session grant could leave ut_parse
-and ut_sched from flops with no change at the ports, which is not done yet.
-The quote inputs not driven by a flop are listed below, from the last run of
-`make synth-links`, which was not repeated on the present RTL because it
-reads every unit's report from one work folder and the runs above were not
-all repeated in one. The spread build has 12 such inputs, all listed and
-none timed. The check fails in both builds while an input is not timed.
+receive verdict of each port to ut_host (`vd_bad_o` of ut_parse), the
+session grant (`sess_grant_o` of ut_sched) and the frame start to ut_trg
+(`rx_sof_o` of ut_rxmac) leave their units from flops, which are loaded a
+cycle earlier from the terms that fed the old glue. Each reaches the
+receiving unit in the same cycle as before, and bound assertions compare it
+with the old term in every test. The ready of the release handshake
+(ut_sched.rel_ready_i) depends on the strategy that ut_sched presents in
+the same cycle, so a register would need a skid entry per risk gate. In the
+spread build the leg read of each book is started from the other feed's
+arm-list RAM output, which is valid in that cycle only, and the extra-fire
+and leg-miss flags to ut_host are the OR of the two feeds' trigger units.
+Each of these would come from a flop only with a cycle of delay, so they
+stay listed.
 
-| Unit input            | Build | Driven from                             | Slack (ps) | Status            |
-|-----------------------|-------|-----------------------------------------|------------|-------------------|
-| ut_host.cfg_ack_i     | quote | every unit's cfg_ack_o                  | not timed  | listed, not timed |
-| ut_host.cfg_err_i     | quote | every unit's cfg_err_o                  | not timed  | listed, not timed |
-| ut_host.cfg_rdata_i   | quote | every unit's cfg_rdata_o                | not timed  | listed, not timed |
-| ut_host.rx_bad_i      | quote | ut_parse.vd_o, ut_parse.vd_valid_o      | not timed  | listed, not timed |
-| ut_host.sess_grant_i  | quote | ut_sched.sess_grant_o                   | not timed  | listed, not timed |
-| ut_sched.rel_ready_i  | quote | ut_risk.rel_ready_o                     | +1,046     | listed            |
-| ut_trg.fr_sof_valid_i | quote | ut_rxmac.rx_beat_o, ut_rxmac.rx_valid_o | not timed  | listed, not timed |
+The inputs not driven by a flop are listed below. The drivers come from the
+elaboration of `make synth-links` on the present RTL in both builds. Its
+timing part needs every unit's report in one work folder and was not run,
+so the check fails in both builds while an input is not timed. The slack of
+ut_sched.rel_ready_i is from the last complete run.
+
+| Unit input               | Builds        | Driven from                            | Slack (ps)     | Status            |
+|--------------------------|---------------|----------------------------------------|----------------|-------------------|
+| ut_host.cfg_ack_i        | quote, spread | every unit's cfg_ack_o                 | not timed      | listed, not timed |
+| ut_host.cfg_err_i        | quote, spread | every unit's cfg_err_o                 | not timed      | listed, not timed |
+| ut_host.cfg_rdata_i      | quote, spread | every unit's cfg_rdata_o               | not timed      | listed, not timed |
+| ut_sched.rel_ready_i     | quote, spread | ut_risk.rel_ready_o                    | +1,046 (quote) | listed            |
+| ut_book.leg_rd_valid_i   | spread        | the other feed's ut_trg.leg_rd_valid_o | not timed      | listed, not timed |
+| ut_host.strat_extra_i    | spread        | both feeds' ut_trg.extra_o             | not timed      | listed, not timed |
+| ut_host.strat_leg_miss_i | spread        | both feeds' ut_trg.leg_miss_o          | not timed      | listed, not timed |
 
 `make netlist-x` starts each unit netlist from X in Icarus with the
 platform's cell models and the RAM wrappers' RTL in place of the macro
