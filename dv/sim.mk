@@ -12,14 +12,25 @@ PERF_TIMEOUT ?= 7200
 
 SIM_VFLAGS   := --cc --exe --assert --x-assign unique --x-initial unique \
                 -Wno-fatal -Wno-lint -Wno-style
+# The verilated design is built at -O1, which takes less than half the
+# compile time of -O2. The tests run up to 40 % longer (line_rate), which
+# costs less than the build saves. The harness, the model and the runtime
+# library keep -O2.
 SIM_OPT      ?= -O2
-SIM_MAKEARGS  = OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SIM_OPT)
+SIM_RTL_OPT  ?= -O1
+SIM_OBJECTS  := $(notdir $(SIM_SOURCES:.cpp=.o))
+SIM_MAKEARGS  = OPT_FAST=$(SIM_RTL_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SIM_OPT) \
+                --eval '$(SIM_OBJECTS): override OPT_FAST = $(SIM_OPT)'
 
 # Tests that ran longest in the last measured run start first.
 SIM_FIRST    := line_rate ab_random s3_equal_share isolation_mixed reaction_sweep ring_session_random \
                 fair_share weighted_share
 
 sim_list = dv/tests/cases/$(1)
+SIM_LIST_quote       := tests.txt
+SIM_LIST_spread      := tests_spread.txt
+SIM_PERF_LIST_quote  := tests_perf.txt
+SIM_PERF_LIST_spread := tests_perf_spread.txt
 # The cases of a build are written once, into its normal build folder, and the
 # coverage build of the same variant reads them there.
 sim_cases = $(BUILD_ROOT)/$(notdir $(1))/cases
@@ -58,13 +69,25 @@ $(2)/ut_sim: $(2)/obj_top/Vut_top.mk $(2)/ut_params.h $(2)/std.cfg sim-objects-$
 	  || { tail -40 $(2)/build.log; echo "FAIL harness-$(1): build"; exit 1; }; \
 	  $$(call log_job,build $(2)/ut_sim)
 
+# The long runs' cases take most of the generation time, so they are written
+# only when a long run asks for them.
 ifeq ($(2),$(BUILD_ROOT)/$(1))
-$(2)/cases/.done: $(wildcard dv/tests/cases/*.py)
+$(2)/cases/.done: $(wildcard dv/tests/cases/*.py) $(call sim_list,$(SIM_LIST_$(1)))
 	@mkdir -p $(2)
 	@start=$$(now); \
-	  python3 dv/tests/cases/cases.py --variant $(1) --out $(2)/cases > $(2)/cases.log 2>&1 \
+	  python3 dv/tests/cases/cases.py --variant $(1) --out $(2)/cases std $$(call sim_names,$(SIM_LIST_$(1))) \
+	  > $(2)/cases.log 2>&1 \
 	  || { tail -20 $(2)/cases.log; echo "FAIL cases-$(1)"; exit 1; }; \
 	  $$(call log_job,cases $(1))
+	@touch $$@
+
+$(2)/cases/.perf: $(wildcard dv/tests/cases/*.py) $(call sim_list,$(SIM_PERF_LIST_$(1)))
+	@mkdir -p $(2)
+	@start=$$(now); \
+	  python3 dv/tests/cases/cases.py --variant $(1) --out $(2)/cases $$(call sim_names,$(SIM_PERF_LIST_$(1))) \
+	  > $(2)/cases-perf.log 2>&1 \
+	  || { tail -20 $(2)/cases-perf.log; echo "FAIL cases-perf-$(1)"; exit 1; }; \
+	  $$(call log_job,cases perf-$(1))
 	@touch $$@
 endif
 
@@ -80,11 +103,12 @@ $(foreach variant,$(VARIANTS),$(eval $(call sim_build,$(variant),$(BUILD_ROOT)/$
 # ----------------------------------------------------------------------------
 # Each test is a job of its own: `ut_sim --name NAME --config NAME.cfg ARGS`.
 # A failing test listed in the known issues still runs and prints KNOWN.
-# Arguments: suite name, build folder, test list, time-out, coverage data folder.
+# Arguments: suite name, build folder, test list, time-out, coverage data
+# folder, stamp of the cases when not the normal one.
 define sim_suite
 $(1)_NAMES := $$(call sim_order,$$(call sim_names,$(3)))
 
-$$(addprefix top-$(1)-,$$($(1)_NAMES)): top-$(1)-%: $(2)/ut_sim $(call sim_cases,$(2))/.done
+$$(addprefix top-$(1)-,$$($(1)_NAMES)): top-$(1)-%: $(2)/ut_sim $(call sim_cases,$(2))/$(or $(6),.done)
 	@mkdir -p $(2)/logs-$(1) $(5)
 	@start=$$(now); \
 	  args=$$$$(awk -v name=$$* '$$$$1 == name { $$$$1 = ""; print; exit }' $(call sim_list,$(3))); \
@@ -123,7 +147,7 @@ $(eval $(call sim_suite,spread,$(BUILD_ROOT)/spread,tests_spread.txt,$(SIM_TIMEO
 # Long runs, outside CI
 # ----------------------------------------------------------------------------
 # Full-length versions of the fair-sharing and line-rate tests.
-$(eval $(call sim_suite,perf-quote,$(BUILD_ROOT)/quote,tests_perf.txt,$(PERF_TIMEOUT)))
-$(eval $(call sim_suite,perf-spread,$(BUILD_ROOT)/spread,tests_perf_spread.txt,$(PERF_TIMEOUT)))
+$(eval $(call sim_suite,perf-quote,$(BUILD_ROOT)/quote,tests_perf.txt,$(PERF_TIMEOUT),,.perf))
+$(eval $(call sim_suite,perf-spread,$(BUILD_ROOT)/spread,tests_perf_spread.txt,$(PERF_TIMEOUT),,.perf))
 
 perf: test-top-perf-quote test-top-perf-spread

@@ -67,6 +67,10 @@ gate-nomatch *txb_frame_record_q*
 
 [partition *]
 merge *stx_o* *stx_valid_o*
+# The read data, the late fail record and the late fail tables are each
+# proved as one partition rather than one per bit, because every partition
+# costs a Yosys run of its own.
+merge /(cfg_rdata_o|lf_o|u_txb\.u_vd\.lf_(known|leg_known|fail|leg)_q)\[0\]/ /\1\[[0-9]+\]/
 
 [strategy sat]
 use sat
