@@ -26,9 +26,11 @@ The top-level tests of the quote build are listed in
 ``dv/tests/cases/tests.txt`` and those of the spread build in
 ``dv/tests/cases/tests_spread.txt``, one line each with the test's name and
 its harness options. The scapy script ``dv/tests/cases/cases.py`` writes the
-packets and the configuration of each test. A test that fails and is listed
-with its reason in ``dv/tests/known_issues.txt`` is still run and is printed
-as ``KNOWN``. Every top-level run checks the invariants of the requirements:
+packets and the configuration of each test. ``make test`` has it write the
+tests of the two lists, and ``make perf`` the long runs of
+``dv/tests/cases/tests_perf.txt`` and ``dv/tests/cases/tests_perf_spread.txt``.
+A test that fails and is listed with its reason in
+``dv/tests/known_issues.txt`` is still run and is printed as ``KNOWN``. Every top-level run checks the invariants of the requirements:
 each order traces to one accepted message and one armed trigger that the
 model confirms, and each session's frames carry contiguous sequence numbers.
 The sequence check reads the wire alone: every good order or host frame of a

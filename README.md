@@ -40,7 +40,11 @@ path. Both builds are rules of one make, and every job writes one line to
 time of its processes). `.ci/run` ends with their sums and the line
 `N passed, N failed`. Unit benches are built at -O0 without module inlining,
 except the scheduler bench at -O1, so that a mutant recompiles only the
-changed module's output groups. The harness is built at -O2.
+changed module's output groups. In the harness the verilated design is built
+at -O1 (`SIM_RTL_OPT`) and the harness, the model and the Verilator runtime
+at -O2 (`SIM_OPT`). Each build writes the cases of its own test list before
+its harness is linked, and `make perf` writes those of the long runs when it
+needs them.
 
 | Target                   | What it runs                                        |
 |--------------------------|-----------------------------------------------------|
@@ -72,6 +76,33 @@ not met (known issues). The slowest CI proof took 130 s (`sched_remap`),
 `txb_session` in its CI task 79 s. The longest jobs are the two harness
 builds, the spread host and trigger bench builds, the case generation of
 each build and the eqy proofs of the equivalent mutants.
+
+Since that run the harness design is built at -O1, the long runs' cases are
+no longer written for CI, and the eqy proof of the feed port mutants (M36,
+M62) proves the read data and the late fail tables as one partition each
+rather than one per bit. The jobs that these changes touch were measured
+again on the same machine, under the load of other builds, with the CPU
+seconds of `times.log` or of the same command under `time`. The figures are
+listed below with the make target of each job.
+
+| Job (make target)                           | Before (CPU s)            | After (CPU s) |
+|---------------------------------------------|---------------------------|---------------|
+| `build/quote/ut_sim`                        | 671 (-O2)                 | 285           |
+| `build/spread/ut_sim`                       | 1,351 (the run above)     | 523           |
+| `build/quote/cases/.done`                   | 154                       | 14            |
+| `build/spread/cases/.done`                  | about 120 (the run above) | 25            |
+| `mutant-M62`                                | 172                       | 91            |
+| `mutant-M36`                                | 176 (the run above)       | 150           |
+| `top-quote-*`, 7 longest tests side by side | 149 (-O2)                 | 166           |
+| `test-top-quote`, all 69 tests              | not measured at -O2       | 347           |
+| `top-spread-line_rate`                      | 183 (the run above)       | 242           |
+| `test-top-spread`, all 42 tests             | not measured at -O2       | 988           |
+
+Every top-level test of both builds passed at -O1 except `reaction_sweep`
+in spread, which is a known issue, and the worst reaction stayed at 16
+cycles in both builds. From these figures a new run should sum to about
+6,850 CPU seconds, about an hour on 2 cores. This is an estimate, not a
+run, and it is still above the target.
 
 ## Features that work now
 
@@ -540,9 +571,12 @@ weakness found and not yet mended.
   because the feed has one decoder and the first arrival wins. It waits up
   to 387 cycles in `make test-arb` (a 1,536-byte bad copy).
 - The summed job time of a CI run is 8,140 CPU seconds against the target of
-  6,000 (about 70 minutes on 2 cores). The harness builds (1,922 CPU
-  seconds), the unit bench builds, the mutants with eqy proofs (M36, M62 and
-  M17) and the case generation are the largest shares.
+  6,000 (about 70 minutes on 2 cores). With the harness design at -O1, the
+  long runs' cases left out of CI and the merged eqy partitions, a new run is
+  estimated at about 6,850 CPU seconds, which is not yet measured by a clean
+  run. The top-level tests (about 1,340 CPU seconds at -O1), the unit bench
+  builds, the simulated mutants and the two harness builds (about 810) are
+  the largest shares left.
 - The spread ut_host has no synthesis run on the present RTL, so the spread
   build has no total. `make synth-links` and `make netlist-x` were not run on
   the present RTL, and the flop check has inputs that are not timed.
