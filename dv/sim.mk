@@ -7,7 +7,9 @@
 SIM_SOURCES  := $(wildcard dv/harness/*.cpp) $(wildcard dv/model/*.cpp)
 SIM_CHECKERS := $(filter-out dv/checkers/ut_cov_%,$(wildcard dv/checkers/*.sv))
 SIM_KNOWN    := dv/tests/known_issues.txt
-SIM_TIMEOUT  ?= 600
+# The harness stops a hung run by its cycle watchdog. The wall-clock limit
+# only guards the machine, so it leaves room for a loaded CI run.
+SIM_TIMEOUT  ?= 1200
 PERF_TIMEOUT ?= 7200
 
 SIM_VFLAGS   := --cc --exe --assert --x-assign unique --x-initial unique \
