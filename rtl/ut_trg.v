@@ -182,16 +182,22 @@ module ut_trg #(
   reg [UT_WAYS*ROW_W-1:0] trg_row_s6;
   reg trg_pair_valid_s6;
   reg [INSTR_W-1:0] trg_pair_instr_s6;
+  reg trg_leg_stale_s6;
 
+  // Take the leg feed's stale state in the leg read cycle, with the entry and
+  // the leg frame's verdict, so that a way waiting for a late field never
+  // pairs an old entry with a later stale state.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trg_valid_s6     <= 1'b0;
       trg_id_s6        <= {MSGID_W{1'b0}};
       trg_arm_valid_s6 <= {UT_WAYS{1'b0}};
+      trg_leg_stale_s6 <= 1'b0;
     end else begin
       trg_valid_s6     <= trg_valid_s5;
       trg_id_s6        <= trg_id_s5;
       trg_arm_valid_s6 <= trg_slot_read;
+      trg_leg_stale_s6 <= leg_stale_i;
     end
   end
 
@@ -382,7 +388,6 @@ module ut_trg #(
   wire [UT_WAYS-1:0] trg_ev_valid_s8;
   wire [UT_WAYS-1:0] trg_ev_fire_s8;
   wire [UT_WAYS-1:0] trg_ev_leg_miss_s8;
-  wire [UT_WAYS-1:0] trg_ev_leg_used_s8;
   wire [UT_WAYS*MSGID_W-1:0] trg_ev_id_s8;
   wire [UT_WAYS*STRAT_W-1:0] trg_ev_strat_s8;
   wire [UT_WAYS*ORD_W-1:0] trg_ev_ord_s8;
@@ -422,6 +427,7 @@ module ut_trg #(
           .pair_valid_i   (trg_pair_valid_s6),
           .pair_instr_i   (trg_pair_instr_s6),
           .leg_i          (trg_leg_s6),
+          .leg_stale_i    (trg_leg_stale_s6),
           .leg_dep_i      (trg_leg_dep_s6),
           .leg_port_i     (leg_frame_port_i),
           .leg_tag_i      (leg_frame_tag_i),
@@ -439,7 +445,6 @@ module ut_trg #(
           .ev_valid_o     (trg_ev_valid_s8[way]),
           .ev_fire_o      (trg_ev_fire_s8[way]),
           .ev_leg_miss_o  (trg_ev_leg_miss_s8[way]),
-          .ev_leg_used_o  (trg_ev_leg_used_s8[way]),
           .ev_id_o        (trg_ev_id_s8[way*MSGID_W+:MSGID_W]),
           .ev_strat_o     (trg_ev_strat_s8[way*STRAT_W+:STRAT_W]),
           .ev_ord_o       (trg_ev_ord_s8[way*ORD_W+:ORD_W]),
@@ -462,14 +467,12 @@ module ut_trg #(
       .ev_valid_i   (trg_ev_valid_s8),
       .ev_fire_i    (trg_ev_fire_s8),
       .ev_leg_miss_i(trg_ev_leg_miss_s8),
-      .ev_leg_used_i(trg_ev_leg_used_s8),
       .ev_id_i      (trg_ev_id_s8),
       .ev_strat_i   (trg_ev_strat_s8),
       .ev_ord_i     (trg_ev_ord_s8),
       .ev_price_i   (trg_ev_price_s8),
       .ev_offset_i  (trg_ev_offset_s8),
       .stale_i      (stale_i),
-      .leg_stale_i  (leg_stale_i),
       .vd_valid_i   (vd_valid_i),
       .vd_i         (vd_i),
       .mh_valid_i   (mh_valid_i),

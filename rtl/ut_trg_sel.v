@@ -10,14 +10,12 @@ module ut_trg_sel #(
     ev_valid_i,
     ev_fire_i,
     ev_leg_miss_i,
-    ev_leg_used_i,
     ev_id_i,
     ev_strat_i,
     ev_ord_i,
     ev_price_i,
     ev_offset_i,
     stale_i,
-    leg_stale_i,
     vd_valid_i,
     vd_i,
     mh_valid_i,
@@ -38,14 +36,12 @@ module ut_trg_sel #(
   input wire [UT_WAYS-1:0] ev_valid_i;
   input wire [UT_WAYS-1:0] ev_fire_i;
   input wire [UT_WAYS-1:0] ev_leg_miss_i;
-  input wire [UT_WAYS-1:0] ev_leg_used_i;
   input wire [UT_WAYS*MSGID_W-1:0] ev_id_i;
   input wire [UT_WAYS*STRAT_W-1:0] ev_strat_i;
   input wire [UT_WAYS*ORD_W-1:0] ev_ord_i;
   input wire [UT_WAYS*PRICE_W-1:0] ev_price_i;
   input wire [UT_WAYS*PRICE_W-1:0] ev_offset_i;
   input wire stale_i;
-  input wire leg_stale_i;
   input wire [UT_PORTS-1:0] vd_valid_i;
   input wire [UT_PORTS*VD_W-1:0] vd_i;
   input wire mh_valid_i;
@@ -112,12 +108,11 @@ module ut_trg_sel #(
     trg_leg_miss = {UT_STRATS{1'b0}};
     trg_sent_set = {(IDS * UT_STRATS) {1'b0}};
     for (way = 0; way < UT_WAYS; way = way + 1) begin
-      // Both stale states are sampled here, not at the packet start, so a packet
-      // that began before stale rose fires nothing once it is high. A bad verdict
-      // raises stale in the cycle it reaches this stage, so an order of a frame
-      // known bad still goes out, to be rejected and counted in the risk gate.
-      trg_fire[way] = ev_fire_i[way] && (!stale_i || trg_own_bad[way]) &&
-          !(ev_leg_used_i[way] && leg_stale_i);
+      // Stale is sampled here, not at the packet start, so a packet that began
+      // before stale rose fires nothing once it is high. A bad verdict raises
+      // stale in the cycle it reaches this stage, so an order of a frame known
+      // bad still goes out, to be rejected and counted in the risk gate.
+      trg_fire[way] = ev_fire_i[way] && (!stale_i || trg_own_bad[way]);
       trg_sent[way] = 1'b0;
       for (id = 0; id < IDS; id = id + 1) begin
         for (strat = 0; strat < UT_STRATS; strat = strat + 1) begin

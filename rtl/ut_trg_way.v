@@ -30,6 +30,7 @@ module ut_trg_way (
     pair_valid_i,
     pair_instr_i,
     leg_i,
+    leg_stale_i,
     leg_dep_i,
     leg_port_i,
     leg_tag_i,
@@ -47,7 +48,6 @@ module ut_trg_way (
     ev_valid_o,
     ev_fire_o,
     ev_leg_miss_o,
-    ev_leg_used_o,
     ev_id_o,
     ev_strat_o,
     ev_ord_o,
@@ -95,6 +95,7 @@ module ut_trg_way (
   /* verilator lint_off UNUSEDSIGNAL */  // the entry's frame arrives decoded on the leg_* ports
   input wire [LEG_W-1:0] leg_i;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire leg_stale_i;
   input wire leg_dep_i;
   input wire [PORT_W-1:0] leg_port_i;
   input wire [TAG_W-1:0] leg_tag_i;
@@ -112,7 +113,6 @@ module ut_trg_way (
   output reg ev_valid_o;
   output reg ev_fire_o;
   output reg ev_leg_miss_o;
-  output reg ev_leg_used_o;
   output reg [MSGID_W-1:0] ev_id_o;
   output reg [STRAT_W-1:0] ev_strat_o;
   output reg [ORD_W-1:0] ev_ord_o;
@@ -344,6 +344,7 @@ module ut_trg_way (
   reg trg_ctx_nofire_q;
   reg trg_ctx_leg_miss_q;
   reg trg_ctx_leg_used_q;
+  reg trg_ctx_leg_stale_q;
   reg trg_ctx_leg_dep_q;
   reg trg_ctx_vd_known_q;
   reg trg_ctx_vd_bad_q;
@@ -634,25 +635,26 @@ module ut_trg_way (
         trg_ctx_thr_q[j]     <= j == PRICE_OPD ? {TM_THR_W{1'b0}} :
             trg_copy[SL_TERM_LSB+j*SL_TERM_W+TM_THR_LSB+:TM_THR_W];
       end
-      trg_ctx_stamp_ok_q <= trg_ld_stamp_ok;
-      trg_ctx_nofire_q   <= trg_ld_nofire;
-      trg_ctx_leg_miss_q <= trg_ld_leg_miss;
-      trg_ctx_leg_used_q <= trg_ld_leg_used;
-      trg_ctx_sof_q      <= msg_sof_i;
-      trg_ctx_is_stamp_q <= msg_stamp_i;
-      trg_ctx_bl_stamp_q <= snap_bl_stamp_i;
-      trg_ctx_owner_q    <= trg_copy[SL_OWNER_LSB+:STRAT_W];
-      trg_ctx_tmpl_q     <= trg_copy[SL_TMPL_LSB+:TMPL_W];
-      trg_ctx_side_q     <= trg_copy[SL_SIDE];
-      trg_ctx_qty_q      <= trg_copy[SL_QTY_LSB+:QTY_W];
-      trg_ctx_rslot_q    <= trg_copy[SL_RSLOT_LSB+:RSLOT_W];
-      trg_ctx_offset_q   <= trg_copy[SL_POFF_LSB+:PRICE_W];
-      trg_ctx_row_q      <= row_i;
-      trg_ctx_seq_q      <= msg_seq_i;
-      trg_ctx_port_q     <= msg_port_i;
-      trg_ctx_tag_q      <= msg_tag_i;
-      trg_ctx_mid_q      <= msg_mid_i;
-      trg_ctx_instr_q    <= msg_instr_i;
+      trg_ctx_stamp_ok_q  <= trg_ld_stamp_ok;
+      trg_ctx_nofire_q    <= trg_ld_nofire;
+      trg_ctx_leg_miss_q  <= trg_ld_leg_miss;
+      trg_ctx_leg_used_q  <= trg_ld_leg_used;
+      trg_ctx_leg_stale_q <= leg_stale_i;
+      trg_ctx_sof_q       <= msg_sof_i;
+      trg_ctx_is_stamp_q  <= msg_stamp_i;
+      trg_ctx_bl_stamp_q  <= snap_bl_stamp_i;
+      trg_ctx_owner_q     <= trg_copy[SL_OWNER_LSB+:STRAT_W];
+      trg_ctx_tmpl_q      <= trg_copy[SL_TMPL_LSB+:TMPL_W];
+      trg_ctx_side_q      <= trg_copy[SL_SIDE];
+      trg_ctx_qty_q       <= trg_copy[SL_QTY_LSB+:QTY_W];
+      trg_ctx_rslot_q     <= trg_copy[SL_RSLOT_LSB+:RSLOT_W];
+      trg_ctx_offset_q    <= trg_copy[SL_POFF_LSB+:PRICE_W];
+      trg_ctx_row_q       <= row_i;
+      trg_ctx_seq_q       <= msg_seq_i;
+      trg_ctx_port_q      <= msg_port_i;
+      trg_ctx_tag_q       <= msg_tag_i;
+      trg_ctx_mid_q       <= msg_mid_i;
+      trg_ctx_instr_q     <= msg_instr_i;
     end else begin
       for (j = 0; j < OPDS; j = j + 1) begin
         if (!trg_ctx_a_ok_q[j]) begin
@@ -681,12 +683,11 @@ module ut_trg_way (
       ev_valid_o    <= 1'b0;
       ev_fire_o     <= 1'b0;
       ev_leg_miss_o <= 1'b0;
-      ev_leg_used_o <= 1'b0;
     end else begin
-      ev_valid_o    <= trg_ready;
-      ev_fire_o     <= trg_ready && !trg_ctx_nofire_q && &trg_term;
+      ev_valid_o <= trg_ready;
+      ev_fire_o <= trg_ready && !trg_ctx_nofire_q && !(trg_ctx_leg_used_q && trg_ctx_leg_stale_q) &&
+          &trg_term;
       ev_leg_miss_o <= trg_ready && trg_ctx_leg_miss_q;
-      ev_leg_used_o <= trg_ready && trg_ctx_leg_used_q;
     end
   end
 

@@ -18,7 +18,7 @@ module ut_trg_chk #(
     leg_entry_valid_s6_i,
     leg_entry_serial_s6_i,
     stale_i,
-    leg_stale_i,
+    leg_stale_s6_i,
     bank_req_i,
     bank_o,
     cfg_req_i,
@@ -49,7 +49,7 @@ module ut_trg_chk #(
   input wire leg_entry_valid_s6_i;
   input wire [SERIAL_W-1:0] leg_entry_serial_s6_i;
   input wire stale_i;
-  input wire leg_stale_i;
+  input wire leg_stale_s6_i;
   input wire [UT_STRATS-1:0] bank_req_i;
   input wire [UT_STRATS-1:0] bank_o;
   input wire cfg_req_i;
@@ -113,13 +113,6 @@ module ut_trg_chk #(
     return 1'b1;
   endfunction
 
-  function automatic bit leg_dependent(input [UT_WAYS-1:0] valid, input [UT_WAYS*ORD_W-1:0] ord);
-    for (int k = 0; k < UT_WAYS; k++) begin
-      if (valid[k] && ord[k*ORD_W+ORD_LEG_DEP]) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
   a_verdict_fields :
   assert property (@(posedge clk) disable iff (!rst_n) verdicts_sane(ord_valid_o, ord_o));
 
@@ -137,9 +130,26 @@ module ut_trg_chk #(
       ord_valid_o, ord_o
   ));
 
-  a_no_leg_order_after_leg_stale :
-  assert property (@(posedge clk) disable iff (!rst_n) leg_stale_i |=> !leg_dependent(
-      ord_valid_o, ord_o
+  // The leg feed's stale state is taken in the leg read cycle and kept per
+  // message, so no order leaves on a leg read while the leg feed was stale.
+  localparam IDS = 1 << MSGID_W;
+  reg [IDS-1:0] read_stale_q;
+
+  always @(posedge clk) begin
+    if (load_s6_i) read_stale_q[id_s6_i] <= leg_stale_s6_i;
+  end
+
+  function automatic bit leg_read_fresh(input [UT_WAYS-1:0] valid, input [UT_WAYS*ORD_W-1:0] ord,
+                                        input [UT_WAYS*MSGID_W-1:0] ids, input [IDS-1:0] stale);
+    for (int k = 0; k < UT_WAYS; k++) begin
+      if (valid[k] && ord[k*ORD_W+ORD_LEG_DEP] && stale[ids[k*MSGID_W+:MSGID_W]]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_no_leg_order_read_stale :
+  assert property (@(posedge clk) disable iff (!rst_n) leg_read_fresh(
+      ord_valid_o, ord_o, $past(ev_id_s8_i), $past(read_stale_q)
   ));
 
   // --------------------------------------------------------------------------
@@ -215,7 +225,7 @@ bind ut_trg ut_trg_chk #(
     .leg_entry_valid_s6_i (trg_valid_s6 && trg_pair_valid_s6 && trg_leg_frame_s6),
     .leg_entry_serial_s6_i(trg_leg_serial_s6),
     .stale_i              (stale_i),
-    .leg_stale_i          (leg_stale_i),
+    .leg_stale_s6_i       (trg_leg_stale_s6),
     .bank_req_i           (bank_req_i),
     .bank_o               (bank_o),
     .cfg_req_i            (cfg_req_i),

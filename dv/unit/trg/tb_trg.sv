@@ -1364,7 +1364,8 @@ module tb_trg;
         if (!s_stale[m.mh_c]) n_stale_mid++;
         continue;
       end
-      if (cd.leg_used && s_leg_stale[cd.x+1]) begin
+      // the leg feed's stale state is taken with the leg read
+      if (cd.leg_used && s_leg_stale[m.is_c+1]) begin
         n_leg_stale_block++;
         if (!s_leg_stale[m.mh_c]) n_leg_stale_mid++;
         continue;
@@ -1496,6 +1497,20 @@ module tb_trg;
     if (c > batch_last - 25) $fatal(1, "tb_trg: batch overflows its window");
     foreach (msgs[i]) evaluate(msgs[i]);
     expect_banks(batch_first, batch_last);
+  endfunction
+
+  // an empty directed batch of the given length, every message clean
+  function automatic void open_directed(int length);
+    msgs.delete();
+    batch_first = now + 10;
+    batch_last  = batch_first + length;
+    clear_cycles(batch_first, batch_last);
+    last_is_c = 0;
+    last_me_c = 0;
+    gen_bank = bank_req_now;
+    knob_missing_pct = 0;
+    knob_age_bad_pct = 0;
+    knob_range_bad_pct = 0;
   endfunction
 
   task automatic run_batch();
@@ -1696,16 +1711,7 @@ module tb_trg;
     arm_write(BANK_INSTR, 1, 1, row_b, 1, 0, "bank test arm");
 
     // two back-to-back packets of three trades, strategy 0 asks for bank 1 in the first
-    msgs.delete();
-    batch_first = now + 10;
-    batch_last  = batch_first + 120;
-    clear_cycles(batch_first, batch_last);
-    last_is_c = 0;
-    last_me_c = 0;
-    gen_bank = bank_req_now;
-    knob_missing_pct = 0;
-    knob_age_bad_pct = 0;
-    knob_range_bad_pct = 0;
+    open_directed(120);
     c = batch_first + 5;
     p2_first = 0;
     for (int p = 0; p < 2; p++) begin
@@ -1748,16 +1754,7 @@ module tb_trg;
   task automatic test_identifier_reuse();
     msg_t m;
     int   c;
-    msgs.delete();
-    batch_first = now + 10;
-    batch_last  = batch_first + 200;
-    clear_cycles(batch_first, batch_last);
-    last_is_c = 0;
-    last_me_c = 0;
-    gen_bank = bank_req_now;
-    knob_missing_pct = 0;
-    knob_age_bad_pct = 0;
-    knob_range_bad_pct = 0;
+    open_directed(200);
     c = batch_first + 5;
     for (int i = 0; i < 2 * IDS + 1; i++) begin
       force_cut = i == 0 ? 4 : -1;
@@ -1802,17 +1799,8 @@ module tb_trg;
     pair_write(BANK_INSTR, 1, 7, 0, 1, "verdict test pair");
     arm_write(BANK_INSTR, 2, 1, row_leg, 0, 1, "verdict test leg arm");
 
-    msgs.delete();
-    batch_first = now + 10;
-    batch_last  = batch_first + 60 * SWEEP * 4 + 400;
-    clear_cycles(batch_first, batch_last);
+    open_directed(60 * SWEEP * 4 + 400);
     gen_leg_stream(batch_first, batch_last);
-    last_is_c = 0;
-    last_me_c = 0;
-    gen_bank = bank_req_now;
-    knob_missing_pct = 0;
-    knob_age_bad_pct = 0;
-    knob_range_bad_pct = 0;
     c = batch_first + 20;
     for (step = 0; step < SWEEP * 4; step++) begin
       offset = step % SWEEP;
@@ -1977,16 +1965,7 @@ module tb_trg;
     reuse = n_leg_reuse;
     lp0 = 2 * OTHER;
     lp1 = 2 * OTHER + 1;
-    msgs.delete();
-    batch_first = now + 10;
-    batch_last  = batch_first + 26 * SLOT + 80;
-    clear_cycles(batch_first, batch_last);
-    last_is_c = 0;
-    last_me_c = 0;
-    gen_bank = bank_req_now;
-    knob_missing_pct = 0;
-    knob_age_bad_pct = 0;
-    knob_range_bad_pct = 0;
+    open_directed(26 * SLOT + 80);
 
     // entry of a frame still pending at the read, then bad early, bad late, good
     base = batch_first + 20;
@@ -2095,6 +2074,74 @@ module tb_trg;
     expect_banks(batch_first, batch_last);
     run_batch();
     if (n_leg_reuse - reuse < 2) $fatal(1, "tb_trg: no read of an entry whose tag was reused");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Directed: the leg feed's stale state at the edges of the leg read cycle
+  // --------------------------------------------------------------------------
+  // The leg read of message m is made in cycle m.is_c + 1. Stale rises one
+  // cycle before, in and after that cycle, falls in it and after it, and the
+  // pending leg frame's verdict turns bad one cycle before, in and after it,
+  // with stale rising in the next cycle as the arbiter raises it.
+  task automatic test_leg_stale();
+    localparam SLOT = 60;
+    localparam EDGES = 3;
+    msg_t rise[EDGES];
+    msg_t fall[2];
+    msg_t bad[EDGES];
+    int bad_frame[EDGES];
+    int base;
+    int q;
+    int blocked;
+    if (UT_SPREAD == 0) return;
+    blocked = n_leg_stale_block;
+    open_directed(9 * SLOT + 80);
+    base = batch_first + 20;
+
+    // stale rising from q - 1, q and q + 1, held past the way's evaluation
+    for (int k = 0; k < EDGES; k++) begin
+      rise[k] = leg_reader(base);
+      q = rise[k].is_c + 1;
+      leg_entry(q - 2, LEG_INSTR, -1);
+      for (int c = q - 1 + k; c < q + 12; c++) s_leg_stale[c] = 1'b1;
+      base += SLOT;
+    end
+
+    // a CLEAR taking effect in the read cycle and in the cycle after it
+    for (int k = 0; k < 2; k++) begin
+      fall[k] = leg_reader(base);
+      q = fall[k].is_c + 1;
+      leg_entry(q - 2, LEG_INSTR, -1);
+      for (int c = q - 12; c < q + k; c++) s_leg_stale[c] = 1'b1;
+      base += SLOT;
+    end
+
+    // the entry's frame turns bad in q - 1, q and q + 1
+    for (int k = 0; k < EDGES; k++) begin
+      bad_frame[k] = leg_start(2 * OTHER + k % 2, base, 1);
+      bad[k] = leg_reader(base + 12);
+      q = bad[k].is_c + 1;
+      leg_entry(q - 2, LEG_INSTR, bad_frame[k]);
+      leg_verdict(bad_frame[k], q - 1 + k, 1'b0);
+      for (int c = q + k; c < q + 14; c++) s_leg_stale[c] = 1'b1;
+      base += SLOT;
+    end
+    if (last_me_c > batch_last - 30) $fatal(1, "tb_trg: leg stale test overflows its window");
+
+    foreach (msgs[i]) evaluate(msgs[i]);
+    expect_leg("leg stale from the cycle before the read", rise[0], 0, 0, -1, 0);
+    expect_leg("leg stale from the read cycle", rise[1], 0, 0, -1, 0);
+    expect_leg("leg stale from the cycle after the read", rise[2], 1, 0, -1, 0);
+    expect_leg("leg stale cleared in the read cycle", fall[0], 1, 0, -1, 0);
+    expect_leg("leg stale cleared after the read cycle", fall[1], 0, 0, -1, 0);
+    expect_leg("leg frame bad before the read cycle", bad[0], 0, 0, -1, 0);
+    expect_leg("leg frame bad in the read cycle", bad[1], 1, 1, bad_frame[1], 1);
+    expect_leg("leg frame bad after the read cycle", bad[2], 1, 1, bad_frame[2], 1);
+    expect_banks(batch_first, batch_last);
+    run_batch();
+    if (n_leg_stale_block - blocked != 4) begin
+      $fatal(1, "tb_trg: leg stale test blocked %0d orders, expected 4", n_leg_stale_block - blocked);
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -2210,6 +2257,7 @@ module tb_trg;
     test_bank_switch();
     test_verdicts();
     test_leg_entry();
+    test_leg_stale();
     test_identifier_reuse();
     test_reset();
 
