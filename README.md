@@ -501,14 +501,14 @@ Each line is a failing test, a missed target, a feature not yet built or a
 weakness found and not yet mended.
 
 - `reaction_sweep` (spread) runs its whole length (208,395 cycles), every
-  sent order matches the model and the sequence invariant holds over 709
-  frames, but at the end strategies 6, 8 and 13 count one reason 10 reject
-  fewer than the model, and strategy 15 none against one. This is not
-  triaged. The likely cause is that the specification does not state the
-  cycle in which a leg term samples the leg feed's stale state, so an order
-  whose leg frame turns bad near its evaluation may be rejected or not fire.
-  The model leaves such an order free when the stale cause falls from 4
-  cycles before to 12 after its deciding byte, a window of its own.
+  sent order matches the model and the sequence invariant holds over 711
+  frames, but at the end strategies 6, 8 and 13 count one reject fewer than
+  the model, and strategy 15 none against one. Their `REASON10` counts equal
+  the model's, so the missing rejects are of another reason. The harness
+  reads only `REJECTS`, `ABORTED` and `REASON10` and takes the difference for
+  leg orders that did not fire. This is not triaged. The counts were the
+  same when a leg term took the leg feed's stale state in its selection
+  cycle, so the leg stale rule is not the cause.
 - `reaction_sweep_full` (`make perf`) fails in both builds, on an earlier
   model. Quote ran 1,824,231 cycles and parts at cycle 739,273, where both
   copies of a packet are bad and the model decides the waiting copy in the
