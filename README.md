@@ -503,12 +503,13 @@ weakness found and not yet mended.
 - `reaction_sweep` (spread) runs its whole length (208,395 cycles), every
   sent order matches the model and the sequence invariant holds over 711
   frames, but at the end strategies 6, 8 and 13 count one reject fewer than
-  the model, and strategy 15 none against one. Their `REASON10` counts equal
-  the model's, so the missing rejects are of another reason. The harness
-  reads only `REJECTS`, `ABORTED` and `REASON10` and takes the difference for
-  leg orders that did not fire. This is not triaged. The counts were the
-  same when a leg term took the leg feed's stale state in its selection
-  cycle, so the leg stale rule is not the cause.
+  the model, and strategy 15 none against one. For strategies 6, 8 and 13
+  every reason counter but one equals the model's, and the difference is one
+  reason 9 (time-to-live) drop that the model counts and the block does not.
+  The harness reads only `REJECTS`, `ABORTED` and `REASON10` and takes the
+  difference for leg orders that did not fire. This is not triaged further.
+  The counts were the same when a leg term took the leg feed's stale state
+  in its selection cycle, so the leg stale rule is not the cause.
 - `reaction_sweep_full` (`make perf`) fails in both builds, on an earlier
   model. Quote ran 1,824,231 cycles and parts at cycle 739,273, where both
   copies of a packet are bad and the model decides the waiting copy in the
