@@ -262,6 +262,24 @@ module ut_host_chk (
   else $error("ut_host: refused access reached the registers");
 
   // ==========================================================================
+  // Read spacing
+  // ==========================================================================
+  // The counters' pending counts are sized for a host flush in at most one
+  // cycle of three. The read channel gives that spacing, because a read
+  // starts only after the previous response has been loaded and accepted,
+  // which takes two cycles at least.
+  a_read_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ut_host.u_axil.host_rd_go |->
+      !$past(ut_host.u_axil.host_rd_go) && !$past(ut_host.u_axil.host_rd_go, 2))
+  else $error("ut_host: register reads less than three cycles apart");
+
+  a_counter_read_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ut_host.u_cnt.rd_en_i |-> !$past(ut_host.u_cnt.rd_en_i) && !$past(ut_host.u_cnt.rd_en_i, 2))
+  else $error("ut_host: counter reads less than three cycles apart");
+
+  // ==========================================================================
   // Configuration bus
   // ==========================================================================
   a_cfg_held :
