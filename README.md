@@ -414,7 +414,8 @@ Each of these would come from a flop only with a cycle of delay, so they
 stay listed.
 
 The inputs not driven by a flop are listed below. The drivers come from the
-elaboration of `make synth-links` on the present RTL in both builds. Its
+elaboration of `make synth-links` on the present RTL, which finds 4 such
+inputs in quote (7 before) and 8 in spread (12 before), all listed. Its
 timing part needs every unit's report in one work folder and was not run,
 so the check fails in both builds while an input is not timed. The slack of
 ut_sched.rel_ready_i is from the last complete run.
@@ -560,8 +561,9 @@ weakness found and not yet mended.
   seconds), the unit bench builds, the mutants with eqy proofs (M36, M62 and
   M17) and the case generation are the largest shares.
 - The spread ut_host has no synthesis run on the present RTL, so the spread
-  build has no total. `make synth-links` and `make netlist-x` were not run on
-  the present RTL, and the flop check has inputs that are not timed.
+  build has no total. `make netlist-x` and the timing part of
+  `make synth-links` were not run on the present RTL, so the flop check fails
+  on inputs that are not timed.
 - Layout was run for five quote units only. The parts of the large units
   listed under the layout tables, ut_dec and the spread build are not laid
   out. The layout of ut_book at 128 instruments (quote,
@@ -579,5 +581,3 @@ weakness found and not yet mended.
 - Coverage of the spread build is not measured on the present RTL, and the
   quote figures were taken before the leg mirror serial and the host
   changes.
-- The narrower pending counts of ut_host_cnt rely on the register port
-  accepting at most one read every three cycles, which no assertion guards.
