@@ -581,3 +581,9 @@ weakness found and not yet mended.
 - Coverage of the spread build is not measured on the present RTL, and the
   quote figures were taken before the leg mirror serial and the host
   changes.
+- The host checker asserts that register reads, and the counter reads among
+  them, start at least three cycles apart, and it holds in every unit and
+  top-level test. No test sends a read address before the previous read's
+  response, so the bound itself is not exercised: a copy whose read channel
+  starts the next read while the response is being accepted (two cycles
+  apart) still passes `make test-host`.
