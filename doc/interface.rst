@@ -565,7 +565,9 @@ A way fires when all four terms are true. A field that the way reads must
 have arrived before the message ended, otherwise the way does not fire. A
 leg term is false in the quote build, when the pair is not set, when the pair
 differs from the slot's ``LEG`` (counted as a leg miss for the owner), and
-when the other feed is stale in the cycle of the leg read (section 7).
+when the other feed is stale in the cycle of the leg read (section 7). A way
+with such a pair mismatch adds one to the owner's ``LEG_MISS``, however many
+of its terms read the leg.
 
 Each way is evaluated once per message, as soon as every input it reads is
 complete. Book values count as complete when the message's last book-role
@@ -575,7 +577,9 @@ message ends.
 Each strategy sends at most one order per message. The first of its ways to
 fire sends the order, and among ways firing in the same cycle the lowest way.
 Every later firing way of that strategy for that message is counted in
-``EXTRA``. No trigger of a feed fires while the feed is stale, for a message
+``EXTRA``. Both counters count ways, not cycles. Three ways of one strategy
+that fire on one message in the same cycle add 2 to ``EXTRA``, and in the
+spread build the counts of the two feeds in one cycle add up. No trigger of a feed fires while the feed is stale, for a message
 that is too old, or for an instrument out of range. The one exception is a
 way whose deciding frame is already known bad when the way is selected. Its
 order is sent while the feed is stale and is rejected with reason 10 in the
@@ -1294,10 +1298,11 @@ Global window
 
 The registers of the global window are listed below. Counters are 32-bit and
 wrap, except ``FW_COUNT``, which saturates. A read returns every event up to
-the cycle before the read is performed. The fastest counter (``REJECTS`` or a
-``REASON`` counter of the spread build) advances by at most 3 a cycle and
-wraps no sooner than 4.4 s, so software that reads each counter at least once
-a second and adds the difference modulo 2^32 keeps an exact wider count.
+the cycle before the read is performed. The fastest counters are ``EXTRA``
+and ``LEG_MISS`` of a strategy, which advance by at most 8 a cycle for each
+feed. They wrap no sooner than 1.6 s in the quote build and 0.83 s in the
+spread build, so software that reads each counter at least every 0.8 s and
+adds the difference modulo 2^32 keeps an exact wider count.
 
 ============ ======================== ===== ============ ==============================================
 Offset       Name                     Type  Reset        Fields

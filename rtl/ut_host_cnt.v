@@ -104,8 +104,8 @@ module ut_host_cnt (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [S*RJL-1:0] risk_rj_valid_i;
   input wire [S-1:0] sched_rj_valid_i;
-  input wire [S-1:0] strat_extra_i;
-  input wire [S-1:0] strat_leg_miss_i;
+  input wire [S*ALL_WAY_CNT_W-1:0] strat_extra_i;
+  input wire [S*ALL_WAY_CNT_W-1:0] strat_leg_miss_i;
   input wire [S*DROP_W-1:0] ring_drop_i;
   input wire [P-1:0] rx_frame_i;
   input wire [P-1:0] rx_bad_i;
@@ -139,7 +139,7 @@ module ut_host_cnt (
       end else if (word == 1 || word >= K_REASON1) begin
         most_per_cycle = RJL + 1;
       end else if (word == 2 || word == 3) begin
-        most_per_cycle = 1;
+        most_per_cycle = F * UT_WAYS;
       end else begin
         most_per_cycle = OP;
       end
@@ -189,10 +189,21 @@ module ut_host_cnt (
 
       assign strat_late_fail_o[s] = (late_n != 3'd0);
 
+      // extra and leg-miss ways, widened to the increment
+      reg [INC_W-1:0] extra_n;
+      reg [INC_W-1:0] leg_miss_n;
+
+      always @* begin
+        extra_n = {INC_W{1'b0}};
+        leg_miss_n = {INC_W{1'b0}};
+        extra_n[ALL_WAY_CNT_W-1:0] = strat_extra_i[s*ALL_WAY_CNT_W+:ALL_WAY_CNT_W];
+        leg_miss_n[ALL_WAY_CNT_W-1:0] = strat_leg_miss_i[s*ALL_WAY_CNT_W+:ALL_WAY_CNT_W];
+      end
+
       assign cnt_inc[(BASE+0)*INC_W+:INC_W] = {2'd0, sent_n};
       assign cnt_inc[(BASE+1)*INC_W+:INC_W] = {3'd0, risk_n} + {4'd0, sched_rj_valid_i[s]};
-      assign cnt_inc[(BASE+2)*INC_W+:INC_W] = {4'd0, strat_extra_i[s]};
-      assign cnt_inc[(BASE+3)*INC_W+:INC_W] = {4'd0, strat_leg_miss_i[s]};
+      assign cnt_inc[(BASE+2)*INC_W+:INC_W] = extra_n;
+      assign cnt_inc[(BASE+3)*INC_W+:INC_W] = leg_miss_n;
       assign cnt_inc[(BASE+4)*INC_W+:INC_W] = {2'd0, aborted_n};
       assign cnt_inc[(BASE+5)*INC_W+:INC_W] = {2'd0, late_n};
       assign cnt_inc[(BASE+K_RING_DROP)*INC_W+:INC_W] = ring_drop_i[s*DROP_W+:DROP_W];

@@ -260,10 +260,10 @@ module ut_top (
   wire [   SES-1:0] sched_sess_grant;
   wire [     P-1:0] lf_valid;
   wire [P*EV_W-1:0] lf;
-  wire [   F*S-1:0] trg_extra;
-  wire [   F*S-1:0] trg_leg_miss;
-  reg  [     S-1:0] strat_extra;
-  reg  [     S-1:0] strat_leg_miss;
+  wire [F*S*WAY_CNT_W-1:0] trg_extra;
+  wire [F*S*WAY_CNT_W-1:0] trg_leg_miss;
+  reg  [S*ALL_WAY_CNT_W-1:0] strat_extra;
+  reg  [S*ALL_WAY_CNT_W-1:0] strat_leg_miss;
 
   ut_host u_host (
       .clk                 (clk),
@@ -714,19 +714,31 @@ module ut_top (
           .cfg_rdata_o       (trg_cfg_rdata[feed*CFG_DATA_W+:CFG_DATA_W]),
           .ord_valid_o       (ord_valid[feed*UT_WAYS+:UT_WAYS]),
           .ord_o             (ord[feed*UT_WAYS*ORD_W+:UT_WAYS*ORD_W]),
-          .extra_o           (trg_extra[feed*S+:S]),
-          .leg_miss_o        (trg_leg_miss[feed*S+:S])
+          .extra_o           (trg_extra[feed*S*WAY_CNT_W+:S*WAY_CNT_W]),
+          .leg_miss_o        (trg_leg_miss[feed*S*WAY_CNT_W+:S*WAY_CNT_W])
       );
     end
   endgenerate
 
   integer feed_index;
+  integer strat_index;
+  reg [ALL_WAY_CNT_W-1:0] feed_extra;
+  reg [ALL_WAY_CNT_W-1:0] feed_leg_miss;
   always @(*) begin
-    strat_extra    = {S{1'b0}};
-    strat_leg_miss = {S{1'b0}};
+    strat_extra    = {(S * ALL_WAY_CNT_W) {1'b0}};
+    strat_leg_miss = {(S * ALL_WAY_CNT_W) {1'b0}};
     for (feed_index = 0; feed_index < F; feed_index = feed_index + 1) begin
-      strat_extra    = strat_extra | trg_extra[feed_index*S+:S];
-      strat_leg_miss = strat_leg_miss | trg_leg_miss[feed_index*S+:S];
+      for (strat_index = 0; strat_index < S; strat_index = strat_index + 1) begin
+        feed_extra = {ALL_WAY_CNT_W{1'b0}};
+        feed_leg_miss = {ALL_WAY_CNT_W{1'b0}};
+        feed_extra[WAY_CNT_W-1:0] = trg_extra[(feed_index*S+strat_index)*WAY_CNT_W+:WAY_CNT_W];
+        feed_leg_miss[WAY_CNT_W-1:0] =
+            trg_leg_miss[(feed_index*S+strat_index)*WAY_CNT_W+:WAY_CNT_W];
+        strat_extra[strat_index*ALL_WAY_CNT_W+:ALL_WAY_CNT_W] =
+            strat_extra[strat_index*ALL_WAY_CNT_W+:ALL_WAY_CNT_W] + feed_extra;
+        strat_leg_miss[strat_index*ALL_WAY_CNT_W+:ALL_WAY_CNT_W] =
+            strat_leg_miss[strat_index*ALL_WAY_CNT_W+:ALL_WAY_CNT_W] + feed_leg_miss;
+      end
     end
   end
 

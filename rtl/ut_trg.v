@@ -100,8 +100,8 @@ module ut_trg #(
   output wire [CFG_DATA_W-1:0] cfg_rdata_o;
   output wire [UT_WAYS-1:0] ord_valid_o;
   output wire [UT_WAYS*ORD_W-1:0] ord_o;
-  output wire [UT_STRATS-1:0] extra_o;
-  output wire [UT_STRATS-1:0] leg_miss_o;
+  output wire [UT_STRATS*WAY_CNT_W-1:0] extra_o;
+  output wire [UT_STRATS*WAY_CNT_W-1:0] leg_miss_o;
 
   genvar way;
 

@@ -48,8 +48,8 @@ module ut_trg_sel #(
   input wire [MSGID_W-1:0] mh_id_i;
   output reg [UT_WAYS-1:0] ord_valid_o;
   output reg [UT_WAYS*ORD_W-1:0] ord_o;
-  output reg [UT_STRATS-1:0] extra_o;
-  output reg [UT_STRATS-1:0] leg_miss_o;
+  output reg [UT_STRATS*WAY_CNT_W-1:0] extra_o;
+  output reg [UT_STRATS*WAY_CNT_W-1:0] leg_miss_o;
 
   integer way;
   integer other;
@@ -99,13 +99,13 @@ module ut_trg_sel #(
   reg [UT_WAYS-1:0] trg_fire;
   reg [UT_WAYS-1:0] trg_win;
   reg [UT_WAYS-1:0] trg_sent;
-  reg [UT_STRATS-1:0] trg_extra;
-  reg [UT_STRATS-1:0] trg_leg_miss;
+  reg [UT_STRATS*WAY_CNT_W-1:0] trg_extra;
+  reg [UT_STRATS*WAY_CNT_W-1:0] trg_leg_miss;
   reg [IDS*UT_STRATS-1:0] trg_sent_set;
 
   always @* begin
-    trg_extra    = {UT_STRATS{1'b0}};
-    trg_leg_miss = {UT_STRATS{1'b0}};
+    trg_extra    = {(UT_STRATS * WAY_CNT_W) {1'b0}};
+    trg_leg_miss = {(UT_STRATS * WAY_CNT_W) {1'b0}};
     trg_sent_set = {(IDS * UT_STRATS) {1'b0}};
     for (way = 0; way < UT_WAYS; way = way + 1) begin
       // Stale is sampled here, not at the packet start, so a packet that began
@@ -130,14 +130,12 @@ module ut_trg_sel #(
         end
       end
       for (strat = 0; strat < UT_STRATS; strat = strat + 1) begin
-        if (ev_strat_i[way*STRAT_W+:STRAT_W] == strat[STRAT_W-1:0]) begin
-          if (trg_fire[way] && !trg_win[way]) begin
-            trg_extra[strat] = 1'b1;
-          end
-          if (ev_valid_i[way] && ev_leg_miss_i[way]) begin
-            trg_leg_miss[strat] = 1'b1;
-          end
-        end
+        trg_extra[strat*WAY_CNT_W+:WAY_CNT_W] = trg_extra[strat*WAY_CNT_W+:WAY_CNT_W] +
+            {{(WAY_CNT_W - 1) {1'b0}}, ev_strat_i[way*STRAT_W+:STRAT_W] == strat[STRAT_W-1:0] &&
+             trg_fire[way] && !trg_win[way]};
+        trg_leg_miss[strat*WAY_CNT_W+:WAY_CNT_W] = trg_leg_miss[strat*WAY_CNT_W+:WAY_CNT_W] +
+            {{(WAY_CNT_W - 1) {1'b0}}, ev_strat_i[way*STRAT_W+:STRAT_W] == strat[STRAT_W-1:0] &&
+             ev_valid_i[way] && ev_leg_miss_i[way]};
       end
       for (id = 0; id < IDS; id = id + 1) begin
         for (strat = 0; strat < UT_STRATS; strat = strat + 1) begin
@@ -176,8 +174,8 @@ module ut_trg_sel #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ord_valid_o <= {UT_WAYS{1'b0}};
-      extra_o     <= {UT_STRATS{1'b0}};
-      leg_miss_o  <= {UT_STRATS{1'b0}};
+      extra_o     <= {(UT_STRATS * WAY_CNT_W) {1'b0}};
+      leg_miss_o  <= {(UT_STRATS * WAY_CNT_W) {1'b0}};
     end else begin
       ord_valid_o <= trg_win;
       extra_o     <= trg_extra;

@@ -20,6 +20,7 @@ module ut_cov_arb (
     dead_o
 );
 
+`include "ut_build.vh"
 `include "ut_defs.vh"
 
   input logic clk;

@@ -34,6 +34,12 @@ localparam TERMS        = 4;
 localparam LANES        = 4;
 
 // ----------------------------------------------------------------------------
+// Ways of one strategy counted in a cycle
+// ----------------------------------------------------------------------------
+localparam WAY_CNT_W     = $clog2(UT_WAYS + 1);
+localparam ALL_WAY_CNT_W = $clog2(UT_FEEDS * UT_WAYS + 1);
+
+// ----------------------------------------------------------------------------
 // XGMII control characters
 // ----------------------------------------------------------------------------
 localparam [7:0] XG_IDLE  = 8'h07;

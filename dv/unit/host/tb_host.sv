@@ -147,8 +147,8 @@ module tb_host;
   logic [            UT_PORTS*STX_W-1:0] stx_i = '0;
   logic [                  UT_PORTS-1:0] lf_valid_i = '0;
   logic [             UT_PORTS*EV_W-1:0] lf_i = '0;
-  logic [                 UT_STRATS-1:0] strat_extra_i = '0;
-  logic [                 UT_STRATS-1:0] strat_leg_miss_i = '0;
+  logic [   UT_STRATS*ALL_WAY_CNT_W-1:0] strat_extra_i = '0;
+  logic [   UT_STRATS*ALL_WAY_CNT_W-1:0] strat_leg_miss_i = '0;
 
   logic                                  m_axi_awvalid;
   logic                                  m_axi_awready = 1'b0;
@@ -928,7 +928,7 @@ module tb_host;
   always @(posedge clk) begin
     logic [UT_PORTS-1:0] rf, rb, tf, rd, tr;
     logic [UT_FEEDS-1:0] fm, fd, fo, fg, fu, ft, fa;
-    logic [UT_STRATS-1:0] se, sl;
+    logic [UT_STRATS*ALL_WAY_CNT_W-1:0] se, sl;
     logic [UT_FEEDS*SEQ_W-1:0] gap_first, gap_last;
     if (count_enable) begin
       rf = UT_PORTS'($urandom); rb = UT_PORTS'($urandom); tf = UT_PORTS'($urandom);
@@ -936,14 +936,22 @@ module tb_host;
       fm = UT_FEEDS'($urandom); fd = UT_FEEDS'($urandom); fo = UT_FEEDS'($urandom);
       fg = UT_FEEDS'($urandom); fu = UT_FEEDS'($urandom); ft = UT_FEEDS'($urandom);
       fa = UT_FEEDS'($urandom);
-      se = UT_STRATS'($urandom); sl = UT_STRATS'($urandom);
+      for (int s = 0; s < UT_STRATS; s++) begin
+        se[s*ALL_WAY_CNT_W+:ALL_WAY_CNT_W] = ALL_WAY_CNT_W'($urandom_range(UT_FEEDS * UT_WAYS));
+        sl[s*ALL_WAY_CNT_W+:ALL_WAY_CNT_W] = ALL_WAY_CNT_W'($urandom_range(UT_FEEDS * UT_WAYS));
+      end
       for (int f = 0; f < UT_FEEDS; f++) begin
         gap_first[f*SEQ_W+:SEQ_W] = $urandom;
         gap_last[f*SEQ_W+:SEQ_W] = $urandom;
       end
     end else if (count_every_cycle) begin
       rf = '1; rb = '1; tf = '1; rd = '1; tr = '1; fm = '1; fd = '1; fo = '1;
-      fg = '1; fu = '1; ft = '1; fa = '1; se = '1; sl = '1;
+      fg = '1; fu = '1; ft = '1; fa = '1;
+      // the largest count a cycle can bring, every feed's ways at once
+      for (int s = 0; s < UT_STRATS; s++) begin
+        se[s*ALL_WAY_CNT_W+:ALL_WAY_CNT_W] = ALL_WAY_CNT_W'(UT_FEEDS * UT_WAYS);
+        sl[s*ALL_WAY_CNT_W+:ALL_WAY_CNT_W] = ALL_WAY_CNT_W'(UT_FEEDS * UT_WAYS);
+      end
       gap_first = feed_gap_first_i; gap_last = feed_gap_last_i;
     end else begin
       rf = '0; rb = '0; tf = '0; rd = '0; tr = '0; fm = '0; fd = '0; fo = '0;
@@ -987,8 +995,8 @@ module tb_host;
       end
     end
     for (int s = 0; s < UT_STRATS; s++) begin
-      if (se[s]) count_value[key(s + 1, REG_S_EXTRA)]++;
-      if (sl[s]) count_value[key(s + 1, REG_S_LEG_MISS)]++;
+      count_value[key(s + 1, REG_S_EXTRA)] += 32'(se[s*ALL_WAY_CNT_W+:ALL_WAY_CNT_W]);
+      count_value[key(s + 1, REG_S_LEG_MISS)] += 32'(sl[s*ALL_WAY_CNT_W+:ALL_WAY_CNT_W]);
     end
   end
 

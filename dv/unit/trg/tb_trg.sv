@@ -78,8 +78,8 @@ module tb_trg;
   logic [CFG_DATA_W-1:0] cfg_rdata_o;
   logic [UT_WAYS-1:0] ord_valid_o;
   logic [UT_WAYS*ORD_W-1:0] ord_o;
-  logic [UT_STRATS-1:0] extra_o;
-  logic [UT_STRATS-1:0] leg_miss_o;
+  logic [UT_STRATS*WAY_CNT_W-1:0] extra_o;
+  logic [UT_STRATS*WAY_CNT_W-1:0] leg_miss_o;
 
   ut_trg #(
       .FEED(FEED)
@@ -176,8 +176,8 @@ module tb_trg;
     int leg_ref_c;
   } vq_t;
   vq_t e_vq[longint];
-  bit [UT_STRATS-1:0] e_extra[MAX_CYCLES];
-  bit [UT_STRATS-1:0] e_leg_miss[MAX_CYCLES];
+  bit [UT_STRATS*WAY_CNT_W-1:0] e_extra[MAX_CYCLES];
+  bit [UT_STRATS*WAY_CNT_W-1:0] e_leg_miss[MAX_CYCLES];
   bit e_leg_rd_v[MAX_CYCLES];
   bit [INSTR_W-1:0] e_leg_rd_instr[MAX_CYCLES];
   bit e_bank_v[MAX_CYCLES];
@@ -255,6 +255,8 @@ module tb_trg;
   int n_leg_same;
   int n_leg_reuse;
   int n_leg_settled;
+  int n_extra_multi;
+  int n_leg_miss_multi;
   int n_leg_bad_sent;
   int n_sweep_known[int];
   int n_sweep_pending[int];
@@ -887,10 +889,14 @@ module tb_trg;
         end
       end
       if (extra_o !== e_extra[now]) begin
-        $fatal(1, "tb_trg: cycle %0d extra_o %b, expected %b", now, extra_o, e_extra[now]);
+        $fatal(1, "tb_trg: cycle %0d extra_o %h, expected %h", now, extra_o, e_extra[now]);
       end
       if (leg_miss_o !== e_leg_miss[now]) begin
-        $fatal(1, "tb_trg: cycle %0d leg_miss_o %b, expected %b", now, leg_miss_o, e_leg_miss[now]);
+        $fatal(1, "tb_trg: cycle %0d leg_miss_o %h, expected %h", now, leg_miss_o, e_leg_miss[now]);
+      end
+      for (int s = 0; s < UT_STRATS; s++) begin
+        if (e_extra[now][s*WAY_CNT_W+:WAY_CNT_W] > 1) n_extra_multi++;
+        if (e_leg_miss[now][s*WAY_CNT_W+:WAY_CNT_W] > 1) n_leg_miss_multi++;
       end
       if (leg_rd_valid_o !== e_leg_rd_v[now] ||
           (leg_rd_valid_o && leg_rd_instr_o !== e_leg_rd_instr[now])) begin
@@ -1352,7 +1358,8 @@ module tb_trg;
     foreach (cands[i]) begin
       cd = cands[i];
       if (cd.leg_miss) begin
-        e_leg_miss[cd.x+2][cd.strat] = 1;
+        e_leg_miss[cd.x+2][cd.strat*WAY_CNT_W+:WAY_CNT_W] =
+            e_leg_miss[cd.x+2][cd.strat*WAY_CNT_W+:WAY_CNT_W] + 1'b1;
         n_leg_miss++;
       end
       if (!cd.fire) continue;
@@ -1382,8 +1389,10 @@ module tb_trg;
         end
         if (leg_reused(int'(arm[ARM_PAIR_LSB+:INSTR_W]), m.is_c + 1)) n_leg_reuse++;
       end
+      // every later firing way of the strategy counts, not one per cycle
       if (sent.exists(cd.strat)) begin
-        e_extra[cd.x+2][cd.strat] = 1;
+        e_extra[cd.x+2][cd.strat*WAY_CNT_W+:WAY_CNT_W] =
+            e_extra[cd.x+2][cd.strat*WAY_CNT_W+:WAY_CNT_W] + 1'b1;
         if (sent[cd.strat] == cd.x) n_tie++;
         n_extra++;
         continue;
@@ -1745,6 +1754,67 @@ module tb_trg;
     cfg_check(0, TBL_TRG_SLOT, 16'({1'b0, 3'd0, ROW_W'(row_a)}), 0, 1, '0, '0,
               "shadow copy after the switch");
     set_banks_idle('0);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Directed: several ways of one strategy counted in one cycle
+  // --------------------------------------------------------------------------
+  // Ways 0 to 2 (strategy 4) and 3 to 4 (strategy 5) always fire, so one
+  // message gives strategy 4 two extra ways in one cycle. Ways 5 and 6
+  // (strategy 6) have a leg term whose leg differs from the pair, so both
+  // count a leg miss in the same cycle.
+  task automatic test_way_counts();
+    localparam EXTRA_STRAT = 4;
+    localparam LEG_STRAT = 6;
+    bit [SL_W-1:0] copy;
+    int row;
+    int owner;
+    int c;
+    int extra_seen;
+    int leg_seen;
+    msg_t m;
+    for (int bank = 1; bank >= 0; bank--) begin
+      set_banks_idle(bank ? '0 : '1);
+      for (int k = 0; k < 7; k++) begin
+        owner = k < 3 ? EXTRA_STRAT : (k < 5 ? EXTRA_STRAT + 1 : LEG_STRAT);
+        row = owner * ROWS_PER_STRAT + 6;
+        copy = make_copy(owner, T_TRADE, BANK_INSTR, LEG_INSTR + 1, 1, 1);
+        if (owner == LEG_STRAT) begin
+          copy[SL_TERM_LSB+TM_OPD_LSB+:TM_OPD_W] = OPD_LEG_ASK;
+          copy[SL_TERM_LSB+TM_CMP_LSB+:TM_CMP_W] = CMP_NE;
+          copy[SL_TERM_LSB+TM_THR_LSB+:TM_THR_W] = 32'd1;
+        end
+        slot_write(k, row, 0, 1, copy, '0, "way count slot");
+      end
+    end
+    set_banks_idle('0);
+    pair_write(BANK_INSTR, 1, LEG_INSTR, 0, 1, "way count pair");
+    for (int k = 0; k < UT_WAYS; k++) begin
+      owner = k < 3 ? EXTRA_STRAT : (k < 5 ? EXTRA_STRAT + 1 : LEG_STRAT);
+      arm_write(BANK_INSTR, k, k < 7, owner * ROWS_PER_STRAT + 6, 0, 1, "way count arm");
+    end
+
+    // two trades, one packet each
+    open_directed(100);
+    c = batch_first + 5;
+    for (int p = 0; p < 2; p++) begin
+      m = gen_message(c, 1, T_TRADE, BANK_INSTR);
+      msgs.push_back(m);
+      c = m.me_c + 8;
+    end
+    foreach (msgs[i]) evaluate(msgs[i]);
+    expect_banks(batch_first, batch_last);
+    extra_seen = 0;
+    leg_seen = 0;
+    for (int x = batch_first; x <= batch_last; x++) begin
+      if (e_extra[x][EXTRA_STRAT*WAY_CNT_W+:WAY_CNT_W] == 2) extra_seen++;
+      if (e_leg_miss[x][LEG_STRAT*WAY_CNT_W+:WAY_CNT_W] == 2) leg_seen++;
+    end
+    if (extra_seen != 2 || leg_seen != 2) begin
+      $fatal(1, "tb_trg: way count case gives %0d cycles of 2 extra ways and %0d of 2 leg misses",
+             extra_seen, leg_seen);
+    end
+    run_batch();
   endtask
 
   // --------------------------------------------------------------------------
@@ -2259,6 +2329,7 @@ module tb_trg;
     test_leg_entry();
     test_leg_stale();
     test_identifier_reuse();
+    test_way_counts();
     test_reset();
 
     $display("tb_trg: orders %0d extra %0d leg_miss %0d early %0d book_wait %0d late_field %0d",
@@ -2286,6 +2357,11 @@ module tb_trg;
       $fatal(1, "tb_trg: a leg scenario was not exercised");
     end
     if (n_tie < 3) $fatal(1, "tb_trg: no same-cycle tie between ways of a strategy");
+    $display("tb_trg: cycles of a strategy with several extra ways %0d, several leg misses %0d",
+             n_extra_multi, n_leg_miss_multi);
+    if (n_extra_multi < 2 || n_leg_miss_multi < 2) begin
+      $fatal(1, "tb_trg: no cycle counted several ways of one strategy");
+    end
     if (UT_SPREAD != 0 && n_leg_used < 20) $fatal(1, "tb_trg: no leg term was evaluated");
     if (n_orders < 100 || n_extra < 5 || n_leg_miss < 5 || n_early < 5 || n_book_wait < 5 ||
         n_late_field < 5 || n_stale_block < 5 || n_missing < 5 || n_cfg_err < 10) begin

@@ -445,7 +445,7 @@ with the old term in every test. The ready of the release handshake
 the same cycle, so a register would need a skid entry per risk gate. In the
 spread build the leg read of each book is started from the other feed's
 arm-list RAM output, which is valid in that cycle only, and the extra-fire
-and leg-miss flags to ut_host are the OR of the two feeds' trigger units.
+and leg-miss counts to ut_host are the sums of the two feeds' trigger units.
 Each of these would come from a flop only with a cycle of delay, so they
 stay listed.
 
