@@ -90,11 +90,14 @@ there.
        line 4,096 messages behind declared dead and its return, reordering,
        and random loss and bit errors on both lines. Orders of one strategy
        from a packet read from an elastic buffer and from the other feed
-       leave in the order the decoder delivers their deciding bytes.
+       leave in the order the decoder delivers their deciding bytes. Both
+       feeds of the spread build carry the same generated messages, so one
+       strategy fires on both feeds within a cycle or two.
      - ``ab_fill``, ``ab_hole_timeout``, ``ab_hole_wait``,
        ``ab_timer_rollback``, ``ab_buffer_full``, ``ab_dead_line``,
        ``ab_dead_line_a`` (both builds), ``ab_reorder``, ``ab_random``,
-       ``held_cross_feed`` (both builds)
+       ``held_cross_feed`` (both builds), ``ab_random_cross_feed`` and
+       ``ab_random_twin_orders`` (spread, ``ab_random`` at other seeds)
    * - Deficit round robin
      - 16 equal strategies saturating one session over 100,000 slots, each
        within 2% of its share, and weights 1 to 4 within 3% (R12). Strategy
@@ -143,9 +146,14 @@ there.
        start within the bound of the specification's Reaction section for
        the causes that apply, and fails past all of them. A late order is
        counted in the class that explains most of its wait, and every test
-       prints the worst of each class beside its bound.
+       prints the worst of each class beside its bound. At other seeds a
+       bad verdict cuts an order in the cycle after its Start character,
+       and a copy with a bad FCS is decoded while the feed is stale from an
+       earlier cause, with the rings of strategies 5 and 6 and their
+       sessions enabled.
      - ``reaction_sweep`` (both builds), ``reaction_sweep_full`` (in
-       ``make perf``)
+       ``make perf``), ``reaction_sweep_early_cut`` and
+       ``reaction_sweep_stale_reject`` (quote, the sweep at other seeds)
    * - Line rate
      - Every trigger slot armed (512 instruments times 8 ways), messages over
        armed and unarmed instruments, packets of one message up to the

@@ -1662,20 +1662,37 @@ def ring_gap(s, out):
 # ----------------------------------------------------------------------------
 # Random loss and bit errors, and line rate with every slot armed
 # ----------------------------------------------------------------------------
-@case
-def ab_random(s, out):
+def random_loss(s, name):
     # Six bursts with random loss and bit errors on both lines. The host
     # clears a stale feed between bursts.
     standard(s, "A")
     for f in range(s.build["feeds"]):
         s.write(Script.feed_reg(f, 0x0C), 4000)
-    s.emit("orders-pcap ab_random_orders.pcap")
+    s.emit("orders-pcap %s_orders.pcap" % name)
     for _ in range(6):
         s.emit("gen burst16 instruments=32 packets=200 skew=200")
         s.emit("wait 5000")
         s.emit("drain")
         for f in range(s.build["feeds"]):
             s.emit("clear %d" % f)
+
+
+@case
+def ab_random(s, out):
+    random_loss(s, "ab_random")
+
+
+# Both feeds carry the same generated messages, so one strategy fires on both
+# feeds within a cycle or two, with orders that differ only in their deciding
+# frame.
+@spread_case
+def ab_random_cross_feed(s, out):
+    random_loss(s, "ab_random_cross_feed")
+
+
+@spread_case
+def ab_random_twin_orders(s, out):
+    random_loss(s, "ab_random_twin_orders")
 
 
 def full_slot(build, way, row, instr):
@@ -2203,7 +2220,7 @@ def sweep_message(rng):
                    bid_sz=rng.randint(0, 300), ask_sz=rng.randint(0, 300), time=time)
 
 
-def sweep_case(s, out, name, bursts):
+def sweep_case(s, out, name, bursts, rings=()):
     # Random A/B lag per packet with either line leading, a bad leading copy
     # now and then, packets of one to twelve messages and strategies that
     # each decide on their own kind of field. Orders are rare, so most find
@@ -2218,6 +2235,10 @@ def sweep_case(s, out, name, bursts):
     for f in range(build["feeds"]):
         s.write(Script.feed_reg(f, 0x0C), 2000)
     s.emit("clear-every 1500")
+    for number in rings:
+        strat_ring(s, number, 10)
+    for number in rings:
+        session_ring(s, number, 10)
     rng = random.Random(94)
     seq = [0] * build["feeds"]
     for burst in range(bursts):
@@ -2237,6 +2258,8 @@ def sweep_case(s, out, name, bursts):
         s.emit("drain")
         for f in range(build["feeds"]):
             s.emit("clear %d" % f)
+    if rings:
+        s.emit("rings")
 
 
 @case
@@ -2247,6 +2270,18 @@ def reaction_sweep(s, out):
 @case
 def reaction_sweep_full(s, out):
     sweep_case(s, out, "reaction_sweep_full", 10 * SWEEP_BURSTS)
+
+
+@case
+def reaction_sweep_early_cut(s, out):
+    sweep_case(s, out, "reaction_sweep_early_cut", SWEEP_BURSTS)
+
+
+@case
+def reaction_sweep_stale_reject(s, out):
+    # the rings of strategies 5 and 6 and of their sessions show which
+    # strategy each reject and each cut frame belongs to
+    sweep_case(s, out, "reaction_sweep_stale_reject", SWEEP_BURSTS, rings=(5, 6))
 
 
 # ----------------------------------------------------------------------------

@@ -509,6 +509,41 @@ weakness found and not yet mended.
   whose leg frame turns bad near its evaluation may be rejected or not fire.
   The model leaves such an order free when the stale cause falls from 4
   cycles before to 12 after its deciding byte, a window of its own.
+- `reaction_sweep_early_cut` (quote, seed 204, and seed 202 of the plain
+  sweep) fails in the harness, not in the block. A bad verdict that acts in
+  the cycle after an order's Start character cuts the frame before byte 11,
+  the byte of the source MAC address that names the strategy. The failing
+  frames of both seeds carry no frame byte at all (Start at cycle 99,362 on
+  order port 0 at seed 204). The harness gives such a frame to the first
+  open order of the port, which can belong to another strategy, and then
+  reports a good order cut with an Error character and a wrong `ABORTED`
+  count. In `reaction_sweep_stale_reject` the session ring shows that such
+  a frame belongs to the strategy whose order was decided 12 cycles before
+  the Start.
+- `reaction_sweep_stale_reject` (quote, seed 202) shows a reject that the
+  specification rules out. The feed turns stale at cycle 131,202 from the
+  bad verdict of a decoded packet, and the host's `CLEAR` completes at cycle
+  132,123. In between, message 3,764 is decoded from line B's copy, whose
+  FCS fails, and the block writes a reason 10 reject record for strategy 5
+  on it. A stale feed fires no trigger, and the exception for a frame's own
+  bad verdict does not apply because the feed was stale before that frame.
+  The test enables the rings of strategies 5 and 6 and their sessions,
+  which changes the random stream against the plain sweep.
+- `ab_random_cross_feed` (spread, seed 201) fails in the harness. Orders
+  that a `CLEAR` in flight leaves free are counted as queue-full rejects
+  when a later order of the same strategy from the other feed is matched,
+  so the harness expects 16 rejects on 12 strategies, and the block, which
+  fired none of those orders, counts none.
+- `ab_random_twin_orders` (spread, seed 202) has both feeds carry the same
+  generated messages, so message 20,982 fires strategies 1 and 5 on feed 0
+  at cycle 155,874 and on feed 1 at cycle 155,875 with identical orders.
+  Feed 0's frame turns out bad, the block rejects its orders with reason
+  10 and sends feed 1's, and the harness matches the two frames to feed 0's
+  orders and loses track of 87 later frames. Strategy 5's order starts at
+  cycle 155,892 on an idle port, 17 cycles after feed 1's deciding byte.
+  The Reaction section does not exempt the cycle by which feed 1's order
+  follows feed 0's when both feeds fire one strategy, so whether 17 cycles
+  breaks the target is not settled.
 - `reaction_sweep_full` (`make perf`) fails in both builds, on an earlier
   model. Quote ran 1,824,231 cycles and parts at cycle 739,273, where both
   copies of a packet are bad and the model decides the waiting copy in the
