@@ -150,10 +150,13 @@ there.
        bad verdict cuts an order in the cycle after its Start character,
        and a copy with a bad FCS is decoded while the feed is stale from an
        earlier cause, with the rings of strategies 5 and 6 and their
-       sessions enabled.
+       sessions enabled. In the spread build a free order from a buffered
+       copy is followed by orders of the same strategy that are identical
+       to it.
      - ``reaction_sweep`` (both builds), ``reaction_sweep_full`` (in
        ``make perf``), ``reaction_sweep_early_cut`` and
-       ``reaction_sweep_stale_reject`` (quote, the sweep at other seeds)
+       ``reaction_sweep_stale_reject`` (quote), ``reaction_sweep_optional_head``
+       (spread), the sweep at other seeds
    * - Line rate
      - Every trigger slot armed (512 instruments times 8 ways), messages over
        armed and unarmed instruments, packets of one message up to the

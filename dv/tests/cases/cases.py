@@ -2277,6 +2277,11 @@ def reaction_sweep_early_cut(s, out):
     sweep_case(s, out, "reaction_sweep_early_cut", SWEEP_BURSTS)
 
 
+@spread_case
+def reaction_sweep_optional_head(s, out):
+    sweep_case(s, out, "reaction_sweep_optional_head", SWEEP_BURSTS)
+
+
 @case
 def reaction_sweep_stale_reject(s, out):
     # the rings of strategies 5 and 6 and of their sessions show which

@@ -544,6 +544,17 @@ weakness found and not yet mended.
   The Reaction section does not exempt the cycle by which feed 1's order
   follows feed 0's when both feeds fire one strategy, so whether 17 cycles
   breaks the target is not settled.
+- `reaction_sweep_optional_head` (spread, seed 203) fails in the harness.
+  Line B's copy of the packet holding feed 1 message 143 fails its FCS, and
+  the order of strategy 2 from line A's copy, read from the buffer, is left
+  free by the model. The block fires no order for it. Every order of
+  strategy 2 carries price 10,002 and quantity 3, and the harness gives the
+  strategy's next frame (Start at cycle 32,155) to the free order, so every
+  later frame of the strategy is matched one order early. The frames at
+  cycles 32,404 and 34,689 start 15 cycles after the deciding bytes of
+  messages 292 and 369, the orders that follow in the list, yet are reported
+  with reactions of 292 and 2,300 cycles, and the last order is reported
+  missing.
 - `reaction_sweep_full` (`make perf`) fails in both builds, on an earlier
   model. Quote ran 1,824,231 cycles and parts at cycle 739,273, where both
   copies of a packet are bad and the model decides the waiting copy in the
