@@ -96,8 +96,9 @@ there.
      - ``ab_fill``, ``ab_hole_timeout``, ``ab_hole_wait``,
        ``ab_timer_rollback``, ``ab_buffer_full``, ``ab_dead_line``,
        ``ab_dead_line_a`` (both builds), ``ab_reorder``, ``ab_random``,
-       ``held_cross_feed`` (both builds), ``ab_random_cross_feed`` and
-       ``ab_random_twin_orders`` (spread, ``ab_random`` at other seeds)
+       ``held_cross_feed`` (both builds), ``ab_random_cross_feed``,
+       ``ab_random_twin_orders`` and ``ab_random_held_order`` (spread,
+       ``ab_random`` at other seeds)
    * - Deficit round robin
      - 16 equal strategies saturating one session over 100,000 slots, each
        within 2% of its share, and weights 1 to 4 within 3% (R12). Strategy

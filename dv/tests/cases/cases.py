@@ -1695,6 +1695,11 @@ def ab_random_twin_orders(s, out):
     random_loss(s, "ab_random_twin_orders")
 
 
+@spread_case
+def ab_random_held_order(s, out):
+    random_loss(s, "ab_random_held_order")
+
+
 def full_slot(build, way, row, instr):
     """Fires on about one quote or trade in 60, from a size field."""
     owner = row // (ROWS // build["strats"])

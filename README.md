@@ -555,6 +555,14 @@ weakness found and not yet mended.
   messages 292 and 369, the orders that follow in the list, yet are reported
   with reactions of 292 and 2,300 cycles, and the last order is reported
   missing.
+- `ab_random_held_order` (spread, seed 203) fails in the harness. Order
+  port 2 starts strategy 10's order on message 23,299 of feed 0, read from
+  line A's elastic buffer, at cycle 165,313 (price 9,974, quantity 11). That
+  is 14 cycles before feed 1's copy of message 23,275 reaches the pins, so
+  the decoder delivered feed 0's deciding byte first and the order is in
+  turn. The harness expects feed 1's order on message 23,275 first, finds no
+  open order for the frame and then for 216 more frames of strategies 8 to
+  15, and reports their model orders missing.
 - `reaction_sweep_full` (`make perf`) fails in both builds, on an earlier
   model. Quote ran 1,824,231 cycles and parts at cycle 739,273, where both
   copies of a packet are bad and the model decides the waiting copy in the
