@@ -561,8 +561,8 @@ weakness found and not yet mended.
   is 14 cycles before feed 1's copy of message 23,275 reaches the pins, so
   the decoder delivered feed 0's deciding byte first and the order is in
   turn. The harness expects feed 1's order on message 23,275 first, finds no
-  open order for the frame and then for 216 more frames of strategies 8 to
-  15, and reports their model orders missing.
+  open order for the frame and then for 216 later frames on all four order
+  ports, and reports their model orders missing.
 - `reaction_sweep_full` (`make perf`) fails in both builds, on an earlier
   model. Quote ran 1,824,231 cycles and parts at cycle 739,273, where both
   copies of a packet are bad and the model decides the waiting copy in the
