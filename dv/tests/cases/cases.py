@@ -33,6 +33,11 @@ def spread_case(function):
     return case(function)
 
 
+def quote_case(function):
+    VARIANTS[function.__name__] = ("quote",)
+    return case(function)
+
+
 def field(layout, tname, fname):
     return field_index(layout, tname, fname)
 
@@ -2277,7 +2282,7 @@ def reaction_sweep_full(s, out):
     sweep_case(s, out, "reaction_sweep_full", 10 * SWEEP_BURSTS)
 
 
-@case
+@quote_case
 def reaction_sweep_early_cut(s, out):
     sweep_case(s, out, "reaction_sweep_early_cut", SWEEP_BURSTS)
 
@@ -2287,7 +2292,7 @@ def reaction_sweep_optional_head(s, out):
     sweep_case(s, out, "reaction_sweep_optional_head", SWEEP_BURSTS)
 
 
-@case
+@quote_case
 def reaction_sweep_stale_reject(s, out):
     # the rings of strategies 5 and 6 and of their sessions show which
     # strategy each reject and each cut frame belongs to
