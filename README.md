@@ -563,6 +563,61 @@ weakness found and not yet mended.
   difference for leg orders that did not fire. This is not triaged further.
   The counts were the same when a leg term took the leg feed's stale state
   in its selection cycle, so the leg stale rule is not the cause.
+- `reaction_sweep_early_cut` (quote, seed 204, and seed 202 of the plain
+  sweep) fails in the harness, not in the block. A bad verdict that acts in
+  the cycle after an order's Start character cuts the frame before byte 11,
+  the byte of the source MAC address that names the strategy. The failing
+  frames of both seeds carry no frame byte at all (Start at cycle 99,362 on
+  order port 0 at seed 204). The harness gives such a frame to the first
+  open order of the port, which can belong to another strategy, and then
+  reports a good order cut with an Error character and a wrong `ABORTED`
+  count. In `reaction_sweep_stale_reject` the session ring shows that such
+  a frame belongs to the strategy whose order was decided 12 cycles before
+  the Start.
+- `reaction_sweep_stale_reject` (quote, seed 202) fails in the model. The
+  feed turns stale at cycle 131,202 from the bad verdict of a decoded
+  packet, and the host's `CLEAR` completes at cycle 132,123. In between,
+  message 3,764 is decoded from line B's copy, whose FCS fails, and the
+  block sends strategy 5's order, which the risk gate rejects with reason
+  10. The specification (Triggers) makes that exception for every way whose
+  deciding frame is known bad when it is selected, whatever made the feed
+  stale, and the model fires no trigger there. The test enables the rings
+  of strategies 5 and 6 and their sessions, which changes the random stream
+  against the plain sweep.
+- `ab_random_cross_feed` (spread, seed 201) fails in the harness. Orders
+  that a `CLEAR` in flight leaves free are counted as queue-full rejects
+  when a later order of the same strategy from the other feed is matched,
+  so the harness expects 16 rejects on 12 strategies, and the block, which
+  fired none of those orders, counts none.
+- `ab_random_twin_orders` (spread, seed 202) has both feeds carry the same
+  generated messages, so message 20,982 fires strategies 1 and 5 on feed 0
+  at cycle 155,874 and on feed 1 at cycle 155,875 with identical orders.
+  Feed 0's frame turns out bad, the block rejects its orders with reason
+  10 and sends feed 1's, and the harness matches the two frames to feed 0's
+  orders and loses track of 87 later frames. Strategy 5's order starts at
+  cycle 155,892 on an idle port, 17 cycles after feed 1's deciding byte.
+  The Reaction section does not exempt the cycle by which feed 1's order
+  follows feed 0's when both feeds fire one strategy, so whether 17 cycles
+  breaks the target is not settled.
+- `reaction_sweep_optional_head` (spread, seed 203) fails in the harness.
+  Line B's copy of the packet holding feed 1 message 143 fails its FCS, and
+  the order of strategy 2 from line A's copy, read from the buffer, is left
+  free by the model. The block fires no order for it. Every order of
+  strategy 2 carries price 10,002 and quantity 3, and the harness gives the
+  strategy's next frame (Start at cycle 32,155) to the free order, so every
+  later frame of the strategy is matched one order early. The frames at
+  cycles 32,404 and 34,689 start 15 cycles after the deciding bytes of
+  messages 292 and 369, the orders that follow in the list, yet are reported
+  with reactions of 292 and 2,300 cycles, and the last order is reported
+  missing.
+- `ab_random_held_order` (spread, seed 203) fails in the harness. Order
+  port 2 starts strategy 10's order on message 23,299 of feed 0, read from
+  line A's elastic buffer, at cycle 165,313 (price 9,974, quantity 11). That
+  is 14 cycles before feed 1's copy of message 23,275 reaches the pins, so
+  the decoder delivered feed 0's deciding byte first and the order is in
+  turn. The harness expects feed 1's order on message 23,275 first, finds no
+  open order for the frame and then for 216 later frames on all four order
+  ports, and reports their model orders missing.
 - `reaction_sweep_full` (`make perf`) fails in both builds, on an earlier
   model. Quote ran 1,824,231 cycles and parts at cycle 739,273, where both
   copies of a packet are bad and the model decides the waiting copy in the
