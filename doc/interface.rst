@@ -1625,6 +1625,8 @@ Session held by its full transmit ring      the response of the ``RING_TAIL`` wr
 Session throttle or strategy share bucket   the cycle in which both hold one frame, at their
                                             programmed rates after the frames they last gave
 Port soft reset                             the second cycle after ``PORT_RESET`` clears
+Order of feed 1 whose strategy fired on     the cycle after the deciding byte (spread, the
+feed 0 in the same cycle                    wait register of section 16)
 =========================================== ==================================================
 
 The decoder reads a held packet from its elastic buffer no slower than four
