@@ -69,7 +69,11 @@ there.
        feed delivered its last message and before the frame's verdict. A
        leg read sees a leg message's write from the cycle the specification
        gives, also while the writing frame is still arriving, and depends on
-       that frame's verdict (``reaction_sweep``, spread).
+       that frame's verdict (``reaction_sweep``, spread). The leg read takes
+       the leg feed's stale state and the leg frame's verdict in its read
+       cycle, so reads placed across the end of a bad leg frame are sent with
+       the dependency, rejected with reason 10 or not fired as the Book
+       section gives.
      - ``s1_leg_bad``, ``s1_leg_idle``
    * - Stale generation
      - Two stale causes, and a clear naming the older generation is ignored
@@ -82,9 +86,12 @@ there.
    * - Verdict commit
      - A corrupt sequence field with a bad FCS changes neither H nor a line's
        dead state, a bad verdict after decode rolls H back, and held packets
-       with bad verdicts are discarded (R10).
+       with bad verdicts are discarded (R10). Both copies of a packet fail,
+       with the second copy 0 to 12 cycles behind. It is decided in the
+       cycle after the rollback, so a copy whose verdict arrives by then is
+       dropped as bad and a later one is a second bad range.
      - ``ab_corrupt_seq``, ``ab_bad_decoded``, ``ab_held_bad``,
-       ``ab_held_rollback``
+       ``ab_held_rollback``, ``ab_both_bad`` (both builds)
    * - Gap arbitration
      - B fills a gap that A later duplicates, hole timeout, a full buffer, a
        line 4,096 messages behind declared dead and its return, reordering,

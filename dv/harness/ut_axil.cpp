@@ -8,7 +8,7 @@ void AxilMaster::drive(uint64_t cycle, AxilPins& pins) {
     current_ = queue_.front();
     queue_.pop_front();
     active_ = true;
-    address_done_ = data_done_ = false;
+    address_done_ = data_done_ = response_seen_ = false;
     first_cycle_ = cycle;
   }
   pins_ = AxilPins();
@@ -45,6 +45,10 @@ void AxilMaster::observe(uint64_t cycle, const AxilSeen& seen,
     if ((address_now || data_now) && address_done_ && data_done_) {
       accept_cycle_ = cycle;
       on_accept(current_, cycle);
+    }
+    if (address_done_ && data_done_ && seen.bvalid && !response_seen_) {
+      response_seen_ = true;
+      if (on_response) on_response(current_, seen.bresp, cycle);
     }
     if (pins_.bready && seen.bvalid) {
       active_ = false;

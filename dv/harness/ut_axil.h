@@ -45,12 +45,14 @@ class AxilMaster {
     active_ = false;
   }
   int late_accepts = 0;  // addresses not taken in their first cycle when they had to be
+  // a write response first presented, with its cycle
+  std::function<void(const AxilAccess&, int, uint64_t)> on_response;
 
  private:
   std::deque<AxilAccess> queue_;
   AxilAccess current_;
   bool active_ = false;
-  bool address_done_ = false, data_done_ = false;
+  bool address_done_ = false, data_done_ = false, response_seen_ = false;
   uint64_t accept_cycle_ = 0;
   uint64_t first_cycle_ = 0;
   AxilPins pins_;

@@ -5,6 +5,7 @@
 
 #include <algorithm>
 #include <array>
+#include <csignal>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -54,11 +55,9 @@ constexpr uint64_t kFeedOrderWindow = 3;
 // an order with a bad verdict is settled.
 constexpr uint64_t kVerdictSlack = 12;
 // A bad verdict reaches the holders 1 to 8 cycles after the frame's last
-// FCS byte. A leg feed it makes stale stops a trigger that has not fired by
-// then, which is no later than 9 cycles after the deciding byte, and an
-// order is granted no earlier than 11 cycles after it.
+// FCS byte, and an order is granted no earlier than 11 cycles after its
+// deciding byte.
 constexpr uint64_t kVerdictReach = 8;
-constexpr uint64_t kTriggerReach = 9;
 constexpr uint64_t kEarliestGrant = 11;
 constexpr uint64_t kOutcomeSettle = 300;
 // An order frame that starts this many cycles after a host frame reached its
@@ -121,6 +120,11 @@ std::string hex32(uint32_t v) {
 }
 
 uint64_t number(const std::string& text) { return std::strtoull(text.c_str(), nullptr, 0); }
+
+// A long run stopped with SIGTERM ends at the next cycle and still prints
+// its figures, marked as a failure.
+volatile std::sig_atomic_t stop_requested = 0;
+void request_stop(int) { stop_requested = 1; }
 
 // ----------------------------------------------------------------------------
 // Pin access for both builds
@@ -391,6 +395,10 @@ class Harness {
   bool lost_on_both_ = false;
   int reaction_max_ = 0;
   int reaction_all_max_ = 0;
+  // orders whose delivered copy's deciding byte came after the other copy's
+  bool delivery_failed_ = false;
+  size_t later_copy_orders_ = 0;
+  int later_copy_worst_ = 0;
   struct PathWorst {
     int reaction = -1;
     size_t orders = 0;
@@ -629,6 +637,12 @@ void Harness::sample_outputs() {
   seen.rvalid = top_->s_axil_rvalid;
   seen.rresp = top_->s_axil_rresp;
   seen.rdata = top_->s_axil_rdata;
+  axil_.on_response = [this](const AxilAccess& a, int resp, uint64_t at) {
+    if (a.write && resp == kOkay) model_.write_response(a.addr, at);
+    if (opt_.verbose && a.write && (a.addr & 0xFFFF) < 0x1000)
+      std::printf("write %s %s response at cycle %llu\n", hex32(a.addr).c_str(), hex32(a.data).c_str(),
+                  (unsigned long long)at);
+  };
   auto on_accept = [this](const AxilAccess& a, uint64_t at) {
     if (a.write) {
       uint32_t rewrites[kSessions];
@@ -637,7 +651,7 @@ void Harness::sample_outputs() {
       for (int k = 0; k < kSessions; k++)
         if (model_.session_rewrites(k) != rewrites[k])
           wire_rewrites_[k].assign(1, model_.session_snd_nxt(k));
-      if (opt_.verbose && (a.addr & 0xFFFF) < 0x100)
+      if (opt_.verbose && (a.addr & 0xFFFF) < 0x1000)
         std::printf("write %s %s accepted at cycle %llu\n", hex32(a.addr).c_str(), hex32(a.data).c_str(),
                     (unsigned long long)at);
       if (expect_resp_ == kOkay && (a.addr & 0xFFFFC) == 0x0008) {
@@ -694,8 +708,9 @@ void Harness::sample_outputs() {
     const ModelFrame& frame = to_model_.begin()->second;
     if (model_.port_in_reset(frame.port)) driven_[size_t(frame.id)].ignored = true;
     if (opt_.verbose)
-      std::printf("frame %d on port %d to the model at cycle %llu%s%s\n", frame.id, frame.port,
-                  (unsigned long long)cycle_, frame.bad ? " (bad)" : "",
+      std::printf("frame %d on port %d to the model at cycle %llu, started %llu, ended %llu%s%s\n", frame.id,
+                  frame.port, (unsigned long long)cycle_, (unsigned long long)frame.cycle_of(0),
+                  (unsigned long long)frame.cycle_of(frame.bytes.size() + 4), frame.bad ? " (bad)" : "",
                   model_.port_in_reset(frame.port) ? " (port in soft reset)" : "");
     model_.rx_frame(frame);
     to_model_.erase(to_model_.begin());
@@ -1432,6 +1447,9 @@ void Harness::check_rings() {
              std::to_string((r.word(0) >> 12) & 0xF));
       if (kind == 1) sent.push_back(&r);
       else if (kind == 2) rejected[(r.word(0) >> 8) & 0xF] += r.word(0) >> 16;
+      if (kind == 2 && opt_.verbose)
+        std::printf("strategy %d reject record: reason %u, %u orders, messages %u to %u\n", st,
+                    (r.word(0) >> 8) & 0xF, r.word(0) >> 16, r.word(1), r.word(2));
       else others++;
       if (kind == 3) aborted.push_back(&r);
     }
@@ -2473,15 +2491,18 @@ void Harness::match_orders(bool final) {
     auto differs = [](size_t at) { return at != 18 && at != 19 && at != 24 && at != 25 && at != 50 && at != 51; };
     // An optional order is passed over for the firm order behind it when the
     // frame starts late enough to be the firm one's, and is taken only when
-    // no other order matches.
-    for (int pass = 0; pass < 2 && found < 0; pass++) {
+    // no other order matches. A frame cut before its headers have left can
+    // be told from no other order, so it first goes to an order whose verdict
+    // is bad.
+    for (int pass = frame.aborted ? -1 : 0; pass < 2 && found < 0; pass++) {
       for (int index : open) {
         size_t i = size_t(index);
         if (!open_for(i)) continue;
+        if (pass < 0 && !model_.orders[i].bad && !model_.orders[i].leg_bad) continue;
         if (!opt_.allow_queue_full && strat_ttl(model_.orders[i].strat) == 0 && !in_turn(i)) continue;
         const ModelOrder& candidate = model_.orders[i];
         bool later_firm = false;
-        for (int f = 0; f < kFeeds && pass == 0 && candidate.optional; f++) {
+        for (int f = 0; f < kFeeds && pass <= 0 && candidate.optional; f++) {
           int firm = head[candidate.strat][f];
           if (firm >= 0 && !model_.orders[size_t(firm)].optional &&
               frame.start_cycle >= first_decide(size_t(firm)) + kEarliestGrant)
@@ -2669,12 +2690,16 @@ void Harness::match_orders(bool final) {
     strat_starts_[order.strat].push_back(frame.start_cycle);
     orders_sent_++;
 
-    // Reaction runs from the earliest good copy of the deciding byte. A bad
-    // copy with the same payload fired an order of its own.
+    // Reaction runs from the deciding byte of the copy that the model's
+    // arbiter delivered. A good copy whose byte came earlier must have
+    // completed its header later, or lost to line A in the same cycle, or
+    // been refused, otherwise the delivered copy breaks the arbitration
+    // rules and the order is measured from the earlier byte.
     const DrivenFrame& decider = driven_[size_t(order.frame_id)];
     std::vector<uint8_t> payload(1, uint8_t(decider.port / 2));
     payload.insert(payload.end(), decider.frame.bytes.begin() + long(decider.payload_off), decider.frame.bytes.end());
     uint64_t decide = order.decide_cycle;
+    uint64_t first_byte = decide;
     int decide_copy = order.frame_id;
     std::string copy_cycles;
     for (int id : copies_[payload]) {
@@ -2683,13 +2708,30 @@ void Harness::match_orders(bool final) {
       for (const RxSent& rx_sent : rx_[copy.port].sent) {
         if (rx_sent.id != id) continue;
         uint64_t at = rx_sent.byte_cycle(copy.payload_off + order.decide_offset);
+        uint64_t header = rx_sent.byte_cycle(copy.payload_off + model_.header_last(order.feed));
+        copy_cycles += " port " + std::to_string(copy.port) + " at " + std::to_string(at) + " header " +
+                       std::to_string(header);
+        if (id == order.frame_id || at >= order.decide_cycle) continue;
+        first_byte = std::min(first_byte, at);
+        bool lost_race = header > order.header_cycle || (header == order.header_cycle && decider.port % 2 == 0);
+        if (lost_race || model_.refused(id)) continue;
+        if (!delivery_failed_) {
+          delivery_failed_ = true;
+          fail(std::string(where) + ": order of strategy " + std::to_string(order.strat) + " on message " +
+               std::to_string(order.msg_seq) + " was decoded from port " + std::to_string(decider.port) +
+               " (header at cycle " + std::to_string(order.header_cycle) + ") although port " +
+               std::to_string(copy.port) + " completed its header at cycle " + std::to_string(header));
+        }
         if (at < decide) decide_copy = id;
         decide = std::min(decide, at);
-        copy_cycles += " port " + std::to_string(copy.port) + " at " + std::to_string(at);
       }
     }
     int reaction = int(frame.start_cycle - decide);
     reaction_all_max_ = std::max(reaction_all_max_, reaction);
+    if (first_byte < decide) {
+      later_copy_orders_++;
+      later_copy_worst_ = std::max(later_copy_worst_, int(frame.start_cycle - first_byte));
+    }
 
     // Classes the target leaves out. Each names the cycle that ends its
     // wait, and the order then has its own 16 cycles, plus the frames that
@@ -2984,12 +3026,16 @@ void Harness::settle_verdicts(bool final) {
       order.reason = kRejFrameBad;
       model_.release(order.risk_slot, order.qty);
       orders_bad_dropped_++;
-      // Only the leg feed's stale state can stop a trigger that the frame
-      // itself has decided to fire.
-      bool may_vanish = order.leg_bad && order.leg_verdict_cycle + kVerdictReach >= order.decide_cycle &&
-                        order.leg_verdict_cycle <= order.decide_cycle + kTriggerReach - 1;
+      // An order the model leaves free may never have fired.
+      bool may_vanish = order.optional;
       bool may_abort = verdict + kVerdictReach + 1 >= order.decide_cycle + kEarliestGrant;
       model_.add_reject(order.strat, kRejFrameBad);
+      if (opt_.verbose)
+        std::printf("order strat %d feed %d message %u dropped for a bad verdict at %llu, deciding byte at %llu%s%s%s%s%s\n",
+                    order.strat, order.feed, order.msg_seq, (unsigned long long)verdict,
+                    (unsigned long long)order.decide_cycle, order.bad ? ", own frame bad" : "",
+                    order.leg_bad ? ", leg frame bad" : "", order.optional ? ", optional" : "",
+                    order.held ? ", held" : "", may_vanish ? ", may vanish" : "");
       if (may_vanish || may_abort) {
         Unsure& unsure = unsure_[order.strat];
         unsure.orders++;
@@ -3172,21 +3218,23 @@ int Harness::run() {
   parse_line("check");
   parse_line("drain");
 
-  while (!steps_.empty() && cycle_ < opt_.max_cycles) {
+  std::signal(SIGTERM, request_stop);
+  while (!steps_.empty() && cycle_ < opt_.max_cycles && !stop_requested) {
     while (!steps_.empty() && steps_.front()()) steps_.pop_front();
     for (auto& watcher : watchers_) watcher();
     if (steps_.empty()) break;
     tick();
   }
   if (cycle_ >= opt_.max_cycles) fail("watchdog: run did not finish in " + std::to_string(opt_.max_cycles) + " cycles");
+  if (stop_requested) fail("stopped by SIGTERM at cycle " + std::to_string(cycle_) + " before the run finished");
   if (opt_.verbose)
     for (const ModelOrder& order : model_.orders)
       std::printf("model order %d: feed %d message %u strategy %d way %d price %d qty %u side %d reason %d "
-                  "decide byte %zu cycle %llu frame %d%s leg frame %d%s%s%s\n",
+                  "decide byte %zu cycle %llu frame %d%s leg frame %d%s%s%s, leg read %llu\n",
                   order.number, order.feed, order.msg_seq, order.strat, order.way, int32_t(order.price), order.qty,
                   order.side, order.reason, order.decide_offset, (unsigned long long)order.decide_cycle,
                   order.frame_id, order.bad ? " (bad)" : "", order.leg_frame_id, order.leg_bad ? " (bad)" : "",
-                  order.held ? ", held" : "", order.optional ? ", optional" : "");
+                  order.held ? ", held" : "", order.optional ? ", optional" : "", (unsigned long long)order.leg_read);
   if (opt_.verbose)
     for (const ModelGap& gap : model_.gaps)
       std::printf("model gap: feed %d cause %d messages %u to %u at cycle %llu\n", gap.feed, gap.cause, gap.first,
@@ -3241,6 +3289,9 @@ int Harness::run() {
                   name, worst->second.reaction, (long long)worst->second.bound, worst->second.orders,
                   (long long)worst->second.margin, worst->second.pattern.c_str());
   }
+  std::printf("reaction: %zu orders decoded from the copy whose deciding byte came later, worst %d cycles from "
+              "the earlier byte\n",
+              later_copy_orders_, later_copy_worst_);
   std::printf("reaction max %d cycles\n", reaction_max_);
   if (reaction_all_max_ != reaction_max_)
     std::printf("reaction max %d cycles including orders that waited for the port\n", reaction_all_max_);

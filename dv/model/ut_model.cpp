@@ -70,6 +70,13 @@ void Model::reset() {
     feed.stale_spans.clear();
     feed.gap_count = feed.gap_first = feed.gap_last = 0;
     feed.timer_on = false;
+    feed.decide_from = 0;
+    feed.leg_marks.clear();
+    feed.leg_free.clear();
+    feed.clear_response.clear();
+    feed.clear_writes = 0;
+    feed.clear_slots.clear();
+    feed.gap_since = feed.last_cause = kNever;
     feed.decoder_free = 0;
   }
   events_.clear();
@@ -262,6 +269,7 @@ bool Model::global_write(uint32_t offset, uint32_t data, uint64_t cycle) {
     event.feed = f;
     event.offset = offset % 64;
     event.data = data;
+    if (event.offset == 0x04) event.clear = feed_[f].clear_writes++;
     if (event.offset == 0x04 || event.offset == 0x08 || event.offset == 0x0C) schedule(cycle, event);
     if (event.offset == 0x10) feed_[f].age_limit = data & 0xFFFF;
   } else if (offset >= 0x1000 && offset < 0x1000 + 64u * kStrats) {
@@ -688,6 +696,18 @@ bool Model::table_txb(int o, int table, bool write, Window& w) {
 // ----------------------------------------------------------------------------
 // Checker hooks
 // ----------------------------------------------------------------------------
+void Model::write_response(uint32_t addr, uint64_t cycle) {
+  uint32_t offset = addr & 0xFFFFF;
+  if (offset < 0x0800 || offset >= 0x0800 + 64u * kFeeds || offset % 64 != 0x04) return;
+  Feed& feed = feed_[(offset - 0x800) / 64];
+  feed.clear_response.push_back(cycle);
+  auto slot = feed.clear_slots.find(uint32_t(feed.clear_response.size() - 1));
+  if (slot != feed.clear_slots.end()) {
+    feed.leg_marks[slot->second].first = cycle - 5;
+    feed.clear_slots.erase(slot);
+  }
+}
+
 void Model::release(int risk_slot, uint32_t qty) {
   RiskSlot& slot = risk_[risk_slot];
   slot.exposure -= std::min(slot.exposure, qty);
@@ -887,7 +907,26 @@ void Model::handle(uint64_t cycle, const Event& event) {
     case Event::kLeg:
       leg_write(f, event.packet, event.start, event.length, event.type_index, event.strobe);
       return;
-    case Event::kHost: host_event(f, event.offset, event.data, cycle); break;
+    case Event::kHost: host_event(f, event.offset, event.data, event.clear, cycle); break;
+    case Event::kSettle: break;
+    case Event::kLegRead: {
+      std::vector<std::vector<ModelOrder>>& fired = *event.fired;
+      for (std::vector<ModelOrder>& list : fired) {
+        size_t kept = 0;
+        for (ModelOrder& order : list) {
+          if (order.leg) {
+            int state = leg_stale(kFeeds - 1 - f, order.leg_read);
+            if (state == kStaleFirm) continue;
+            if (state == kStaleFree) order.optional = true;
+            order.leg_reject = order.leg_bad && order.leg_read + 2 >= order.leg_end;
+          }
+          list[kept++] = order;
+        }
+        list.resize(kept);
+      }
+      select(fired, event.at, event.start);
+      return;
+    }
   }
   settle(f, cycle);
   while (check_gap(f, cycle, false)) settle(f, cycle);
@@ -910,24 +949,19 @@ void Model::handle(uint64_t cycle, const Event& event) {
 uint64_t Model::timer_expiry(int f) const {
   const Feed& feed = feed_[f];
   if (!feed.timer_on || feed.hole_timeout == 0 || feed.pending) return kNever;
-  return feed.timer_start + feed.hole_timeout;
+  return std::max(feed.timer_start + feed.hole_timeout, feed.decide_from);
 }
 
-// A stale cause of a feed that reaches its trigger units between a few
-// cycles before the deciding byte and the last cycle a way can be evaluated
-bool Model::stale_turns(int f, uint64_t cycle) const {
-  uint64_t from = cycle > kStaleBefore ? cycle - kStaleBefore : 0, to = cycle + kStaleAfter;
-  for (const auto& span : feed_[f].stale_spans)
-    if (span.first >= from && span.first <= to) return true;
+// Stale state of a feed for a leg read of the other feed, by the read's
+// instrument cycle. Of the changes that the read sees, the one made last at
+// the arbiter decides.
+int Model::leg_stale(int f, uint64_t read) const {
   const Feed& feed = feed_[f];
-  for (const auto& pending : events_) {
-    if (pending.first.first > to) break;
-    const Event& event = pending.second;
-    if (event.kind == Event::kVerdict && event.feed == f && event.packet == feed.pending && event.packet->frame.bad &&
-        pending.first.first >= from)
-      return true;
-  }
-  return false;
+  for (const auto& range : feed.leg_free)
+    if (read >= range.first && read <= range.second) return kStaleFree;
+  for (auto mark = feed.leg_marks.rbegin(); mark != feed.leg_marks.rend(); ++mark)
+    if (mark->first <= read) return mark->second ? kStaleFirm : kStaleClear;
+  return kStaleClear;
 }
 
 // Stale state of a feed for a deciding byte that can be read in any cycle
@@ -968,6 +1002,7 @@ void Model::count_arrived(int f, const PacketRef& packet, uint64_t cycle) {
   Feed& feed = feed_[f];
   int line = packet->line;
   if (feed.dead[line]) {
+    refused_.insert(packet->frame.id);
     drop_packet(f, packet);
     return;
   }
@@ -977,6 +1012,7 @@ void Model::count_arrived(int f, const PacketRef& packet, uint64_t cycle) {
   bool bypass = holds && !feed.pending && feed.buffer[line].empty();
   if (!bypass && feed.buffer_bytes[line] + packet->payload_len > kBufferBytes) {
     feed.full[line] = true;
+    refused_.insert(packet->frame.id);
     drop_packet(f, packet);
     return;
   }
@@ -1010,8 +1046,17 @@ void Model::verdict_arrived(int f, const PacketRef& packet, uint64_t cycle) {
     } else {
       report(f, kGapBad, feed.pending_old_h, packet->seq + packet->count, cycle);
       feed.h = feed.pending_old_h;
-      new_cause(f, cycle);
+      uint64_t terminate = packet->frame.cycle_of(packet->frame.bytes.size() + 4);
+      new_cause(f, cycle, terminate - 1);
       stats.bad_ranges++;
+
+      // The rollback takes this cycle, so a waiting packet is decided in the
+      // next one, after the verdicts of that cycle.
+      feed.decide_from = cycle + 1;
+      Event wake;
+      wake.kind = Event::kSettle;
+      wake.feed = f;
+      schedule(cycle + 1, wake);
     }
     return;
   }
@@ -1046,7 +1091,7 @@ void Model::settle(int f, uint64_t cycle) {
       for (const PacketRef& packet : feed.buffer[line]) packet->held_for |= cause;
   }
 
-  while (!feed.pending) {
+  while (!feed.pending && cycle >= feed.decide_from) {
     int pick = -1;
     for (int line = 0; line < 2; line++) {
       if (feed.buffer[line].empty()) continue;
@@ -1094,7 +1139,7 @@ void Model::serve(int f, int line, uint64_t cycle) {
 // while a decoded packet waits for its verdict.
 bool Model::check_gap(int f, uint64_t cycle, bool timeout) {
   Feed& feed = feed_[f];
-  if (feed.pending) return false;
+  bool blocked = feed.pending || cycle < feed.decide_from;
   auto waits = [&](int line) {
     if (feed.buffer[line].empty()) return false;
     const Packet& head = *feed.buffer[line].front();
@@ -1112,7 +1157,26 @@ bool Model::check_gap(int f, uint64_t cycle, bool timeout) {
     else if (feed.full[line])
       cause = kGapFull;
   }
-  if (!cause) return false;
+  if (!cause) {
+    feed.gap_since = kNever;
+    return false;
+  }
+  if (blocked) {
+    feed.gap_since = std::min(feed.gap_since, cycle);
+    return false;
+  }
+
+  // Leg reads made after the gap see the feed stale. The gap's cycle is
+  // free from the first cycle its cause held to the end of its waits, which
+  // the model widens by the spread of verdict arrival and by the records of
+  // the previous cause.
+  uint64_t first = std::min(feed.gap_since, cycle);
+  first = first > kVerdictDelay ? first - (kVerdictDelay - 1) : 0;
+  uint64_t last = cycle + (kVerdictLatest - kVerdictDelay);
+  if (feed.last_cause != kNever) last = std::max(last, feed.last_cause + kCauseRecordCycles);
+  feed.gap_since = kNever;
+  if (last + 1 > kLegReadDelay && first + kLegReadDelay < last + 1)
+    feed.leg_free.push_back({first + 1 > kLegReadDelay ? first + 1 - kLegReadDelay : 0, last - kLegReadDelay});
 
   uint32_t lowest = 0;
   bool have = false;
@@ -1125,7 +1189,7 @@ bool Model::check_gap(int f, uint64_t cycle, bool timeout) {
   report(f, cause, feed.h, lowest, cycle);
   feed.h = feed.h_commit = lowest;
   feed.timer_on = false;
-  new_cause(f, cycle);
+  new_cause(f, cycle, cycle + 1 - kLegReadDelay);
   stats.gaps++;
   dead_check(f, cycle);
   return true;
@@ -1139,12 +1203,14 @@ void Model::report(int f, int cause, uint32_t first, uint32_t fin, uint64_t cycl
   gaps.push_back({f, cause, first, fin - 1, cycle});
 }
 
-void Model::new_cause(int f, uint64_t cycle) {
+void Model::new_cause(int f, uint64_t cycle, uint64_t leg_from) {
   Feed& feed = feed_[f];
   feed.stale = true;
   feed.generation = (feed.generation + 1) & 0xFF;
   if (feed.stale_spans.empty() || feed.stale_spans.back().second != kNever)
     feed.stale_spans.push_back({cycle, kNever});
+  feed.last_cause = cycle;
+  feed.leg_marks.push_back({leg_from, true});
 }
 
 void Model::dead_check(int f, uint64_t cycle) {
@@ -1153,8 +1219,10 @@ void Model::dead_check(int f, uint64_t cycle) {
     if (feed.dead[line] || int32_t(feed.h_commit - feed.position[line]) < int32_t(kDeadBehind)) continue;
     feed.dead[line] = true;
     stats.dead++;
-    for (const PacketRef& packet : feed.buffer[line])
+    for (const PacketRef& packet : feed.buffer[line]) {
+      refused_.insert(packet->frame.id);
       if (packet->verdict < 0) feed.dropped.push_back(packet);
+    }
     feed.buffer[line].clear();
     feed.buffer_bytes[line] = 0;
     feed.full[line] = false;
@@ -1163,13 +1231,21 @@ void Model::dead_check(int f, uint64_t cycle) {
 
 // Host writes of the arbiter registers. NEXT_SEQ also sets both line
 // positions, so that a feed started past sequence 4,096 has no dead line.
-void Model::host_event(int f, uint32_t offset, uint32_t data, uint64_t cycle) {
+void Model::host_event(int f, uint32_t offset, uint32_t data, uint32_t clear, uint64_t cycle) {
   Feed& feed = feed_[f];
   if (offset == 0x04) {
     if (((data >> 8) & 1) && (data & 0xFF) == feed.generation && feed.stale) {
       feed.stale = false;
       if (!feed.stale_spans.empty() && feed.stale_spans.back().second == kNever)
         feed.stale_spans.back().second = cycle;
+
+      // leg reads see the clear from five cycles before its write response
+      if (clear < feed.clear_response.size()) {
+        feed.leg_marks.push_back({feed.clear_response[clear] - 5, false});
+      } else {
+        feed.leg_marks.push_back({kNever, false});
+        feed.clear_slots[clear] = feed.leg_marks.size() - 1;
+      }
     }
     for (int line = 0; line < 2; line++) {
       if (!((data >> (16 + line)) & 1) || !feed.dead[line]) continue;
@@ -1592,21 +1668,8 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     if (!ready || !fire || owner >= kStrats) continue;
     if (!price_valid) errors.push_back("order priced from an operand that is not a price source");
 
-    // Leg terms are false while the leg feed is stale. A stale cause that
-    // reaches the trigger unit while the way is evaluated leaves the order
-    // free, and so does a CLEAR of the leg feed close to the deciding byte.
-    bool leg_optional = false;
     uint64_t decide_received = packet.frame.cycle_of(base + decide);
     uint64_t decide_latest = decoder_cycle(packet, decide) + (held ? kHeldReadSlack : 0);
-    if (leg_read) {
-      int leg_feed = kFeeds - 1 - f;
-      leg_optional = stale_turns(leg_feed, decoder_cycle(packet, decide));
-      if (!leg_optional) {
-        int leg_stale = stale_state(leg_feed, decide_received, decide_latest);
-        if (leg_stale == kStaleFirm) continue;
-        leg_optional = leg_stale == kStaleFree;
-      }
-    }
     ModelOrder order;
     // A byte read from a buffer may be read from its receive cycle on, up
     // to a little past the model's estimate of the read.
@@ -1626,10 +1689,13 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
       order.leg_frame_id = leg_packet->frame.id;
       order.leg_bad = leg_packet->frame.bad;
       order.leg_verdict_cycle = leg_packet->frame.end_cycle();
+      order.leg_end = leg_packet->frame.cycle_of(leg_packet->frame.bytes.size() + 4);
     }
     order.leg = leg_read;
+    order.leg_read = strobe;
     order.decide_by = decide_by;
     order.instr_cycle = packet.frame.cycle_of(base + std::max(type_byte, last[instr_field]));
+    order.header_cycle = packet.frame.cycle_of(base + header_last(f));
     order.packet_count = packet.count;
     order.type_index = type_index;
     order.feed = f;
@@ -1641,7 +1707,7 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     order.read_cycle = held ? std::max(order.decide_cycle, packet.decode_start + decide / 4) : order.decide_cycle;
     order.held = held;
     order.held_for = held ? packet.held_for : 0;
-    order.optional = optional || leg_optional;
+    order.optional = optional;
     order.strat = owner;
     order.way = k;
     order.row = arm.row[k];
@@ -1657,7 +1723,27 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     fired[owner].push_back(order);
   }
 
-  // one order per strategy: first in time, then lowest way
+  // Ways with a leg term wait for the stale state and leg frame verdict of
+  // their read cycle, and the strategies of the message choose after them.
+  bool legs = false;
+  for (const std::vector<ModelOrder>& list : fired)
+    for (const ModelOrder& order : list) legs = legs || order.leg;
+  if (legs) {
+    Event event;
+    event.kind = Event::kLegRead;
+    event.feed = f;
+    event.start = base;
+    event.at = now_;
+    event.fired = std::make_shared<std::vector<std::vector<ModelOrder>>>(std::move(fired));
+    schedule(strobe + kLegReadDelay, event);
+    return;
+  }
+  select(fired, now_, base);
+}
+
+// One order per strategy, first in time, then lowest way. The message's
+// cycle times the risk gate.
+void Model::select(std::vector<std::vector<ModelOrder>>& fired, uint64_t at, size_t base) {
   for (int s = 0; s < kStrats; s++) {
     if (fired[s].empty()) continue;
     size_t best = 0;
@@ -1670,7 +1756,7 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     ModelOrder order = fired[s][best];
     order.number = int(orders.size());
     stats.fires++;
-    risk(order, std::max(order.decide_cycle, now_) + kRiskDelay);
+    risk(order, std::max(order.decide_cycle, at) + kRiskDelay);
     orders.push_back(order);
     outcome.push_back(kOutcomeNone);
   }
@@ -1698,7 +1784,9 @@ void Model::risk(ModelOrder& order, uint64_t cycle) {
   int64_t position = int64_t(slot.position) + (order.side ? -int64_t(order.qty) : int64_t(order.qty));
 
   order.risk_cycle = cycle;
-  if (killed_at(order.strat, cycle))
+  if (order.leg_reject)
+    order.reason = kRejFrameBad;
+  else if (killed_at(order.strat, cycle))
     order.reason = kRejKill;
   else if (order.qty == 0 || order.qty > s.max_qty)
     order.reason = kRejQty;

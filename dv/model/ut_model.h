@@ -3,12 +3,14 @@
 // ============================================================================
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <deque>
 #include <functional>
 #include <map>
 #include <memory>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -55,6 +57,8 @@ enum GapCause { kGapPassed = 1, kGapDead = 2, kGapTimeout = 3, kGapFull = 4, kGa
 // cycles from a frame's last FCS byte at the pins to its verdict at the
 // arbiter, as the model orders events
 constexpr uint64_t kVerdictDelay = 4;
+// the latest the specification allows
+constexpr uint64_t kVerdictLatest = 8;
 constexpr uint64_t kNever = ~0ull;
 
 // A clearing CLEAR accepted within this many cycles after the deciding byte
@@ -64,12 +68,13 @@ enum StaleState { kStaleClear = 0, kStaleFree, kStaleFirm };
 // cycles past the model's estimate by which a buffered byte may be read
 constexpr uint64_t kHeldReadSlack = 4;
 
-// A stale cause reaches the trigger units 1 to 8 cycles after the frame's
-// last FCS byte, which the model takes as 4, and a way is evaluated up to 9
-// cycles after its deciding byte, so a cause this close to the deciding byte
-// leaves a leg term's outcome free.
-constexpr uint64_t kStaleBefore = 4;
-constexpr uint64_t kStaleAfter = 12;
+// A leg read is made this many cycles after its instrument field, and takes
+// the leg feed's stale state and leg frame verdict of that cycle.
+constexpr uint64_t kLegReadDelay = 6;
+// The arbiter takes a gap only once the records of the previous cause are
+// queued. No figure is given for that wait, so the model leaves leg reads
+// free up to this many cycles after the previous cause.
+constexpr uint64_t kCauseRecordCycles = 8;
 
 // A leg update is seen by reads whose instrument field is received at or
 // after the later of these many cycles past the writer's last book-role field
@@ -113,7 +118,11 @@ struct ModelOrder {
   uint64_t decide_cycle = 0;
   int decide_by = -1;                 // deciding field, -1 the instrument, 16 book values
   uint64_t instr_cycle = 0;           // pin cycle of the instrument field's last byte
+  uint64_t header_cycle = 0;          // pin cycle of the sequence and count fields' last byte
   bool leg = false;                   // the trigger read a leg
+  uint64_t leg_read = 0;              // instrument cycle of the leg read, counted at the pins
+  bool leg_reject = false;            // leg frame known bad at the read, reason 10 at the gate
+  uint64_t leg_end = 0;               // receive cycle of the character that ends the leg frame
   bool held = false;                  // packet waited in an elastic buffer
   uint64_t read_cycle = 0;            // cycle the decoder delivered the deciding byte
   int held_for = 0;                   // kHeld* causes of that wait
@@ -195,6 +204,8 @@ class Model {
 
   // checker hooks
   void release(int risk_slot, uint32_t qty);
+  // the response of a register write, first presented on s_axil_bvalid
+  void write_response(uint32_t addr, uint64_t cycle);
   void add_reject(int strat, int reason = kRejQueue) {
     strat_[strat].rejects++;
     strat_[strat].reason_count[reason]++;
@@ -212,6 +223,13 @@ class Model {
 
   // host frames
   int rx_path(int port, const std::vector<uint8_t>& frame) const;
+  // payload offset of the last byte of a feed's sequence and count fields
+  size_t header_last(int feed) const {
+    const Layout& l = feed_[feed].layout;
+    return size_t(std::max(l.seq_off + l.seq_w, l.cnt_off + l.cnt_w) - 1);
+  }
+  // feed frames dropped at a full buffer or on a dead line
+  bool refused(int frame_id) const { return refused_.count(frame_id) != 0; }
   void host_taken(int port, size_t length) {
     if (length > kHostFrameMax) port_[port].tx_refused++;
   }
@@ -324,9 +342,21 @@ class Model {
     bool stale = false;
     uint32_t generation = 0;
     std::vector<std::pair<uint64_t, uint64_t>> stale_spans;
+    // Stale state as leg reads see it: the changes in arbiter order, each
+    // with the first instrument cycle whose read sees it, ranges of reads
+    // whose outcome is free around a gap, and the response cycles of CLEAR
+    // writes in write order.
+    std::vector<std::pair<uint64_t, bool>> leg_marks;
+    std::vector<std::pair<uint64_t, uint64_t>> leg_free;
+    std::vector<uint64_t> clear_response;
+    uint32_t clear_writes = 0;
+    std::map<uint32_t, size_t> clear_slots;  // clearing CLEAR writes still without a response
+    uint64_t gap_since = kNever;      // first cycle a gap's cause held while it had to wait
+    uint64_t last_cause = kNever;
     uint32_t gap_count = 0, gap_first = 0, gap_last = 0;
     bool timer_on = false;
     uint64_t timer_start = 0;
+    uint64_t decide_from = 0;         // first cycle after a rollback that may decide a packet
     uint64_t decoder_free = 0;
     PacketRef delivered;              // packet of the last message delivered, for leg verdicts
     uint32_t serial = 0;
@@ -334,7 +364,7 @@ class Model {
     std::deque<std::pair<uint64_t, PacketRef>> decoded;  // type byte cycle of delivered messages
   };
   struct Event {
-    enum Kind { kVerdict, kCount, kMessage, kLeg, kHost } kind;
+    enum Kind { kVerdict, kCount, kMessage, kLeg, kHost, kSettle, kLegRead } kind;
     int feed = 0;
     PacketRef packet;
     size_t start = 0, length = 0;     // message
@@ -342,6 +372,10 @@ class Model {
     uint32_t seq = 0;
     uint64_t strobe = 0;              // instrument cycle, for leg reads and writes
     uint32_t offset = 0, data = 0;    // host write
+    uint32_t clear = 0;               // number of a CLEAR write of the feed
+    // orders of one message waiting for their leg reads, with the message's cycle
+    std::shared_ptr<std::vector<std::vector<ModelOrder>>> fired;
+    uint64_t at = 0;
   };
   struct Strat {
     uint32_t session = 0, weight = 1, row_base = 0, row_count = 0;
@@ -396,16 +430,17 @@ class Model {
   void handle(uint64_t cycle, const Event& event);
   void count_arrived(int feed, const PacketRef& packet, uint64_t cycle);
   void verdict_arrived(int feed, const PacketRef& packet, uint64_t cycle);
-  void host_event(int feed, uint32_t offset, uint32_t data, uint64_t cycle);
+  void host_event(int feed, uint32_t offset, uint32_t data, uint32_t clear, uint64_t cycle);
   void settle(int feed, uint64_t cycle);
   void serve(int feed, int line, uint64_t cycle);
   bool check_gap(int feed, uint64_t cycle, bool timeout);
   void report(int feed, int cause, uint32_t first, uint32_t fin, uint64_t cycle);
-  void new_cause(int feed, uint64_t cycle);
+  void new_cause(int feed, uint64_t cycle, uint64_t leg_from);
   void dead_check(int feed, uint64_t cycle);
   void drop_packet(int feed, const PacketRef& packet);
   uint64_t timer_expiry(int feed) const;
-  bool stale_turns(int feed, uint64_t cycle) const;
+  int leg_stale(int feed, uint64_t read) const;
+  void select(std::vector<std::vector<ModelOrder>>& fired, uint64_t at, size_t base);
   int stale_state(int feed, uint64_t first, uint64_t last) const;
   void decode(int feed, const PacketRef& packet, uint32_t first_index, uint64_t cycle);
   void message(int feed, const PacketRef& packet, size_t start, size_t length, int type_index, uint32_t seq,
@@ -433,4 +468,5 @@ class Model {
   RingConfig session_ring_[kSessions];
   uint64_t now_ = 0;
   uint64_t host_cycle_ = 0;           // cycle of the register write being served
+  std::set<int> refused_;
 };

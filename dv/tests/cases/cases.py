@@ -1526,6 +1526,40 @@ def ab_timer_rollback(s, out):
     s.read(Script.feed_reg(0, 0x18), val=28)
 
 
+BOTH_BAD_SKEWS = (0, 12, 1, 2, 1, 3, 1, 2)
+
+
+@case
+def ab_both_bad(s, out):
+    # Both copies of the middle packet of three fail their FCS, and line B's
+    # copy waits behind line A's decoded copy. A's bad verdict takes its
+    # cycle for the rollback, so B's copy is decided in the next cycle. A
+    # copy whose own verdict has arrived by then is dropped as bad, a single
+    # cause, and a later one is decoded again and is a second bad range. The
+    # good packet after the pair passes the hole on both lines, which is a
+    # gap. PCS gap cycles fall differently on the two lines, so B's verdict
+    # trails A's by the skew give or take a cycle. The rounds with a skew of
+    # 0 and 12 have known counts, and the others are compared with the model.
+    arb_setup(s)
+    seq, generation = 0, 0
+    for number, skew in enumerate(BOTH_BAD_SKEWS):
+        frames = four_quotes(seq, 3, price=9000 + 100 * number)
+        name = pcap_of(out, "ab_both_bad_%d" % number, frames)
+        s.emit("feed %s lines=ab skew=%d badfcs=1" % (name, skew))
+        s.emit("drain")
+        if generation is not None and skew in (0, 12):
+            generation += 2 if skew == 0 else 3
+            gap_regs(s, generation << 8 | 1, generation, seq + 4, seq + 7)
+        else:
+            generation = None
+            for offset in (0x00, 0x20, 0x30, 0x34):
+                s.read(Script.feed_reg(0, offset))
+        s.emit("clear 0")
+        seq += 12
+    s.read(Script.feed_reg(0, 0x18))
+    counters(s, 0, orders=len(BOTH_BAD_SKEWS), aborted=len(BOTH_BAD_SKEWS))
+
+
 # ----------------------------------------------------------------------------
 # Event and session rings
 # ----------------------------------------------------------------------------
