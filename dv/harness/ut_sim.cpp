@@ -2487,19 +2487,29 @@ void Harness::match_orders(bool final) {
       return true;
     };
 
+    // A frame cut by a verdict ends within a few cycles of it. Another order
+    // of the strategy may have left its queue for its own verdict, so the
+    // queue order does not apply.
+    auto cut_by_verdict = [&](const ModelOrder& order) {
+      uint64_t verdict = kNever;
+      if (order.bad) verdict = order.verdict_cycle;
+      if (order.leg_bad) verdict = std::min(verdict, order.leg_verdict_cycle);
+      return verdict != kNever && verdict <= frame.end_cycle && verdict + kVerdictSlack >= frame.end_cycle;
+    };
+
     // IPv4 ident and checksum are checked on their own below
     auto differs = [](size_t at) { return at != 18 && at != 19 && at != 24 && at != 25 && at != 50 && at != 51; };
     // An optional order is passed over for the firm order behind it when the
     // frame starts late enough to be the firm one's, and is taken only when
     // no other order matches. A frame cut before its headers have left can
-    // be told from no other order, so it first goes to an order whose verdict
-    // is bad.
+    // be told from no other order, so it first goes to an order whose bad
+    // verdict cut it.
     for (int pass = frame.aborted ? -1 : 0; pass < 2 && found < 0; pass++) {
       for (int index : open) {
         size_t i = size_t(index);
         if (!open_for(i)) continue;
-        if (pass < 0 && !model_.orders[i].bad && !model_.orders[i].leg_bad) continue;
-        if (!opt_.allow_queue_full && strat_ttl(model_.orders[i].strat) == 0 && !in_turn(i)) continue;
+        if (pass < 0 && !cut_by_verdict(model_.orders[i])) continue;
+        if (pass >= 0 && !opt_.allow_queue_full && strat_ttl(model_.orders[i].strat) == 0 && !in_turn(i)) continue;
         const ModelOrder& candidate = model_.orders[i];
         bool later_firm = false;
         for (int f = 0; f < kFeeds && pass <= 0 && candidate.optional; f++) {

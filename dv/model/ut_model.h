@@ -57,7 +57,7 @@ enum GapCause { kGapPassed = 1, kGapDead = 2, kGapTimeout = 3, kGapFull = 4, kGa
 // cycles from a frame's last FCS byte at the pins to its verdict at the
 // arbiter, as the model orders events
 constexpr uint64_t kVerdictDelay = 4;
-// the latest the specification allows
+// and the latest it may arrive
 constexpr uint64_t kVerdictLatest = 8;
 constexpr uint64_t kNever = ~0ull;
 

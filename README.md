@@ -141,14 +141,20 @@ Reaction is counted from the receive cycle of the deciding byte to the
 transmit cycle of the Start character, on an idle session and port. The
 stages of each path are given below with the worst order measured by
 `reaction_sweep` (quote seed 94 over its whole run of 193,770 cycles, which
-passes, and spread seed 95 up to cycle 175,611, where block and model part,
-see known issues) and by the other top-level tests of the CI run. The
-count starts at the byte of the copy that the arbiter delivers. The sweep
-draws the A/B lag
-of every packet from -60 to +60 cycles, spoils the leading copy of 3 % of the
-packets, loses and corrupts 2 % on each line and mixes packets of one to
-twelve messages with PCS gap cycles in both directions. The cycle column
-gives the planned stages of the architecture without PCS gaps.
+passes, and spread seed 95, where block and model part at cycle 41,042 on a
+leg read, see known issues) and by the other top-level tests of the CI run.
+The sweep draws the A/B lag of every packet from -60 to +60 cycles, spoils
+the leading copy of 3 % of the packets, loses and corrupts 2 % on each line
+and mixes packets of one to twelve messages with PCS gap cycles in both
+directions. The cycle column gives the planned stages of the architecture
+without PCS gaps.
+
+The count starts at the deciding byte of the copy that the arbiter
+delivers, which the harness takes from the model. An order fails when a
+good copy that was not refused completed its header before the delivered
+copy (or in the same cycle on line A), so a wrong choice of copy cannot hide
+a late order. In the quote sweep 2 orders came from the copy whose deciding
+byte arrived later, the worst of them 32 cycles after the earlier byte.
 
 The instrument field is the deciding field on the longest path.
 
@@ -164,7 +170,9 @@ The instrument field is the deciding field on the longest path.
 | 14    | sched     | grant                                             | 14    |
 | 15    | txb       | Start character in the output register            | 15    |
 
-The worst order of this path took 16 cycles in both builds (`reaction_sweep`).
+The worst order of this path took 16 cycles in the quote build
+(`reaction_sweep`). In the spread build every other test stays within 15
+cycles, and the sweep parts from the model on a leg read (known issues).
 
 A field after the slot read (a late field) goes from the decoder straight to
 the condition terms, so stages 6 to 8 shrink to one term stage.
@@ -184,12 +192,12 @@ On the spread leg path the leg mirror is read in stage 7 beside the slot
 rows, so the stages are those of the instrument path. A leg venue's update
 is visible to a leg read from the later of two cycles after its last
 book-role field and three after its instrument field, counted at the pins
-(doc/interface.rst, Book). The figure below is that of orders with a leg
+(Interface Specification, Book). The figure below is that of orders with a leg
 term whose own feed's byte decided.
 
 | Path                             | Stages                 | Worst, spread |
 |----------------------------------|------------------------|---------------|
-| Leg term, own feed's byte deciding | as the instrument path | 16 (`reaction_sweep`), 15 (`sp_leg`) |
+| Leg term, own feed's byte deciding | as the instrument path | 15 (`sp_leg`), `reaction_sweep` parts from the model (known issues) |
 
 The first packet after a bad frame or a lost packet on its line takes the
 bypass as any other first arrival, so its stages are those of the
@@ -500,37 +508,65 @@ macros 1R1W.
 Each line is a failing test, a missed target, a feature not yet built or a
 weakness found and not yet mended.
 
-- `reaction_sweep` (spread) runs its whole length (208,395 cycles), every
-  sent order matches the model and the sequence invariant holds over 709
-  frames, but at the end strategies 6, 8 and 13 count one reason 10 reject
-  fewer than the model, and strategy 15 none against one. This is not
-  triaged. The likely cause is that the specification does not state the
-  cycle in which a leg term samples the leg feed's stale state, so an order
-  whose leg frame turns bad near its evaluation may be rejected or not fire.
-  The model leaves such an order free when the stale cause falls from 4
-  cycles before to 12 after its deciding byte, a window of its own.
-- `reaction_sweep_full` (`make perf`) fails in both builds, on an earlier
-  model. Quote ran 1,824,231 cycles and parts at cycle 739,273, where both
-  copies of a packet are bad and the model decides the waiting copy in the
-  cycle of the first copy's bad verdict, so it counts a second stale cause.
-  The specification (A/B arbitration) now states that a bad verdict takes
-  that cycle for the rollback, as the block does, and the model does not yet
-  follow it. Spread ran 1,875,278 cycles and fails at cycle 128,528 with a
-  reaction of 17 cycles measured from the copy whose byte arrived first; the
-  specification (Reaction) now counts the delivered copy's byte, which gives
-  16, and the harness does not yet follow it. The worst reactions by path
-  were 16 cycles for the instrument field and 15 for every other path in
-  quote, and 17 for the instrument field, 16 for the leg read and 15 for
-  every other path in spread.
-- The model is lenient in places. A stale cause that starts inside the range
-  of cycles in which a deciding byte can be read makes the order free, so
-  buffered packets read after a gap are not checked (5 orders in
-  `ab_buffer_full`). A new stale cause between a message and a CLEAR leaves
-  the order free instead of ruling it out. When a strategy's first firing
-  way is free and a later one is firm, the one model order is free. A free
-  order that is not sent returns its exposure to the harness's books but not
-  its bucket token. In `risk_rejects` 4 orders over their bound pass because
-  a later identical order of a full queue fits it.
+- `reaction_sweep` and `s1_leg_idle` (spread) fail because the block takes
+  a bad leg frame into leg reads earlier than the rule of the Interface
+  Specification (Book). A leg read whose instrument field is received in
+  cycle R sees the leg feed stale from R = T - 1 and the leg frame's verdict
+  from R = T - 2, where T is the cycle of the leg frame's Terminate. In
+  `reaction_sweep` (seed 95) the feed 1 frame on port 2 whose Terminate is
+  received in cycle 41,046 fails its FCS and had been decoded. Feed 0
+  message 491, whose instrument field is received in cycle 41,042 (T - 4),
+  meets the slots of strategies 8 and 12, whose leg entry was written by an
+  earlier frame, so both orders must be sent. The block sends neither, and
+  block and model part from there. In `s1_leg_idle` the model expects four
+  orders read at T - 9, T - 7, T - 5 and T - 3 with a dependency on the bad
+  leg frame, each dropped with reason 10, and the block counts three. Both
+  cases fit a block that takes the stale state from R = T - 4. The model
+  follows the stated rule, and the RTL is not changed here.
+- `reaction_sweep_full` (`make perf`) fails in both builds. Each run below
+  used the list's options, one test at a time. Quote runs its whole length
+  (1,824,231 cycles), every sent order matches the model and the sequence
+  invariant holds over 3,742 frames, but at the end strategies 0, 4 and 6
+  count 1, 2 and 2 more reason 10 rejects than the model. This is not
+  triaged. A likely cause is the exception of the Interface Specification
+  (Triggers, Evaluation) for a way whose deciding frame is known bad when it
+  is selected, which fires on a stale feed and is rejected with reason 10.
+  The model fires nothing for a message read after its own frame's verdict.
+  Spread was stopped by SIGTERM at cycle 940,614 of about 1.9 million, for
+  lack of time. Its first mismatch is at cycle 111,536, where order port 0
+  starts a strategy 3 frame and cuts it with an Error character. The model
+  has no strategy 3 order that a bad verdict could cut there. The feed 0
+  frame of messages 2,714 and 2,715, whose Terminate came in cycle 111,534,
+  had failed its FCS, and the model fired only strategy 2 on it. From cycle
+  149,781 the block also sends leg orders that the model does not fire.
+  The worst reactions by path, up to the end of each run, are listed below.
+  Every order on an idle port met 16 cycles in both runs. In spread, 4
+  orders came from the copy whose byte arrived later, and the worst of them
+  took 17 cycles from the earlier byte and 16 from the delivered one (cycle
+  128,512).
+
+  | Path                                  | Quote | Spread |
+  |---------------------------------------|-------|--------|
+  | Instrument field                      | 16    | 16     |
+  | Field before the slot read            | 15    | 15     |
+  | Field after the slot read             | 15    | 15     |
+  | Leg read                              | none  | 16     |
+  | First packet after a bad frame        | 15    | 15     |
+  | First packet after a loss on its line | 15    | 15     |
+- The model is lenient in places. A stale cause of the feed's own frame
+  that starts inside the range of cycles in which a deciding byte can be
+  read makes the order free, so buffered packets read after a gap are not
+  checked (5 orders in `ab_buffer_full`). A new stale cause between a
+  message and a CLEAR leaves the order free instead of ruling it out. When a
+  strategy's first firing way is free and a later one is firm, the one model
+  order is free. A free order that is not sent returns its exposure to the
+  harness's books but not its bucket token, and when its verdict is bad it
+  may be missing from the block's rejects. In `risk_rejects` 4 orders over
+  their bound pass because a later identical order of a full queue fits it.
+  For leg reads the model knows a gap's cycle only to within the spread of
+  verdict arrival (4 cycles before and after its own estimate) and does not
+  know when the records of the previous cause are queued, so it leaves leg
+  reads free in that range and up to 8 cycles after the previous cause.
 - The pending leg frame's verdict is looked up by port and tag when the
   frame is reported, so a packet held in an elastic buffer while its port
   receives 256 more frames would take a newer frame's state. The deciding
