@@ -141,8 +141,8 @@ Reaction is counted from the receive cycle of the deciding byte to the
 transmit cycle of the Start character, on an idle session and port. The
 stages of each path are given below with the worst order measured by
 `reaction_sweep` (quote seed 94 over its whole run of 193,770 cycles, which
-passes, and spread seed 95, where block and model part at cycle 41,042 on a
-leg read, see known issues) and by the other top-level tests of the CI run.
+passes, and spread seed 95, where block and model part at a leg read in
+cycle 41,042, see known issues) and by the other top-level tests of the CI run.
 The sweep draws the A/B lag of every packet from -60 to +60 cycles, spoils
 the leading copy of 3 % of the packets, loses and corrupts 2 % on each line
 and mixes packets of one to twelve messages with PCS gap cycles in both
@@ -553,7 +553,7 @@ weakness found and not yet mended.
   | Leg read                              | none  | 16     |
   | First packet after a bad frame        | 15    | 15     |
   | First packet after a loss on its line | 15    | 15     |
-- The model is lenient in places. A stale cause of the feed's own frame
+- The model is lenient in places. A stale cause of the message's own feed
   that starts inside the range of cycles in which a deciding byte can be
   read makes the order free, so buffered packets read after a gap are not
   checked (5 orders in `ab_buffer_full`). A new stale cause between a
