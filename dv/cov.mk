@@ -12,7 +12,8 @@ COV_CHECKERS := $(UNIT_CHECKERS) $(wildcard dv/checkers/ut_cov_*.sv)
 COV_TIMEOUT  ?= 3600
 COV_GOAL     ?= 90
 
-.PHONY: coverage coverage-runs coverage-report $(addprefix coverage-,$(VARIANTS))
+.PHONY: coverage coverage-runs coverage-report $(addprefix coverage-,$(VARIANTS)) \
+        $(addprefix coverage-units-,$(VARIANTS))
 
 # ----------------------------------------------------------------------------
 # Benches and harnesses
@@ -54,6 +55,17 @@ $(addprefix coverage-,$(VARIANTS)): coverage-%:
 	  python3 dv/coverage.py --goal $(COV_GOAL) --out $(COV_ROOT) --build $* \
 	    --expect $(call cov_count,$*) $(COV_DATA); \
 	  report=$$?; $(call cov_verdict,coverage-$*)
+
+# The unit benches of one build alone, without the harness build and the
+# top-level runs. Their line and branch figures are a lower bound of the
+# merged ones, and the cover group bins are printed without a check.
+$(addprefix coverage-units-,$(VARIANTS)): coverage-units-%:
+	@mkdir -p $(COV_DATA)
+	@rm -f $(COV_DATA)/unit_$*_*.dat
+	+@$(MAKE) --no-print-directory -k $(foreach unit,$(UNITS),cov-run-$*-$(unit)); runs=$$?; \
+	  python3 dv/coverage.py --goal $(COV_GOAL) --out $(COV_ROOT) --build $* --units-only \
+	    --expect $(words $(UNITS)) $(COV_DATA); \
+	  report=$$?; $(call cov_verdict,coverage-units-$*)
 
 coverage-report:
 	@python3 dv/coverage.py --goal $(COV_GOAL) --out $(COV_ROOT) $(COV_DATA)

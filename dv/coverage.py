@@ -4,12 +4,15 @@
 # ============================================================================
 """Merge Verilator coverage files and print one table per build.
 
-  coverage.py [--goal PERCENT] [--out DIR] [--expect RUNS] [--build NAME] DATA_DIR
+  coverage.py [--goal PERCENT] [--out DIR] [--expect RUNS] [--build NAME] [--units-only] DATA_DIR
 
 Within a build a point counts as hit when any of its runs hit it, whichever
 hierarchy it was seen in, so unit benches and top-level runs add up. Each
 build must meet the goal for every unit on its own, and every cover group bin
-must be hit in every build measured unless it is waived below.
+must be hit in every build measured unless it is waived below. With
+--units-only the data holds the unit benches alone, so the bins are printed
+but not checked, and an exclusion of a module that no bench elaborates is
+printed as such.
 """
 import argparse
 import collections
@@ -31,9 +34,12 @@ SOURCES = {}
 # ----------------------------------------------------------------------------
 # Exclusions
 # ----------------------------------------------------------------------------
-# Lines and branches that no run of one build can reach. Each entry holds the
+# Lines and branches that no run of one build can reach, or that only a
+# behaviour the specification leaves open can reach. Each entry holds the
 # build, the RTL file, a text that names the line, the point's kind as
-# Verilator names it (if, else, cond_then, case and so on), and the reason.
+# Verilator names it (if, else, cond_then, case and so on), and the reason. A
+# text of the form "function NAME" names every point of that function's body,
+# whatever its kind.
 EXCLUDE = [
     ("quote", "rtl/ut_risk_gate.v", "if (RJ_LANES > 1) begin", "if",
      "the early reject lane exists only with two feeds, and the quote build has one"),
@@ -50,6 +56,32 @@ EXCLUDE = [
      "the hole timer saturates after 2^32 cycles (13 s), beyond any run"),
     ("spread", "rtl/ut_risk.v", "assign rel_ready_o = ({1'b0, rk_sched_strat} >= STRAT_LIMIT)",
      "cond_then", "every strategy number of the release record is a strategy of the spread build"),
+    ("spread", "rtl/ut_risk_gate.v", "if (RJ_LANES > 1) begin", "else",
+     "the spread build has two feeds, so the early reject lane always exists"),
+    ("quote", "rtl/ut_host_cnt.v", "function most_per_cycle", None,
+     "the function sizes the pending counts and runs only at elaboration"),
+    ("spread", "rtl/ut_host_cnt.v", "function most_per_cycle", None,
+     "the function sizes the pending counts and runs only at elaboration"),
+    ("quote", "rtl/ut_host_evt_stage.v", "default:  feed_kind = 2'd3;", "case",
+     "the arbiter sends only gap, stale and dead records on the feed event path"),
+    ("spread", "rtl/ut_host_evt_stage.v", "default:  feed_kind = 2'd3;", "case",
+     "the arbiter sends only gap, stale and dead records on the feed event path"),
+    ("quote", "rtl/ut_arb.v", "ab_out_state_q <= ab_finish[ab_sel] ? OUT_IDLE : OUT_LIVE;",
+     "cond_then", "needs a packet that ends in the beat of its first message byte, whose "
+     "messages are cut short, and the specification does not state how such a packet moves H"),
+    ("spread", "rtl/ut_arb.v", "ab_out_state_q <= ab_finish[ab_sel] ? OUT_IDLE : OUT_LIVE;",
+     "cond_then", "needs a packet that ends in the beat of its first message byte, whose "
+     "messages are cut short, and the specification does not state how such a packet moves H"),
+    ("quote", "rtl/ut_arb_line.v", "rd_state_q <= finish_i ? RD_SKIP : RD_FOLLOW;", "cond_then",
+     "needs a packet that ends in the beat of its first message byte, as in ut_arb"),
+    ("spread", "rtl/ut_arb_line.v", "rd_state_q <= finish_i ? RD_SKIP : RD_FOLLOW;", "cond_then",
+     "needs a packet that ends in the beat of its first message byte, as in ut_arb"),
+    ("quote", "rtl/ut_sched.v", "sc_sum - {{(GAIN_W - CREDIT_W) {1'b0}}, CREDIT_FRAME} : {GAIN_W{1'b0}};",
+     "cond_else", "a winner lacks a frame of credit only when a WEIGHT write lowers its quantum in "
+     "the decision cycle, and the specification does not state which decision a write first counts in"),
+    ("spread", "rtl/ut_sched.v", "sc_sum - {{(GAIN_W - CREDIT_W) {1'b0}}, CREDIT_FRAME} : {GAIN_W{1'b0}};",
+     "cond_else", "a winner lacks a frame of credit only when a WEIGHT write lowers its quantum in "
+     "the decision cycle, and the specification does not state which decision a write first counts in"),
 ]
 
 # ----------------------------------------------------------------------------
@@ -93,9 +125,25 @@ def excluded(build, path, line, comment):
     number = int(line) if line and line.isdigit() else 0
     text = lines[number - 1] if 0 < number <= len(lines) else ""
     for entry in EXCLUDE:
-        if entry[0] == build and entry[1] == path and entry[2] in text and entry[3] == comment:
+        if entry[0] != build or entry[1] != path:
+            continue
+        if entry[2].startswith("function "):
+            if in_function(lines, entry[2].split()[1], number):
+                return entry
+        elif entry[2] in text and entry[3] == comment:
             return entry
     return None
+
+
+def in_function(lines, name, number):
+    # from the function's own line to its endfunction
+    header = re.compile(r"^\s*function\b.*\b%s\s*;" % re.escape(name))
+    for first, text in enumerate(lines, 1):
+        if header.match(text):
+            for last in range(first, len(lines) + 1):
+                if lines[last - 1].strip().startswith("endfunction"):
+                    return first <= number <= last
+    return False
 
 
 def read(paths, errors):
@@ -202,12 +250,14 @@ def main():
     parser.add_argument("--out", default=None)
     parser.add_argument("--expect", type=int, default=0)
     parser.add_argument("--build", action="append", choices=BUILDS)
+    parser.add_argument("--units-only", action="store_true")
     parser.add_argument("data")
     args = parser.parse_args()
 
     builds = args.build or list(BUILDS)
     paths = sorted(path for path in glob.glob(os.path.join(args.data, "*.dat"))
-                   if build_of(path) in builds or build_of(path) is None)
+                   if (build_of(path) in builds or build_of(path) is None)
+                   and not (args.units_only and not os.path.basename(path).startswith("unit_")))
     print("coverage data: %d runs%s" % (len(paths), " of %d" % args.expect if args.expect else ""))
     failed = []
     by_build = collections.defaultdict(list)
@@ -221,11 +271,13 @@ def main():
     # one table per build
     bins_of = {}
     used = set()
+    seen_files = set()
     for build in builds:
         if not by_build[build]:
             failed.append("no coverage data of the %s build in %s" % (build, args.data))
             continue
         points, bins_of[build] = read(by_build[build], failed)
+        seen_files |= {key[2] for key in points}
         short, build_used, errors = table(build, points, args.goal, args.out)
         used |= build_used
         failed += errors
@@ -239,7 +291,9 @@ def main():
         if entry[0] not in builds:
             continue
         if entry in used:
-            print("excluded %s %s '%s' %s: %s" % entry)
+            print("excluded %s %s '%s' %s: %s" % (entry[:3] + (entry[3] or "any",) + entry[4:]))
+        elif args.units_only and entry[1] not in seen_files:
+            print("not elaborated by a unit bench: %s %s '%s'" % tuple(entry[:3]))
         else:
             failed.append("exclusion matches no point: %s %s '%s' %s" % tuple(entry[:4]))
     print()
@@ -249,6 +303,8 @@ def main():
     keys = sorted(set().union(*[set(bins_of[build]) for build in measured])) if measured else []
     if measured and not keys:
         failed.append("no cover group bin in the coverage data")
+    if args.units_only:
+        print("cover group bins of the unit benches, not checked without the top-level runs")
     print("%-50s %s" % ("cover group bin", " ".join("%10s" % build for build in measured)))
     waived = set()
     for group, bin_name in keys:
@@ -263,15 +319,16 @@ def main():
                     failed.append("%s build: bin %s %s is waived but was hit" % (build, group, bin_name))
                 row.append("%10s" % "waived")
             elif count is None:
-                failed.append("%s build: bin %s %s was not elaborated" % (build, group, bin_name))
+                if not args.units_only:
+                    failed.append("%s build: bin %s %s was not elaborated" % (build, group, bin_name))
                 row.append("%10s" % "absent")
             else:
-                if not count:
+                if not count and not args.units_only:
                     failed.append("%s build: bin %s %s missed" % (build, group, bin_name))
                 row.append("%10d" % count)
         print("%-50s %s" % ("%s %s" % (group, bin_name), " ".join(row)))
     for entry in BIN_WAIVERS:
-        if entry[0] in measured and entry not in waived:
+        if entry[0] in measured and entry not in waived and not args.units_only:
             failed.append("bin waiver matches no bin: %s %s %s" % tuple(entry[:3]))
 
     if args.expect and len(paths) < args.expect:

@@ -2098,6 +2098,59 @@ module tb_trg;
   endtask
 
   // --------------------------------------------------------------------------
+  // Directed: table writes beside traffic
+  // --------------------------------------------------------------------------
+  // The writes go to instruments that the traffic never names, so the batch's
+  // expected orders stay valid. A write whose cycle meets a datapath read must
+  // wait in its write state and still land.
+  localparam [2:0] CFG_ST_WRITE = 3'd5;
+  int n_cfg_write_wait;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_cfg.cfg_state_q == CFG_ST_WRITE && !dut.u_cfg.cfg_gnt) n_cfg_write_wait++;
+  end
+
+  task automatic test_cfg_traffic();
+    int writes;
+    int instr;
+    knob_stale_pct = 0;
+    knob_missing_pct = 5;
+    knob_bank_flip_pct = 0;
+    knob_instr_pick = TEST_INSTRS;
+    n_cfg_write_wait = 0;
+
+    // known contents first, because the RAM starts random
+    for (int k = 0; k < 8; k++) begin
+      for (int way = 0; way < UT_WAYS; way++) arm_write(UT_INSTRS - 1 - k, way, 0, 0, 0, 1, "arm clear");
+      pair_write(UT_INSTRS - 1 - k, 0, 0, 0, 1, "pair clear");
+    end
+
+    gen_batch(30, 5, -1, -1);
+    writes = 0;
+    fork
+      run_batch();
+      begin
+        while (now < batch_first + 5) @(posedge clk);
+        while (now < batch_last - 40) begin
+          instr = UT_INSTRS - 1 - (writes % 8);
+          arm_write(instr, writes % UT_WAYS, 1, $urandom_range(0, (1 << ROW_W) - 1), 0, 1,
+                    "admin arm write beside traffic");
+          writes++;
+        end
+      end
+    join
+
+    for (int k = 0; k < 8; k++) begin
+      cfg_check(0, TBL_TRG_ARM, 16'(UT_INSTRS - 1 - k), 0, 1, '0, '0,
+                "arm read after writes beside traffic");
+    end
+    $display("tb_trg: arm writes beside traffic %0d, write cycles refused %0d", writes,
+             n_cfg_write_wait);
+    if (writes < 10 || n_cfg_write_wait < 1)
+      $fatal(1, "tb_trg: no table write waited for the datapath");
+  endtask
+
+  // --------------------------------------------------------------------------
   // Directed: reset in mid-traffic, then an access in the first cycle after it
   // --------------------------------------------------------------------------
   task automatic test_reset();
@@ -2211,6 +2264,7 @@ module tb_trg;
     test_verdicts();
     test_leg_entry();
     test_identifier_reuse();
+    test_cfg_traffic();
     test_reset();
 
     $display("tb_trg: orders %0d extra %0d leg_miss %0d early %0d book_wait %0d late_field %0d",

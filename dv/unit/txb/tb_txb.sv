@@ -2104,6 +2104,16 @@ module tb_txb;
     end
     check_session(sessions[0]);
 
+    // soft reset on the wire of an ARP and a UDP frame on a session
+    for (int i = 0; i < 2; i++) begin
+      build_host((i == 0) ? HF_ARP : HF_UDP, sessions[0], 30, 0, 0);
+      host_frame(sessions[0], g);
+      soft_reset_at(g, grant_cycle[g] + 5 + 2 * i, 3);
+      if (!exp_abort[g]) fail("soft reset of a session frame without TCP expected an abort");
+      wait_idle();
+      check_session(sessions[0]);
+    end
+
     // feed port: sent as soon as the port is idle, unpatched, no records
     for (int i = 0; i < 3; i++) begin
       build_raw(40 + 30 * i, 16'h0000);

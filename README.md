@@ -52,6 +52,7 @@ changed module's output groups. The harness is built at -O2.
 | `make formal`            | every proof with its covers (outside CI)            |
 | `make perf`              | the long runs of `dv/tests/cases/tests_perf*.txt` (outside CI) |
 | `make coverage`          | unit and top-level tests of both builds with coverage, a table per unit and build (outside CI); `make coverage-quote` and `make coverage-spread` measure one build |
+| `make coverage-units-quote` | the unit benches of one build with coverage, a lower bound of the merged figures (outside CI); also `-spread` |
 | `make model`             | Murphi models (outside CI)                          |
 | `make synth`             | unit synthesis and timing on ASAP7, flop check between units (outside CI) |
 | `make netlist-x`         | every unit netlist of both builds from X through reset in Icarus (outside CI) |
@@ -257,37 +258,46 @@ still at frame 7 after 31 minutes, and k-induction at depth 14 failed its
 induction step after 23 minutes without helper invariants. The run times
 were taken on a loaded machine.
 
-`make coverage-quote` merged the unit and top-level runs of the quote build
-(Verilator's line, branch and toggle points, per unit) on the RTL before the
-leg mirror serial and the host changes listed below the synthesis table.
-Every unit meets the goal of 90 % of lines and branches, and every one of
-the 57 cover group bins of `dv/checkers/ut_cov_*.sv` is hit. A cover group
-bound to a unit with several instances now samples each instance's own
-signals, because Verilator's generated sampling read one instance for all
-of them. Coverage is kept outside CI, because collecting it doubles the run
-time of the tests.
+`make coverage-units-quote` and `make coverage-units-spread` ran the unit
+benches of each build with coverage (Verilator's line, branch and toggle
+points, per unit) on the present RTL, with the unit cases added for coverage.
+A point counts as hit when any run of the build hits it, so these figures
+are a lower bound of the merged ones, and every unit of both builds meets the
+goal of 90 % of lines and branches from its unit bench alone. The cover group
+bins are printed but not checked by these targets, because several are
+reached only by top-level tests. The last merged figures of the quote build
+come from `make coverage-quote` on the RTL before the leg mirror serial and
+the host changes listed below the synthesis table, where every one of the 57
+bins was hit. Coverage is kept outside CI, because collecting it doubles the
+run time of the tests.
 
-| Unit   | Lines   | Branches | Toggles |
-|--------|---------|----------|---------|
-| arb    | 100 %   | 98.8 %   | 99.6 %  |
-| book   | 100 %   | 100 %    | 98.4 %  |
-| dec    | 100 %   | 100 %    | 97.5 %  |
-| host   | 100 %   | 99.8 %   | 92.9 %  |
-| parse  | 100 %   | 100 %    | 100 %   |
-| risk   | 100 %   | 100 %    | 98.2 %  |
-| rxmac  | 100 %   | 100 %    | 99.7 %  |
-| sched  | 100 %   | 98.9 %   | 97.7 %  |
-| shared | 100 %   | 100 %    | 92.8 %  |
-| time   | 100 %   | 100 %    | 100 %   |
-| trg    | 100 %   | 99.5 %   | 96.3 %  |
-| txb    | 100 %   | 99.5 %   | 95.6 %  |
+The table below gives the line and branch figures of each unit.
+
+| Unit   | quote, unit benches | spread, unit benches | quote, merged (earlier RTL) |
+|--------|---------------------|----------------------|-----------------------------|
+| arb    | 100 %, 100 %        | 100 %, 100 %         | 100 %, 98.8 %               |
+| book   | 100 %, 100 %        | 100 %, 100 %         | 100 %, 100 %                |
+| dec    | 100 %, 100 %        | 100 %, 100 %         | 100 %, 100 %                |
+| host   | 100 %, 100 %        | 100 %, 100 %         | 100 %, 99.8 %               |
+| parse  | 100 %, 100 %        | 100 %, 100 %         | 100 %, 100 %                |
+| risk   | 100 %, 100 %        | 100 %, 100 %         | 100 %, 100 %                |
+| rxmac  | 95.7 %, 100 %       | 95.7 %, 100 %        | 100 %, 100 %                |
+| sched  | 100 %, 100 %        | 100 %, 100 %         | 100 %, 98.9 %               |
+| shared | 100 %, 100 %        | 100 %, 100 %         | 100 %, 100 %                |
+| time   | 100 %, 100 %        | 100 %, 100 %         | 100 %, 100 %                |
+| trg    | 99.3 %, 99.0 %      | 100 %, 100 %         | 100 %, 99.5 %               |
+| txb    | 100 %, 100 %        | 100 %, 100 %         | 100 %, 99.5 %               |
 
 The exclusions, each with its reason, are listed in `doc/test_plan.rst`
-(Coverage). The spread build is not measured on the present RTL:
-`make coverage-spread` needs about 85 minutes at two jobs and did not finish
-beside the other runs. Its last figures cover only the unit benches of
-ut_host (99.4 % lines, 99.4 % branches), ut_risk (100 %, 97.2 %), ut_txb
-(100 %, 99.5 %) and the shared modules (100 %, 100 %), on earlier RTL.
+(Coverage), together with the unit cases added for coverage. Three excluded
+points, two in the arbiter and one in the scheduler, can only be reached by
+a behaviour that the specification does not state (known issues).
+`make coverage-spread` was stopped in its harness build, and
+`make coverage-quote` was not run on the present RTL. The harness build
+dominates these targets, not a test: Verilator writes 155 files for the
+spread harness, of which 71 (72 MB of C++) are compiled at -O2, and on the
+loaded machine, beside the unit bench runs, 5 of the 71 were done after 15
+minutes.
 
 `dv/mutants/mutants.tsv` holds 61 deliberate test bugs, each applied to a
 copy of the RTL and run against its unit test by `make mutants`, which first
@@ -560,8 +570,22 @@ weakness found and not yet mended.
   smaller buffers did not converge in 31 minutes, and k-induction at depth 14
   failed its induction step without helper invariants. `host_firewall` is
   bounded at depth 21.
-- Coverage of the spread build is not measured on the present RTL, and the
-  quote figures were taken before the leg mirror serial and the host
-  changes.
+- Coverage of the top-level runs is not measured on the present RTL in
+  either build, so the cover group bins are not checked there. The unit
+  benches alone meet the goal in every unit of both builds. The spread
+  coverage harness compiles 72 MB of C++ at -O2, which did not finish on a
+  loaded machine at two jobs.
+- How a packet that ends in the beat of its first message byte moves H is
+  not stated by the specification, so its two arbiter points are excluded
+  from coverage unchecked.
+- The specification does not state in which scheduler decision a `WEIGHT`
+  write first counts. The RTL takes the winner's rounds from the old weight
+  and its credit from the new one in that cycle, and clamps a credit below
+  one frame to zero. That point is excluded from coverage unchecked.
+- With two rejects of one strategy and reason in every cycle behind a
+  stalled event master, the coalesced record stops at 65,534 rejects, not
+  65,535, because both rejects of the cycle that would pass 65,535 are
+  dropped. Each is still counted in `RING_DROP`. `tb_host` prints `KNOWN`
+  for this value in both builds.
 - The narrower pending counts of ut_host_cnt rely on the register port
   accepting at most one read every three cycles, which no assertion guards.
