@@ -33,6 +33,11 @@ def spread_case(function):
     return case(function)
 
 
+def quote_case(function):
+    VARIANTS[function.__name__] = ("quote",)
+    return case(function)
+
+
 def field(layout, tname, fname):
     return field_index(layout, tname, fname)
 
@@ -1526,6 +1531,40 @@ def ab_timer_rollback(s, out):
     s.read(Script.feed_reg(0, 0x18), val=28)
 
 
+BOTH_BAD_SKEWS = (0, 12, 1, 2, 1, 3, 1, 2)
+
+
+@case
+def ab_both_bad(s, out):
+    # Both copies of the middle packet of three fail their FCS, and line B's
+    # copy waits behind line A's decoded copy. A's bad verdict takes its
+    # cycle for the rollback, so B's copy is decided in the next cycle. A
+    # copy whose own verdict has arrived by then is dropped as bad, a single
+    # cause, and a later one is decoded again and is a second bad range. The
+    # good packet after the pair passes the hole on both lines, which is a
+    # gap. PCS gap cycles fall differently on the two lines, so B's verdict
+    # trails A's by the skew give or take a cycle. The rounds with a skew of
+    # 0 and 12 have known counts, and the others are compared with the model.
+    arb_setup(s)
+    seq, generation = 0, 0
+    for number, skew in enumerate(BOTH_BAD_SKEWS):
+        frames = four_quotes(seq, 3, price=9000 + 100 * number)
+        name = pcap_of(out, "ab_both_bad_%d" % number, frames)
+        s.emit("feed %s lines=ab skew=%d badfcs=1" % (name, skew))
+        s.emit("drain")
+        if generation is not None and skew in (0, 12):
+            generation += 2 if skew == 0 else 3
+            gap_regs(s, generation << 8 | 1, generation, seq + 4, seq + 7)
+        else:
+            generation = None
+            for offset in (0x00, 0x20, 0x30, 0x34):
+                s.read(Script.feed_reg(0, offset))
+        s.emit("clear 0")
+        seq += 12
+    s.read(Script.feed_reg(0, 0x18))
+    counters(s, 0, orders=len(BOTH_BAD_SKEWS), aborted=len(BOTH_BAD_SKEWS))
+
+
 # ----------------------------------------------------------------------------
 # Event and session rings
 # ----------------------------------------------------------------------------
@@ -1662,20 +1701,42 @@ def ring_gap(s, out):
 # ----------------------------------------------------------------------------
 # Random loss and bit errors, and line rate with every slot armed
 # ----------------------------------------------------------------------------
-@case
-def ab_random(s, out):
+def random_loss(s, name):
     # Six bursts with random loss and bit errors on both lines. The host
     # clears a stale feed between bursts.
     standard(s, "A")
     for f in range(s.build["feeds"]):
         s.write(Script.feed_reg(f, 0x0C), 4000)
-    s.emit("orders-pcap ab_random_orders.pcap")
+    s.emit("orders-pcap %s_orders.pcap" % name)
     for _ in range(6):
         s.emit("gen burst16 instruments=32 packets=200 skew=200")
         s.emit("wait 5000")
         s.emit("drain")
         for f in range(s.build["feeds"]):
             s.emit("clear %d" % f)
+
+
+@case
+def ab_random(s, out):
+    random_loss(s, "ab_random")
+
+
+# Both feeds carry the same generated messages, so one strategy fires on both
+# feeds within a cycle or two, with orders that differ only in their deciding
+# frame.
+@spread_case
+def ab_random_cross_feed(s, out):
+    random_loss(s, "ab_random_cross_feed")
+
+
+@spread_case
+def ab_random_twin_orders(s, out):
+    random_loss(s, "ab_random_twin_orders")
+
+
+@spread_case
+def ab_random_held_order(s, out):
+    random_loss(s, "ab_random_held_order")
 
 
 def full_slot(build, way, row, instr):
@@ -2203,7 +2264,7 @@ def sweep_message(rng):
                    bid_sz=rng.randint(0, 300), ask_sz=rng.randint(0, 300), time=time)
 
 
-def sweep_case(s, out, name, bursts):
+def sweep_case(s, out, name, bursts, rings=()):
     # Random A/B lag per packet with either line leading, a bad leading copy
     # now and then, packets of one to twelve messages and strategies that
     # each decide on their own kind of field. Orders are rare, so most find
@@ -2218,6 +2279,10 @@ def sweep_case(s, out, name, bursts):
     for f in range(build["feeds"]):
         s.write(Script.feed_reg(f, 0x0C), 2000)
     s.emit("clear-every 1500")
+    for number in rings:
+        strat_ring(s, number, 10)
+    for number in rings:
+        session_ring(s, number, 10)
     rng = random.Random(94)
     seq = [0] * build["feeds"]
     for burst in range(bursts):
@@ -2237,6 +2302,8 @@ def sweep_case(s, out, name, bursts):
         s.emit("drain")
         for f in range(build["feeds"]):
             s.emit("clear %d" % f)
+    if rings:
+        s.emit("rings")
 
 
 @case
@@ -2247,6 +2314,23 @@ def reaction_sweep(s, out):
 @case
 def reaction_sweep_full(s, out):
     sweep_case(s, out, "reaction_sweep_full", 10 * SWEEP_BURSTS)
+
+
+@quote_case
+def reaction_sweep_early_cut(s, out):
+    sweep_case(s, out, "reaction_sweep_early_cut", SWEEP_BURSTS)
+
+
+@spread_case
+def reaction_sweep_optional_head(s, out):
+    sweep_case(s, out, "reaction_sweep_optional_head", SWEEP_BURSTS)
+
+
+@quote_case
+def reaction_sweep_stale_reject(s, out):
+    # the rings of strategies 5 and 6 and of their sessions show which
+    # strategy each reject and each cut frame belongs to
+    sweep_case(s, out, "reaction_sweep_stale_reject", SWEEP_BURSTS, rings=(5, 6))
 
 
 # ----------------------------------------------------------------------------
