@@ -203,11 +203,13 @@ Otherwise a sweep flushes the counters in turn. A host read takes at most one
 cycle in three, so each of the N counters is flushed within 3N/2 cycles
 (489 in the spread build), which 12-bit pending counts cover at 4 a cycle
 and 15-bit ones at the 19 drops a cycle that ``RING_DROP`` can take.
-``EXTRA`` and ``LEG_MISS`` take up to 8 ways a cycle from each feed, and their
-pending counts are sized for 8 a cycle in the quote build and 16 in the spread
-build. A flush of the word written in the cycle before takes the written
-value, because the RAM returns the old word. A counter not written since reset reads as 0, so the RAM needs
-no clearing pass.
+``EXTRA`` and ``LEG_MISS`` take up to 8 ways a cycle from each feed. Each
+trigger unit sends its per-strategy way counts from flops, and the counter
+block adds the feeds, so their pending counts are sized for 8 a cycle in the
+quote build and 16 in the spread build. A flush of the word written in the
+cycle before takes the written value, because the RAM returns the old word.
+A counter not written since reset reads as 0, so the RAM needs no clearing
+pass.
 
 Session transmit rings
 ======================

@@ -579,8 +579,8 @@ fire sends the order, and among ways firing in the same cycle the lowest way.
 Every later firing way of that strategy for that message is counted in
 ``EXTRA``. Both counters count ways, not cycles. Three ways of one strategy
 that fire on one message in the same cycle add 2 to ``EXTRA``, and in the
-spread build the counts of the two feeds in one cycle add up. No trigger of a feed fires while the feed is stale, for a message
-that is too old, or for an instrument out of range. The one exception is a
+spread build the counts of the two feeds in one cycle add up. No trigger of
+a feed fires while the feed is stale, for a message that is too old, or for an instrument out of range. The one exception is a
 way whose deciding frame is already known bad when the way is selected. Its
 order is sent while the feed is stale and is rejected with reason 10 in the
 risk gate. A bad verdict of a decoded packet makes the feed stale in the
@@ -1398,7 +1398,7 @@ Offset       Name           Type  Reset  Fields
 0x0200       ORDERS         RO    0      order frames sent whole, late-failed ones too
 0x0204       REJECTS        RO    0      orders rejected or dropped (reasons 1 to 10)
 0x0208       EXTRA          RO    0      firing ways beyond the first per message
-0x020C       LEG_MISS       RO    0      leg terms false for a pair mismatch
+0x020C       LEG_MISS       RO    0      ways with a leg term false for a pair mismatch
 0x0210       ABORTED        RO    0      granted orders not sent or ended with an Error
 0x0214       LATE_FAIL      RO    0      sent orders whose deciding frame was bad
 0x0218       RING_DROP      RO    0      event records dropped

@@ -238,8 +238,8 @@ module ut_host (
   input wire [UT_SESSIONS-1:0] sess_grant_i;
   input wire [UT_PORTS-1:0] lf_valid_i;
   input wire [UT_PORTS*EV_W-1:0] lf_i;
-  input wire [UT_STRATS*ALL_WAY_CNT_W-1:0] strat_extra_i;
-  input wire [UT_STRATS*ALL_WAY_CNT_W-1:0] strat_leg_miss_i;
+  input wire [UT_FEEDS*UT_STRATS*WAY_CNT_W-1:0] strat_extra_i;
+  input wire [UT_FEEDS*UT_STRATS*WAY_CNT_W-1:0] strat_leg_miss_i;
 
   // ==========================================================================
   // Internal access bus

@@ -104,8 +104,8 @@ module ut_host_cnt (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [S*RJL-1:0] risk_rj_valid_i;
   input wire [S-1:0] sched_rj_valid_i;
-  input wire [S*ALL_WAY_CNT_W-1:0] strat_extra_i;
-  input wire [S*ALL_WAY_CNT_W-1:0] strat_leg_miss_i;
+  input wire [F*S*WAY_CNT_W-1:0] strat_extra_i;
+  input wire [F*S*WAY_CNT_W-1:0] strat_leg_miss_i;
   input wire [S*DROP_W-1:0] ring_drop_i;
   input wire [P-1:0] rx_frame_i;
   input wire [P-1:0] rx_bad_i;
@@ -189,15 +189,20 @@ module ut_host_cnt (
 
       assign strat_late_fail_o[s] = (late_n != 3'd0);
 
-      // extra and leg-miss ways, widened to the increment
-      reg [INC_W-1:0] extra_n;
-      reg [INC_W-1:0] leg_miss_n;
+      // extra and leg-miss ways of every feed
+      reg     [INC_W-1:0] extra_n;
+      reg     [INC_W-1:0] leg_miss_n;
+      integer             feed;
 
       always @* begin
-        extra_n = {INC_W{1'b0}};
+        extra_n    = {INC_W{1'b0}};
         leg_miss_n = {INC_W{1'b0}};
-        extra_n[ALL_WAY_CNT_W-1:0] = strat_extra_i[s*ALL_WAY_CNT_W+:ALL_WAY_CNT_W];
-        leg_miss_n[ALL_WAY_CNT_W-1:0] = strat_leg_miss_i[s*ALL_WAY_CNT_W+:ALL_WAY_CNT_W];
+        for (feed = 0; feed < F; feed = feed + 1) begin
+          extra_n = extra_n +
+              {{(INC_W - WAY_CNT_W) {1'b0}}, strat_extra_i[(feed*S+s)*WAY_CNT_W+:WAY_CNT_W]};
+          leg_miss_n = leg_miss_n +
+              {{(INC_W - WAY_CNT_W) {1'b0}}, strat_leg_miss_i[(feed*S+s)*WAY_CNT_W+:WAY_CNT_W]};
+        end
       end
 
       assign cnt_inc[(BASE+0)*INC_W+:INC_W] = {2'd0, sent_n};

@@ -262,8 +262,6 @@ module ut_top (
   wire [P*EV_W-1:0] lf;
   wire [F*S*WAY_CNT_W-1:0] trg_extra;
   wire [F*S*WAY_CNT_W-1:0] trg_leg_miss;
-  reg  [S*ALL_WAY_CNT_W-1:0] strat_extra;
-  reg  [S*ALL_WAY_CNT_W-1:0] strat_leg_miss;
 
   ut_host u_host (
       .clk                 (clk),
@@ -373,8 +371,8 @@ module ut_top (
       .sess_grant_i        (sched_sess_grant),
       .lf_valid_i          (lf_valid),
       .lf_i                (lf),
-      .strat_extra_i       (strat_extra),
-      .strat_leg_miss_i    (strat_leg_miss)
+      .strat_extra_i       (trg_extra),
+      .strat_leg_miss_i    (trg_leg_miss)
   );
 
   // answers of every unit, zero when not addressed
@@ -719,28 +717,6 @@ module ut_top (
       );
     end
   endgenerate
-
-  integer feed_index;
-  integer strat_index;
-  reg [ALL_WAY_CNT_W-1:0] feed_extra;
-  reg [ALL_WAY_CNT_W-1:0] feed_leg_miss;
-  always @(*) begin
-    strat_extra    = {(S * ALL_WAY_CNT_W) {1'b0}};
-    strat_leg_miss = {(S * ALL_WAY_CNT_W) {1'b0}};
-    for (feed_index = 0; feed_index < F; feed_index = feed_index + 1) begin
-      for (strat_index = 0; strat_index < S; strat_index = strat_index + 1) begin
-        feed_extra = {ALL_WAY_CNT_W{1'b0}};
-        feed_leg_miss = {ALL_WAY_CNT_W{1'b0}};
-        feed_extra[WAY_CNT_W-1:0] = trg_extra[(feed_index*S+strat_index)*WAY_CNT_W+:WAY_CNT_W];
-        feed_leg_miss[WAY_CNT_W-1:0] =
-            trg_leg_miss[(feed_index*S+strat_index)*WAY_CNT_W+:WAY_CNT_W];
-        strat_extra[strat_index*ALL_WAY_CNT_W+:ALL_WAY_CNT_W] =
-            strat_extra[strat_index*ALL_WAY_CNT_W+:ALL_WAY_CNT_W] + feed_extra;
-        strat_leg_miss[strat_index*ALL_WAY_CNT_W+:ALL_WAY_CNT_W] =
-            strat_leg_miss[strat_index*ALL_WAY_CNT_W+:ALL_WAY_CNT_W] + feed_leg_miss;
-      end
-    end
-  end
 
   // ==========================================================================
   // Risk and scheduling

@@ -148,8 +148,8 @@ module ut_host_chk (
   input logic [UT_FEEDS-1:0] feed_clear_valid_o;
   input logic [UT_PORTS-1:0] lf_valid_i;
   input logic [UT_PORTS*EV_W-1:0] lf_i;
-  input logic [UT_STRATS*ALL_WAY_CNT_W-1:0] strat_extra_i;
-  input logic [UT_STRATS*ALL_WAY_CNT_W-1:0] strat_leg_miss_i;
+  input logic [UT_FEEDS*UT_STRATS*WAY_CNT_W-1:0] strat_extra_i;
+  input logic [UT_FEEDS*UT_STRATS*WAY_CNT_W-1:0] strat_leg_miss_i;
 
   input logic host_wr_en;
   input logic host_rd_en;

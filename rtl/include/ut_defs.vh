@@ -36,8 +36,7 @@ localparam LANES        = 4;
 // ----------------------------------------------------------------------------
 // Ways of one strategy counted in a cycle
 // ----------------------------------------------------------------------------
-localparam WAY_CNT_W     = $clog2(UT_WAYS + 1);
-localparam ALL_WAY_CNT_W = $clog2(UT_FEEDS * UT_WAYS + 1);
+localparam WAY_CNT_W = $clog2(UT_WAYS + 1);
 
 // ----------------------------------------------------------------------------
 // XGMII control characters

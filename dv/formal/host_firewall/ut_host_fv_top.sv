@@ -120,8 +120,8 @@ module ut_host_fv_top (
   input wire [UT_PORTS*STX_W-1:0] stx_i;
   input wire [UT_PORTS-1:0] lf_valid_i;
   input wire [UT_PORTS*EV_W-1:0] lf_i;
-  input wire [UT_STRATS*ALL_WAY_CNT_W-1:0] strat_extra_i;
-  input wire [UT_STRATS*ALL_WAY_CNT_W-1:0] strat_leg_miss_i;
+  input wire [UT_FEEDS*UT_STRATS*WAY_CNT_W-1:0] strat_extra_i;
+  input wire [UT_FEEDS*UT_STRATS*WAY_CNT_W-1:0] strat_leg_miss_i;
   input wire [UT_SESSIONS-1:0] sess_grant_i;
 
   wire s_axil_awready;
@@ -279,13 +279,12 @@ module ut_host_fv_top (
   integer f;
 
   always @(*) begin
-    fv_victim_quiet = !sched_rj_valid_i[fv_victim] &&
-        (strat_extra_i[fv_victim*ALL_WAY_CNT_W+:ALL_WAY_CNT_W] == {ALL_WAY_CNT_W{1'b0}}) &&
-        (strat_leg_miss_i[fv_victim*ALL_WAY_CNT_W+:ALL_WAY_CNT_W] == {ALL_WAY_CNT_W{1'b0}}) &&
-        (feed_ev_valid_i == {UT_FEEDS{1'b0}});
+    fv_victim_quiet = !sched_rj_valid_i[fv_victim] && (feed_ev_valid_i == {UT_FEEDS{1'b0}});
     for (f = 0; f < UT_FEEDS; f = f + 1) begin
       fv_victim_quiet = fv_victim_quiet && !risk_rj_valid_i[fv_victim*UT_FEEDS+f] &&
-          !bank_i[f*UT_STRATS+fv_victim];
+          !bank_i[f*UT_STRATS+fv_victim] &&
+          (strat_extra_i[(f*UT_STRATS+fv_victim)*WAY_CNT_W+:WAY_CNT_W] == {WAY_CNT_W{1'b0}}) &&
+          (strat_leg_miss_i[(f*UT_STRATS+fv_victim)*WAY_CNT_W+:WAY_CNT_W] == {WAY_CNT_W{1'b0}});
     end
     for (p = 0; p < UT_PORTS; p = p + 1) begin
       if (stx_valid_i[p] && (stx_i[p*STX_W+STX_STRAT_LSB+:STRAT_W] == fv_victim)) begin

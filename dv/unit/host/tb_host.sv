@@ -147,8 +147,8 @@ module tb_host;
   logic [            UT_PORTS*STX_W-1:0] stx_i = '0;
   logic [                  UT_PORTS-1:0] lf_valid_i = '0;
   logic [             UT_PORTS*EV_W-1:0] lf_i = '0;
-  logic [   UT_STRATS*ALL_WAY_CNT_W-1:0] strat_extra_i = '0;
-  logic [   UT_STRATS*ALL_WAY_CNT_W-1:0] strat_leg_miss_i = '0;
+  logic [UT_FEEDS*UT_STRATS*WAY_CNT_W-1:0] strat_extra_i = '0;
+  logic [UT_FEEDS*UT_STRATS*WAY_CNT_W-1:0] strat_leg_miss_i = '0;
 
   logic                                  m_axi_awvalid;
   logic                                  m_axi_awready = 1'b0;
@@ -909,6 +909,9 @@ module tb_host;
   logic [SEQ_W-1:0] next_seq_seen;
   bit count_enable = 0;
   bit count_every_cycle = 0;
+  bit count_ways = 0;
+  logic [UT_FEEDS*UT_STRATS*WAY_CNT_W-1:0] way_extra;
+  logic [UT_FEEDS*UT_STRATS*WAY_CNT_W-1:0] way_leg_miss;
 
   initial for (int f = 0; f < UT_FEEDS; f++) next_seq_pulses[f] = 0;
 
@@ -928,7 +931,7 @@ module tb_host;
   always @(posedge clk) begin
     logic [UT_PORTS-1:0] rf, rb, tf, rd, tr;
     logic [UT_FEEDS-1:0] fm, fd, fo, fg, fu, ft, fa;
-    logic [UT_STRATS*ALL_WAY_CNT_W-1:0] se, sl;
+    logic [UT_FEEDS*UT_STRATS*WAY_CNT_W-1:0] se, sl;
     logic [UT_FEEDS*SEQ_W-1:0] gap_first, gap_last;
     if (count_enable) begin
       rf = UT_PORTS'($urandom); rb = UT_PORTS'($urandom); tf = UT_PORTS'($urandom);
@@ -936,9 +939,9 @@ module tb_host;
       fm = UT_FEEDS'($urandom); fd = UT_FEEDS'($urandom); fo = UT_FEEDS'($urandom);
       fg = UT_FEEDS'($urandom); fu = UT_FEEDS'($urandom); ft = UT_FEEDS'($urandom);
       fa = UT_FEEDS'($urandom);
-      for (int s = 0; s < UT_STRATS; s++) begin
-        se[s*ALL_WAY_CNT_W+:ALL_WAY_CNT_W] = ALL_WAY_CNT_W'($urandom_range(UT_FEEDS * UT_WAYS));
-        sl[s*ALL_WAY_CNT_W+:ALL_WAY_CNT_W] = ALL_WAY_CNT_W'($urandom_range(UT_FEEDS * UT_WAYS));
+      for (int k = 0; k < UT_FEEDS * UT_STRATS; k++) begin
+        se[k*WAY_CNT_W+:WAY_CNT_W] = WAY_CNT_W'($urandom_range(UT_WAYS));
+        sl[k*WAY_CNT_W+:WAY_CNT_W] = WAY_CNT_W'($urandom_range(UT_WAYS));
       end
       for (int f = 0; f < UT_FEEDS; f++) begin
         gap_first[f*SEQ_W+:SEQ_W] = $urandom;
@@ -947,11 +950,15 @@ module tb_host;
     end else if (count_every_cycle) begin
       rf = '1; rb = '1; tf = '1; rd = '1; tr = '1; fm = '1; fd = '1; fo = '1;
       fg = '1; fu = '1; ft = '1; fa = '1;
-      // the largest count a cycle can bring, every feed's ways at once
-      for (int s = 0; s < UT_STRATS; s++) begin
-        se[s*ALL_WAY_CNT_W+:ALL_WAY_CNT_W] = ALL_WAY_CNT_W'(UT_FEEDS * UT_WAYS);
-        sl[s*ALL_WAY_CNT_W+:ALL_WAY_CNT_W] = ALL_WAY_CNT_W'(UT_FEEDS * UT_WAYS);
+      // every way of every feed
+      for (int k = 0; k < UT_FEEDS * UT_STRATS; k++) begin
+        se[k*WAY_CNT_W+:WAY_CNT_W] = WAY_CNT_W'(UT_WAYS);
+        sl[k*WAY_CNT_W+:WAY_CNT_W] = WAY_CNT_W'(UT_WAYS);
       end
+      gap_first = feed_gap_first_i; gap_last = feed_gap_last_i;
+    end else if (count_ways) begin
+      rf = '0; rb = '0; tf = '0; rd = '0; tr = '0; fm = '0; fd = '0; fo = '0;
+      fg = '0; fu = '0; ft = '0; fa = '0; se = way_extra; sl = way_leg_miss;
       gap_first = feed_gap_first_i; gap_last = feed_gap_last_i;
     end else begin
       rf = '0; rb = '0; tf = '0; rd = '0; tr = '0; fm = '0; fd = '0; fo = '0;
@@ -994,9 +1001,11 @@ module tb_host;
         count_value[key(0, feed_reg(f, FR_GAP_LAST))] = gap_last[f*SEQ_W+:SEQ_W];
       end
     end
-    for (int s = 0; s < UT_STRATS; s++) begin
-      count_value[key(s + 1, REG_S_EXTRA)] += 32'(se[s*ALL_WAY_CNT_W+:ALL_WAY_CNT_W]);
-      count_value[key(s + 1, REG_S_LEG_MISS)] += 32'(sl[s*ALL_WAY_CNT_W+:ALL_WAY_CNT_W]);
+    for (int f = 0; f < UT_FEEDS; f++) begin
+      for (int s = 0; s < UT_STRATS; s++) begin
+        count_value[key(s + 1, REG_S_EXTRA)] += 32'(se[(f*UT_STRATS+s)*WAY_CNT_W+:WAY_CNT_W]);
+        count_value[key(s + 1, REG_S_LEG_MISS)] += 32'(sl[(f*UT_STRATS+s)*WAY_CNT_W+:WAY_CNT_W]);
+      end
     end
   end
 
@@ -2358,6 +2367,46 @@ module tb_host;
     check_all_reads();
   endtask
 
+  // One cycle with several ways of one strategy on every feed. EXTRA and
+  // LEG_MISS must take the sum of the ways, not one per strategy or cycle.
+  task automatic way_count_test();
+    int s;
+    int other;
+    int extra_sum;
+    int leg_sum;
+    logic [31:0] extra_before, leg_before, other_before;
+    logic [31:0] extra_after, leg_after, other_after;
+    s = $urandom_range(UT_STRATS - 1);
+    other = (s + 1) % UT_STRATS;
+    way_extra = '0;
+    way_leg_miss = '0;
+    extra_sum = 0;
+    leg_sum = 0;
+    for (int f = 0; f < UT_FEEDS; f++) begin
+      way_extra[(f*UT_STRATS+s)*WAY_CNT_W+:WAY_CNT_W] = WAY_CNT_W'(2 + f);
+      way_leg_miss[(f*UT_STRATS+s)*WAY_CNT_W+:WAY_CNT_W] = WAY_CNT_W'(UT_WAYS - f);
+      extra_sum += 2 + f;
+      leg_sum += UT_WAYS - f;
+    end
+    read_value(s + 1, REG_S_EXTRA, extra_before);
+    read_value(s + 1, REG_S_LEG_MISS, leg_before);
+    read_value(other + 1, REG_S_EXTRA, other_before);
+
+    @(posedge clk);
+    count_ways <= 1'b1;
+    @(posedge clk);
+    count_ways <= 1'b0;
+    repeat (3) @(posedge clk);
+
+    read_value(s + 1, REG_S_EXTRA, extra_after);
+    read_value(s + 1, REG_S_LEG_MISS, leg_after);
+    read_value(other + 1, REG_S_EXTRA, other_after);
+    expect_eq("EXTRA after one cycle of several ways", extra_after - extra_before, extra_sum);
+    expect_eq("LEG_MISS after one cycle of several ways", leg_after - leg_before, leg_sum);
+    expect_eq("EXTRA of another strategy", other_after - other_before, 0);
+    check_all_reads();
+  endtask
+
   task automatic check_all_reads();
     for (int w = 0; w < WINDOWS; w++) begin
       window_offsets(w);
@@ -2965,6 +3014,7 @@ module tb_host;
     repeat (3) @(posedge clk);
     check_all_reads();
     counter_rate_test();
+    way_count_test();
     feed_status_test();
 
     firewall_test();

@@ -462,10 +462,10 @@ with the old term in every test. The ready of the release handshake
 (ut_sched.rel_ready_i) depends on the strategy that ut_sched presents in
 the same cycle, so a register would need a skid entry per risk gate. In the
 spread build the leg read of each book is started from the other feed's
-arm-list RAM output, which is valid in that cycle only, and the extra-fire
-and leg-miss counts to ut_host are the sums of the two feeds' trigger units.
-Each of these would come from a flop only with a cycle of delay, so they
-stay listed.
+arm-list RAM output, which is valid in that cycle only. Each of these would
+come from a flop only with a cycle of delay, so they stay listed. The
+extra-fire and leg-miss counts of every feed now reach ut_host from the
+trigger unit's flops and are added in the counter block.
 
 The inputs not driven by a flop are listed below. The drivers come from the
 elaboration of `make synth-links` on the present RTL, which finds 4 such
@@ -481,8 +481,6 @@ ut_sched.rel_ready_i is from the last complete run.
 | ut_host.cfg_rdata_i      | quote, spread | every unit's cfg_rdata_o               | not timed      | listed, not timed |
 | ut_sched.rel_ready_i     | quote, spread | ut_risk.rel_ready_o                    | +1,046 (quote) | listed            |
 | ut_book.leg_rd_valid_i   | spread        | the other feed's ut_trg.leg_rd_valid_o | not timed      | listed, not timed |
-| ut_host.strat_extra_i    | spread        | both feeds' ut_trg.extra_o             | not timed      | listed, not timed |
-| ut_host.strat_leg_miss_i | spread        | both feeds' ut_trg.leg_miss_o          | not timed      | listed, not timed |
 
 `make netlist-x` starts each unit netlist from X in Icarus with the
 platform's cell models and the RAM wrappers' RTL in place of the macro
