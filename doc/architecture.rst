@@ -64,9 +64,11 @@ parse to arb                 BT         payload bytes of a feed frame          n
 rxmac to parse, parse out    VD         frame tag and verdict                  none
 arb to dec                   AD         message bytes, packet start and end,   valid, ready
                                         sequence number, count, skip count,
-                                        deciding port and tag, arrival stamp
+                                        deciding port and tag, settled flag,
+                                        arrival stamp
 dec to book, trg             MH         message ID, type, sequence, frame,     none
-                                        age flag, packet start, stamp
+                                        settled flag, age flag, packet start,
+                                        stamp
 dec to book, trg             IS         instrument strobe                      none
 dec to book, trg             FL x 4     completed field with message ID,       none
                                         index, role, value, stamp, book-last
@@ -105,17 +107,29 @@ Frame verdicts reach the order holders as a bus of one verdict per port and
 cycle, registered once at the top level. The trigger unit looks up the state
 of the deciding frame in its scoreboard when it creates an order, and every
 later holder (trigger stages, risk gates, scheduler queues, transmit unit)
-compares the pending frames it holds with the bus in every cycle. An order stops comparing once it knows its verdict,
-so a reused tag never reaches it. A table of verdicts read at every stage
-would need a 256-entry read port per holder, which the bus avoids.
+compares the pending frames it holds with the bus in every cycle. An order
+stops comparing once it knows its verdict, so a reused tag never reaches it.
+A table of verdicts read at every stage would need a 256-entry read port per
+holder, which the bus avoids.
+
+The scoreboard entry of a tag is cleared by the next Start with that tag on
+its port, which is the 256th later frame. A packet can wait in an elastic
+buffer for longer than 256 frames of its port, so the arbiter marks a packet
+settled when its frame's verdict was known good at the decision, and the flag
+travels in the AD record, the MH record and the trigger unit's per-message
+state. A settled frame is taken as known good in the register that holds the
+scoreboard result, and its tag's entry is not used. The flag is ready
+early in the cycle and selects in front of that register, which adds one gate
+after the lookup and no pipeline stage.
 
 A leg mirror entry holds its bid and ask price and the 16-bit serial of the
 frame that last wrote it. Each book counts its decoded frames at the first
 message of every packet and reports the serial, port and tag of its last
-decoded frame to the other feed's trigger unit. That unit looks up the
-frame's verdict in its scoreboard once, in the cycle the frame is reported,
-and then takes it from the verdict bus, so a later frame with the same port
-and tag cannot change it. An entry that holds the reported serial depends on
+decoded frame, with the settled flag of its first message, to the other
+feed's trigger unit. That unit takes a settled frame as good. For any other
+frame it looks up the verdict in its scoreboard once, in the cycle the frame
+is reported, and then takes it from the verdict bus, so a later frame with
+the same port and tag cannot change it. An entry that holds the reported serial depends on
 that frame, and any other entry is settled. The serial compare is one 16-bit
 equality between the leg mirror's read register and the reported serial
 register of the other feed's book, and its result is registered in the

@@ -338,9 +338,10 @@ Decoder
 
 The decoder frames messages with its feed's programmed layout. A message is
 delivered with its type, sequence number, the port and tag of the frame its
-bytes came from, and each of its fields. A field is complete in the cycle its
-last byte reaches the decoder, also when a PCS gap cycle falls inside it, and
-its record leaves the decoder two cycles later.
+bytes came from, whether that frame is settled (section 11.3), and each of its
+fields. A field is complete in the cycle its last byte reaches the decoder,
+also when a PCS gap cycle falls inside it, and its record leaves the decoder
+two cycles later.
 
 Up to 32 message types can be programmed per feed. Each type has a code and
 up to 12 fields, each with an offset, a width of 1 to 8 bytes, a byte order, a
@@ -606,8 +607,10 @@ holds that frame's serial gives the order a leg dependency (``ORD_LEG_DEP``
 set, with that frame's port and tag) unless that frame's verdict is known
 good in the cycle after the instrument strobe, when the leg mirror is read. A
 leg frame verdict that is known bad by then rejects the order with reason 10.
-The verdict is always the frame's own, never that of a later frame with the
-same port and tag. An entry with no leg frame, or with the serial of an
+A settled leg frame (section 11.3) is known good, so its entries give no leg
+dependency. The verdict of a frame that is not settled is its own, never that
+of a later frame with the same port and tag, except in the one case given in
+section 11.3. An entry with no leg frame, or with the serial of an
 earlier frame, carries no leg dependency and counts as good. An entry written
 by an earlier bad frame is not read in normal operation, because the leg feed
 is stale from that frame's verdict and its leg terms are false.
@@ -853,6 +856,29 @@ on the wire                             ended with an Error character, ``SND_NXT
 sent                                    late-fail event, ``LATE_FAIL`` incremented,
                                         and ``KILL`` bit 0 set when ``KILL`` bit 1 is
 ======================================= =============================================
+
+A packet is settled when the verdict of its frame had reached the arbiter,
+good, by the cycle in which the packet was decided. A packet held ahead of
+H is decided only when H reaches it, so one held for a hole that outlasts its
+frame is settled. Every message of a settled packet counts its frame as known
+good, both as a deciding frame and as a leg frame, and an order never takes
+the verdict of a settled frame by its port and tag. A settled deciding frame
+gives the order ``ORD_VD_KNOWN`` set and ``ORD_VD_BAD`` clear, and a settled
+leg frame gives no leg dependency.
+
+A frame that is not settled was still arriving, or had just ended, when its
+packet was decided. Its verdict is taken by port and tag when its first
+message reaches the trigger unit, and from the verdict bus after that. The
+tag of a port repeats every 256 frames. A packet that passes with no added
+delay reaches the trigger unit within a few cycles of its frame's end, before
+another frame of its port can start more than once, so its verdict is always
+its own. The one remaining case is a packet that is not settled and is read
+from its buffer behind earlier packets. Those packets fill at most both
+buffers (4,096 beats), which the decoder reads in 4,096 cycles when it defers
+no beat. If the packet's port starts 256 more frames before the packet's
+first message reaches the trigger unit, which takes frames under 44 bytes at
+full line rate or a decoder that defers most beats, the order takes the
+verdict of the later frame.
 
 An order frame is cut at a word boundary. The word after the last word
 sent carries Error in lane 0, Terminate in lane 1 and Idle in lanes 2 and 3,

@@ -117,6 +117,7 @@ module ut_arb #(
   wire [LINES*AD_SKIP_W-1:0] ab_rd_skip;
   wire [LINES*SEQ_W-1:0] ab_rd_seq;
   wire [LINES*COUNT_W-1:0] ab_rd_count;
+  wire [LINES-1:0] ab_rd_settled;
   reg [LINES-1:0] ab_rd_grant;
   reg [LINES-1:0] ab_bypass;
   reg [LINES-1:0] ab_fallback;
@@ -172,12 +173,14 @@ module ut_arb #(
           .act_skip_i     (ab_skip_calc),
           .act_seq_i      (ab_sel_seq),
           .act_count_i    (ab_sel_count),
+          .act_settled_i  (ab_sel_known),
           .rd_start_word_o(ab_rd_start[line*EB_PTR_W+:EB_PTR_W]),
           .rd_at_start_o  (ab_rd_at_start[line]),
           .rd_want_o      (ab_rd_want[line]),
           .rd_skip_o      (ab_rd_skip[line*AD_SKIP_W+:AD_SKIP_W]),
           .rd_seq_o       (ab_rd_seq[line*SEQ_W+:SEQ_W]),
           .rd_count_o     (ab_rd_count[line*COUNT_W+:COUNT_W]),
+          .rd_settled_o   (ab_rd_settled[line]),
           .rd_grant_i     (ab_rd_grant[line]),
           .bypass_i       (ab_bypass[line]),
           .fallback_i     (ab_fallback[line]),
@@ -257,7 +260,7 @@ module ut_arb #(
   wire [AD_SKIP_W-1:0] ab_seq = ab_hd_seq[ab_sel*SEQ_W+:AD_SKIP_W];
 
   assign ab_skip_calc = ab_next_q[AD_SKIP_W-1:0] - ab_seq;
-  assign ab_sel_seq = ab_hd_seq[ab_sel*SEQ_W+:SEQ_W];
+  assign ab_sel_seq   = ab_hd_seq[ab_sel*SEQ_W+:SEQ_W];
   assign ab_sel_count = ab_hd_count[ab_sel*COUNT_W+:COUNT_W];
 
   // --------------------------------------------------------------------------
@@ -303,6 +306,11 @@ module ut_arb #(
   reg [AD_SKIP_W-1:0] ab_cur_skip_q;
   reg [SEQ_W-1:0] ab_cur_seq_q;
   reg [COUNT_W-1:0] ab_cur_count_q;
+
+  // A held packet whose verdict was known when it was decided is good. It is
+  // marked settled, and the trigger unit then takes it as good without a
+  // lookup by port and tag.
+  reg ab_settled_q;
 
   // delivery order of packets that wait in a buffer
   wire ab_order_valid;
@@ -490,6 +498,7 @@ module ut_arb #(
       ab_cur_skip_q  <= {AD_SKIP_W{1'b0}};
       ab_cur_seq_q   <= {SEQ_W{1'b0}};
       ab_cur_count_q <= {COUNT_W{1'b0}};
+      ab_settled_q   <= 1'b0;
       ad_valid_o     <= 1'b0;
     end else begin
       case (ab_out_state_q)
@@ -500,12 +509,14 @@ module ut_arb #(
             ab_cur_skip_q  <= ab_rd_skip[ab_order_line*AD_SKIP_W+:AD_SKIP_W];
             ab_cur_seq_q   <= ab_rd_seq[ab_order_line*SEQ_W+:SEQ_W];
             ab_cur_count_q <= ab_rd_count[ab_order_line*COUNT_W+:COUNT_W];
+            ab_settled_q   <= ab_rd_settled[ab_order_line];
           end else if (ab_live_go) begin
             ab_out_state_q <= ab_finish[ab_sel] ? OUT_IDLE : OUT_LIVE;
             ab_cur_line_q  <= ab_sel;
             ab_cur_skip_q  <= ab_skip_calc;
             ab_cur_seq_q   <= ab_sel_seq;
             ab_cur_count_q <= ab_sel_count;
+            ab_settled_q   <= ab_sel_known;
           end
         end
         default: begin
@@ -541,6 +552,7 @@ module ut_arb #(
       ad_o[AD_SOF_LSB+:STAMP_W] <= ab_load_beat[EB_SOF_LSB+:STAMP_W];
       ad_o[AD_SEQ_LSB+:SEQ_W] <= ab_go_send ? ab_sel_seq : ab_cur_seq_q;
       ad_o[AD_CNT_LSB+:AD_CNT_W] <= ab_go_send ? ab_sel_count : ab_cur_count_q;
+      ad_o[AD_SETTLED] <= ab_go_send ? ab_sel_known : ab_settled_q;
     end
   end
 

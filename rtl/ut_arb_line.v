@@ -42,12 +42,14 @@ module ut_arb_line #(
     act_skip_i,
     act_seq_i,
     act_count_i,
+    act_settled_i,
     rd_start_word_o,
     rd_at_start_o,
     rd_want_o,
     rd_skip_o,
     rd_seq_o,
     rd_count_o,
+    rd_settled_o,
     rd_grant_i,
     bypass_i,
     fallback_i,
@@ -97,12 +99,14 @@ module ut_arb_line #(
   input wire [AD_SKIP_W-1:0] act_skip_i;
   input wire [SEQ_W-1:0] act_seq_i;
   input wire [COUNT_W-1:0] act_count_i;
+  input wire act_settled_i;
   output wire [PTR_W-1:0] rd_start_word_o;
   output wire rd_at_start_o;
   output wire rd_want_o;
   output wire [AD_SKIP_W-1:0] rd_skip_o;
   output wire [SEQ_W-1:0] rd_seq_o;
   output wire [COUNT_W-1:0] rd_count_o;
+  output wire rd_settled_o;
   input wire rd_grant_i;
   input wire bypass_i;
   input wire fallback_i;
@@ -122,7 +126,7 @@ module ut_arb_line #(
   localparam [PTR_W-1:0] ROOM_WORDS = ROOM_INT[PTR_W-1:0];
   localparam PKT_CNT_W = $clog2(PKT_DEPTH) + 1;
   localparam HD_W = SEQ_W + COUNT_W + 1;
-  localparam ACT_W = 1 + AD_SKIP_W + SEQ_W + COUNT_W;
+  localparam ACT_W = 2 + AD_SKIP_W + SEQ_W + COUNT_W;
   localparam END_W = PTR_W;
   localparam RAM_BEAT_W = BEAT_W - STAMP_W;
 
@@ -517,7 +521,7 @@ module ut_arb_line #(
       .rst_n     (rst_n),
       .wr_valid_i(act_push_i),
       .wr_ready_o(act_wr_ready),
-      .wr_data_i ({act_deliver_i, act_count_i, act_seq_i, act_skip_i}),
+      .wr_data_i ({act_deliver_i, act_settled_i, act_count_i, act_seq_i, act_skip_i}),
       .rd_valid_o(act_valid),
       .rd_ready_i(act_pop),
       .rd_data_o (act_head),
@@ -542,6 +546,7 @@ module ut_arb_line #(
   assign rd_skip_o = act_head[AD_SKIP_W-1:0];
   assign rd_seq_o = act_head[AD_SKIP_W+:SEQ_W];
   assign rd_count_o = act_head[AD_SKIP_W+SEQ_W+:COUNT_W];
+  assign rd_settled_o = act_head[ACT_W-2];
   assign act_pop = (rd_state_q == RD_START) && act_valid && (!act_deliver || rd_grant_i);
   assign ln_end_pop = (rd_state_q == RD_SKIP) && end_valid;
 

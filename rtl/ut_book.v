@@ -32,6 +32,7 @@ module ut_book #(
     leg_frame_serial_o,
     leg_frame_port_o,
     leg_frame_tag_o,
+    leg_frame_settled_o,
     oor_o,
     refused_o
 );
@@ -73,6 +74,7 @@ module ut_book #(
   output wire [SERIAL_W-1:0] leg_frame_serial_o;
   output wire [PORT_W-1:0] leg_frame_port_o;
   output wire [TAG_W-1:0] leg_frame_tag_o;
+  output wire leg_frame_settled_o;
   output reg oor_o;
   output wire refused_o;
 
@@ -334,6 +336,7 @@ module ut_book #(
       reg leg_new_q;
       reg [PORT_W-1:0] leg_port_q;
       reg [TAG_W-1:0] leg_tag_q;
+      reg leg_settled_q;
       reg leg_msg_wb;
       reg [SERIAL_W-1:0] leg_serial_wb;
       reg [LEG_W-1:0] leg_wdata;
@@ -345,26 +348,29 @@ module ut_book #(
       // last decoded frame
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          leg_serial_q <= {SERIAL_W{1'b0}};
-          leg_new_q    <= 1'b0;
-          leg_port_q   <= {PORT_W{1'b0}};
-          leg_tag_q    <= {TAG_W{1'b0}};
-          leg_msg_wb   <= 1'b0;
+          leg_serial_q  <= {SERIAL_W{1'b0}};
+          leg_new_q     <= 1'b0;
+          leg_port_q    <= {PORT_W{1'b0}};
+          leg_tag_q     <= {TAG_W{1'b0}};
+          leg_settled_q <= 1'b0;
+          leg_msg_wb    <= 1'b0;
         end else begin
           leg_serial_q <= bk_mh_serial;
           leg_new_q    <= leg_pkt_first;
           if (leg_pkt_first) begin
-            leg_port_q <= mh_i[MH_PORT_LSB+:PORT_W];
-            leg_tag_q  <= mh_i[MH_TAG_LSB+:TAG_W];
+            leg_port_q    <= mh_i[MH_PORT_LSB+:PORT_W];
+            leg_tag_q     <= mh_i[MH_TAG_LSB+:TAG_W];
+            leg_settled_q <= mh_i[MH_SETTLED];
           end
           leg_msg_wb <= bk_msg_merge;
         end
       end
 
-      assign leg_frame_new_o    = leg_new_q;
-      assign leg_frame_serial_o = leg_serial_q;
-      assign leg_frame_port_o   = leg_port_q;
-      assign leg_frame_tag_o    = leg_tag_q;
+      assign leg_frame_new_o     = leg_new_q;
+      assign leg_frame_serial_o  = leg_serial_q;
+      assign leg_frame_port_o    = leg_port_q;
+      assign leg_frame_tag_o     = leg_tag_q;
+      assign leg_frame_settled_o = leg_settled_q;
 
       // entry write
       always @(posedge clk) begin
@@ -395,12 +401,13 @@ module ut_book #(
           .wdata_i(leg_wdata)
       );
     end else begin : g_no_leg
-      assign bk_mh_serial       = {SERIAL_W{1'b0}};
-      assign leg_rd_data_o      = {LEG_W{1'b0}};
-      assign leg_frame_new_o    = 1'b0;
-      assign leg_frame_serial_o = {SERIAL_W{1'b0}};
-      assign leg_frame_port_o   = {PORT_W{1'b0}};
-      assign leg_frame_tag_o    = {TAG_W{1'b0}};
+      assign bk_mh_serial        = {SERIAL_W{1'b0}};
+      assign leg_rd_data_o       = {LEG_W{1'b0}};
+      assign leg_frame_new_o     = 1'b0;
+      assign leg_frame_serial_o  = {SERIAL_W{1'b0}};
+      assign leg_frame_port_o    = {PORT_W{1'b0}};
+      assign leg_frame_tag_o     = {TAG_W{1'b0}};
+      assign leg_frame_settled_o = 1'b0;
     end
   endgenerate
 

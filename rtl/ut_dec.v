@@ -174,6 +174,7 @@ module ut_dec #(
   wire [AD_SKIP_W-1:0] dec_in_skip = ad_i[AD_SKIP_LSB+:AD_SKIP_W];
   wire [PORT_W-1:0] dec_in_port = ad_i[AD_PORT_LSB+:PORT_W];
   wire [TAG_W-1:0] dec_in_tag = ad_i[AD_TAG_LSB+:TAG_W];
+  wire dec_in_settled = ad_i[AD_SETTLED];
   wire [STAMP_W-1:0] dec_in_stamp = ad_i[AD_STAMP_LSB+:STAMP_W];
   wire [STAMP_W-1:0] dec_in_sof = ad_i[AD_SOF_LSB+:STAMP_W];
   wire [SEQ_W-1:0] dec_in_seq = ad_i[AD_SEQ_LSB+:SEQ_W];
@@ -443,6 +444,7 @@ module ut_dec #(
     dec_mh_rec[MH_SEQ_LSB+:SEQ_W] = dec_a_mh ? dec_a_seq : dec_b_seq;
     dec_mh_rec[MH_PORT_LSB+:PORT_W] = dec_in_port;
     dec_mh_rec[MH_TAG_LSB+:TAG_W] = dec_in_tag;
+    dec_mh_rec[MH_SETTLED] = dec_in_settled;
     dec_mh_rec[MH_AGE_OK] = dec_age_ok;
     dec_mh_rec[MH_PKT_FIRST] = !dec_a_any;
     dec_mh_rec[MH_STAMP_LSB+:STAMP_W] = dec_in_stamp;

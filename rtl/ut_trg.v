@@ -27,6 +27,7 @@ module ut_trg #(
     leg_frame_serial_i,
     leg_frame_port_i,
     leg_frame_tag_i,
+    leg_frame_settled_i,
     leg_stale_i,
     stale_i,
     fr_sof_valid_i,
@@ -83,6 +84,7 @@ module ut_trg #(
   input wire [SERIAL_W-1:0] leg_frame_serial_i;
   input wire [PORT_W-1:0] leg_frame_port_i;
   input wire [TAG_W-1:0] leg_frame_tag_i;
+  input wire leg_frame_settled_i;
   input wire leg_stale_i;
   input wire stale_i;
   input wire [UT_FEED_PORTS-1:0] fr_sof_valid_i;
@@ -252,6 +254,7 @@ module ut_trg #(
   wire [TAG_W-1:0] trg_tag_s6;
   wire [PORT_W-1:0] trg_port_s5;
   wire [TAG_W-1:0] trg_tag_s5;
+  wire trg_settled_s5;
   wire [STAMP_W-1:0] trg_sof_s6;
   wire trg_age_ok_s6;
   wire [UT_STRATS-1:0] trg_bank_s6;
@@ -284,6 +287,7 @@ module ut_trg #(
       .cur_id_i       (trg_id_s6),
       .rd_port_o      (trg_port_s5),
       .rd_tag_o       (trg_tag_s5),
+      .rd_settled_o   (trg_settled_s5),
       .info_type_o    (trg_type_s6),
       .info_seq_o     (trg_seq_s6),
       .info_port_o    (trg_port_s6),
@@ -335,9 +339,11 @@ module ut_trg #(
       .vd_i          (vd_i),
       .own_port_i    (trg_port_s5),
       .own_tag_i     (trg_tag_s5),
+      .own_settled_i (trg_settled_s5),
       .leg_new_i     (leg_frame_new_i),
       .leg_port_i    (leg_frame_port_i),
       .leg_tag_i     (leg_frame_tag_i),
+      .leg_settled_i (leg_frame_settled_i),
       .own_known_o   (trg_vsb_known_s6),
       .own_bad_o     (trg_vsb_bad_s6),
       .leg_known_o   (trg_vsb_leg_known_s6),

@@ -23,6 +23,7 @@ module ut_trg_msg (
     cur_id_i,
     rd_port_o,
     rd_tag_o,
+    rd_settled_o,
     info_type_o,
     info_seq_o,
     info_port_o,
@@ -70,6 +71,7 @@ module ut_trg_msg (
   input wire [MSGID_W-1:0] cur_id_i;
   output wire [PORT_W-1:0] rd_port_o;
   output wire [TAG_W-1:0] rd_tag_o;
+  output wire rd_settled_o;
   output wire [TYPE_W-1:0] info_type_o;
   output wire [SEQ_W-1:0] info_seq_o;
   output wire [PORT_W-1:0] info_port_o;
@@ -166,6 +168,7 @@ module ut_trg_msg (
   reg [TAG_W-1:0] trg_tag_q[0:IDS-1];
   reg [STAMP_W-1:0] trg_sof_q[0:IDS-1];
   reg [IDS-1:0] trg_age_ok_q;
+  reg [IDS-1:0] trg_settled_q;
   reg [UT_STRATS-1:0] trg_msg_bank_q[0:IDS-1];
   reg [UT_STRATS-1:0] trg_bank_q;
   reg [UT_STRATS-1:0] trg_settle_q;
@@ -240,9 +243,11 @@ module ut_trg_msg (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trg_age_ok_q <= {IDS{1'b0}};
+      trg_age_ok_q  <= {IDS{1'b0}};
+      trg_settled_q <= {IDS{1'b0}};
     end else if (mh_valid_i) begin
-      trg_age_ok_q[trg_mh_id] <= mh_i[MH_AGE_OK];
+      trg_age_ok_q[trg_mh_id]  <= mh_i[MH_AGE_OK];
+      trg_settled_q[trg_mh_id] <= mh_i[MH_SETTLED];
     end
   end
 
@@ -349,5 +354,6 @@ module ut_trg_msg (
   assign info_sof_o    = trg_sof_s6;
   assign rd_port_o     = trg_port_q[rd_id_i];
   assign rd_tag_o      = trg_tag_q[rd_id_i];
+  assign rd_settled_o  = trg_settled_q[rd_id_i];
 
 endmodule

@@ -11,9 +11,11 @@ module ut_trg_vsb (
     vd_i,
     own_port_i,
     own_tag_i,
+    own_settled_i,
     leg_new_i,
     leg_port_i,
     leg_tag_i,
+    leg_settled_i,
     own_known_o,
     own_bad_o,
     leg_known_o,
@@ -37,9 +39,11 @@ module ut_trg_vsb (
   input wire [UT_PORTS*VD_W-1:0] vd_i;
   input wire [PORT_W-1:0] own_port_i;
   input wire [TAG_W-1:0] own_tag_i;
+  input wire own_settled_i;
   input wire leg_new_i;
   input wire [PORT_W-1:0] leg_port_i;
   input wire [TAG_W-1:0] leg_tag_i;
+  input wire leg_settled_i;
   output reg own_known_o;
   output reg own_bad_o;
   output reg leg_known_o;
@@ -89,6 +93,12 @@ module ut_trg_vsb (
   // ---------------------------------------------------------------------------
   // Lookup with the verdicts of this cycle
   // ---------------------------------------------------------------------------
+  // A settled frame was known good when the arbiter decided its packet, and
+  // it can be older than 256 frames of its port. Its entry may belong to a
+  // later frame, so it is never looked up. The settled bit is ready early in
+  // the cycle and selects in front of the output flop.
+  localparam [1:0] SETTLED_GOOD = 2'b10;
+
   function automatic [1:0] lookup;
     input [ENTRIES-1:0] known;
     input [ENTRIES-1:0] bad;
@@ -126,7 +136,7 @@ module ut_trg_vsb (
       own_known_o <= 1'b0;
       own_bad_o   <= 1'b0;
     end else begin
-      {own_known_o, own_bad_o} <=
+      {own_known_o, own_bad_o} <= own_settled_i ? SETTLED_GOOD :
           lookup(vsb_known_q, vsb_bad_q, own_port_i, own_tag_i, vsb_own_hit, vsb_own_hit_bad);
     end
   end
@@ -152,7 +162,7 @@ module ut_trg_vsb (
       leg_known_o <= 1'b1;
       leg_bad_o   <= 1'b0;
     end else if (leg_new_i) begin
-      {leg_known_o, leg_bad_o} <=
+      {leg_known_o, leg_bad_o} <= leg_settled_i ? SETTLED_GOOD :
           lookup(vsb_known_q, vsb_bad_q, leg_port_i, leg_tag_i, leg_hit_o, leg_hit_bad_o);
     end else if (!leg_known_o) begin
       leg_known_o <= leg_hit_o;

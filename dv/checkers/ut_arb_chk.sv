@@ -172,11 +172,14 @@ module ut_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ab_live_go |-> ab_out_state_q == OUT_IDLE && ab_sel_hold);
 
-  // A packet's sequence, count and skip travel unchanged with every beat,
-  // and the skip leaves at least one message to deliver.
-  logic [AD_SKIP_W+SEQ_W+AD_CNT_W-1:0] chk_side_q;
-  wire [AD_SKIP_W+SEQ_W+AD_CNT_W-1:0] chk_side = {
-    ad_o[AD_SKIP_LSB+:AD_SKIP_W], ad_o[AD_SEQ_LSB+:SEQ_W], ad_o[AD_CNT_LSB+:AD_CNT_W]
+  // A packet's sequence, count, skip and settled flag travel unchanged with
+  // every beat, and the skip leaves at least one message to deliver.
+  logic [AD_SKIP_W+SEQ_W+AD_CNT_W:0] chk_side_q;
+  wire [AD_SKIP_W+SEQ_W+AD_CNT_W:0] chk_side = {
+    ad_o[AD_SETTLED],
+    ad_o[AD_SKIP_LSB+:AD_SKIP_W],
+    ad_o[AD_SEQ_LSB+:SEQ_W],
+    ad_o[AD_CNT_LSB+:AD_CNT_W]
   };
   always_ff @(posedge clk) if (chk_take && ad_o[AD_SOP]) chk_side_q <= chk_side;
 

@@ -66,7 +66,8 @@ localparam VD_W         = 9;
 // Feed beat: arb -> dec (valid/ready)
 // ----------------------------------------------------------------------------
 // Header bytes never reach the decoder. The first beat of a packet carries
-// the packet's sequence number and message count.
+// the packet's sequence number and message count. SETTLED marks a packet
+// whose frame was known good when the arbiter decided it.
 localparam AD_DATA_LSB  = 0;
 localparam AD_BE_LSB    = 32;
 localparam AD_SOP       = 36;
@@ -80,7 +81,8 @@ localparam AD_SOF_LSB   = 81;
 localparam AD_SEQ_LSB   = 97;
 localparam AD_CNT_LSB   = 129;
 localparam AD_CNT_W     = 16;
-localparam AD_W         = 145;
+localparam AD_SETTLED   = 145;
+localparam AD_W         = 146;
 
 // ----------------------------------------------------------------------------
 // Decoder outputs: message header, instrument strobe, field lanes, end
@@ -94,7 +96,8 @@ localparam MH_AGE_OK    = 51;
 localparam MH_PKT_FIRST = 52;
 localparam MH_STAMP_LSB = 53;
 localparam MH_SOF_LSB   = 69;
-localparam MH_W         = 85;
+localparam MH_SETTLED   = 85;
+localparam MH_W         = 86;
 
 localparam IS_ID_LSB    = 0;
 localparam IS_INSTR_LSB = 3;

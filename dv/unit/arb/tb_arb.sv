@@ -212,6 +212,7 @@ module tb_arb;
     bit good;
     int seq;
     int count;
+    int start_cyc;
   } frame_t;
 
   vd_t vd_sched[2][$];
@@ -288,6 +289,7 @@ module tb_arb;
     f.good = good;
     f.seq = seq;
     f.count = count;
+    f.start_cyc = cyc;
     frames[ln].push_back(f);
     if (frames[ln].size() > 1000) void'(frames[ln].pop_front());
   endtask
@@ -380,6 +382,16 @@ module tb_arb;
   int pkt_frame;
   logic [15:0] pkt_sof;
   bit good_seen[int];
+
+  // Settled packets: their frame's verdict must have arrived good before the
+  // first beat left. Counted by route (bypass 0, buffer 1) and flag.
+  bit route_buffer = 0;
+  bit route_buffer_prev;
+  bit pkt_settled;
+  bit pkt_buffered;
+  int settled_count[2][2];
+  bit settled_of[int];
+  bit buffered_of[int];
   bit bad_seen[int];
   bit in_gap[int];
   bit in_bad[int];
@@ -414,6 +426,9 @@ module tb_arb;
       if (dut.ab_fallback != 0) fallbacks++;
       if (dut.ab_live_go) lives++;
       if (dut.ab_grant) replays++;
+      route_buffer_prev = route_buffer;
+      if (dut.ab_grant) route_buffer = 1'b1;
+      else if (dut.ab_live_go) route_buffer = 1'b0;
       if (ovf) begin
         if (!allow_overflow) $fatal(1, "unexpected buffer overflow at %0d", cyc);
         overflows++;
@@ -441,10 +456,13 @@ module tb_arb;
           pkt_port  = ad[AD_PORT_LSB+:PORT_W];
           pkt_seq   = ad[AD_SEQ_LSB+:SEQ_W];
           pkt_count = ad[AD_CNT_LSB+:AD_CNT_W];
+          pkt_settled = ad[AD_SETTLED];
+          pkt_buffered = route_buffer_prev;
         end else if (!in_packet) begin
           $fatal(1, "beat outside a packet at %0d", cyc);
-        end else if (ad[AD_TAG_LSB+:8] != pkt_tag || ad[AD_PORT_LSB+:PORT_W] != pkt_port) begin
-          $fatal(1, "tag or port changed inside a packet at %0d", cyc);
+        end else if (ad[AD_TAG_LSB+:8] != pkt_tag || ad[AD_PORT_LSB+:PORT_W] != pkt_port ||
+                     ad[AD_SETTLED] != pkt_settled) begin
+          $fatal(1, "tag, port or settled flag changed inside a packet at %0d", cyc);
         end
         // line A frames carry even tags, line B frames odd ones
         if (pkt_port[0] != pkt_tag[0])
@@ -465,6 +483,16 @@ module tb_arb;
               pkt_sof,
               cyc
           );
+        if (ad[AD_SOP]) begin
+          settled_count[pkt_buffered][pkt_settled]++;
+          settled_of[pkt_seq] = pkt_settled;
+          buffered_of[pkt_seq] = pkt_buffered;
+          if (pkt_settled && (!frames[pkt_port[0]][pkt_frame].good ||
+                              vd_cyc[pkt_port[0]][pkt_tag] < frames[pkt_port[0]][pkt_frame].start_cyc ||
+                              vd_cyc[pkt_port[0]][pkt_tag] >= cyc))
+            $fatal(1, "packet %0d settled at %0d, its frame's verdict good %0d at %0d", pkt_seq,
+                   cyc, frames[pkt_port[0]][pkt_frame].good, vd_cyc[pkt_port[0]][pkt_tag]);
+        end
         if ($test$plusargs("trace"))
           $display(
               "%0d AD be %b sop %b eop %b skip %h port %0d data %h",
@@ -1115,6 +1143,11 @@ module tb_arb;
     base = s + 4;
     check_settled(from, base);
     if (replays == replays_before) $fatal(1, "held packet was not read from its buffer");
+    // B's first packet is bypassed before its verdict, A's is read after it
+    if (!settled_of.exists(s) || settled_of[s] || buffered_of[s])
+      $fatal(1, "packet %0d on the bypass before its verdict was settled or buffered", s);
+    if (!settled_of.exists(s + 2) || !settled_of[s+2] || !buffered_of[s+2])
+      $fatal(1, "held packet %0d read from its buffer was not settled", s + 2);
   endtask
 
   // Line A loses packet 2, line B supplies it, line A later sends it again.
@@ -1761,6 +1794,11 @@ module tb_arb;
           gap_pulses
       );
     if (next_seq_out != base) $fatal(1, "next_seq_o %0d, expected %0d", next_seq_out, base);
+    $display("tb_arb: settled packets bypassed %0d of %0d, read from a buffer %0d of %0d",
+             settled_count[0][1], settled_count[0][0] + settled_count[0][1], settled_count[1][1],
+             settled_count[1][0] + settled_count[1][1]);
+    if (settled_count[0][0] == 0 || settled_count[1][1] == 0)
+      $fatal(1, "no unsettled bypass or no settled buffer read");
     $display(
         "PASS tb_arb messages=%0d packets=%0d live=%0d dups=%0d skipped=%0d holds=%0d replays=%0d overflows=%0d bad=%0d gaps=%0d",
         delivered, packets_out, lives, dups, skipped_msgs, holds, replays, overflows,

@@ -57,6 +57,7 @@ module tb_book #(
   logic [SERIAL_W-1:0] leg_frame_serial_o;
   logic [PORT_W-1:0] leg_frame_port_o;
   logic [TAG_W-1:0] leg_frame_tag_o;
+  logic leg_frame_settled_o;
   logic oor_o;
   logic refused_o;
 
@@ -90,6 +91,7 @@ module tb_book #(
       .leg_frame_serial_o(leg_frame_serial_o),
       .leg_frame_port_o  (leg_frame_port_o),
       .leg_frame_tag_o   (leg_frame_tag_o),
+      .leg_frame_settled_o(leg_frame_settled_o),
       .oor_o             (oor_o),
       .refused_o         (refused_o)
   );
@@ -115,6 +117,7 @@ module tb_book #(
     logic [SEQ_W-1:0] seq;
     logic [PORT_W-1:0] port;
     logic [TAG_W-1:0] tag;
+    bit settled;
     bit pkt_first;
     logic [SERIAL_W-1:0] serial;
     logic [BOOK_FIELDS-1:0] mask;
@@ -163,8 +166,10 @@ module tb_book #(
   logic [SERIAL_W-1:0] frame_serial;
   logic [PORT_W-1:0] frame_port;
   logic [TAG_W-1:0] frame_tag;
+  bit frame_settled;
   logic [PORT_W-1:0] gen_port;
   logic [TAG_W-1:0] gen_tag;
+  bit gen_settled;
   bit gen_all_first;
 
   typedef enum int {
@@ -204,6 +209,7 @@ module tb_book #(
   int count_leg_host;
   int count_leg_same;
   int count_frames;
+  int count_settled_frames;
   int count_serial_wrap;
   int count_spacing[5];
   int count_bl_after;
@@ -376,9 +382,11 @@ module tb_book #(
     if (msg.pkt_first) begin
       gen_port = PORT_W'(rand_range(0, UT_FEED_PORTS - 1));
       gen_tag  = TAG_W'($urandom);
+      gen_settled = rand_range(0, 1) == 0;
     end
     msg.port = gen_port;
     msg.tag = gen_tag;
+    msg.settled = gen_settled;
     msg.serial = '0;
     msg.mask = mask;
     msg.value = '0;
@@ -420,6 +428,7 @@ module tb_book #(
     mh[MH_SEQ_LSB+:SEQ_W] = msg.seq;
     mh[MH_PORT_LSB+:PORT_W] = msg.port;
     mh[MH_TAG_LSB+:TAG_W] = msg.tag;
+    mh[MH_SETTLED] = msg.settled;
     mh[MH_PKT_FIRST] = msg.pkt_first;
     mh[MH_STAMP_LSB+:STAMP_W] = t_start[STAMP_W-1:0];
     if (sch_mh_valid[t_start]) $fatal(1, "tb_book: two MH in cycle %0d", t_start);
@@ -643,6 +652,7 @@ module tb_book #(
       frame_serial = '0;
       frame_port = '0;
       frame_tag = '0;
+      frame_settled = 1'b0;
       return;
     end
 
@@ -653,20 +663,23 @@ module tb_book #(
       frame_serial++;
       frame_port = msgs[m].port;
       frame_tag = msgs[m].tag;
+      frame_settled = msgs[m].settled;
       count_frames++;
+      if (UT_SPREAD != 0 && msgs[m].settled) count_settled_frames++;
       if (frame_serial == 0) count_serial_wrap++;
     end
     if (m >= 0) msgs[m].serial = frame_serial;
     if (UT_SPREAD == 0) begin
       if (leg_frame_new_o !== 1'b0 || leg_frame_serial_o !== '0 || leg_frame_port_o !== '0 ||
-          leg_frame_tag_o !== '0)
+          leg_frame_tag_o !== '0 || leg_frame_settled_o !== 1'b0)
         fail("leg frame outputs in the quote build");
     end else if (leg_frame_new_o !== (m >= 0 && msgs[m].pkt_first) ||
                  leg_frame_serial_o !== frame_serial || leg_frame_port_o !== frame_port ||
-                 leg_frame_tag_o !== frame_tag) begin
-      fail($sformatf("leg frame: got %b %0d %0d/%0d expected %b %0d %0d/%0d", leg_frame_new_o,
-                     leg_frame_serial_o, leg_frame_port_o, leg_frame_tag_o,
-                     m >= 0 && msgs[m].pkt_first, frame_serial, frame_port, frame_tag));
+                 leg_frame_tag_o !== frame_tag || leg_frame_settled_o !== frame_settled) begin
+      fail($sformatf("leg frame: got %b %0d %0d/%0d settled %b expected %b %0d %0d/%0d settled %b",
+                     leg_frame_new_o, leg_frame_serial_o, leg_frame_port_o, leg_frame_tag_o,
+                     leg_frame_settled_o, m >= 0 && msgs[m].pkt_first, frame_serial, frame_port,
+                     frame_tag, frame_settled));
     end
 
     // host write that merged in the previous cycle
@@ -939,8 +952,10 @@ module tb_book #(
     frame_serial = '0;
     frame_port = '0;
     frame_tag = '0;
+    frame_settled = 1'b0;
     gen_port = '0;
     gen_tag = '0;
+    gen_settled = 1'b0;
     gen_all_first = 0;
     clear_schedule(0);
 
@@ -1042,14 +1057,16 @@ module tb_book #(
     $display("tb_book: book-last after strobe %0d, before %0d", count_bl_after, count_bl_before);
     $display("tb_book: leg entries of a frame %0d, of a host write %0d, read in the write cycle %0d",
              count_leg_frame, count_leg_host, count_leg_same);
-    $display("tb_book: frames %0d, serial wraps %0d", count_frames, count_serial_wrap);
+    $display("tb_book: frames %0d (settled %0d), serial wraps %0d", count_frames,
+             count_settled_frames, count_serial_wrap);
 
     if (count_spacing[1] == 0 || count_spacing[2] == 0 || count_spacing[3] == 0 || count_spacing[4] == 0 ||
         count_refused == 0 || count_forced_old == 0 || count_host_err == 0 || count_no_answer == 0 ||
         count_oor == 0 || count_reset_first != 3 || count_bl_after == 0 || count_bl_before == 0 || count_fwd_host == 0 ||
         count_serial_wrap == 0 ||
         (UT_SPREAD != 0 && (count_leg == 0 || count_leg_frame == 0 || count_leg_host == 0 ||
-                            count_leg_same == 0)))
+                            count_leg_same == 0 || count_settled_frames == 0 ||
+                            count_settled_frames == count_frames)))
       fail("a case was never exercised");
     if (errors != 0) $fatal(1, "tb_book: %0d errors", errors);
     $display("PASS tb_book cycles %0d", cycle);

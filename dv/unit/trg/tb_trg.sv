@@ -61,6 +61,7 @@ module tb_trg;
   logic [SERIAL_W-1:0] leg_frame_serial_i;
   logic [PORT_W-1:0] leg_frame_port_i;
   logic [TAG_W-1:0] leg_frame_tag_i;
+  logic leg_frame_settled_i;
   logic leg_stale_i;
   logic stale_i;
   logic [UT_FEED_PORTS-1:0] fr_sof_valid_i;
@@ -106,6 +107,7 @@ module tb_trg;
       .leg_frame_serial_i(leg_frame_serial_i),
       .leg_frame_port_i  (leg_frame_port_i),
       .leg_frame_tag_i   (leg_frame_tag_i),
+      .leg_frame_settled_i(leg_frame_settled_i),
       .leg_stale_i       (leg_stale_i),
       .stale_i           (stale_i),
       .fr_sof_valid_i    (fr_sof_valid_i),
@@ -158,6 +160,7 @@ module tb_trg;
   bit [SERIAL_W-1:0] s_lf_serial[MAX_CYCLES];
   int s_lf_port[MAX_CYCLES];
   bit [TAG_W-1:0] s_lf_tag[MAX_CYCLES];
+  bit s_lf_settled[MAX_CYCLES];
   int s_lf_n[MAX_CYCLES];
   bit [UT_STRATS-1:0] s_bank_req[MAX_CYCLES];
   int s_lanes[MAX_CYCLES];
@@ -170,6 +173,7 @@ module tb_trg;
     int port;
     bit [TAG_W-1:0] tag;
     int ref_c;
+    bit settled;
     bit dep;
     int leg_port;
     bit [TAG_W-1:0] leg_tag;
@@ -210,6 +214,7 @@ module tb_trg;
   bit [SERIAL_W-1:0] lf_serial;
   int lf_port;
   bit [TAG_W-1:0] lf_tag;
+  bit lf_settled;
   int lf_n = -1;
   int lf_vd_c = -1;
 
@@ -255,6 +260,8 @@ module tb_trg;
   int n_leg_same;
   int n_leg_reuse;
   int n_leg_settled;
+  int n_settled_retaken;
+  int n_leg_settled_retaken;
   int n_leg_bad_sent;
   int n_sweep_known[int];
   int n_sweep_pending[int];
@@ -577,6 +584,7 @@ module tb_trg;
   int tag_next[UT_FEED_PORTS];
   int cur_port;
   bit [TAG_W-1:0] cur_tag;
+  bit cur_settled;
   bit [STAMP_W-1:0] cur_sof;
   int cur_sof_c;
 
@@ -637,7 +645,8 @@ module tb_trg;
 
   function automatic bit [ORD_W-1:0] with_verdicts(bit [ORD_W-1:0] ord, vq_t q, int leave);
     bit [1:0] v;
-    v = verdict_seen(q.port, q.tag, q.ref_c, leave - 1);
+    // a settled frame is good whatever its port and tag show
+    v = q.settled ? 2'b10 : verdict_seen(q.port, q.tag, q.ref_c, leave - 1);
     ord[ORD_VD_KNOWN] = v[1];
     ord[ORD_VD_BAD] = v[0];
     if (v[1]) n_vd_known++;
@@ -754,6 +763,7 @@ module tb_trg;
     lf_serial = lf_serial + SERIAL_W'(step);
     lf_port = port;
     lf_tag = tag;
+    lf_settled = 1'b0;
     lf_n = n;
     lf_vd_c = NEVER;
     s_lf_new[n] = 1'b1;
@@ -761,10 +771,19 @@ module tb_trg;
       s_lf_serial[c] = lf_serial;
       s_lf_port[c] = lf_port;
       s_lf_tag[c] = lf_tag;
+      s_lf_settled[c] = 1'b0;
       s_lf_n[c] = lf_n;
     end
     leg_frames.push_back('{port, tag, lf_serial, n});
     return leg_frames.size() - 1;
+  endfunction
+
+  // The last decoded leg frame was known good before the arbiter decided it.
+  // Its verdict came before the decode, so a later frame may follow at once.
+  function automatic void leg_settle(int frame);
+    lf_settled = 1'b1;
+    lf_vd_c = leg_frames[frame].n - 1;
+    for (int c = leg_frames[frame].n; c <= batch_last; c++) s_lf_settled[c] = 1'b1;
   endfunction
 
   // the verdict of the last decoded leg frame, on the bus from cycle c
@@ -850,6 +869,7 @@ module tb_trg;
       leg_frame_serial_i <= s_lf_serial[now];
       leg_frame_port_i <= PORT_W'(s_lf_port[now]);
       leg_frame_tag_i <= s_lf_tag[now];
+      leg_frame_settled_i <= s_lf_settled[now];
     end else begin
       mh_valid_i  <= 1'b0;
       is_valid_i  <= 1'b0;
@@ -918,6 +938,7 @@ module tb_trg;
     bit [SEQ_W-1:0] seq;
     bit [PORT_W-1:0] port;
     bit [TAG_W-1:0] tag;
+    bit settled;
     bit [STAMP_W-1:0] sof;
     bit age_ok;
     bit pkt_first;
@@ -990,6 +1011,7 @@ module tb_trg;
     next_seq++;
     m.port = PORT_W'(cur_port);
     m.tag = cur_tag;
+    m.settled = cur_settled;
     m.sof = cur_sof;
     m.age_ok = $urandom_range(0, 99) >= knob_age_bad_pct;
     m.pkt_first = pkt_first;
@@ -1018,6 +1040,7 @@ module tb_trg;
     mh[MH_SEQ_LSB+:SEQ_W] = m.seq;
     mh[MH_PORT_LSB+:PORT_W] = m.port;
     mh[MH_TAG_LSB+:TAG_W] = m.tag;
+    mh[MH_SETTLED] = m.settled;
     mh[MH_AGE_OK] = m.age_ok;
     mh[MH_PKT_FIRST] = pkt_first;
     mh[MH_STAMP_LSB+:STAMP_W] = stamp_of(start);
@@ -1322,6 +1345,7 @@ module tb_trg;
       cd.vq.port = m.port;
       cd.vq.tag = m.tag;
       cd.vq.ref_c = m.mh_c;
+      cd.vq.settled = m.settled;
       // The entry depends on the leg feed's last decoded frame when that frame
       // wrote it, which the serial of the entry tells in stage 6. No
       // dependency is kept on that frame once it is known good by the read
@@ -1334,7 +1358,8 @@ module tb_trg;
       p6 = m.is_c + 2;
       if (leg_used && leg[LEG_FRAME] && leg[LEG_SERIAL_LSB+:SERIAL_W] == s_lf_serial[p6] &&
           s_lf_n[p6] > reset_c) begin
-        lv = verdict_seen(s_lf_port[p6], s_lf_tag[p6], s_lf_n[p6], m.is_c + 1);
+        lv = s_lf_settled[p6] ? 2'b10 : verdict_seen(s_lf_port[p6], s_lf_tag[p6], s_lf_n[p6],
+                                                      m.is_c + 1);
         cd.vq.dep = lv != 2'b10;
         if (cd.vq.dep) begin
           cd.vq.leg_port = s_lf_port[p6];
@@ -1357,7 +1382,8 @@ module tb_trg;
       end
       if (!cd.fire) continue;
       // an order of a frame known bad goes out while stale, for its reject
-      if (s_stale[cd.x+1] && verdict_seen(m.port, m.tag, m.mh_c, cd.x + 1) == 2'b11) begin
+      if (s_stale[cd.x+1] && !m.settled &&
+          verdict_seen(m.port, m.tag, m.mh_c, cd.x + 1) == 2'b11) begin
         n_stale_bad_fire++;
       end else if (s_stale[cd.x+1]) begin
         n_stale_block++;
@@ -1430,6 +1456,7 @@ module tb_trg;
       s_lf_serial[c] = lf_serial;
       s_lf_port[c] = lf_port;
       s_lf_tag[c] = lf_tag;
+      s_lf_settled[c] = lf_settled;
       s_lf_n[c] = lf_n;
       s_bank_req[c] = bank_req_now;
       e_ord_v[c] = 0;
@@ -1865,6 +1892,71 @@ module tb_trg;
   endtask
 
   // --------------------------------------------------------------------------
+  // Directed: settled frames whose tag a later bad frame has taken
+  // --------------------------------------------------------------------------
+  // A settled packet can leave an elastic buffer after its port has started
+  // 256 more frames. The Start and bad verdict of the frame that took its tag
+  // are placed before the header, on both sides of the header, up to the
+  // slot read, and across the read. Every order must leave with its frame
+  // known good.
+  task automatic test_settled();
+    localparam CASES = 4;
+    msg_t m[CASES];
+    int c;
+    int x;
+    longint key;
+    open_directed(CASES * 60 + 100);
+    c = batch_first + 30;
+    for (int k = 0; k < CASES; k++) begin
+      cur_port = 2 * FEED + k % 2;
+      tag_next[cur_port]++;
+      cur_tag = TAG_W'(tag_next[cur_port]);
+      cur_sof = STAMP_W'($urandom);
+      cur_sof_c = put_sof(cur_port, cur_tag, c - 20);
+      void'(put_vd(cur_port, cur_tag, c - 16, 1'b1));
+      if (k == 0) begin
+        void'(put_sof(cur_port, cur_tag, c - 8));
+        void'(put_vd(cur_port, cur_tag, c - 4, 1'b0));
+      end
+      if (k == 1) void'(put_sof(cur_port, cur_tag, c - 8));
+      cur_settled = 1'b1;
+      m[k] = gen_message(c, 1'b1, T_TRADE, BANK_INSTR);
+      cur_settled = 1'b0;
+      msgs.push_back(m[k]);
+      case (k)
+        1: void'(put_vd(cur_port, cur_tag, m[k].is_c, 1'b0));
+        2: begin
+          void'(put_sof(cur_port, cur_tag, m[k].mh_c));
+          void'(put_vd(cur_port, cur_tag, m[k].is_c + 1, 1'b0));
+        end
+        3: begin
+          void'(put_sof(cur_port, cur_tag, m[k].is_c));
+          void'(put_vd(cur_port, cur_tag, m[k].is_c + 3, 1'b0));
+        end
+        default: ;
+      endcase
+      c = m[k].me_c + 30;
+    end
+    if (c > batch_last - 30) $fatal(1, "tb_trg: settled test overflows its window");
+    foreach (msgs[i]) evaluate(msgs[i]);
+
+    // every settled message sends an order, checked against the model as it leaves
+    for (int k = 0; k < CASES; k++) begin
+      x = -1;
+      for (int y = m[k].is_c + 3; y < m[k].is_c + 24; y++) begin
+        for (int w = 0; w < UT_WAYS; w++) begin
+          key = longint'(y) * UT_WAYS + w;
+          if (e_ord_v[y][w] && e_ord[key][ORD_SEQ_LSB+:SEQ_W] == m[k].seq && e_vq[key].settled) x = y;
+        end
+      end
+      if (x < 0) $fatal(1, "tb_trg: settled case %0d sends no order", k);
+      if (verdict_seen(m[k].port, m[k].tag, m[k].is_c + 1, NEVER) == 2'b11) n_settled_retaken++;
+    end
+    expect_banks(batch_first, batch_last);
+    run_batch();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Directed: the leg frame of each leg mirror entry
   // --------------------------------------------------------------------------
   // A leg frame starts at c and is decoded from two cycles later, its tag and
@@ -1961,11 +2053,12 @@ module tb_trg;
     int new_frame[AGE_COUNT];
     int stale_end;
     int reuse;
+    int settled_frame[2];
     if (UT_SPREAD == 0) return;
     reuse = n_leg_reuse;
     lp0 = 2 * OTHER;
     lp1 = 2 * OTHER + 1;
-    open_directed(26 * SLOT + 80);
+    open_directed(28 * SLOT + 80);
 
     // entry of a frame still pending at the read, then bad early, bad late, good
     base = batch_first + 20;
@@ -2049,6 +2142,24 @@ module tb_trg;
       swept_vd[k] = r - 1 + k / 2;
       leg_verdict(swept_frame[k], swept_vd[k], k % 2 == 0);
     end
+    // A settled leg frame whose tag a later frame took and turned bad, before
+    // the decode and after it. The entry carries no dependency.
+    for (int k = 0; k < 2; k++) begin
+      base += SLOT;
+      tag_next[lp0]++;
+      if (put_sof(lp0, TAG_W'(tag_next[lp0]), base) != base ||
+          put_vd(lp0, TAG_W'(tag_next[lp0]), base + 2, 1'b1) != base + 2 ||
+          put_sof(lp0, TAG_W'(tag_next[lp0]), base + 6) != base + 6) begin
+        $fatal(1, "tb_trg: settled leg frame moved off its cycles");
+      end
+      if (k == 0) void'(put_vd(lp0, TAG_W'(tag_next[lp0]), base + 8, 1'b0));
+      settled_frame[k] = leg_decode(lp0, TAG_W'(tag_next[lp0]), base + 10, 1);
+      leg_settle(settled_frame[k]);
+      leg_entry(base + 14, LEG_INSTR, settled_frame[k]);
+      m[12+k] = leg_reader(base + 20);
+      if (k == 1) void'(put_vd(lp0, TAG_W'(tag_next[lp0]), m[12+k].is_c + 1, 1'b0));
+      n_leg_settled_retaken++;
+    end
     if (last_me_c > batch_last - 30) $fatal(1, "tb_trg: leg entry test overflows its window");
 
     foreach (msgs[i]) evaluate(msgs[i]);
@@ -2062,6 +2173,8 @@ module tb_trg;
     expect_leg("bad entry of a settled frame", m[11], 1, 0, -1, 0);
     expect_leg("read in the write cycle", m[7], 1, 0, -1, 0);
     expect_leg("read after the write cycle", m[8], 1, 1, pf, 1);
+    expect_leg("settled leg frame, tag taken and bad before the decode", m[12], 1, 0, -1, 0);
+    expect_leg("settled leg frame, tag taken before the decode and bad after", m[13], 1, 0, -1, 0);
     for (int k = 0; k < AGE_COUNT; k++) begin
       expect_leg($sformatf("entry %0d frames old", AGES[k]), aged[k], 1,
                  AGES[k] % (1 << SERIAL_W) == 0, new_frame[k], 1);
@@ -2256,6 +2369,7 @@ module tb_trg;
 
     test_bank_switch();
     test_verdicts();
+    test_settled();
     test_leg_entry();
     test_leg_stale();
     test_identifier_reuse();
@@ -2276,6 +2390,11 @@ module tb_trg;
     $display("tb_trg: leg read in its write cycle %0d, reused leg tag %0d, bad leg frame sent %0d",
              n_leg_same, n_leg_reuse, n_leg_bad_sent);
     $display("tb_trg: leg entry of a settled frame %0d", n_leg_settled);
+    $display("tb_trg: settled frame whose tag a bad frame took %0d, as a leg frame %0d",
+             n_settled_retaken, n_leg_settled_retaken);
+    if (n_settled_retaken < 4 || (UT_SPREAD != 0 && n_leg_settled_retaken < 2)) begin
+      $fatal(1, "tb_trg: a settled frame scenario was not exercised");
+    end
     if (n_stale_mid < 3 || n_vd_known < 20 || n_vd_bad < 5 || n_vd_pending < 20 ||
         n_stale_bad_fire < 3) begin
       $fatal(1, "tb_trg: a stale or verdict scenario was not exercised");

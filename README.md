@@ -584,20 +584,14 @@ weakness found and not yet mended.
   order that is not sent returns its exposure to the harness's books but not
   its bucket token. In `risk_rejects` 4 orders over their bound pass because
   a later identical order of a full queue fits it.
-- The trigger unit looks up the verdict of a decoded frame by port and tag
-  when the frame's first message reaches it (the deciding frame at the slot
-  read, the leg frame when the leg feed reports it). The Start of the 256th
-  later frame on the port takes that tag's entry, so a packet that waits in
-  an elastic buffer until its port has started 256 more frames takes the
-  later frame's state. This can be reached: a packet held ahead of H for a
-  hole with `HOLE_TIMEOUT` above about 5,400 cycles, or 0, while its line
-  receives 256 frames of other traffic, duplicates or runts. A good order
-  then waits for the later frame's verdict and is rejected, dropped, aborted
-  or late-failed when that frame is bad. A message carries only the 8-bit
-  tag, so the trigger unit cannot tell the two frames apart. The arbiter
-  knows whether a packet's verdict was known when it decided the packet,
-  and such a packet is good, so a flag carried with the packet and with the
-  leg frame report would remove the lookup for old packets.
+- A packet decided before its frame's verdict arrived is not settled, and the
+  trigger unit looks its verdict up by port and tag (Interface Specification,
+  section 11.3). When such a packet is read from
+  its buffer behind earlier packets and its port starts 256 more frames
+  before its first message reaches the trigger unit, the order takes the
+  later frame's verdict. This needs frames under about 44 bytes at full line
+  rate, or a decoder that defers most beats, while both buffers are nearly
+  full.
 - A good copy whose first message byte arrives while the other line's bad
   copy is still decoding or waiting for its verdict is read from the buffer,
   because the feed has one decoder and the first arrival wins. It waits up
