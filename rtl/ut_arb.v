@@ -307,9 +307,6 @@ module ut_arb #(
   reg [SEQ_W-1:0] ab_cur_seq_q;
   reg [COUNT_W-1:0] ab_cur_count_q;
 
-  // A held packet whose verdict was known when it was decided is good. It is
-  // marked settled, and the trigger unit then takes it as good without a
-  // lookup by port and tag.
   reg ab_settled_q;
 
   // delivery order of packets that wait in a buffer
@@ -464,6 +461,68 @@ module ut_arb #(
   wire ab_go_send = ab_live_go && ab_live_valid[ab_sel];
   wire ab_grant = ab_idle && ab_order_valid && ab_rd_want[ab_order_line];
 
+  // --------------------------------------------------------------------------
+  // Settled flag
+  // --------------------------------------------------------------------------
+  // A beat is settled when its frame's verdict is known good as it leaves.
+  // At most one decided packet waits for its verdict. If it waits in the
+  // order queue, its verdict is queued in decision order and taken at the
+  // grant, because the packet can be read after its port has started 256
+  // more frames and a lookup by tag would then find a later frame.
+  reg ab_pend_queued_q;
+  reg ab_cur_pend_q;
+  wire ab_vd_end = ab_vd_of_dec || (next_seq_wr_i && ab_dec_busy_q);
+  wire ab_vq_valid;
+  wire ab_vq_head;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
+  wire ab_vq_ready;
+  wire [$clog2(ORDER_DEPTH):0] ab_vq_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire ab_grant_open = ab_grant && !ab_rd_settled[ab_order_line];
+  wire ab_grant_pend = ab_grant_open && !ab_vq_valid;
+  wire ab_grant_settled = ab_rd_settled[ab_order_line] ||
+      (ab_vq_valid ? ab_vq_head : ab_resolve_good);
+  wire ab_pend_push = ab_decide && ab_sel_hold && !ab_sel_known && !ab_live_go;
+  wire ab_vq_push = ab_pend_queued_q && ab_vd_end && !ab_grant_pend;
+  wire ab_vq_pop = ab_grant_open && ab_vq_valid;
+
+  ut_fifo #(
+      .WIDTH(1),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order_vd (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr_valid_i(ab_vq_push),
+      .wr_ready_o(ab_vq_ready),
+      .wr_data_i (ab_resolve_good),
+      .rd_valid_o(ab_vq_valid),
+      .rd_ready_i(ab_vq_pop),
+      .rd_data_o (ab_vq_head),
+      .level_o   (ab_vq_level)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ab_pend_queued_q <= 1'b0;
+      ab_cur_pend_q    <= 1'b0;
+    end else begin
+      if (ab_pend_push) begin
+        ab_pend_queued_q <= 1'b1;
+      end else if (ab_vd_end || ab_grant_pend) begin
+        ab_pend_queued_q <= 1'b0;
+      end
+
+      if (ab_grant) begin
+        ab_cur_pend_q <= ab_grant_pend && !ab_vd_end;
+      end else if (ab_live_go) begin
+        ab_cur_pend_q <= !ab_sel_known;
+      end else if (ab_vd_end) begin
+        ab_cur_pend_q <= 1'b0;
+      end
+    end
+  end
+
   always @(*) begin
     ab_rd_grant  = {LINES{1'b0}};
     ab_bypass    = {LINES{1'b0}};
@@ -501,6 +560,10 @@ module ut_arb #(
       ab_settled_q   <= 1'b0;
       ad_valid_o     <= 1'b0;
     end else begin
+      if (ab_cur_pend_q && ab_resolve_good) begin
+        ab_settled_q <= 1'b1;
+      end
+
       case (ab_out_state_q)
         OUT_IDLE: begin
           if (ab_grant) begin
@@ -509,7 +572,7 @@ module ut_arb #(
             ab_cur_skip_q  <= ab_rd_skip[ab_order_line*AD_SKIP_W+:AD_SKIP_W];
             ab_cur_seq_q   <= ab_rd_seq[ab_order_line*SEQ_W+:SEQ_W];
             ab_cur_count_q <= ab_rd_count[ab_order_line*COUNT_W+:COUNT_W];
-            ab_settled_q   <= ab_rd_settled[ab_order_line];
+            ab_settled_q   <= ab_grant_settled;
           end else if (ab_live_go) begin
             ab_out_state_q <= ab_finish[ab_sel] ? OUT_IDLE : OUT_LIVE;
             ab_cur_line_q  <= ab_sel;
@@ -552,7 +615,8 @@ module ut_arb #(
       ad_o[AD_SOF_LSB+:STAMP_W] <= ab_load_beat[EB_SOF_LSB+:STAMP_W];
       ad_o[AD_SEQ_LSB+:SEQ_W] <= ab_go_send ? ab_sel_seq : ab_cur_seq_q;
       ad_o[AD_CNT_LSB+:AD_CNT_W] <= ab_go_send ? ab_sel_count : ab_cur_count_q;
-      ad_o[AD_SETTLED] <= ab_go_send ? ab_sel_known : ab_settled_q;
+      ad_o[AD_SETTLED] <= ab_go_send ? ab_sel_known :
+          ab_settled_q || (ab_cur_pend_q && ab_resolve_good);
     end
   end
 

@@ -12,6 +12,12 @@ module ut_arb_chk #(
     ad_o,
     ab_order_push,
     ab_order_ready,
+    ab_order_valid,
+    ab_vq_push,
+    ab_vq_ready,
+    ab_pend_queued_q,
+    ab_cur_pend_q,
+    ab_grant_pend,
     ab_decide,
     ab_sel,
     ab_act_hold,
@@ -68,6 +74,12 @@ module ut_arb_chk #(
   input logic [AD_W-1:0] ad_o;
   input logic ab_order_push;
   input logic ab_order_ready;
+  input logic ab_order_valid;
+  input logic ab_vq_push;
+  input logic ab_vq_ready;
+  input logic ab_pend_queued_q;
+  input logic ab_cur_pend_q;
+  input logic ab_grant_pend;
   input logic ab_decide;
   input logic ab_sel;
   input logic [1:0] ab_act_hold;
@@ -172,20 +184,24 @@ module ut_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ab_live_go |-> ab_out_state_q == OUT_IDLE && ab_sel_hold);
 
-  // A packet's sequence, count, skip and settled flag travel unchanged with
-  // every beat, and the skip leaves at least one message to deliver.
-  logic [AD_SKIP_W+SEQ_W+AD_CNT_W:0] chk_side_q;
-  wire [AD_SKIP_W+SEQ_W+AD_CNT_W:0] chk_side = {
-    ad_o[AD_SETTLED],
-    ad_o[AD_SKIP_LSB+:AD_SKIP_W],
-    ad_o[AD_SEQ_LSB+:SEQ_W],
-    ad_o[AD_CNT_LSB+:AD_CNT_W]
+  // A packet's sequence, count and skip travel unchanged with every beat,
+  // and the skip leaves at least one message to deliver. The settled flag
+  // can rise inside a packet, never fall.
+  logic [AD_SKIP_W+SEQ_W+AD_CNT_W-1:0] chk_side_q;
+  wire [AD_SKIP_W+SEQ_W+AD_CNT_W-1:0] chk_side = {
+    ad_o[AD_SKIP_LSB+:AD_SKIP_W], ad_o[AD_SEQ_LSB+:SEQ_W], ad_o[AD_CNT_LSB+:AD_CNT_W]
   };
+  logic chk_settled_q;
   always_ff @(posedge clk) if (chk_take && ad_o[AD_SOP]) chk_side_q <= chk_side;
+  always_ff @(posedge clk) if (chk_take) chk_settled_q <= ad_o[AD_SETTLED];
 
   a_side_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       ad_valid_o && !ad_o[AD_SOP] |-> chk_side == chk_side_q);
+
+  a_settled_never_falls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ad_valid_o && !ad_o[AD_SOP] && chk_settled_q |-> ad_o[AD_SETTLED]);
 
   a_skip_within_count :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -274,6 +290,26 @@ module ut_arb_chk #(
   a_order_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) ab_order_push |-> ab_order_ready);
 
+  // --------------------------------------------------------------------------
+  // Verdicts of queued packets
+  // --------------------------------------------------------------------------
+  // The packet that waits for its verdict is the newest unsettled order. One
+  // verdict is queued for every older unsettled order.
+  a_order_vd_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) ab_vq_push |-> ab_vq_ready);
+
+  a_waiting_packet_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ab_pend_queued_q |-> ab_dec_busy_q && ab_order_valid);
+
+  a_waiting_packet_granted_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ab_grant_pend |-> ab_pend_queued_q);
+
+  a_waiting_packet_at_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ab_cur_pend_q |-> ab_dec_busy_q && !ab_pend_queued_q);
+
   for (genvar line = 0; line < 2; line++) begin : g_line
     wire [5:0] chk_hd_level = ln_hd_level[6*line+:6];
     wire [5:0] chk_act_level = ln_act_level[6*line+:6];
@@ -329,6 +365,12 @@ bind ut_arb ut_arb_chk #(
     .ad_o(ad_o),
     .ab_order_push(ab_order_push),
     .ab_order_ready(ab_order_ready),
+    .ab_order_valid(ab_order_valid),
+    .ab_vq_push(ab_vq_push),
+    .ab_vq_ready(ab_vq_ready),
+    .ab_pend_queued_q(ab_pend_queued_q),
+    .ab_cur_pend_q(ab_cur_pend_q),
+    .ab_grant_pend(ab_grant_pend),
     .ab_decide(ab_decide),
     .ab_sel(ab_sel),
     .ab_act_hold(ab_act_hold),

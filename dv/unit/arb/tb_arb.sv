@@ -383,15 +383,17 @@ module tb_arb;
   logic [15:0] pkt_sof;
   bit good_seen[int];
 
-  // Settled packets: their frame's verdict must have arrived good before the
-  // first beat left. Counted by route (bypass 0, buffer 1) and flag.
+  // A settled beat needs its frame's verdict good before the beat leaves.
+  // First beats are counted by route (bypass 0, buffer 1) and flag.
   bit route_buffer = 0;
   bit route_buffer_prev;
   bit pkt_settled;
   bit pkt_buffered;
   int settled_count[2][2];
+  int settled_rises;
   bit settled_of[int];
   bit buffered_of[int];
+  bit rose_in[int];
   bit bad_seen[int];
   bit in_gap[int];
   bit in_bad[int];
@@ -460,9 +462,14 @@ module tb_arb;
           pkt_buffered = route_buffer_prev;
         end else if (!in_packet) begin
           $fatal(1, "beat outside a packet at %0d", cyc);
-        end else if (ad[AD_TAG_LSB+:8] != pkt_tag || ad[AD_PORT_LSB+:PORT_W] != pkt_port ||
-                     ad[AD_SETTLED] != pkt_settled) begin
-          $fatal(1, "tag, port or settled flag changed inside a packet at %0d", cyc);
+        end else if (ad[AD_TAG_LSB+:8] != pkt_tag || ad[AD_PORT_LSB+:PORT_W] != pkt_port) begin
+          $fatal(1, "tag or port changed inside a packet at %0d", cyc);
+        end else if (pkt_settled && !ad[AD_SETTLED]) begin
+          $fatal(1, "settled flag fell inside packet %0d at %0d", pkt_seq, cyc);
+        end else if (!pkt_settled && ad[AD_SETTLED]) begin
+          pkt_settled = 1'b1;
+          settled_rises++;
+          rose_in[pkt_seq] = 1'b1;
         end
         // line A frames carry even tags, line B frames odd ones
         if (pkt_port[0] != pkt_tag[0])
@@ -487,12 +494,12 @@ module tb_arb;
           settled_count[pkt_buffered][pkt_settled]++;
           settled_of[pkt_seq] = pkt_settled;
           buffered_of[pkt_seq] = pkt_buffered;
-          if (pkt_settled && (!frames[pkt_port[0]][pkt_frame].good ||
-                              vd_cyc[pkt_port[0]][pkt_tag] < frames[pkt_port[0]][pkt_frame].start_cyc ||
-                              vd_cyc[pkt_port[0]][pkt_tag] >= cyc))
-            $fatal(1, "packet %0d settled at %0d, its frame's verdict good %0d at %0d", pkt_seq,
-                   cyc, frames[pkt_port[0]][pkt_frame].good, vd_cyc[pkt_port[0]][pkt_tag]);
         end
+        if (ad[AD_SETTLED] && (!frames[pkt_port[0]][pkt_frame].good ||
+                               vd_cyc[pkt_port[0]][pkt_tag] < frames[pkt_port[0]][pkt_frame].start_cyc ||
+                               vd_cyc[pkt_port[0]][pkt_tag] >= cyc))
+          $fatal(1, "packet %0d settled at %0d, its frame's verdict good %0d at %0d", pkt_seq, cyc,
+                 frames[pkt_port[0]][pkt_frame].good, vd_cyc[pkt_port[0]][pkt_tag]);
         if ($test$plusargs("trace"))
           $display(
               "%0d AD be %b sop %b eop %b skip %h port %0d data %h",
@@ -1150,6 +1157,31 @@ module tb_arb;
       $fatal(1, "held packet %0d read from its buffer was not settled", s + 2);
   endtask
 
+  // The decoder stalls under two packets of line A. The first is bypassed
+  // and falls back to its buffer, and the second is decided behind it while
+  // its frame still arrives. Both verdicts come good during the stall, so
+  // the first packet's flag rises and the second is read settled.
+  task automatic case_queued_verdict();
+    int ta = 0;
+    int s = base;
+    int from;
+    clean_start();
+    from = expected_next;
+    force ad_ready = 1'b0;
+    put(0, ta, s, 12);
+    put(0, ta, s + 12, 12);
+    play_slots(ta + 40);
+    release ad_ready;
+    drain();
+    base = s + 24;
+    check_settled(from, base);
+    if (!settled_of.exists(s) || settled_of[s] || buffered_of[s] || !rose_in.exists(s))
+      $fatal(1, "stalled bypass packet %0d: settled %b buffered %b rose %b", s, settled_of[s],
+             buffered_of[s], rose_in.exists(s));
+    if (!settled_of.exists(s + 12) || !settled_of[s+12] || !buffered_of[s+12])
+      $fatal(1, "packet %0d decided before its verdict and read after it was not settled", s + 12);
+  endtask
+
   // Line A loses packet 2, line B supplies it, line A later sends it again.
   task automatic case_b_fills_gap();
     int ta = 0;
@@ -1559,6 +1591,7 @@ module tb_arb;
     // a held packet is the first read of its line after reset
     set_traffic(0, 0, 1);
     case_held_first_read();
+    case_queued_verdict();
 
     // bypass timing, one line, no gaps, no stall
     check_latency = 1;
@@ -1797,8 +1830,9 @@ module tb_arb;
     $display("tb_arb: settled packets bypassed %0d of %0d, read from a buffer %0d of %0d",
              settled_count[0][1], settled_count[0][0] + settled_count[0][1], settled_count[1][1],
              settled_count[1][0] + settled_count[1][1]);
-    if (settled_count[0][0] == 0 || settled_count[1][1] == 0)
-      $fatal(1, "no unsettled bypass or no settled buffer read");
+    $display("tb_arb: settled flag raised inside %0d packets", settled_rises);
+    if (settled_count[0][0] == 0 || settled_count[1][1] == 0 || settled_rises == 0)
+      $fatal(1, "no unsettled bypass, no settled buffer read or no flag raised in a packet");
     $display(
         "PASS tb_arb messages=%0d packets=%0d live=%0d dups=%0d skipped=%0d holds=%0d replays=%0d overflows=%0d bad=%0d gaps=%0d",
         delivered, packets_out, lives, dups, skipped_msgs, holds, replays, overflows,
