@@ -114,13 +114,24 @@ holder, which the bus avoids.
 
 The scoreboard entry of a tag is cleared by the next Start with that tag on
 its port, which is the 256th later frame. A packet can wait in an elastic
-buffer for longer than 256 frames of its port, so the arbiter marks a packet
-settled when its frame's verdict was known good at the decision, and the flag
-travels in the AD record, the MH record and the trigger unit's per-message
-state. A settled frame is taken as known good in the register that holds the
-scoreboard result, and its tag's entry is not used. The flag is ready
-early in the cycle and selects in front of that register, which adds one gate
-after the lookup and no pipeline stage.
+buffer for longer than that, so every AD beat carries a settled flag, set
+when its frame's verdict was known good before the beat left the arbiter.
+The decoder copies the flag of the beat with the type byte into the MH
+record, and the trigger unit keeps it with the message's port and tag. A
+settled message is taken as known good in the register that holds the
+scoreboard result, and its tag's entry is not read. Only a message that left
+the arbiter before its frame's verdict is looked up, and it reaches the
+trigger unit within about a hundred cycles of its frame's end, long before
+its port can reuse the tag. The flag selects in front of that register,
+which adds one gate after the lookup and no pipeline stage.
+
+The arbiter sets the flag in three ways. A packet whose verdict was known
+when it was decided has the flag in its action entry. A packet decided
+before its verdict and queued behind earlier packets takes its verdict from
+a one-bit queue beside the order queue, written when the verdict reaches the
+arbiter and read at the grant. At most one decided packet waits for its
+verdict, so that queue is in decision order. The packet at the output sets
+the flag from the beat after its verdict arrives good.
 
 A leg mirror entry holds its bid and ask price and the 16-bit serial of the
 frame that last wrote it. Each book counts its decoded frames at the first
@@ -129,8 +140,8 @@ decoded frame, with the settled flag of its first message, to the other
 feed's trigger unit. That unit takes a settled frame as good. For any other
 frame it looks up the verdict in its scoreboard once, in the cycle the frame
 is reported, and then takes it from the verdict bus, so a later frame with
-the same port and tag cannot change it. An entry that holds the reported serial depends on
-that frame, and any other entry is settled. The serial compare is one 16-bit
+the same port and tag cannot change it. An entry that holds the reported
+serial depends on that frame, and any other entry depends on no frame. The serial compare is one 16-bit
 equality between the leg mirror's read register and the reported serial
 register of the other feed's book, and its result is registered in the
 ways' context registers with the leg terms.

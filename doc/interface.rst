@@ -338,7 +338,7 @@ Decoder
 
 The decoder frames messages with its feed's programmed layout. A message is
 delivered with its type, sequence number, the port and tag of the frame its
-bytes came from, whether that frame is settled (section 11.3), and each of its
+bytes came from, whether it is settled (section 11.3), and each of its
 fields. A field is complete in the cycle its last byte reaches the decoder,
 also when a PCS gap cycle falls inside it, and its record leaves the decoder
 two cycles later.
@@ -607,12 +607,11 @@ holds that frame's serial gives the order a leg dependency (``ORD_LEG_DEP``
 set, with that frame's port and tag) unless that frame's verdict is known
 good in the cycle after the instrument strobe, when the leg mirror is read. A
 leg frame verdict that is known bad by then rejects the order with reason 10.
-A settled leg frame (section 11.3) is known good, so its entries give no leg
-dependency. The verdict of a frame that is not settled is its own, never that
-of a later frame with the same port and tag, except in the one case given in
-section 11.3. An entry with no leg frame, or with the serial of an
-earlier frame, carries no leg dependency and counts as good. An entry written
-by an earlier bad frame is not read in normal operation, because the leg feed
+A leg frame whose first delivered message is settled (section 11.3) is known
+good, so its entries give no leg dependency. The verdict of any other leg
+frame is its own, never that of a later frame with the same port and tag. An
+entry with no leg frame, or with the serial of an earlier frame, carries no
+leg dependency and counts as good. An entry written by an earlier bad frame is not read in normal operation, because the leg feed
 is stale from that frame's verdict and its leg terms are false.
 
 The serial repeats every 65,536 decoded frames of the leg feed. An entry last
@@ -857,28 +856,25 @@ sent                                    late-fail event, ``LATE_FAIL`` increment
                                         and ``KILL`` bit 0 set when ``KILL`` bit 1 is
 ======================================= =============================================
 
-A packet is settled when the verdict of its frame had reached the arbiter,
-good, by the cycle in which the packet was decided. A packet held ahead of
-H is decided only when H reaches it, so one held for a hole that outlasts its
-frame is settled. Every message of a settled packet counts its frame as known
-good, both as a deciding frame and as a leg frame, and an order never takes
-the verdict of a settled frame by its port and tag. A settled deciding frame
-gives the order ``ORD_VD_KNOWN`` set and ``ORD_VD_BAD`` clear, and a settled
-leg frame gives no leg dependency.
+A message is settled when the verdict of its frame had reached the arbiter,
+good, before the beat that carries the message's type byte left the arbiter.
+A packet read from its elastic buffer after its frame's verdict is therefore
+settled from its first message, however long it waited and whenever it was
+decided, and a packet whose verdict arrives while it is being read is settled
+from the next beat on. A settled message counts its frame as known good,
+both as a deciding frame and as a leg frame, and its frame's verdict is never
+taken by port and tag. A settled deciding frame gives the order
+``ORD_VD_KNOWN`` set and ``ORD_VD_BAD`` clear, and a settled leg frame gives
+no leg dependency.
 
-A frame that is not settled was still arriving, or had just ended, when its
-packet was decided. Its verdict is taken by port and tag when its first
-message reaches the trigger unit, and from the verdict bus after that. The
-tag of a port repeats every 256 frames. A packet that passes with no added
-delay reaches the trigger unit within a few cycles of its frame's end, before
-another frame of its port can start more than once, so its verdict is always
-its own. The one remaining case is a packet that is not settled and is read
-from its buffer behind earlier packets. Those packets fill at most both
-buffers (4,096 beats), which the decoder reads in 4,096 cycles when it defers
-no beat. If the packet's port starts 256 more frames before the packet's
-first message reaches the trigger unit, which takes frames under 44 bytes at
-full line rate or a decoder that defers most beats, the order takes the
-verdict of the later frame.
+The verdict of a frame that is not settled is taken by port and tag when the
+message reaches the trigger unit (at the slot read for a deciding frame, and
+when the leg feed reports the frame for a leg frame), and from the verdict
+bus after that. Such a message left the arbiter before its frame's verdict,
+and it reaches the trigger unit a bounded time later, because the decoder
+defers at most one cycle per beat and the instrument field ends within the
+first 135 bytes of the message. A port cannot start 256 frames in that time,
+so the tag has not been reused and the verdict is the frame's own.
 
 An order frame is cut at a word boundary. The word after the last word
 sent carries Error in lane 0, Terminate in lane 1 and Idle in lanes 2 and 3,

@@ -93,10 +93,10 @@ module ut_trg_vsb (
   // ---------------------------------------------------------------------------
   // Lookup with the verdicts of this cycle
   // ---------------------------------------------------------------------------
-  // A settled frame was known good when the arbiter decided its packet, and
-  // it can be older than 256 frames of its port. Its entry may belong to a
-  // later frame, so it is never looked up. The settled bit is ready early in
-  // the cycle and selects in front of the output flop.
+  // A settled frame was known good before its message left the arbiter and
+  // can be older than 256 frames of its port, so its entry is never read.
+  // The settled bit is read beside the port and tag and selects in front of
+  // the output flop, which adds no stage.
   localparam [1:0] SETTLED_GOOD = 2'b10;
 
   function automatic [1:0] lookup;

@@ -66,8 +66,8 @@ localparam VD_W         = 9;
 // Feed beat: arb -> dec (valid/ready)
 // ----------------------------------------------------------------------------
 // Header bytes never reach the decoder. The first beat of a packet carries
-// the packet's sequence number and message count. SETTLED marks a packet
-// whose frame was known good when the arbiter decided it.
+// the packet's sequence number and message count. SETTLED marks a beat whose
+// frame was known good before the beat left the arbiter.
 localparam AD_DATA_LSB  = 0;
 localparam AD_BE_LSB    = 32;
 localparam AD_SOP       = 36;

@@ -440,6 +440,8 @@ module tb_dec;
   // coverage of what the run exercised
   int cov_mh, cov_fl, cov_is, cov_is_deferred, cov_me_ok, cov_me_bad, cov_unknown, cov_trunc;
   int cov_fl4, cov_split_beat, cov_skipped, cov_age_bad, cov_out_of_range, cov_signed_neg;
+  int cov_settled, cov_settled_late;
+  bit m_first_settled;
   int cov_gap_field, cov_range_edge;
 
   function automatic longint unsigned assemble(ref byte unsigned bytes[$], input int off,
@@ -559,6 +561,9 @@ module tb_dec;
               bm_mh_rec[MH_SEQ_LSB+:SEQ_W] = 32'(m_seq_start + longint'(m_idx));
               bm_mh_rec[MH_PORT_LSB+:PORT_W] = beat[AD_PORT_LSB+:PORT_W];
               bm_mh_rec[MH_TAG_LSB+:TAG_W] = beat[AD_TAG_LSB+:TAG_W];
+              bm_mh_rec[MH_SETTLED] = beat[AD_SETTLED];
+              if (beat[AD_SETTLED]) cov_settled++;
+              if (beat[AD_SETTLED] && !m_first_settled) cov_settled_late++;
               bm_mh_rec[MH_AGE_OK] = (age_limit_i == 0) || (age <= int'(age_limit_i));
               bm_mh_rec[MH_PKT_FIRST] = !m_any;
               bm_mh_rec[MH_STAMP_LSB+:STAMP_W] = beat[AD_STAMP_LSB+:STAMP_W];
@@ -643,6 +648,7 @@ module tb_dec;
     m_type_beat = 0;
     // the header arrives as the first beat's sequence and count
     if (beat[AD_SOP]) begin
+      m_first_settled = beat[AD_SETTLED];
       m_next_idx = 0;
       m_count = int'(beat[AD_CNT_LSB+:AD_CNT_W]);
       m_seq_start = longint'(beat[AD_SEQ_LSB+:SEQ_W]);
@@ -881,11 +887,13 @@ module tb_dec;
     logic [SEQ_W-1:0] seq = SEQ_W'($urandom);
     int pos;
     int first;
+    int beat_q_count = 0;
     int stamp_back;
     logic [PORT_W-1:0] port = PORT_W'($urandom_range(1));
     logic [TAG_W-1:0] tag = TAG_W'($urandom);
     logic [STAMP_W-1:0] sof = STAMP_W'($urandom);
     logic [AD_W-1:0] beat;
+    int settle_at;
 
     // header fields, which the arbiter sends beside the first beat
     if (mode == 1) count = n_msgs + $urandom_range(1, 3);
@@ -930,6 +938,14 @@ module tb_dec;
     // skip count, which the arbiter keeps below the message count
     skip = ($urandom_range(4) == 0) ? $urandom_range(count - 1) : 0;
 
+    // The settled flag is set from the first beat, from a later beat (the
+    // verdict came while the packet was read), or never.
+    case ($urandom_range(2))
+      0: settle_at = 0;
+      1: settle_at = $urandom_range(1, pkt.size() / 4 + 1);
+      default: settle_at = -1;
+    endcase
+
     // beats: the header's last bytes may share the first beat, so the first
     // message byte is in any lane
     pos = 0;
@@ -962,6 +978,8 @@ module tb_dec;
       beat[AD_TAG_LSB+:TAG_W] = tag;
       beat[AD_STAMP_LSB+:STAMP_W] = 16'(cycle + beat_q.size() - stamp_back);
       beat[AD_SOF_LSB+:STAMP_W] = sof;
+      beat[AD_SETTLED] = settle_at >= 0 && beat_q_count >= settle_at;
+      beat_q_count++;
       first = 0;
       if (beat[AD_EOP] && n > 0 && $urandom_range(4) == 0) begin
         beat[AD_EOP] = 1'b0;
@@ -975,6 +993,7 @@ module tb_dec;
         beat[AD_TAG_LSB+:TAG_W] = tag;
         beat[AD_STAMP_LSB+:STAMP_W] = 16'(cycle + beat_q.size() - stamp_back);
         beat[AD_SOF_LSB+:STAMP_W] = sof;
+        beat[AD_SETTLED] = settle_at >= 0;
       end
       beat_q.push_back(beat);
     end
@@ -1067,10 +1086,13 @@ module tb_dec;
              cov_unknown, cov_trunc, cov_skipped, cov_age_bad, cov_out_of_range, cov_signed_neg);
     $display("tb_dec: fields with a gap cycle inside %0d, instrument at the range limit %0d",
              cov_gap_field, cov_range_edge);
+    $display("tb_dec: settled messages %0d, of them after the flag rose in a packet %0d",
+             cov_settled, cov_settled_late);
     if (cov_mh < 1000 || cov_fl < 4000 || cov_is < 800 || cov_is_deferred < 5 ||
         cov_me_ok < 800 || cov_me_bad < 20 || cov_unknown < 50 || cov_trunc < 100 ||
         cov_skipped < 50 || cov_age_bad < 20 || cov_out_of_range < 50 || cov_fl4 < 5 ||
-        cov_split_beat < 50 || cov_signed_neg < 100 || cov_gap_field < 100 || cov_range_edge < 20)
+        cov_split_beat < 50 || cov_signed_neg < 100 || cov_gap_field < 100 || cov_range_edge < 20 ||
+        cov_settled < 200 || cov_settled_late < 50 || cov_settled > cov_mh - 200)
       $fatal(1, "tb_dec: a case was not exercised");
     $display("PASS tb_dec cycles %0d", cycle);
     $finish;
