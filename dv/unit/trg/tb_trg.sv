@@ -1897,17 +1897,18 @@ module tb_trg;
   // A settled packet can leave an elastic buffer after its port has started
   // 256 more frames. The Start and bad verdict of the frame that took its tag
   // are placed before the header, on both sides of the header, up to the
-  // slot read, and across the read. Every order must leave with its frame
-  // known good.
+  // slot read, and across the read. The last case plays all 256 Starts, one
+  // in five of those frames bad. Every order must leave with its frame known
+  // good.
   task automatic test_settled();
-    localparam CASES = 4;
+    localparam CASES = 5;
     msg_t m[CASES];
     int c;
     int x;
     longint key;
-    open_directed(CASES * 60 + 100);
+    open_directed(CASES * 60 + 700);
     c = batch_first + 30;
-    for (int k = 0; k < CASES; k++) begin
+    for (int k = 0; k < CASES - 1; k++) begin
       cur_port = 2 * FEED + k % 2;
       tag_next[cur_port]++;
       cur_tag = TAG_W'(tag_next[cur_port]);
@@ -1937,6 +1938,27 @@ module tb_trg;
       endcase
       c = m[k].me_c + 30;
     end
+
+    // all 256 later frames of the port
+    cur_port = 2 * FEED;
+    tag_next[cur_port]++;
+    cur_tag = TAG_W'(tag_next[cur_port]);
+    cur_sof = STAMP_W'($urandom);
+    cur_sof_c = put_sof(cur_port, cur_tag, c);
+    void'(put_vd(cur_port, cur_tag, c + 3, 1'b1));
+    for (int f = 1; f <= 256; f++) begin
+      tag_next[cur_port]++;
+      c += 2;
+      void'(put_sof(cur_port, TAG_W'(tag_next[cur_port]), c));
+      if (f < 256) void'(put_vd(cur_port, TAG_W'(tag_next[cur_port]), c + 1, f % 5 != 0));
+    end
+    if (TAG_W'(tag_next[cur_port]) != cur_tag) $fatal(1, "tb_trg: 256 frames did not reuse the tag");
+    cur_settled = 1'b1;
+    m[CASES-1] = gen_message(c + 20, 1'b1, T_TRADE, BANK_INSTR);
+    cur_settled = 1'b0;
+    msgs.push_back(m[CASES-1]);
+    void'(put_vd(cur_port, cur_tag, m[CASES-1].is_c + 1, 1'b0));
+    c = m[CASES-1].me_c + 30;
     if (c > batch_last - 30) $fatal(1, "tb_trg: settled test overflows its window");
     foreach (msgs[i]) evaluate(msgs[i]);
 
@@ -2446,7 +2468,7 @@ module tb_trg;
     $display("tb_trg: leg entry of a settled frame %0d", n_leg_settled);
     $display("tb_trg: settled frame whose tag a bad frame took %0d, as a leg frame %0d",
              n_settled_retaken, n_leg_settled_retaken);
-    if (n_settled_retaken < 4 || (UT_SPREAD != 0 && n_leg_settled_retaken < 2)) begin
+    if (n_settled_retaken < 5 || (UT_SPREAD != 0 && n_leg_settled_retaken < 2)) begin
       $fatal(1, "tb_trg: a settled frame scenario was not exercised");
     end
     if (n_stale_mid < 3 || n_vd_known < 20 || n_vd_bad < 5 || n_vd_pending < 20 ||
