@@ -1433,6 +1433,13 @@ const Model::LegWrite* Model::leg_seen(int f, int instr, uint64_t cycle) const {
   return seen;
 }
 
+// The verdict reaches the triggers at the earliest in the cycle after the
+// last FCS byte, and a way is selected no later than kSelectLatest cycles
+// after the latest read of its deciding byte.
+bool Model::known_bad_at_select(const ModelFrame& frame, uint64_t read_latest) {
+  return frame.bad && frame.end_cycle() + 1 <= read_latest + kSelectLatest;
+}
+
 int Model::bank_at(int strat, uint64_t cycle) const {
   int bank = 0;
   for (const auto& request : strat_[strat].switches)
@@ -1497,10 +1504,13 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
 
   // No trigger fires for a deciding byte read while the feed is stale. The
   // ways are decided one by one below, and a message read wholly inside a
-  // stale span that no CLEAR ends soon fires nothing.
+  // stale span that no CLEAR ends soon fires nothing, unless its own frame
+  // may be known bad by the time its ways are selected.
   size_t strobe_byte = std::max(start + size_t(feed.layout.type_off), last[instr_field]);
   uint64_t strobe_first = held ? packet.frame.cycle_of(base + strobe_byte) : decoder_cycle(packet, strobe_byte);
-  if (feed.stale && stale_state(f, strobe_first, held ? now_ + kHeldReadSlack : now_) == kStaleFirm) {
+  uint64_t message_latest = held ? now_ + kHeldReadSlack : now_;
+  if (feed.stale && !known_bad_at_select(packet.frame, message_latest) &&
+      stale_state(f, strobe_first, message_latest) == kStaleFirm) {
     stats.stale_fires++;
     return;
   }
@@ -1674,6 +1684,12 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     // A byte read from a buffer may be read from its receive cycle on, up
     // to a little past the model's estimate of the read.
     int own_stale = stale_state(f, decide_received, decide_latest);
+
+    // A way whose deciding frame is known bad when it is selected fires on a
+    // stale feed, and the gate rejects it with reason 10. Neither the cycle
+    // of the selection nor that of a buffered read is given, so such a way
+    // is never certain to fire and is left free.
+    if (own_stale == kStaleFirm && known_bad_at_select(packet.frame, decide_latest)) own_stale = kStaleFree;
     if (own_stale == kStaleFirm) {
       stats.stale_fires++;
       continue;

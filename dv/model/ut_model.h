@@ -68,6 +68,10 @@ enum StaleState { kStaleClear = 0, kStaleFree, kStaleFirm };
 // cycles past the model's estimate by which a buffered byte may be read
 constexpr uint64_t kHeldReadSlack = 4;
 
+// The risk gate takes 3 of the 16 cycles of the reaction target, so a way is
+// selected no later than this many cycles after its deciding byte is read.
+constexpr uint64_t kSelectLatest = 13;
+
 // A leg read is made this many cycles after its instrument field, and takes
 // the leg feed's stale state and leg frame verdict of that cycle.
 constexpr uint64_t kLegReadDelay = 6;
@@ -449,6 +453,7 @@ class Model {
   void leg_write(int feed, const PacketRef& packet, size_t start, size_t length, int type_index, uint64_t strobe);
   PacketRef last_decoded(int feed, uint64_t cycle) const;
   const LegWrite* leg_seen(int feed, int instr, uint64_t cycle) const;
+  static bool known_bad_at_select(const ModelFrame& frame, uint64_t read_latest);
   int bank_at(int strat, uint64_t cycle) const;
   void risk(ModelOrder& order, uint64_t cycle);
   void build_frame(ModelOrder& order);
