@@ -576,22 +576,26 @@ weakness found and not yet mended.
   leg frame, each dropped with reason 10, and the block counts three. Both
   cases fit a block that takes the stale state from R = T - 4. The model
   follows the stated rule, and the RTL is not changed here.
-- `reaction_sweep_full` (`make perf`) fails in both builds. Each run below
-  used the list's options, one test at a time. Quote runs its whole length
-  (1,824,231 cycles), every sent order matches the model and the sequence
-  invariant holds over 3,742 frames, but at the end strategies 0, 4 and 6
-  count 1, 2 and 2 more reason 10 rejects than the model. This is not
-  triaged. A likely cause is the exception of the Interface Specification
-  (Triggers, Evaluation) for a way whose deciding frame is known bad when it
-  is selected, which fires on a stale feed and is rejected with reason 10.
-  The model fires nothing for a message read after its own frame's verdict.
+- `reaction_sweep_full` (`make perf`) fails in spread. Each run below used
+  the list's options, one test at a time. Quote runs its whole length
+  (1,824,231 cycles) and passes. Every sent order matches the model, the
+  sequence invariant holds over 3,742 frames and the reject counts agree.
   Spread was stopped by SIGTERM at cycle 940,614 of about 1.9 million, for
-  lack of time. Its first mismatch is at cycle 111,536, where order port 0
-  starts a strategy 3 frame and cuts it with an Error character. The model
-  has no strategy 3 order that a bad verdict could cut there. The feed 0
-  frame of messages 2,714 and 2,715, whose Terminate came in cycle 111,534,
-  had failed its FCS, and the model fired only strategy 2 on it. From cycle
-  149,781 the block also sends leg orders that the model does not fire.
+  lack of time. Its first mismatch, at cycle 111,536, is in the harness.
+  Order port 0 starts a frame there and cuts it before byte 11. That frame
+  is strategy 2's order on feed 0 message 2,714 (deciding byte in cycle
+  111,520, Start 16 cycles later), decoded from line B's copy, whose FCS
+  fails with its Terminate in cycle 111,534, so the cut is the one that the
+  Interface Specification (Order frames, Frame verdicts) requires. The
+  harness matches the frame in cycle 111,552, while the model still holds
+  the message back, because a message of a stale feed, or of a feed whose
+  leg feed is stale, waits until every `CLEAR` that may reach it is known
+  (13 cycles past the message, and feed 1 was stale). With no strategy 2
+  order yet, the harness gives the frame to strategy 3's free order on
+  message 2,647, whose first 11 bytes are the same, and reports a good order
+  cut. The harness should match a frame only once the model has taken every
+  message before its Start. From cycle 149,781 the block also sends leg
+  orders that the model does not fire, which is not triaged.
   The worst reactions by path, up to the end of each run, are listed below.
   Every order on an idle port met 16 cycles in both runs. In spread, 4
   orders came from the copy whose byte arrived later, and the worst of them
@@ -617,16 +621,6 @@ weakness found and not yet mended.
   count. In `reaction_sweep_stale_reject` the session ring shows that such
   a frame belongs to the strategy whose order was decided 12 cycles before
   the Start.
-- `reaction_sweep_stale_reject` (quote, seed 202) fails in the model. The
-  feed turns stale at cycle 131,202 from the bad verdict of a decoded
-  packet, and the host's `CLEAR` completes at cycle 132,123. In between,
-  message 3,764 is decoded from line B's copy, whose FCS fails, and the
-  block sends strategy 5's order, which the risk gate rejects with reason
-  10. The specification (Triggers) makes that exception for every way whose
-  deciding frame is known bad when it is selected, whatever made the feed
-  stale, and the model fires no trigger there. The test enables the rings
-  of strategies 5 and 6 and their sessions, which changes the random stream
-  against the plain sweep.
 - `ab_random_cross_feed` (spread, seed 201) fails in the harness. Orders
   that a `CLEAR` in flight leaves free are counted as queue-full rejects
   when a later order of the same strategy from the other feed is matched,
@@ -669,7 +663,12 @@ weakness found and not yet mended.
   strategy's first firing way is free and a later one is firm, the one model
   order is free. A free order that is not sent returns its exposure to the
   harness's books but not its bucket token, and when its verdict is bad it
-  may be missing from the block's rejects. In `risk_rejects` 4 orders over
+  may be missing from the block's rejects. A way whose deciding frame can be
+  known bad when the way is selected fires on a stale feed (Interface
+  Specification, Triggers, Evaluation). The specification gives no cycle
+  for the selection, and a buffered byte may be read from its receive cycle
+  on, so the model leaves such a way free whenever the frame's last FCS byte
+  comes no more than 12 cycles after the latest read of its deciding byte. In `risk_rejects` 4 orders over
   their bound pass because a later identical order of a full queue fits it.
   For leg reads the model knows a gap's cycle only to within the spread of
   verdict arrival (4 cycles before and after its own estimate) and does not
