@@ -2145,6 +2145,99 @@ module tb_trg;
   endtask
 
   // --------------------------------------------------------------------------
+  // Directed: leg read offsets from the pins
+  // --------------------------------------------------------------------------
+  // Pin cycles are placed here as the top level places them. The leg read of
+  // a message whose instrument field is received in cycle R is made in
+  // R + 6, which is m.is_c + 1 here. The verdict of a frame ending in cycle T
+  // is on the bus in T + 4 and the arbiter raises stale in T + 5. A CLEAR
+  // whose response is first presented in cycle W lowers stale in W + 1.
+  localparam PIN_READ = 6;
+  localparam PIN_VERDICT = 4;
+  localparam PIN_CLEAR = 1;
+
+  task automatic test_leg_offsets();
+    localparam SLOT = 70;
+    localparam FIRST = -10;
+    localparam LAST = 2;
+    localparam STEPS = LAST - FIRST + 1;
+    msg_t own[STEPS];
+    msg_t other[STEPS];
+    msg_t good[STEPS];
+    msg_t cleared[STEPS];
+    int own_frame[STEPS];
+    int good_frame[STEPS];
+    int frame;
+    int base;
+    int q;
+    int v;
+    int d;
+    int lp0;
+    int lp1;
+    if (UT_SPREAD == 0) return;
+    lp0 = 2 * OTHER;
+    lp1 = 2 * OTHER + 1;
+    open_directed(4 * STEPS * SLOT + 80);
+    base = batch_first + 20;
+
+    for (int k = 0; k < STEPS; k++) begin
+      d = FIRST + k;
+
+      // entry of the bad frame, read at R = T + d
+      own_frame[k] = leg_start(lp1, base, 1);
+      leg_entry(base + 6, LEG_INSTR, own_frame[k]);
+      own[k] = leg_reader(base + 24);
+      q = own[k].is_c + 1;
+      v = q - PIN_READ + PIN_VERDICT - d;
+      leg_verdict(own_frame[k], v, 1'b0);
+      for (int c = v + 1; c < q + 16 || c < v + 4; c++) s_leg_stale[c] = 1'b1;
+      base += SLOT;
+
+      // entry of an earlier good frame while the bad frame is the last decoded
+      frame = leg_start(lp0, base, 1);
+      leg_entry(base + 4, LEG_INSTR, frame);
+      leg_verdict(frame, base + 6, 1'b1);
+      frame = leg_start(lp1, base + 8, 1);
+      other[k] = leg_reader(base + 24);
+      q = other[k].is_c + 1;
+      v = q - PIN_READ + PIN_VERDICT - d;
+      leg_verdict(frame, v, 1'b0);
+      for (int c = v + 1; c < q + 16 || c < v + 4; c++) s_leg_stale[c] = 1'b1;
+      base += SLOT;
+
+      // entry of the last decoded frame, whose verdict is good
+      good_frame[k] = leg_start(lp0, base, 1);
+      leg_entry(base + 6, LEG_INSTR, good_frame[k]);
+      good[k] = leg_reader(base + 24);
+      q = good[k].is_c + 1;
+      leg_verdict(good_frame[k], q - PIN_READ + PIN_VERDICT - d, 1'b1);
+      base += SLOT;
+
+      // stale cleared by a CLEAR answered in W = R - d
+      cleared[k] = leg_reader(base + 24);
+      q = cleared[k].is_c + 1;
+      leg_entry(q - 8, LEG_INSTR, -1);
+      for (int c = q - 20; c < q - PIN_READ + PIN_CLEAR - d; c++) s_leg_stale[c] = 1'b1;
+      base += SLOT;
+    end
+    if (last_me_c > batch_last - 30) $fatal(1, "tb_trg: leg offset test overflows its window");
+
+    foreach (msgs[i]) evaluate(msgs[i]);
+    for (int k = 0; k < STEPS; k++) begin
+      d = FIRST + k;
+      expect_leg($sformatf("entry of the bad frame read at R - T = %0d", d), own[k], d <= -2, d <= -2,
+                 own_frame[k], 1);
+      expect_leg($sformatf("entry of a good frame read at R - T = %0d of a bad frame", d), other[k],
+                 d <= -2, 0, -1, 0);
+      expect_leg($sformatf("entry of a good pending frame read at R - T = %0d", d), good[k], 1, d <= -3,
+                 good_frame[k], 0);
+      expect_leg($sformatf("read at R - W = %0d of a CLEAR", d), cleared[k], d >= -5, 0, -1, 0);
+    end
+    expect_banks(batch_first, batch_last);
+    run_batch();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Directed: reset in mid-traffic, then an access in the first cycle after it
   // --------------------------------------------------------------------------
   task automatic test_reset();
@@ -2258,6 +2351,7 @@ module tb_trg;
     test_verdicts();
     test_leg_entry();
     test_leg_stale();
+    test_leg_offsets();
     test_identifier_reuse();
     test_reset();
 
