@@ -450,19 +450,23 @@ that frame (section 8.2). An update of that frame that has not reached V is
 not seen, and the order depends on the frame of the update it read.
 
 The leg read of a message whose instrument field is received in cycle R,
-counted as above, is made in cycle R + 6. In that cycle the read takes the
-entry, the stale state of the leg feed and the verdict of the leg frame
-(section 8.2), and the way is evaluated on these three values however late
-its own fields arrive. A leg term is false when the leg feed is stale in the
-read cycle. A stale cause or a ``CLEAR`` of the leg feed after the read
-cycle does not change the result, so an order whose leg frame turns bad
-after the read is sent and then meets that frame's verdict (section 11.3).
+counted as above, is made in cycle R + 6. The read returns the entry as it
+stood before that cycle, the stale state of the leg feed in that cycle and
+the verdict of the leg frame (section 8.2) as known in that cycle, and the
+way is evaluated on these three values however late its own fields arrive.
+A leg term is false when the leg feed is stale in the read cycle. A stale
+cause or a ``CLEAR`` of the leg feed after the read cycle does not change the
+result, so an order whose leg frame turns bad after the read is sent and
+then meets that frame's verdict (section 11.3).
 
 The stale state of the leg feed changes for leg reads as listed below. T is
 the receive cycle of the character that ends the leg frame on its line
 (normally its Terminate, or the first cycle of a soft reset of the port that
 cuts the frame), and W is the cycle in which the response to the ``CLEAR``
-write is first presented on ``s_axil_bvalid``.
+write is first presented on ``s_axil_bvalid``. The arbiter sets stale one
+cycle after a bad verdict reaches the triggers and clears it in cycle W + 1,
+so a read made in the cycle in which the verdict arrives (R = T - 2) takes
+the bad verdict while the leg feed is not yet stale.
 
 ========================================= ====================================
 Event on the leg feed                     Leg reads that see it
