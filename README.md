@@ -172,8 +172,9 @@ Reaction is counted from the receive cycle of the deciding byte to the
 transmit cycle of the Start character, on an idle session and port. The
 stages of each path are given below with the worst order measured by
 `reaction_sweep` (quote seed 94 over its whole run of 193,770 cycles, which
-passes, and spread seed 95, where block and model part at a leg read in
-cycle 41,042, see known issues) and by the other top-level tests of the CI run.
+passes, and spread seed 95 over its whole run of 208,395 cycles, which fails
+only in a reject count of the harness, see known issues) and by the other
+top-level tests of the CI run.
 The sweep draws the A/B lag of every packet from -60 to +60 cycles, spoils
 the leading copy of 3 % of the packets, loses and corrupts 2 % on each line
 and mixes packets of one to twelve messages with PCS gap cycles in both
@@ -201,9 +202,10 @@ The instrument field is the deciding field on the longest path.
 | 14    | sched     | grant                                             | 14    |
 | 15    | txb       | Start character in the output register            | 15    |
 
-The worst order of this path took 16 cycles in the quote build
-(`reaction_sweep`). In the spread build every other test stays within 15
-cycles, and the sweep parts from the model on a leg read (known issues).
+The worst order of this path took 16 cycles in both builds
+(`reaction_sweep`). In spread it is a leg read of strategy 9 on feed 0
+message 49, whose deciding byte came in cycle 26,218, and every other test
+stays within 15 cycles.
 
 A field after the slot read (a late field) goes from the decoder straight to
 the condition terms, so stages 6 to 8 shrink to one term stage.
@@ -561,21 +563,16 @@ macros 1R1W.
 Each line is a failing test, a missed target, a feature not yet built or a
 weakness found and not yet mended.
 
-- `reaction_sweep` and `s1_leg_idle` (spread) fail because the block takes
-  a bad leg frame into leg reads earlier than the rule of the Interface
-  Specification (Book). A leg read whose instrument field is received in
-  cycle R sees the leg feed stale from R = T - 1 and the leg frame's verdict
-  from R = T - 2, where T is the cycle of the leg frame's Terminate. In
-  `reaction_sweep` (seed 95) the feed 1 frame on port 2 whose Terminate is
-  received in cycle 41,046 fails its FCS and had been decoded. Feed 0
-  message 491, whose instrument field is received in cycle 41,042 (T - 4),
-  meets the slots of strategies 8 and 12, whose leg entry was written by an
-  earlier frame, so both orders must be sent. The block sends neither, and
-  block and model part from there. In `s1_leg_idle` the model expects four
-  orders read at T - 9, T - 7, T - 5 and T - 3 with a dependency on the bad
-  leg frame, each dropped with reason 10, and the block counts three. Both
-  cases fit a block that takes the stale state from R = T - 4. The model
-  follows the stated rule, and the RTL is not changed here.
+- `reaction_sweep` (spread, seed 95) fails in the harness. It runs its
+  whole length, every sent order matches the model, and at the end strategy
+  6 counts one reject fewer than the harness expects. Line B's copy of the
+  packet holding feed 1 message 1,111 fails its FCS after the message has
+  fired strategy 6 (deciding byte in cycle 58,045). Line A's copy is then
+  read from its elastic buffer while the feed is stale from that verdict,
+  and the model leaves its order free. The block fires none. When strategy
+  6's next order, on feed 0 message 1,297, is matched, the harness counts
+  the free feed 1 order as rejected for a full queue, which is the fault of
+  `ab_random_cross_feed`.
 - `reaction_sweep_full` (`make perf`) fails in spread. Each run below used
   the list's options, one test at a time. Quote runs its whole length
   (1,824,231 cycles) and passes. Every sent order matches the model, the
