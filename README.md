@@ -591,8 +591,14 @@ weakness found and not yet mended.
   order yet, the harness gives the frame to strategy 3's free order on
   message 2,647, whose first 11 bytes are the same, and reports a good order
   cut. The harness should match a frame only once the model has taken every
-  message before its Start. From cycle 149,781 the block also sends leg
-  orders that the model does not fire, which is not triaged.
+  message before its Start. A later run to cycle 447,600 also parts at cycle
+  446,502, in the harness again. The model leaves strategy 8's order on feed
+  0 message 13,521 free (deciding byte in cycle 444,596), and the block sends
+  it at cycle 444,628. Every strategy 8 order carries price 10,000 and
+  quantity 1, so the harness passes the free order over for the firm one on
+  message 13,523 and matches each later frame of the strategy one order
+  early, with reactions of -28 and -12 cycles, until the frame at cycle
+  446,502 finds no open order.
   The worst reactions by path, up to the end of each run, are listed below.
   Every order on an idle port met 16 cycles in both runs. In spread, 4
   orders came from the copy whose byte arrived later, and the worst of them
