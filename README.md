@@ -577,8 +577,8 @@ weakness found and not yet mended.
   the list's options, one test at a time. Quote runs its whole length
   (1,824,231 cycles) and passes. Every sent order matches the model, the
   sequence invariant holds over 3,742 frames and the reject counts agree.
-  Spread was stopped by SIGTERM at cycle 940,614 of about 1.9 million, for
-  lack of time. Its first mismatch, at cycle 111,536, is in the harness.
+  Spread also runs its whole length (1,875,278 cycles), and its first
+  mismatch, at cycle 111,536, is in the harness.
   Order port 0 starts a frame there and cuts it before byte 11. That frame
   is strategy 2's order on feed 0 message 2,714 (deciding byte in cycle
   111,520, Start 16 cycles later), decoded from line B's copy, whose FCS
@@ -591,19 +591,20 @@ weakness found and not yet mended.
   order yet, the harness gives the frame to strategy 3's free order on
   message 2,647, whose first 11 bytes are the same, and reports a good order
   cut. The harness should match a frame only once the model has taken every
-  message before its Start. A later run to cycle 447,600 also parts at cycle
-  446,502, in the harness again. The model leaves strategy 8's order on feed
-  0 message 13,521 free (deciding byte in cycle 444,596), and the block sends
-  it at cycle 444,628. Every strategy 8 order carries price 10,000 and
+  message before its Start. The run parts again at cycle 446,502, in the
+  harness. The model leaves strategy 8's order on feed 0 message 13,521 free
+  (deciding byte in cycle 444,596), and the block sends it at cycle 444,628. Every strategy 8 order carries price 10,000 and
   quantity 1, so the harness passes the free order over for the firm one on
   message 13,523 and matches each later frame of the strategy one order
   early, with reactions of -28 and -12 cycles, until the frame at cycle
-  446,502 finds no open order.
+  446,502 finds no open order. Order port 2 then reports 206 whole and 3 cut
+  frames without an open order, 4 good orders cut with an Error character and one aborted
+  frame whose IPv4 identification differs from the session's, which are not
+  triaged past that cycle.
   The worst reactions by path, up to the end of each run, are listed below.
-  Every order on an idle port met 16 cycles in both runs. In spread, 4
+  Every order on an idle port met 16 cycles in both runs. In spread, 11
   orders came from the copy whose byte arrived later, and the worst of them
-  took 17 cycles from the earlier byte and 16 from the delivered one (cycle
-  128,512).
+  took 17 cycles from the earlier byte.
 
   | Path                                  | Quote | Spread |
   |---------------------------------------|-------|--------|
