@@ -128,6 +128,7 @@ module ut_arb #(
   wire [AD_SKIP_W-1:0] ab_skip_calc;
   wire [SEQ_W-1:0] ab_sel_seq;
   wire [COUNT_W-1:0] ab_sel_count;
+  wire ab_sel_known;
   wire [LINES-1:0] ab_dead;
 
   genvar line;
@@ -255,13 +256,13 @@ module ut_arb #(
   wire ab_sel = (ab_act_hold != {LINES{1'b0}}) ? !ab_act_hold[0] : !ab_act[0];
   wire ab_sel_dup = ab_dup[ab_sel];
   wire ab_sel_hold = ab_hold[ab_sel];
-  wire ab_sel_known = ab_hd_known[ab_sel];
   wire [SEQ_W-1:0] ab_sel_fin = ab_fin[ab_sel*SEQ_W+:SEQ_W];
   wire [AD_SKIP_W-1:0] ab_seq = ab_hd_seq[ab_sel*SEQ_W+:AD_SKIP_W];
 
   assign ab_skip_calc = ab_next_q[AD_SKIP_W-1:0] - ab_seq;
   assign ab_sel_seq   = ab_hd_seq[ab_sel*SEQ_W+:SEQ_W];
   assign ab_sel_count = ab_hd_count[ab_sel*COUNT_W+:COUNT_W];
+  assign ab_sel_known = ab_hd_known[ab_sel];
 
   // --------------------------------------------------------------------------
   // Gaps
