@@ -260,10 +260,8 @@ module ut_top (
   wire [   SES-1:0] sched_sess_grant;
   wire [     P-1:0] lf_valid;
   wire [P*EV_W-1:0] lf;
-  wire [   F*S-1:0] trg_extra;
-  wire [   F*S-1:0] trg_leg_miss;
-  reg  [     S-1:0] strat_extra;
-  reg  [     S-1:0] strat_leg_miss;
+  wire [F*S*WAY_CNT_W-1:0] trg_extra;
+  wire [F*S*WAY_CNT_W-1:0] trg_leg_miss;
 
   ut_host u_host (
       .clk                 (clk),
@@ -373,8 +371,8 @@ module ut_top (
       .sess_grant_i        (sched_sess_grant),
       .lf_valid_i          (lf_valid),
       .lf_i                (lf),
-      .strat_extra_i       (strat_extra),
-      .strat_leg_miss_i    (strat_leg_miss)
+      .strat_extra_i       (trg_extra),
+      .strat_leg_miss_i    (trg_leg_miss)
   );
 
   // answers of every unit, zero when not addressed
@@ -717,21 +715,11 @@ module ut_top (
           .cfg_rdata_o        (trg_cfg_rdata[feed*CFG_DATA_W+:CFG_DATA_W]),
           .ord_valid_o        (ord_valid[feed*UT_WAYS+:UT_WAYS]),
           .ord_o              (ord[feed*UT_WAYS*ORD_W+:UT_WAYS*ORD_W]),
-          .extra_o            (trg_extra[feed*S+:S]),
-          .leg_miss_o         (trg_leg_miss[feed*S+:S])
+          .extra_o            (trg_extra[feed*S*WAY_CNT_W+:S*WAY_CNT_W]),
+          .leg_miss_o         (trg_leg_miss[feed*S*WAY_CNT_W+:S*WAY_CNT_W])
       );
     end
   endgenerate
-
-  integer feed_index;
-  always @(*) begin
-    strat_extra    = {S{1'b0}};
-    strat_leg_miss = {S{1'b0}};
-    for (feed_index = 0; feed_index < F; feed_index = feed_index + 1) begin
-      strat_extra    = strat_extra | trg_extra[feed_index*S+:S];
-      strat_leg_miss = strat_leg_miss | trg_leg_miss[feed_index*S+:S];
-    end
-  end
 
   // ==========================================================================
   // Risk and scheduling
