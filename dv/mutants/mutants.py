@@ -170,9 +170,11 @@ def run_one(row, build_root):
                            cwd=work, env=env, capture_output=True, text=True)
     if build.returncode != 0:
         return "FAIL mutant-%s does not build, not a kill" % ident
+    # A bench that counts its errors ends at the first one here, because one
+    # error already kills the mutant.
     try:
         result = subprocess.run([os.path.join(work, bench), "+verilator+rand+reset+2",
-                                 "+verilator+seed+1"],
+                                 "+verilator+seed+1", "+stop_on_error"],
                                 cwd=work, capture_output=True, text=True, timeout=600)
     except subprocess.TimeoutExpired:
         return "FAIL mutant-%s timed out in %s, not a kill" % (ident, test)

@@ -111,6 +111,7 @@ module tb_sched;
   order_t manual[N][$];
 
   int errors;
+  bit stop_on_error;
   int cycle;
   int unsigned next_seq;
   int credit[N];
@@ -202,6 +203,10 @@ module tb_sched;
   task automatic fail(input string msg);
     errors++;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
+    if (stop_on_error) begin
+      $display("FAIL tb_sched: stopped at the first error");
+      $finish;
+    end
   endtask
 
   function automatic int age_at(logic [ORD_W-1:0] o, int unsigned st);
@@ -1368,6 +1373,7 @@ module tb_sched;
   // ==========================================================================
   initial begin
     errors = 0;
+    stop_on_error = $test$plusargs("stop_on_error");
     cycle = 0;
     next_seq = 1;
     if (!$test$plusargs("isolation_only")) begin
