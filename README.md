@@ -56,6 +56,7 @@ needs them.
 | `make formal`            | every proof with its covers (outside CI)            |
 | `make perf`              | the long runs of `dv/tests/cases/tests_perf*.txt` (outside CI) |
 | `make coverage`          | unit and top-level tests of both builds with coverage, a table per unit and build (outside CI); `make coverage-quote` and `make coverage-spread` measure one build |
+| `make coverage-units-quote` | the unit benches of one build with coverage, a lower bound of the merged figures (outside CI); also `-spread` |
 | `make model`             | Murphi models (outside CI)                          |
 | `make synth`             | unit synthesis and timing on ASAP7, flop check between units (outside CI) |
 | `make netlist-x`         | every unit netlist of both builds from X through reset in Icarus (outside CI) |
@@ -172,14 +173,20 @@ Reaction is counted from the receive cycle of the deciding byte to the
 transmit cycle of the Start character, on an idle session and port. The
 stages of each path are given below with the worst order measured by
 `reaction_sweep` (quote seed 94 over its whole run of 193,770 cycles, which
-passes, and spread seed 95 up to cycle 175,611, where block and model part,
-see known issues) and by the other top-level tests of the CI run. The
-count starts at the byte of the copy that the arbiter delivers. The sweep
-draws the A/B lag
-of every packet from -60 to +60 cycles, spoils the leading copy of 3 % of the
-packets, loses and corrupts 2 % on each line and mixes packets of one to
-twelve messages with PCS gap cycles in both directions. The cycle column
-gives the planned stages of the architecture without PCS gaps.
+passes, and spread seed 95, where block and model part at a leg read in
+cycle 41,042, see known issues) and by the other top-level tests of the CI run.
+The sweep draws the A/B lag of every packet from -60 to +60 cycles, spoils
+the leading copy of 3 % of the packets, loses and corrupts 2 % on each line
+and mixes packets of one to twelve messages with PCS gap cycles in both
+directions. The cycle column gives the planned stages of the architecture
+without PCS gaps.
+
+The count starts at the deciding byte of the copy that the arbiter
+delivers, which the harness takes from the model. An order fails when a
+good copy that was not refused completed its header before the delivered
+copy (or in the same cycle on line A), so a wrong choice of copy cannot hide
+a late order. In the quote sweep 2 orders came from the copy whose deciding
+byte arrived later, the worst of them 32 cycles after the earlier byte.
 
 The instrument field is the deciding field on the longest path.
 
@@ -195,7 +202,9 @@ The instrument field is the deciding field on the longest path.
 | 14    | sched     | grant                                             | 14    |
 | 15    | txb       | Start character in the output register            | 15    |
 
-The worst order of this path took 16 cycles in both builds (`reaction_sweep`).
+The worst order of this path took 16 cycles in the quote build
+(`reaction_sweep`). In the spread build every other test stays within 15
+cycles, and the sweep parts from the model on a leg read (known issues).
 
 A field after the slot read (a late field) goes from the decoder straight to
 the condition terms, so stages 6 to 8 shrink to one term stage.
@@ -215,12 +224,12 @@ On the spread leg path the leg mirror is read in stage 7 beside the slot
 rows, so the stages are those of the instrument path. A leg venue's update
 is visible to a leg read from the later of two cycles after its last
 book-role field and three after its instrument field, counted at the pins
-(doc/interface.rst, Book). The figure below is that of orders with a leg
+(Interface Specification, Book). The figure below is that of orders with a leg
 term whose own feed's byte decided.
 
 | Path                             | Stages                 | Worst, spread |
 |----------------------------------|------------------------|---------------|
-| Leg term, own feed's byte deciding | as the instrument path | 16 (`reaction_sweep`), 15 (`sp_leg`) |
+| Leg term, own feed's byte deciding | as the instrument path | 15 (`sp_leg`), `reaction_sweep` parts from the model (known issues) |
 
 The first packet after a bad frame or a lost packet on its line takes the
 bypass as any other first arrival, so its stages are those of the
@@ -288,37 +297,46 @@ still at frame 7 after 31 minutes, and k-induction at depth 14 failed its
 induction step after 23 minutes without helper invariants. The run times
 were taken on a loaded machine.
 
-`make coverage-quote` merged the unit and top-level runs of the quote build
-(Verilator's line, branch and toggle points, per unit) on the RTL before the
-leg mirror serial and the host changes listed below the synthesis table.
-Every unit meets the goal of 90 % of lines and branches, and every one of
-the 57 cover group bins of `dv/checkers/ut_cov_*.sv` is hit. A cover group
-bound to a unit with several instances now samples each instance's own
-signals, because Verilator's generated sampling read one instance for all
-of them. Coverage is kept outside CI, because collecting it doubles the run
-time of the tests.
+`make coverage-units-quote` and `make coverage-units-spread` ran the unit
+benches of each build with coverage (Verilator's line, branch and toggle
+points, per unit) on the present RTL, with the unit cases added for coverage.
+A point counts as hit when any run of the build hits it, so these figures
+are a lower bound of the merged ones, and every unit of both builds meets the
+goal of 90 % of lines and branches from its unit bench alone. The cover group
+bins are printed but not checked by these targets, because several are
+reached only by top-level tests. The last merged figures of the quote build
+come from `make coverage-quote` on the RTL before the leg mirror serial and
+the host changes listed below the synthesis table, where every one of the 57
+bins was hit. Coverage is kept outside CI, because collecting it doubles the
+run time of the tests.
 
-| Unit   | Lines   | Branches | Toggles |
-|--------|---------|----------|---------|
-| arb    | 100 %   | 98.8 %   | 99.6 %  |
-| book   | 100 %   | 100 %    | 98.4 %  |
-| dec    | 100 %   | 100 %    | 97.5 %  |
-| host   | 100 %   | 99.8 %   | 92.9 %  |
-| parse  | 100 %   | 100 %    | 100 %   |
-| risk   | 100 %   | 100 %    | 98.2 %  |
-| rxmac  | 100 %   | 100 %    | 99.7 %  |
-| sched  | 100 %   | 98.9 %   | 97.7 %  |
-| shared | 100 %   | 100 %    | 92.8 %  |
-| time   | 100 %   | 100 %    | 100 %   |
-| trg    | 100 %   | 99.5 %   | 96.3 %  |
-| txb    | 100 %   | 99.5 %   | 95.6 %  |
+The table below gives the line and branch figures of each unit.
+
+| Unit   | quote, unit benches | spread, unit benches | quote, merged (earlier RTL) |
+|--------|---------------------|----------------------|-----------------------------|
+| arb    | 100 %, 100 %        | 100 %, 100 %         | 100 %, 98.8 %               |
+| book   | 100 %, 100 %        | 100 %, 100 %         | 100 %, 100 %                |
+| dec    | 100 %, 100 %        | 100 %, 100 %         | 100 %, 100 %                |
+| host   | 100 %, 100 %        | 100 %, 100 %         | 100 %, 99.8 %               |
+| parse  | 100 %, 100 %        | 100 %, 100 %         | 100 %, 100 %                |
+| risk   | 100 %, 100 %        | 100 %, 100 %         | 100 %, 100 %                |
+| rxmac  | 95.7 %, 100 %       | 95.7 %, 100 %        | 100 %, 100 %                |
+| sched  | 100 %, 100 %        | 100 %, 100 %         | 100 %, 98.9 %               |
+| shared | 100 %, 100 %        | 100 %, 100 %         | 100 %, 100 %                |
+| time   | 100 %, 100 %        | 100 %, 100 %         | 100 %, 100 %                |
+| trg    | 99.3 %, 99.0 %      | 100 %, 100 %         | 100 %, 99.5 %               |
+| txb    | 100 %, 100 %        | 100 %, 100 %         | 100 %, 99.5 %               |
 
 The exclusions, each with its reason, are listed in `doc/test_plan.rst`
-(Coverage). The spread build is not measured on the present RTL:
-`make coverage-spread` needs about 85 minutes at two jobs and did not finish
-beside the other runs. Its last figures cover only the unit benches of
-ut_host (99.4 % lines, 99.4 % branches), ut_risk (100 %, 97.2 %), ut_txb
-(100 %, 99.5 %) and the shared modules (100 %, 100 %), on earlier RTL.
+(Coverage), together with the unit cases added for coverage. Three excluded
+points, two in the arbiter and one in the scheduler, can only be reached by
+a behaviour that the specification does not state (known issues).
+`make coverage-spread` was stopped in its harness build, and
+`make coverage-quote` was not run on the present RTL. The harness build
+dominates these targets, not a test: Verilator writes 155 files for the
+spread harness, of which 71 (72 MB of C++) are compiled at -O2, and on the
+loaded machine, beside the unit bench runs, 5 of the 71 were done after 15
+minutes.
 
 `dv/mutants/mutants.tsv` holds 61 deliberate test bugs, each applied to a
 copy of the RTL and run against its unit test by `make mutants`, which first
@@ -450,7 +468,8 @@ Each of these would come from a flop only with a cycle of delay, so they
 stay listed.
 
 The inputs not driven by a flop are listed below. The drivers come from the
-elaboration of `make synth-links` on the present RTL in both builds. Its
+elaboration of `make synth-links` on the present RTL, which finds 4 such
+inputs in quote (7 before) and 8 in spread (12 before), all listed. Its
 timing part needs every unit's report in one work folder and was not run,
 so the check fails in both builds while an input is not timed. The slack of
 ut_sched.rel_ready_i is from the last complete run.
@@ -552,41 +571,134 @@ macros 1R1W.
 Each line is a failing test, a missed target, a feature not yet built or a
 weakness found and not yet mended.
 
-- `reaction_sweep` (spread) runs its whole length (208,395 cycles), every
-  sent order matches the model and the sequence invariant holds over 709
-  frames, but at the end strategies 6, 8 and 13 count one reason 10 reject
-  fewer than the model, and strategy 15 none against one. This is not
-  triaged. The likely cause is that the specification does not state the
-  cycle in which a leg term samples the leg feed's stale state, so an order
-  whose leg frame turns bad near its evaluation may be rejected or not fire.
-  The model leaves such an order free when the stale cause falls from 4
-  cycles before to 12 after its deciding byte, a window of its own.
-- `reaction_sweep_full` (`make perf`) fails in both builds, on an earlier
-  model. Quote ran 1,824,231 cycles and parts at cycle 739,273, where both
-  copies of a packet are bad and the model decides the waiting copy in the
-  cycle of the first copy's bad verdict, so it counts a second stale cause.
-  The specification (A/B arbitration) now states that a bad verdict takes
-  that cycle for the rollback, as the block does, and the model does not yet
-  follow it. Spread ran 1,875,278 cycles and fails at cycle 128,528 with a
-  reaction of 17 cycles measured from the copy whose byte arrived first; the
-  specification (Reaction) now counts the delivered copy's byte, which gives
-  16, and the harness does not yet follow it. The worst reactions by path
-  were 16 cycles for the instrument field and 15 for every other path in
-  quote, and 17 for the instrument field, 16 for the leg read and 15 for
-  every other path in spread.
-- The model is lenient in places. A stale cause that starts inside the range
-  of cycles in which a deciding byte can be read makes the order free, so
-  buffered packets read after a gap are not checked (5 orders in
-  `ab_buffer_full`). A new stale cause between a message and a CLEAR leaves
-  the order free instead of ruling it out. When a strategy's first firing
-  way is free and a later one is firm, the one model order is free. A free
-  order that is not sent returns its exposure to the harness's books but not
-  its bucket token. In `risk_rejects` 4 orders over their bound pass because
-  a later identical order of a full queue fits it.
-- The pending leg frame's verdict is looked up by port and tag when the
-  frame is reported, so a packet held in an elastic buffer while its port
-  receives 256 more frames would take a newer frame's state. The deciding
-  frame's own lookup has the same exposure.
+- `reaction_sweep` and `s1_leg_idle` (spread) fail because the block takes
+  a bad leg frame into leg reads earlier than the rule of the Interface
+  Specification (Book). A leg read whose instrument field is received in
+  cycle R sees the leg feed stale from R = T - 1 and the leg frame's verdict
+  from R = T - 2, where T is the cycle of the leg frame's Terminate. In
+  `reaction_sweep` (seed 95) the feed 1 frame on port 2 whose Terminate is
+  received in cycle 41,046 fails its FCS and had been decoded. Feed 0
+  message 491, whose instrument field is received in cycle 41,042 (T - 4),
+  meets the slots of strategies 8 and 12, whose leg entry was written by an
+  earlier frame, so both orders must be sent. The block sends neither, and
+  block and model part from there. In `s1_leg_idle` the model expects four
+  orders read at T - 9, T - 7, T - 5 and T - 3 with a dependency on the bad
+  leg frame, each dropped with reason 10, and the block counts three. Both
+  cases fit a block that takes the stale state from R = T - 4. The model
+  follows the stated rule, and the RTL is not changed here.
+- `reaction_sweep_full` (`make perf`) fails in both builds. Each run below
+  used the list's options, one test at a time. Quote runs its whole length
+  (1,824,231 cycles), every sent order matches the model and the sequence
+  invariant holds over 3,742 frames, but at the end strategies 0, 4 and 6
+  count 1, 2 and 2 more reason 10 rejects than the model. This is not
+  triaged. A likely cause is the exception of the Interface Specification
+  (Triggers, Evaluation) for a way whose deciding frame is known bad when it
+  is selected, which fires on a stale feed and is rejected with reason 10.
+  The model fires nothing for a message read after its own frame's verdict.
+  Spread was stopped by SIGTERM at cycle 940,614 of about 1.9 million, for
+  lack of time. Its first mismatch is at cycle 111,536, where order port 0
+  starts a strategy 3 frame and cuts it with an Error character. The model
+  has no strategy 3 order that a bad verdict could cut there. The feed 0
+  frame of messages 2,714 and 2,715, whose Terminate came in cycle 111,534,
+  had failed its FCS, and the model fired only strategy 2 on it. From cycle
+  149,781 the block also sends leg orders that the model does not fire.
+  The worst reactions by path, up to the end of each run, are listed below.
+  Every order on an idle port met 16 cycles in both runs. In spread, 4
+  orders came from the copy whose byte arrived later, and the worst of them
+  took 17 cycles from the earlier byte and 16 from the delivered one (cycle
+  128,512).
+
+  | Path                                  | Quote | Spread |
+  |---------------------------------------|-------|--------|
+  | Instrument field                      | 16    | 16     |
+  | Field before the slot read            | 15    | 15     |
+  | Field after the slot read             | 15    | 15     |
+  | Leg read                              | none  | 16     |
+  | First packet after a bad frame        | 15    | 15     |
+  | First packet after a loss on its line | 15    | 15     |
+- `reaction_sweep_early_cut` (quote, seed 204, and seed 202 of the plain
+  sweep) fails in the harness, not in the block. A bad verdict that acts in
+  the cycle after an order's Start character cuts the frame before byte 11,
+  the byte of the source MAC address that names the strategy. The failing
+  frames of both seeds carry no frame byte at all (Start at cycle 99,362 on
+  order port 0 at seed 204). The harness gives such a frame to the first
+  open order of the port, which can belong to another strategy, and then
+  reports a good order cut with an Error character and a wrong `ABORTED`
+  count. In `reaction_sweep_stale_reject` the session ring shows that such
+  a frame belongs to the strategy whose order was decided 12 cycles before
+  the Start.
+- `reaction_sweep_stale_reject` (quote, seed 202) fails in the model. The
+  feed turns stale at cycle 131,202 from the bad verdict of a decoded
+  packet, and the host's `CLEAR` completes at cycle 132,123. In between,
+  message 3,764 is decoded from line B's copy, whose FCS fails, and the
+  block sends strategy 5's order, which the risk gate rejects with reason
+  10. The specification (Triggers) makes that exception for every way whose
+  deciding frame is known bad when it is selected, whatever made the feed
+  stale, and the model fires no trigger there. The test enables the rings
+  of strategies 5 and 6 and their sessions, which changes the random stream
+  against the plain sweep.
+- `ab_random_cross_feed` (spread, seed 201) fails in the harness. Orders
+  that a `CLEAR` in flight leaves free are counted as queue-full rejects
+  when a later order of the same strategy from the other feed is matched,
+  so the harness expects 16 rejects on 12 strategies, and the block, which
+  fired none of those orders, counts none.
+- `ab_random_twin_orders` (spread, seed 202) has both feeds carry the same
+  generated messages, so message 20,982 fires strategies 1 and 5 on feed 0
+  at cycle 155,874 and on feed 1 at cycle 155,875 with identical orders.
+  Feed 0's frame turns out bad, the block rejects its orders with reason
+  10 and sends feed 1's, and the harness matches the two frames to feed 0's
+  orders and loses track of 87 later frames. Strategy 5's order starts at
+  cycle 155,892 on an idle port, 17 cycles after feed 1's deciding byte.
+  The Reaction section does not exempt the cycle by which feed 1's order
+  follows feed 0's when both feeds fire one strategy, so whether 17 cycles
+  breaks the target is not settled.
+- `reaction_sweep_optional_head` (spread, seed 203) fails in the harness.
+  Line B's copy of the packet holding feed 1 message 143 fails its FCS, and
+  the order of strategy 2 from line A's copy, read from the buffer, is left
+  free by the model. The block fires no order for it. Every order of
+  strategy 2 carries price 10,002 and quantity 3, and the harness gives the
+  strategy's next frame (Start at cycle 32,155) to the free order, so every
+  later frame of the strategy is matched one order early. The frames at
+  cycles 32,404 and 34,689 start 15 cycles after the deciding bytes of
+  messages 292 and 369, the orders that follow in the list, yet are reported
+  with reactions of 292 and 2,300 cycles, and the last order is reported
+  missing.
+- `ab_random_held_order` (spread, seed 203) fails in the harness. Order
+  port 2 starts strategy 10's order on message 23,299 of feed 0, read from
+  line A's elastic buffer, at cycle 165,313 (price 9,974, quantity 11). That
+  is 14 cycles before feed 1's copy of message 23,275 reaches the pins, so
+  the decoder delivered feed 0's deciding byte first and the order is in
+  turn. The harness expects feed 1's order on message 23,275 first, finds no
+  open order for the frame and then for 216 later frames on all four order
+  ports, and reports their model orders missing.
+- The model is lenient in places. A stale cause of the message's own feed
+  that starts inside the range of cycles in which a deciding byte can be
+  read makes the order free, so buffered packets read after a gap are not
+  checked (5 orders in `ab_buffer_full`). A new stale cause between a
+  message and a CLEAR leaves the order free instead of ruling it out. When a
+  strategy's first firing way is free and a later one is firm, the one model
+  order is free. A free order that is not sent returns its exposure to the
+  harness's books but not its bucket token, and when its verdict is bad it
+  may be missing from the block's rejects. In `risk_rejects` 4 orders over
+  their bound pass because a later identical order of a full queue fits it.
+  For leg reads the model knows a gap's cycle only to within the spread of
+  verdict arrival (4 cycles before and after its own estimate) and does not
+  know when the records of the previous cause are queued, so it leaves leg
+  reads free in that range and up to 8 cycles after the previous cause.
+- The trigger unit looks up the verdict of a decoded frame by port and tag
+  when the frame's first message reaches it (the deciding frame at the slot
+  read, the leg frame when the leg feed reports it). The Start of the 256th
+  later frame on the port takes that tag's entry, so a packet that waits in
+  an elastic buffer until its port has started 256 more frames takes the
+  later frame's state. This can be reached: a packet held ahead of H for a
+  hole with `HOLE_TIMEOUT` above about 5,400 cycles, or 0, while its line
+  receives 256 frames of other traffic, duplicates or runts. A good order
+  then waits for the later frame's verdict and is rejected, dropped, aborted
+  or late-failed when that frame is bad. A message carries only the 8-bit
+  tag, so the trigger unit cannot tell the two frames apart. The arbiter
+  knows whether a packet's verdict was known when it decided the packet,
+  and such a packet is good, so a flag carried with the packet and with the
+  leg frame report would remove the lookup for old packets.
 - A good copy whose first message byte arrives while the other line's bad
   copy is still decoding or waiting for its verdict is read from the buffer,
   because the feed has one decoder and the first arrival wins. It waits up
@@ -599,8 +711,9 @@ weakness found and not yet mended.
   builds, the simulated mutants and the two harness builds (about 810) are
   the largest shares left.
 - The spread ut_host has no synthesis run on the present RTL, so the spread
-  build has no total. `make synth-links` and `make netlist-x` were not run on
-  the present RTL, and the flop check has inputs that are not timed.
+  build has no total. `make netlist-x` and the timing part of
+  `make synth-links` were not run on the present RTL, so the flop check fails
+  on inputs that are not timed.
 - Layout was run for five quote units only. The parts of the large units
   listed under the layout tables, ut_dec and the spread build are not laid
   out. The layout of ut_book at 128 instruments (quote,
@@ -610,8 +723,26 @@ weakness found and not yet mended.
   smaller buffers did not converge in 31 minutes, and k-induction at depth 14
   failed its induction step without helper invariants. `host_firewall` is
   bounded at depth 21.
-- Coverage of the spread build is not measured on the present RTL, and the
-  quote figures were taken before the leg mirror serial and the host
-  changes.
-- The narrower pending counts of ut_host_cnt rely on the register port
-  accepting at most one read every three cycles, which no assertion guards.
+- Coverage of the top-level runs is not measured on the present RTL in
+  either build, so the cover group bins are not checked there. The unit
+  benches alone meet the goal in every unit of both builds. The spread
+  coverage harness compiles 72 MB of C++ at -O2, which did not finish on a
+  loaded machine at two jobs.
+- How a packet that ends in the beat of its first message byte moves H is
+  not stated by the specification, so its two arbiter points are excluded
+  from coverage unchecked.
+- The specification does not state in which scheduler decision a `WEIGHT`
+  write first counts. The RTL takes the winner's rounds from the old weight
+  and its credit from the new one in that cycle, and clamps a credit below
+  one frame to zero. That point is excluded from coverage unchecked.
+- With two rejects of one strategy and reason in every cycle behind a
+  stalled event master, the coalesced record stops at 65,534 rejects, not
+  65,535, because both rejects of the cycle that would pass 65,535 are
+  dropped. Each is still counted in `RING_DROP`. `tb_host` prints `KNOWN`
+  for this value in both builds.
+- The host checker asserts that register reads, and the counter reads among
+  them, start at least three cycles apart, and it holds in every unit and
+  top-level test. No test sends a read address before the previous read's
+  response, so the bound itself is not exercised: a copy whose read channel
+  starts the next read while the response is being accepted (two cycles
+  apart) still passes `make test-host`.
