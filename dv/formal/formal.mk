@@ -29,14 +29,18 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 
 # The CI proofs, without covers. A proof whose full size takes too long under
 # load runs a reduced task here and keeps the full one in `make formal`.
-FORMAL_CI_TIME          ?= 1200
+# Each proof process is limited in CPU seconds, which the machine's load does
+# not stretch, and the wall-clock limit only guards the CI run's 120 minutes.
+FORMAL_CI_CPU  ?= 1200
+FORMAL_CI_TIME ?= 3600
 FORMAL_CI_TASK_txb_session := prove_ci
 
 formal-ci: $(addprefix formal-ci-,$(FORMAL_CI))
 
 $(addprefix formal-ci-,$(FORMAL_CI)): formal-ci-%:
 	@start=$(now); \
-	  FORMAL_RTL=$(FORMAL_RTL) FORMAL_BUILD=$(FORMAL_BUILD) FORMAL_TIME=$(FORMAL_CI_TIME) \
-	  dv/formal/prove.sh $* $(or $(FORMAL_CI_TASK_$*),prove); status=$$?; \
+	  ( ulimit -t $(FORMAL_CI_CPU); \
+	    FORMAL_RTL=$(FORMAL_RTL) FORMAL_BUILD=$(FORMAL_BUILD) FORMAL_TIME=$(FORMAL_CI_TIME) \
+	    dv/formal/prove.sh $* $(or $(FORMAL_CI_TASK_$*),prove) ); status=$$?; \
 	  $(call log_job,formal-ci $*); \
 	  exit $$status
