@@ -31,20 +31,31 @@ all on one 322.265625 MHz clock.
 
 The test command is `make lint formal-ci test elab mutants`. `.ci/run`
 installs the packages it needs (tshark, zlib1g-dev, ccache and scapy), then
-runs `make formal-ci` in a make of its own at normal priority and the other
-targets beside it at a lower priority with one job per core, so that a
-loaded machine slows the builds rather than the time-limited proofs.
-Verilator 5, slang, Yosys with read_slang and SymbiYosys must be on the
-path. Both builds are rules of one make, and every job writes one line to
+starts `make formal-ci` in a make of its own and runs the other targets
+beside it with one job per core, every job at normal priority. Verilator 5,
+slang, Yosys with read_slang and SymbiYosys must be on the path. Both
+builds are rules of one make, and every job writes one line to
 `build/times.log` with its wall seconds and its CPU seconds (user and system
-time of its processes). `.ci/run` ends with their sums and the line
-`N passed, N failed`. Unit benches are built at -O0 without module inlining,
-except the scheduler bench at -O1, so that a mutant recompiles only the
-changed module's output groups. In the harness the verilated design is built
-at -O1 (`SIM_RTL_OPT`) and the harness, the model and the Verilator runtime
-at -O2 (`SIM_OPT`). Each build writes the cases of its own test list before
-its harness is linked, and `make perf` writes those of the long runs when it
-needs them.
+time of its processes). `.ci/run` ends with the longest jobs, the summed
+wall and CPU seconds, the slowest CI proof and the line
+`N passed, N failed`.
+
+Each process of a CI proof is limited to 1,200 CPU seconds
+(`FORMAL_CI_CPU`), and the proof to 3,600 s of wall time (`FORMAL_CI_TIME`).
+The CPU limit is the one that matters, because the load of a shared machine
+stretches wall time but not CPU time. The wall-clock limit only keeps a run
+inside the 120 minutes of CI. A proof that reaches either limit fails.
+
+Unit benches are built at -O0 without module inlining, except the scheduler
+bench at -O1, so that a mutant recompiles only the changed module's output
+groups and takes the other objects from the object cache. A mutant bench is
+run with `+stop_on_error`. The scheduler bench then ends at its first error,
+because one error already kills the mutant, while `make test` still runs it
+to the end and counts its errors. In the harness the verilated design is
+built at -O1 (`SIM_RTL_OPT`) and the harness, the model and the Verilator
+runtime at -O2 (`SIM_OPT`). Each build writes the cases of its own test list
+before its harness is linked, and `make perf` writes those of the long runs
+when it needs them. The make targets are listed below.
 
 | Target                   | What it runs                                        |
 |--------------------------|-----------------------------------------------------|
