@@ -112,9 +112,54 @@ listed below with the make target of each job.
 
 Every top-level test of both builds passed at -O1 except `reaction_sweep`
 in spread, which is a known issue, and the worst reaction stayed at 16
-cycles in both builds. From these figures a new run should sum to about
-6,850 CPU seconds, about an hour on 2 cores. This is an estimate, not a
-run, and it is still above the target.
+cycles in both builds.
+
+A measuring run of the test command was then started from an empty build
+folder and an empty object cache on this shared machine, which other
+builds, syntheses and a layout kept at a load average of about 18 on its 8
+cores. It ran `make -j1 formal-ci` beside `make -j2 lint test elab mutants`
+at normal priority, with the proofs in a make of their own as in `.ci/run`. It was stopped after 70 minutes,
+before it had finished, with 53 jobs done (lint, both CI proofs, all 26
+unit bench builds, both elaborations, the verilation and cases of both
+harnesses, two unit bench runs and 15 of the mutants). These jobs sum to
+3,005 CPU seconds and 9,340 s of wall time. Every one of them passed, and
+the two surviving mutants are the waived ones. The shares are listed below
+by make target.
+
+| Jobs (make target)                              | Jobs | CPU s | Wall s |
+|-------------------------------------------------|------|-------|--------|
+| unit bench builds (`build/unit/*/*/Vtb_*`)      | 26   | 1,614 | 5,129  |
+| mutants M01 to M15 (`mutant-M*`)                | 15   | 406   | 926    |
+| CI proofs (`formal-ci`)                         | 2    | 373   | 1,307  |
+| host bench runs (`test-run-*-host`)             | 2    | 195   | 648    |
+| elaboration (`elab`)                            | 2    | 173   | 384    |
+| harness verilation (`build/*/obj_top/Vut_top.mk`) | 2  | 110   | 330    |
+| lint (`lint`)                                   | 2    | 81    | 468    |
+| case generation (`build/*/cases/.done`)         | 2    | 51    | 148    |
+
+The slowest CI proof is `sched_remap`, at 803 s of wall time and 246 CPU
+seconds, and `txb_session` took 504 s and 128 CPU seconds. In an earlier
+run with the wall-clock limit of 1,200 s, `sched_remap` was cut at 1,201 s
+after 267 CPU seconds on the same loaded machine, which is why the limit is
+now in CPU seconds. The largest single jobs are the spread trigger, host
+and scheduler bench builds (178, 169 and 150 CPU seconds). The spread
+builds of the parse, rxmac, arb and dec benches take 6 to 14 CPU seconds,
+because their objects come from the cache that the quote builds filled.
+
+The stop at the first error was measured on the scheduler bench at -O1
+with the CPU seconds of `time`. Mutant M33 ran for 33.0 CPU seconds to the
+end of the bench and 19.3 with `+stop_on_error`. M58 is stopped by a
+checker assertion and took 25.7 in both runs. A mutant bench that reuses
+the cached objects built in 14.6 CPU seconds, against 120.6 for the first
+build of the same bench.
+
+The harness builds, the 111 top-level tests, 24 unit bench runs and 46
+mutants were not reached. With the figures of the earlier runs above for
+the first two (808 and 1,335 CPU seconds), the sum reaches 5,148 CPU
+seconds before the unit bench runs and the remaining mutants. At the 27 CPU
+seconds a mutant measured here, those mutants alone add about 1,240, so the
+target of 6,000 is not met. The summed CPU time of a complete run on the
+present tree is not measured.
 
 ## Features that work now
 
