@@ -115,16 +115,16 @@ in spread, which is a known issue, and the worst reaction stayed at 16
 cycles in both builds.
 
 A measuring run of the test command was then started from an empty build
-folder and an empty object cache on this shared machine, which other
-builds, syntheses and a layout kept at a load average of about 18 on its 8
-cores. It ran `make -j1 formal-ci` beside `make -j2 lint test elab mutants`
-at normal priority, with the proofs in a make of their own as in `.ci/run`. It was stopped after 70 minutes,
-before it had finished, with 53 jobs done (lint, both CI proofs, all 26
-unit bench builds, both elaborations, the verilation and cases of both
-harnesses, two unit bench runs and 15 of the mutants). These jobs sum to
-3,005 CPU seconds and 9,340 s of wall time. Every one of them passed, and
-the two surviving mutants are the waived ones. The shares are listed below
-by make target.
+folder and an empty object cache on this shared machine, which other builds,
+syntheses and a layout kept at a load average of about 18 on its 8 cores. It
+ran `make -j1 formal-ci` beside `make -j2 lint test elab mutants` at normal
+priority, with the proofs in a make of their own as in `.ci/run`. It was
+stopped after 70 minutes, before it had finished, with 53 jobs done (lint,
+both CI proofs, all 26 unit bench builds, both elaborations, the verilation
+and cases of both harnesses, two unit bench runs and 15 of the mutants).
+These jobs sum to 3,005 CPU seconds and 9,340 s of wall time. Every one of
+them passed, and the two surviving mutants are the waived ones. The shares
+are listed below by make target.
 
 | Jobs (make target)                              | Jobs | CPU s | Wall s |
 |-------------------------------------------------|------|-------|--------|
