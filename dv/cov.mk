@@ -2,15 +2,18 @@
 # cov.mk : coverage of the unit and top-level tests, outside CI
 # ============================================================================
 # Included by the Makefile after dv/sim.mk. Every bench and both harnesses are
-# built again with line, branch, toggle and user coverage and the cover
-# checkers, which the normal builds leave out.
+# built again with line, branch and user coverage and the cover checkers,
+# which the normal builds leave out.
 
-COV_ROOT     := $(BUILD_ROOT)/cov
-COV_DATA     := $(COV_ROOT)/data
-COV_VFLAGS   := --coverage-line --coverage-toggle --coverage-user
-COV_CHECKERS := $(UNIT_CHECKERS) $(wildcard dv/checkers/ut_cov_*.sv)
-COV_TIMEOUT  ?= 3600
-COV_GOAL     ?= 90
+COV_ROOT       := $(BUILD_ROOT)/cov
+COV_DATA       := $(COV_ROOT)/data
+COV_VFLAGS     := --coverage-line --coverage-toggle --coverage-user
+# Toggle points carry no goal, and in the harness they add about 60 % to the
+# C++ of the design, so only the unit benches collect them.
+COV_SIM_VFLAGS := --coverage-line --coverage-user
+COV_CHECKERS   := $(UNIT_CHECKERS) $(wildcard dv/checkers/ut_cov_*.sv)
+COV_TIMEOUT    ?= 3600
+COV_GOAL       ?= 90
 
 .PHONY: coverage coverage-runs coverage-report $(addprefix coverage-,$(VARIANTS)) \
         $(addprefix coverage-units-,$(VARIANTS))
@@ -22,7 +25,7 @@ $(foreach variant,$(VARIANTS),$(foreach unit,$(UNITS),\
   $(eval $(call unit_rule,$(variant),$(unit),$(COV_ROOT)/unit,$(COV_VFLAGS),$(COV_CHECKERS),cov,$(COV_DATA)))))
 
 $(foreach variant,$(VARIANTS),\
-  $(eval $(call sim_build,$(variant),$(COV_ROOT)/$(variant),$(COV_VFLAGS),$(COV_CHECKERS))))
+  $(eval $(call sim_build,$(variant),$(COV_ROOT)/$(variant),$(COV_SIM_VFLAGS),$(COV_CHECKERS))))
 
 $(eval $(call sim_suite,cov-quote,$(COV_ROOT)/quote,tests.txt,$(COV_TIMEOUT),$(COV_DATA)))
 $(eval $(call sim_suite,cov-spread,$(COV_ROOT)/spread,tests_spread.txt,$(COV_TIMEOUT),$(COV_DATA)))

@@ -9,8 +9,9 @@
 Within a build a point counts as hit when any of its runs hit it, whichever
 hierarchy it was seen in, so unit benches and top-level runs add up. Each
 build must meet the goal for every unit on its own, and every cover group bin
-must be hit in every build measured unless it is waived below. With
---units-only the data holds the unit benches alone, so the bins are printed
+must be hit in every build measured unless it is waived below. Each bin is
+also counted over the top-level runs alone, and the bins that only a unit
+bench reached are listed without failing the check. With --units-only the data holds the unit benches alone, so the bins are printed
 but not checked, and an exclusion of a module that no bench elaborates is
 printed as such.
 """
@@ -150,7 +151,9 @@ def read(paths, errors):
     # Counts are summed by the record's key without its hierarchy, so that
     # each point is split into fields once.
     raw = collections.defaultdict(int)
+    raw_top = collections.defaultdict(int)
     for path in paths:
+        top = os.path.basename(path).startswith("cov-")
         with open(path, errors="replace") as handle:
             for number, text in enumerate(handle, 1):
                 if text.startswith("C '"):
@@ -166,12 +169,15 @@ def read(paths, errors):
                                 stop = key.find("\x01", start + 1)
                                 key = key[:start] + (key[stop:] if stop >= 0 else "")
                         raw[key] += int(match.group(2))
+                        if top and "\x02covergroup" in key:
+                            raw_top[key] += int(match.group(2))
                         continue
                 if text.strip() and not text.startswith("#"):
                     errors.append("%s:%d is not a coverage record" % (os.path.basename(path), number))
 
     points = {}
     bins = {}
+    top_bins = {}
     for record, count in raw.items():
         info = fields(record)
         kind = info.get("t", "")
@@ -180,6 +186,7 @@ def read(paths, errors):
             name = info.get("h", "")
             key = (group, name[len(group) + 1:] if name.startswith(group + ".") else name)
             bins[key] = bins.get(key, 0) + count
+            top_bins[key] = top_bins.get(key, 0) + raw_top.get(record, 0)
             continue
         unit = unit_of(info.get("f", ""))
         if unit is None or kind not in KINDS:
@@ -187,7 +194,7 @@ def read(paths, errors):
         key = (unit, kind, info.get("f"), info.get("l"), info.get("n"), info.get("o"),
                info.get("S", ""))
         points[key] = points.get(key, 0) + count
-    return points, bins
+    return points, bins, top_bins
 
 
 def percent(hit, total):
@@ -224,6 +231,9 @@ def table(build, points, goal, out):
         row = []
         for kind in KINDS:
             hit, total = totals[(unit, kind)]
+            if kind == "toggle" and not total:
+                row.append("-")
+                continue
             row.append("%6.1f %% (%d/%d)" % (percent(hit, total), hit, total))
         for kind in ("line", "branch"):
             if not totals[(unit, kind)][1]:
@@ -270,13 +280,14 @@ def main():
 
     # one table per build
     bins_of = {}
+    top_of = {}
     used = set()
     seen_files = set()
     for build in builds:
         if not by_build[build]:
             failed.append("no coverage data of the %s build in %s" % (build, args.data))
             continue
-        points, bins_of[build] = read(by_build[build], failed)
+        points, bins_of[build], top_of[build] = read(by_build[build], failed)
         seen_files |= {key[2] for key in points}
         short, build_used, errors = table(build, points, args.goal, args.out)
         used |= build_used
@@ -305,11 +316,22 @@ def main():
         failed.append("no cover group bin in the coverage data")
     if args.units_only:
         print("cover group bins of the unit benches, not checked without the top-level runs")
-    print("%-50s %s" % ("cover group bin", " ".join("%10s" % build for build in measured)))
+    # The second count of a build is that of its top-level runs alone.
+    heads = []
+    for build in measured:
+        heads.append("%10s" % build)
+        if not args.units_only:
+            heads.append("%10s" % "top")
+    print("%-50s %s" % ("cover group bin", " ".join(heads)))
     waived = set()
+    top_missed = collections.defaultdict(list)
     for group, bin_name in keys:
         row = []
         for build in measured:
+            if not args.units_only:
+                top = top_of[build].get((group, bin_name))
+                if top is not None and not top:
+                    top_missed[build].append("%s %s" % (group, bin_name))
             count = bins_of[build].get((group, bin_name))
             waiver = next((entry for entry in BIN_WAIVERS
                            if entry[:3] == (build, group, bin_name)), None)
@@ -326,7 +348,20 @@ def main():
                 if not count and not args.units_only:
                     failed.append("%s build: bin %s %s missed" % (build, group, bin_name))
                 row.append("%10d" % count)
+            if not args.units_only:
+                top = top_of[build].get((group, bin_name))
+                row.append("%10s" % ("-" if top is None else top))
         print("%-50s %s" % ("%s %s" % (group, bin_name), " ".join(row)))
+    print()
+
+    # Bins that only a unit bench reached are listed, not failed.
+    for build in measured:
+        if args.units_only:
+            continue
+        print("%s build: %d bins not hit by a top-level test%s" % (
+            build, len(top_missed[build]), ":" if top_missed[build] else ""))
+        for name in top_missed[build]:
+            print("  %s" % name)
     for entry in BIN_WAIVERS:
         if entry[0] in measured and entry not in waived and not args.units_only:
             failed.append("bin waiver matches no bin: %s %s %s" % tuple(entry[:3]))
