@@ -363,11 +363,14 @@ not finish in 20 minutes, so the row names the quote bench only.
 Coverage
 ========
 
-Coverage is collected outside CI, because it doubles the run time of the
-tests. ``make coverage`` measures both builds, and ``make coverage-quote`` or
-``make coverage-spread`` measures one. Every unit bench and the harness of
-the build are compiled again with Verilator's line, branch, toggle and user
-coverage and with the cover checkers ``dv/checkers/ut_cov_*.sv`` bound in.
+Coverage is collected outside CI, because a coverage build and run of the
+tests costs more than a quarter above the normal one (README). ``make
+coverage`` measures both builds, and ``make coverage-quote`` or ``make
+coverage-spread`` measures one. Every unit bench and the harness of the
+build are compiled again with Verilator's line, branch and user coverage and
+with the cover checkers ``dv/checkers/ut_cov_*.sv`` bound in. The unit
+benches also collect toggle points. The harness leaves them out, because
+they add about 60 % to the C++ of the design and carry no goal.
 The unit benches run as in ``make test`` and the top-level tests with the
 options of their lists, and ``dv/coverage.py`` merges the data of each build.
 A point counts as hit when any run of the build hit it in any instance, so
@@ -387,7 +390,8 @@ in each build. Toggle points are reported without a goal. The target fails
 when a unit misses the goal or has no line or branch point, when a build or
 run fails or leaves no data, when a data line cannot be read, when a cover
 group bin is missed without a waiver, and when an exclusion or waiver matches
-no point or matches a point that was hit. The points that stay uncovered are
+no point or matches a point that was hit, unless the exclusion states what
+makes such hits. The points that stay uncovered are
 written to ``uncovered_<build>_<unit>.txt`` in the coverage folder. The
 measured figures, the commit and the runs they come from are given in the
 README.
@@ -447,7 +451,9 @@ exclusion that names a function covers every point of its body.
      - ``ut_host_evt_stage``, default of ``feed_kind``
      - case
      - The arbiter sends only gap, stale and dead records on the feed event
-       path.
+       path. Hits are accepted: a top-level run hits the point three times
+       or not at all, whatever its feed events, because the harness starts
+       from a random initial state that depends on the seed.
    * - both
      - ``ut_arb``, a live packet that finishes in its first beat, and
        ``ut_arb_line``, a bypass that finishes in its first beat
@@ -504,7 +510,8 @@ Cover groups
 ------------
 
 The cover checkers sample the cases below. Every bin must be hit in each
-build measured. A group in a checker that is bound to a unit with several
+build measured. The report also counts each bin over the top-level runs alone
+and lists the bins that only a unit bench reached. A group in a checker that is bound to a unit with several
 instances (an arbiter per feed or per order port) is sampled with
 arguments from each instance's own block, so that every instance counts.
 
