@@ -297,46 +297,87 @@ still at frame 7 after 31 minutes, and k-induction at depth 14 failed its
 induction step after 23 minutes without helper invariants. The run times
 were taken on a loaded machine.
 
-`make coverage-units-quote` and `make coverage-units-spread` ran the unit
-benches of each build with coverage (Verilator's line, branch and toggle
-points, per unit) on the present RTL, with the unit cases added for coverage.
-A point counts as hit when any run of the build hits it, so these figures
-are a lower bound of the merged ones, and every unit of both builds meets the
-goal of 90 % of lines and branches from its unit bench alone. The cover group
-bins are printed but not checked by these targets, because several are
-reached only by top-level tests. The last merged figures of the quote build
-come from `make coverage-quote` on the RTL before the leg mirror serial and
-the host changes listed below the synthesis table, where every one of the 57
-bins was hit. Coverage is kept outside CI, because collecting it doubles the
-run time of the tests.
+`make coverage-quote` and `make coverage-spread` build every unit bench and
+the harness of one build again with Verilator's line, branch and user
+coverage and the cover checkers, run the unit benches and the top-level
+tests of the build's list, and merge their data. A point counts as hit when
+any run of the build hits it. The unit benches also collect toggle points,
+which carry no goal. The harness leaves them out, because they add about
+60 % to the C++ of the design, and with them the spread harness did not
+finish building on the loaded machine.
+
+`make coverage-quote` ran on the present RTL with its 13 unit benches and 72
+top-level tests, and every unit meets the goal of 90 % of lines and
+branches. Every one of its 57 cover group bins is hit. The top-level runs
+alone hit 53 of them, and the four below are reached by unit benches only.
+
+| Bin                                        | Reached by |
+|--------------------------------------------|------------|
+| `cg_bank_switch` `cp_switch` at_packet_start | `tb_trg`   |
+| `cg_ring` `cp_error_set` error             | `tb_host`  |
+| `cg_ring` `cp_error_held` error            | `tb_host`  |
+| `cg_verdict_stage` `cp_stage` grant        | `tb_txb`   |
+
+Line A declared dead and returned to service (`cp_dead_a`) is hit at the
+top level by `ab_dead_line_a` alone, and a host frame granted and waiting
+while orders bid on its port (`cp_host`) by `host_contention` alone
+(4 grants and 217 waiting cycles). Both tests check their outcome through
+the harness: the dead and gap records, the status and sequence registers
+and the order counters in `ab_dead_line_a`, and the order grants that each
+host frame waited for and the sent frame count in `host_contention`.
+
+`make coverage-spread` was not completed on the present RTL. Its harness
+took 18 minutes to build beside the other work on the machine, which left
+no time for its 47 top-level tests and 13 unit benches, so the spread build
+has no merged figures and its bins are not checked. With that harness
+`ab_dead_line_a` and `host_contention` ran and passed, and they hit
+`cp_dead_a` (declared and returned once) and `cp_host` (4 grants and 219
+waiting cycles) as in the quote build. The spread column below holds the
+figures of `make coverage-units-spread` on the RTL before the latest changes
+to ut_parse, ut_rxmac, ut_sched, ut_trg and ut_top.
 
 The table below gives the line and branch figures of each unit.
 
-| Unit   | quote, unit benches | spread, unit benches | quote, merged (earlier RTL) |
-|--------|---------------------|----------------------|-----------------------------|
-| arb    | 100 %, 100 %        | 100 %, 100 %         | 100 %, 98.8 %               |
-| book   | 100 %, 100 %        | 100 %, 100 %         | 100 %, 100 %                |
-| dec    | 100 %, 100 %        | 100 %, 100 %         | 100 %, 100 %                |
-| host   | 100 %, 100 %        | 100 %, 100 %         | 100 %, 99.8 %               |
-| parse  | 100 %, 100 %        | 100 %, 100 %         | 100 %, 100 %                |
-| risk   | 100 %, 100 %        | 100 %, 100 %         | 100 %, 100 %                |
-| rxmac  | 95.7 %, 100 %       | 95.7 %, 100 %        | 100 %, 100 %                |
-| sched  | 100 %, 100 %        | 100 %, 100 %         | 100 %, 98.9 %               |
-| shared | 100 %, 100 %        | 100 %, 100 %         | 100 %, 100 %                |
-| time   | 100 %, 100 %        | 100 %, 100 %         | 100 %, 100 %                |
-| trg    | 99.3 %, 99.0 %      | 100 %, 100 %         | 100 %, 99.5 %               |
-| txb    | 100 %, 100 %        | 100 %, 100 %         | 100 %, 99.5 %               |
+| Unit   | quote, merged    | spread, unit benches (earlier RTL) |
+|--------|------------------|------------------------------------|
+| arb    | 100 %, 100 %     | 100 %, 100 %                       |
+| book   | 100 %, 100 %     | 100 %, 100 %                       |
+| dec    | 100 %, 100 %     | 100 %, 100 %                       |
+| host   | 100 %, 100 %     | 100 %, 100 %                       |
+| parse  | 100 %, 100 %     | 100 %, 100 %                       |
+| risk   | 100 %, 100 %     | 100 %, 100 %                       |
+| rxmac  | 100 %, 100 %     | 95.7 %, 100 %                      |
+| sched  | 100 %, 100 %     | 100 %, 100 %                       |
+| shared | 100 %, 100 %     | 100 %, 100 %                       |
+| time   | 100 %, 100 %     | 100 %, 100 %                       |
+| trg    | 99.3 %, 99.5 %   | 100 %, 100 %                       |
+| txb    | 100 %, 100 %     | 100 %, 100 %                       |
 
 The exclusions, each with its reason, are listed in `doc/test_plan.rst`
 (Coverage), together with the unit cases added for coverage. Three excluded
 points, two in the arbiter and one in the scheduler, can only be reached by
-a behaviour that the specification does not state (known issues).
-`make coverage-spread` was stopped in its harness build, and
-`make coverage-quote` was not run on the present RTL. The harness build
-dominates these targets, not a test: Verilator writes 155 files for the
-spread harness, of which 71 (72 MB of C++) are compiled at -O2, and on the
-loaded machine, beside the unit bench runs, 5 of the 71 were done after 15
-minutes.
+a behaviour that the specification does not state (known issues). The
+default of the feed event kind in ut_host is excluded but hit: each
+top-level run hits it three times or not at all, whatever its feed events,
+so the hits come from the seeded random initial state of the harness.
+
+Coverage stays outside CI. Collecting it in the CI test runs would put the
+coverage builds in place of the normal ones, and they cost about half as much
+again as the normal builds and runs, against the limit of a quarter. The CPU
+seconds of `times.log` are listed below. The quote figures were measured on
+the present RTL with the normal `make test-top-quote` and with
+`make coverage-quote`. The coverage build of the quote harness was restarted
+once, so its figure is the sum of two parts. The normal spread harness build
+was not measured again, and its figure is the one listed under Build and
+test. The coverage spread harness build does not count three harness
+objects compiled before it was restarted.
+
+| Job                                   | Normal (CPU s) | Coverage (CPU s) | Added   |
+|---------------------------------------|----------------|------------------|---------|
+| Quote harness build                   | 296            | about 427        | +44 %   |
+| Quote top-level tests, 72 runs        | 363            | 564              | +55 %   |
+| Quote harness build and tests         | 659            | about 991        | +50 %   |
+| Spread harness build                  | 523            | at least 737     | +41 %   |
 
 `dv/mutants/mutants.tsv` holds 61 deliberate test bugs, each applied to a
 copy of the RTL and run against its unit test by `make mutants`, which first
@@ -723,11 +764,12 @@ weakness found and not yet mended.
   smaller buffers did not converge in 31 minutes, and k-induction at depth 14
   failed its induction step without helper invariants. `host_firewall` is
   bounded at depth 21.
-- Coverage of the top-level runs is not measured on the present RTL in
-  either build, so the cover group bins are not checked there. The unit
-  benches alone meet the goal in every unit of both builds. The spread
-  coverage harness compiles 72 MB of C++ at -O2, which did not finish on a
-  loaded machine at two jobs.
+- `make coverage-spread` was not completed on the present RTL, so the
+  spread build has no merged line and branch figures and its cover group
+  bins are not checked. Its harness builds (737 CPU seconds), and
+  `ab_dead_line_a` and `host_contention` pass with it, but its top-level
+  tests and unit benches were not run with coverage for lack of time on the
+  loaded machine. The quote build meets the goal in every unit.
 - How a packet that ends in the beat of its first message byte moves H is
   not stated by the specification, so its two arbiter points are excluded
   from coverage unchecked.
