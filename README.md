@@ -303,20 +303,20 @@ coverage and the cover checkers, run the unit benches and the top-level
 tests of the build's list, and merge their data. A point counts as hit when
 any run of the build hits it. The unit benches also collect toggle points,
 which carry no goal. The harness leaves them out, because they add about
-60 % to the C++ of the design, and with them the spread harness did not
-finish building on the loaded machine.
+60 % to the C++ of the design, and the harness is already the longest build
+of these targets.
 
 `make coverage-quote` ran on the present RTL with its 13 unit benches and 72
 top-level tests, and every unit meets the goal of 90 % of lines and
 branches. Every one of its 57 cover group bins is hit. The top-level runs
 alone hit 53 of them, and the four below are reached by unit benches only.
 
-| Bin                                        | Reached by |
-|--------------------------------------------|------------|
+| Bin                                          | Reached by |
+|----------------------------------------------|------------|
 | `cg_bank_switch` `cp_switch` at_packet_start | `tb_trg`   |
-| `cg_ring` `cp_error_set` error             | `tb_host`  |
-| `cg_ring` `cp_error_held` error            | `tb_host`  |
-| `cg_verdict_stage` `cp_stage` grant        | `tb_txb`   |
+| `cg_ring` `cp_error_set` error               | `tb_host`  |
+| `cg_ring` `cp_error_held` error              | `tb_host`  |
+| `cg_verdict_stage` `cp_stage` grant          | `tb_txb`   |
 
 Line A declared dead and returned to service (`cp_dead_a`) is hit at the
 top level by `ab_dead_line_a` alone, and a host frame granted and waiting
