@@ -64,9 +64,11 @@ parse to arb                 BT         payload bytes of a feed frame          n
 rxmac to parse, parse out    VD         frame tag and verdict                  none
 arb to dec                   AD         message bytes, packet start and end,   valid, ready
                                         sequence number, count, skip count,
-                                        deciding port and tag, arrival stamp
+                                        deciding port and tag, settled flag,
+                                        arrival stamp
 dec to book, trg             MH         message ID, type, sequence, frame,     none
-                                        age flag, packet start, stamp
+                                        settled flag, age flag, packet start,
+                                        stamp
 dec to book, trg             IS         instrument strobe                      none
 dec to book, trg             FL x 4     completed field with message ID,       none
                                         index, role, value, stamp, book-last
@@ -105,18 +107,41 @@ Frame verdicts reach the order holders as a bus of one verdict per port and
 cycle, registered once at the top level. The trigger unit looks up the state
 of the deciding frame in its scoreboard when it creates an order, and every
 later holder (trigger stages, risk gates, scheduler queues, transmit unit)
-compares the pending frames it holds with the bus in every cycle. An order stops comparing once it knows its verdict,
-so a reused tag never reaches it. A table of verdicts read at every stage
-would need a 256-entry read port per holder, which the bus avoids.
+compares the pending frames it holds with the bus in every cycle. An order
+stops comparing once it knows its verdict, so a reused tag never reaches it.
+A table of verdicts read at every stage would need a 256-entry read port per
+holder, which the bus avoids.
+
+The scoreboard entry of a tag is cleared by the next Start with that tag on
+its port, which is the 256th later frame. A packet can wait in an elastic
+buffer for longer than that, so every AD beat carries a settled flag, set
+when its frame's verdict was known good before the beat left the arbiter.
+The decoder copies the flag of the beat with the type byte into the MH
+record, and the trigger unit keeps it with the message's port and tag. A
+settled message is taken as known good in the register that holds the
+scoreboard result, and its tag's entry is not read. Only a message that left
+the arbiter before its frame's verdict is looked up, and it reaches the
+trigger unit within about a hundred cycles of its frame's end, long before
+its port can reuse the tag. The flag selects in front of that register,
+which adds one gate after the lookup and no pipeline stage.
+
+The arbiter sets the flag in three ways. A packet whose verdict was known
+when it was decided has the flag in its action entry. A packet decided
+before its verdict and queued behind earlier packets takes its verdict from
+a one-bit queue beside the order queue, written when the verdict reaches the
+arbiter and read at the grant. At most one decided packet waits for its
+verdict, so that queue is in decision order. The packet at the output sets
+the flag from the beat after its verdict arrives good.
 
 A leg mirror entry holds its bid and ask price and the 16-bit serial of the
 frame that last wrote it. Each book counts its decoded frames at the first
 message of every packet and reports the serial, port and tag of its last
-decoded frame to the other feed's trigger unit. That unit looks up the
-frame's verdict in its scoreboard once, in the cycle the frame is reported,
-and then takes it from the verdict bus, so a later frame with the same port
-and tag cannot change it. An entry that holds the reported serial depends on
-that frame, and any other entry is settled. The serial compare is one 16-bit
+decoded frame, with the settled flag of its first message, to the other
+feed's trigger unit. That unit takes a settled frame as good. For any other
+frame it looks up the verdict in its scoreboard once, in the cycle the frame
+is reported, and then takes it from the verdict bus, so a later frame with
+the same port and tag cannot change it. An entry that holds the reported
+serial depends on that frame, and any other entry depends on no frame. The serial compare is one 16-bit
 equality between the leg mirror's read register and the reported serial
 register of the other feed's book, and its result is registered in the
 ways' context registers with the leg terms.
@@ -202,10 +227,14 @@ A host read of a counter takes the flush of that cycle and returns the sum.
 Otherwise a sweep flushes the counters in turn. A host read takes at most one
 cycle in three, so each of the N counters is flushed within 3N/2 cycles
 (489 in the spread build), which 12-bit pending counts cover at 4 a cycle
-and 15-bit ones at the 19 drops a cycle that ``RING_DROP`` can take. A flush of the word
-written in the cycle before takes the written value, because the RAM returns
-the old word. A counter not written since reset reads as 0, so the RAM needs
-no clearing pass.
+and 15-bit ones at the 19 drops a cycle that ``RING_DROP`` can take.
+``EXTRA`` and ``LEG_MISS`` take up to 8 ways a cycle from each feed. Each
+trigger unit sends its per-strategy way counts from flops, and the counter
+block adds the feeds, so their pending counts are sized for 8 a cycle in the
+quote build and 16 in the spread build. A flush of the word written in the
+cycle before takes the written value, because the RAM returns the old word.
+A counter not written since reset reads as 0, so the RAM needs no clearing
+pass.
 
 Session transmit rings
 ======================

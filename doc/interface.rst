@@ -338,9 +338,10 @@ Decoder
 
 The decoder frames messages with its feed's programmed layout. A message is
 delivered with its type, sequence number, the port and tag of the frame its
-bytes came from, and each of its fields. A field is complete in the cycle its
-last byte reaches the decoder, also when a PCS gap cycle falls inside it, and
-its record leaves the decoder two cycles later.
+bytes came from, whether it is settled (section 11.3), and each of its
+fields. A field is complete in the cycle its last byte reaches the decoder,
+also when a PCS gap cycle falls inside it, and its record leaves the decoder
+two cycles later.
 
 Up to 32 message types can be programmed per feed. Each type has a code and
 up to 12 fields, each with an offset, a width of 1 to 8 bytes, a byte order, a
@@ -450,19 +451,23 @@ that frame (section 8.2). An update of that frame that has not reached V is
 not seen, and the order depends on the frame of the update it read.
 
 The leg read of a message whose instrument field is received in cycle R,
-counted as above, is made in cycle R + 6. In that cycle the read takes the
-entry, the stale state of the leg feed and the verdict of the leg frame
-(section 8.2), and the way is evaluated on these three values however late
-its own fields arrive. A leg term is false when the leg feed is stale in the
-read cycle. A stale cause or a ``CLEAR`` of the leg feed after the read
-cycle does not change the result, so an order whose leg frame turns bad
-after the read is sent and then meets that frame's verdict (section 11.3).
+counted as above, is made in cycle R + 6. The read returns the entry as it
+stood before that cycle, the stale state of the leg feed in that cycle and
+the verdict of the leg frame (section 8.2) as known in that cycle, and the
+way is evaluated on these three values however late its own fields arrive.
+A leg term is false when the leg feed is stale in the read cycle. A stale
+cause or a ``CLEAR`` of the leg feed after the read cycle does not change the
+result, so an order whose leg frame turns bad after the read is sent and
+then meets that frame's verdict (section 11.3).
 
 The stale state of the leg feed changes for leg reads as listed below. T is
 the receive cycle of the character that ends the leg frame on its line
 (normally its Terminate, or the first cycle of a soft reset of the port that
 cuts the frame), and W is the cycle in which the response to the ``CLEAR``
-write is first presented on ``s_axil_bvalid``.
+write is first presented on ``s_axil_bvalid``. The arbiter sets stale one
+cycle after a bad verdict reaches the triggers and clears it in cycle W + 1,
+so a read made in the cycle in which the verdict arrives (R = T - 2) takes
+the bad verdict while the leg feed is not yet stale.
 
 ========================================= ====================================
 Event on the leg feed                     Leg reads that see it
@@ -565,7 +570,9 @@ A way fires when all four terms are true. A field that the way reads must
 have arrived before the message ended, otherwise the way does not fire. A
 leg term is false in the quote build, when the pair is not set, when the pair
 differs from the slot's ``LEG`` (counted as a leg miss for the owner), and
-when the other feed is stale in the cycle of the leg read (section 7).
+when the other feed is stale in the cycle of the leg read (section 7). A way
+with such a pair mismatch adds one to the owner's ``LEG_MISS``, however many
+of its terms read the leg.
 
 Each way is evaluated once per message, as soon as every input it reads is
 complete. Book values count as complete when the message's last book-role
@@ -575,8 +582,10 @@ message ends.
 Each strategy sends at most one order per message. The first of its ways to
 fire sends the order, and among ways firing in the same cycle the lowest way.
 Every later firing way of that strategy for that message is counted in
-``EXTRA``. No trigger of a feed fires while the feed is stale, for a message
-that is too old, or for an instrument out of range. The one exception is a
+``EXTRA``. Both counters count ways, not cycles. Three ways of one strategy
+that fire on one message in the same cycle add 2 to ``EXTRA``, and in the
+spread build the counts of the two feeds in one cycle add up. No trigger of
+a feed fires while the feed is stale, for a message that is too old, or for an instrument out of range. The one exception is a
 way whose deciding frame is already known bad when the way is selected. Its
 order is sent while the feed is stale and is rejected with reason 10 in the
 risk gate. A bad verdict of a decoded packet makes the feed stale in the
@@ -606,10 +615,11 @@ holds that frame's serial gives the order a leg dependency (``ORD_LEG_DEP``
 set, with that frame's port and tag) unless that frame's verdict is known
 good in the cycle after the instrument strobe, when the leg mirror is read. A
 leg frame verdict that is known bad by then rejects the order with reason 10.
-The verdict is always the frame's own, never that of a later frame with the
-same port and tag. An entry with no leg frame, or with the serial of an
-earlier frame, carries no leg dependency and counts as good. An entry written
-by an earlier bad frame is not read in normal operation, because the leg feed
+A leg frame whose first delivered message is settled (section 11.3) is known
+good, so its entries give no leg dependency. The verdict of any other leg
+frame is its own, never that of a later frame with the same port and tag. An
+entry with no leg frame, or with the serial of an earlier frame, carries no
+leg dependency and counts as good. An entry written by an earlier bad frame is not read in normal operation, because the leg feed
 is stale from that frame's verdict and its leg terms are false.
 
 The serial repeats every 65,536 decoded frames of the leg feed. An entry last
@@ -853,6 +863,26 @@ on the wire                             ended with an Error character, ``SND_NXT
 sent                                    late-fail event, ``LATE_FAIL`` incremented,
                                         and ``KILL`` bit 0 set when ``KILL`` bit 1 is
 ======================================= =============================================
+
+A message is settled when the verdict of its frame had reached the arbiter,
+good, before the beat that carries the message's type byte left the arbiter.
+A packet read from its elastic buffer after its frame's verdict is therefore
+settled from its first message, however long it waited and whenever it was
+decided, and a packet whose verdict arrives while it is being read is settled
+from the next beat on. A settled message counts its frame as known good,
+both as a deciding frame and as a leg frame, and its frame's verdict is never
+taken by port and tag. A settled deciding frame gives the order
+``ORD_VD_KNOWN`` set and ``ORD_VD_BAD`` clear, and a settled leg frame gives
+no leg dependency.
+
+The verdict of a frame that is not settled is taken by port and tag when the
+message reaches the trigger unit (at the slot read for a deciding frame, and
+when the leg feed reports the frame for a leg frame), and from the verdict
+bus after that. Such a message left the arbiter before its frame's verdict,
+and it reaches the trigger unit a bounded time later, because the decoder
+defers at most one cycle per beat and the instrument field ends within the
+first 135 bytes of the message. A port cannot start 256 frames in that time,
+so the tag has not been reused and the verdict is the frame's own.
 
 An order frame is cut at a word boundary. The word after the last word
 sent carries Error in lane 0, Terminate in lane 1 and Idle in lanes 2 and 3,
@@ -1294,10 +1324,11 @@ Global window
 
 The registers of the global window are listed below. Counters are 32-bit and
 wrap, except ``FW_COUNT``, which saturates. A read returns every event up to
-the cycle before the read is performed. The fastest counter (``REJECTS`` or a
-``REASON`` counter of the spread build) advances by at most 3 a cycle and
-wraps no sooner than 4.4 s, so software that reads each counter at least once
-a second and adds the difference modulo 2^32 keeps an exact wider count.
+the cycle before the read is performed. The fastest counters are ``EXTRA``
+and ``LEG_MISS`` of a strategy, which advance by at most 8 a cycle for each
+feed. They wrap no sooner than 1.6 s in the quote build and 0.83 s in the
+spread build, so software that reads each counter at least every 0.8 s and
+adds the difference modulo 2^32 keeps an exact wider count.
 
 ============ ======================== ===== ============ ==============================================
 Offset       Name                     Type  Reset        Fields
@@ -1393,7 +1424,7 @@ Offset       Name           Type  Reset  Fields
 0x0200       ORDERS         RO    0      order frames sent whole, late-failed ones too
 0x0204       REJECTS        RO    0      orders rejected or dropped (reasons 1 to 10)
 0x0208       EXTRA          RO    0      firing ways beyond the first per message
-0x020C       LEG_MISS       RO    0      leg terms false for a pair mismatch
+0x020C       LEG_MISS       RO    0      ways with a leg term false for a pair mismatch
 0x0210       ABORTED        RO    0      granted orders not sent or ended with an Error
 0x0214       LATE_FAIL      RO    0      sent orders whose deciding frame was bad
 0x0218       RING_DROP      RO    0      event records dropped

@@ -260,10 +260,8 @@ module ut_top (
   wire [   SES-1:0] sched_sess_grant;
   wire [     P-1:0] lf_valid;
   wire [P*EV_W-1:0] lf;
-  wire [   F*S-1:0] trg_extra;
-  wire [   F*S-1:0] trg_leg_miss;
-  reg  [     S-1:0] strat_extra;
-  reg  [     S-1:0] strat_leg_miss;
+  wire [F*S*WAY_CNT_W-1:0] trg_extra;
+  wire [F*S*WAY_CNT_W-1:0] trg_leg_miss;
 
   ut_host u_host (
       .clk                 (clk),
@@ -373,8 +371,8 @@ module ut_top (
       .sess_grant_i        (sched_sess_grant),
       .lf_valid_i          (lf_valid),
       .lf_i                (lf),
-      .strat_extra_i       (strat_extra),
-      .strat_leg_miss_i    (strat_leg_miss)
+      .strat_extra_i       (trg_extra),
+      .strat_leg_miss_i    (trg_leg_miss)
   );
 
   // answers of every unit, zero when not addressed
@@ -563,6 +561,7 @@ module ut_top (
   wire [  F*SERIAL_W-1:0] leg_frame_serial;
   wire [    F*PORT_W-1:0] leg_frame_port;
   wire [     F*TAG_W-1:0] leg_frame_tag;
+  wire [           F-1:0] leg_frame_settled;
   wire [          FW-1:0] ord_valid;
   wire [    FW*ORD_W-1:0] ord;
 
@@ -642,93 +641,85 @@ module ut_top (
       ut_book #(
           .FEED(feed)
       ) u_book (
-          .clk               (clk),
-          .rst_n             (top_rst_n),
-          .mh_valid_i        (mh_valid[feed]),
-          .mh_i              (mh[feed*MH_W+:MH_W]),
-          .is_valid_i        (is_valid[feed]),
-          .is_i              (is_rec[feed*IS_W+:IS_W]),
-          .fl_valid_i        (fl_valid[feed*LANES+:LANES]),
-          .fl_i              (fl[feed*LANES*FL_W+:LANES*FL_W]),
-          .me_valid_i        (me_valid[feed]),
-          .me_i              (me[feed*ME_W+:ME_W]),
-          .cfg_req_i         (cfg_req),
-          .cfg_i             (cfg),
-          .cfg_ack_o         (book_cfg_ack[feed]),
-          .cfg_err_o         (book_cfg_err[feed]),
-          .cfg_rdata_o       (book_cfg_rdata[feed*CFG_DATA_W+:CFG_DATA_W]),
-          .br_valid_o        (br_valid[feed]),
-          .br_o              (br[feed*BE_W+:BE_W]),
-          .bm_valid_o        (bm_valid[feed]),
-          .bm_o              (bm[feed*BE_W+:BE_W]),
-          .leg_rd_valid_i    (leg_rd_valid[OTHER]),
-          .leg_rd_instr_i    (leg_rd_instr[OTHER*INSTR_W+:INSTR_W]),
-          .leg_rd_data_o     (leg_rd_data[feed*LEG_W+:LEG_W]),
-          .leg_frame_new_o   (leg_frame_new[feed]),
-          .leg_frame_serial_o(leg_frame_serial[feed*SERIAL_W+:SERIAL_W]),
-          .leg_frame_port_o  (leg_frame_port[feed*PORT_W+:PORT_W]),
-          .leg_frame_tag_o   (leg_frame_tag[feed*TAG_W+:TAG_W]),
-          .oor_o             (book_oor[feed]),
-          .refused_o         (book_refused[feed])
+          .clk                (clk),
+          .rst_n              (top_rst_n),
+          .mh_valid_i         (mh_valid[feed]),
+          .mh_i               (mh[feed*MH_W+:MH_W]),
+          .is_valid_i         (is_valid[feed]),
+          .is_i               (is_rec[feed*IS_W+:IS_W]),
+          .fl_valid_i         (fl_valid[feed*LANES+:LANES]),
+          .fl_i               (fl[feed*LANES*FL_W+:LANES*FL_W]),
+          .me_valid_i         (me_valid[feed]),
+          .me_i               (me[feed*ME_W+:ME_W]),
+          .cfg_req_i          (cfg_req),
+          .cfg_i              (cfg),
+          .cfg_ack_o          (book_cfg_ack[feed]),
+          .cfg_err_o          (book_cfg_err[feed]),
+          .cfg_rdata_o        (book_cfg_rdata[feed*CFG_DATA_W+:CFG_DATA_W]),
+          .br_valid_o         (br_valid[feed]),
+          .br_o               (br[feed*BE_W+:BE_W]),
+          .bm_valid_o         (bm_valid[feed]),
+          .bm_o               (bm[feed*BE_W+:BE_W]),
+          .leg_rd_valid_i     (leg_rd_valid[OTHER]),
+          .leg_rd_instr_i     (leg_rd_instr[OTHER*INSTR_W+:INSTR_W]),
+          .leg_rd_data_o      (leg_rd_data[feed*LEG_W+:LEG_W]),
+          .leg_frame_new_o    (leg_frame_new[feed]),
+          .leg_frame_serial_o (leg_frame_serial[feed*SERIAL_W+:SERIAL_W]),
+          .leg_frame_port_o   (leg_frame_port[feed*PORT_W+:PORT_W]),
+          .leg_frame_tag_o    (leg_frame_tag[feed*TAG_W+:TAG_W]),
+          .leg_frame_settled_o(leg_frame_settled[feed]),
+          .oor_o              (book_oor[feed]),
+          .refused_o          (book_refused[feed])
       );
 
       ut_trg #(
           .FEED(feed)
       ) u_trg (
-          .clk               (clk),
-          .rst_n             (top_rst_n),
-          .mh_valid_i        (mh_valid[feed]),
-          .mh_i              (mh[feed*MH_W+:MH_W]),
-          .is_valid_i        (is_valid[feed]),
-          .is_i              (is_rec[feed*IS_W+:IS_W]),
-          .fl_valid_i        (fl_valid[feed*LANES+:LANES]),
-          .fl_i              (fl[feed*LANES*FL_W+:LANES*FL_W]),
-          .me_valid_i        (me_valid[feed]),
-          .me_i              (me[feed*ME_W+:ME_W]),
-          .dec_idle_i        (dec_idle[feed]),
-          .br_valid_i        (br_valid[feed]),
-          .br_i              (br[feed*BE_W+:BE_W]),
-          .bm_valid_i        (bm_valid[feed]),
-          .bm_i              (bm[feed*BE_W+:BE_W]),
-          .leg_rd_valid_o    (leg_rd_valid[feed]),
-          .leg_rd_instr_o    (leg_rd_instr[feed*INSTR_W+:INSTR_W]),
-          .leg_rd_data_i     (leg_rd_data[OTHER*LEG_W+:LEG_W]),
-          .leg_frame_new_i   (leg_frame_new[OTHER]),
-          .leg_frame_serial_i(leg_frame_serial[OTHER*SERIAL_W+:SERIAL_W]),
-          .leg_frame_port_i  (leg_frame_port[OTHER*PORT_W+:PORT_W]),
-          .leg_frame_tag_i   (leg_frame_tag[OTHER*TAG_W+:TAG_W]),
-          .leg_stale_i       (leg_stale),
-          .stale_i           (arb_stale[feed]),
-          .fr_sof_valid_i    (fr_sof_valid),
-          .fr_sof_tag_i      (fr_sof_tag),
-          .vd_valid_i        (vd_bus_valid),
-          .vd_i              (vd_bus),
-          .bank_req_i        (host_bank_req),
-          .bank_o            (trg_bank[feed*S+:S]),
-          .row_base_i        (host_strat_row_base),
-          .row_count_i       (host_strat_row_count),
-          .cfg_req_i         (cfg_req),
-          .cfg_i             (cfg),
-          .cfg_ack_o         (trg_cfg_ack[feed]),
-          .cfg_err_o         (trg_cfg_err[feed]),
-          .cfg_rdata_o       (trg_cfg_rdata[feed*CFG_DATA_W+:CFG_DATA_W]),
-          .ord_valid_o       (ord_valid[feed*UT_WAYS+:UT_WAYS]),
-          .ord_o             (ord[feed*UT_WAYS*ORD_W+:UT_WAYS*ORD_W]),
-          .extra_o           (trg_extra[feed*S+:S]),
-          .leg_miss_o        (trg_leg_miss[feed*S+:S])
+          .clk                (clk),
+          .rst_n              (top_rst_n),
+          .mh_valid_i         (mh_valid[feed]),
+          .mh_i               (mh[feed*MH_W+:MH_W]),
+          .is_valid_i         (is_valid[feed]),
+          .is_i               (is_rec[feed*IS_W+:IS_W]),
+          .fl_valid_i         (fl_valid[feed*LANES+:LANES]),
+          .fl_i               (fl[feed*LANES*FL_W+:LANES*FL_W]),
+          .me_valid_i         (me_valid[feed]),
+          .me_i               (me[feed*ME_W+:ME_W]),
+          .dec_idle_i         (dec_idle[feed]),
+          .br_valid_i         (br_valid[feed]),
+          .br_i               (br[feed*BE_W+:BE_W]),
+          .bm_valid_i         (bm_valid[feed]),
+          .bm_i               (bm[feed*BE_W+:BE_W]),
+          .leg_rd_valid_o     (leg_rd_valid[feed]),
+          .leg_rd_instr_o     (leg_rd_instr[feed*INSTR_W+:INSTR_W]),
+          .leg_rd_data_i      (leg_rd_data[OTHER*LEG_W+:LEG_W]),
+          .leg_frame_new_i    (leg_frame_new[OTHER]),
+          .leg_frame_serial_i (leg_frame_serial[OTHER*SERIAL_W+:SERIAL_W]),
+          .leg_frame_port_i   (leg_frame_port[OTHER*PORT_W+:PORT_W]),
+          .leg_frame_tag_i    (leg_frame_tag[OTHER*TAG_W+:TAG_W]),
+          .leg_frame_settled_i(leg_frame_settled[OTHER]),
+          .leg_stale_i        (leg_stale),
+          .stale_i            (arb_stale[feed]),
+          .fr_sof_valid_i     (fr_sof_valid),
+          .fr_sof_tag_i       (fr_sof_tag),
+          .vd_valid_i         (vd_bus_valid),
+          .vd_i               (vd_bus),
+          .bank_req_i         (host_bank_req),
+          .bank_o             (trg_bank[feed*S+:S]),
+          .row_base_i         (host_strat_row_base),
+          .row_count_i        (host_strat_row_count),
+          .cfg_req_i          (cfg_req),
+          .cfg_i              (cfg),
+          .cfg_ack_o          (trg_cfg_ack[feed]),
+          .cfg_err_o          (trg_cfg_err[feed]),
+          .cfg_rdata_o        (trg_cfg_rdata[feed*CFG_DATA_W+:CFG_DATA_W]),
+          .ord_valid_o        (ord_valid[feed*UT_WAYS+:UT_WAYS]),
+          .ord_o              (ord[feed*UT_WAYS*ORD_W+:UT_WAYS*ORD_W]),
+          .extra_o            (trg_extra[feed*S*WAY_CNT_W+:S*WAY_CNT_W]),
+          .leg_miss_o         (trg_leg_miss[feed*S*WAY_CNT_W+:S*WAY_CNT_W])
       );
     end
   endgenerate
-
-  integer feed_index;
-  always @(*) begin
-    strat_extra    = {S{1'b0}};
-    strat_leg_miss = {S{1'b0}};
-    for (feed_index = 0; feed_index < F; feed_index = feed_index + 1) begin
-      strat_extra    = strat_extra | trg_extra[feed_index*S+:S];
-      strat_leg_miss = strat_leg_miss | trg_leg_miss[feed_index*S+:S];
-    end
-  end
 
   // ==========================================================================
   // Risk and scheduling

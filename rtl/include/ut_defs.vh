@@ -34,6 +34,11 @@ localparam TERMS        = 4;
 localparam LANES        = 4;
 
 // ----------------------------------------------------------------------------
+// Ways of one strategy counted in a cycle
+// ----------------------------------------------------------------------------
+localparam WAY_CNT_W = $clog2(UT_WAYS + 1);
+
+// ----------------------------------------------------------------------------
 // XGMII control characters
 // ----------------------------------------------------------------------------
 localparam [7:0] XG_IDLE  = 8'h07;
@@ -66,7 +71,8 @@ localparam VD_W         = 9;
 // Feed beat: arb -> dec (valid/ready)
 // ----------------------------------------------------------------------------
 // Header bytes never reach the decoder. The first beat of a packet carries
-// the packet's sequence number and message count.
+// the packet's sequence number and message count. SETTLED marks a beat whose
+// frame was known good before the beat left the arbiter.
 localparam AD_DATA_LSB  = 0;
 localparam AD_BE_LSB    = 32;
 localparam AD_SOP       = 36;
@@ -80,7 +86,8 @@ localparam AD_SOF_LSB   = 81;
 localparam AD_SEQ_LSB   = 97;
 localparam AD_CNT_LSB   = 129;
 localparam AD_CNT_W     = 16;
-localparam AD_W         = 145;
+localparam AD_SETTLED   = 145;
+localparam AD_W         = 146;
 
 // ----------------------------------------------------------------------------
 // Decoder outputs: message header, instrument strobe, field lanes, end
@@ -94,7 +101,8 @@ localparam MH_AGE_OK    = 51;
 localparam MH_PKT_FIRST = 52;
 localparam MH_STAMP_LSB = 53;
 localparam MH_SOF_LSB   = 69;
-localparam MH_W         = 85;
+localparam MH_SETTLED   = 85;
+localparam MH_W         = 86;
 
 localparam IS_ID_LSB    = 0;
 localparam IS_INSTR_LSB = 3;

@@ -173,8 +173,9 @@ Reaction is counted from the receive cycle of the deciding byte to the
 transmit cycle of the Start character, on an idle session and port. The
 stages of each path are given below with the worst order measured by
 `reaction_sweep` (quote seed 94 over its whole run of 193,770 cycles, which
-passes, and spread seed 95, where block and model part at a leg read in
-cycle 41,042, see known issues) and by the other top-level tests of the CI run.
+passes, and spread seed 95 over its whole run of 208,395 cycles, which fails
+only in a reject count of the harness, see known issues) and by the other
+top-level tests of the CI run.
 The sweep draws the A/B lag of every packet from -60 to +60 cycles, spoils
 the leading copy of 3 % of the packets, loses and corrupts 2 % on each line
 and mixes packets of one to twelve messages with PCS gap cycles in both
@@ -202,9 +203,10 @@ The instrument field is the deciding field on the longest path.
 | 14    | sched     | grant                                             | 14    |
 | 15    | txb       | Start character in the output register            | 15    |
 
-The worst order of this path took 16 cycles in the quote build
-(`reaction_sweep`). In the spread build every other test stays within 15
-cycles, and the sweep parts from the model on a leg read (known issues).
+The worst order of this path took 16 cycles in both builds
+(`reaction_sweep`). In spread it is a leg read of strategy 9 on feed 0
+message 49, whose deciding byte came in cycle 26,218, and every other test
+stays within 15 cycles.
 
 A field after the slot read (a late field) goes from the decoder straight to
 the condition terms, so stages 6 to 8 shrink to one term stage.
@@ -503,10 +505,10 @@ with the old term in every test. The ready of the release handshake
 (ut_sched.rel_ready_i) depends on the strategy that ut_sched presents in
 the same cycle, so a register would need a skid entry per risk gate. In the
 spread build the leg read of each book is started from the other feed's
-arm-list RAM output, which is valid in that cycle only, and the extra-fire
-and leg-miss flags to ut_host are the OR of the two feeds' trigger units.
-Each of these would come from a flop only with a cycle of delay, so they
-stay listed.
+arm-list RAM output, which is valid in that cycle only. Each of these would
+come from a flop only with a cycle of delay, so they stay listed. The
+extra-fire and leg-miss counts of every feed now reach ut_host from the
+trigger unit's flops and are added in the counter block.
 
 The inputs not driven by a flop are listed below. The drivers come from the
 elaboration of `make synth-links` on the present RTL, which finds 4 such
@@ -522,8 +524,6 @@ ut_sched.rel_ready_i is from the last complete run.
 | ut_host.cfg_rdata_i      | quote, spread | every unit's cfg_rdata_o               | not timed      | listed, not timed |
 | ut_sched.rel_ready_i     | quote, spread | ut_risk.rel_ready_o                    | +1,046 (quote) | listed            |
 | ut_book.leg_rd_valid_i   | spread        | the other feed's ut_trg.leg_rd_valid_o | not timed      | listed, not timed |
-| ut_host.strat_extra_i    | spread        | both feeds' ut_trg.extra_o             | not timed      | listed, not timed |
-| ut_host.strat_leg_miss_i | spread        | both feeds' ut_trg.leg_miss_o          | not timed      | listed, not timed |
 
 `make netlist-x` starts each unit netlist from X in Icarus with the
 platform's cell models and the RAM wrappers' RTL in place of the macro
@@ -612,42 +612,48 @@ macros 1R1W.
 Each line is a failing test, a missed target, a feature not yet built or a
 weakness found and not yet mended.
 
-- `reaction_sweep` and `s1_leg_idle` (spread) fail because the block takes
-  a bad leg frame into leg reads earlier than the rule of the Interface
-  Specification (Book). A leg read whose instrument field is received in
-  cycle R sees the leg feed stale from R = T - 1 and the leg frame's verdict
-  from R = T - 2, where T is the cycle of the leg frame's Terminate. In
-  `reaction_sweep` (seed 95) the feed 1 frame on port 2 whose Terminate is
-  received in cycle 41,046 fails its FCS and had been decoded. Feed 0
-  message 491, whose instrument field is received in cycle 41,042 (T - 4),
-  meets the slots of strategies 8 and 12, whose leg entry was written by an
-  earlier frame, so both orders must be sent. The block sends neither, and
-  block and model part from there. In `s1_leg_idle` the model expects four
-  orders read at T - 9, T - 7, T - 5 and T - 3 with a dependency on the bad
-  leg frame, each dropped with reason 10, and the block counts three. Both
-  cases fit a block that takes the stale state from R = T - 4. The model
-  follows the stated rule, and the RTL is not changed here.
-- `reaction_sweep_full` (`make perf`) fails in both builds. Each run below
-  used the list's options, one test at a time. Quote runs its whole length
-  (1,824,231 cycles), every sent order matches the model and the sequence
-  invariant holds over 3,742 frames, but at the end strategies 0, 4 and 6
-  count 1, 2 and 2 more reason 10 rejects than the model. This is not
-  triaged. A likely cause is the exception of the Interface Specification
-  (Triggers, Evaluation) for a way whose deciding frame is known bad when it
-  is selected, which fires on a stale feed and is rejected with reason 10.
-  The model fires nothing for a message read after its own frame's verdict.
-  Spread was stopped by SIGTERM at cycle 940,614 of about 1.9 million, for
-  lack of time. Its first mismatch is at cycle 111,536, where order port 0
-  starts a strategy 3 frame and cuts it with an Error character. The model
-  has no strategy 3 order that a bad verdict could cut there. The feed 0
-  frame of messages 2,714 and 2,715, whose Terminate came in cycle 111,534,
-  had failed its FCS, and the model fired only strategy 2 on it. From cycle
-  149,781 the block also sends leg orders that the model does not fire.
+- `reaction_sweep` (spread, seed 95) fails in the harness. It runs its
+  whole length, every sent order matches the model, and at the end strategy
+  6 counts one reject fewer than the harness expects. Line B's copy of the
+  packet holding feed 1 message 1,111 fails its FCS after the message has
+  fired strategy 6 (deciding byte in cycle 58,045). Line A's copy is then
+  read from its elastic buffer while the feed is stale from that verdict,
+  and the model leaves its order free. The block fires none. When strategy
+  6's next order, on feed 0 message 1,297, is matched, the harness counts
+  the free feed 1 order as rejected for a full queue, which is the fault of
+  `ab_random_cross_feed`.
+- `reaction_sweep_full` (`make perf`) fails in spread. Each run below used
+  the list's options, one test at a time. Quote runs its whole length
+  (1,824,231 cycles) and passes. Every sent order matches the model, the
+  sequence invariant holds over 3,742 frames and the reject counts agree.
+  Spread also runs its whole length (1,875,278 cycles), and its first
+  mismatch, at cycle 111,536, is in the harness.
+  Order port 0 starts a frame there and cuts it before byte 11. That frame
+  is strategy 2's order on feed 0 message 2,714 (deciding byte in cycle
+  111,520, Start 16 cycles later), decoded from line B's copy, whose FCS
+  fails with its Terminate in cycle 111,534, so the cut is the one that the
+  Interface Specification (Order frames, Frame verdicts) requires. The
+  harness matches the frame in cycle 111,552, while the model still holds
+  the message back, because a message of a stale feed, or of a feed whose
+  leg feed is stale, waits until every `CLEAR` that may reach it is known
+  (13 cycles past the message, and feed 1 was stale). With no strategy 2
+  order yet, the harness gives the frame to strategy 3's free order on
+  message 2,647, whose first 11 bytes are the same, and reports a good order
+  cut. The harness should match a frame only once the model has taken every
+  message before its Start. The run parts again at cycle 446,502, in the
+  harness. The model leaves strategy 8's order on feed 0 message 13,521 free
+  (deciding byte in cycle 444,596), and the block sends it at cycle 444,628. Every strategy 8 order carries price 10,000 and
+  quantity 1, so the harness passes the free order over for the firm one on
+  message 13,523 and matches each later frame of the strategy one order
+  early, with reactions of -28 and -12 cycles, until the frame at cycle
+  446,502 finds no open order. Order port 2 then reports 206 whole and 3 cut
+  frames without an open order, 4 good orders cut with an Error character and one aborted
+  frame whose IPv4 identification differs from the session's, which are not
+  triaged past that cycle.
   The worst reactions by path, up to the end of each run, are listed below.
-  Every order on an idle port met 16 cycles in both runs. In spread, 4
+  Every order on an idle port met 16 cycles in both runs. In spread, 11
   orders came from the copy whose byte arrived later, and the worst of them
-  took 17 cycles from the earlier byte and 16 from the delivered one (cycle
-  128,512).
+  took 17 cycles from the earlier byte.
 
   | Path                                  | Quote | Spread |
   |---------------------------------------|-------|--------|
@@ -668,16 +674,6 @@ weakness found and not yet mended.
   count. In `reaction_sweep_stale_reject` the session ring shows that such
   a frame belongs to the strategy whose order was decided 12 cycles before
   the Start.
-- `reaction_sweep_stale_reject` (quote, seed 202) fails in the model. The
-  feed turns stale at cycle 131,202 from the bad verdict of a decoded
-  packet, and the host's `CLEAR` completes at cycle 132,123. In between,
-  message 3,764 is decoded from line B's copy, whose FCS fails, and the
-  block sends strategy 5's order, which the risk gate rejects with reason
-  10. The specification (Triggers) makes that exception for every way whose
-  deciding frame is known bad when it is selected, whatever made the feed
-  stale, and the model fires no trigger there. The test enables the rings
-  of strategies 5 and 6 and their sessions, which changes the random stream
-  against the plain sweep.
 - `ab_random_cross_feed` (spread, seed 201) fails in the harness. Orders
   that a `CLEAR` in flight leaves free are counted as queue-full rejects
   when a later order of the same strategy from the other feed is matched,
@@ -720,26 +716,17 @@ weakness found and not yet mended.
   strategy's first firing way is free and a later one is firm, the one model
   order is free. A free order that is not sent returns its exposure to the
   harness's books but not its bucket token, and when its verdict is bad it
-  may be missing from the block's rejects. In `risk_rejects` 4 orders over
+  may be missing from the block's rejects. A way whose deciding frame can be
+  known bad when the way is selected fires on a stale feed (Interface
+  Specification, Triggers, Evaluation). The specification gives no cycle
+  for the selection, and a buffered byte may be read from its receive cycle
+  on, so the model leaves such a way free whenever the frame's last FCS byte
+  comes no more than 12 cycles after the latest read of its deciding byte. In `risk_rejects` 4 orders over
   their bound pass because a later identical order of a full queue fits it.
   For leg reads the model knows a gap's cycle only to within the spread of
   verdict arrival (4 cycles before and after its own estimate) and does not
   know when the records of the previous cause are queued, so it leaves leg
   reads free in that range and up to 8 cycles after the previous cause.
-- The trigger unit looks up the verdict of a decoded frame by port and tag
-  when the frame's first message reaches it (the deciding frame at the slot
-  read, the leg frame when the leg feed reports it). The Start of the 256th
-  later frame on the port takes that tag's entry, so a packet that waits in
-  an elastic buffer until its port has started 256 more frames takes the
-  later frame's state. This can be reached: a packet held ahead of H for a
-  hole with `HOLE_TIMEOUT` above about 5,400 cycles, or 0, while its line
-  receives 256 frames of other traffic, duplicates or runts. A good order
-  then waits for the later frame's verdict and is rejected, dropped, aborted
-  or late-failed when that frame is bad. A message carries only the 8-bit
-  tag, so the trigger unit cannot tell the two frames apart. The arbiter
-  knows whether a packet's verdict was known when it decided the packet,
-  and such a packet is good, so a flag carried with the packet and with the
-  leg frame report would remove the lookup for old packets.
 - A good copy whose first message byte arrives while the other line's bad
   copy is still decoding or waiting for its verdict is read from the buffer,
   because the feed has one decoder and the first arrival wins. It waits up
