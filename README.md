@@ -308,8 +308,9 @@ which carry no goal. The harness leaves them out, because they add about
 60 % to the C++ of the design, and the harness is already the longest build
 of these targets.
 
-`make coverage-quote` ran on the present RTL with its 13 unit benches and 72
-top-level tests, and every unit meets the goal of 90 % of lines and
+`make coverage-quote` ran with its 13 unit benches and 72 top-level tests on
+the RTL before the latest changes to ut_arb, ut_book, ut_dec, ut_host, ut_top
+and ut_trg (coverage RTL below), and every unit meets the goal of 90 % of lines and
 branches. Every one of its 57 cover group bins is hit. The top-level runs
 alone hit 53 of them, and the four below are reached by unit benches only.
 
@@ -328,7 +329,7 @@ the harness: the dead and gap records, the status and sequence registers
 and the order counters in `ab_dead_line_a`, and the order grants that each
 host frame waited for and the sent frame count in `host_contention`.
 
-`make coverage-spread` was not completed on the present RTL. Its harness
+`make coverage-spread` was not completed on the coverage RTL. Its harness
 took 18 minutes to build beside the other work on the machine, which left
 no time for its 47 top-level tests and 13 unit benches, so the spread build
 has no merged figures and its bins are not checked. With that harness
@@ -367,7 +368,7 @@ Coverage stays outside CI. Collecting it in the CI test runs would put the
 coverage builds in place of the normal ones, and they cost about half as much
 again as the normal builds and runs, against the limit of a quarter. The CPU
 seconds of `times.log` are listed below. The quote figures were measured on
-the present RTL with the normal `make test-top-quote` and with
+the coverage RTL with the normal `make test-top-quote` and with
 `make coverage-quote`. The coverage build of the quote harness was restarted
 once, so its figure is the sum of two parts. The normal spread harness build
 was not measured again, and its figure is the one listed under Build and
@@ -751,12 +752,14 @@ weakness found and not yet mended.
   smaller buffers did not converge in 31 minutes, and k-induction at depth 14
   failed its induction step without helper invariants. `host_firewall` is
   bounded at depth 21.
-- `make coverage-spread` was not completed on the present RTL, so the
+- `make coverage-spread` was not completed, so the
   spread build has no merged line and branch figures and its cover group
   bins are not checked. Its harness builds (737 CPU seconds), and
   `ab_dead_line_a` and `host_contention` pass with it, but its top-level
   tests and unit benches were not run with coverage for lack of time on the
-  loaded machine. The quote build meets the goal in every unit.
+  loaded machine. The quote build meets the goal in every unit on the RTL
+  before the latest changes to ut_arb, ut_book, ut_dec, ut_host, ut_top and
+  ut_trg, and was not run again on the present RTL.
 - How a packet that ends in the beat of its first message byte moves H is
   not stated by the specification, so its two arbiter points are excluded
   from coverage unchecked.
