@@ -752,12 +752,11 @@ weakness found and not yet mended.
   smaller buffers did not converge in 31 minutes, and k-induction at depth 14
   failed its induction step without helper invariants. `host_firewall` is
   bounded at depth 21.
-- `make coverage-spread` was not completed, so the
-  spread build has no merged line and branch figures and its cover group
-  bins are not checked. Its harness builds (737 CPU seconds), and
-  `ab_dead_line_a` and `host_contention` pass with it, but its top-level
-  tests and unit benches were not run with coverage for lack of time on the
-  loaded machine. The quote build meets the goal in every unit on the RTL
+- `make coverage-spread` was not completed, so the spread build has no
+  merged line and branch figures and its cover group bins are not checked.
+  Its harness builds (737 CPU seconds), and `ab_dead_line_a` and
+  `host_contention` pass with it, but its top-level tests and unit benches
+  were not run with coverage for lack of time on the loaded machine. The quote build meets the goal in every unit on the RTL
   before the latest changes to ut_arb, ut_book, ut_dec, ut_host, ut_top and
   ut_trg, and was not run again on the present RTL.
 - How a packet that ends in the beat of its first message byte moves H is
