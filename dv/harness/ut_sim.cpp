@@ -79,6 +79,7 @@ constexpr const char* kExcludedPortBusy = "port-busy-4";
 constexpr const char* kExcludedRingTail = "ring-tail";
 constexpr const char* kExcludedThrottle = "throttle-share";
 constexpr const char* kExcludedSoftReset = "soft-reset";
+constexpr const char* kExcludedFeedPair = "feed-pair-wait";
 
 // feed addressing of std.cfg, which gen:burst16 must match
 constexpr uint32_t kStdGroup = 0xEF010101;
@@ -2415,7 +2416,9 @@ void Harness::match_orders(bool final) {
                    [](const SeenFrame& a, const SeenFrame& b) { return a.frame.start_cycle < b.frame.start_cycle; });
 
   // An order whose verdict was bad well before a frame started cannot be
-  // that frame.
+  // that frame, nor one whose verdict came well before a whole frame ended.
+  // Feeds that carry the same messages give identical orders, and the good
+  // copy's order is then the one sent.
   auto known_bad_before = [&](const ModelOrder& order, uint64_t cycle) {
     uint64_t verdict = kNever;
     if (order.bad) verdict = order.verdict_cycle;
@@ -2457,7 +2460,8 @@ void Harness::match_orders(bool final) {
     auto open_for = [&](size_t i) {
       const ModelOrder& order = model_.orders[i];
       return !order_done_[i] && order.reason == kPass && order.order_port == order_port &&
-             !known_bad_before(order, frame.start_cycle);
+             !known_bad_before(order, frame.start_cycle) &&
+             (frame.aborted || !known_bad_before(order, frame.end_cycle));
     };
     int found = -1;
     const std::vector<int>& open = open_[size_t(order_port)];
@@ -2566,7 +2570,8 @@ void Harness::match_orders(bool final) {
       if (index >= found) break;
       ModelOrder& skipped = model_.orders[i];
       if (order_done_[i] || skipped.reason != kPass || skipped.strat != order.strat) continue;
-      if (skipped.optional && skipped.feed == order.feed) {
+      bool behind = skipped.feed == order.feed || first_decide(i) + kFeedOrderWindow < first_decide(size_t(found));
+      if (skipped.optional && behind) {
         order_done_[i] = 1;
         model_.release(skipped.risk_slot, skipped.qty);
         orders_optional_++;
@@ -2785,6 +2790,24 @@ void Harness::match_orders(bool final) {
         waits.push_back({kExcludedSoftReset, span.second == ~0ull ? frame.start_cycle : span.second + 2});
         break;
       }
+    // A feed 1 order waits a cycle behind its strategy's feed 0 order fired
+    // in the same cycle. The firing cycle is known only to within the window
+    // of the feed order, so a feed 0 order that close counts. Model orders
+    // are kept in firing order, so only neighbours are looked at.
+    if (kFeeds > 1 && order.feed == 1) {
+      uint64_t mine = first_decide(size_t(found));
+      auto paired = [&](size_t i) {
+        const ModelOrder& other = model_.orders[i];
+        if (other.feed != 0 || other.strat != order.strat) return false;
+        uint64_t theirs = first_decide(i);
+        return theirs + kFeedOrderWindow >= mine && theirs <= mine + kFeedOrderWindow;
+      };
+      bool pair = false;
+      for (size_t i = size_t(found); i-- > 0 && !pair && i + 64 >= size_t(found);) pair = paired(i);
+      for (size_t i = size_t(found) + 1; i < model_.orders.size() && !pair && i <= size_t(found) + 64; i++)
+        pair = paired(i);
+      if (pair) waits.push_back({kExcludedFeedPair, decide + 1});
+    }
     uint64_t release = decide;
     for (const Wait& wait : waits) release = std::max(release, wait.release);
 
@@ -3290,7 +3313,7 @@ int Harness::run() {
               "their bound that a later identical order of a full queue fits\n",
               excluded_flagged_, excluded_ambiguous_);
   for (const char* name : {kExcludedPending, kExcludedHole, kExcludedDecoder, kExcludedHeldOther, kExcludedPortBusy,
-                           kExcludedRingTail, kExcludedThrottle, kExcludedSoftReset}) {
+                           kExcludedRingTail, kExcludedThrottle, kExcludedSoftReset, kExcludedFeedPair}) {
     auto worst = excluded_worst_.find(name);
     if (worst == excluded_worst_.end())
       std::printf("reaction excluded %s max - cycles, 0 late orders\n", name);
