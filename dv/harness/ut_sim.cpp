@@ -207,6 +207,7 @@ class Harness {
   void final_reads();
   void close_orders(bool void_them);
   uint64_t first_decide(size_t order);
+  uint64_t earliest_decide(size_t order);
   void fail(const std::string& text);
   bool quiet() const;
 
@@ -254,7 +255,7 @@ class Harness {
   std::vector<size_t> bad_open_;
   uint64_t horizon_ = 0;
   size_t seen_tried_ = ~size_t(0), orders_tried_ = 0;
-  std::vector<uint64_t> decide_cache_;
+  std::vector<uint64_t> decide_cache_, earliest_cache_;
   std::vector<uint64_t> port_last_end_;
 
   // host streams
@@ -2478,7 +2479,7 @@ void Harness::match_orders(bool final) {
       const ModelOrder& order = model_.orders[i];
       int firm = head[order.strat][order.feed];
       if (int(i) > firm) return false;
-      uint64_t mine = first_decide(i);
+      uint64_t mine = earliest_decide(i);
       for (int f = 0; f < kFeeds; f++) {
         int other = head[order.strat][f];
         // an optional order may never have fired, so it holds no other back
@@ -2506,20 +2507,23 @@ void Harness::match_orders(bool final) {
     // An optional order is passed over for the firm order behind it when the
     // frame starts late enough to be the firm one's, and is taken only when
     // no other order matches. A frame cut before its headers have left can
-    // be told from no other order, so it first goes to an order whose bad
-    // verdict cut it.
-    for (int pass = frame.aborted ? -1 : 0; pass < 2 && found < 0; pass++) {
+    // be told from no other order by its bytes, so it first goes to an order
+    // whose bad verdict cut it and that could have been granted by its
+    // Start, at the head of its strategy's queue if one is.
+    for (int pass = frame.aborted ? -2 : 0; pass < 2 && found < 0; pass++) {
       for (int index : open) {
         size_t i = size_t(index);
         if (!open_for(i)) continue;
-        if (pass < 0 && !cut_by_verdict(model_.orders[i])) continue;
+        if (pass < 0 && (!cut_by_verdict(model_.orders[i]) ||
+                         frame.start_cycle < earliest_decide(i) + kEarliestGrant || (pass == -2 && !in_turn(i))))
+          continue;
         if (pass >= 0 && !opt_.allow_queue_full && strat_ttl(model_.orders[i].strat) == 0 && !in_turn(i)) continue;
         const ModelOrder& candidate = model_.orders[i];
         bool later_firm = false;
         for (int f = 0; f < kFeeds && pass <= 0 && candidate.optional; f++) {
           int firm = head[candidate.strat][f];
           if (firm >= 0 && !model_.orders[size_t(firm)].optional &&
-              frame.start_cycle >= first_decide(size_t(firm)) + kEarliestGrant)
+              frame.start_cycle >= earliest_decide(size_t(firm)) + kEarliestGrant)
             later_firm = true;
         }
         if (later_firm) continue;
@@ -2570,14 +2574,16 @@ void Harness::match_orders(bool final) {
       if (index >= found) break;
       ModelOrder& skipped = model_.orders[i];
       if (order_done_[i] || skipped.reason != kPass || skipped.strat != order.strat) continue;
-      bool behind = skipped.feed == order.feed || first_decide(i) + kFeedOrderWindow < first_decide(size_t(found));
+      bool behind =
+          skipped.feed == order.feed || first_decide(i) + kFeedOrderWindow < earliest_decide(size_t(found));
       if (skipped.optional && behind) {
         order_done_[i] = 1;
         model_.release(skipped.risk_slot, skipped.qty);
         orders_optional_++;
         continue;
       }
-      if (skipped.feed != order.feed && first_decide(i) + kFeedOrderWindow >= first_decide(size_t(found))) continue;
+      if (skipped.feed != order.feed && first_decide(i) + kFeedOrderWindow >= earliest_decide(size_t(found)))
+        continue;
       if (skipped.bad || skipped.leg_bad) continue;
       order_done_[i] = 1;
       if (strat_ttl(skipped.strat) != 0) {
@@ -3079,11 +3085,26 @@ void Harness::settle_verdicts(bool final) {
   }
 }
 
-// Pin cycle of the deciding byte on the earliest copy of the deciding frame
-// that the block received
+// Latest cycle in which the deciding byte can reach the decoder: on the
+// earliest copy of the deciding frame that the block received, or at the
+// model's read of a held packet
 uint64_t Harness::first_decide(size_t index) {
   if (decide_cache_.size() < model_.orders.size()) decide_cache_.resize(model_.orders.size(), 0);
   if (decide_cache_[index]) return decide_cache_[index];
+  const ModelOrder& order = model_.orders[index];
+  uint64_t decide = earliest_decide(index);
+  // a packet read from its elastic buffer fires when the decoder reaches the byte
+  if (order.held) decide = std::max(decide, order.read_cycle);
+  decide_cache_[index] = decide;
+  return decide;
+}
+
+// The model's read cycle of a held packet is the latest the specification
+// allows, since the decoder may read a buffer faster than four bytes a
+// cycle. Such an order may fire as early as its deciding byte at the pins.
+uint64_t Harness::earliest_decide(size_t index) {
+  if (earliest_cache_.size() < model_.orders.size()) earliest_cache_.resize(model_.orders.size(), 0);
+  if (earliest_cache_[index]) return earliest_cache_[index];
   const ModelOrder& order = model_.orders[index];
   const DrivenFrame& decider = driven_[size_t(order.frame_id)];
   std::vector<uint8_t> payload(1, uint8_t(decider.port / 2));
@@ -3095,9 +3116,7 @@ uint64_t Harness::first_decide(size_t index) {
     for (const RxSent& sent : rx_[copy.port].sent)
       if (sent.id == id) decide = std::min(decide, sent.byte_cycle(copy.payload_off + order.decide_offset));
   }
-  // a packet read from its elastic buffer fires when the decoder reaches the byte
-  if (order.held) decide = std::max(decide, order.read_cycle);
-  decide_cache_[index] = decide;
+  earliest_cache_[index] = decide;
   return decide;
 }
 
