@@ -641,6 +641,10 @@ void Harness::sample_outputs() {
   seen.rdata = top_->s_axil_rdata;
   axil_.on_response = [this](const AxilAccess& a, int resp, uint64_t at) {
     if (a.write && resp == kOkay) model_.write_response(a.addr, at);
+    // a held session is released by the response of its tail write
+    uint32_t offset = a.addr & 0xFFFFF;
+    if (a.write && resp == kOkay && offset >= 0x2000 && offset < 0x2000 + 32u * kSessions && offset % 32 == 0x18)
+      tail_writes_[(offset - 0x2000) / 32].push_back(at);
     if (opt_.verbose && a.write && (a.addr & 0xFFFF) < 0x1000)
       std::printf("write %s %s response at cycle %llu\n", hex32(a.addr).c_str(), hex32(a.data).c_str(),
                   (unsigned long long)at);
@@ -670,7 +674,6 @@ void Harness::sample_outputs() {
       uint32_t offset = a.addr & 0xFFFFF;
       if (offset >= 0x2000 && offset < 0x2000 + 32u * kSessions && offset % 32 == 0x18) {
         tail_moved_[(offset - 0x2000) / 32] = at;
-        tail_writes_[(offset - 0x2000) / 32].push_back(at);
       }
       if (offset >= 0x2000 && offset < 0x2000 + 32u * kSessions && offset % 32 < 0x08)
         session_replay_[(offset - 0x2000) / 32] = Replay{0, at, false};
