@@ -60,6 +60,7 @@ constexpr uint64_t kVerdictSlack = 12;
 constexpr uint64_t kVerdictReach = 8;
 constexpr uint64_t kEarliestGrant = 11;
 constexpr uint64_t kOutcomeSettle = 300;
+constexpr int kQueueDepth = 4;
 // An order frame that starts this many cycles after a host frame reached its
 // port buffer was granted after the host frame could compete.
 constexpr uint64_t kGrantSlack = 8;
@@ -2469,6 +2470,22 @@ void Harness::match_orders(bool final) {
     };
     int found = -1;
     const std::vector<int>& open = open_[size_t(order_port)];
+
+    // An order may have found its strategy's queue full when as many orders
+    // of the strategy that fired before it started after it could have left
+    // the risk gate. Only the reject counters can tell, so such an order
+    // holds no later one back, and the later match counts it as rejected.
+    auto may_find_full = [&](size_t i) {
+      const ModelOrder& order = model_.orders[i];
+      uint64_t gate = first_decide(i) + kReactionTarget;
+      int queued = 0;
+      for (size_t j = i; j-- > 0 && i - j <= 256 && queued < kQueueDepth;) {
+        const ModelOrder& other = model_.orders[j];
+        if (other.strat == order.strat && sent_[j].on_wire && sent_[j].start > gate) queued++;
+      }
+      return queued >= kQueueDepth;
+    };
+
     // An optional order ahead of the head may never have fired.
     std::vector<std::vector<int>> head(kStrats, std::vector<int>(kFeeds, -1));
     for (int index : open) {
@@ -2476,7 +2493,7 @@ void Harness::match_orders(bool final) {
       const ModelOrder& order = model_.orders[i];
       if (!open_for(i)) continue;
       int& first = head[order.strat][order.feed];
-      if (first < 0 || model_.orders[size_t(first)].optional) first = int(i);
+      if (first < 0 || model_.orders[size_t(first)].optional || may_find_full(size_t(first))) first = int(i);
     }
     auto in_turn = [&](size_t i) {
       const ModelOrder& order = model_.orders[i];

@@ -241,18 +241,21 @@ instrument path.
 | First packet after a loss on its line  | 15           | 15            | `reaction_sweep`          |
 
 The target does not cover an order that waits for one of the causes listed
-in doc/interface.rst (Reaction): a packet held in an elastic buffer (ahead
-of H for a hole, behind a decoded packet whose verdict is pending, or while
-the decoder reads an earlier buffered packet), a port that sent a frame
-within 4 cycles before the deciding byte, a session held by its full ring,
-a throttle or a share bucket, and a soft reset. Each cause has a release
-cycle, and the order's Start character must follow the latest release that
-applies by at most 16 cycles plus 4 cycles and 38 for every frame that its
-port sends ahead of it, plus the transmit PCS gap cycles. The harness
-assigns every order over 16 cycles to the cause that explains most of its
-wait, checks it against that bound and fails an order over every bound that
-applies. The worst order of each class and its bound, from the top-level
-tests of the CI lists, are listed below.
+in the Interface Specification (Reaction, waits outside the target): a
+packet held in an elastic buffer (ahead of H for a hole, behind a decoded
+packet whose verdict is pending, while the decoder reads an earlier
+buffered packet, or for another reason of A/B arbitration), a port that
+sent a frame within 4 cycles before the deciding byte, a session held by
+its full ring, a throttle or a share bucket, a soft reset, and in the
+spread build a feed 1 order that waits a cycle behind its strategy's feed 0
+order fired in the same cycle. Each cause has a release cycle, and the
+order's Start character must follow the latest release that applies by at
+most 16 cycles plus 4 cycles and 38 for every frame that its port sends
+ahead of it, plus the transmit PCS gap cycles. The harness assigns every
+order over 16 cycles to the cause that explains most of its wait, checks it
+against that bound and fails an order over every bound that applies. The
+worst order of each class and its bound are listed below with the
+top-level test that measured it.
 
 | Excluded class                              | Quote, worst / bound (test)            | Spread, worst / bound (test)        |
 |---------------------------------------------|----------------------------------------|-------------------------------------|
@@ -616,17 +619,6 @@ weakness found and not yet mended.
   | Leg read                              | none  | 16     |
   | First packet after a bad frame        | 15    | 15     |
   | First packet after a loss on its line | 15    | 15     |
-- `reaction_sweep_early_cut` (quote, seed 204, and seed 202 of the plain
-  sweep) fails in the harness, not in the block. A bad verdict that acts in
-  the cycle after an order's Start character cuts the frame before byte 11,
-  the byte of the source MAC address that names the strategy. The failing
-  frames of both seeds carry no frame byte at all (Start at cycle 99,362 on
-  order port 0 at seed 204). The harness gives such a frame to the first
-  open order of the port, which can belong to another strategy, and then
-  reports a good order cut with an Error character and a wrong `ABORTED`
-  count. In `reaction_sweep_stale_reject` the session ring shows that such
-  a frame belongs to the strategy whose order was decided 12 cycles before
-  the Start.
 - `reaction_sweep_stale_reject` (quote, seed 202) fails in the model. The
   feed turns stale at cycle 131,202 from the bad verdict of a decoded
   packet, and the host's `CLEAR` completes at cycle 132,123. In between,
@@ -637,21 +629,6 @@ weakness found and not yet mended.
   stale, and the model fires no trigger there. The test enables the rings
   of strategies 5 and 6 and their sessions, which changes the random stream
   against the plain sweep.
-- `ab_random_cross_feed` (spread, seed 201) fails in the harness. Orders
-  that a `CLEAR` in flight leaves free are counted as queue-full rejects
-  when a later order of the same strategy from the other feed is matched,
-  so the harness expects 16 rejects on 12 strategies, and the block, which
-  fired none of those orders, counts none.
-- `ab_random_twin_orders` (spread, seed 202) has both feeds carry the same
-  generated messages, so message 20,982 fires strategies 1 and 5 on feed 0
-  at cycle 155,874 and on feed 1 at cycle 155,875 with identical orders.
-  Feed 0's frame turns out bad, the block rejects its orders with reason
-  10 and sends feed 1's, and the harness matches the two frames to feed 0's
-  orders and loses track of 87 later frames. Strategy 5's order starts at
-  cycle 155,892 on an idle port, 17 cycles after feed 1's deciding byte.
-  The Reaction section does not exempt the cycle by which feed 1's order
-  follows feed 0's when both feeds fire one strategy, so whether 17 cycles
-  breaks the target is not settled.
 - `reaction_sweep_optional_head` (spread, seed 203) fails in the harness.
   Line B's copy of the packet holding feed 1 message 143 fails its FCS, and
   the order of strategy 2 from line A's copy, read from the buffer, is left
