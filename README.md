@@ -262,10 +262,12 @@ top-level test that measured it.
 | Held behind a pending verdict               | 573 / 619 (`line_rate`)                | 745 / 824 (`ab_random`)             |
 | Held ahead of H for a hole                  | 28,115 / 29,010 (`ab_hole_wait`, timer off) | 2,040 / 2,145 (`held_cross_feed`) |
 | Held while the decoder reads a buffer       | 800 / 869 (`line_rate`)                | 665 / 711 (`ab_random`)             |
+| Held for another reason of A/B arbitration  | none late (`reaction_sweep`, `ab_random`, `ab_buffer_full`) | none late (`ab_random`, `ab_random_held_order`) |
 | Port busy within 4 cycles                   | 441 / 679 (`host_contention`)          | 4,302 / 6,269 (`weighted_share`)    |
-| Ring tail wait                              | 5,415 / 5,591 (`ring_session_full`)    | none late                           |
+| Ring tail wait                              | 5,415 / 5,593 (`ring_session_full`)    | none late                           |
 | Throttle or share bucket                    | 841 / 879 (`session_throttle`)         | 841 / 879 (`session_throttle`)      |
 | Soft reset                                  | 6,411 / 6,620 (`s6_tag_reuse`)         | 1,400 / 1,457 (`soft_order_mid`)    |
+| Feed 1 order behind its feed 0 order        | one feed only                          | 17 / 18 (`ab_random_twin_orders`)   |
 
 A good copy held behind the other line's bad copy waits up to 387 cycles in
 `make test-arb` (a 1,536-byte bad copy).
@@ -640,14 +642,6 @@ weakness found and not yet mended.
   messages 292 and 369, the orders that follow in the list, yet are reported
   with reactions of 292 and 2,300 cycles, and the last order is reported
   missing.
-- `ab_random_held_order` (spread, seed 203) fails in the harness. Order
-  port 2 starts strategy 10's order on message 23,299 of feed 0, read from
-  line A's elastic buffer, at cycle 165,313 (price 9,974, quantity 11). That
-  is 14 cycles before feed 1's copy of message 23,275 reaches the pins, so
-  the decoder delivered feed 0's deciding byte first and the order is in
-  turn. The harness expects feed 1's order on message 23,275 first, finds no
-  open order for the frame and then for 216 later frames on all four order
-  ports, and reports their model orders missing.
 - The model is lenient in places. A stale cause of the message's own feed
   that starts inside the range of cycles in which a deciding byte can be
   read makes the order free, so buffered packets read after a gap are not
