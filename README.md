@@ -631,17 +631,16 @@ weakness found and not yet mended.
   stale, and the model fires no trigger there. The test enables the rings
   of strategies 5 and 6 and their sessions, which changes the random stream
   against the plain sweep.
-- `reaction_sweep_optional_head` (spread, seed 203) fails in the harness.
-  Line B's copy of the packet holding feed 1 message 143 fails its FCS, and
-  the order of strategy 2 from line A's copy, read from the buffer, is left
-  free by the model. The block fires no order for it. Every order of
-  strategy 2 carries price 10,002 and quantity 3, and the harness gives the
-  strategy's next frame (Start at cycle 32,155) to the free order, so every
-  later frame of the strategy is matched one order early. The frames at
-  cycles 32,404 and 34,689 start 15 cycles after the deciding bytes of
-  messages 292 and 369, the orders that follow in the list, yet are reported
-  with reactions of 292 and 2,300 cycles, and the last order is reported
-  missing.
+- `reaction_sweep_optional_head` (spread, seed 203) fails at the end of the
+  run on the counters of strategy 5. The block counts 2 rejects, both with
+  reason 10, and the model 1 (message 5,549 of feed 1, whose frame fails
+  its FCS). Every order frame of the run matches a model order, including
+  strategy 2's frames after the free order of feed 1 message 143 that the
+  block did not fire, so the block rejected an order that the model never
+  fired. The test enables no ring, so the message is not known. The
+  likely cause is the model rule already seen in
+  `reaction_sweep_stale_reject`, which fires nothing for a way whose
+  deciding frame is known bad on a stale feed. This is not triaged.
 - The model is lenient in places. A stale cause of the message's own feed
   that starts inside the range of cycles in which a deciding byte can be
   read makes the order free, so buffered packets read after a gap are not
