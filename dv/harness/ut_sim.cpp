@@ -2471,10 +2471,10 @@ void Harness::match_orders(bool final) {
     int found = -1;
     const std::vector<int>& open = open_[size_t(order_port)];
 
-    // An order may have found its strategy's queue full when as many orders
-    // of the strategy that fired before it started after it could have left
-    // the risk gate. Only the reject counters can tell, so such an order
-    // holds no later one back, and the later match counts it as rejected.
+    // An order may have found its strategy's queue full when 4 orders of the
+    // strategy that fired before it started after it could have passed the
+    // risk gate. Only the reject counters can tell, so such an order holds
+    // no later one back, and the later match counts it as a queue-full reject.
     auto may_find_full = [&](size_t i) {
       const ModelOrder& order = model_.orders[i];
       uint64_t gate = first_decide(i) + kReactionTarget;
