@@ -262,7 +262,7 @@ top-level test that measured it.
 | Held behind a pending verdict               | 573 / 619 (`line_rate`)                | 745 / 824 (`ab_random`)             |
 | Held ahead of H for a hole                  | 28,115 / 29,010 (`ab_hole_wait`, timer off) | 2,040 / 2,145 (`held_cross_feed`) |
 | Held while the decoder reads a buffer       | 800 / 869 (`line_rate`)                | 665 / 711 (`ab_random`)             |
-| Held for another reason of A/B arbitration  | none late (`reaction_sweep`, `ab_random`, `ab_buffer_full`) | none late (`ab_random`, `ab_random_held_order`) |
+| Held for another reason of A/B arbitration  | none late (every test but `line_rate`) | none late (every test but `line_rate`) |
 | Port busy within 4 cycles                   | 441 / 679 (`host_contention`)          | 4,302 / 6,269 (`weighted_share`)    |
 | Ring tail wait                              | 5,415 / 5,593 (`ring_session_full`)    | none late                           |
 | Throttle or share bucket                    | 841 / 879 (`session_throttle`)         | 841 / 879 (`session_throttle`)      |
