@@ -589,8 +589,9 @@ a feed fires while the feed is stale, for a message that is too old, or for an i
 way whose deciding frame is already known bad when the way is selected. Its
 order is sent while the feed is stale and is rejected with reason 10 in the
 risk gate. A bad verdict of a decoded packet makes the feed stale in the
-cycle the verdict reaches the trigger unit, so every order of a bad frame is
-counted as a reject or an abort and none is lost unseen.
+cycle after the verdict reaches the trigger unit, and a way selected in the
+cycle of the verdict takes the verdict itself, so every order of a bad frame
+is counted as a reject or an abort and none is lost unseen.
 
 An order takes the template, side, quantity and risk slot of the slot. Its
 price is the low 32 bits of the price source operand plus the signed offset.

@@ -60,6 +60,7 @@ constexpr uint64_t kVerdictSlack = 12;
 constexpr uint64_t kVerdictReach = 8;
 constexpr uint64_t kEarliestGrant = 11;
 constexpr uint64_t kOutcomeSettle = 300;
+constexpr int kQueueDepth = 4;
 // An order frame that starts this many cycles after a host frame reached its
 // port buffer was granted after the host frame could compete.
 constexpr uint64_t kGrantSlack = 8;
@@ -79,6 +80,7 @@ constexpr const char* kExcludedPortBusy = "port-busy-4";
 constexpr const char* kExcludedRingTail = "ring-tail";
 constexpr const char* kExcludedThrottle = "throttle-share";
 constexpr const char* kExcludedSoftReset = "soft-reset";
+constexpr const char* kExcludedFeedPair = "feed-pair-wait";
 
 // feed addressing of std.cfg, which gen:burst16 must match
 constexpr uint32_t kStdGroup = 0xEF010101;
@@ -206,6 +208,7 @@ class Harness {
   void final_reads();
   void close_orders(bool void_them);
   uint64_t first_decide(size_t order);
+  uint64_t earliest_decide(size_t order);
   void fail(const std::string& text);
   bool quiet() const;
 
@@ -253,7 +256,7 @@ class Harness {
   std::vector<size_t> bad_open_;
   uint64_t horizon_ = 0;
   size_t seen_tried_ = ~size_t(0), orders_tried_ = 0;
-  std::vector<uint64_t> decide_cache_;
+  std::vector<uint64_t> decide_cache_, earliest_cache_;
   std::vector<uint64_t> port_last_end_;
 
   // host streams
@@ -639,6 +642,10 @@ void Harness::sample_outputs() {
   seen.rdata = top_->s_axil_rdata;
   axil_.on_response = [this](const AxilAccess& a, int resp, uint64_t at) {
     if (a.write && resp == kOkay) model_.write_response(a.addr, at);
+    // a held session is released by the response of its tail write
+    uint32_t offset = a.addr & 0xFFFFF;
+    if (a.write && resp == kOkay && offset >= 0x2000 && offset < 0x2000 + 32u * kSessions && offset % 32 == 0x18)
+      tail_writes_[(offset - 0x2000) / 32].push_back(at);
     if (opt_.verbose && a.write && (a.addr & 0xFFFF) < 0x1000)
       std::printf("write %s %s response at cycle %llu\n", hex32(a.addr).c_str(), hex32(a.data).c_str(),
                   (unsigned long long)at);
@@ -668,7 +675,6 @@ void Harness::sample_outputs() {
       uint32_t offset = a.addr & 0xFFFFF;
       if (offset >= 0x2000 && offset < 0x2000 + 32u * kSessions && offset % 32 == 0x18) {
         tail_moved_[(offset - 0x2000) / 32] = at;
-        tail_writes_[(offset - 0x2000) / 32].push_back(at);
       }
       if (offset >= 0x2000 && offset < 0x2000 + 32u * kSessions && offset % 32 < 0x08)
         session_replay_[(offset - 0x2000) / 32] = Replay{0, at, false};
@@ -2415,7 +2421,9 @@ void Harness::match_orders(bool final) {
                    [](const SeenFrame& a, const SeenFrame& b) { return a.frame.start_cycle < b.frame.start_cycle; });
 
   // An order whose verdict was bad well before a frame started cannot be
-  // that frame.
+  // that frame, nor one whose verdict came well before a whole frame ended.
+  // Feeds that carry the same messages give identical orders, and the good
+  // copy's order is then the one sent.
   auto known_bad_before = [&](const ModelOrder& order, uint64_t cycle) {
     uint64_t verdict = kNever;
     if (order.bad) verdict = order.verdict_cycle;
@@ -2457,10 +2465,27 @@ void Harness::match_orders(bool final) {
     auto open_for = [&](size_t i) {
       const ModelOrder& order = model_.orders[i];
       return !order_done_[i] && order.reason == kPass && order.order_port == order_port &&
-             !known_bad_before(order, frame.start_cycle);
+             !known_bad_before(order, frame.start_cycle) &&
+             (frame.aborted || !known_bad_before(order, frame.end_cycle));
     };
     int found = -1;
     const std::vector<int>& open = open_[size_t(order_port)];
+
+    // An order may have found its strategy's queue full when 4 orders of the
+    // strategy that fired before it started after it could have passed the
+    // risk gate. Only the reject counters can tell, so such an order holds
+    // no later one back, and the later match counts it as a queue-full reject.
+    auto may_find_full = [&](size_t i) {
+      const ModelOrder& order = model_.orders[i];
+      uint64_t gate = first_decide(i) + kReactionTarget;
+      int queued = 0;
+      for (size_t j = i; j-- > 0 && i - j <= 256 && queued < kQueueDepth;) {
+        const ModelOrder& other = model_.orders[j];
+        if (other.strat == order.strat && sent_[j].on_wire && sent_[j].start > gate) queued++;
+      }
+      return queued >= kQueueDepth;
+    };
+
     // An optional order ahead of the head may never have fired.
     std::vector<std::vector<int>> head(kStrats, std::vector<int>(kFeeds, -1));
     for (int index : open) {
@@ -2468,13 +2493,13 @@ void Harness::match_orders(bool final) {
       const ModelOrder& order = model_.orders[i];
       if (!open_for(i)) continue;
       int& first = head[order.strat][order.feed];
-      if (first < 0 || model_.orders[size_t(first)].optional) first = int(i);
+      if (first < 0 || model_.orders[size_t(first)].optional || may_find_full(size_t(first))) first = int(i);
     }
     auto in_turn = [&](size_t i) {
       const ModelOrder& order = model_.orders[i];
       int firm = head[order.strat][order.feed];
       if (int(i) > firm) return false;
-      uint64_t mine = first_decide(i);
+      uint64_t mine = earliest_decide(i);
       for (int f = 0; f < kFeeds; f++) {
         int other = head[order.strat][f];
         // an optional order may never have fired, so it holds no other back
@@ -2502,20 +2527,23 @@ void Harness::match_orders(bool final) {
     // An optional order is passed over for the firm order behind it when the
     // frame starts late enough to be the firm one's, and is taken only when
     // no other order matches. A frame cut before its headers have left can
-    // be told from no other order, so it first goes to an order whose bad
-    // verdict cut it.
-    for (int pass = frame.aborted ? -1 : 0; pass < 2 && found < 0; pass++) {
+    // be told from no other order by its bytes, so it first goes to an order
+    // whose bad verdict cut it and that could have been granted by its
+    // Start, at the head of its strategy's queue if one is.
+    for (int pass = frame.aborted ? -2 : 0; pass < 2 && found < 0; pass++) {
       for (int index : open) {
         size_t i = size_t(index);
         if (!open_for(i)) continue;
-        if (pass < 0 && !cut_by_verdict(model_.orders[i])) continue;
+        if (pass < 0 && (!cut_by_verdict(model_.orders[i]) ||
+                         frame.start_cycle < earliest_decide(i) + kEarliestGrant || (pass == -2 && !in_turn(i))))
+          continue;
         if (pass >= 0 && !opt_.allow_queue_full && strat_ttl(model_.orders[i].strat) == 0 && !in_turn(i)) continue;
         const ModelOrder& candidate = model_.orders[i];
         bool later_firm = false;
         for (int f = 0; f < kFeeds && pass <= 0 && candidate.optional; f++) {
           int firm = head[candidate.strat][f];
           if (firm >= 0 && !model_.orders[size_t(firm)].optional &&
-              frame.start_cycle >= first_decide(size_t(firm)) + kEarliestGrant)
+              frame.start_cycle >= earliest_decide(size_t(firm)) + kEarliestGrant)
             later_firm = true;
         }
         if (later_firm) continue;
@@ -2566,13 +2594,16 @@ void Harness::match_orders(bool final) {
       if (index >= found) break;
       ModelOrder& skipped = model_.orders[i];
       if (order_done_[i] || skipped.reason != kPass || skipped.strat != order.strat) continue;
-      if (skipped.optional && skipped.feed == order.feed) {
+      bool behind =
+          skipped.feed == order.feed || first_decide(i) + kFeedOrderWindow < earliest_decide(size_t(found));
+      if (skipped.optional && behind) {
         order_done_[i] = 1;
         model_.release(skipped.risk_slot, skipped.qty);
         orders_optional_++;
         continue;
       }
-      if (skipped.feed != order.feed && first_decide(i) + kFeedOrderWindow >= first_decide(size_t(found))) continue;
+      if (skipped.feed != order.feed && first_decide(i) + kFeedOrderWindow >= earliest_decide(size_t(found)))
+        continue;
       if (skipped.bad || skipped.leg_bad) continue;
       order_done_[i] = 1;
       if (strat_ttl(skipped.strat) != 0) {
@@ -2785,6 +2816,24 @@ void Harness::match_orders(bool final) {
         waits.push_back({kExcludedSoftReset, span.second == ~0ull ? frame.start_cycle : span.second + 2});
         break;
       }
+    // A feed 1 order waits a cycle behind its strategy's feed 0 order fired
+    // in the same cycle. The firing cycle is known only to within the window
+    // of the feed order, so a feed 0 order that close counts. Model orders
+    // are kept in firing order, so only neighbours are looked at.
+    if (kFeeds > 1 && order.feed == 1) {
+      uint64_t mine = first_decide(size_t(found));
+      auto paired = [&](size_t i) {
+        const ModelOrder& other = model_.orders[i];
+        if (other.feed != 0 || other.strat != order.strat) return false;
+        uint64_t theirs = first_decide(i);
+        return theirs + kFeedOrderWindow >= mine && theirs <= mine + kFeedOrderWindow;
+      };
+      bool pair = false;
+      for (size_t i = size_t(found); i-- > 0 && !pair && i + 64 >= size_t(found);) pair = paired(i);
+      for (size_t i = size_t(found) + 1; i < model_.orders.size() && !pair && i <= size_t(found) + 64; i++)
+        pair = paired(i);
+      if (pair) waits.push_back({kExcludedFeedPair, decide + 1});
+    }
     uint64_t release = decide;
     for (const Wait& wait : waits) release = std::max(release, wait.release);
 
@@ -3056,11 +3105,26 @@ void Harness::settle_verdicts(bool final) {
   }
 }
 
-// Pin cycle of the deciding byte on the earliest copy of the deciding frame
-// that the block received
+// Latest cycle in which the deciding byte can reach the decoder: on the
+// earliest copy of the deciding frame that the block received, or at the
+// model's read of a held packet
 uint64_t Harness::first_decide(size_t index) {
   if (decide_cache_.size() < model_.orders.size()) decide_cache_.resize(model_.orders.size(), 0);
   if (decide_cache_[index]) return decide_cache_[index];
+  const ModelOrder& order = model_.orders[index];
+  uint64_t decide = earliest_decide(index);
+  // a packet read from its elastic buffer fires when the decoder reaches the byte
+  if (order.held) decide = std::max(decide, order.read_cycle);
+  decide_cache_[index] = decide;
+  return decide;
+}
+
+// The model's read cycle of a held packet is the latest the specification
+// allows, since the decoder may read a buffer faster than four bytes a
+// cycle. Such an order may fire as early as its deciding byte at the pins.
+uint64_t Harness::earliest_decide(size_t index) {
+  if (earliest_cache_.size() < model_.orders.size()) earliest_cache_.resize(model_.orders.size(), 0);
+  if (earliest_cache_[index]) return earliest_cache_[index];
   const ModelOrder& order = model_.orders[index];
   const DrivenFrame& decider = driven_[size_t(order.frame_id)];
   std::vector<uint8_t> payload(1, uint8_t(decider.port / 2));
@@ -3072,9 +3136,7 @@ uint64_t Harness::first_decide(size_t index) {
     for (const RxSent& sent : rx_[copy.port].sent)
       if (sent.id == id) decide = std::min(decide, sent.byte_cycle(copy.payload_off + order.decide_offset));
   }
-  // a packet read from its elastic buffer fires when the decoder reaches the byte
-  if (order.held) decide = std::max(decide, order.read_cycle);
-  decide_cache_[index] = decide;
+  earliest_cache_[index] = decide;
   return decide;
 }
 
@@ -3290,7 +3352,7 @@ int Harness::run() {
               "their bound that a later identical order of a full queue fits\n",
               excluded_flagged_, excluded_ambiguous_);
   for (const char* name : {kExcludedPending, kExcludedHole, kExcludedDecoder, kExcludedHeldOther, kExcludedPortBusy,
-                           kExcludedRingTail, kExcludedThrottle, kExcludedSoftReset}) {
+                           kExcludedRingTail, kExcludedThrottle, kExcludedSoftReset, kExcludedFeedPair}) {
     auto worst = excluded_worst_.find(name);
     if (worst == excluded_worst_.end())
       std::printf("reaction excluded %s max - cycles, 0 late orders\n", name);

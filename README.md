@@ -299,28 +299,33 @@ instrument path.
 | First packet after a loss on its line  | 15           | 15            | `reaction_sweep`          |
 
 The target does not cover an order that waits for one of the causes listed
-in doc/interface.rst (Reaction): a packet held in an elastic buffer (ahead
-of H for a hole, behind a decoded packet whose verdict is pending, or while
-the decoder reads an earlier buffered packet), a port that sent a frame
-within 4 cycles before the deciding byte, a session held by its full ring,
-a throttle or a share bucket, and a soft reset. Each cause has a release
-cycle, and the order's Start character must follow the latest release that
-applies by at most 16 cycles plus 4 cycles and 38 for every frame that its
-port sends ahead of it, plus the transmit PCS gap cycles. The harness
-assigns every order over 16 cycles to the cause that explains most of its
-wait, checks it against that bound and fails an order over every bound that
-applies. The worst order of each class and its bound, from the top-level
-tests of the CI lists, are listed below.
+in the Interface Specification (Reaction, waits outside the target): a
+packet held in an elastic buffer (ahead of H for a hole, behind a decoded
+packet whose verdict is pending, while the decoder reads an earlier
+buffered packet, or for another reason of A/B arbitration), a port that
+sent a frame within 4 cycles before the deciding byte, a session held by
+its full ring, a throttle or a share bucket, a soft reset, and in the
+spread build a feed 1 order that waits a cycle behind its strategy's feed 0
+order fired in the same cycle. Each cause has a release cycle, and the
+order's Start character must follow the latest release that applies by at
+most 16 cycles plus 4 cycles and 38 for every frame that its port sends
+ahead of it, plus the transmit PCS gap cycles. The harness assigns every
+order over 16 cycles to the cause that explains most of its wait, checks it
+against that bound and fails an order over every bound that applies. The
+worst order of each class and its bound are listed below with the
+top-level test that measured it.
 
 | Excluded class                              | Quote, worst / bound (test)            | Spread, worst / bound (test)        |
 |---------------------------------------------|----------------------------------------|-------------------------------------|
 | Held behind a pending verdict               | 573 / 619 (`line_rate`)                | 745 / 824 (`ab_random`)             |
 | Held ahead of H for a hole                  | 28,115 / 29,010 (`ab_hole_wait`, timer off) | 2,040 / 2,145 (`held_cross_feed`) |
 | Held while the decoder reads a buffer       | 800 / 869 (`line_rate`)                | 665 / 711 (`ab_random`)             |
+| Held for another reason of A/B arbitration  | none late (every test but `line_rate`) | none late (every test but `line_rate`) |
 | Port busy within 4 cycles                   | 441 / 679 (`host_contention`)          | 4,302 / 6,269 (`weighted_share`)    |
-| Ring tail wait                              | 5,415 / 5,591 (`ring_session_full`)    | none late                           |
+| Ring tail wait                              | 5,415 / 5,593 (`ring_session_full`)    | none late                           |
 | Throttle or share bucket                    | 841 / 879 (`session_throttle`)         | 841 / 879 (`session_throttle`)      |
 | Soft reset                                  | 6,411 / 6,620 (`s6_tag_reuse`)         | 1,400 / 1,457 (`soft_order_mid`)    |
+| Feed 1 order behind its feed 0 order        | one feed only                          | 17 / 18 (`ab_random_twin_orders`)   |
 
 A good copy held behind the other line's bad copy waits up to 387 cycles in
 `make test-arb` (a 1,536-byte bad copy).
@@ -720,51 +725,16 @@ weakness found and not yet mended.
   | Leg read                              | none  | 16     |
   | First packet after a bad frame        | 15    | 15     |
   | First packet after a loss on its line | 15    | 15     |
-- `reaction_sweep_early_cut` (quote, seed 204, and seed 202 of the plain
-  sweep) fails in the harness, not in the block. A bad verdict that acts in
-  the cycle after an order's Start character cuts the frame before byte 11,
-  the byte of the source MAC address that names the strategy. The failing
-  frames of both seeds carry no frame byte at all (Start at cycle 99,362 on
-  order port 0 at seed 204). The harness gives such a frame to the first
-  open order of the port, which can belong to another strategy, and then
-  reports a good order cut with an Error character and a wrong `ABORTED`
-  count. In `reaction_sweep_stale_reject` the session ring shows that such
-  a frame belongs to the strategy whose order was decided 12 cycles before
-  the Start.
-- `ab_random_cross_feed` (spread, seed 201) fails in the harness. Orders
-  that a `CLEAR` in flight leaves free are counted as queue-full rejects
-  when a later order of the same strategy from the other feed is matched,
-  so the harness expects 16 rejects on 12 strategies, and the block, which
-  fired none of those orders, counts none.
-- `ab_random_twin_orders` (spread, seed 202) has both feeds carry the same
-  generated messages, so message 20,982 fires strategies 1 and 5 on feed 0
-  at cycle 155,874 and on feed 1 at cycle 155,875 with identical orders.
-  Feed 0's frame turns out bad, the block rejects its orders with reason
-  10 and sends feed 1's, and the harness matches the two frames to feed 0's
-  orders and loses track of 87 later frames. Strategy 5's order starts at
-  cycle 155,892 on an idle port, 17 cycles after feed 1's deciding byte.
-  The Reaction section does not exempt the cycle by which feed 1's order
-  follows feed 0's when both feeds fire one strategy, so whether 17 cycles
-  breaks the target is not settled.
-- `reaction_sweep_optional_head` (spread, seed 203) fails in the harness.
-  Line B's copy of the packet holding feed 1 message 143 fails its FCS, and
-  the order of strategy 2 from line A's copy, read from the buffer, is left
-  free by the model. The block fires no order for it. Every order of
-  strategy 2 carries price 10,002 and quantity 3, and the harness gives the
-  strategy's next frame (Start at cycle 32,155) to the free order, so every
-  later frame of the strategy is matched one order early. The frames at
-  cycles 32,404 and 34,689 start 15 cycles after the deciding bytes of
-  messages 292 and 369, the orders that follow in the list, yet are reported
-  with reactions of 292 and 2,300 cycles, and the last order is reported
-  missing.
-- `ab_random_held_order` (spread, seed 203) fails in the harness. Order
-  port 2 starts strategy 10's order on message 23,299 of feed 0, read from
-  line A's elastic buffer, at cycle 165,313 (price 9,974, quantity 11). That
-  is 14 cycles before feed 1's copy of message 23,275 reaches the pins, so
-  the decoder delivered feed 0's deciding byte first and the order is in
-  turn. The harness expects feed 1's order on message 23,275 first, finds no
-  open order for the frame and then for 216 later frames on all four order
-  ports, and reports their model orders missing.
+- `reaction_sweep_optional_head` (spread, seed 203) fails at the end of the
+  run on the counters of strategy 5. The block counts 2 rejects, both with
+  reason 10, and the model 1 (message 5,549 of feed 1, whose frame fails
+  its FCS). Every order frame of the run matches a model order, including
+  strategy 2's frames after the free order of feed 1 message 143 that the
+  block did not fire, so the block rejected an order that the model never
+  fired. The test enables no ring, so the message is not known. The
+  likely cause is the model rule already seen in
+  `reaction_sweep_stale_reject`, which fires nothing for a way whose
+  deciding frame is known bad on a stale feed. This is not triaged.
 - The model is lenient in places. A stale cause of the message's own feed
   that starts inside the range of cycles in which a deciding byte can be
   read makes the order free, so buffered packets read after a gap are not
