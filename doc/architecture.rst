@@ -211,6 +211,28 @@ cycle before takes the written value, because the RAM returns the old word.
 A counter not written since reset reads as 0, so the RAM needs no clearing
 pass.
 
+Reject staging
+==============
+
+Each strategy stages its waiting reject records in one slot per reason. The
+slots stay in flip-flops, because every strategy can reject on each of its
+lanes in the same cycle. The reasons that each lane can carry are listed
+below, and a slot is wired only to the lanes of its reason, which removes
+most of the lane selection. The host checker asserts that no lane carries
+any other reason.
+
+==================================== ================
+Lane                                 Reasons
+==================================== ================
+Main risk lane                       1 to 8, 10
+Early risk lane (spread build only)  8, 10
+Scheduler                            7, 9, 10
+==================================== ================
+
+The rejects of one slot in one cycle are taken in lane order while the count
+is below 65,535, so a record stops at exactly 65,535 and only the rejects
+past it are dropped and counted.
+
 Session transmit rings
 ======================
 

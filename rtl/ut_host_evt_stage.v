@@ -47,7 +47,6 @@ module ut_host_evt_stage (
   localparam SRC_W = $clog2(SOURCES);
   localparam STRAT_IDX_W = $clog2(S);
   localparam DROP_W = 5;
-  localparam [15:0] COUNT_MAX = 16'hFFFF;
 
   // gap, stale and dead slot
   localparam FS_TYPE_LSB = 0;
@@ -116,6 +115,7 @@ module ut_host_evt_stage (
   genvar s;
   genvar r;
   genvar k;
+  genvar level;
 
   // ==========================================================================
   // Slot packing
@@ -357,20 +357,52 @@ module ut_host_evt_stage (
   wire [S*REASONS-1:0] stg_co_valid_q;
   reg [S*NRJ-1:0] stg_co_drop;
 
+  // lanes wired to the slot of a reason
+  function automatic [NRJ-1:0] reason_lanes;
+    input [3:0] reason;
+    integer lane;
+    begin
+      for (lane = 0; lane < NRJ; lane = lane + 1) begin
+        if (lane == RJL) begin
+          reason_lanes[lane] = RJ_SCHED_REASONS[reason];
+        end else if (lane == 0) begin
+          reason_lanes[lane] = RJ_RISK_REASONS[reason];
+        end else begin
+          reason_lanes[lane] = RJ_EARLY_REASONS[reason];
+        end
+      end
+    end
+  endfunction
+
+  function automatic integer lowest_lane;
+    input [NRJ-1:0] from;
+    integer lane;
+    begin
+      lowest_lane = 0;
+      for (lane = NRJ - 1; lane >= 0; lane = lane - 1) begin
+        if (from[lane]) begin
+          lowest_lane = lane;
+        end
+      end
+    end
+  endfunction
+
   generate
     for (s = 0; s < S; s = s + 1) begin : g_co_strat
-      // Reject lanes in order: the risk lanes of every feed, then the
-      // scheduler. The strategy field repeats the vector position and is not
-      // read.
+      // Reject lanes in order: the main risk lane, the early risk lane of the
+      // spread build, then the scheduler. The strategy field repeats the
+      // vector position and is not read.
       /* verilator lint_off UNUSEDSIGNAL */
       wire [NRJ*RJ_W-1:0] lanes = {sched_rj_i[s*RJ_W+:RJ_W], risk_rj_i[s*RJL*RJ_W+:RJL*RJ_W]};
       /* verilator lint_on UNUSEDSIGNAL */
       wire [NRJ-1:0] lane_valid = {sched_rj_valid_i[s], risk_rj_valid_i[s*RJL+:RJL]};
-      wire [REASONS-1:0] overflow;
+      wire [REASONS*NRJ-1:0] dropped;
 
       for (r = 0; r < REASONS; r = r + 1) begin : g_reason
         localparam integer SLOT = s * REASONS + r;
         localparam [3:0] REASON = r + 1;
+        localparam [NRJ-1:0] FROM = reason_lanes(REASON);
+        localparam integer LOW = lowest_lane(FROM);
 
         reg valid_q;
         reg [15:0] count_q;
@@ -381,60 +413,77 @@ module ut_host_evt_stage (
         reg [31:0] qty_q;
 
         reg [NRJ-1:0] hit;
+        reg [NRJ-1:0] taken;
+        reg [1:0] room;
         reg [1:0] adds;
-        // the record keeps the sequence, stamp, price and quantity only
-        /* verilator lint_off UNUSEDSIGNAL */
-        reg [RJ_W-1:0] first_rj;
-        reg [RJ_W-1:0] last_rj;
-        /* verilator lint_on UNUSEDSIGNAL */
+        reg [31:0] first_seq;
+        reg [15:0] first_sof;
+        reg [31:0] first_price;
+        reg [31:0] first_qty;
+        reg [31:0] last_seq;
         integer lane;
 
+        wire keep = valid_q && !stg_clear[s*SOURCES+SRC_REASON+r];
+
+        // The count stops at 65,535. Only a room of up to NRJ matters, so the
+        // top three counts are decoded and the rest read as 3.
         always @* begin
-          adds = 2'd0;
-          first_rj = {RJ_W{1'b0}};
-          last_rj = {RJ_W{1'b0}};
-          for (lane = NRJ - 1; lane >= 0; lane = lane - 1) begin
-            hit[lane] = lane_valid[lane] && (lanes[lane*RJ_W+RJ_REASON_LSB+:4] == REASON);
-            if (hit[lane]) begin
-              adds     = adds + 1'b1;
-              first_rj = lanes[lane*RJ_W+:RJ_W];
-            end
+          if (!keep || count_q < 16'hFFFD) begin
+            room = 2'd3;
+          end else begin
+            room = ~count_q[1:0];
           end
+        end
+
+        // Rejects are taken in lane order while there is room, and the first
+        // one taken opens the record. The fields start from the slot's lowest
+        // lane, so a slot with one lane selects nothing.
+        always @* begin
+          adds        = 2'd0;
+          taken       = {NRJ{1'b0}};
+          first_seq   = lanes[LOW*RJ_W+RJ_SEQ_LSB+:32];
+          first_sof   = lanes[LOW*RJ_W+RJ_SOF_LSB+:16];
+          first_price = lanes[LOW*RJ_W+RJ_PRICE_LSB+:32];
+          first_qty   = lanes[LOW*RJ_W+RJ_QTY_LSB+:32];
+          last_seq    = lanes[LOW*RJ_W+RJ_SEQ_LSB+:32];
           for (lane = 0; lane < NRJ; lane = lane + 1) begin
-            if (hit[lane]) begin
-              last_rj = lanes[lane*RJ_W+:RJ_W];
+            hit[lane] = FROM[lane] && lane_valid[lane] &&
+                (lanes[lane*RJ_W+RJ_REASON_LSB+:4] == REASON);
+            if (hit[lane] && (adds < room)) begin
+              taken[lane] = 1'b1;
+              if (adds == 2'd0) begin
+                first_seq   = lanes[lane*RJ_W+RJ_SEQ_LSB+:32];
+                first_sof   = lanes[lane*RJ_W+RJ_SOF_LSB+:16];
+                first_price = lanes[lane*RJ_W+RJ_PRICE_LSB+:32];
+                first_qty   = lanes[lane*RJ_W+RJ_QTY_LSB+:32];
+              end
+              last_seq = lanes[lane*RJ_W+RJ_SEQ_LSB+:32];
+              adds     = adds + 2'd1;
             end
           end
         end
 
-        wire keep = valid_q && !stg_clear[s*SOURCES+SRC_REASON+r];
-
-        // Rejects that would carry the count past 16 bits are dropped and
-        // counted, so the slot never wraps.
-        assign overflow[r] = keep && (count_q > COUNT_MAX - {14'd0, adds});
-
-        wire take = (adds != 2'd0) && !overflow[r];
+        assign dropped[r*NRJ+:NRJ] = hit & ~taken;
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             valid_q <= 1'b0;
             count_q <= 16'd0;
           end else begin
-            valid_q <= keep || take;
-            count_q <= (keep ? count_q : 16'd0) + (take ? {14'd0, adds} : 16'd0);
+            valid_q <= keep || (adds != 2'd0);
+            count_q <= (keep ? count_q : 16'd0) + {14'd0, adds};
           end
         end
 
-        // the first reject of a new record sets its stamp, price and quantity
         always @(posedge clk) begin
-          if (!keep && take) begin
-            first_q <= first_rj[RJ_SEQ_LSB+:32];
-            sof_q   <= first_rj[RJ_SOF_LSB+:16];
-            price_q <= first_rj[RJ_PRICE_LSB+:32];
-            qty_q   <= first_rj[RJ_QTY_LSB+:32];
+          if (!keep && (adds != 2'd0)) begin
+            first_q <= first_seq;
+            sof_q   <= first_sof;
+            price_q <= first_price;
+            qty_q   <= first_qty;
           end
-          if (take) begin
-            last_q <= last_rj[RJ_SEQ_LSB+:32];
+          if (adds != 2'd0) begin
+            last_q <= last_seq;
           end
         end
 
@@ -442,15 +491,11 @@ module ut_host_evt_stage (
         assign stg_co_q[SLOT*CO_W+:CO_W] = {qty_q, price_q, sof_q, last_q, first_q, count_q};
       end
 
-      // one reason per lane in a cycle, so one drop per lane at most
+      // a lane carries one reason in a cycle, so one slot at most drops it
       always @* begin
         stg_co_drop[s*NRJ+:NRJ] = {NRJ{1'b0}};
         for (i = 0; i < REASONS; i = i + 1) begin
-          for (j = 0; j < NRJ; j = j + 1) begin
-            if (overflow[i] && lane_valid[j] && {28'd0, lanes[j*RJ_W+RJ_REASON_LSB+:4]} == i + 1) begin
-              stg_co_drop[s*NRJ+j] = 1'b1;
-            end
-          end
+          stg_co_drop[s*NRJ+:NRJ] = stg_co_drop[s*NRJ+:NRJ] | dropped[i*NRJ+:NRJ];
         end
       end
     end
@@ -510,6 +555,63 @@ module ut_host_evt_stage (
   end
 
   // ==========================================================================
+  // Reject slot of the taken strategy
+  // ==========================================================================
+  // Two binary mux trees: each strategy picks its candidate reason from its
+  // registered source, then the taken strategy is picked. This costs half
+  // the cells of an AND-OR over every slot, and the late strategy select
+  // only drives the last levels.
+  localparam REASON_IDX_W = 4;
+  localparam REASON_PAD = 1 << REASON_IDX_W;
+
+  wire [S*CO_W-1:0] stg_co_cand;
+  wire [CO_W-1:0] stg_co_take;
+
+  generate
+    for (s = 0; s < S; s = s + 1) begin : g_co_pick
+      // only read when the source is a reason
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SRC_W-1:0] pick = stg_src_q[s*SRC_W+:SRC_W] - SRC_REASON[SRC_W-1:0];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      for (level = 0; level <= REASON_IDX_W; level = level + 1) begin : g_level
+        wire [(REASON_PAD>>level)*CO_W-1:0] node;
+
+        for (k = 0; k < (REASON_PAD >> level); k = k + 1) begin : g_node
+          if (level == 0) begin : g_leaf
+            if (k < REASONS) begin : g_slot
+              assign node[k*CO_W+:CO_W] = stg_co_q[(s*REASONS+k)*CO_W+:CO_W];
+            end else begin : g_pad
+              assign node[k*CO_W+:CO_W] = {CO_W{1'b0}};
+            end
+          end else begin : g_mux
+            assign node[k*CO_W+:CO_W] = pick[level-1] ?
+                g_level[level-1].node[(2*k+1)*CO_W+:CO_W] : g_level[level-1].node[2*k*CO_W+:CO_W];
+          end
+        end
+      end
+
+      assign stg_co_cand[s*CO_W+:CO_W] = g_level[REASON_IDX_W].node;
+    end
+
+    for (level = 0; level <= STRAT_IDX_W; level = level + 1) begin : g_take_level
+      wire [(S>>level)*CO_W-1:0] node;
+
+      for (k = 0; k < (S >> level); k = k + 1) begin : g_node
+        if (level == 0) begin : g_leaf
+          assign node[k*CO_W+:CO_W] = stg_co_cand[k*CO_W+:CO_W];
+        end else begin : g_mux
+          assign node[k*CO_W+:CO_W] = take_strat_i[level-1] ?
+              g_take_level[level-1].node[(2*k+1)*CO_W+:CO_W] :
+              g_take_level[level-1].node[2*k*CO_W+:CO_W];
+        end
+      end
+    end
+  endgenerate
+
+  assign stg_co_take = g_take_level[STRAT_IDX_W].node;
+
+  // ==========================================================================
   // Record of the taken candidate
   // ==========================================================================
   always @* begin : p_record
@@ -519,13 +621,11 @@ module ut_host_evt_stage (
     reg [LS_W-1:0] ls;
     reg [XS_W-1:0] xs;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg [CO_W-1:0] co;
     rec_o = {RC_W{1'b0}};
     rec_o[RC_STRAT_LSB+:4] = {{(4 - STRAT_IDX_W) {1'b0}}, take_strat_i};
     fs = {FS_W{1'b0}};
     ls = {LS_W{1'b0}};
     xs = {XS_W{1'b0}};
-    co = {CO_W{1'b0}};
     for (i = 0; i < FEED_SLOTS; i = i + 1) begin
       if (stg_take_index == i) begin
         fs = stg_feed_q[i*FS_W+:FS_W];
@@ -538,14 +638,6 @@ module ut_host_evt_stage (
       end
       if (stg_take_index == SRC_STX + i) begin
         xs = stg_stx_q[i*XS_W+:XS_W];
-      end
-    end
-    // an AND-OR over the slots, far smaller than a shifter over all of them
-    for (i = 0; i < S; i = i + 1) begin
-      for (j = 0; j < REASONS; j = j + 1) begin
-        if ({{(32 - STRAT_IDX_W) {1'b0}}, take_strat_i} == i && stg_take_index == SRC_REASON + j) begin
-          co = co | stg_co_q[(i*REASONS+j)*CO_W+:CO_W];
-        end
       end
     end
 
@@ -587,13 +679,13 @@ module ut_host_evt_stage (
       // coalesced rejects of one reason
       rec_o[RC_KIND_LSB+:4]   = EV_REJECT;
       rec_o[RC_REASON_LSB+:4] = stg_take_src[3:0] - SRC_REASON[3:0] + 4'd1;
-      rec_o[RC_COUNT_LSB+:16] = co[CO_COUNT_LSB+:16];
-      rec_o[RC_FIRST_LSB+:32] = co[CO_FIRST_LSB+:32];
-      rec_o[RC_LAST_LSB+:32]  = co[CO_LAST_LSB+:32];
-      rec_o[RC_SOF_LSB+:16]   = co[CO_SOF_LSB+:16];
+      rec_o[RC_COUNT_LSB+:16] = stg_co_take[CO_COUNT_LSB+:16];
+      rec_o[RC_FIRST_LSB+:32] = stg_co_take[CO_FIRST_LSB+:32];
+      rec_o[RC_LAST_LSB+:32]  = stg_co_take[CO_LAST_LSB+:32];
+      rec_o[RC_SOF_LSB+:16]   = stg_co_take[CO_SOF_LSB+:16];
       rec_o[RC_SOF_EN]        = 1'b1;
-      rec_o[RC_PRICE_LSB+:32] = co[CO_PRICE_LSB+:32];
-      rec_o[RC_QTY_LSB+:32]   = co[CO_QTY_LSB+:32];
+      rec_o[RC_PRICE_LSB+:32] = stg_co_take[CO_PRICE_LSB+:32];
+      rec_o[RC_QTY_LSB+:32]   = stg_co_take[CO_QTY_LSB+:32];
     end
   end
 

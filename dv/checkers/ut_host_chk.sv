@@ -67,6 +67,10 @@ module ut_host_chk (
     feed_clear_valid_o,
     lf_valid_i,
     lf_i,
+    risk_rj_valid_i,
+    risk_rj_i,
+    sched_rj_valid_i,
+    sched_rj_i,
     strat_extra_i,
     strat_leg_miss_i,
     host_wr_en,
@@ -148,6 +152,10 @@ module ut_host_chk (
   input logic [UT_FEEDS-1:0] feed_clear_valid_o;
   input logic [UT_PORTS-1:0] lf_valid_i;
   input logic [UT_PORTS*EV_W-1:0] lf_i;
+  input logic [UT_STRATS*UT_FEEDS-1:0] risk_rj_valid_i;
+  input logic [UT_STRATS*UT_FEEDS*RJ_W-1:0] risk_rj_i;
+  input logic [UT_STRATS-1:0] sched_rj_valid_i;
+  input logic [UT_STRATS*RJ_W-1:0] sched_rj_i;
   input logic [UT_FEEDS*UT_STRATS*WAY_CNT_W-1:0] strat_extra_i;
   input logic [UT_FEEDS*UT_STRATS*WAY_CNT_W-1:0] strat_leg_miss_i;
 
@@ -339,6 +347,28 @@ module ut_host_chk (
   a_clear_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) |feed_clear_valid_o |=> feed_clear_valid_o == '0)
   else $error("ut_host: feed clear held for more than one cycle");
+
+  // ==========================================================================
+  // Reject lanes
+  // ==========================================================================
+  // The event staging wires the slot of a reason only to the lanes that can
+  // carry it, so a reject of any other reason would be lost uncounted.
+  for (genvar s = 0; s < UT_STRATS; s++) begin : g_reject_lane
+    for (genvar lane = 0; lane < UT_FEEDS; lane++) begin : g_risk
+      localparam logic [15:0] ALLOWED = (lane == 0) ? RJ_RISK_REASONS : RJ_EARLY_REASONS;
+
+      a_risk_reason :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          risk_rj_valid_i[s*UT_FEEDS+lane] |->
+          ALLOWED[risk_rj_i[(s*UT_FEEDS+lane)*RJ_W+RJ_REASON_LSB+:4]])
+      else $error("ut_host: strategy %0d risk lane %0d carries a reason it never gives", s, lane);
+    end
+
+    a_sched_reason :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sched_rj_valid_i[s] |-> RJ_SCHED_REASONS[sched_rj_i[s*RJ_W+RJ_REASON_LSB+:4]])
+    else $error("ut_host: strategy %0d scheduler lane carries a reason it never gives", s);
+  end
 
   // ==========================================================================
   // Kill on late fail

@@ -204,6 +204,11 @@ localparam [3:0] RJ_QUEUE     = 4'd8;
 localparam [3:0] RJ_TTL       = 4'd9;
 localparam [3:0] RJ_FRAME_BAD = 4'd10;
 
+// reasons each reject lane can carry, bit r for reason r
+localparam [15:0] RJ_RISK_REASONS  = 16'h05FE;
+localparam [15:0] RJ_EARLY_REASONS = 16'h0500;
+localparam [15:0] RJ_SCHED_REASONS = 16'h0680;
+
 // ----------------------------------------------------------------------------
 // Grant: sched -> txb
 // ----------------------------------------------------------------------------

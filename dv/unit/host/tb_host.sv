@@ -1577,6 +1577,18 @@ module tb_host;
   endtask
 
   // rejects from both sources of every strategy in every cycle
+  // A reason that the lane can carry: the risk lane every reason but 9, the
+  // scheduler 7, 9 and 10. The narrow choice favours 7 and 10, which both
+  // lanes carry, so that one record often takes both lanes in a cycle.
+  function automatic logic [3:0] lane_reason(int source, bit wide);
+    logic [15:0] allowed;
+    logic [3:0] reason;
+    if (source == 0) allowed = wide ? RJ_RISK_REASONS : 16'h0482;
+    else allowed = wide ? RJ_SCHED_REASONS : 16'h0480;
+    do reason = 4'($urandom_range(1, 10)); while (!allowed[reason]);
+    return reason;
+  endfunction
+
   task automatic coalesce_test();
     int cycles = 150;
     int start[UT_STRATS];
@@ -1597,7 +1609,7 @@ module tb_host;
           item.stx = '0;
           item.rj = '0;
           item.rj[RJ_STRAT_LSB+:4] = 4'(s);
-          item.rj[RJ_REASON_LSB+:4] = 4'((c % 7 == 3) ? $urandom_range(1, 10) : $urandom_range(1, 3));
+          item.rj[RJ_REASON_LSB+:4] = lane_reason(source, c % 7 == 3);
           item.rj[RJ_SEQ_LSB+:32] = 32'(1000 + 2 * c + source);
           item.rj[RJ_QTY_LSB+:32] = $urandom;
           item.rj[RJ_PRICE_LSB+:32] = $urandom;
@@ -1657,7 +1669,7 @@ module tb_host;
   task automatic coalesce_saturation_test(input int lanes);
     int rejects = 66000;
     int s = $urandom_range(UT_STRATS - 1);
-    int reason = $urandom_range(1, 10);
+    int reason = (lanes == 2) ? int'(lane_reason(1, 0)) : int'(lane_reason(0, 1));
     int start;
     int first_seen;
     int position = 0;
@@ -1731,13 +1743,7 @@ module tb_host;
     expect_eq("rejects sent behind the stalled master", sent.size(), rejects);
     expect_eq("rejects dropped past the count", dropped > 0, 1'b1);
 
-    // Two rejects in the cycle that would pass 65,535 are both dropped, so
-    // the record stops one short. This is listed as a known issue.
-    if (lanes == 2 && largest == 65534) begin
-      $display("KNOWN tb_host: two rejects a cycle stop the record at 65534, not 65535");
-    end else begin
-      expect_eq("largest record count", largest, 65535);
-    end
+    expect_eq("largest record count", largest, 65535);
     count_value[key(s + 1, REG_S_RING_DROP)] += dropped;
     read_check(s + 1, REG_S_RING_DROP);
     read_check(s + 1, REG_S_REJECTS);

@@ -733,11 +733,6 @@ weakness found and not yet mended.
   write first counts. The RTL takes the winner's rounds from the old weight
   and its credit from the new one in that cycle, and clamps a credit below
   one frame to zero. That point is excluded from coverage unchecked.
-- With two rejects of one strategy and reason in every cycle behind a
-  stalled event master, the coalesced record stops at 65,534 rejects, not
-  65,535, because both rejects of the cycle that would pass 65,535 are
-  dropped. Each is still counted in `RING_DROP`. `tb_host` prints `KNOWN`
-  for this value in both builds.
 - The host checker asserts that register reads, and the counter reads among
   them, start at least three cycles apart, and it holds in every unit and
   top-level test. No test sends a read address before the previous read's
