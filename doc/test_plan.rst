@@ -484,12 +484,13 @@ Each runs in the bench of both builds and checks its outcome.
        written, and at least one write cycle waited.
    * - ``tb_host``
      - 66,000 rejects of one strategy and reason, one a cycle and then two a
-       cycle, behind an event master whose address channel is held
-       (``ut_host_evt_stage``, reject dropped past a count of 65,535).
+       cycle (reason 7 or 10, which both lanes carry), behind an event
+       master whose address channel is held (``ut_host_evt_stage``, reject
+       dropped past a count of 65,535).
      - The records cover the first rejects in order with their first and
        last sequence numbers, and ``RING_DROP`` grows by exactly the
-       rejects left over. One record holds 65,535 rejects. With two a cycle
-       it holds 65,534, which is a known issue. The receive stamp is not
+       rejects left over. One record holds exactly 65,535 rejects at one
+       and at two a cycle. The receive stamp is not
        compared where the first reject's Start lies more than 65,536 cycles
        before the master resumes.
    * - ``tb_txb``

@@ -435,6 +435,31 @@ same cycle. A bank per strategy (10 x 144 bits) is under 4,096 bits and
 would need 2 or 3 write ports, and one shared RAM would need 16 or 48
 writes a cycle. The staging data and the command snapshot are under 4,096
 bits in quote and map to flops either way.
+
+The logic around those flops is now smaller. Each reject slot is wired only
+to the lanes that can carry its reason (Architecture, Reject staging), so
+most slots select no lane at all, and the slot of the taken strategy is
+picked by two binary mux trees, the reason from each strategy's registered
+candidate and then the strategy, instead of an AND-OR over every slot. The
+flops are unchanged. The `ut_host` rows of the synthesis table are from the
+RTL before this change and are not repeated here. The generic counts below
+come from plain Yosys on one sub-module at a time, with `<build>` set to
+`quote` or `spread`:
+
+```
+TMPDIR=/tmp yosys -p "read_slang +incdir+rtl/include +incdir+rtl/include/<build> \
+  rtl/ut_ram_1r1w.v rtl/ut_ram_1p.v rtl/ut_fifo.v rtl/ut_host_evt_stage.v \
+  --top ut_host_evt_stage; synth -flatten -noabc -top ut_host_evt_stage; stat"
+```
+
+For `ut_host_evt` the files `rtl/ut_host_evt_stamp.v` and `rtl/ut_host_evt.v`
+are added and the top is `ut_host_evt`.
+
+| Sub-module        | Build  | Cells before | Cells after | Flops before | Flops after |
+|-------------------|--------|--------------|-------------|--------------|-------------|
+| ut_host_evt_stage | quote  | 77,105       | 46,597      | 13,985       | 13,985      |
+| ut_host_evt_stage | spread | 180,099      | 103,166     | 28,034       | 28,034      |
+| ut_host_evt       | quote  | 106,226      | 75,632      | 18,447       | 18,447      |
 ut_dec, ut_trg, ut_risk and ut_host are mapped one sub-module at a time.
 The front end elaborates one module per instance, so the risk gates and
 trigger ways are pointed at one copy before mapping (`syn/canonicalize.tcl`).
