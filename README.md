@@ -460,6 +460,7 @@ are added and the top is `ut_host_evt`.
 | ut_host_evt_stage | quote  | 77,105       | 46,597      | 13,985       | 13,985      |
 | ut_host_evt_stage | spread | 180,099      | 103,166     | 28,034       | 28,034      |
 | ut_host_evt       | quote  | 106,226      | 75,632      | 18,447       | 18,447      |
+| ut_host_evt       | spread | 222,884      | 145,951     | 34,374       | 34,374      |
 ut_dec, ut_trg, ut_risk and ut_host are mapped one sub-module at a time.
 The front end elaborates one module per instance, so the risk gates and
 trigger ways are pointed at one copy before mapping (`syn/canonicalize.tcl`).
