@@ -144,6 +144,13 @@ there.
      - ``ring_wrap``, ``ring_full``, ``ring_gap``, ``ring_session_full``,
        ``ring_session_random``,
        ``reject_coalesce``, ``hist_totals``, ``window_isolation``
+   * - Way counters
+     - Three ways of one strategy fire on one message in one cycle, and two
+       ways of another strategy have a pair mismatch in one cycle, so the
+       trigger unit reports 2 extra ways and 2 leg misses for that cycle.
+       One cycle in which several ways of one strategy are reported by
+       every feed adds the sum of the feeds to ``EXTRA`` and ``LEG_MISS``.
+     - ``tb_trg``, ``tb_host`` (both builds)
    * - Reaction
      - Random A/B lag per packet with either line leading, a bad leading
        copy, loss and bad FCS on both lines, PCS gap cycles, packets of one
