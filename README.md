@@ -494,8 +494,10 @@ extra-fire and leg-miss counts of every feed now reach ut_host from the
 trigger unit's flops and are added in the counter block.
 
 The inputs not driven by a flop are listed below. The drivers come from the
-elaboration of `make synth-links` on the present RTL, which finds 4 such
-inputs in quote (7 before) and 8 in spread (12 before), all listed. Its
+elaboration of `make synth-links`, which found 4 such inputs in quote (7
+before) and 8 in spread (12 before), all listed. Since then the two way
+counts of the spread build come from flops, which leaves 6 in spread. That
+figure is not yet confirmed by a new elaboration. Its
 timing part needs every unit's report in one work folder and was not run,
 so the check fails in both builds while an input is not timed. The slack of
 ut_sched.rel_ready_i is from the last complete run.
