@@ -144,6 +144,13 @@ there.
      - ``ring_wrap``, ``ring_full``, ``ring_gap``, ``ring_session_full``,
        ``ring_session_random``,
        ``reject_coalesce``, ``hist_totals``, ``window_isolation``
+   * - Way counters
+     - Three ways of one strategy fire on one message in one cycle, and two
+       ways of another strategy have a pair mismatch in one cycle, so the
+       trigger unit reports 2 extra ways and 2 leg misses for that cycle.
+       One cycle in which several ways of one strategy are reported by
+       every feed adds the sum of the feeds to ``EXTRA`` and ``LEG_MISS``.
+     - ``tb_trg``, ``tb_host`` (both builds)
    * - Reaction
      - Random A/B lag per packet with either line leading, a bad leading
        copy, loss and bad FCS on both lines, PCS gap cycles, packets of one
@@ -490,12 +497,13 @@ Each runs in the bench of both builds and checks its outcome.
        written, and at least one write cycle waited.
    * - ``tb_host``
      - 66,000 rejects of one strategy and reason, one a cycle and then two a
-       cycle, behind an event master whose address channel is held
-       (``ut_host_evt_stage``, reject dropped past a count of 65,535).
+       cycle (reason 7 or 10, which both lanes carry), behind an event
+       master whose address channel is held (``ut_host_evt_stage``, reject
+       dropped past a count of 65,535).
      - The records cover the first rejects in order with their first and
        last sequence numbers, and ``RING_DROP`` grows by exactly the
-       rejects left over. One record holds 65,535 rejects. With two a cycle
-       it holds 65,534, which is a known issue. The receive stamp is not
+       rejects left over. One record holds exactly 65,535 rejects at one
+       and at two a cycle. The receive stamp is not
        compared where the first reject's Start lies more than 65,536 cycles
        before the master resumes.
    * - ``tb_txb``
