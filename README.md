@@ -228,10 +228,9 @@ Every figure below names the make target or test that measured it.
 Reaction is counted from the receive cycle of the deciding byte to the
 transmit cycle of the Start character, on an idle session and port. The
 stages of each path are given below with the worst order measured by
-`reaction_sweep` (quote seed 94 over its whole run of 193,770 cycles, which
-passes, and spread seed 95 over its whole run of 208,395 cycles, which fails
-only in a reject count of the harness, see known issues) and by the other
-top-level tests of the CI run.
+`reaction_sweep` (quote seed 94 over its whole run of 193,770 cycles and
+spread seed 95 over its whole run of 208,395 cycles, both passing) and by
+the other top-level tests of the CI run.
 The sweep draws the A/B lag of every packet from -60 to +60 cycles, spoils
 the leading copy of 3 % of the packets, loses and corrupts 2 % on each line
 and mixes packets of one to twelve messages with PCS gap cycles in both
@@ -287,7 +286,7 @@ term whose own feed's byte decided.
 
 | Path                             | Stages                 | Worst, spread |
 |----------------------------------|------------------------|---------------|
-| Leg term, own feed's byte deciding | as the instrument path | 15 (`sp_leg`), `reaction_sweep` parts from the model (known issues) |
+| Leg term, own feed's byte deciding | as the instrument path | 16 (`reaction_sweep`, 136 orders), 15 (`sp_leg`) |
 
 The first packet after a bad frame or a lost packet on its line takes the
 bypass as any other first arrival, so its stages are those of the
@@ -702,16 +701,6 @@ macros 1R1W.
 Each line is a failing test, a missed target, a feature not yet built or a
 weakness found and not yet mended.
 
-- `reaction_sweep` (spread, seed 95) fails in the harness. It runs its
-  whole length, every sent order matches the model, and at the end strategy
-  6 counts one reject fewer than the harness expects. Line B's copy of the
-  packet holding feed 1 message 1,111 fails its FCS after the message has
-  fired strategy 6 (deciding byte in cycle 58,045). Line A's copy is then
-  read from its elastic buffer while the feed is stale from that verdict,
-  and the model leaves its order free. The block fires none. When strategy
-  6's next order, on feed 0 message 1,297, is matched, the harness counts
-  the free feed 1 order as rejected for a full queue, which is the fault of
-  `ab_random_cross_feed`.
 - `reaction_sweep_full` (`make perf`) fails in spread. Each run below used
   the list's options, one test at a time. Quote runs its whole length
   (1,824,231 cycles) and passes. Every sent order matches the model, the
@@ -753,16 +742,6 @@ weakness found and not yet mended.
   | Leg read                              | none  | 16     |
   | First packet after a bad frame        | 15    | 15     |
   | First packet after a loss on its line | 15    | 15     |
-- `reaction_sweep_optional_head` (spread, seed 203) fails at the end of the
-  run on the counters of strategy 5. The block counts 2 rejects, both with
-  reason 10, and the model 1 (message 5,549 of feed 1, whose frame fails
-  its FCS). Every order frame of the run matches a model order, including
-  strategy 2's frames after the free order of feed 1 message 143 that the
-  block did not fire, so the block rejected an order that the model never
-  fired. The test enables no ring, so the message is not known. The
-  likely cause is the model rule already seen in
-  `reaction_sweep_stale_reject`, which fires nothing for a way whose
-  deciding frame is known bad on a stale feed. This is not triaged.
 - The model is lenient in places. A stale cause of the message's own feed
   that starts inside the range of cycles in which a deciding byte can be
   read makes the order free, so buffered packets read after a gap are not
