@@ -26,6 +26,9 @@ VFLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initial uniq
 # The scheduler bench runs for minutes at -O0, as does each of its mutants, so
 # it keeps -O1.
 UNIT_OPT       ?= -O0
+# A bench stops a hung run by its own cycle watchdog. The wall-clock limit
+# only guards the machine, so it leaves room for a loaded CI run.
+UNIT_TIMEOUT   ?= 1800
 UNIT_OPT_sched ?= -O1
 unit_makeargs   = OPT_FAST=$(or $(UNIT_OPT_$(1)),$(UNIT_OPT)) OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
@@ -110,7 +113,7 @@ $(3)/$(1)/$(2)/Vtb_$(2): $$(wildcard rtl/*.v rtl/include/*.vh rtl/include/$(1)/*
 
 $(6)-run-$(1)-$(2): $(3)/$(1)/$(2)/Vtb_$(2)
 	@$(if $(7),mkdir -p $(7); )start=$$(now); \
-	  timeout 600 $(3)/$(1)/$(2)/Vtb_$(2) +verilator+rand+reset+2 +verilator+seed+$$(SEED) \
+	  timeout $(UNIT_TIMEOUT) $(3)/$(1)/$(2)/Vtb_$(2) +verilator+rand+reset+2 +verilator+seed+$$(SEED) \
 	    $(if $(7),+verilator+coverage+file+$(7)/unit_$(1)_$(2).dat) \
 	    > $(3)/$(1)/$(2)/run.log 2>&1; rc=$$$$?; \
 	  $$(call log_job,run $(3)/$(1)/$(2)); \
