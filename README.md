@@ -781,6 +781,13 @@ weakness found and not yet mended.
   out. The layout of ut_book at 128 instruments (quote,
   `make pnr UNIT=ut_book VARIANT=quote`) was still in detailed routing, with
   10,680 router violations left after its first pass, when the work stopped.
+  The layout of one risk gate with its slot RAMs (quote,
+  `make pnr UNIT=ut_risk_gate VARIANT=quote`, its second run) placed at 42 %
+  utilisation (4,175 um2 with the macros) and met setup at the slow corner
+  after clock tree synthesis (+615 ps) and global routing (+583 ps). It was
+  stopped in detailed routing, at 60 % of the first optimisation pass with
+  2,838 router violations left (5,199 after the initial pass), so that the
+  CI runs had the machine's cores.
 - `arb_order` is bounded (BMC depth 13 at 16-word, 4-packet buffers). PDR at
   smaller buffers did not converge in 31 minutes, and k-induction at depth 14
   failed its induction step without helper invariants. `host_firewall` is
