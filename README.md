@@ -457,52 +457,46 @@ their reasons, and 52 rows are killed.
 The synthesis figures below come from `make synth-<unit> SYN_BUILD=<build>`
 at the slow corner before placement, at 3,103 ps. The memories are boxes
 with the macros' timing, and the area is that of the standard cells alone.
-Each row is one instance of the unit, on the present RTL: the rows whose
-unit has not changed since its run keep that run's figures. The rows of
-ut_rxmac, ut_parse and ut_sched are from the RTL before the frame start,
-the port verdict and the session grant left these units from flops, which
-adds one flop to ut_rxmac and ut_parse and 4 (quote) or 8 (spread) to
-ut_sched. They are not repeated on the present RTL. Every run meets the clock with no negative
-slack. The runs shared the machine with the
-other work, so their times are not given.
+Each row is one instance of the unit, and every row was run on the present
+RTL. Every run meets the clock with no negative slack. The runs shared the
+machine with the other work, so their times are not given.
 
 | Unit       | Build  | Cells   | Flops   | Area (um2)  | Worst slack (ps) | Register to register (ps) |
 |------------|--------|---------|---------|-------------|------------------|---------------------------|
-| ut_rxmac   | quote  | 2,035   | 188     | 274         | +1,926           | +1,926                    |
-| ut_parse   | quote  | 7,087   | 998     | 938         | +1,415           | +1,949                    |
-| ut_arb     | quote  | 72,825  | 11,830  | 9,716       | +735             | +930                      |
-| ut_dec     | quote  | 85,196  | 12,491  | 11,136      | +312             | +1,174                    |
-| ut_book    | quote  | 26,429  | 3,467   | 3,542       | +1,840           | +2,180                    |
-| ut_trg     | quote  | 315,824 | 24,808  | 37,501      | +1,272           | +1,441                    |
+| ut_rxmac   | quote  | 1,893   | 189     | 257         | +1,781           | +2,041                    |
+| ut_parse   | quote  | 7,023   | 999     | 930         | +1,330           | +1,833                    |
+| ut_arb     | quote  | 73,852  | 11,976  | 9,883       | +702             | +1,027                    |
+| ut_dec     | quote  | 84,950  | 12,493  | 11,114      | +385             | +1,199                    |
+| ut_book    | quote  | 27,812  | 3,467   | 3,659       | +1,811           | +2,172                    |
+| ut_trg     | quote  | 315,661 | 24,865  | 37,482      | +1,193           | +1,262                    |
 | ut_risk    | quote  | 155,320 | 18,705  | 21,681      | +934             | +1,378                    |
-| ut_sched   | quote  | 80,501  | 10,150  | 10,602      | +486             | +1,205                    |
+| ut_sched   | quote  | 80,807  | 10,154  | 10,622      | +452             | +1,192                    |
 | ut_txb     | quote  | 50,593  | 8,242   | 6,874       | +1,561           | +2,016                    |
-| ut_host    | quote  | 195,093 | 32,576  | 27,825      | +934             | +934                      |
+| ut_host    | quote  | 196,997 | 32,624  | 27,323      | +870             | +870                      |
 | ut_time    | quote  | 4,030   | 577     | 570         | +1,635           | +1,998                    |
-| ut_host_rx | quote  | 6,565   | 969     | 862         | +1,804           | +2,349                    |
+| ut_host_rx | quote  | 6,485   | 969     | 848         | +1,781           | +2,323                    |
 | ut_host_tx | quote  | 860     | 191     | 133         | +2,200           | +2,719                    |
-| ut_rxmac   | spread | 2,035   | 188     | 274         | +1,926           | +1,926                    |
-| ut_parse   | spread | 7,087   | 998     | 938         | +1,415           | +1,949                    |
-| ut_arb     | spread | 72,825  | 11,830  | 9,716       | +735             | +930                      |
-| ut_dec     | spread | 85,196  | 12,491  | 11,136      | +312             | +1,174                    |
-| ut_book    | spread | 28,344  | 3,639   | 3,762       | +1,825           | +2,244                    |
-| ut_trg     | spread | 326,535 | 26,240  | 38,974      | +1,183           | +1,353                    |
+| ut_rxmac   | spread | 1,893   | 189     | 257         | +1,781           | +2,041                    |
+| ut_parse   | spread | 7,023   | 999     | 930         | +1,330           | +1,833                    |
+| ut_arb     | spread | 73,852  | 11,976  | 9,883       | +702             | +1,027                    |
+| ut_dec     | spread | 84,950  | 12,493  | 11,114      | +385             | +1,199                    |
+| ut_book    | spread | 28,646  | 3,640   | 3,744       | +1,830           | +2,207                    |
+| ut_trg     | spread | 328,170 | 26,345  | 39,183      | +1,198           | +1,329                    |
 | ut_risk    | spread | 373,268 | 46,992  | 52,585      | +943             | +1,390                    |
-| ut_sched   | spread | 181,122 | 20,348  | 23,538      | +232             | +804                      |
+| ut_sched   | spread | 181,525 | 20,356  | 23,488      | +260             | +920                      |
 | ut_txb     | spread | 53,426  | 8,242   | 7,188       | +1,596           | +2,082                    |
-| ut_host    | spread | not run on the present RTL |  |        |                  |                           |
+| ut_host    | spread | 343,365 | 55,078  | 47,468      | +6               | +6                        |
 | ut_time    | spread | 5,025   | 623     | 686         | +1,680           | +1,994                    |
 | ut_host_rx | spread | 11,268  | 1,592   | 1,453       | +1,679           | +2,205                    |
-| ut_host_tx | spread | 904     | 199     | 143         | +2,154           | +2,670                    |
+| ut_host_tx | spread | 904     | 199     | 142         | +2,154           | +2,670                    |
 
-One instance of each quote unit adds up to 1,002,358 cells and 125,192
-flops, and the block repeats the per-port units. The spread build has no such
-total while its ut_host has not run on the present RTL. The spread ut_trg
-finished for the first time, in 76 minutes, most of them in the mapping of
-ut_trg_msg. Its worst path runs from
-a message field into a way's fire flop; the leg mirror's serial compare is
-one 16-bit equality between the mirror's read register and the reported
-serial register of the leg feed's book.
+One instance of each unit adds up to 1,006,283 cells and 125,451 flops in
+quote and 1,493,315 cells and 188,724 flops in spread, and the block repeats
+the per-port units. The spread ut_host is the unit with the least margin
+(+6 ps, from a ring tail register into the session hold flags), and its run
+took 43 minutes, 26 of them in the mapping of ut_host_evt_stage. The worst
+path of the spread ut_trg runs from a message field into a way's order
+register.
 
 ut_sched is now mapped one sub-module at a time with one copy of its queue,
 bucket and snoop, because the flat mapper ran for over 20 minutes on the
@@ -545,8 +539,9 @@ to the lanes that can carry its reason (Architecture, Reject staging), so
 most slots select no lane at all, and the slot of the taken strategy is
 picked by two binary mux trees, the reason from each strategy's registered
 candidate and then the strategy, instead of an AND-OR over every slot. The
-flops are unchanged. The `ut_host` rows of the synthesis table are from the
-RTL before this change and are not repeated here. The generic counts below
+flops are unchanged, and the mapped quote ut_host (196,997 cells against
+195,093 before) did not shrink, because the mapper had already reduced the
+old selects. The generic counts below
 come from plain Yosys on one sub-module at a time, with `<build>` set to
 `quote` or `spread`:
 
@@ -598,31 +593,26 @@ extra-fire and leg-miss counts of every feed now reach ut_host from the
 trigger unit's flops and are added in the counter block.
 
 The inputs not driven by a flop are listed below. The drivers come from the
-elaboration of `make synth-links`, which found 4 such inputs in quote (7
-before) and 8 in spread (12 before), all listed. Since then the two way
-counts of the spread build come from flops, which leaves 6 in spread. That
-figure is not yet confirmed by a new elaboration. Its
-timing part needs every unit's report in one work folder and was not run,
-so the check fails in both builds while an input is not timed. The slack of
-ut_sched.rel_ready_i is from the last complete run.
+elaboration of `make synth-links` on the present RTL, which finds 4 such
+inputs in quote and 6 in spread, all listed, and each is timed from the
+port slacks of the two units' runs above. The check passes in both builds
+(20,526 input bits in quote and 42,427 in spread).
 
-| Unit input               | Builds        | Driven from                            | Slack (ps)     | Status            |
-|--------------------------|---------------|----------------------------------------|----------------|-------------------|
-| ut_host.cfg_ack_i        | quote, spread | every unit's cfg_ack_o                 | not timed      | listed, not timed |
-| ut_host.cfg_err_i        | quote, spread | every unit's cfg_err_o                 | not timed      | listed, not timed |
-| ut_host.cfg_rdata_i      | quote, spread | every unit's cfg_rdata_o               | not timed      | listed, not timed |
-| ut_sched.rel_ready_i     | quote, spread | ut_risk.rel_ready_o                    | +1,046 (quote) | listed            |
-| ut_book.leg_rd_valid_i   | spread        | the other feed's ut_trg.leg_rd_valid_o | not timed      | listed, not timed |
+| Unit input               | Builds        | Driven from                            | Slack (ps), quote / spread |
+|--------------------------|---------------|----------------------------------------|----------------------------|
+| ut_host.cfg_ack_i        | quote, spread | every unit's cfg_ack_o                 | +2,140 / +2,146            |
+| ut_host.cfg_err_i        | quote, spread | every unit's cfg_err_o                 | +2,287 / +2,296            |
+| ut_host.cfg_rdata_i      | quote, spread | every unit's cfg_rdata_o               | +2,306 / +2,312            |
+| ut_sched.rel_ready_i     | quote, spread | ut_risk.rel_ready_o                    | +1,046 / +1,002            |
+| ut_book.leg_rd_valid_i   | spread        | the other feed's ut_trg.leg_rd_valid_o | - / +2,137 (each feed)     |
 
 `make netlist-x` starts each unit netlist from X in Icarus with the
 platform's cell models and the RAM wrappers' RTL in place of the macro
 boxes, releases reset and fails if a control output listed in
-`syn/netlist_x.tsv` is unknown in reset or in the 8 cycles after. It was not
-run on the present netlists. In its last run it passed
-on the 14 netlists that existed (quote ut_rxmac, ut_parse, ut_dec, ut_time,
-ut_host_rx, ut_host_tx, ut_txb, ut_arb, ut_sched, ut_risk and ut_book, spread
-ut_rxmac, ut_parse and ut_dec) and fails as a whole while the others are
-missing. `make netlist-top` builds the harness with the netlists of ut_rxmac,
+`syn/netlist_x.tsv` is unknown in reset or in the 8 cycles after. Its
+check passed on all 26 netlists of the table above, run one netlist at a
+time (`make netlist-x-<build>-<unit>`, the same check that `make netlist-x`
+runs over the whole list). `make netlist-top` builds the harness with the netlists of ut_rxmac,
 ut_parse, ut_dec, ut_time, ut_host_rx and ut_host_tx (quote) in place of
 their RTL, and `main_b` passes on it with a worst reaction of 16 cycles. The
 other units stay RTL there, because their netlists are too large to build
@@ -772,10 +762,6 @@ weakness found and not yet mended.
   run. The top-level tests (about 1,340 CPU seconds at -O1), the unit bench
   builds, the simulated mutants and the two harness builds (about 810) are
   the largest shares left.
-- The spread ut_host has no synthesis run on the present RTL, so the spread
-  build has no total. `make netlist-x` and the timing part of
-  `make synth-links` were not run on the present RTL, so the flop check fails
-  on inputs that are not timed.
 - Layout was run for five quote units only. The parts of the large units
   listed under the layout tables, ut_dec and the spread build are not laid
   out. The layout of ut_book at 128 instruments (quote,
