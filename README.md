@@ -614,7 +614,9 @@ check passed on all 26 netlists of the table above, run one netlist at a
 time (`make netlist-x-<build>-<unit>`, the same check that `make netlist-x`
 runs over the whole list). `make netlist-top` builds the harness with the netlists of ut_rxmac,
 ut_parse, ut_dec, ut_time, ut_host_rx and ut_host_tx (quote) in place of
-their RTL, and `main_b` passes on it with a worst reaction of 16 cycles. The
+their RTL, and `main_b` passed on it with a worst reaction of 16 cycles in
+its last run, on the netlists before the frame start and port verdict flops
+of ut_rxmac and ut_parse. It was not repeated on the present netlists. The
 other units stay RTL there, because their netlists are too large to build
 in the harness on this machine.
 
