@@ -79,87 +79,37 @@ orders.pcap` runs the harness on generated traffic with every trigger slot
 armed after `make test`, and `tshark -r orders.pcap -o ip.check_checksum:TRUE
 -o tcp.check_checksum:TRUE` checks the orders' checksums.
 
-A `.ci/run` on a clean clone of the present main took 31 minutes on this
-machine's 8 cores (1,859 s in make, 203 passed, 0 failed) while a layout and
-a unit synthesis shared the machine. Its 236 jobs add up to 11,121 s of wall
-time and 8,140 s of CPU time, so a 2-core machine should need about 70
-minutes (an estimate from the CPU sum, not a run). The target of 6,000 s is
-not met (known issues). The slowest CI proof took 130 s (`sched_remap`),
-`txb_session` in its CI task 79 s. The longest jobs are the two harness
-builds, the spread host and trigger bench builds, the case generation of
-each build and the eqy proofs of the equivalent mutants.
+Two `.ci/run`s were made on clean clones of main with an empty HOME and an
+empty object cache, on this machine's 8 cores. They ran at the same time,
+beside a unit synthesis and, for the first 30 minutes of the first run, a
+layout, so the machine's load average stayed between 15 and 24 and their
+wall times are those of a fully loaded machine. The second run's tree
+differs from the first only in the unit benches' wall-clock limit (1,800 s
+instead of 600 s). Both passed, and their figures are listed below.
 
-Since that run the harness design is built at -O1, the long runs' cases are
-no longer written for CI, and the eqy proof of the feed port mutants (M36,
-M62) proves the read data and the late fail tables as one partition each
-rather than one per bit. The jobs that these changes touch were measured
-again on the same machine, under the load of other builds, with the CPU
-seconds of `times.log` or of the same command under `time`. The figures are
-listed below with the make target of each job.
+| Run    | Wall time (`.ci/run`) | Summed wall (s) | Summed CPU (s) | Jobs | Slowest CI proof                    | Result              |
+|--------|-----------------------|-----------------|----------------|------|-------------------------------------|---------------------|
+| First  | 46 min (2,777 s in make) | 20,223       | 7,777          | 244  | `sched_remap`, 781 s wall, 201 s CPU | 213 passed, 0 failed |
+| Second | 30 min (1,774 s in make) | 13,379       | 7,338          | 244  | `sched_remap`, 665 s wall, 207 s CPU | 213 passed, 0 failed |
 
-| Job (make target)                           | Before (CPU s)            | After (CPU s) |
-|---------------------------------------------|---------------------------|---------------|
-| `build/quote/ut_sim`                        | 671 (-O2)                 | 285           |
-| `build/spread/ut_sim`                       | 1,351 (the run above)     | 523           |
-| `build/quote/cases/.done`                   | 154                       | 14            |
-| `build/spread/cases/.done`                  | about 120 (the run above) | 25            |
-| `mutant-M62`                                | 172                       | 91            |
-| `mutant-M36`                                | 176 (the run above)       | 150           |
-| `top-quote-*`, 7 longest tests side by side | 149 (-O2)                 | 166           |
-| `test-top-quote`, all 69 tests              | not measured at -O2       | 347           |
-| `top-spread-line_rate`                      | 183 (the run above)       | 242           |
-| `test-top-spread`, all 42 tests             | not measured at -O2       | 988           |
+The CPU sum is above the target of 6,000 s (known issues), so a 2-core
+machine should need about 60 to 65 minutes, an estimate from the CPU sum.
+The shares of the second run by kind of job are listed below.
 
-Every top-level test of both builds passed at -O1 except `reaction_sweep`
-in spread, which is a known issue, and the worst reaction stayed at 16
-cycles in both builds.
+| Jobs (kind in `build/times.log`)  | Jobs | CPU s |
+|-----------------------------------|------|-------|
+| mutants (`mutant`)                | 61   | 2,442 |
+| unit bench and harness builds (`build`) | 28 | 2,320 |
+| top-level tests (`top`)           | 119  | 1,441 |
+| unit bench runs (`run`)           | 26   | 410   |
+| CI proofs (`formal-ci`)           | 2    | 334   |
+| elaboration, verilation, lint, cases | 8 | 391   |
 
-A measuring run of the test command was then started from an empty build
-folder and an empty object cache on this shared machine, which other builds,
-syntheses and a layout kept at a load average of about 18 on its 8 cores. It
-ran `make -j1 formal-ci` beside `make -j2 lint test elab mutants` at normal
-priority, with the proofs in a make of their own as in `.ci/run`. It was
-stopped after 70 minutes, before it had finished, with 53 jobs done (lint,
-both CI proofs, all 26 unit bench builds, both elaborations, the verilation
-and cases of both harnesses, two unit bench runs and 15 of the mutants).
-These jobs sum to 3,005 CPU seconds and 9,340 s of wall time. Every one of
-them passed, and the two surviving mutants are the waived ones. The shares
-are listed below by make target.
-
-| Jobs (make target)                              | Jobs | CPU s | Wall s |
-|-------------------------------------------------|------|-------|--------|
-| unit bench builds (`build/unit/*/*/Vtb_*`)      | 26   | 1,614 | 5,129  |
-| mutants M01 to M15 (`mutant-M*`)                | 15   | 406   | 926    |
-| CI proofs (`formal-ci`)                         | 2    | 373   | 1,307  |
-| host bench runs (`test-run-*-host`)             | 2    | 195   | 648    |
-| elaboration (`elab`)                            | 2    | 173   | 384    |
-| harness verilation (`build/*/obj_top/Vut_top.mk`) | 2  | 110   | 330    |
-| lint (`lint`)                                   | 2    | 81    | 468    |
-| case generation (`build/*/cases/.done`)         | 2    | 51    | 148    |
-
-The slowest CI proof is `sched_remap`, at 803 s of wall time and 246 CPU
-seconds, and `txb_session` took 504 s and 128 CPU seconds. In an earlier
-run with the wall-clock limit of 1,200 s, `sched_remap` was cut at 1,201 s
-after 267 CPU seconds on the same loaded machine, which is why the limit is
-now in CPU seconds. The largest single jobs are the spread trigger, host
-and scheduler bench builds (178, 169 and 150 CPU seconds). The spread
-builds of the parse, rxmac, arb and dec benches take 6 to 14 CPU seconds,
-because their objects come from the cache that the quote builds filled.
-
-The stop at the first error was measured on the scheduler bench at -O1
-with the CPU seconds of `time`. Mutant M33 ran for 33.0 CPU seconds to the
-end of the bench and 19.3 with `+stop_on_error`. M58 is stopped by a
-checker assertion and took 25.7 in both runs. A mutant bench that reuses
-the cached objects built in 14.6 CPU seconds, against 120.6 for the first
-build of the same bench.
-
-The harness builds, the 111 top-level tests, 24 unit bench runs and 46
-mutants were not reached. With the figures of the earlier runs above for
-the first two (808 and 1,335 CPU seconds), the sum reaches 5,148 CPU
-seconds before the unit bench runs and the remaining mutants. At the 27 CPU
-seconds a mutant measured here, those mutants alone add about 1,240, so the
-target of 6,000 is not met. The summed CPU time of a complete run on the
-present tree is not measured.
+The largest single jobs are the spread harness build (about 500 CPU s), the
+eqy proof of mutant M65 (about 300), the quote harness build (about 260)
+and the spread trigger bench build (about 220). A mutant bench is run with
+`+stop_on_error` and rebuilds only the changed module's output groups from
+the object cache, so most mutants take 15 to 40 CPU seconds.
 
 ## Features that work now
 
@@ -757,13 +707,12 @@ weakness found and not yet mended.
   copy is still decoding or waiting for its verdict is read from the buffer,
   because the feed has one decoder and the first arrival wins. It waits up
   to 387 cycles in `make test-arb` (a 1,536-byte bad copy).
-- The summed job time of a CI run is 8,140 CPU seconds against the target of
-  6,000 (about 70 minutes on 2 cores). With the harness design at -O1, the
-  long runs' cases left out of CI and the merged eqy partitions, a new run is
-  estimated at about 6,850 CPU seconds, which is not yet measured by a clean
-  run. The top-level tests (about 1,340 CPU seconds at -O1), the unit bench
-  builds, the simulated mutants and the two harness builds (about 810) are
-  the largest shares left.
+- The summed job time of a CI run is 7,338 and 7,777 CPU seconds in the two
+  clean runs listed under Build and test, against the target of 6,000. The
+  mutants (2,442), the unit bench and harness builds (2,320) and the
+  top-level tests (1,441) are the largest shares. Building without output
+  groups and sharing one Verilator output between mutants were tried and
+  did not reduce them.
 - Layout was run for five quote units only. The parts of the large units
   listed under the layout tables, ut_dec and the spread build are not laid
   out. The layout of ut_book at 128 instruments (quote,
