@@ -710,9 +710,11 @@ weakness found and not yet mended.
 - The summed job time of a CI run is 7,338 and 7,777 CPU seconds in the two
   clean runs listed under Build and test, against the target of 6,000. The
   mutants (2,442), the unit bench and harness builds (2,320) and the
-  top-level tests (1,441) are the largest shares. Building without output
-  groups and sharing one Verilator output between mutants were tried and
-  did not reduce them.
+  top-level tests (1,441) are the largest shares. A build without output
+  groups was tried on the time bench and cost more (61 CPU seconds against
+  51) with no gain for its mutants. Verilator rewrites every output file of
+  a mutant, so only the object cache, which is already used, shares work
+  between mutants.
 - Layout was run for five quote units only. The parts of the large units
   listed under the layout tables, ut_dec and the spread build are not laid
   out. The layout of ut_book at 128 instruments (quote,
