@@ -339,32 +339,32 @@ the harness: the dead and gap records, the status and sequence registers
 and the order counters in `ab_dead_line_a`, and the order grants that each
 host frame waited for and the sent frame count in `host_contention`.
 
-`make coverage-spread` was not completed on the coverage RTL. Its harness
-took 18 minutes to build beside the other work on the machine, which left
-no time for its 47 top-level tests and 13 unit benches, so the spread build
-has no merged figures and its bins are not checked. With that harness
-`ab_dead_line_a` and `host_contention` ran and passed, and they hit
-`cp_dead_a` (declared and returned once) and `cp_host` (4 grants and 219
-waiting cycles) as in the quote build. The spread column below holds the
-figures of `make coverage-units-spread` on the RTL before the latest changes
-to ut_parse, ut_rxmac, ut_sched, ut_trg and ut_top.
+`make coverage-spread` ran on the present RTL with its 13 unit benches and
+47 top-level tests (60 data files), and every unit meets the goal. Every
+one of its cover group bins is hit. The top-level runs alone leave 17 bins
+to the unit benches, among them the risk reasons other than the band, kill,
+time-to-live, queue and frame reasons, the full and held rings, line B's
+return and a loss ended by a full buffer or the hole timeout.
+`ab_dead_line_a` hits `cp_dead_a` (declared and returned once) and
+`host_contention` hits `cp_host` (4 grants and 219 waiting cycles), as in
+the quote build.
 
 The table below gives the line and branch figures of each unit.
 
-| Unit   | quote, merged    | spread, unit benches (earlier RTL) |
-|--------|------------------|------------------------------------|
-| arb    | 100 %, 100 %     | 100 %, 100 %                       |
-| book   | 100 %, 100 %     | 100 %, 100 %                       |
-| dec    | 100 %, 100 %     | 100 %, 100 %                       |
-| host   | 100 %, 100 %     | 100 %, 100 %                       |
-| parse  | 100 %, 100 %     | 100 %, 100 %                       |
-| risk   | 100 %, 100 %     | 100 %, 100 %                       |
-| rxmac  | 100 %, 100 %     | 95.7 %, 100 %                      |
-| sched  | 100 %, 100 %     | 100 %, 100 %                       |
-| shared | 100 %, 100 %     | 100 %, 100 %                       |
-| time   | 100 %, 100 %     | 100 %, 100 %                       |
-| trg    | 99.3 %, 99.5 %   | 100 %, 100 %                       |
-| txb    | 100 %, 100 %     | 100 %, 100 %                       |
+| Unit   | quote, merged (earlier RTL) | spread, merged (present RTL) |
+|--------|-----------------------------|------------------------------|
+| arb    | 100 %, 100 %                | 100 %, 100 %                 |
+| book   | 100 %, 100 %                | 100 %, 100 %                 |
+| dec    | 100 %, 100 %                | 100 %, 100 %                 |
+| host   | 100 %, 100 %                | 96.8 %, 99.5 %               |
+| parse  | 100 %, 100 %                | 100 %, 100 %                 |
+| risk   | 100 %, 100 %                | 100 %, 100 %                 |
+| rxmac  | 100 %, 100 %                | 100 %, 100 %                 |
+| sched  | 100 %, 100 %                | 100 %, 100 %                 |
+| shared | 100 %, 100 %                | 100 %, 96.7 %                |
+| time   | 100 %, 100 %                | 100 %, 100 %                 |
+| trg    | 99.3 %, 99.5 %              | 100 %, 100 %                 |
+| txb    | 100 %, 100 %                | 100 %, 100 %                 |
 
 The exclusions, each with its reason, are listed in `doc/test_plan.rst`
 (Coverage), together with the unit cases added for coverage. Three excluded
@@ -731,13 +731,9 @@ weakness found and not yet mended.
   smaller buffers did not converge in 31 minutes, and k-induction at depth 14
   failed its induction step without helper invariants. `host_firewall` is
   bounded at depth 21.
-- `make coverage-spread` was not completed, so the spread build has no
-  merged line and branch figures and its cover group bins are not checked.
-  Its harness builds (737 CPU seconds), and `ab_dead_line_a` and
-  `host_contention` pass with it, but its top-level tests and unit benches
-  were not run with coverage for lack of time on the loaded machine. The quote build meets the goal in every unit on the RTL
+- The quote coverage figures (`make coverage-quote`) were taken on the RTL
   before the latest changes to ut_arb, ut_book, ut_dec, ut_host, ut_top and
-  ut_trg, and was not run again on the present RTL.
+  ut_trg, and were not repeated on the present RTL.
 - How a packet that ends in the beat of its first message byte moves H is
   not stated by the specification, so its two arbiter points are excluded
   from coverage unchecked.
