@@ -1589,6 +1589,25 @@ module tb_host;
     return reason;
   endfunction
 
+  // one reject on the risk lane (source 0) or the scheduler lane of a strategy
+  task automatic queue_reject(int s, int source, longint due, logic [3:0] reason,
+                              logic [31:0] seq);
+    src_t item;
+    item.due = due;
+    item.ev = '0;
+    item.stx = '0;
+    item.rj = '0;
+    item.rj[RJ_STRAT_LSB+:4] = 4'(s);
+    item.rj[RJ_REASON_LSB+:4] = reason;
+    item.rj[RJ_SEQ_LSB+:32] = seq;
+    item.rj[RJ_QTY_LSB+:32] = $urandom;
+    item.rj[RJ_PRICE_LSB+:32] = $urandom;
+    item.sof_age = $urandom_range(5, 500);
+    item.txc_age = 0;
+    if (source == 0) risk_q[s].push_back(item);
+    else sched_q[s].push_back(item);
+  endtask
+
   task automatic coalesce_test();
     int cycles = 150;
     int start[UT_STRATS];
@@ -1603,20 +1622,8 @@ module tb_host;
     for (int c = 0; c < cycles; c++) begin
       for (int s = 0; s < UT_STRATS; s++) begin
         for (int source = 0; source < 2; source++) begin
-          src_t item;
-          item.due = begin_cycle + c;
-          item.ev = '0;
-          item.stx = '0;
-          item.rj = '0;
-          item.rj[RJ_STRAT_LSB+:4] = 4'(s);
-          item.rj[RJ_REASON_LSB+:4] = lane_reason(source, c % 7 == 3);
-          item.rj[RJ_SEQ_LSB+:32] = 32'(1000 + 2 * c + source);
-          item.rj[RJ_QTY_LSB+:32] = $urandom;
-          item.rj[RJ_PRICE_LSB+:32] = $urandom;
-          item.sof_age = $urandom_range(5, 500);
-          item.txc_age = 0;
-          if (source == 0) risk_q[s].push_back(item);
-          else sched_q[s].push_back(item);
+          queue_reject(s, source, begin_cycle + c, lane_reason(source, c % 7 == 3),
+                       32'(1000 + 2 * c + source));
         end
       end
     end
@@ -1688,20 +1695,7 @@ module tb_host;
     begin_cycle = longint'(cycle) + 4;
     for (int c = 0; c < rejects / lanes; c++) begin
       for (int source = 0; source < lanes; source++) begin
-        src_t item;
-        item.due = begin_cycle + c;
-        item.ev = '0;
-        item.stx = '0;
-        item.rj = '0;
-        item.rj[RJ_STRAT_LSB+:4] = 4'(s);
-        item.rj[RJ_REASON_LSB+:4] = 4'(reason);
-        item.rj[RJ_SEQ_LSB+:32] = 32'(20000 + lanes * c + source);
-        item.rj[RJ_QTY_LSB+:32] = $urandom;
-        item.rj[RJ_PRICE_LSB+:32] = $urandom;
-        item.sof_age = $urandom_range(5, 500);
-        item.txc_age = 0;
-        if (source == 0) risk_q[s].push_back(item);
-        else sched_q[s].push_back(item);
+        queue_reject(s, source, begin_cycle + c, 4'(reason), 32'(20000 + lanes * c + source));
       end
     end
     while (sources_busy()) @(posedge clk);
