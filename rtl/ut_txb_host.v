@@ -170,9 +170,9 @@ module ut_txb_host #(
       (hb_len_q >= TCP_HDR_END);
   wire [15:0] hb_payload_len = hb_total_len - 16'd20 - {10'd0, hb_data_off, 2'b00};
 
-  // The parse registers follow the buffer every cycle. They are read only
-  // while ready is set, which comes a cycle after the buffer is full and
-  // stable, so they have settled by then.
+  // The parse registers load once, in the cycle after the buffer fills, and
+  // hold while the frame waits and is read, so they do not toggle while the
+  // next frame is written.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_o       <= 1'b0;
@@ -180,10 +180,12 @@ module ut_txb_host #(
       tcp_o         <= 1'b0;
       payload_len_o <= 16'd0;
     end else begin
-      ready_o       <= hb_full_q && !free_i;
-      patch_ip_o    <= hb_ipv4;
-      tcp_o         <= hb_tcp;
-      payload_len_o <= hb_tcp ? hb_payload_len : 16'd0;
+      ready_o <= hb_full_q && !free_i;
+      if (hb_full_q && !ready_o) begin
+        patch_ip_o    <= hb_ipv4;
+        tcp_o         <= hb_tcp;
+        payload_len_o <= hb_tcp ? hb_payload_len : 16'd0;
+      end
     end
   end
 
