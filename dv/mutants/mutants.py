@@ -153,13 +153,18 @@ def run_one(row, build_root):
         handle.writelines(lines)
 
     if ident in EQUIVALENT:
-        # proved equivalent: the recorded command reruns the proof on this copy
-        proof = subprocess.run(EQUIVALENT[ident], shell=True, cwd=work, capture_output=True,
-                               text=True)
+        # Proved equivalent: the recorded command reruns the proof on this copy.
+        # Each of its processes is limited in CPU seconds, as the CI proofs are,
+        # and a proof stopped by the limit fails.
+        limit = int(os.environ.get("MUTANT_PROOF_CPU", "1200"))
+        proof = subprocess.run(["bash", "-c", "ulimit -t %d && %s" % (limit, EQUIVALENT[ident])],
+                               cwd=work, capture_output=True, text=True)
+        with open(os.path.join(ROOT, build_root, "mutants", ident + ".proof.log"), "w") as log:
+            log.write(proof.stdout + proof.stderr)
         if proof.returncode == 0:
             shutil.rmtree(work, ignore_errors=True)
             return "PASS mutant-%s proved equivalent" % ident
-        return "FAIL mutant-%s equivalence proof failed" % ident
+        return "FAIL mutant-%s equivalence proof failed (exit %d)" % (ident, proof.returncode)
 
     # a test named test-UNIT-spread runs the spread build of the bench
     unit = test[len("test-"):]
