@@ -420,7 +420,7 @@ machine with the other work, so their times are not given.
 | ut_trg     | quote  | 315,661 | 24,865  | 37,482      | +1,193           | +1,262                    |
 | ut_risk    | quote  | 155,320 | 18,705  | 21,681      | +934             | +1,378                    |
 | ut_sched   | quote  | 80,807  | 10,154  | 10,622      | +452             | +1,192                    |
-| ut_txb     | quote  | 50,593  | 8,242   | 6,874       | +1,561           | +2,016                    |
+| ut_txb     | quote  | 49,029  | 8,242   | 6,753       | +1,567           | +2,039                    |
 | ut_host    | quote  | 196,997 | 32,624  | 27,323      | +870             | +870                      |
 | ut_time    | quote  | 4,030   | 577     | 570         | +1,635           | +1,998                    |
 | ut_host_rx | quote  | 6,485   | 969     | 848         | +1,781           | +2,323                    |
@@ -433,14 +433,14 @@ machine with the other work, so their times are not given.
 | ut_trg     | spread | 328,170 | 26,345  | 39,183      | +1,198           | +1,329                    |
 | ut_risk    | spread | 373,268 | 46,992  | 52,585      | +943             | +1,390                    |
 | ut_sched   | spread | 181,525 | 20,356  | 23,488      | +260             | +920                      |
-| ut_txb     | spread | 53,426  | 8,242   | 7,188       | +1,596           | +2,082                    |
+| ut_txb     | spread | 53,733  | 8,242   | 7,238       | +1,610           | +2,101                    |
 | ut_host    | spread | 343,365 | 55,078  | 47,468      | +6               | +6                        |
 | ut_time    | spread | 5,025   | 623     | 686         | +1,680           | +1,994                    |
 | ut_host_rx | spread | 11,268  | 1,592   | 1,453       | +1,679           | +2,205                    |
 | ut_host_tx | spread | 904     | 199     | 142         | +2,154           | +2,670                    |
 
-One instance of each unit adds up to 1,006,283 cells and 125,451 flops in
-quote and 1,493,315 cells and 188,724 flops in spread, and the block repeats
+One instance of each unit adds up to 1,004,719 cells and 125,451 flops in
+quote and 1,493,622 cells and 188,724 flops in spread, and the block repeats
 the per-port units. The spread ut_host is the unit with the least margin
 (+6 ps, from a ring tail register into the session hold flags), and its run
 took 43 minutes, 26 of them in the mapping of ut_host_evt_stage. The worst
@@ -578,37 +578,40 @@ reset is timed from placement on, and the clock is propagated after clock
 tree synthesis. The slack below (ps) is after detailed routing with
 extracted parasitics, at the slow (WC) and fast (BC) corners.
 
-| Unit       | Build | Setup WS WC | Setup TNS WC | Hold WS WC | Hold TNS WC | Setup WS BC | Setup TNS BC | Hold WS BC | Hold TNS BC |
-|------------|-------|-------------|--------------|------------|-------------|-------------|--------------|------------|-------------|
-| ut_host_tx | quote | +1,614.6    | 0.0          | +0.0       | 0.0         | +1,746.0    | 0.0          | +0.0       | 0.0         |
-| ut_rxmac   | quote | +1,666.7    | 0.0          | +8.6       | 0.0         | +2,243.2    | 0.0          | +4.9       | 0.0         |
-| ut_time    | quote | +1,626.4    | 0.0          | +17.1      | 0.0         | +2,084.3    | 0.0          | +3.9       | 0.0         |
-| ut_host_rx | quote | +1,367.9    | 0.0          | +20.3      | 0.0         | +1,587.1    | 0.0          | +4.7       | 0.0         |
-| ut_parse   | quote | +1,001.5    | 0.0          | +10.1      | 0.0         | +1,817.7    | 0.0          | +1.9       | 0.0         |
+| Unit         | Build  | Setup WS WC | Setup TNS WC | Hold WS WC | Hold TNS WC | Setup WS BC | Setup TNS BC | Hold WS BC | Hold TNS BC |
+|--------------|--------|-------------|--------------|------------|-------------|-------------|--------------|------------|-------------|
+| ut_host_tx   | quote  | +1,614.6    | 0.0          | +0.0       | 0.0         | +1,746.0    | 0.0          | +0.0       | 0.0         |
+| ut_rxmac     | quote  | +1,666.7    | 0.0          | +8.6       | 0.0         | +2,243.2    | 0.0          | +4.9       | 0.0         |
+| ut_time      | quote  | +1,626.4    | 0.0          | +17.1      | 0.0         | +2,084.3    | 0.0          | +3.9       | 0.0         |
+| ut_host_rx   | quote  | +1,367.9    | 0.0          | +20.3      | 0.0         | +1,587.1    | 0.0          | +4.7       | 0.0         |
+| ut_parse     | quote  | +1,001.5    | 0.0          | +10.1      | 0.0         | +1,817.7    | 0.0          | +1.9       | 0.0         |
+| ut_sched_arb | spread | +1,080.6    | 0.0          | +19.6      | 0.0         | +1,502.0    | 0.0          | +6.5       | 0.0         |
 
 The area, utilisation, router violations and power of the same layouts are
 listed below.
 
-| Unit       | Build | Cell area (um2) | Macro area (um2) | Utilisation (%) | DRC | Power WC (mW) | Power BC (mW) |
-|------------|-------|-----------------|------------------|-----------------|-----|---------------|---------------|
-| ut_host_tx | quote | 11              | 0                | 33.4            | 0   | 0.01          | 0.02          |
-| ut_rxmac   | quote | 320             | 0                | 47.4            | 0   | 0.94          | 1.57          |
-| ut_time    | quote | 685             | 562              | 43.0            | 0   | 4.79          | 5.44          |
-| ut_host_rx | quote | 1,312           | 4,494            | 41.3            | 0   | 32.11         | 33.42         |
-| ut_parse   | quote | 974             | 0                | 41.6            | 0   | 1.66          | 2.66          |
+| Unit         | Build  | Cell area (um2) | Macro area (um2) | Utilisation (%) | DRC | Power WC (mW) | Power BC (mW) |
+|--------------|--------|-----------------|------------------|-----------------|-----|---------------|---------------|
+| ut_host_tx   | quote  | 11              | 0                | 33.4            | 0   | 0.01          | 0.02          |
+| ut_rxmac     | quote  | 320             | 0                | 47.4            | 0   | 0.94          | 1.57          |
+| ut_time      | quote  | 685             | 562              | 43.0            | 0   | 4.79          | 5.44          |
+| ut_host_rx   | quote  | 1,312           | 4,494            | 41.3            | 0   | 32.11         | 33.42         |
+| ut_parse     | quote  | 974             | 0                | 41.6            | 0   | 1.66          | 2.66          |
+| ut_sched_arb | spread | 81              | 0                | 48.2            | 0   | 0.06          | 0.10          |
 
 ut_rxmac and ut_host_tx were laid out while the port delays were still
 taken from the ideal clock edge, which is the harder case for hold at the
 inputs. The ut_parse layout took 72 minutes at 3 threads, 62 of them in
 detailed routing, with a peak of 3.0 GB. One layout is run at a time, and a
-unit past 40,000 cells is laid out at reduced sizes or by parts. Each part
-below has its setting in `syn/config.mk` and elaborates as a top, but none
-has been laid out yet:
+unit past 40,000 cells is laid out at reduced sizes or by parts. The spread
+scheduler's arbiter (`make pnr UNIT=ut_sched_arb VARIANT=spread`, 16
+strategies) took 3 minutes at 2 threads. Each part below has its setting in
+`syn/config.mk` and elaborates as a top, but none has been laid out yet:
 
 - ut_trg by one trigger way with its slot RAM (`make pnr UNIT=ut_trg_way_slot`,
   top in `syn/ut_trg_way_slot.v`) and ut_risk by one risk gate with its slot
   RAMs (`make pnr UNIT=ut_risk_gate`).
-- ut_arb by one line (`ut_arb_line`), ut_sched by its arbiter
+- ut_arb by one line (`ut_arb_line`), the quote scheduler's arbiter
   (`ut_sched_arb`), ut_txb by its session tables (`ut_txb_session`),
   `ut_txb_patch` and `ut_txb_xgmii`.
 - ut_host by its sub-modules `ut_host_cmd`, `ut_host_cnt`, `ut_host_limits`,
@@ -714,9 +717,9 @@ weakness found and not yet mended.
   51) with no gain for its mutants. Verilator rewrites every output file of
   a mutant, so only the object cache, which is already used, shares work
   between mutants.
-- Layout was run for five quote units only. The parts of the large units
-  listed under the layout tables, ut_dec and the spread build are not laid
-  out. The layout of ut_book at 128 instruments (quote,
+- Layout was run for five quote units and the spread scheduler's arbiter
+  only. The other parts of the large units listed under the layout tables,
+  ut_dec and the rest of the spread build are not laid out. The layout of ut_book at 128 instruments (quote,
   `make pnr UNIT=ut_book VARIANT=quote`) was still in detailed routing, with
   10,680 router violations left after its first pass, when the work stopped.
   The layout of one risk gate with its slot RAMs (quote,
