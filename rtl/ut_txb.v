@@ -288,10 +288,10 @@ module ut_txb #(
         txb_patch_tcp_q    <= !txb_take_host || (txb_host_tcp && !host_retx_o);
       end
 
-      if (txb_take_host) begin
-        txb_host_taken_q <= 1'b1;
-      end else if (txb_host_free) begin
+      if (txb_host_free) begin
         txb_host_taken_q <= 1'b0;
+      end else if (txb_take_host) begin
+        txb_host_taken_q <= 1'b1;
       end
     end
   end
@@ -548,7 +548,11 @@ module ut_txb #(
   wire txb_issue = txb_end_pending_q && txb_desc_valid_q;
   wire [15:0] txb_desc_payload_len = {8'd0, txb_desc_len - PAYLOAD_OFF};
 
-  assign txb_host_free = txb_end_now && txb_frame_host_q;
+  // An abort in the take cycle ends the frame being taken, so the host buffer
+  // is freed by the kind of that frame rather than of the one before it.
+  wire txb_end_host = txb_take ? txb_take_host : txb_frame_host_q;
+
+  assign txb_host_free = (txb_done_now && txb_frame_host_q) || (txb_abort_now && txb_end_host);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
