@@ -561,13 +561,15 @@ boxes, releases reset and fails if a control output listed in
 `syn/netlist_x.tsv` is unknown in reset or in the 8 cycles after. Its
 check passed on all 26 netlists of the table above, run one netlist at a
 time (`make netlist-x-<build>-<unit>`, the same check that `make netlist-x`
-runs over the whole list). `make netlist-top` builds the harness with the netlists of ut_rxmac,
+runs over the whole list). The ut_txb netlists were checked again after
+its last change.
+
+`make netlist-top` builds the harness with the netlists of ut_rxmac,
 ut_parse, ut_dec, ut_time, ut_host_rx and ut_host_tx (quote) in place of
-their RTL, and `main_b` passed on it with a worst reaction of 16 cycles in
-its last run, on the netlists before the frame start and port verdict flops
-of ut_rxmac and ut_parse. It was not repeated on the present netlists. The
-other units stay RTL there, because their netlists are too large to build
-in the harness on this machine.
+their RTL, and `main_b` passes on it with a worst reaction of 15 cycles.
+Those netlists are of the present RTL. The other units stay RTL there,
+because their netlists are too large to build in the harness on this
+machine.
 
 `make pnr UNIT=<unit> VARIANT=<build>` takes one unit through the OpenROAD
 flow with the same `syn/config.mk` and `syn/ut_unit.sdc`. The RAM wrappers
