@@ -892,6 +892,7 @@ module tb_dec;
     logic [PORT_W-1:0] port = PORT_W'($urandom_range(1));
     logic [TAG_W-1:0] tag = TAG_W'($urandom);
     logic [STAMP_W-1:0] sof = STAMP_W'($urandom);
+    logic [AD_W-1:0] header = '0;
     logic [AD_W-1:0] beat;
     int settle_at;
 
@@ -938,6 +939,14 @@ module tb_dec;
     // skip count, which the arbiter keeps below the message count
     skip = ($urandom_range(4) == 0) ? $urandom_range(count - 1) : 0;
 
+    // fields that every beat of the packet carries
+    header[AD_SKIP_LSB+:AD_SKIP_W] = 16'(skip);
+    header[AD_SEQ_LSB+:SEQ_W] = seq;
+    header[AD_CNT_LSB+:AD_CNT_W] = AD_CNT_W'(count);
+    header[AD_PORT_LSB+:PORT_W] = port;
+    header[AD_TAG_LSB+:TAG_W] = tag;
+    header[AD_SOF_LSB+:STAMP_W] = sof;
+
     // The settled flag is set from the first beat, from a later beat (the
     // verdict came while the packet was read), or never.
     case ($urandom_range(2))
@@ -962,7 +971,7 @@ module tb_dec;
         lane0 = $urandom_range(0, 4 - n);
       end
       if (n > pkt.size() - pos) n = pkt.size() - pos;
-      beat = '0;
+      beat = header;
       for (int j = 0; j < n; j++) begin
         beat[AD_DATA_LSB+8*(lane0+j)+:8] = pkt[pos+j];
         beat[AD_BE_LSB+lane0+j] = 1'b1;
@@ -971,28 +980,16 @@ module tb_dec;
       beat[AD_SOP] = first;
       pos += n;
       beat[AD_EOP] = (pos >= pkt.size());
-      beat[AD_SKIP_LSB+:AD_SKIP_W] = 16'(skip);
-      beat[AD_SEQ_LSB+:SEQ_W] = seq;
-      beat[AD_CNT_LSB+:AD_CNT_W] = AD_CNT_W'(count);
-      beat[AD_PORT_LSB+:PORT_W] = port;
-      beat[AD_TAG_LSB+:TAG_W] = tag;
       beat[AD_STAMP_LSB+:STAMP_W] = 16'(cycle + beat_q.size() - stamp_back);
-      beat[AD_SOF_LSB+:STAMP_W] = sof;
       beat[AD_SETTLED] = settle_at >= 0 && beat_q_count >= settle_at;
       beat_q_count++;
       first = 0;
       if (beat[AD_EOP] && n > 0 && $urandom_range(4) == 0) begin
         beat[AD_EOP] = 1'b0;
         beat_q.push_back(beat);
-        beat = '0;
+        beat = header;
         beat[AD_EOP] = 1'b1;
-        beat[AD_SKIP_LSB+:AD_SKIP_W] = 16'(skip);
-        beat[AD_SEQ_LSB+:SEQ_W] = seq;
-        beat[AD_CNT_LSB+:AD_CNT_W] = AD_CNT_W'(count);
-        beat[AD_PORT_LSB+:PORT_W] = port;
-        beat[AD_TAG_LSB+:TAG_W] = tag;
         beat[AD_STAMP_LSB+:STAMP_W] = 16'(cycle + beat_q.size() - stamp_back);
-        beat[AD_SOF_LSB+:STAMP_W] = sof;
         beat[AD_SETTLED] = settle_at >= 0;
       end
       beat_q.push_back(beat);
@@ -1020,6 +1017,16 @@ module tb_dec;
     if (!idle_o) $fatal(1, "tb_dec: decoder not idle after the last packet");
   endtask
 
+  // half the packets without gap cycles, half with the given share
+  task automatic run_layout(int gap);
+    program_layout();
+    gap_percent = 0;
+    run_packets(PACKETS_PER_LAYOUT / 2);
+    gap_percent = gap;
+    run_packets(PACKETS_PER_LAYOUT / 2);
+    drain();
+  endtask
+
   // --------------------------------------------------------------------------
   // Test sequence
   // --------------------------------------------------------------------------
@@ -1033,20 +1040,10 @@ module tb_dec;
     cfg_refusals();
 
     layout_a();
-    program_layout();
-    gap_percent = 0;
-    run_packets(PACKETS_PER_LAYOUT / 2);
-    gap_percent = 20;
-    run_packets(PACKETS_PER_LAYOUT / 2);
-    drain();
+    run_layout(20);
 
     layout_b();
-    program_layout();
-    gap_percent = 0;
-    run_packets(PACKETS_PER_LAYOUT / 2);
-    gap_percent = 35;
-    run_packets(PACKETS_PER_LAYOUT / 2);
-    drain();
+    run_layout(35);
 
     layout_c();
     program_layout();
