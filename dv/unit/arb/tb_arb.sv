@@ -749,6 +749,11 @@ module tb_arb;
     end
   end
 
+  int base = 0;
+
+  // first message of the case under way
+  int case_from;
+
   // Every message below committed H was delivered from a good frame or
   // reported in a gap, and every message of a bad frame was reported bad.
   task automatic check_settled(input int first, input int last_excl);
@@ -760,6 +765,12 @@ module tb_arb;
     foreach (bad_seen[m]) if (!in_bad.exists(m)) $fatal(1, "bad message %0d not reported", m);
     if (range_first.size() != 0 || stale_pending >= 0)
       $fatal(1, "reported range without its records");
+  endtask
+
+  // Every message of the case is settled, and the next case starts at next.
+  task automatic case_end(input int next);
+    base = next;
+    check_settled(case_from, base);
   endtask
 
   // --------------------------------------------------------------------------
@@ -790,15 +801,12 @@ module tb_arb;
     repeat (200) @(posedge clk);
   endtask
 
-  int base = 0;
-
   // Same packets on both lines, one line late by offset cycles, each packet
   // lost on at most one line with probability loss percent.
   task automatic scenario_ab(input int total, input int late_line, input int offset,
                              input int loss);
     pkt_t q[$];
-    int from;
-    from = expected_next;
+    case_from = expected_next;
     packetize(q, base, total, 4);
     plan[0] = {};
     plan[1] = {};
@@ -830,7 +838,7 @@ module tb_arb;
                dut.g_line[0].u_line.vs_state_q, dut.g_line[1].u_line.vs_state_q);
       $fatal(1, "delivered up to %0d, expected %0d", expected_next, base);
     end
-    check_settled(from, base);
+    check_settled(case_from, base);
   endtask
 
   // Runts and empty packets, which must deliver nothing. An empty packet has
@@ -852,14 +860,13 @@ module tb_arb;
 
   // Different packet boundaries on the two lines.
   task automatic scenario_overlap(input int total);
-    int from;
-    from = expected_next;
+    case_from = expected_next;
     packetize(plan[0], base, total, 5);
     packetize(plan[1], base, total, 3);
     run_plan(base + total);
     base += total;
     if (expected_next != base) $fatal(1, "delivered up to %0d, expected %0d", expected_next, base);
-    check_settled(from, base);
+    check_settled(case_from, base);
   endtask
 
   // --------------------------------------------------------------------------
@@ -1005,8 +1012,7 @@ module tb_arb;
     int s = base;
     int t = 0;
     int last = 0;
-    int from;
-    from = expected_next;
+    case_from  = expected_next;
     free_at[0] = 0;
     free_at[1] = 0;
     for (int i = 0; i < packets; i++) begin
@@ -1062,7 +1068,7 @@ module tb_arb;
           base,
           exp_cyc.size()
       );
-    check_settled(from, base);
+    check_settled(case_from, base);
   endtask
 
   // --------------------------------------------------------------------------
@@ -1130,6 +1136,12 @@ module tb_arb;
     if (stale) host_clear(32'h100 | stale_gen);
     if (stale) $fatal(1, "CLEAR with the current generation left the feed stale");
     ev_log = {};
+    case_from = expected_next;
+  endtask
+
+  task automatic play_and_drain(input int last);
+    play_slots(last);
+    drain();
   endtask
 
   // Line A's first packet after reset waits past a hole and is then the
@@ -1138,17 +1150,14 @@ module tb_arb;
     int ta = 0;
     int tb = 4;
     int s = base;
-    int from;
     int replays_before;
-    from = expected_next;
+    case_from = expected_next;
     replays_before = replays;
     put(0, ta, s + 2, 2);
     put(1, tb, s, 2);
     put(1, tb, s + 2, 2);
-    play_slots(ta > tb ? ta : tb);
-    drain();
-    base = s + 4;
-    check_settled(from, base);
+    play_and_drain(ta > tb ? ta : tb);
+    case_end(s + 4);
     if (replays == replays_before) $fatal(1, "held packet was not read from its buffer");
     // B's first packet is bypassed before its verdict, A's is read after it
     if (!settled_of.exists(s) || settled_of[s] || buffered_of[s])
@@ -1164,17 +1173,14 @@ module tb_arb;
   task automatic case_queued_verdict();
     int ta = 0;
     int s = base;
-    int from;
     clean_start();
-    from = expected_next;
     force ad_ready = 1'b0;
     put(0, ta, s, 12);
     put(0, ta, s + 12, 12);
     play_slots(ta + 40);
     release ad_ready;
     drain();
-    base = s + 24;
-    check_settled(from, base);
+    case_end(s + 24);
     if (!settled_of.exists(s) || settled_of[s] || buffered_of[s] || !rose_in.exists(s))
       $fatal(1, "stalled bypass packet %0d: settled %b buffered %b rose %b", s, settled_of[s],
              buffered_of[s], rose_in.exists(s));
@@ -1188,19 +1194,15 @@ module tb_arb;
     int tb = 5;
     int s = base;
     int dups_before;
-    int from;
     clean_start();
-    from = expected_next;
     dups_before = dups;
     for (int i = 0; i < 6; i++) begin
       if (i != 2) put(0, ta, s + 2 * i, 2);
       put(1, tb, s + 2 * i, 2);
       if (i == 4) put(0, ta, s + 4, 2);
     end
-    play_slots(ta > tb ? ta : tb);
-    drain();
-    base = s + 12;
-    check_settled(from, base);
+    play_and_drain(ta > tb ? ta : tb);
+    case_end(s + 12);
     if (ev_log.size() != 0 || stale) $fatal(1, "gap reported for a hole that line B filled");
     if (dups - dups_before != 6) $fatal(1, "%0d duplicates, expected 6", dups - dups_before);
   endtask
@@ -1212,9 +1214,7 @@ module tb_arb;
     int tb = 4;
     int s = base;
     int g;
-    int from;
     clean_start();
-    from = expected_next;
     g = stale_gen;
     for (int i = 0; i < 5; i++) begin
       if (i != 2) begin
@@ -1222,8 +1222,7 @@ module tb_arb;
         put(1, tb, s + 3 * i, 3);
       end
     end
-    play_slots(ta > tb ? ta : tb);
-    drain();
+    play_and_drain(ta > tb ? ta : tb);
     expect_event(0, EV_GAP, GC_PASSED, s + 6, s + 8, (g + 1) & 255);
     expect_event(1, EV_STALE, GC_PASSED, -1, -1, (g + 1) & 255);
     if (ev_log.size() != 2 || !stale || stale_gen != GEN_W'(g + 1) || gap_first != s + 6 ||
@@ -1249,16 +1248,14 @@ module tb_arb;
     put(1, tb, s, 2);
     put(0, ta, s + 4, 2);
     put(1, tb, s + 4, 2);
-    play_slots(ta > tb ? ta : tb);
-    drain();
+    play_and_drain(ta > tb ? ta : tb);
     expect_event(0, EV_GAP, GC_PASSED, s + 2, s + 3, (g + 2) & 255);
     if (ev_log.size() != 1) $fatal(1, "stale record for a feed already stale");
     host_clear(32'h100 | ((g + 1) & 255));
     if (!stale) $fatal(1, "CLEAR naming the generation before the last cause cleared stale");
     host_clear(32'h100 | ((g + 2) & 255));
     if (stale) $fatal(1, "CLEAR with the current generation left the feed stale");
-    base = s + 6;
-    check_settled(from, base);
+    case_end(s + 6);
   endtask
 
   // Line B stays silent. Line A holds a packet past a hole that the timer
@@ -1268,9 +1265,7 @@ module tb_arb;
     int tb = 0;
     int s = base;
     int tag_held;
-    int from;
     clean_start();
-    from = expected_next;
     hole_timeout = 300;
     put(0, ta, s, 2);
     put(1, tb, s, 2);
@@ -1278,8 +1273,7 @@ module tb_arb;
     put(1, tb, s + 2, 2);
     tag_held = line_tag[0];
     put(0, ta, s + 6, 2);
-    play_slots(ta + 10);
-    drain();
+    play_and_drain(ta + 10);
     expect_event(0, EV_GAP, GC_TIMEOUT, s + 4, s + 5, -1);
     if (gap_cyc.size() == 0 || gap_cyc[$] < vd_cyc[0][tag_held] + 300 ||
         gap_cyc[$] > vd_cyc[0][tag_held] + 304)
@@ -1295,11 +1289,9 @@ module tb_arb;
     tb = 0;
     put(1, tb, s + 4, 2);
     put(1, tb, s + 6, 2);
-    play_slots(tb);
-    drain();
+    play_and_drain(tb);
     hole_timeout = 0;
-    base = s + 8;
-    check_settled(from, base);
+    case_end(s + 8);
     if (good_seen.exists(s + 4)) $fatal(1, "message of a reported gap delivered");
   endtask
 
@@ -1308,22 +1300,18 @@ module tb_arb;
     int ta = 0;
     int tb = 0;
     int s = base;
-    int from;
     clean_start();
-    from = expected_next;
     put(0, ta, s, 1);
     put(1, tb, s, 1);
     for (int i = 2; i < 34; i++) put(0, ta, s + i, 1);
-    play_slots(ta + 10);
-    drain();
+    play_and_drain(ta + 10);
     expect_event(0, EV_GAP, GC_FULL, s + 1, s + 1, -1);
-    base = s + 34;
+
     // B catches up with copies of what A sent
-    tb   = 0;
+    tb = 0;
     put(1, tb, s + 1, 33);
-    play_slots(tb);
-    drain();
-    check_settled(from, base);
+    play_and_drain(tb);
+    case_end(s + 34);
   endtask
 
   // One line goes silent until it is 4,096 messages behind and dead. A hole
@@ -1335,18 +1323,14 @@ module tb_arb;
     int s = base;
     int dups_before;
     int out_before;
-    int from;
     clean_start();
-    from = expected_next;
     put(live, tl, s, 4);
     put(late, td, s, 4);
-    play_slots(tl);
-    drain();
+    play_and_drain(tl);
     // the late line's position is now s + 4
     tl = 0;
     for (int i = 0; i < 257; i++) put(live, tl, s + 4 + 16 * i, 16);
-    play_slots(tl);
-    drain();
+    play_and_drain(tl);
     if (dead != 2'(1 << late)) $fatal(1, "dead lines %b, expected line %0d only", dead, late);
     expect_event(0, EV_DEAD, GC_BEHIND, s + 4 + 4096, -1, -1);
     if (ev_log[0].line != late) $fatal(1, "dead record for line %0d", ev_log[0].line);
@@ -1355,8 +1339,7 @@ module tb_arb;
     // hole with the other line dead: gap at once on the verdict
     tl = 0;
     put(live, tl, s + 2, 2);
-    play_slots(tl);
-    drain();
+    play_and_drain(tl);
     expect_event(1, EV_GAP, GC_DEAD, s, s + 1, -1);
     expect_event(2, EV_STALE, GC_DEAD, -1, -1, -1);
 
@@ -1365,8 +1348,7 @@ module tb_arb;
     out_before = packets_out;
     td = 0;
     put(late, td, s + 4, 2);
-    play_slots(td);
-    drain();
+    play_and_drain(td);
     if (dups != dups_before || packets_out != out_before || next_seq_out != s + 4)
       $fatal(1, "dead line's packet was taken");
 
@@ -1379,11 +1361,9 @@ module tb_arb;
       put(live, tl, s + 4 + 2 * i, 2);
       put(late, td, s + 4 + 2 * i, 2);
     end
-    play_slots(tl > td ? tl : td);
-    drain();
+    play_and_drain(tl > td ? tl : td);
     if (ev_log.size() != 3 || dead != 2'b00) $fatal(1, "events after the line returned");
-    base = s + 12;
-    check_settled(from, base);
+    case_end(s + 12);
   endtask
 
   // Line A's copy of packet 1 is decoded and fails. H goes back, the range
@@ -1392,17 +1372,14 @@ module tb_arb;
     int ta = 0;
     int tb = 4;
     int s = base;
-    int from;
     int bad_before;
     clean_start();
-    from = expected_next;
     bad_before = bad_delivered;
     for (int i = 0; i < 4; i++) begin
       put(0, ta, s + 3 * i, 3, i != 1);
       put(1, tb, s + 3 * i, 3);
     end
-    play_slots(ta > tb ? ta : tb);
-    drain();
+    play_and_drain(ta > tb ? ta : tb);
     expect_event(0, EV_GAP, GC_BAD, s + 3, s + 5, -1);
     expect_event(1, EV_STALE, GC_BAD, -1, -1, -1);
     if (ev_log.size() != 2 || bad_delivered - bad_before != 3)
@@ -1412,8 +1389,7 @@ module tb_arb;
           ev_log.size(),
           bad_delivered - bad_before
       );
-    base = s + 12;
-    check_settled(from, base);
+    case_end(s + 12);
   endtask
 
   // Line A's copy is bad and decoded first, and line B's good copy starts
@@ -1424,7 +1400,6 @@ module tb_arb;
   // verdict and no later than a few cycles after it.
   task automatic case_bad_copy_ahead(input int count, input int lag);
     int s = base;
-    int from;
     int finish_a;
     int finish_b;
     int first_msg_b;
@@ -1432,7 +1407,6 @@ module tb_arb;
     int lives_before;
     int bad_before;
     clean_start();
-    from = expected_next;
     replays_before = replays;
     lives_before = lives;
     bad_before = bad_delivered;
@@ -1460,8 +1434,7 @@ module tb_arb;
       $fatal(1, "bad copy ahead: B's first beat %0d cycles late, A ended at %0d, B began at %0d",
              behind_first, finish_a, lag);
     if (behind_worst > behind_case_worst) behind_case_worst = behind_worst;
-    base = s + count;
-    check_settled(from, base);
+    case_end(s + count);
   endtask
 
   // Both copies arrive in one cycle and line A's good copy is decoded. Line
@@ -1470,23 +1443,19 @@ module tb_arb;
   // dropped as a duplicate first.
   task automatic case_dup_verdict(input int later);
     int s = base;
-    int from;
     int finish_a;
     int finish_b;
     int dups_before;
     clean_start();
-    from = expected_next;
     dups_before = dups;
     place_packet(0, 0, s, 3, 1'b0, finish_a, 1'b1, 3);
     place_packet(1, 0, s, 3, 1'b0, finish_b, 1'b0, 3 + later);
-    play_slots(finish_a + 8);
-    drain();
+    play_and_drain(finish_a + 8);
     if (ev_log.size() != 0) $fatal(1, "duplicate with a bad verdict caused a cause");
     if (dups - dups_before != later)
       $fatal(1, "B verdict %0d cycles after A's: %0d duplicates counted, expected %0d", later,
              dups - dups_before, later);
-    base = s + 3;
-    check_settled(from, base);
+    case_end(s + 3);
   endtask
 
   // Line A loses packet 1 and holds packet 2, whose verdict is bad. It is
@@ -1495,19 +1464,15 @@ module tb_arb;
     int ta = 0;
     int tb = 150;
     int s = base;
-    int from;
     clean_start();
-    from = expected_next;
     hole_timeout = 20;
     put(0, ta, s, 2);
     put(0, ta, s + 4, 2, 1'b0);
     for (int i = 0; i < 3; i++) put(1, tb, s + 2 * i, 2);
-    play_slots(tb);
-    drain();
+    play_and_drain(tb);
     hole_timeout = 0;
     if (ev_log.size() != 0) $fatal(1, "held bad packet caused a gap");
-    base = s + 6;
-    check_settled(from, base);
+    case_end(s + 6);
   endtask
 
   // A held packet whose verdict is late never causes a gap, even with a
@@ -1517,24 +1482,20 @@ module tb_arb;
     int tb = 0;
     int s = base;
     int tag_held;
-    int from;
     clean_start();
-    from = expected_next;
     hole_timeout = 5;
     put(0, ta, s, 2);
     put(1, tb, s, 2);
     tag_held = line_tag[0];
     put(0, ta, s + 4, 2, 1'b1, 300);
-    play_slots(ta + 320);
-    drain();
+    play_and_drain(ta + 320);
     hole_timeout = 0;
     expect_event(0, EV_GAP, GC_TIMEOUT, s + 2, s + 3, -1);
     if (gap_cyc[$] < vd_cyc[0][tag_held] + 5)
       $fatal(
           1, "gap at %0d before the held packet's verdict at %0d", gap_cyc[$], vd_cyc[0][tag_held]
       );
-    base = s + 6;
-    check_settled(from, base);
+    case_end(s + 6);
   endtask
 
   // Seeded random run: drops on each line, packets swapped on their line,
@@ -1542,9 +1503,7 @@ module tb_arb;
   // reach both lines so that H ends at the last message.
   task automatic case_random(input int total);
     pkt_t q[$];
-    int from;
     clean_start();
-    from = expected_next;
     hole_timeout = 400;
     packetize(q, base, total, 4);
     plan[0] = {};
@@ -1575,8 +1534,7 @@ module tb_arb;
     drain();
     allow_overflow = 0;
     hole_timeout   = 0;
-    base += total;
-    check_settled(from, base);
+    case_end(base + total);
   endtask
 
   int behind_counts[4] = '{1, 4, 12, 95};
