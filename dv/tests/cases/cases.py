@@ -69,6 +69,24 @@ def load_template(s, port, index, template):
         s.table(None, UNIT_TXB + port, 0, index * 4 + chunk, b)
 
 
+def packet_frames(layout, packets, feed=0, seq=0):
+    """One feed frame for each list of messages, numbered on from seq."""
+    frames = []
+    for messages in packets:
+        frames.append(feed_frame(packet_payload(layout, seq, messages), feed=feed))
+        seq += len(messages)
+    return frames
+
+
+def frame_pcap(out, name, frames, spacing=None):
+    write_pcap(os.path.join(out, name + ".pcap"), frames, spacing)
+    return name + ".pcap"
+
+
+def pcap_of(out, name, payloads, spacing=PACKET_SPACING_NS, feed=0):
+    return frame_pcap(out, name, [feed_frame(p, feed=feed) for p in payloads], spacing)
+
+
 def firing_setup(s, strats, instruments=2, limits=None, slot=None):
     """Standard set-up in which only the listed strategies fire, by default on quotes of bid size 99."""
     slot = slot or firing_slot
@@ -128,26 +146,29 @@ def random_message(rng, layout, instr):
                    ask_sz=rng.randint(0, 300), last_px=bid + 1, last_sz=rng.randint(0, 1000))
 
 
-def main_path(s, out, name, layout_name, seed):
-    layout = {"A": LAYOUT_A, "B": LAYOUT_B}[layout_name]
-    standard(s, layout, instruments=8, slot_for=main_slots(layout))
+def feed_traffic(out, name, layout, feed, seed, packets, instruments=8, unknown_type=False):
     rng = random.Random(seed)
-    frames, seq = [], 0
     depth = "depth" if layout is LAYOUT_A else "summary"
-    for n in range(40):
-        messages = [random_message(rng, layout, rng.randint(0, 7)) for _ in range(rng.randint(1, 6))]
+    batches = []
+    for n in range(packets):
+        messages = [random_message(rng, layout, rng.randint(0, instruments - 1)) for _ in range(rng.randint(1, 6))]
 
         # an instrument out of range, a heartbeat and a type never programmed
         if n % 8 == 3:
             messages.insert(1, message(layout, depth, instr=70000, bid_px=1, ask_px=2))
             messages.append(message(layout, "beat"))
-            unknown = bytearray(message(layout, "beat", length=8))
-            unknown[layout["type_off"]] = 0x77
-            messages.insert(0, bytes(unknown))
-        frames.append(feed_frame(packet_payload(layout, seq, messages)))
-        seq += len(messages)
-    write_pcap(os.path.join(out, name + ".pcap"), frames, PACKET_SPACING_NS)
-    s.emit("feed %s.pcap" % name)
+            if unknown_type:
+                unknown = bytearray(message(layout, "beat", length=8))
+                unknown[layout["type_off"]] = 0x77
+                messages.insert(0, bytes(unknown))
+        batches.append(messages)
+    return frame_pcap(out, name, packet_frames(layout, batches, feed=feed), PACKET_SPACING_NS)
+
+
+def main_path(s, out, name, layout_name, seed):
+    layout = {"A": LAYOUT_A, "B": LAYOUT_B}[layout_name]
+    standard(s, layout, instruments=8, slot_for=main_slots(layout))
+    s.emit("feed %s" % feed_traffic(out, name, layout, 0, seed, 40, unknown_type=True))
     s.emit("drain")
 
 
@@ -176,13 +197,9 @@ def r11_long_type(s, out):
     # trigger on the first fields of the 36-byte summary
     layout = LAYOUT_B
     standard(s, layout, instruments=4, slot_for=field_slot(layout, "summary", "bid_px", CMP_GT, 0))
-    frames = []
-    for seq in range(12):
-        msg = message(layout, "summary", instr=seq % 4, bid_px=9000 + seq, ask_px=9100, bid_sz=1, ask_sz=1,
-                      last_px=9050, last_sz=5)
-        frames.append(feed_frame(packet_payload(layout, seq, [msg])))
-    write_pcap(os.path.join(out, "r11_long_type.pcap"), frames, PACKET_SPACING_NS)
-    s.emit("feed r11_long_type.pcap")
+    packets = [[message(layout, "summary", instr=seq % 4, bid_px=9000 + seq, ask_px=9100, bid_sz=1, ask_sz=1,
+                        last_px=9050, last_sz=5)] for seq in range(12)]
+    s.emit("feed %s" % frame_pcap(out, "r11_long_type", packet_frames(layout, packets), PACKET_SPACING_NS))
     s.emit("drain")
 
 
@@ -191,13 +208,11 @@ def gap_in_field(s, out):
     # The bid price of the first quote spans frame bytes 62 to 65, and a gap goes before byte 64.
     layout = LAYOUT_A
     standard(s, layout, instruments=4, slot_for=field_slot(layout, "quote", "bid_px", CMP_GT, 0))
-    frames = []
-    for seq in range(16):
-        msg = message(layout, "quote", instr=seq % 4, bid_px=9000 + 7 * seq, ask_px=9100, bid_sz=1, ask_sz=1)
-        frames.append(feed_frame(packet_payload(layout, seq, [msg])))
-    write_pcap(os.path.join(out, "gap_in_field.pcap"), frames, PACKET_SPACING_NS)
+    packets = [[message(layout, "quote", instr=seq % 4, bid_px=9000 + 7 * seq, ask_px=9100, bid_sz=1, ask_sz=1)]
+               for seq in range(16)]
+    pcap = frame_pcap(out, "gap_in_field", packet_frames(layout, packets), PACKET_SPACING_NS)
     gaps = ",".join("%d:64" % i for i in range(16))
-    s.emit("feed gap_in_field.pcap lines=a gap=%s" % gaps)
+    s.emit("feed %s lines=a gap=%s" % (pcap, gaps))
     s.emit("drain")
 
 
@@ -223,8 +238,8 @@ def spacing4(s, out):
         return None
     standard(s, layout, instruments=4, slot_for=slot_for)
     rng = random.Random(4)
-    frames, seq = [], 0
-    for _ in range(4):
+    packets = []
+    for seq in range(0, 160, 40):
         messages = []
         for m in range(40):
             fire = rng.random() < 0.15
@@ -234,10 +249,8 @@ def spacing4(s, out):
             else:
                 messages.append(message(layout, "trade", instr=3, price=20000 + seq + m,
                                         size=4242 if fire else rng.randint(0, 4000), trade_id=m))
-        frames.append(feed_frame(packet_payload(layout, seq, messages)))
-        seq += len(messages)
-    write_pcap(os.path.join(out, "spacing4.pcap"), frames, 4 * PACKET_SPACING_NS)
-    s.emit("feed spacing4.pcap")
+        packets.append(messages)
+    s.emit("feed %s" % frame_pcap(out, "spacing4", packet_frames(layout, packets), 4 * PACKET_SPACING_NS))
     s.emit("drain")
 
 
@@ -263,8 +276,8 @@ def r14_one_cycle(s, out):
         return None
     standard(s, layout, instruments=4, slot_for=slot_for)
     rng = random.Random(14)
-    frames, seq = [], 0
-    for _ in range(4):
+    packets = []
+    for seq in range(0, 120, 30):
         messages = []
         for m in range(30):
             fire = rng.random() < 0.2
@@ -274,10 +287,8 @@ def r14_one_cycle(s, out):
             else:
                 messages.append(message(layout, "quote", instr=2, bid_px=10000 + seq + m, ask_px=10100,
                                         bid_sz=4242 if fire else rng.randint(0, 4000), ask_sz=5))
-        frames.append(feed_frame(packet_payload(layout, seq, messages)))
-        seq += len(messages)
-    write_pcap(os.path.join(out, "r14_one_cycle.pcap"), frames, 4 * PACKET_SPACING_NS)
-    s.emit("feed r14_one_cycle.pcap")
+        packets.append(messages)
+    s.emit("feed %s" % frame_pcap(out, "r14_one_cycle", packet_frames(layout, packets), 4 * PACKET_SPACING_NS))
     s.emit("drain")
 
 
@@ -289,8 +300,7 @@ def r5_host_book(s, out):
     standard(s, layout, instruments=4, slot_for=lambda st, instr: None)
     messages = [message(layout, "quote", instr=3, bid_px=10000 + m, ask_px=10100 + m, bid_sz=m, ask_sz=m)
                 for m in range(60)]
-    write_pcap(os.path.join(out, "r5_host_book.pcap"), [feed_frame(packet_payload(layout, 0, messages))])
-    s.emit("feed r5_host_book.pcap")
+    s.emit("feed %s" % pcap_of(out, "r5_host_book", [packet_payload(layout, 0, messages)], spacing=None))
     s.emit("wait 20")
     s.table(None, UNIT_BOOK, 0, 3, book_word(1, 2, 3, 4, 7777, 8888, 5, force=True))
     s.emit("drain")
@@ -308,15 +318,10 @@ def r1_lane2(s, out):
                           psrc=lambda st: field(layout, "quote", "ask_sz" if st == 0 else "ask_px"))
     standard(s, layout, instruments=4, slot_for=slot_for)
     rng = random.Random(1)
-    frames, seq = [], 0
-    for _ in range(8):
-        messages = [message(layout, "quote", instr=rng.randint(0, 3), bid_px=rng.randint(9950, 10050),
-                            ask_px=rng.randint(10051, 10200), bid_sz=rng.randint(0, 999),
-                            ask_sz=rng.randint(1000, 60000)) for _ in range(24)]
-        frames.append(feed_frame(packet_payload(layout, seq, messages)))
-        seq += len(messages)
-    write_pcap(os.path.join(out, "r1_lane2.pcap"), frames, 4 * PACKET_SPACING_NS)
-    s.emit("feed r1_lane2.pcap")
+    packets = [[message(layout, "quote", instr=rng.randint(0, 3), bid_px=rng.randint(9950, 10050),
+                        ask_px=rng.randint(10051, 10200), bid_sz=rng.randint(0, 999),
+                        ask_sz=rng.randint(1000, 60000)) for _ in range(24)] for _ in range(8)]
+    s.emit("feed %s" % frame_pcap(out, "r1_lane2", packet_frames(layout, packets), 4 * PACKET_SPACING_NS))
     s.emit("drain")
 
 
@@ -332,17 +337,15 @@ def r2_ask_late(s, out):
                          poff=0, qty=1)
     standard(s, layout, instruments=2, slot_for=slot_for)
     rng = random.Random(2)
-    frames, seq = [], 0
+    packets = []
     for _ in range(10):
         messages = []
         for _ in range(6):
             bid = rng.randint(9900, 10000)
             spread = rng.choice([7, 3, 11, 20])
             messages.append(message(layout, "depth", instr=1, bid_px=bid, ask_px=bid + spread, bid_sz=1, ask_sz=1))
-        frames.append(feed_frame(packet_payload(layout, seq, messages)))
-        seq += len(messages)
-    write_pcap(os.path.join(out, "r2_ask_late.pcap"), frames, 2 * PACKET_SPACING_NS)
-    s.emit("feed r2_ask_late.pcap")
+        packets.append(messages)
+    s.emit("feed %s" % frame_pcap(out, "r2_ask_late", packet_frames(layout, packets), 2 * PACKET_SPACING_NS))
     s.emit("drain")
 
 
@@ -358,14 +361,10 @@ def bank_switch(s, out):
     s.comment("new copy of strategy 1 in its shadow bank")
     s.table(1, UNIT_TRG, TBL_SLOT, 1 << 9 | row_of(s.build, 1, 0), slot_for(1, 0, offset=100))
     rng = random.Random(3)
-    frames, seq = [], 0
-    for _ in range(4):
-        messages = [message(layout, "quote", instr=0, bid_px=10000 + seq + m, ask_px=10100,
-                            bid_sz=7 if m % 16 == 3 else rng.randint(8, 9999), ask_sz=1) for m in range(50)]
-        frames.append(feed_frame(packet_payload(layout, seq, messages)))
-        seq += len(messages)
-    write_pcap(os.path.join(out, "bank_switch.pcap"), frames)
-    s.emit("feed bank_switch.pcap")
+    packets = [[message(layout, "quote", instr=0, bid_px=10000 + seq + m, ask_px=10100,
+                        bid_sz=7 if m % 16 == 3 else rng.randint(8, 9999), ask_sz=1) for m in range(50)]
+               for seq in range(0, 200, 50)]
+    s.emit("feed %s" % frame_pcap(out, "bank_switch", packet_frames(layout, packets)))
     s.emit("wait 110")
     s.emit("switch 1")
     s.emit("drain")
@@ -384,17 +383,12 @@ def bank_switch_ebuf(s, out):
     standard(s, layout, instruments=2, slot_for=slot_for)
     s.table(4, UNIT_TRG, TBL_SLOT, 4 << 9 | row_of(s.build, 4, 0), slot_for(4, 0, offset=100))
     rng = random.Random(6)
-    frames, seq = [], 0
-    for _ in range(4):
-        messages = [message(layout, "quote", instr=0, bid_px=10000 + seq + m, ask_px=10100,
-                            bid_sz=7 if m % 12 == 5 or m in (0, 49) else rng.randint(8, 9999), ask_sz=1)
-                    for m in range(50)]
-        frames.append(feed_frame(packet_payload(layout, seq, messages)))
-        seq += len(messages)
-    write_pcap(os.path.join(out, "bank_switch_ebuf_a.pcap"), frames[1:])
-    write_pcap(os.path.join(out, "bank_switch_ebuf_b.pcap"), frames[:1])
-    s.emit("feed bank_switch_ebuf_a.pcap lines=a")
-    s.emit("feed bank_switch_ebuf_b.pcap lines=b skew=700")
+    packets = [[message(layout, "quote", instr=0, bid_px=10000 + seq + m, ask_px=10100,
+                        bid_sz=7 if m % 12 == 5 or m in (0, 49) else rng.randint(8, 9999), ask_sz=1)
+                for m in range(50)] for seq in range(0, 200, 50)]
+    frames = packet_frames(layout, packets)
+    s.emit("feed %s lines=a" % frame_pcap(out, "bank_switch_ebuf_a", frames[1:]))
+    s.emit("feed %s lines=b skew=700" % frame_pcap(out, "bank_switch_ebuf_b", frames[:1]))
     s.emit("wait 810")
     s.emit("switch 4")
     s.emit("drain")
@@ -478,15 +472,10 @@ def risk_rejects(s, out):
     s.emit("allow queue_full")
     s.emit("wait 5000")
     rng = random.Random(5)
-    frames, seq = [], 0
-    for p in range(6):
-        messages = [message(layout, "quote", instr=rng.randint(0, 7), bid_px=rng.randint(9995, 10005),
-                            ask_px=10010, bid_sz=555 if m % 4 == 1 else rng.randint(0, 500), ask_sz=1)
-                    for m in range(20)]
-        frames.append(feed_frame(packet_payload(layout, seq, messages)))
-        seq += len(messages)
-    write_pcap(os.path.join(out, "risk_rejects.pcap"), frames, 8 * PACKET_SPACING_NS)
-    s.emit("feed risk_rejects.pcap")
+    packets = [[message(layout, "quote", instr=rng.randint(0, 7), bid_px=rng.randint(9995, 10005),
+                        ask_px=10010, bid_sz=555 if m % 4 == 1 else rng.randint(0, 500), ask_sz=1)
+                for m in range(20)] for _ in range(6)]
+    s.emit("feed %s" % frame_pcap(out, "risk_rejects", packet_frames(layout, packets), 8 * PACKET_SPACING_NS))
     s.emit("drain")
     s.comment("exposure of strategy 4 and strategy 7 after their orders")
     s.table(None, UNIT_RISK, 0, 4 * per, risk_word(0), read=True)
@@ -546,9 +535,7 @@ def rx_checks(s, out):
           feed_frame(payload(10, 8894))], "", False),
     ]
     for n, (frames, options_text, clear) in enumerate(groups):
-        name = "rx_checks_%d.pcap" % n
-        write_pcap(os.path.join(out, name), frames, PACKET_SPACING_NS)
-        s.emit("feed %s%s" % (name, options_text))
+        s.emit("feed %s%s" % (frame_pcap(out, "rx_checks_%d" % n, frames, PACKET_SPACING_NS), options_text))
         s.emit("drain")
         if clear:
             s.emit("clear 0")
@@ -566,17 +553,12 @@ def ab_fill(s, out):
     # late, fills the hole and A's late copy is a duplicate.
     layout = LAYOUT_A
     firing_setup(s, (0,))
-    frames, seq = [], 0
-    for n in range(10):
-        msgs = [message(layout, "quote", instr=1, bid_px=9000 + seq + m, ask_px=9900, bid_sz=99 if m == 1 else 5,
-                        ask_sz=1) for m in range(4)]
-        frames.append(feed_frame(packet_payload(layout, seq, msgs)))
-        seq += len(msgs)
+    packets = [[message(layout, "quote", instr=1, bid_px=9000 + seq + m, ask_px=9900, bid_sz=99 if m == 1 else 5,
+                        ask_sz=1) for m in range(4)] for seq in range(0, 40, 4)]
+    frames = packet_frames(layout, packets)
     line_a = frames[:3] + frames[4:] + [frames[3]]
-    write_pcap(os.path.join(out, "ab_fill_a.pcap"), line_a, PACKET_SPACING_NS)
-    write_pcap(os.path.join(out, "ab_fill_b.pcap"), frames, PACKET_SPACING_NS)
-    s.emit("feed ab_fill_a.pcap lines=a")
-    s.emit("feed ab_fill_b.pcap lines=b skew=150")
+    s.emit("feed %s lines=a" % frame_pcap(out, "ab_fill_a", line_a, PACKET_SPACING_NS))
+    s.emit("feed %s lines=b skew=150" % frame_pcap(out, "ab_fill_b", frames, PACKET_SPACING_NS))
     s.emit("drain")
 
 
@@ -586,7 +568,7 @@ def ab_fill(s, out):
 def some_traffic(out, name, seed, packets=6, seq=0):
     layout = LAYOUT_A
     rng = random.Random(seed)
-    frames = []
+    batches = []
     for _ in range(packets):
         messages = []
         for _ in range(8):
@@ -597,10 +579,9 @@ def some_traffic(out, name, seed, packets=6, seq=0):
             else:
                 messages.append(message(layout, "trade", instr=instr, price=rng.randint(9990, 10010),
                                         size=rng.choice([65535, 100]), trade_id=1))
-        frames.append(feed_frame(packet_payload(layout, seq, messages)))
-        seq += len(messages)
-    write_pcap(os.path.join(out, name + ".pcap"), frames, PACKET_SPACING_NS)
-    return seq
+        batches.append(messages)
+    frame_pcap(out, name, packet_frames(layout, batches, seq=seq), PACKET_SPACING_NS)
+    return seq + 8 * packets
 
 
 @case
@@ -660,13 +641,11 @@ def port_reset_order(s, out):
     port = s.build["feed_ports"]
     firing_setup(s, (0,), slot=lambda st, instr: firing_slot(st, instr, qty=2))
     load_template(s, port, 0, order_template(0, length=124))
-    frames = []
-    for seq in range(3):
-        msg = message(layout, "quote", instr=1, bid_px=10000 + seq, ask_px=10010, bid_sz=99, ask_sz=1)
-        frames.append(feed_frame(packet_payload(layout, seq, [msg])))
-    write_pcap(os.path.join(out, "port_reset_order.pcap"), frames, 20 * PACKET_SPACING_NS)
+    packets = [[message(layout, "quote", instr=1, bid_px=10000 + seq, ask_px=10010, bid_sz=99, ask_sz=1)]
+               for seq in range(3)]
+    pcap = frame_pcap(out, "port_reset_order", packet_frames(layout, packets), 20 * PACKET_SPACING_NS)
     s.emit("on-start %d 8 w 0x00008 0x%x" % (port, 1 << port))
-    s.emit("feed port_reset_order.pcap")
+    s.emit("feed %s" % pcap)
     s.emit("wait 200")
     s.write(0x0008, 0)
     s.read(0x0000)
@@ -746,11 +725,9 @@ def soft_feed_mid(s, out):
 
 
 def one_quote_packets(out, name, layout, count, instr, price, seq=0, size=99, feed=0, spacing=PACKET_SPACING_NS):
-    frames = []
-    for n in range(count):
-        msg = message(layout, "quote", instr=instr, bid_px=price + n, ask_px=price + 50, bid_sz=size, ask_sz=1)
-        frames.append(feed_frame(packet_payload(layout, seq + n, [msg]), feed=feed))
-    write_pcap(os.path.join(out, name + ".pcap"), frames, spacing)
+    packets = [[message(layout, "quote", instr=instr, bid_px=price + n, ask_px=price + 50, bid_sz=size, ask_sz=1)]
+               for n in range(count)]
+    frame_pcap(out, name, packet_frames(layout, packets, feed=feed, seq=seq), spacing)
     return seq + count
 
 
@@ -791,8 +768,7 @@ def s2_book_snapshot(s, out):
     standard(s, layout, instruments=4, slot_for=lambda st, instr: None)
     messages = [message(layout, "quote", instr=2, bid_px=10000 + m, ask_px=10100 + m, bid_sz=m, ask_sz=m)
                 for m in range(6)]
-    write_pcap(os.path.join(out, "s2_book_snapshot.pcap"), [feed_frame(packet_payload(layout, 0, messages))])
-    s.emit("feed s2_book_snapshot.pcap lines=a")
+    s.emit("feed %s lines=a" % pcap_of(out, "s2_book_snapshot", [packet_payload(layout, 0, messages)], spacing=None))
     s.emit("drain")
     s.comment("instrument 2 holds update sequence 5")
     s.table(None, UNIT_BOOK, 0, 2, book_word(1, 2, 3, 4, 5, 6, 3, force=False), err=1)
@@ -830,12 +806,7 @@ def s5_band_mid(s, out):
         [quote(-5, 0, 5), quote(40000, 40010, 99)],
         [quote(1, 4, 5), quote(-7000, -6990, 99)],
     ]
-    frames, seq = [], 0
-    for messages in packets:
-        frames.append(feed_frame(packet_payload(layout, seq, messages)))
-        seq += len(messages)
-    write_pcap(os.path.join(out, "s5_band_mid.pcap"), frames, PACKET_SPACING_NS)
-    s.emit("feed s5_band_mid.pcap lines=a")
+    s.emit("feed %s lines=a" % frame_pcap(out, "s5_band_mid", packet_frames(layout, packets), PACKET_SPACING_NS))
     s.emit("drain")
     s.comment("orders and rejects worked out from the mids before each deciding quote")
     for st, orders, rejects in ((0, 3, 4), (1, 2, 5), (2, 1, 6)):
@@ -846,20 +817,6 @@ def s5_band_mid(s, out):
 # ----------------------------------------------------------------------------
 # Spread build
 # ----------------------------------------------------------------------------
-def feed_traffic(out, name, layout, feed, seed, packets, instruments=8):
-    rng = random.Random(seed)
-    depth = "depth" if layout is LAYOUT_A else "summary"
-    frames, seq = [], 0
-    for n in range(packets):
-        messages = [random_message(rng, layout, rng.randint(0, instruments - 1)) for _ in range(rng.randint(1, 6))]
-        if n % 8 == 3:
-            messages.insert(1, message(layout, depth, instr=70000, bid_px=1, ask_px=2))
-            messages.append(message(layout, "beat"))
-        frames.append(feed_frame(packet_payload(layout, seq, messages), feed=feed))
-        seq += len(messages)
-    write_pcap(os.path.join(out, name + ".pcap"), frames, PACKET_SPACING_NS)
-
-
 @spread_case
 def sp_main(s, out):
     # feed 0 in Layout A and feed 1 in Layout B at once, 16 strategies on
@@ -896,8 +853,8 @@ def sp_same_instr(s, out):
     standard(s, ["A", "B"], instruments=4, feed_slots=feed_slots)
     rng = random.Random(41)
     for f, layout in enumerate(layouts):
-        frames, seq = [], 0
-        for _ in range(4):
+        packets = []
+        for seq in range(0, 120, 30):
             messages = []
             for m in range(30):
                 mark = marks[f] if (m // 2) % 8 == 3 + 3 * (m % 2) else rng.randint(0, 200)
@@ -906,9 +863,8 @@ def sp_same_instr(s, out):
                                             ask_px=10000 * (f + 1) + 100 + m, bid_sz=mark, ask_sz=5))
                 else:
                     messages.append(message(layout, "trade", instr=3, price=30000 * (f + 1) + seq + m, size=mark))
-            frames.append(feed_frame(packet_payload(layout, seq, messages), feed=f))
-            seq += len(messages)
-        write_pcap(os.path.join(out, "sp_same_instr_%d.pcap" % f), frames, 4 * PACKET_SPACING_NS)
+            packets.append(messages)
+        frame_pcap(out, "sp_same_instr_%d" % f, packet_frames(layout, packets, feed=f), 4 * PACKET_SPACING_NS)
     s.emit("feed sp_same_instr_0.pcap lines=a")
     s.emit("feed sp_same_instr_1.pcap lines=c")
     s.emit("drain")
@@ -941,13 +897,12 @@ def sp_leg(s, out):
     s.table(None, UNIT_TRG + 0, TBL_ARM, 0, read=True)
     rng = random.Random(51)
     for f, layout in enumerate(layouts):
-        frames = []
+        packets = []
         for n in range(16):
             bid = rng.randint(9950, 10100)
-            msg = message(layout, "quote", instr=instr_of[f], bid_px=bid, ask_px=bid + rng.randint(1, 60),
-                          bid_sz=1, ask_sz=1)
-            frames.append(feed_frame(packet_payload(layout, n, [msg]), feed=f))
-        write_pcap(os.path.join(out, "sp_leg_%d.pcap" % f), frames, PACKET_SPACING_NS)
+            packets.append([message(layout, "quote", instr=instr_of[f], bid_px=bid, ask_px=bid + rng.randint(1, 60),
+                                    bid_sz=1, ask_sz=1)])
+        frame_pcap(out, "sp_leg_%d" % f, packet_frames(layout, packets, feed=f), PACKET_SPACING_NS)
     s.comment("feed 0 quotes fall half-way between feed 1 quotes")
     s.emit("feed sp_leg_1.pcap lines=c")
     s.emit("wait 320")
@@ -989,13 +944,9 @@ def sp_bank_quiet(s, out):
 
     standard(s, ["A", "A"], instruments=2, slot_for=lambda st, instr: slot_at(1) if st == 0 else None)
     for f in range(2):
-        frames, seq = [], 0
-        for _ in range(3):
-            messages = [message(layout, "quote", instr=0, bid_px=10000 + 1000 * f + seq + m, ask_px=12100,
-                                bid_sz=7 if m % 10 == 9 else 8, ask_sz=1) for m in range(50)]
-            frames.append(feed_frame(packet_payload(layout, seq, messages), feed=f))
-            seq += len(messages)
-        write_pcap(os.path.join(out, "sp_bank_quiet_%d.pcap" % f), frames, 3 * PACKET_SPACING_NS)
+        packets = [[message(layout, "quote", instr=0, bid_px=10000 + 1000 * f + seq + m, ask_px=12100,
+                            bid_sz=7 if m % 10 == 9 else 8, ask_sz=1) for m in range(50)] for seq in range(0, 150, 50)]
+        frame_pcap(out, "sp_bank_quiet_%d" % f, packet_frames(layout, packets, feed=f), 3 * PACKET_SPACING_NS)
     s.comment("shadow copies on both feeds, then a switch with feed 1 idle")
     for f in range(2):
         s.table(0, UNIT_TRG + f, TBL_SLOT, row, slot_at(100), err=0)
@@ -1044,11 +995,6 @@ def counters(s, st, **want):
 def verdict_setup(s, limits=None):
     firing_setup(s, (0,), limits=limits)
     long_template(s, 0)
-
-
-def pcap_of(out, name, payloads, spacing=PACKET_SPACING_NS):
-    write_pcap(os.path.join(out, name + ".pcap"), [feed_frame(p) for p in payloads], spacing)
-    return name + ".pcap"
 
 
 @case
@@ -1151,45 +1097,41 @@ def s6_tag_reuse(s, out):
     counters(s, 0, orders=1, aborted=0, late_fail=0, reason10=0)
 
 
+def leg_bid_slot(f, st, instr):
+    """Strategy 0 on instrument 0 of feed 0, firing on bid size 99 while the leg bid is above 10050."""
+    if f != 0 or st != 0 or instr != 0:
+        return None
+    return slot_word(0, type_index(LAYOUT_A, "quote"), 0,
+                     [(OPD_LEG_BID, CMP_GT, 10050), (field(LAYOUT_A, "quote", "bid_sz"), CMP_EQ, 99)],
+                     tmpl=0, psrc=field(LAYOUT_A, "quote", "bid_px"), poff=0, qty=1, leg=4)
+
+
 @spread_case
 def s1_leg_bad(s, out):
     # Strategy 0 on feed 0 reads the leg bid of instrument 4 on feed 1. The
     # feed 1 frame that set it is still arriving when the feed 0 quote
     # decides, and it fails its FCS five cycles later, so the order is
     # dropped with reason 10 before its Start (or cut, if granted already).
-    layouts = [LAYOUT_A, LAYOUT_A]
-
-    def feed_slots(f, st, instr):
-        if f != 0 or st != 0 or instr != 0:
-            return None
-        return slot_word(0, type_index(LAYOUT_A, "quote"), 0,
-                         [(OPD_LEG_BID, CMP_GT, 10050), (field(LAYOUT_A, "quote", "bid_sz"), CMP_EQ, 99)],
-                         tmpl=0, psrc=field(LAYOUT_A, "quote", "bid_px"), poff=0, qty=1, leg=4)
-    standard(s, layouts, instruments=8, feed_slots=feed_slots)
+    standard(s, [LAYOUT_A, LAYOUT_A], instruments=8, feed_slots=leg_bid_slot)
     s.table(None, UNIT_TRG + 0, TBL_PAIR, 0, Bits().set(0, 14, 4).set(14, 1, 1))
-    leg = [feed_frame(packet_payload(LAYOUT_A, 0, [quote_at(4, 10100, 5)] + [message(LAYOUT_A, "beat")] * 12),
-                      feed=1)]
-    write_pcap(os.path.join(out, "s1_leg_bad_1.pcap"), leg)
-    own = [feed_frame(packet_payload(LAYOUT_A, 0, [quote_at(0, 10000, 99)]), feed=0)]
-    write_pcap(os.path.join(out, "s1_leg_bad_0.pcap"), own)
-    s.emit("feed s1_leg_bad_1.pcap lines=c bada=0")
-    s.emit("feed s1_leg_bad_0.pcap lines=a delay=10")
+    leg_messages = [quote_at(4, 10100, 5)] + [message(LAYOUT_A, "beat")] * 12
+    leg = pcap_of(out, "s1_leg_bad_1", [packet_payload(LAYOUT_A, 0, leg_messages)], spacing=None, feed=1)
+    own = pcap_of(out, "s1_leg_bad_0", [packet_payload(LAYOUT_A, 0, [quote_at(0, 10000, 99)])], spacing=None)
+    s.emit("feed %s lines=c bada=0" % leg)
+    s.emit("feed %s lines=a delay=10" % own)
     s.emit("drain")
     s.read(Script.feed_reg(1, 0x00), val=0x101)
     s.read(Script.strat_window(0, 0x200), val=0)
     s.comment("with feed 1 stale the leg term is false")
-    own = [feed_frame(packet_payload(LAYOUT_A, 1, [quote_at(0, 10001, 99)]), feed=0)]
-    write_pcap(os.path.join(out, "s1_leg_bad_2.pcap"), own)
-    s.emit("feed s1_leg_bad_2.pcap lines=a")
+    own = pcap_of(out, "s1_leg_bad_2", [packet_payload(LAYOUT_A, 1, [quote_at(0, 10001, 99)])], spacing=None)
+    s.emit("feed %s lines=a" % own)
     s.emit("drain")
     s.emit("clear 1")
-    leg = [feed_frame(packet_payload(LAYOUT_A, 0, [quote_at(4, 10100, 5)]), feed=1)]
-    write_pcap(os.path.join(out, "s1_leg_bad_3.pcap"), leg)
-    own = [feed_frame(packet_payload(LAYOUT_A, 2, [quote_at(0, 10002, 99)]), feed=0)]
-    write_pcap(os.path.join(out, "s1_leg_bad_4.pcap"), own)
-    s.emit("feed s1_leg_bad_3.pcap lines=c")
+    leg = pcap_of(out, "s1_leg_bad_3", [packet_payload(LAYOUT_A, 0, [quote_at(4, 10100, 5)])], spacing=None, feed=1)
+    own = pcap_of(out, "s1_leg_bad_4", [packet_payload(LAYOUT_A, 2, [quote_at(0, 10002, 99)])], spacing=None)
+    s.emit("feed %s lines=c" % leg)
     s.emit("drain")
-    s.emit("feed s1_leg_bad_4.pcap lines=a")
+    s.emit("feed %s lines=a" % own)
     s.emit("drain")
     s.read(Script.strat_window(0, 0x200), val=1)
 
@@ -1204,25 +1146,19 @@ def s1_leg_idle(s, out):
     # The leg entry is put back to 9990 before each round, so an order can
     # fire only on the bad frame's value and must never go out whole. A last
     # round with a good leg frame sends its order.
-    def feed_slots(f, st, instr):
-        if f != 0 or st != 0 or instr != 0:
-            return None
-        return slot_word(0, type_index(LAYOUT_A, "quote"), 0,
-                         [(OPD_LEG_BID, CMP_GT, 10050), (field(LAYOUT_A, "quote", "bid_sz"), CMP_EQ, 99)],
-                         tmpl=0, psrc=field(LAYOUT_A, "quote", "bid_px"), poff=0, qty=1, leg=4)
-    standard(s, [LAYOUT_A, LAYOUT_A], instruments=8, feed_slots=feed_slots)
+    standard(s, [LAYOUT_A, LAYOUT_A], instruments=8, feed_slots=leg_bid_slot)
     s.table(None, UNIT_TRG + 0, TBL_PAIR, 0, Bits().set(0, 14, 4).set(14, 1, 1))
     delays = [4, 6, 8, 10, 12, 14, 16, 18]
     for n, delay in enumerate(delays + [10]):
         good = n == len(delays)
         s.table(None, UNIT_BOOK + 1, 0, 4, book_word(9990, 10, 10010, 10, 10000, 1, 0))
-        leg = feed_frame(packet_payload(LAYOUT_A, 0, [quote_at(4, 10100 + n, 5), bytes(48)], count=1), feed=1)
-        write_pcap(os.path.join(out, "s1_leg_idle_%d_leg.pcap" % n), [leg])
-        own = feed_frame(packet_payload(LAYOUT_A, n, [quote_at(0, 10000 + n, 99)]), feed=0)
-        write_pcap(os.path.join(out, "s1_leg_idle_%d.pcap" % n), [own])
+        leg_payload = packet_payload(LAYOUT_A, 0, [quote_at(4, 10100 + n, 5), bytes(48)], count=1)
+        leg = pcap_of(out, "s1_leg_idle_%d_leg" % n, [leg_payload], spacing=None, feed=1)
+        own_payload = packet_payload(LAYOUT_A, n, [quote_at(0, 10000 + n, 99)])
+        own = pcap_of(out, "s1_leg_idle_%d" % n, [own_payload], spacing=None)
         s.emit("quiet 50")
-        s.emit("feed s1_leg_idle_%d_leg.pcap lines=c%s" % (n, "" if good else " bada=0"))
-        s.emit("feed s1_leg_idle_%d.pcap lines=a delay=%d" % (n, delay))
+        s.emit("feed %s lines=c%s" % (leg, "" if good else " bada=0"))
+        s.emit("feed %s lines=a delay=%d" % (own, delay))
         s.emit("drain")
         s.emit("clear 1")
     s.read(Script.strat_window(0, 0x200), val=1)
@@ -1349,59 +1285,44 @@ def ab_buffer_full(s, out):
     s.read(Script.feed_reg(0, 0x18), val=6 * 86)
 
 
-@case
-def ab_dead_line(s, out):
-    # Line B is silent while line A carries 46 packets of 91 messages, so B
-    # falls 4,096 messages behind and is dead. A packet lost on A is then a
-    # gap at once. The host returns B to service, and B alone carries on.
-    arb_setup(s)
-    frames, seq = [], 0
-    for n in range(50):
-        msgs = [quote_at(0, 9000 + m, 5) for m in range(91)]
-        frames.append(packet_payload(LAYOUT_A, seq, msgs))
-        seq += 91
-    s.emit("feed %s lines=a" % pcap_of(out, "ab_dead_line_0", frames[:46], spacing=None))
+def dead_line_case(s, out, name, dead):
+    # Line `dead` is silent while the other line carries 46 packets of 91
+    # messages, so it falls 4,096 messages behind and is dead. A packet lost
+    # on the live line is then a gap at once. The host returns the dead line
+    # to service, and it alone carries on from committed H.
+    live = "b" if dead == "a" else "a"
+    dead_bit = 1 << (16 if dead == "a" else 17)
+    frames = [packet_payload(LAYOUT_A, 91 * n, [quote_at(0, 9000 + m, 5) for m in range(91)]) for n in range(50)]
+    s.emit("feed %s lines=%s" % (pcap_of(out, name + "_0", frames[:46], spacing=None), live))
     s.emit("drain")
-    s.read(Script.feed_reg(0, 0x00), val=1 << 17)
-    s.emit("feed %s lines=a" % pcap_of(out, "ab_dead_line_1", frames[47:48]))
+    s.read(Script.feed_reg(0, 0x00), val=dead_bit)
+    if dead == "a":
+        # a dead line A leaves the feed fresh
+        s.read(Script.feed_reg(0, 0x20), val=0)
+    s.emit("feed %s lines=%s" % (pcap_of(out, name + "_1", frames[47:48]), live))
     s.emit("drain")
-    gap_regs(s, (1 << 17) | 0x101, 1, 46 * 91, 47 * 91 - 1)
-    s.emit("clear 0 dead=b")
+    gap_regs(s, dead_bit | 0x101, 1, 46 * 91, 47 * 91 - 1)
+    s.emit("clear 0 dead=%s" % dead)
     s.read(Script.feed_reg(0, 0x00), val=0x100)
-    s.emit("feed %s lines=b" % pcap_of(out, "ab_dead_line_2", four_quotes(48 * 91, 3)))
+    s.emit("feed %s lines=%s" % (pcap_of(out, name + "_2", four_quotes(48 * 91, 3)), dead))
     s.emit("drain")
     s.read(Script.feed_reg(0, 0x00), val=0x100)
     s.read(Script.feed_reg(0, 0x18), val=47 * 91 + 12)
     counters(s, 0, orders=3)
+
+
+@case
+def ab_dead_line(s, out):
+    arb_setup(s)
+    dead_line_case(s, out, "ab_dead_line", "b")
 
 
 @case
 def ab_dead_line_a(s, out):
-    # Line A is silent while line B carries 46 packets of 91 messages, so A
-    # falls 4,096 messages behind and is dead, which leaves the feed fresh.
-    # A packet lost on B is then a gap at once, with cause 2. The host
-    # returns A to service and A alone carries on from committed H.
+    # The gap's cause is 2, and the strategy ring holds its records.
     arb_setup(s)
     strat_ring(s, 0, 6)
-    frames, seq = [], 0
-    for n in range(50):
-        msgs = [quote_at(0, 9000 + m, 5) for m in range(91)]
-        frames.append(packet_payload(LAYOUT_A, seq, msgs))
-        seq += 91
-    s.emit("feed %s lines=b" % pcap_of(out, "ab_dead_line_a_0", frames[:46], spacing=None))
-    s.emit("drain")
-    s.read(Script.feed_reg(0, 0x00), val=1 << 16)
-    s.read(Script.feed_reg(0, 0x20), val=0)
-    s.emit("feed %s lines=b" % pcap_of(out, "ab_dead_line_a_1", frames[47:48]))
-    s.emit("drain")
-    gap_regs(s, (1 << 16) | 0x101, 1, 46 * 91, 47 * 91 - 1)
-    s.emit("clear 0 dead=a")
-    s.read(Script.feed_reg(0, 0x00), val=0x100)
-    s.emit("feed %s lines=a" % pcap_of(out, "ab_dead_line_a_2", four_quotes(48 * 91, 3)))
-    s.emit("drain")
-    s.read(Script.feed_reg(0, 0x00), val=0x100)
-    s.read(Script.feed_reg(0, 0x18), val=47 * 91 + 12)
-    counters(s, 0, orders=3)
+    dead_line_case(s, out, "ab_dead_line_a", "a")
     s.emit("rings")
     s.emit("records 0 kind=8 count=1 seq=%d line=0 cause=6" % (46 * 91))
     s.emit("records 0 kind=4 count=1 seq=%d cause=2" % (46 * 91))
@@ -1421,8 +1342,7 @@ def held_cross_feed(s, out):
     s.emit("feed %s lines=b skew=2000" % pcap_of(out, "held_cross_feed_b", frames))
     orders = 6
     if s.build["feeds"] > 1:
-        name = "held_cross_feed_c.pcap"
-        write_pcap(os.path.join(out, name), [feed_frame(p, feed=1) for p in four_quotes(0, 6)], 300)
+        name = pcap_of(out, "held_cross_feed_c", four_quotes(0, 6), spacing=300, feed=1)
         s.emit("wait 2000")
         s.emit("feed %s lines=c" % name)
         orders += 6
@@ -1460,10 +1380,8 @@ def ab_corrupt_seq(s, out):
     corrupt = bytearray(packet_payload(LAYOUT_A, 1000, [quote_at(0, 7000 + m, 5) for m in range(85)]))
     a_line = frames[:5] + [bytes(corrupt)] + frames[6:]
     b_line = frames
-    write_pcap(os.path.join(out, "ab_corrupt_seq_a.pcap"), [feed_frame(p) for p in a_line], PACKET_SPACING_NS)
-    write_pcap(os.path.join(out, "ab_corrupt_seq_b.pcap"), [feed_frame(p) for p in b_line], PACKET_SPACING_NS)
-    s.emit("feed ab_corrupt_seq_a.pcap lines=a bada=5")
-    s.emit("feed ab_corrupt_seq_b.pcap lines=b skew=150")
+    s.emit("feed %s lines=a bada=5" % pcap_of(out, "ab_corrupt_seq_a", a_line))
+    s.emit("feed %s lines=b skew=150" % pcap_of(out, "ab_corrupt_seq_b", b_line))
     s.emit("drain")
     gap_regs(s, 0, 0)
     s.read(Script.feed_reg(0, 0x18), val=32)
@@ -1476,9 +1394,7 @@ def ab_held_bad(s, out):
     # discarded with no gap. Line B, 150 cycles behind, fills both.
     arb_setup(s)
     frames = four_quotes(0, 8)
-    write_pcap(os.path.join(out, "ab_held_bad_a.pcap"), [feed_frame(p) for p in frames[:3] + frames[4:]],
-               PACKET_SPACING_NS)
-    s.emit("feed ab_held_bad_a.pcap lines=a bada=3")
+    s.emit("feed %s lines=a bada=3" % pcap_of(out, "ab_held_bad_a", frames[:3] + frames[4:]))
     s.emit("feed %s lines=b skew=150" % pcap_of(out, "ab_held_bad_b", frames))
     s.emit("drain")
     gap_regs(s, 0, 0)
@@ -1679,7 +1595,7 @@ def ring_session_random(s, out):
     for n in range(6):
         s.emit("wait %d" % (3000 + 1000 * n))
         host = [host_tcp(10 + 7 * n), host_udp(72)]
-        s.emit("host %s session=%d" % (host_pcap(out, "ring_session_random_%d" % n, host), n % 2))
+        s.emit("host %s session=%d" % (frame_pcap(out, "ring_session_random_%d" % n, host), n % 2))
     s.emit("drain")
     s.emit("rings")
 
@@ -1822,11 +1738,6 @@ def host_setup(s):
     s.emit("host-rx on")
 
 
-def host_pcap(out, name, frames):
-    write_pcap(os.path.join(out, name + ".pcap"), frames)
-    return name + ".pcap"
-
-
 @case
 def host_tx(s, out):
     # Host frames on session 0 go out between strategy 0's orders. New TCP
@@ -1838,14 +1749,14 @@ def host_tx(s, out):
     s.emit("orders-pcap host_tx_orders.pcap")
     s.emit("feed %s lines=a" % pcap_of(out, "host_tx_feed", four_quotes(0, 8)))
     s.emit("wait 300")
-    s.emit("host %s session=0" % host_pcap(out, "host_tx_tcp", [host_tcp(6), host_tcp(30), host_tcp(70)]))
+    s.emit("host %s session=0" % frame_pcap(out, "host_tx_tcp", [host_tcp(6), host_tcp(30), host_tcp(70)]))
     s.emit("wait 700")
-    s.emit("host %s session=0 retx=1" % host_pcap(out, "host_tx_retx", [host_tcp(20, seq=0x10000000)]))
-    s.emit("host %s session=0" % host_pcap(out, "host_tx_udp", [host_udp(72)]))
+    s.emit("host %s session=0 retx=1" % frame_pcap(out, "host_tx_retx", [host_tcp(20, seq=0x10000000)]))
+    s.emit("host %s session=0" % frame_pcap(out, "host_tx_udp", [host_udp(72)]))
     s.emit("wait 700")
-    s.emit("host %s session=0" % host_pcap(out, "host_tx_long", [host_tcp(75)]))
-    s.emit("host %s session=0" % host_pcap(out, "host_tx_tcp2", [host_tcp(40), host_tcp(12)]))
-    s.emit("host %s port=0" % host_pcap(out, "host_tx_feed_port", [host_udp(80)]))
+    s.emit("host %s session=0" % frame_pcap(out, "host_tx_long", [host_tcp(75)]))
+    s.emit("host %s session=0" % frame_pcap(out, "host_tx_tcp2", [host_tcp(40), host_tcp(12)]))
+    s.emit("host %s port=0" % frame_pcap(out, "host_tx_feed_port", [host_udp(80)]))
     s.emit("drain")
     s.read(Script.port_reg(order_port, 0x1C), val=1)
     s.read(Script.port_reg(0, 0x14), val=1)
@@ -1861,7 +1772,7 @@ def host_tx_arp(s, out):
     host_setup(s)
     s.emit("feed %s lines=a" % pcap_of(out, "host_tx_arp_feed", four_quotes(0, 2)))
     s.emit("wait 300")
-    s.emit("host %s session=0" % host_pcap(out, "host_tx_arp", [host_tcp(10), host_arp(), host_tcp(10)]))
+    s.emit("host %s session=0" % frame_pcap(out, "host_tx_arp", [host_tcp(10), host_arp(), host_tcp(10)]))
     s.emit("drain")
     s.read(Script.port_reg(order_port, 0x14), val=2 + 3)
     s.emit("rings")
@@ -1875,7 +1786,7 @@ def host_tx_port(s, out):
     host_setup(s)
     s.emit("feed %s lines=a" % pcap_of(out, "host_tx_port_feed", four_quotes(0, 2)))
     s.emit("wait 300")
-    s.emit("host %s port=%d" % (host_pcap(out, "host_tx_port", [host_tcp(16, seq=0x5000)]), order_port + 1))
+    s.emit("host %s port=%d" % (frame_pcap(out, "host_tx_port", [host_tcp(16, seq=0x5000)]), order_port + 1))
     s.emit("drain")
     s.read(Script.port_reg(order_port + 1, 0x14), val=1)
 
@@ -1894,7 +1805,7 @@ def host_contention(s, out):
     frames = [packet_payload(LAYOUT_A, n, [quote_at(0, 10000 + n, 99)]) for n in range(4)]
     s.emit("feed %s lines=a" % pcap_of(out, "host_contention_feed", frames, spacing=None))
     s.emit("wait 120")
-    s.emit("host %s session=0" % host_pcap(out, "host_contention_tcp", [host_tcp(10 + 8 * n) for n in range(4)]))
+    s.emit("host %s session=0" % frame_pcap(out, "host_contention_tcp", [host_tcp(10 + 8 * n) for n in range(4)]))
     s.emit("drain")
     s.emit("host-share port=0 most=3 waited=1")
     for st in range(4):
@@ -1912,14 +1823,14 @@ def host_rx(s, out):
     host_setup(s)
     s.emit("allow no_orders")
     rx_order = [host_udp(100, dport=6000), host_tcp(146), host_udp(300, dport=6001)]
-    s.emit("rx %s port=%d bad=2" % (host_pcap(out, "host_rx", rx_order), order_port))
-    s.emit("rx %s port=0" % host_pcap(out, "host_rx_feed", [host_udp(90, dport=40000, dst="239.1.1.1")]))
-    s.emit("rx %s port=%d" % (host_pcap(out, "host_rx_arp", [host_arp()]), order_port + 1))
+    s.emit("rx %s port=%d bad=2" % (frame_pcap(out, "host_rx", rx_order), order_port))
+    s.emit("rx %s port=0" % frame_pcap(out, "host_rx_feed", [host_udp(90, dport=40000, dst="239.1.1.1")]))
+    s.emit("rx %s port=%d" % (frame_pcap(out, "host_rx_arp", [host_arp()]), order_port + 1))
     s.emit("drain")
     s.emit("host-rx hold=8000")
-    s.emit("rx %s port=%d" % (host_pcap(out, "host_rx_burst", [host_udp(1500, dport=6100 + n) for n in range(6)]),
+    s.emit("rx %s port=%d" % (frame_pcap(out, "host_rx_burst", [host_udp(1500, dport=6100 + n) for n in range(6)]),
                               order_port))
-    s.emit("rx %s port=0" % host_pcap(out, "host_rx_burst_feed", [host_udp(1400, dport=40001 + n, dst="239.1.1.1")
+    s.emit("rx %s port=0" % frame_pcap(out, "host_rx_burst_feed", [host_udp(1400, dport=40001 + n, dst="239.1.1.1")
                                                                   for n in range(3)]))
     s.emit("drain")
     s.emit("host-rx check drops=5")
@@ -1951,8 +1862,7 @@ def share_case(s, out, name, weights, grants, tolerance):
     frames = [packet_payload(LAYOUT_A, n * instruments, [quote_at(i, 10000 + n % 1000, 99) for i in range(instruments)])
               for n in range(packets)]
     spacing = int(12 * build["strats"] * 3.103)
-    write_pcap(os.path.join(out, name + ".pcap"), [feed_frame(p) for p in frames], spacing)
-    s.emit("feed %s.pcap lines=a" % name)
+    s.emit("feed %s lines=a" % pcap_of(out, name, frames, spacing=spacing))
     s.emit("drain")
     s.emit("share port=0 from=200 count=%d tol10=%d label=%s" % (grants, tolerance * 10, name))
 
@@ -1997,8 +1907,7 @@ def s3_equal_share(s, out):
     for n in range(1500):
         msgs = [quote_at(0, 10000 + n % 1000, 99 if m % 3 == 0 else 98) for m in range(24)]
         frames.append(packet_payload(LAYOUT_A, 24 * n, msgs))
-    write_pcap(os.path.join(out, "s3_equal_share.pcap"), [feed_frame(p) for p in frames], 620)
-    s.emit("feed s3_equal_share.pcap lines=a")
+    s.emit("feed %s lines=a" % pcap_of(out, "s3_equal_share", frames, spacing=620))
     s.emit("drain")
     s.emit("share port=0 from=100 count=10000 tol10=20 label=s3_equal_share")
 
@@ -2026,14 +1935,14 @@ def isolation(s, out):
     for n in range(240):
         msgs = [quote_at(0, 10000 + n, 98 if (n % 2 == 0 and m == n % 8) else 5) for m in range(8)]
         frames.append(packet_payload(LAYOUT_A, 8 * n, msgs))
-    write_pcap(os.path.join(out, "isolation_alone.pcap"), [feed_frame(p) for p in frames[:120]], 700)
-    write_pcap(os.path.join(out, "isolation_with.pcap"), [feed_frame(p) for p in frames[120:]], 700)
+    alone = pcap_of(out, "isolation_alone", frames[:120], spacing=700)
+    with_aggressor = pcap_of(out, "isolation_with", frames[120:], spacing=700)
     s.emit("phase alone")
-    s.emit("feed isolation_alone.pcap lines=a")
+    s.emit("feed %s lines=a" % alone)
     s.emit("drain")
     s.write(0x1030, 0)
     s.emit("phase with")
-    s.emit("feed isolation_with.pcap lines=a")
+    s.emit("feed %s lines=a" % with_aggressor)
     s.emit("drain")
     s.emit("isolation victim=1 alone=alone with=with limit=39")
 
@@ -2078,8 +1987,7 @@ def saturating(s, out, name, packets):
     one_session(s, [0, 1])
     frames = [packet_payload(LAYOUT_A, 8 * n, [quote_at(0, 10000 + n % 1000, 99) for _ in range(8)])
               for n in range(packets)]
-    write_pcap(os.path.join(out, name + ".pcap"), [feed_frame(p) for p in frames], 620)
-    return name + ".pcap"
+    return pcap_of(out, name, frames, spacing=620)
 
 
 @case
