@@ -1043,6 +1043,17 @@ module tb_host;
   seen_t rj_seen[UT_STRATS][$];
   seen_t fev_seen[$];
 
+  function automatic src_t empty_item(longint due);
+    src_t item;
+    item.due = due;
+    item.ev = '0;
+    item.stx = '0;
+    item.rj = '0;
+    item.sof_age = 0;
+    item.txc_age = 0;
+    return item;
+  endfunction
+
   function automatic bit sources_busy();
     for (int o = 0; o < OP; o++) if (lf_q[o].size() || stx_q[o].size()) return 1;
     for (int s = 0; s < UT_STRATS; s++) if (risk_q[s].size() || sched_q[s].size()) return 1;
@@ -1216,6 +1227,12 @@ module tb_host;
   int aw_stall = 30;
   int w_stall = 30;
   int b_stall = 30;
+
+  function automatic void set_stalls(int aw, int w, int b);
+    aw_stall = aw;
+    w_stall  = w;
+    b_stall  = b;
+  endfunction
   logic [63:0] err_lo = '1;
   logic [63:0] err_hi = '0;
   int bursts_ok = 0;
@@ -1396,9 +1413,7 @@ module tb_host;
   // Source items
   // ==========================================================================
   function automatic src_t late_fail_item(int s, int session, longint due);
-    src_t item;
-    item.due = due;
-    item.ev = '0;
+    src_t item = empty_item(due);
     item.ev[EV_TYPE_LSB+:4] = EV_LATEFAIL;
     item.ev[EV_STRAT_LSB+:4] = 4'(s);
     item.ev[EV_REASON_LSB+:4] = 4'(session);
@@ -1406,8 +1421,6 @@ module tb_host;
     item.ev[EV_AUX_LSB+:64] = {$urandom, $urandom};
     item.sof_age = $urandom_range(40, 3000);
     item.txc_age = $urandom_range(0, 30);
-    item.stx = '0;
-    item.rj = '0;
     return item;
   endfunction
 
@@ -1592,18 +1605,13 @@ module tb_host;
   // one reject on the risk lane (source 0) or the scheduler lane of a strategy
   task automatic queue_reject(int s, int source, longint due, logic [3:0] reason,
                               logic [31:0] seq);
-    src_t item;
-    item.due = due;
-    item.ev = '0;
-    item.stx = '0;
-    item.rj = '0;
+    src_t item = empty_item(due);
     item.rj[RJ_STRAT_LSB+:4] = 4'(s);
     item.rj[RJ_REASON_LSB+:4] = reason;
     item.rj[RJ_SEQ_LSB+:32] = seq;
     item.rj[RJ_QTY_LSB+:32] = $urandom;
     item.rj[RJ_PRICE_LSB+:32] = $urandom;
     item.sof_age = $urandom_range(5, 500);
-    item.txc_age = 0;
     if (source == 0) risk_q[s].push_back(item);
     else sched_q[s].push_back(item);
   endtask
@@ -1751,11 +1759,7 @@ module tb_host;
     for (int s = 0; s < UT_STRATS; s++) start[s] = ring_head_model[s];
     for (int f = 0; f < UT_FEEDS; f++) begin
       for (int kind = 0; kind < 3; kind++) begin
-        src_t item;
-        item.due = longint'(cycle) + 2 + kind;
-        item.ev = '0;
-        item.stx = '0;
-        item.rj = '0;
+        src_t item = empty_item(longint'(cycle) + 2 + kind);
         item.ev[EV_TYPE_LSB+:4] = (kind == 0) ? EV_GAP : (kind == 1) ? EV_STALE : EV_DEAD;
         item.ev[EV_REASON_LSB+:4] = (kind == 0) ? GC_TIMEOUT : 4'd0;
         item.ev[EV_COUNT_LSB+:16] = (kind == 1) ? 16'($urandom_range(255)) : 16'd0;
@@ -1763,7 +1767,6 @@ module tb_host;
         item.ev[EV_AUX_LSB+:32] = (kind == 0) ? $urandom : 32'd0;
         item.ev[EV_AUX_LSB+32] = (kind == 2) ? 1'($urandom) : 1'b0;
         item.sof_age = $urandom_range(1, 100);
-        item.txc_age = 0;
         fev_q[f].push_back(item);
       end
     end
@@ -1861,11 +1864,7 @@ module tb_host;
   // Session rings
   // ==========================================================================
   function automatic src_t session_item(int k, int frame_kind, int strat, longint due);
-    src_t item;
-    item.due = due;
-    item.ev = '0;
-    item.rj = '0;
-    item.stx = '0;
+    src_t item = empty_item(due);
     item.stx[STX_SESSION_LSB+:4] = 4'(k);
     item.stx[STX_SEQ_LSB+:32] = $urandom;
     item.stx[STX_LEN_LSB+:16] = 16'($urandom_range(0, 1400));
@@ -2072,9 +2071,7 @@ module tb_host;
     watched.push_back(k);
     if (mate != k) watched.push_back(mate);
     if (far != k && far != mate) watched.push_back(far);
-    aw_stall = 0;
-    w_stall = 0;
-    b_stall = 0;
+    set_stalls(0, 0, 0);
     foreach (watched[i]) begin
       int w = watched[i];
       ring_setup(UT_STRATS + w, (w == k) ? log2 : 10);
@@ -2153,9 +2150,7 @@ module tb_host;
       expect_eq("small ring filled to its size", hold_peak[k], ring_room(UT_STRATS + k));
       expect_eq("small ring held and released", hold_releases[k] > 0, 1'b1);
     end
-    aw_stall = 30;
-    w_stall = 30;
-    b_stall = 30;
+    set_stalls(30, 30, 30);
   endtask
 
   // strategy record of every sent and aborted order
@@ -3048,28 +3043,20 @@ module tb_host;
     feed_event_test();
     $display("tb_host: session_test at cycle %0d", cycle);
     session_test();
-    aw_stall = 0;
-    w_stall = 0;
-    b_stall = 0;
+    set_stalls(0, 0, 0);
     $display("tb_host: coalesce_test at cycle %0d", cycle);
     coalesce_test();
-    aw_stall = 80;
-    w_stall = 60;
-    b_stall = 70;
+    set_stalls(80, 60, 70);
     $display("tb_host: ring_wrap_test at cycle %0d", cycle);
     ring_wrap_test();
     $display("tb_host: session_test at cycle %0d", cycle);
     session_test();
-    aw_stall = 30;
-    w_stall = 30;
-    b_stall = 30;
+    set_stalls(30, 30, 30);
     $display("tb_host: session_hold_test at cycle %0d", cycle);
     session_hold_test($urandom_range(UT_SESSIONS - 1), 1, 3000);
     session_hold_test($urandom_range(UT_SESSIONS - 1), 2, 3000);
     session_hold_test($urandom_range(UT_SESSIONS - 1), 10, 3000);
-    aw_stall = 30;
-    w_stall = 30;
-    b_stall = 30;
+    set_stalls(30, 30, 30);
     $display("tb_host: stamp_fraction_test at cycle %0d", cycle);
     stamp_fraction_test();
     $display("tb_host: coalesce_saturation_test at cycle %0d", cycle);
