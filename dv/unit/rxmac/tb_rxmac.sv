@@ -166,6 +166,17 @@ module tb_rxmac;
   bit abort_pending = 0;
   bit abort_sof = 0;
 
+  // A start word ends a frame cut by END_START with an empty last beat and
+  // a bad verdict.
+  task automatic put_start();
+    put_word({XG_PRE, XG_PRE, XG_PRE, XG_START}, 4'b0001);
+    if (abort_pending) begin
+      expect_beat(32'h0, 4'h0, abort_sof, 1'b1);
+      expect_verdict(1'b0);
+      abort_pending = 0;
+    end
+  endtask
+
   // Sends one frame. cut is the number of bytes sent when the frame is ended
   // early; error_at marks a byte replaced by an error character.
   task automatic send_frame(input byte unsigned frame[$], input int end_kind, input int cut,
@@ -176,12 +187,7 @@ module tb_rxmac;
     logic [3:0] ctl;
     int lanes;
 
-    put_word({XG_PRE, XG_PRE, XG_PRE, XG_START}, 4'b0001);
-    if (abort_pending) begin
-      expect_beat(32'h0, 4'h0, abort_sof, 1'b1);
-      expect_verdict(1'b0);
-      abort_pending = 0;
-    end
+    put_start();
     put_word({XG_SFD, XG_PRE, XG_PRE, XG_PRE}, 4'b0000);
 
     sent  = (end_kind == END_TERM) ? frame.size() : cut;
@@ -224,15 +230,28 @@ module tb_rxmac;
     end
   endtask
 
-  // Soft reset in mid-frame. The frame must have been sent with END_SOFT.
-  task automatic soft_reset(input int hold, input int leftover_words);
+  task automatic send_new_frame(input int len, input bit bad_fcs, input int end_kind, input int cut,
+                                input int error_at, input bit good);
+    byte unsigned frame[$];
+    make_frame(frame, len, bad_fcs);
+    send_frame(frame, end_kind, cut, error_at, good);
+  endtask
+
+  // Soft reset asserted at the next falling edge, which ends the frame in
+  // flight. The line is valid, or valid at random.
+  task automatic assert_soft_reset(input bit random_valid);
     @(negedge clk);
     soft_rst = 1'b1;
-    xg_rx_valid = $urandom_range(1);
+    xg_rx_valid = random_valid ? 1'($urandom_range(1)) : 1'b1;
     xg_rxd = $urandom;
     xg_rxc = 4'h0;
     expect_beat(32'h0, 4'h0, 1'b0, 1'b1);
     expect_verdict(1'b0);
+  endtask
+
+  // Soft reset in mid-frame. The frame must have been sent with END_SOFT.
+  task automatic soft_reset(input int hold, input int leftover_words);
+    assert_soft_reset(1'b1);
     for (int i = 1; i < hold; i++) begin
       @(negedge clk);
       xg_rx_valid = 1'b1;
@@ -253,18 +272,10 @@ module tb_rxmac;
 
   // Start word presented in the very first cycle after the soft reset falls.
   task automatic soft_reset_then_frame(input int hold);
-    byte unsigned frame[$];
-    @(negedge clk);
-    soft_rst = 1'b1;
-    xg_rx_valid = 1'b1;
-    xg_rxd = $urandom;
-    xg_rxc = 4'h0;
-    expect_beat(32'h0, 4'h0, 1'b0, 1'b1);
-    expect_verdict(1'b0);
+    assert_soft_reset(1'b0);
     for (int i = 1; i < hold; i++) @(negedge clk);
-    make_frame(frame, 80, 0);
     release_soft = 1;
-    send_frame(frame, END_TERM, 0, -1, 1);
+    send_new_frame(80, 0, END_TERM, 0, -1, 1);
   endtask
 
   // --------------------------------------------------------------------------
@@ -374,58 +385,39 @@ module tb_rxmac;
 
     // good frames, every terminate lane
     for (int i = 0; i < 24; i++) begin
-      make_frame(frame, 64 + i, 0);
-      send_frame(frame, END_TERM, 0, -1, 1);
+      send_new_frame(64 + i, 0, END_TERM, 0, -1, 1);
       put_idle($urandom_range(3));
     end
 
     // length limits
-    make_frame(frame, 63, 0);
-    send_frame(frame, END_TERM, 0, -1, 0);
-    make_frame(frame, 60, 0);
-    send_frame(frame, END_TERM, 0, -1, 0);
-    make_frame(frame, 1522, 0);
-    send_frame(frame, END_TERM, 0, -1, 1);
-    make_frame(frame, 1523, 0);
-    send_frame(frame, END_TERM, 0, -1, 0);
+    send_new_frame(63, 0, END_TERM, 0, -1, 0);
+    send_new_frame(60, 0, END_TERM, 0, -1, 0);
+    send_new_frame(1522, 0, END_TERM, 0, -1, 1);
+    send_new_frame(1523, 0, END_TERM, 0, -1, 0);
     put_idle(2);
     max_len = 16'd200;
-    make_frame(frame, 200, 0);
-    send_frame(frame, END_TERM, 0, -1, 1);
-    make_frame(frame, 201, 0);
-    send_frame(frame, END_TERM, 0, -1, 0);
-    make_frame(frame, 900, 0);
-    send_frame(frame, END_TERM, 0, -1, 0);
+    send_new_frame(200, 0, END_TERM, 0, -1, 1);
+    send_new_frame(201, 0, END_TERM, 0, -1, 0);
+    send_new_frame(900, 0, END_TERM, 0, -1, 0);
     put_idle(2);
     max_len = 16'd1522;
 
     // bad FCS and error characters
-    make_frame(frame, 100, 1);
-    send_frame(frame, END_TERM, 0, -1, 0);
-    make_frame(frame, 100, 0);
-    send_frame(frame, END_TERM, 0, 37, 0);
-    make_frame(frame, 101, 0);
-    send_frame(frame, END_TERM, 0, 100, 0);
-    make_frame(frame, 66, 0);
-    send_frame(frame, END_TERM, 0, 0, 0);
+    send_new_frame(100, 1, END_TERM, 0, -1, 0);
+    send_new_frame(100, 0, END_TERM, 0, 37, 0);
+    send_new_frame(101, 0, END_TERM, 0, 100, 0);
+    send_new_frame(66, 0, END_TERM, 0, 0, 0);
 
     // frames cut by idle and by a new start
-    make_frame(frame, 120, 0);
-    send_frame(frame, END_IDLE, 53, -1, 0);
-    make_frame(frame, 120, 0);
-    send_frame(frame, END_IDLE, 52, -1, 0);
-    make_frame(frame, 120, 0);
-    send_frame(frame, END_START, 48, -1, 0);
-    make_frame(frame, 70, 0);
-    send_frame(frame, END_TERM, 0, -1, 1);
+    send_new_frame(120, 0, END_IDLE, 53, -1, 0);
+    send_new_frame(120, 0, END_IDLE, 52, -1, 0);
+    send_new_frame(120, 0, END_START, 48, -1, 0);
+    send_new_frame(70, 0, END_TERM, 0, -1, 1);
 
     // whole frame with a valid FCS but no terminate
-    make_frame(frame, 101, 0);
-    send_frame(frame, END_IDLE, 101, -1, 0);
-    make_frame(frame, 100, 0);
-    send_frame(frame, END_START, 100, -1, 0);
-    make_frame(frame, 100, 0);
-    send_frame(frame, END_SOFT, 100, -1, 0);
+    send_new_frame(101, 0, END_IDLE, 101, -1, 0);
+    send_new_frame(100, 0, END_START, 100, -1, 0);
+    send_new_frame(100, 0, END_SOFT, 100, -1, 0);
     soft_reset(1, 0);
 
     // start followed by idle only
@@ -433,24 +425,19 @@ module tb_rxmac;
     put_idle(2);
 
     // soft reset mid-frame, line keeps sending the old frame
-    make_frame(frame, 200, 0);
-    send_frame(frame, END_SOFT, 40, -1, 0);
+    send_new_frame(200, 0, END_SOFT, 40, -1, 0);
     soft_reset(3, 4);
     put_idle(2);
-    make_frame(frame, 64, 0);
-    send_frame(frame, END_TERM, 0, -1, 1);
+    send_new_frame(64, 0, END_TERM, 0, -1, 1);
 
     // soft reset mid-frame, next start in the first cycle after it
-    make_frame(frame, 200, 0);
-    send_frame(frame, END_SOFT, 60, -1, 0);
+    send_new_frame(200, 0, END_SOFT, 60, -1, 0);
     soft_reset_then_frame(2);
-    make_frame(frame, 200, 0);
-    send_frame(frame, END_SOFT, 12, -1, 0);
+    send_new_frame(200, 0, END_SOFT, 12, -1, 0);
     soft_reset_then_frame(1);
 
     // reset in mid-frame, start word in the first cycle after release
-    make_frame(frame, 300, 0);
-    send_frame(frame, END_SOFT, 100, -1, 0);
+    send_new_frame(300, 0, END_SOFT, 100, -1, 0);
     @(negedge clk);
     rst_n = 1'b0;
     xg_rx_valid = 1'b1;
@@ -460,46 +447,26 @@ module tb_rxmac;
     exp_verdicts = {};
     ref_tag = 8'd0;
     repeat (3) @(negedge clk);
-    make_frame(frame, 90, 0);
     release_reset = 1;
-    send_frame(frame, END_TERM, 0, -1, 1);
+    send_new_frame(90, 0, END_TERM, 0, -1, 1);
 
     // random mix
     for (int i = 0; i < 400; i++) begin
       kind = $urandom_range(9);
       len = $urandom_range(40, 400);
       gap_percent = $urandom_range(40);
+      make_frame(frame, len, kind == 0);
       case (kind)
-        0: begin
-          make_frame(frame, len, 1);
-          send_frame(frame, END_TERM, 0, -1, 0);
-        end
-        1: begin
-          make_frame(frame, len, 0);
-          send_frame(frame, END_TERM, 0, $urandom_range(len - 1), 0);
-        end
-        2: begin
-          make_frame(frame, len, 0);
-          send_frame(frame, END_IDLE, $urandom_range(1, len - 1), -1, 0);
-        end
-        3: begin
-          make_frame(frame, len, 0);
-          send_frame(frame, END_START, 4 * $urandom_range(1, (len - 1) / 4), -1, 0);
-        end
-        default: begin
-          make_frame(frame, len, 0);
-          send_frame(frame, END_TERM, 0, -1, len >= 64);
-        end
+        0: send_frame(frame, END_TERM, 0, -1, 0);
+        1: send_frame(frame, END_TERM, 0, $urandom_range(len - 1), 0);
+        2: send_frame(frame, END_IDLE, $urandom_range(1, len - 1), -1, 0);
+        3: send_frame(frame, END_START, 4 * $urandom_range(1, (len - 1) / 4), -1, 0);
+        default: send_frame(frame, END_TERM, 0, -1, len >= 64);
       endcase
       if (kind != 3) put_idle($urandom_range(2));
     end
     // a start word closes a frame left open by the last random case
-    put_word({XG_PRE, XG_PRE, XG_PRE, XG_START}, 4'b0001);
-    if (abort_pending) begin
-      expect_beat(32'h0, 4'h0, abort_sof, 1'b1);
-      expect_verdict(1'b0);
-      abort_pending = 0;
-    end
+    put_start();
     put_idle(8);
 
     repeat (10) @(posedge clk);
