@@ -568,10 +568,10 @@ module tb_parse;
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
-  task automatic run(input spec_t s, input bit rx_good);
+  task automatic run(input spec_t s, input bit rx_good, input int cut_at = -1, input int hold = 0);
     byte unsigned f[$];
     build(s, f);
-    send(f, rx_good, -1, 0);
+    send(f, rx_good, cut_at, hold);
     frame_gap();
   endtask
 
@@ -698,28 +698,20 @@ module tb_parse;
     // soft reset on each path, next frame right after
     s = default_spec();
     s.payload = 100;
-    build(s, f);
-    send(f, 1, 15, 2);
-    frame_gap();
+    run(s, 1, 15, 2);
     s = default_spec();
     run(s, 1);
     s = default_spec();
     s.proto = 8'd6;
     s.payload = 100;
-    build(s, f);
-    send(f, 1, 12, 1);
-    frame_gap();
+    run(s, 1, 12, 1);
     s = default_spec();
     s.payload = 100;
-    build(s, f);
-    send(f, 1, 7, 3);
-    frame_gap();
+    run(s, 1, 7, 3);
     s = default_spec();
     s.ether_type = 16'h0806;
     s.payload = 100;
-    build(s, f);
-    send(f, 1, 9, 1);
-    frame_gap();
+    run(s, 1, 9, 1);
     s = default_spec();
     s.vlan = 1;
     run(s, 1);
