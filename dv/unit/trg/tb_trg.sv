@@ -691,6 +691,15 @@ module tb_trg;
     end
   endfunction
 
+  // the next frame of a port, with its Start in cycle start
+  function automatic void next_frame(int port, int start);
+    cur_port = port;
+    tag_next[cur_port]++;
+    cur_tag = TAG_W'(tag_next[cur_port]);
+    cur_sof = STAMP_W'($urandom);
+    cur_sof_c = put_sof(cur_port, cur_tag, start);
+  endfunction
+
   // --------------------------------------------------------------------------
   // Leg mirror entries
   // --------------------------------------------------------------------------
@@ -1901,11 +1910,7 @@ module tb_trg;
     c = batch_first + 20;
     for (step = 0; step < SWEEP * 4; step++) begin
       offset = step % SWEEP;
-      cur_port = 2 * FEED + step % 2;
-      tag_next[cur_port]++;
-      cur_tag = TAG_W'(tag_next[cur_port]);
-      cur_sof = STAMP_W'($urandom);
-      cur_sof_c = put_sof(cur_port, cur_tag, c - 12);
+      next_frame(2 * FEED + step % 2, c - 12);
       m = gen_message(c, 1'b1, T_TRADE, BANK_INSTR);
       msgs.push_back(m);
       good = step % 3 != 0;
@@ -1979,11 +1984,7 @@ module tb_trg;
     open_directed(CASES * 60 + 700);
     c = batch_first + 30;
     for (int k = 0; k < CASES - 1; k++) begin
-      cur_port = 2 * FEED + k % 2;
-      tag_next[cur_port]++;
-      cur_tag = TAG_W'(tag_next[cur_port]);
-      cur_sof = STAMP_W'($urandom);
-      cur_sof_c = put_sof(cur_port, cur_tag, c - 20);
+      next_frame(2 * FEED + k % 2, c - 20);
       void'(put_vd(cur_port, cur_tag, c - 16, 1'b1));
       if (k == 0) begin
         void'(put_sof(cur_port, cur_tag, c - 8));
@@ -2010,11 +2011,7 @@ module tb_trg;
     end
 
     // all 256 later frames of the port
-    cur_port = 2 * FEED;
-    tag_next[cur_port]++;
-    cur_tag = TAG_W'(tag_next[cur_port]);
-    cur_sof = STAMP_W'($urandom);
-    cur_sof_c = put_sof(cur_port, cur_tag, c);
+    next_frame(2 * FEED, c);
     void'(put_vd(cur_port, cur_tag, c + 3, 1'b1));
     for (int f = 1; f <= 256; f++) begin
       tag_next[cur_port]++;
@@ -2078,15 +2075,20 @@ module tb_trg;
     end
   endfunction
 
+  // a leg frame starting at c, entered at c + 4 and given its verdict at c + 6
+  function automatic int entered_frame(int port, int c, bit good);
+    int frame;
+    frame = leg_start(port, c, 1);
+    leg_entry(c + 4, LEG_INSTR, frame);
+    leg_verdict(frame, c + 6, good);
+    return frame;
+  endfunction
+
   // a trade on the own feed, in a good frame, starting at c or after the last message
   function automatic msg_t leg_reader(int c);
     msg_t m;
     if (c <= last_me_c + 1) c = last_me_c + 2;
-    cur_port = 2 * FEED + $urandom_range(0, 1);
-    tag_next[cur_port]++;
-    cur_tag = TAG_W'(tag_next[cur_port]);
-    cur_sof = STAMP_W'($urandom);
-    cur_sof_c = put_sof(cur_port, cur_tag, c - 6);
+    next_frame(2 * FEED + $urandom_range(0, 1), c - 6);
     void'(put_vd(cur_port, cur_tag, c + 40, 1'b1));
     m = gen_message(c, 1'b1, T_TRADE, BANK_INSTR);
     msgs.push_back(m);
@@ -2165,9 +2167,7 @@ module tb_trg;
 
     // entry of an older good frame while a newer leg frame is pending
     base += SLOT / 2;
-    gf = leg_start(lp0, base, 1);
-    leg_entry(base + 4, LEG_INSTR, gf);
-    leg_verdict(gf, base + 6, 1'b1);
+    gf = entered_frame(lp0, base, 1'b1);
     nf = leg_start(lp1, base + 8, 1);
     leg_entry(base + 12, LEG_INSTR + 1, nf);
     m[3] = leg_reader(base + 16);
@@ -2177,9 +2177,7 @@ module tb_trg;
     // stale, rejected when read after a CLEAR, free of any leg frame once a
     // host write replaced it.
     base += SLOT;
-    bf = leg_start(lp0, base, 1);
-    leg_entry(base + 4, LEG_INSTR, bf);
-    leg_verdict(bf, base + 6, 1'b0);
+    bf = entered_frame(lp0, base, 1'b0);
     m[4] = leg_reader(base + 12);
     stale_end = m[4].me_c + 12;
     for (int c = base + 7; c < stale_end; c++) s_leg_stale[c] = 1'b1;
@@ -2190,19 +2188,15 @@ module tb_trg;
     // An entry of a bad frame counts as good once a later frame is decoded,
     // which is why the host rewrites such entries before its CLEAR.
     base += 2 * SLOT;
-    sf = leg_start(lp1, base, 1);
-    leg_entry(base + 4, LEG_INSTR, sf);
-    leg_verdict(sf, base + 6, 1'b0);
+    sf = entered_frame(lp1, base, 1'b0);
     nf = leg_start(lp0, base + 10, 1);
     leg_verdict(nf, base + 14, 1'b1);
     m[11] = leg_reader(base + 20);
 
     // read in the cycle the entry is written
     base += SLOT;
-    gf = leg_start(lp0, base, 1);
-    leg_entry(base + 4, LEG_INSTR, gf);
-    leg_verdict(gf, base + 6, 1'b1);
-    pf = leg_start(lp1, base + 8, 1);
+    gf   = entered_frame(lp0, base, 1'b1);
+    pf   = leg_start(lp1, base + 8, 1);
     m[7] = leg_reader(base + 12);
     leg_entry(m[7].is_c + 1, LEG_INSTR, pf);
     m[8] = leg_reader(m[7].me_c + 4);
@@ -2214,9 +2208,7 @@ module tb_trg;
     // serial only every 65,536.
     for (int k = 0; k < AGE_COUNT; k++) begin
       base += SLOT;
-      old_frame[k] = leg_start(lp0, base, 1);
-      leg_entry(base + 4, LEG_INSTR, old_frame[k]);
-      leg_verdict(old_frame[k], base + 6, 1'b1);
+      old_frame[k] = entered_frame(lp0, base, 1'b1);
       new_frame[k] = leg_start(lp0, base + 10, AGES[k]);
       aged[k] = leg_reader(base + 18);
       leg_verdict(new_frame[k], aged[k].is_c + 3, 1'b0);
@@ -2414,6 +2406,20 @@ module tb_trg;
   localparam PIN_VERDICT = 4;
   localparam PIN_CLEAR = 1;
 
+  // A reader at c whose leg read comes d cycles after the pin verdict of a
+  // bad frame. Stale rises as the arbiter raises it and holds past the read.
+  function automatic msg_t read_after_bad(int frame, int c, int d);
+    msg_t m;
+    int   q;
+    int   v;
+    m = leg_reader(c);
+    q = m.is_c + 1;
+    v = q - PIN_READ + PIN_VERDICT - d;
+    leg_verdict(frame, v, 1'b0);
+    for (int n = v + 1; n < q + 16 || n < v + 4; n++) s_leg_stale[n] = 1'b1;
+    return m;
+  endfunction
+
   task automatic test_leg_offsets();
     localparam SLOT = 70;
     localparam FIRST = -10;
@@ -2428,7 +2434,6 @@ module tb_trg;
     int frame;
     int base;
     int q;
-    int v;
     int d;
     int lp0;
     int lp1;
@@ -2444,23 +2449,13 @@ module tb_trg;
       // entry of the bad frame, read at R = T + d
       own_frame[k] = leg_start(lp1, base, 1);
       leg_entry(base + 6, LEG_INSTR, own_frame[k]);
-      own[k] = leg_reader(base + 24);
-      q = own[k].is_c + 1;
-      v = q - PIN_READ + PIN_VERDICT - d;
-      leg_verdict(own_frame[k], v, 1'b0);
-      for (int c = v + 1; c < q + 16 || c < v + 4; c++) s_leg_stale[c] = 1'b1;
+      own[k] = read_after_bad(own_frame[k], base + 24, d);
       base += SLOT;
 
       // entry of an earlier good frame while the bad frame is the last decoded
-      frame = leg_start(lp0, base, 1);
-      leg_entry(base + 4, LEG_INSTR, frame);
-      leg_verdict(frame, base + 6, 1'b1);
+      void'(entered_frame(lp0, base, 1'b1));
       frame = leg_start(lp1, base + 8, 1);
-      other[k] = leg_reader(base + 24);
-      q = other[k].is_c + 1;
-      v = q - PIN_READ + PIN_VERDICT - d;
-      leg_verdict(frame, v, 1'b0);
-      for (int c = v + 1; c < q + 16 || c < v + 4; c++) s_leg_stale[c] = 1'b1;
+      other[k] = read_after_bad(frame, base + 24, d);
       base += SLOT;
 
       // entry of the last decoded frame, whose verdict is good
