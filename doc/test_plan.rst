@@ -316,12 +316,17 @@ for 8 strategies and 80 for 16.
 Mutant equivalence proofs
 =========================
 
-A surviving mutant that no test can kill is proved equivalent to the RTL with
-eqy, from the mutant's copy against the committed tree. The command of each
-proof is kept with the mutant in ``dv/mutants/equivalent.txt``, and its
+A surviving mutant that no test can kill is proved equivalent to the RTL,
+with eqy where its partitions finish and with a SymbiYosys miter where they
+do not, from the mutant's copy against the committed tree. The command of
+each proof is kept with the mutant in ``dv/mutants/equivalent.txt``, and its
 configuration in ``dv/mutants/eqy``. Both copies start from the state after
 reset, so that a changed reset value is checked against the state that the
-reset really leaves. The proofs are listed below.
+reset really leaves, and registers and RAMs without reset start at zero in
+both. ``make mutants`` reruns every proof in CI. Each process of a proof is
+limited to 1,200 CPU seconds (``MUTANT_PROOF_CPU``), a proof stopped by the
+limit fails, and its output is kept in ``build/mutants/<id>.proof.log``. No
+row is waived. The proofs are listed below, with their times at two jobs.
 
 .. list-table:: Mutant equivalence proofs
    :header-rows: 1
@@ -348,10 +353,43 @@ reset really leaves. The proofs are listed below.
    * - M56
      - ``time_adjust.eqy``
      - ``ut_time``.
+   * - M08
+     - ``arb_skip.eqy``
+     - ``ut_arb`` (feed 0), with ``ad_o`` compared whole. The skip register
+       and the output state with its decodes are left unmatched, because a
+       cut at the state would let it leave idle without the skip load that
+       goes with it. 735 partitions, 11 of them by PDR, about 2 min of CPU.
+   * - M10
+     - ``dec_first_stamp.eqy``
+     - ``ut_dec`` whole, with its type table. The first stamp and the
+       message offset are left unmatched, because the stamp is read only
+       while the offset is non-zero, and the selected stamp is matched.
+       624 partitions, 1 of them by PDR, about 7 min of CPU.
+   * - M21
+     - ``risk_slot.eqy``
+     - ``ut_risk_gate`` through ``ut_risk_gate_view.sv``, which compares
+       ``pass_o`` only under ``pass_valid_o``, as the scheduler's queues
+       read it. The four slot RAMs are replaced by ``risk_ram_1r1w.v``,
+       whose read data is one input shared by both copies and whose read
+       and write requests are compared under their enables. 1,043
+       partitions, none by PDR, about 6 min of CPU.
+   * - M66
+     - ``txb_host.sby``
+     - ``ut_txb`` with ``PORT`` 0 and 2 (a feed port and the first order
+       port), SymbiYosys. Described below, 76 CPU seconds.
+   * - M65
+     - ``sched_granted.sby``
+     - ``ut_sched``, SymbiYosys. Described below.
 
 A partition whose proof needs a reset value is given to PDR, because the SAT
 strategy starts from any state and reports such a partition as not
-equivalent.
+equivalent. Each proof was also run against a fault that is not equivalent
+(a killed row of the same file, or a hand fault on the same register in a
+scratch copy) and reported a difference there.
+
+The RAM models of M21 and M66 are sound because two RAMs that start equal
+and receive equal requests, each compared only while its enable is set,
+return equal read data, also the data held between reads.
 
 M65, the reset value of the scheduler's granted flags, is proved with
 SymbiYosys rather than eqy (``sched_granted.sby``, quote build). Eqy on
@@ -366,6 +404,22 @@ still 0, so one cycle later the two copies hold the same state. The same
 proof fails at its base case when the flags are compared too, and gives no
 proof on the killed mutant M57. On the spread build its induction step did
 not finish in 20 minutes, so the row names the quote bench only.
+
+M66 loosens the load of the host buffer's parse registers, which then also
+follow the buffer while a frame is written. They differ between the copies
+only while the buffer is not ready, and ``ut_txb`` reads them only at a host
+take. Two PDR tasks prove on the original that every host take finds the
+buffer ready: on a feed port by the take condition, on an order port under
+the assumption that a host grant comes only while ``host_req_o`` is set,
+which is ``a_host_grant_requested`` of the transmit checker. Two miter tasks
+then compare every register but the parse registers by k-induction at depth
+2, with that take property assumed, and assert in each copy that the stream
+ready is the inverse of full, that ready implies full and that a ready
+buffer's parse registers hold its parse. Eqy is not used because its
+partitions separate the take from the buffer state that the proof needs.
+The same configuration fails on the killed row M61, and without the grant
+assumption a bounded run finds a difference at step 9, so the mutant is not
+equivalent at the bare ``ut_txb`` boundary with free grants.
 
 Coverage
 ========

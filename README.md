@@ -106,7 +106,7 @@ The shares of the second run by kind of job are listed below.
 | elaboration, verilation, lint, cases | 8 | 391   |
 
 The largest single jobs are the spread harness build (about 500 CPU s), the
-eqy proof of mutant M65 (about 300), the quote harness build (about 260)
+SymbiYosys proof of mutant M65 (about 300), the quote harness build (about 260)
 and the spread trigger bench build (about 220). A mutant bench is run with
 `+stop_on_error` and rebuilds only the changed module's output groups from
 the object cache, so most mutants take 15 to 40 CPU seconds.
@@ -391,17 +391,29 @@ objects compiled before it was restarted.
 | Quote harness build and tests         | 659            | about 991        | +50 %   |
 | Spread harness build                  | 523            | at least 737     | +41 %   |
 
-`dv/mutants/mutants.tsv` holds 61 deliberate test bugs, each applied to a
+`dv/mutants/mutants.tsv` holds 65 deliberate test bugs, each applied to a
 copy of the RTL and run against its unit test by `make mutants`, which first
-checks that every row's line is still in the RTL. M17, M34, M36, M56, M62
-and M68 are proved equivalent with eqy (`dv/mutants/equivalent.txt`). M65,
-the reset value of the scheduler's granted flags, is proved equivalent by a
-SymbiYosys miter of the original and the mutated ut_sched (quote build)
-from reset, in which every other register of the two copies is compared, by
-k-induction at depth 2. No smaller module holds the flags, and eqy on the
-whole ut_sched needs about 90 minutes, while this proof took 254 s in
-`make mutants` (M65 alone, 237 CPU seconds). M08 and M10 are waived with
-their reasons, and 52 rows are killed.
+checks that every row's line is still in the RTL and ends with the counts of
+killed, proved and waived rows. 54 rows are killed. M08, M10, M17, M21,
+M34, M36, M56, M62, M65, M66 and M68 are proved equivalent to the RTL
+(`dv/mutants/equivalent.txt`), with eqy or, for M65 and M66, with a
+SymbiYosys miter, and every proof is rerun in CI. No row is waived. The
+proofs, their boundaries and their run times are listed in
+`doc/test_plan.rst` (Mutant equivalence proofs).
+
+Four rows came back to the table after their lines had changed. M18 and
+M23 had left when their lines were rewritten (the leg check lost its stale
+term, and the scheduler's grant vector was renamed). Both carry their
+original faults on the present lines and are killed. M21 had left when the
+risk gate was rewritten and its stage 2 slot lost its reset, so its fault,
+the slot at all ones when reset ends, is written on the line that now loads
+that register. M66 had left with the load enable of the host buffer's parse
+registers. The enable is back in `ut_txb_host`, so that the registers load
+once a frame and hold while the next frame is written, and M66 stands on it
+as drawn. Three rows stay out because their lines are gone: M09 (a count of
+the decoder's old header path), M22 (the scheduler's old head valid) and
+M25 (the transmit ready's reset value, now a constant). Each of them was
+killed when it left.
 
 The synthesis figures below come from `make synth-<unit> SYN_BUILD=<build>`
 at the slow corner before placement, at 3,103 ps. The memories are boxes
