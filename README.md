@@ -410,10 +410,11 @@ the slot at all ones when reset ends, is written on the line that now loads
 that register. M66 had left with the load enable of the host buffer's parse
 registers. The enable is back in `ut_txb_host`, so that the registers load
 once a frame and hold while the next frame is written, and M66 stands on it
-as drawn. Three rows stay out because their lines are gone: M09 (a count of
-the decoder's old header path), M22 (the scheduler's old head valid) and
-M25 (the transmit ready's reset value, now a constant). Each of them was
-killed when it left.
+as drawn. Three rows stay out because their lines are gone: M09 (the
+decoder's count over a Layout A header, which the arbiter now strips), M22
+(the head valid of the scheduler's old queue) and M25 (the reset value of
+the transmit ready, now a constant). None of them was listed as a survivor
+when it left.
 
 The synthesis figures below come from `make synth-<unit> SYN_BUILD=<build>`
 at the slow corner before placement, at 3,103 ps. The memories are boxes
