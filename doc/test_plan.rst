@@ -369,7 +369,7 @@ row is waived. The proofs are listed below, with their times at two jobs.
      - ``risk_slot.eqy``
      - ``ut_risk_gate`` through ``ut_risk_gate_view.sv``, which compares
        ``pass_o`` only under ``pass_valid_o``, as the scheduler's queues
-       read it. The four slot RAMs are replaced by ``risk_ram_1r1w.v``,
+       read it. The four slot RAMs are replaced by ``ut_ram_1r1w_cut.v``,
        whose read data is one input shared by both copies and whose read
        and write requests are compared under their enables. 1,043
        partitions, none by PDR, about 6 min of CPU.

@@ -7,7 +7,7 @@
 # The gate is taken as ut_risk_gate_view, which compares pass_o only while
 # pass_valid_o is set, as the scheduler reads it.
 #
-# The slot RAMs are the model in risk_ram_1r1w.v. Its read data is an input
+# The slot RAMs are the model in ut_ram_1r1w_cut.v. Its read data is an input
 # shared by both copies, and every read and write request is compared as an
 # output, masked by its enable. Equal requests on RAMs that start equal give
 # equal read data, so the cut is sound and keeps the RAMs out of the proof.
@@ -21,7 +21,7 @@
 splitnets on
 
 [gold]
-read_slang -I @ROOT@/rtl/include -I @ROOT@/rtl/include/quote --top ut_risk_gate_view @ROOT@/rtl/ut_fifo.v @ROOT@/rtl/ut_rr_pick.v @ROOT@/rtl/ut_risk_relq.v @ROOT@/rtl/ut_risk_slots.v @ROOT@/rtl/ut_risk_gate.v @ROOT@/dv/mutants/eqy/risk_ram_1r1w.v @ROOT@/dv/mutants/eqy/ut_risk_gate_view.sv
+read_slang -I @ROOT@/rtl/include -I @ROOT@/rtl/include/quote --top ut_risk_gate_view @ROOT@/rtl/ut_fifo.v @ROOT@/rtl/ut_rr_pick.v @ROOT@/rtl/ut_risk_relq.v @ROOT@/rtl/ut_risk_slots.v @ROOT@/rtl/ut_risk_gate.v @ROOT@/dv/mutants/eqy/ut_ram_1r1w_cut.v @ROOT@/dv/mutants/eqy/ut_risk_gate_view.sv
 prep -flatten -nordff -top ut_risk_gate_view
 expose -input w:*.cut_rdata
 expose w:*.cut_re w:*.cut_raddr w:*.cut_we w:*.cut_waddr w:*.cut_wdata
@@ -30,7 +30,7 @@ sim -clock clk -resetn rst_n -rstlen 10 -n 3 -zinit -w ut_risk_gate_view
 setundef -zero -init
 
 [gate]
-read_slang -I rtl/include -I rtl/include/quote --top ut_risk_gate_view rtl/ut_fifo.v rtl/ut_rr_pick.v rtl/ut_risk_relq.v rtl/ut_risk_slots.v rtl/ut_risk_gate.v @ROOT@/dv/mutants/eqy/risk_ram_1r1w.v @ROOT@/dv/mutants/eqy/ut_risk_gate_view.sv
+read_slang -I rtl/include -I rtl/include/quote --top ut_risk_gate_view rtl/ut_fifo.v rtl/ut_rr_pick.v rtl/ut_risk_relq.v rtl/ut_risk_slots.v rtl/ut_risk_gate.v @ROOT@/dv/mutants/eqy/ut_ram_1r1w_cut.v @ROOT@/dv/mutants/eqy/ut_risk_gate_view.sv
 prep -flatten -nordff -top ut_risk_gate_view
 expose -input w:*.cut_rdata
 expose w:*.cut_re w:*.cut_raddr w:*.cut_we w:*.cut_waddr w:*.cut_wdata

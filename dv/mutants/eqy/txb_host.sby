@@ -21,8 +21,8 @@
 # each copy: the stream ready is the inverse of full, ready implies full, and
 # while ready each parse register equals the parse of the buffer.
 #
-# The template RAM (txb_ram_1p.v) and the late fail payload RAM
-# (risk_ram_1r1w.v) are cut. Their read data is an input shared by both
+# The template RAM (ut_ram_1p_cut.v) and the late fail payload RAM
+# (ut_ram_1r1w_cut.v) are cut. Their read data is an input shared by both
 # copies and their requests are compared, masked by their enables, which is
 # sound because both RAMs start equal. Eqy is not used because each of its
 # partitions cuts the design at matched signals, which separates the take
@@ -44,10 +44,10 @@ take: abc pdr
 miter: smtbmc bitwuzla
 
 [script]
-take_feed: read_slang -D FV_TAKE_ASSERT -G PORT=0 -I gold/include -I gold/include/quote --top ut_txb gold/ut_crc32.v gold/ut_csum.v gold/ut_txb_host.v gold/ut_txb_patch.v gold/ut_txb_session.v gold/ut_txb_vd.v gold/ut_txb_xgmii.v gold/ut_txb.v txb_ram_1p.v risk_ram_1r1w.v ut_txb_host_fv.sv
-take_order: read_slang -D FV_TAKE_ASSERT -G PORT=2 -I gold/include -I gold/include/quote --top ut_txb gold/ut_crc32.v gold/ut_csum.v gold/ut_txb_host.v gold/ut_txb_patch.v gold/ut_txb_session.v gold/ut_txb_vd.v gold/ut_txb_xgmii.v gold/ut_txb.v txb_ram_1p.v risk_ram_1r1w.v ut_txb_host_fv.sv
-miter_feed: read_slang -D FV_PARSE -D FV_TAKE_ASSUME -G PORT=0 -I gold/include -I gold/include/quote --top ut_txb gold/ut_crc32.v gold/ut_csum.v gold/ut_txb_host.v gold/ut_txb_patch.v gold/ut_txb_session.v gold/ut_txb_vd.v gold/ut_txb_xgmii.v gold/ut_txb.v txb_ram_1p.v risk_ram_1r1w.v ut_txb_host_fv.sv
-miter_order: read_slang -D FV_PARSE -D FV_TAKE_ASSUME -G PORT=2 -I gold/include -I gold/include/quote --top ut_txb gold/ut_crc32.v gold/ut_csum.v gold/ut_txb_host.v gold/ut_txb_patch.v gold/ut_txb_session.v gold/ut_txb_vd.v gold/ut_txb_xgmii.v gold/ut_txb.v txb_ram_1p.v risk_ram_1r1w.v ut_txb_host_fv.sv
+take_feed: read_slang -D FV_TAKE_ASSERT -G PORT=0 -I gold/include -I gold/include/quote --top ut_txb gold/ut_crc32.v gold/ut_csum.v gold/ut_txb_host.v gold/ut_txb_patch.v gold/ut_txb_session.v gold/ut_txb_vd.v gold/ut_txb_xgmii.v gold/ut_txb.v ut_ram_1p_cut.v ut_ram_1r1w_cut.v ut_txb_host_fv.sv
+take_order: read_slang -D FV_TAKE_ASSERT -G PORT=2 -I gold/include -I gold/include/quote --top ut_txb gold/ut_crc32.v gold/ut_csum.v gold/ut_txb_host.v gold/ut_txb_patch.v gold/ut_txb_session.v gold/ut_txb_vd.v gold/ut_txb_xgmii.v gold/ut_txb.v ut_ram_1p_cut.v ut_ram_1r1w_cut.v ut_txb_host_fv.sv
+miter_feed: read_slang -D FV_PARSE -D FV_TAKE_ASSUME -G PORT=0 -I gold/include -I gold/include/quote --top ut_txb gold/ut_crc32.v gold/ut_csum.v gold/ut_txb_host.v gold/ut_txb_patch.v gold/ut_txb_session.v gold/ut_txb_vd.v gold/ut_txb_xgmii.v gold/ut_txb.v ut_ram_1p_cut.v ut_ram_1r1w_cut.v ut_txb_host_fv.sv
+miter_order: read_slang -D FV_PARSE -D FV_TAKE_ASSUME -G PORT=2 -I gold/include -I gold/include/quote --top ut_txb gold/ut_crc32.v gold/ut_csum.v gold/ut_txb_host.v gold/ut_txb_patch.v gold/ut_txb_session.v gold/ut_txb_vd.v gold/ut_txb_xgmii.v gold/ut_txb.v ut_ram_1p_cut.v ut_ram_1r1w_cut.v ut_txb_host_fv.sv
 prep -flatten -top ut_txb
 chformal -lower
 memory_map
@@ -60,8 +60,8 @@ miter: expose -dff w:* w:txb_host_patch_ip w:txb_host_tcp w:txb_host_payload_len
 miter: rename ut_txb gold
 miter: design -stash gold
 
-miter_feed: read_slang -D FV_PARSE -G PORT=0 -I gate/include -I gate/include/quote --top ut_txb gate/ut_crc32.v gate/ut_csum.v gate/ut_txb_host.v gate/ut_txb_patch.v gate/ut_txb_session.v gate/ut_txb_vd.v gate/ut_txb_xgmii.v gate/ut_txb.v txb_ram_1p.v risk_ram_1r1w.v ut_txb_host_fv.sv
-miter_order: read_slang -D FV_PARSE -G PORT=2 -I gate/include -I gate/include/quote --top ut_txb gate/ut_crc32.v gate/ut_csum.v gate/ut_txb_host.v gate/ut_txb_patch.v gate/ut_txb_session.v gate/ut_txb_vd.v gate/ut_txb_xgmii.v gate/ut_txb.v txb_ram_1p.v risk_ram_1r1w.v ut_txb_host_fv.sv
+miter_feed: read_slang -D FV_PARSE -G PORT=0 -I gate/include -I gate/include/quote --top ut_txb gate/ut_crc32.v gate/ut_csum.v gate/ut_txb_host.v gate/ut_txb_patch.v gate/ut_txb_session.v gate/ut_txb_vd.v gate/ut_txb_xgmii.v gate/ut_txb.v ut_ram_1p_cut.v ut_ram_1r1w_cut.v ut_txb_host_fv.sv
+miter_order: read_slang -D FV_PARSE -G PORT=2 -I gate/include -I gate/include/quote --top ut_txb gate/ut_crc32.v gate/ut_csum.v gate/ut_txb_host.v gate/ut_txb_patch.v gate/ut_txb_session.v gate/ut_txb_vd.v gate/ut_txb_xgmii.v gate/ut_txb.v ut_ram_1p_cut.v ut_ram_1r1w_cut.v ut_txb_host_fv.sv
 miter: prep -flatten -top ut_txb
 miter: chformal -lower
 miter: memory_map
@@ -98,6 +98,6 @@ miter: gate/ut_txb_vd.v      rtl/ut_txb_vd.v
 miter: gate/ut_txb_xgmii.v   rtl/ut_txb_xgmii.v
 miter: gate/ut_txb.v         rtl/ut_txb.v
 miter: gate/include          rtl/include
-@ROOT@/dv/mutants/eqy/txb_ram_1p.v
-@ROOT@/dv/mutants/eqy/risk_ram_1r1w.v
+@ROOT@/dv/mutants/eqy/ut_ram_1p_cut.v
+@ROOT@/dv/mutants/eqy/ut_ram_1r1w_cut.v
 @ROOT@/dv/mutants/eqy/ut_txb_host_fv.sv

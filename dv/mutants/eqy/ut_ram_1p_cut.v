@@ -1,5 +1,5 @@
 // ============================================================================
-// txb_ram_1p.v : template RAM cut open for the transmit proofs
+// ut_ram_1p_cut.v : one-port RAM cut open for the mutant proofs
 // ============================================================================
 
 module ut_ram_1p #(

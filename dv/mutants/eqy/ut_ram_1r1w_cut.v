@@ -1,5 +1,5 @@
 // ============================================================================
-// risk_ram_1r1w.v : slot RAM cut open for the risk gate proofs
+// ut_ram_1r1w_cut.v : 1R1W RAM cut open for the mutant proofs
 // ============================================================================
 
 module ut_ram_1r1w #(
