@@ -32,7 +32,12 @@ module ut_txb_chk #(
     txb_list_full,
     txb_session_write,
     txb_commit,
-    txb_rollback
+    txb_rollback,
+    txb_take_host,
+    txb_done_now,
+    txb_abort_now,
+    txb_host_free,
+    txb_host_taken_q
 );
 
   `include "ut_build.vh"
@@ -66,6 +71,11 @@ module ut_txb_chk #(
   input logic txb_session_write;
   input logic txb_commit;
   input logic txb_rollback;
+  input logic txb_take_host;
+  input logic txb_done_now;
+  input logic txb_abort_now;
+  input logic txb_host_free;
+  input logic txb_host_taken_q;
 
   localparam SPP = UT_SESSIONS / UT_ORDER_PORTS;
   localparam SBASE = (PORT >= UT_FEED_PORTS) ? (PORT - UT_FEED_PORTS) * SPP : 0;
@@ -116,6 +126,42 @@ module ut_txb_chk #(
   // a waiting frame holds the buffer, so the stream slice is stalled
   a_host_buffer_full :
   assert property (@(posedge clk) disable iff (!rst_n) host_req_o |-> !hs_ready_o);
+
+  // Every take ends once, by its Terminate or by an abort. An abort in the
+  // take cycle ends the frame being taken, which is then never open.
+  logic chk_frame_open_q;
+  logic chk_frame_host_q;
+
+  wire chk_end = txb_done_now || txb_abort_now;
+  wire chk_host_end = txb_take ? (txb_abort_now && txb_take_host) : (chk_end && chk_frame_host_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_frame_open_q <= 1'b0;
+      chk_frame_host_q <= 1'b0;
+    end else if (txb_take) begin
+      chk_frame_open_q <= !txb_abort_now;
+      chk_frame_host_q <= txb_take_host;
+    end else if (chk_end) begin
+      chk_frame_open_q <= 1'b0;
+    end
+  end
+
+  a_take_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txb_take |-> !chk_frame_open_q && !txb_done_now);
+
+  a_end_open :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_end && !txb_take |-> chk_frame_open_q);
+
+  // the buffer is freed exactly when a host frame ends
+  a_host_free :
+  assert property (@(posedge clk) disable iff (!rst_n) txb_host_free == chk_host_end);
+
+  // the take flag is up exactly while a host frame is open
+  a_host_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txb_host_taken_q == (chk_frame_open_q && chk_frame_host_q));
 
   // --------------------------------------------------------------------------
   // Session state
@@ -247,5 +293,10 @@ bind ut_txb ut_txb_chk #(
     .txb_list_full     (txb_list_full),
     .txb_session_write (txb_session_write),
     .txb_commit        (txb_commit),
-    .txb_rollback      (txb_rollback)
+    .txb_rollback      (txb_rollback),
+    .txb_take_host     (txb_take_host),
+    .txb_done_now      (txb_done_now),
+    .txb_abort_now     (txb_abort_now),
+    .txb_host_free     (txb_host_free),
+    .txb_host_taken_q  (txb_host_taken_q)
 );

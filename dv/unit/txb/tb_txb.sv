@@ -1222,6 +1222,7 @@ module tb_txb;
   task automatic send_stream(input int target);
     int beats;
     int guard = 0;
+    int stall;
     beats = (hf_len + 7) / 8;
     stream_target = target;
     for (int b = 0; b < beats; b++) begin
@@ -1241,9 +1242,11 @@ module tb_txb;
         s_tkeep[i] <= (8 * b + i < hf_len);
       end
       #2;
+      stall = 0;
       while (!s_tready) begin
         @(negedge clk);
         #2;
+        if (++stall > 3000) fail("host stream held");
       end
     end
     @(negedge clk);
@@ -1334,11 +1337,9 @@ module tb_txb;
     exp_dec[g] = 0;
   endtask
 
-  // Send the frame in hf_* through the stream and grant it as the scheduler
-  // would, once the port requests.
-  task automatic host_frame(input int session, output int g);
+  // the port requests the frame in hf_*
+  task automatic host_wait_request();
     int guard = 0;
-    send_stream(PORT);
     while (!host_req) begin
       @(posedge clk);
       if (++guard > 3000) fail("host frame never requested");
@@ -1346,6 +1347,10 @@ module tb_txb;
     if (host_on_session != hf_user[HT_ON_SESSION] || host_retx != hf_user[HT_RETX] ||
         host_session != hf_user[HT_SESSION_LSB+:4])
       fail("host request fields");
+  endtask
+
+  // grant the requested frame as the scheduler would
+  task automatic host_grant(input int session, output int g);
     g = n_grants;
     n_grants++;
     exp_abort[g] = 0;
@@ -1362,6 +1367,12 @@ module tb_txb;
     req_host = 1;
     wait_grant(g);
     req_host = 0;
+  endtask
+
+  task automatic host_frame(input int session, output int g);
+    send_stream(PORT);
+    host_wait_request();
+    host_grant(session, g);
   endtask
 
   // a host frame on the feed port goes out without a grant
@@ -2113,6 +2124,57 @@ module tb_txb;
       wait_idle();
       check_session(sessions[0]);
     end
+
+    // An order aborted in its take cycle on a verdict known bad, right after
+    // a host frame, leaves the next host frame in the buffer and requested.
+    build_host(HF_TCP, sessions[0], 24, 0, 0);
+    host_frame(sessions[0], g);
+    wait_idle();
+    build_host(HF_TCP, sessions[0], 36, 1, 0);
+    send_stream(PORT);
+    host_wait_request();
+    nv_default();
+    nv_known = 1;
+    nv_bad   = 1;
+    do_grant(tmpl_ids[1], sessions[0], g);
+    expect_no_start(g);
+    repeat (4) @(posedge clk);
+    if (!host_req || dut_hs_ready) fail("host frame dropped by an aborted order");
+    host_grant(sessions[0], g2);
+    wait_idle();
+    if (rec_cycle[g] < 0 || rec_cycle[g2] < 0) fail("records after an aborted order");
+    check_session(sessions[0]);
+
+    // A host frame granted in the first cycle of a soft reset aborts in its
+    // take cycle, once after an order and once after a host frame. Its buffer
+    // is freed at once, its record is marked aborted, and the next host frame
+    // is requested and sent.
+    for (int i = 0; i < 2; i++) begin
+      if (i == 0) begin
+        nv_default();
+        do_grant(tmpl_ids[0], sessions[1], g);
+      end else begin
+        build_host(HF_TCP, sessions[1], 16, 0, 0);
+        host_frame(sessions[1], g);
+      end
+      wait_idle();
+      build_host((i == 0) ? HF_TCP : HF_RETX, sessions[1], 20 + 8 * i, 0, 0);
+      send_stream(PORT);
+      host_wait_request();
+      @(posedge clk);
+      soft_from  = cyc + 1;
+      soft_until = cyc + 4;
+      host_grant(sessions[1], g);
+      if (grant_cycle[g] != soft_from) fail("host grant in the first soft reset cycle not taken");
+      expect_no_start(g);
+      repeat (3) @(posedge clk);
+      if (host_req || !dut_hs_ready) fail("host frame aborted in its take cycle holds the buffer");
+      build_host(HF_TCP, sessions[1], 28, 0, 0);
+      host_frame(sessions[1], g2);
+      wait_idle();
+      if (rec_cycle[g] < 0) fail("host frame aborted in its take cycle left no record");
+    end
+    check_session(sessions[1]);
 
     // feed port: sent as soon as the port is idle, unpatched, no records
     for (int i = 0; i < 3; i++) begin
