@@ -433,7 +433,7 @@ machine with the other work, so their times are not given.
 | ut_trg     | quote  | 315,661 | 24,865  | 37,482      | +1,193           | +1,262                    |
 | ut_risk    | quote  | 155,320 | 18,705  | 21,681      | +934             | +1,378                    |
 | ut_sched   | quote  | 80,807  | 10,154  | 10,622      | +452             | +1,192                    |
-| ut_txb     | quote  | 49,029  | 8,242   | 6,753       | +1,567           | +2,039                    |
+| ut_txb     | quote  | 49,145  | 8,242   | 6,767       | +1,592           | +2,055                    |
 | ut_host    | quote  | 196,997 | 32,624  | 27,323      | +870             | +870                      |
 | ut_time    | quote  | 4,030   | 577     | 570         | +1,635           | +1,998                    |
 | ut_host_rx | quote  | 6,485   | 969     | 848         | +1,781           | +2,323                    |
@@ -446,14 +446,14 @@ machine with the other work, so their times are not given.
 | ut_trg     | spread | 328,170 | 26,345  | 39,183      | +1,198           | +1,329                    |
 | ut_risk    | spread | 373,268 | 46,992  | 52,585      | +943             | +1,390                    |
 | ut_sched   | spread | 181,525 | 20,356  | 23,488      | +260             | +920                      |
-| ut_txb     | spread | 53,733  | 8,242   | 7,238       | +1,610           | +2,101                    |
+| ut_txb     | spread | 53,561  | 8,242   | 7,169       | +1,525           | +1,962                    |
 | ut_host    | spread | 343,365 | 55,078  | 47,468      | +6               | +6                        |
 | ut_time    | spread | 5,025   | 623     | 686         | +1,680           | +1,994                    |
 | ut_host_rx | spread | 11,268  | 1,592   | 1,453       | +1,679           | +2,205                    |
 | ut_host_tx | spread | 904     | 199     | 142         | +2,154           | +2,670                    |
 
-One instance of each unit adds up to 1,004,719 cells and 125,451 flops in
-quote and 1,493,622 cells and 188,724 flops in spread, and the block repeats
+One instance of each unit adds up to 1,004,835 cells and 125,451 flops in
+quote and 1,493,450 cells and 188,724 flops in spread, and the block repeats
 the per-port units. The spread ut_host is the unit with the least margin
 (+6 ps, from a ring tail register into the session hold flags), and its run
 took 43 minutes, 26 of them in the mapping of ut_host_evt_stage. The worst
