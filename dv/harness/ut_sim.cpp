@@ -255,6 +255,9 @@ class Harness {
   size_t bad_indexed_ = 0;
   std::vector<size_t> bad_open_;
   uint64_t horizon_ = 0;
+  // Frames that start before this cycle can be matched, because the model
+  // has fired every message that can decide them.
+  uint64_t fired_until() const { return std::min(horizon_, model_.done()); }
   size_t seen_tried_ = ~size_t(0), orders_tried_ = 0;
   std::vector<uint64_t> decide_cache_, earliest_cache_;
   std::vector<uint64_t> port_last_end_;
@@ -1148,7 +1151,7 @@ void Harness::wire_sequence(bool final) {
 
   for (int port = kFeedPorts; port < kPorts; port++) {
     std::deque<TxFrame>& queue = wire_queue_[port];
-    while (!queue.empty() && (final || queue.front().start_cycle < horizon_)) {
+    while (!queue.empty() && (final || queue.front().start_cycle < fired_until())) {
       TxFrame frame = queue.front();
       queue.pop_front();
       wire_frame(port, frame);
@@ -2452,7 +2455,7 @@ void Harness::match_orders(bool final) {
     std::snprintf(where, sizeof where, "order port %d frame at cycle %llu", order_port,
                   (unsigned long long)frame.start_cycle);
     if (order_port < 0) continue;
-    if (!final && (port_waits[size_t(seen.port)] || frame.start_cycle >= horizon_)) {
+    if (!final && (port_waits[size_t(seen.port)] || frame.start_cycle >= fired_until())) {
       port_waits[size_t(seen.port)] = 1;
       later.push_back(seen);
       continue;
@@ -2524,39 +2527,129 @@ void Harness::match_orders(bool final) {
 
     // IPv4 ident and checksum are checked on their own below
     auto differs = [](size_t at) { return at != 18 && at != 19 && at != 24 && at != 25 && at != 50 && at != 51; };
-    // An optional order is passed over for the firm order behind it when the
-    // frame starts late enough to be the firm one's, and is taken only when
-    // no other order matches. A frame cut before its headers have left can
-    // be told from no other order by its bytes, so it first goes to an order
-    // whose bad verdict cut it and that could have been granted by its
-    // Start, at the head of its strategy's queue if one is.
-    for (int pass = frame.aborted ? -2 : 0; pass < 2 && found < 0; pass++) {
+    auto same_bytes = [&](const TxFrame& sent, const std::vector<uint8_t>& want) {
+      if (!sent.aborted && sent.bytes.size() != want.size()) return false;
+      size_t compare = sent.aborted ? std::min(sent.bytes.size(), want.size()) : want.size();
+      for (size_t b = 0; b < compare; b++)
+        if (differs(b) && sent.bytes[b] != want[b]) return false;
+      return true;
+    };
+
+    // Whether an optional order fired is left open, so a whole frame that
+    // fits both it and a firm order of its strategy behind it goes by the
+    // port's later frames of the same bytes. Every order is sent after its
+    // deciding byte, so when those frames cannot all follow the deciding
+    // bytes of the firm orders, the optional order fired. When the optional
+    // order has it, the next firm order must start within its bound of the
+    // waits outside the target, so once that bound has passed with no frame,
+    // the optional order never fired. Until either holds the frame waits.
+    enum Choice { kTakeOptional, kPassOptional, kUndecided };
+    auto optional_choice = [&](size_t optional_index) {
+      const ModelOrder& optional = model_.orders[optional_index];
+      std::vector<size_t> chain;
+      for (int index : open) {
+        size_t j = size_t(index);
+        const ModelOrder& other = model_.orders[j];
+        if (j > optional_index && open_for(j) && other.strat == optional.strat && other.session == optional.session &&
+            other.frame == optional.frame)
+          chain.push_back(j);
+      }
+
+      // later frames of the same order, whatever the session fields
+      size_t clord = model_.clord_offset(optional);
+      auto session_field = [&](size_t at) {
+        return at == 18 || at == 19 || at == 24 || at == 25 || (at >= 38 && at < 46) || (at >= 48 && at < 52) ||
+               (at >= clord && at < clord + 4);
+      };
+      std::vector<const TxFrame*> frames(1, &frame);
+      for (const SeenFrame& other : seen_) {
+        const std::vector<uint8_t>& b = other.frame.bytes;
+        if (other.port != seen.port || other.frame.start_cycle <= frame.start_cycle) continue;
+        if (other.frame.aborted ? b.size() > optional.frame.size() : b.size() != optional.frame.size()) continue;
+        bool same = true;
+        for (size_t at = 0; at < b.size() && same; at++)
+          same = session_field(at) || b[at] == optional.frame[at];
+        if (!same) continue;
+        if (other.frame.aborted) break;
+        frames.push_back(&other.frame);
+      }
+
+      // Frames given to the orders in turn, an optional one passed over when
+      // the frame starts before its deciding byte. A frame left without an
+      // order may still get one the model has not fired yet.
+      enum Fit { kFits, kFitsSoFar, kNoFit };
+      auto assign = [&](size_t from, size_t& next) {
+        next = 0;
+        for (size_t k = from; k < frames.size(); k++) {
+          uint64_t start = frames[k]->start_cycle;
+          while (next < chain.size() && model_.orders[chain[next]].optional &&
+                 start <= earliest_decide(chain[next]))
+            next++;
+          if (next == chain.size()) return final || start < fired_until() ? kNoFit : kFitsSoFar;
+          if (start <= earliest_decide(chain[next])) return kNoFit;
+          next++;
+        }
+        return kFits;
+      };
+      size_t next = 0;
+      Fit unfired = assign(0, next);
+      if (unfired == kNoFit) return kTakeOptional;
+      Fit fired = assign(1, next);
+      if (final || fired == kNoFit) return kPassOptional;
+      if (fired == kFitsSoFar || unfired == kFitsSoFar) return kUndecided;
+      while (next < chain.size() && model_.orders[chain[next]].optional) next++;
+      if (next == chain.size()) return kPassOptional;
+
+      const TxFrame& last = *frames.back();
+      uint64_t ahead = 0;
+      for (const SeenFrame& other : seen_)
+        ahead += other.port == seen.port && other.frame.start_cycle > last.start_cycle;
+      uint64_t bound = std::max(first_decide(chain[next]) + kHeldReadSlack, last.end_cycle) + kReactionTarget +
+                       kPortBusyMargin + kLongestFrameCycles * ahead +
+                       stalls_between(seen.port, last.start_cycle, cycle_);
+      if (cycle_ > bound && !tx_[seen.port].in_frame()) return kPassOptional;
+      return kUndecided;
+    };
+
+    // An optional order is taken only when no other order matches, unless
+    // the port's later frames show that it fired. A frame cut before its
+    // headers have left can be told from no other order by its bytes, so it
+    // first goes to an order whose bad verdict cut it and that could have
+    // been granted by its Start, at the head of its strategy's queue if one
+    // is, and a cut frame passes an optional order over for the firm order
+    // behind it when it starts late enough to be the firm one's.
+    bool undecided = false;
+    for (int pass = frame.aborted ? -2 : 0; pass < 2 && found < 0 && !undecided; pass++) {
       for (int index : open) {
         size_t i = size_t(index);
         if (!open_for(i)) continue;
+        if (frame.start_cycle <= earliest_decide(i)) continue;
         if (pass < 0 && (!cut_by_verdict(model_.orders[i]) ||
                          frame.start_cycle < earliest_decide(i) + kEarliestGrant || (pass == -2 && !in_turn(i))))
           continue;
         if (pass >= 0 && !opt_.allow_queue_full && strat_ttl(model_.orders[i].strat) == 0 && !in_turn(i)) continue;
         const ModelOrder& candidate = model_.orders[i];
-        bool later_firm = false;
+        if (!same_bytes(frame, model_.patch_session(candidate))) continue;
+        bool later_firm = false, later_same = false;
         for (int f = 0; f < kFeeds && pass <= 0 && candidate.optional; f++) {
           int firm = head[candidate.strat][f];
           if (firm >= 0 && !model_.orders[size_t(firm)].optional &&
-              frame.start_cycle >= earliest_decide(size_t(firm)) + kEarliestGrant)
+              frame.start_cycle >= earliest_decide(size_t(firm)) + kEarliestGrant) {
             later_firm = true;
+            later_same = later_same || same_bytes(frame, model_.patch_session(model_.orders[size_t(firm)]));
+          }
+        }
+        if (later_firm && later_same && !frame.aborted) {
+          Choice choice = optional_choice(i);
+          if (choice == kUndecided) {
+            undecided = true;
+            break;
+          }
+          later_firm = choice == kPassOptional;
         }
         if (later_firm) continue;
-        std::vector<uint8_t> want = model_.patch_session(candidate);
-        size_t compare = frame.aborted ? std::min(frame.bytes.size(), want.size()) : want.size();
-        if (!frame.aborted && frame.bytes.size() != want.size()) continue;
-        bool same = true;
-        for (size_t b = 0; b < compare && same; b++)
-          if (differs(b) && frame.bytes[b] != want[b]) same = false;
-        if (same) {
-          found = int(i);
-          break;
-        }
+        found = int(i);
+        break;
       }
     }
     if (found < 0 && !final) {
@@ -3039,6 +3132,11 @@ void Harness::settle_verdicts(bool final) {
     const ModelOrder& order = model_.orders[bad_indexed_];
     if (order.bad || order.leg_bad) bad_open_.push_back(bad_indexed_);
   }
+  // a frame still waiting for its order may be that of a bad one
+  uint64_t unmatched = kNever;
+  for (const SeenFrame& seen : seen_)
+    if (seen.port >= kFeedPorts) unmatched = std::min(unmatched, seen.frame.start_cycle);
+
   std::vector<size_t> visit;
   visit.swap(bad_open_);
   for (size_t i : visit) {
@@ -3048,7 +3146,9 @@ void Harness::settle_verdicts(bool final) {
     uint64_t verdict = kNever;
     if (order.bad) verdict = order.verdict_cycle;
     if (order.leg_bad) verdict = std::min(verdict, order.leg_verdict_cycle);
-    if (!final && (cycle_ < verdict + kOutcomeSettle || horizon_ < verdict + kOutcomeSettle)) continue;
+    if (!final && (cycle_ < verdict + kOutcomeSettle || fired_until() < verdict + kOutcomeSettle ||
+                   unmatched <= verdict + kVerdictSlack))
+      continue;
     if (order.reason != kPass) {
       model_.outcome[i] = kOutcomeDropped;
       continue;

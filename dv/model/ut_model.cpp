@@ -870,14 +870,19 @@ void Model::advance(uint64_t horizon) {
       while (check_gap(timer_feed, now_, false)) settle(timer_feed, now_);
       continue;
     }
-    if (events_.empty() || event_at >= horizon) break;
+    if (events_.empty() || event_at >= horizon) {
+      done_ = horizon;
+      break;
+    }
 
     // a message of a stale feed, or of the feed it reads legs from, waits
     // until every CLEAR that may reach it is known
     const Event& next = events_.begin()->second;
     bool stale = feed_[next.feed].stale || (kFeeds > 1 && feed_[kFeeds - 1 - next.feed].stale);
-    if (next.kind == Event::kMessage && stale && event_at + kHeldReadSlack + kClearWindow + 1 >= horizon)
+    if (next.kind == Event::kMessage && stale && event_at + kHeldReadSlack + kClearWindow + 1 >= horizon) {
+      done_ = event_at;
       break;
+    }
     Event event = events_.begin()->second;
     events_.erase(events_.begin());
     now_ = std::max(now_, event_at);

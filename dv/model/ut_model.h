@@ -205,6 +205,9 @@ class Model {
   // before the horizon (the earliest Start not yet given to the model)
   void rx_frame(const ModelFrame& frame);
   void advance(uint64_t horizon);
+  // Every event before this cycle has been handled. A message held back for
+  // a CLEAR that may still come keeps it below the horizon.
+  uint64_t done() const { return done_; }
 
   // checker hooks
   void release(int risk_slot, uint32_t qty);
@@ -242,6 +245,8 @@ class Model {
                                   uint32_t* payload = nullptr);
   // the frame expected on the wire when this order is the session's next
   std::vector<uint8_t> patch_session(const ModelOrder& order) const;
+  // frame offset of the client order ID that the session patches in
+  size_t clord_offset(const ModelOrder& order) const { return oport_[order.order_port].tmpl[order.tmpl][127]; }
   struct Limits {
     uint32_t max_qty, kill, rate, depth;
     uint64_t notional;
@@ -472,6 +477,7 @@ class Model {
   RingConfig strat_ring_[kStrats];
   RingConfig session_ring_[kSessions];
   uint64_t now_ = 0;
+  uint64_t done_ = 0;
   uint64_t host_cycle_ = 0;           // cycle of the register write being served
   std::set<int> refused_;
 };
