@@ -662,34 +662,20 @@ weakness found and not yet mended.
 
 - `reaction_sweep_full` (`make perf`) fails in spread. Each run below used
   the list's options, one test at a time. Quote runs its whole length
-  (1,824,231 cycles) and passes. Every sent order matches the model, the
-  sequence invariant holds over 3,742 frames and the reject counts agree.
-  Spread also runs its whole length (1,875,278 cycles), and its first
-  mismatch, at cycle 111,536, is in the harness.
-  Order port 0 starts a frame there and cuts it before byte 11. That frame
-  is strategy 2's order on feed 0 message 2,714 (deciding byte in cycle
-  111,520, Start 16 cycles later), decoded from line B's copy, whose FCS
-  fails with its Terminate in cycle 111,534, so the cut is the one that the
-  Interface Specification (Order frames, Frame verdicts) requires. The
-  harness matches the frame in cycle 111,552, while the model still holds
-  the message back, because a message of a stale feed, or of a feed whose
-  leg feed is stale, waits until every `CLEAR` that may reach it is known
-  (13 cycles past the message, and feed 1 was stale). With no strategy 2
-  order yet, the harness gives the frame to strategy 3's free order on
-  message 2,647, whose first 11 bytes are the same, and reports a good order
-  cut. The harness should match a frame only once the model has taken every
-  message before its Start. The run parts again at cycle 446,502, in the
-  harness. The model leaves strategy 8's order on feed 0 message 13,521 free
-  (deciding byte in cycle 444,596), and the block sends it at cycle 444,628. Every strategy 8 order carries price 10,000 and
-  quantity 1, so the harness passes the free order over for the firm one on
-  message 13,523 and matches each later frame of the strategy one order
-  early, with reactions of -28 and -12 cycles, until the frame at cycle
-  446,502 finds no open order. Order port 2 then reports 206 whole and 3 cut
-  frames without an open order, 4 good orders cut with an Error character and one aborted
-  frame whose IPv4 identification differs from the session's, which are not
-  triaged past that cycle.
+  (1,824,231 cycles, 166 s) and passes. Every sent order matches the model,
+  the sequence invariant holds and the reject counts agree. Spread also runs
+  its whole length (1,875,278 cycles, 608 s), sends 7,065 orders, aborts
+  118 and leaves 149 free orders unsent, and every order frame matches a
+  model order. It fails only at the final counter reads: feed 0
+  `DUP_COUNT` reads 11,039 where the model counts 11,040. The model counts
+  six bad duplicates of one shape, each waiting behind the other line's
+  decoded packet and decided in the cycle that packet's good verdict
+  arrives, one cycle before its own bad verdict. The difference is not yet
+  traced to a packet. Register reads added at the drains move it to feed 1
+  or remove it, and reads every 50 cycles make the test pass, so it depends
+  on timing, and whether the block or the model is wrong is not known.
   The worst reactions by path, up to the end of each run, are listed below.
-  Every order on an idle port met 16 cycles in both runs. In spread, 11
+  Every order on an idle port met 16 cycles in both runs. In spread, 13
   orders came from the copy whose byte arrived later, and the worst of them
   took 17 cycles from the earlier byte.
 
@@ -701,6 +687,16 @@ weakness found and not yet mended.
   | Leg read                              | none  | 16     |
   | First packet after a bad frame        | 15    | 15     |
   | First packet after a loss on its line | 15    | 15     |
+- The harness matches an order frame only below the cycle up to which the
+  model has handled every event, which covers the model's hold-back of a
+  message while its feed or leg feed is stale. A packet held in an elastic
+  buffer can still be read before the model's estimate of that read, so a
+  frame waits unmatched there, and a wrong match needs an identical or a
+  very short cut frame. When a whole frame fits both an optional order and
+  a firm order of one strategy, the harness follows the port's later frames
+  and passes the optional order over once the firm order's limit has passed
+  with no frame. That limit leaves out throttle, ring-tail and soft-reset
+  releases, where the frame can still go to the firm order too early.
 - The model is lenient in places. A stale cause of the message's own feed
   that starts inside the range of cycles in which a deciding byte can be
   read makes the order free, so buffered packets read after a gap are not
