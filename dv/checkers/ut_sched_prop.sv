@@ -1,5 +1,5 @@
 // ============================================================================
-// ut_sched_prop.sv : bounded wait, kill and session hold assertions
+// ut_sched_prop.sv : bounded wait, kill, session hold and host grant assertions
 // ============================================================================
 
 module ut_sched_prop #(
@@ -21,7 +21,12 @@ module ut_sched_prop #(
     host_on_session_i,
     host_session_i,
     weight_i,
-    session_i
+    session_i,
+    host_req_i,
+    host_retx_i,
+    txb_ready_i,
+    gr_valid_o,
+    gr_o
 );
 
   `include "ut_build.vh"
@@ -50,6 +55,11 @@ module ut_sched_prop #(
   input logic [O*SESSION_W-1:0] host_session_i;
   input logic [N*3-1:0] weight_i;
   input logic [N*SESSION_W-1:0] session_i;
+  input logic [O-1:0] host_req_i;
+  input logic [O-1:0] host_retx_i;
+  input logic [O-1:0] txb_ready_i;
+  input logic [O-1:0] gr_valid_o;
+  input logic [O*GR_W-1:0] gr_o;
 
   // --------------------------------------------------------------------------
   // Bounded wait
@@ -99,6 +109,30 @@ module ut_sched_prop #(
         assert property (@(posedge clk) disable iff (!rst_n)
             sc_req[p*N+s] && port_grant && !arb_grant[p*N+s] |-> wait_q < WAIT_GRANTS);
       end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Host grants asked for
+  // --------------------------------------------------------------------------
+  // A host or retransmit grant is decided only while the port asks with no
+  // grant pending, and then waits unchanged until taken.
+  generate
+    for (p = 0; p < O; p = p + 1) begin : g_host
+      wire [1:0] kind = gr_o[p*GR_W+GR_KIND_LSB+:2];
+      wire [SESSION_W-1:0] session = gr_o[p*GR_W+GR_SESSION_LSB+:SESSION_W];
+
+      // Each $past takes the ports themselves, because Verilator 5.052 gave a
+      // stale $past of a net declared in this scope right after a reset.
+      a_host_grant_asked :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          gr_valid_o[p] && (kind != KIND_ORDER) |->
+          ($past(gr_valid_o[p] && !txb_ready_i[p]) &&
+           $stable(gr_o[p*GR_W+GR_KIND_LSB+:2]) &&
+           $stable(gr_o[p*GR_W+GR_SESSION_LSB+:SESSION_W])) ||
+          ($past(!gr_valid_o[p] && txb_ready_i[p] && host_req_i[p]) &&
+           (kind == $past(host_retx_i[p] ? KIND_RETX : KIND_HOST)) &&
+           (session == $past(host_session_i[p*SESSION_W+:SESSION_W]))));
     end
   endgenerate
 
@@ -154,5 +188,10 @@ bind ut_sched ut_sched_prop #(
     .host_on_session_i(host_on_session_i),
     .host_session_i   (host_session_i),
     .weight_i         (weight_i),
-    .session_i        (session_i)
+    .session_i        (session_i),
+    .host_req_i       (host_req_i),
+    .host_retx_i      (host_retx_i),
+    .txb_ready_i      (txb_ready_i),
+    .gr_valid_o       (gr_valid_o),
+    .gr_o             (gr_o)
 );

@@ -1,5 +1,5 @@
 # ============================================================================
-# sched_wait.sby : scheduler bounded wait, kill and session hold
+# sched_wait.sby : scheduler bounded wait, kill, session hold and host grants
 # ============================================================================
 
 [tasks]

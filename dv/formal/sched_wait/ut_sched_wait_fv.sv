@@ -1,5 +1,5 @@
 // ============================================================================
-// ut_sched_wait_fv.sv : scheduler bounded wait, kill and hold properties
+// ut_sched_wait_fv.sv : scheduler wait, kill, hold and host grant properties
 // ============================================================================
 
 module ut_sched_wait_fv #(
@@ -20,7 +20,12 @@ module ut_sched_wait_fv #(
     hold,
     winner_session,
     host_on_session,
-    host_session
+    host_session,
+    host_req,
+    host_retx,
+    txb_ready,
+    grant_out_valid,
+    grant_out
 );
 
   `include "ut_build.vh"
@@ -42,6 +47,11 @@ module ut_sched_wait_fv #(
   input wire [O*SESSION_W-1:0] winner_session;
   input wire [O-1:0] host_on_session;
   input wire [O*SESSION_W-1:0] host_session;
+  input wire [O-1:0] host_req;
+  input wire [O-1:0] host_retx;
+  input wire [O-1:0] txb_ready;
+  input wire [O-1:0] grant_out_valid;
+  input wire [O*GR_W-1:0] grant_out;
 
   integer s;
   integer p;
@@ -146,6 +156,70 @@ module ut_sched_wait_fv #(
   assert property (@(posedge clk) !rst_n || fv_hold_ok);
 
   // ==========================================================================
+  // Host grants asked for
+  // ==========================================================================
+  // A grant of host or retransmit kind comes from a cycle with no grant valid
+  // and txb_ready_i and host_req_i high, or is one still waiting from the
+  // cycle before, with its kind and session unchanged.
+  //
+  // On the transmit side this gives a_host_grant_requested. In the first
+  // cycle of such a grant, host_req_o was high with no grant valid, so
+  // a_host_request_held keeps it high. In each later cycle the grant waited
+  // with ready_o low, so ut_txb took nothing, and host_req_o falls only in
+  // the cycle after a host take.
+  //
+  // The remap task leaves the property out to keep its run time. The session
+  // map is not in its cone, because a host grant takes host_session_i.
+`ifndef FV_REMAP
+  reg [O-1:0] fv_waiting_q;
+  reg [O-1:0] fv_asked_q;
+  reg [O*2-1:0] fv_kind_q;
+  reg [O*SESSION_W-1:0] fv_session_q;
+  reg fv_host_ok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_waiting_q <= {O{1'b0}};
+      fv_asked_q   <= {O{1'b0}};
+      fv_kind_q    <= {(O * 2) {1'b0}};
+      fv_session_q <= {(O * SESSION_W) {1'b0}};
+    end else begin
+      for (p = 0; p < O; p = p + 1) begin
+        fv_waiting_q[p] <= grant_out_valid[p] && !txb_ready[p];
+        fv_asked_q[p]   <= !grant_out_valid[p] && txb_ready[p] && host_req[p];
+        if (grant_out_valid[p]) begin
+          fv_kind_q[p*2+:2]                    <= grant_out[p*GR_W+GR_KIND_LSB+:2];
+          fv_session_q[p*SESSION_W+:SESSION_W] <= grant_out[p*GR_W+GR_SESSION_LSB+:SESSION_W];
+        end else begin
+          fv_kind_q[p*2+:2]                    <= host_retx[p] ? KIND_RETX : KIND_HOST;
+          fv_session_q[p*SESSION_W+:SESSION_W] <= host_session[p*SESSION_W+:SESSION_W];
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    fv_host_ok = 1'b1;
+    for (p = 0; p < O; p = p + 1) begin
+      if (grant_out_valid[p] && (grant_out[p*GR_W+GR_KIND_LSB+:2] != KIND_ORDER) &&
+          !((fv_waiting_q[p] || fv_asked_q[p]) &&
+            (grant_out[p*GR_W+GR_KIND_LSB+:2] == fv_kind_q[p*2+:2]) &&
+            (grant_out[p*GR_W+GR_SESSION_LSB+:SESSION_W] ==
+             fv_session_q[p*SESSION_W+:SESSION_W]))) begin
+        fv_host_ok = 1'b0;
+      end
+    end
+  end
+
+  a_host_grant_asked :
+  assert property (@(posedge clk) !rst_n || fv_host_ok);
+
+  c_host_grant_waiting :
+  cover property (@(posedge clk) rst_n && grant_out_valid[0] && fv_waiting_q[0] &&
+                  (grant_out[GR_KIND_LSB+:2] == KIND_RETX));
+`endif
+
+  // ==========================================================================
   // Reachability
   // ==========================================================================
   c_wait_bound :
@@ -173,5 +247,10 @@ bind ut_sched ut_sched_wait_fv #(
     .hold           (sess_hold_i),
     .winner_session (sc_winner_session),
     .host_on_session(host_on_session_i),
-    .host_session   (host_session_i)
+    .host_session   (host_session_i),
+    .host_req       (host_req_i),
+    .host_retx      (host_retx_i),
+    .txb_ready      (txb_ready_i),
+    .grant_out_valid(gr_valid_o),
+    .grant_out      (gr_o)
 );
