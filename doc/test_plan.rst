@@ -221,10 +221,13 @@ which the unit benches and the harness compile. The proofs are listed below.
    * - ``sched_wait``
      - A strategy that bids on its port without a break is granted within 6
        grants of the port. No grant goes to a strategy whose kill switch is
-       set or was set while the order was queued, or to a held session.
+       set or was set while the order was queued, or to a held session. A
+       host grant is decided only while the port's host request and ready
+       are set, with the kind and session of that request, and is held
+       unchanged until it is taken.
      - PDR
      - 2 strategies, 2 sessions, 1 order port
-     - PASS, 14 min
+     - PASS, 3 min
    * - ``sched_remap``
      - The bounded wait of ``sched_wait`` with the session map free to move
        in every cycle.
@@ -411,7 +414,14 @@ only while the buffer is not ready, and ``ut_txb`` reads them only at a host
 take. Two PDR tasks prove on the original that every host take finds the
 buffer ready: on a feed port by the take condition, on an order port under
 the assumption that a host grant comes only while ``host_req_o`` is set,
-which is ``a_host_grant_requested`` of the transmit checker. Two miter tasks
+which is ``a_host_grant_requested`` of the transmit checker. The assumption
+follows from ``a_host_grant_asked`` of ``sched_wait``, by which the scheduler
+decides a host grant only while the port's ``host_req_o`` and ``ready_o``
+are set and holds it unchanged until it is taken, and from
+``a_host_request_held`` of the transmit checker, by which the request stays
+up until its grant is taken. ``sched_wait`` proves its property at reduced
+sizes, and the two assertions hold in every unit and top-level test. Two
+miter tasks
 then compare every register but the parse registers by k-induction at depth
 2, with that take property assumed, and assert in each copy that the stream
 ready is the inverse of full, that ready implies full and that a ready

@@ -119,9 +119,10 @@ module ut_txb_chk #(
   a_host_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n) chk_host_grant |-> host_req_o);
 
+  // the request stays up until its grant is taken, also while a grant waits
   a_host_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_req_o && !chk_host_grant |=> host_req_o);
+      host_req_o && !(chk_host_grant && ready_o) |=> host_req_o);
 
   // a waiting frame holds the buffer, so the stream slice is stalled
   a_host_buffer_full :

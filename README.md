@@ -290,7 +290,7 @@ builds. A bounded depth is the one at which the cases named in
 | Proof          | Method          | Reductions                                    | Run time | Result |
 |----------------|-----------------|-----------------------------------------------|----------|--------|
 | `txb_session`  | PDR (unbounded) | quote counts, first order port                | 8 min    | pass   |
-| `sched_wait`   | PDR (unbounded) | 2 strategies, 2 sessions, 1 order port         | 14 min   | pass   |
+| `sched_wait`   | PDR (unbounded) | 2 strategies, 2 sessions, 1 order port         | 3 min    | pass   |
 | `sched_remap`  | PDR (unbounded) | as `sched_wait`, session map free              | 8 min    | pass   |
 | `host_firewall`| BMC, depth 21   | 2 strategies, 2 sessions                       | 20 min   | pass to depth 21 |
 | `arb_order`    | BMC, depth 13   | buffers of 16 words and 4 packets, sequence 0 to 15 and 4,096 to 4,111, counts 0 to 3 | 37 min | pass to depth 13 |
