@@ -79,35 +79,31 @@ orders.pcap` runs the harness on generated traffic with every trigger slot
 armed after `make test`, and `tshark -r orders.pcap -o ip.check_checksum:TRUE
 -o tcp.check_checksum:TRUE` checks the orders' checksums.
 
-Two `.ci/run`s were made on clean clones of main with an empty HOME and an
-empty object cache, on this machine's 8 cores. They ran at the same time,
-beside a unit synthesis and, for the first 30 minutes of the first run, a
-layout, so the machine's load average stayed between 15 and 24 and their
-wall times are those of a fully loaded machine. The second run's tree
-differs from the first only in the unit benches' wall-clock limit (1,800 s
-instead of 600 s). Both passed, and their figures are listed below.
+A `.ci/run` was made on a clean clone of main with an empty HOME and an
+empty object cache, on this machine's 8 cores with no other work running.
+It passed, and its figures are listed below.
 
-| Run    | Wall time (`.ci/run`) | Summed wall (s) | Summed CPU (s) | Jobs | Slowest CI proof                    | Result              |
-|--------|-----------------------|-----------------|----------------|------|-------------------------------------|---------------------|
-| First  | 46 min (2,777 s in make) | 20,223       | 7,777          | 244  | `sched_remap`, 781 s wall, 201 s CPU | 213 passed, 0 failed |
-| Second | 30 min (1,774 s in make) | 13,379       | 7,338          | 244  | `sched_remap`, 665 s wall, 207 s CPU | 213 passed, 0 failed |
+| Wall time (`.ci/run`) | Summed wall (s) | Summed CPU (s) | Jobs | Slowest CI proof                     | Result               |
+|-----------------------|-----------------|----------------|------|--------------------------------------|----------------------|
+| 15 min (916 s in make) | 6,464          | 6,919          | 248  | `sched_remap`, 167 s wall, 143 s CPU | 219 passed, 0 failed |
 
 The CPU sum is above the target of 6,000 s (known issues), so a 2-core
-machine should need about 60 to 65 minutes, an estimate from the CPU sum.
-The shares of the second run by kind of job are listed below.
+machine should need about 60 minutes, an estimate from the CPU sum. The
+shares by kind of job are listed below.
 
-| Jobs (kind in `build/times.log`)  | Jobs | CPU s |
-|-----------------------------------|------|-------|
-| mutants (`mutant`)                | 61   | 2,442 |
-| unit bench and harness builds (`build`) | 28 | 2,320 |
-| top-level tests (`top`)           | 119  | 1,441 |
-| unit bench runs (`run`)           | 26   | 410   |
-| CI proofs (`formal-ci`)           | 2    | 334   |
-| elaboration, verilation, lint, cases | 8 | 391   |
+| Jobs (kind in `build/times.log`)        | Jobs | CPU s |
+|-----------------------------------------|------|-------|
+| mutants (`mutant`)                      | 65   | 2,984 |
+| unit bench and harness builds (`build`) | 28   | 1,622 |
+| top-level tests (`top`)                 | 119  | 1,450 |
+| unit bench runs (`run`)                 | 26   | 384   |
+| CI proofs (`formal-ci`)                 | 2    | 205   |
+| elaboration, verilation, lint, cases    | 8    | 272   |
 
-The largest single jobs are the spread harness build (about 500 CPU s), the
-SymbiYosys proof of mutant M65 (about 300), the quote harness build (about 260)
-and the spread trigger bench build (about 220). A mutant bench is run with
+The eleven mutant proofs take 1,533 of the mutants' CPU seconds, the
+largest being M10 (422), M21 (346), M65 (231) and M08 (141). The largest
+other jobs are the spread harness build (327 CPU s), the spread `line_rate`
+test (197) and the quote harness build (163). A mutant bench is run with
 `+stop_on_error` and rebuilds only the changed module's output groups from
 the object cache, so most mutants take 15 to 40 CPU seconds.
 
@@ -720,14 +716,14 @@ weakness found and not yet mended.
   copy is still decoding or waiting for its verdict is read from the buffer,
   because the feed has one decoder and the first arrival wins. It waits up
   to 387 cycles in `make test-arb` (a 1,536-byte bad copy).
-- The summed job time of a CI run is 7,338 and 7,777 CPU seconds in the two
-  clean runs listed under Build and test, against the target of 6,000. The
-  mutants (2,442), the unit bench and harness builds (2,320) and the
-  top-level tests (1,441) are the largest shares. A build without output
-  groups was tried on the time bench and cost more (61 CPU seconds against
-  51) with no gain for its mutants. Verilator rewrites every output file of
-  a mutant, so only the object cache, which is already used, shares work
-  between mutants.
+- The summed job time of a CI run is 6,919 CPU seconds in the run listed
+  under Build and test, against the target of 6,000. The mutants (2,984, of
+  which the equivalence proofs take 1,533), the unit bench and harness
+  builds (1,622) and the top-level tests (1,450) are the largest shares. A
+  build without output groups was tried on the time bench and cost more (61
+  CPU seconds against 51) with no gain for its mutants. Verilator rewrites
+  every output file of a mutant, so only the object cache, which is already
+  used, shares work between mutants.
 - Layout was run for five quote units and the spread scheduler's arbiter
   only. The other parts of the large units listed under the layout tables,
   ut_dec and the rest of the spread build are not laid out. The layout of ut_book at 128 instruments (quote,
