@@ -663,13 +663,16 @@ weakness found and not yet mended.
   its whole length (1,875,278 cycles, 608 s), sends 7,065 orders, aborts
   118 and leaves 149 free orders unsent, and every order frame matches a
   model order. It fails only at the final counter reads: feed 0
-  `DUP_COUNT` reads 11,039 where the model counts 11,040. The model counts
-  six bad duplicates of one shape, each waiting behind the other line's
-  decoded packet and decided in the cycle that packet's good verdict
-  arrives, one cycle before its own bad verdict. The difference is not yet
-  traced to a packet. Register reads added at the drains move it to feed 1
-  or remove it, and reads every 50 cycles make the test pass, so it depends
-  on timing, and whether the block or the model is wrong is not known.
+  `DUP_COUNT` reads 11,039 where the model counts 11,040, and the model is
+  wrong. At cycle 373,076 line A's bad duplicate (S 11,227) and line B's
+  packet S 11,235, which holds H, reach their header fields in the same
+  cycle. The Interface Specification (A/B arbitration) decides the packet
+  that holds H first, so the block lets the duplicate wait, its bad verdict
+  arrives at 373,122 while it waits, and it is dropped without a count. The
+  model picks the earlier arrival with line A winning ties, decides the
+  duplicate first and counts it. The model also decides more than one
+  packet in a cycle, against the rule of one a cycle, which changed no count
+  in this run. The model is not yet mended.
   The worst reactions by path, up to the end of each run, are listed below.
   Every order on an idle port met 16 cycles in both runs. In spread, 13
   orders came from the copy whose byte arrived later, and the worst of them
