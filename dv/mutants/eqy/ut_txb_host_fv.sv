@@ -67,20 +67,16 @@ endmodule
 bind ut_txb_host ut_txb_host_fv u_host_fv (.*);
 `endif
 
+// The take tasks prove the take property, the miter tasks assume it.
 `ifdef FV_TAKE_ASSERT
-bind ut_txb ut_txb_take_fv #(
-    .PROVE(1)
-) u_take_fv (
-    .rst_n         (rst_n),
-    .gr_valid_i    (gr_valid_i),
-    .gr_kind       (gr_i[GR_KIND_LSB+:2]),
-    .host_req_o    (host_req_o),
-    .txb_take_host (txb_take_host),
-    .txb_host_ready(txb_host_ready)
-);
+`define UT_FV_TAKE_PROVE 1
 `elsif FV_TAKE_ASSUME
+`define UT_FV_TAKE_PROVE 0
+`endif
+
+`ifdef UT_FV_TAKE_PROVE
 bind ut_txb ut_txb_take_fv #(
-    .PROVE(0)
+    .PROVE(`UT_FV_TAKE_PROVE)
 ) u_take_fv (
     .rst_n         (rst_n),
     .gr_valid_i    (gr_valid_i),
