@@ -33,6 +33,7 @@ module ut_trg_way_slot (
     pair_valid_i,
     pair_instr_i,
     leg_i,
+    leg_stale_i,
     leg_dep_i,
     leg_port_i,
     leg_tag_i,
@@ -50,7 +51,6 @@ module ut_trg_way_slot (
     ev_valid_o,
     ev_fire_o,
     ev_leg_miss_o,
-    ev_leg_used_o,
     ev_id_o,
     ev_strat_o,
     ev_ord_o,
@@ -94,6 +94,7 @@ module ut_trg_way_slot (
   input wire pair_valid_i;
   input wire [INSTR_W-1:0] pair_instr_i;
   input wire [LEG_W-1:0] leg_i;
+  input wire leg_stale_i;
   input wire leg_dep_i;
   input wire [PORT_W-1:0] leg_port_i;
   input wire [TAG_W-1:0] leg_tag_i;
@@ -111,7 +112,6 @@ module ut_trg_way_slot (
   output wire ev_valid_o;
   output wire ev_fire_o;
   output wire ev_leg_miss_o;
-  output wire ev_leg_used_o;
   output wire [MSGID_W-1:0] ev_id_o;
   output wire [STRAT_W-1:0] ev_strat_o;
   output wire [ORD_W-1:0] ev_ord_o;
@@ -163,6 +163,7 @@ module ut_trg_way_slot (
       .pair_valid_i   (pair_valid_i),
       .pair_instr_i   (pair_instr_i),
       .leg_i          (leg_i),
+      .leg_stale_i    (leg_stale_i),
       .leg_dep_i      (leg_dep_i),
       .leg_port_i     (leg_port_i),
       .leg_tag_i      (leg_tag_i),
@@ -180,7 +181,6 @@ module ut_trg_way_slot (
       .ev_valid_o     (ev_valid_o),
       .ev_fire_o      (ev_fire_o),
       .ev_leg_miss_o  (ev_leg_miss_o),
-      .ev_leg_used_o  (ev_leg_used_o),
       .ev_id_o        (ev_id_o),
       .ev_strat_o     (ev_strat_o),
       .ev_ord_o       (ev_ord_o),
