@@ -114,7 +114,11 @@ export ADDITIONAL_LIBS = $(foreach macro,$(UT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$
 # ----------------------------------------------------------------------------
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
-export MACRO_PLACE_HALO  = 2 2
+# Every macro has its pins on one long edge. Placed side by side with a 2 um
+# halo, one macro's pin edge faced the next one's back across 4 um, and
+# detailed routing of the book and the risk gate stalled there. A wide
+# horizontal halo keeps a routing channel at every pin edge.
+export MACRO_PLACE_HALO  = 10 2
 export GDS_ALLOW_EMPTY   = fake.*
 export PRE_CTS_TCL       = $(UT_ROOT)/syn/pnr_reset.tcl
 export POST_FINAL_REPORT_TCL = $(UT_ROOT)/syn/pnr_corners.tcl
