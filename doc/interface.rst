@@ -245,14 +245,20 @@ arrived, which is no later than the cycle of its first message byte
 both lines present a packet in one cycle, a packet that holds H is decided
 first, and line A wins between equals. The first line to present a packet is
 therefore the one whose header fields complete first, whichever line started
-first. A packet that ends before its header fields are complete is dropped
-and not counted as a duplicate. Neither is a packet whose bad verdict
+first. A packet whose header fields are complete is decided by these rules
+also when it ends before its C messages have arrived, in or before the beat
+of its first message byte included. When it holds H, H moves to S+C, its
+message bytes that arrived (possibly none) are delivered, and the messages it
+lacks are neither delivered nor reported as a gap, so the other line's copy
+is a duplicate. A packet that ends before its header fields are complete is
+dropped and not counted as a duplicate. Neither is a packet whose bad verdict
 reaches the arbiter no later than the cycle in which it is decided, which
 includes a verdict in the cycle that ends the wait for another packet's
 verdict. Such a packet is dropped as bad.
 
 The decoder never receives header bytes. A decoded packet starts at the beat
-that holds its first message byte, and S and C travel with it. Each line has
+that holds its first message byte (its last beat when it has none), and S
+and C travel with it. Each line has
 an elastic buffer of 8 KiB, which holds at most 32 packets. A packet that
 holds H when it is decided passes with no added delay when the decoder input
 is idle, no decided packet waits in a buffer, and none of its message bytes
@@ -727,6 +733,11 @@ are shares of frames. A strategy sends when its credit covers a frame, which
 the credit then loses. An emptied queue therefore never regains a full frame
 of credit at once, and two equal strategies share a port equally whatever
 their firing pattern.
+
+A decision credits every visit it makes with one weight per strategy. A
+``WEIGHT`` write counts in every decision made after the cycle in which its
+write response is first valid, and an earlier decision uses the old weight
+for all of its visits, the winner's included.
 
 A strategy that has been idle for one maximum frame time holds a full frame
 of credit in a decision cycle. It is idle when its last grant was decided at
