@@ -26,6 +26,7 @@
 #define UT_REG_DATA(i)            (UT_REG_DATA0 + 4u * (unsigned)(i))
 #define UT_DATA_WORDS             10
 #define UT_REG_INDEX              0x0140u
+#define UT_INDEX_MASK             0x0000FFFFu
 #define UT_REG_CMD                0x0144u
 #define UT_REG_CMD_STATUS         0x0148u
 
@@ -41,6 +42,7 @@
 #define UT_CS_BUSY                (1u << 0)
 #define UT_CS_ERROR               (1u << 1)
 #define UT_CS_DONE                (1u << 2)
+#define UT_CMD_MASK               (UT_CMD_TABLE_MASK | UT_CMD_UNIT_MASK | UT_CMD_WRITE)
 
 /* ----------------------------------------------------------------------------
  * Global window
@@ -50,6 +52,7 @@
 #define UT_REG_PORT_RESET         0x0008u
 #define UT_REG_FW_COUNT           0x000Cu
 #define UT_ID_VALUE               0x55540001u
+#define UT_PORT_RESET_BIT(p)      (1u << (unsigned)(p))
 
 #define UT_BUILD_FEEDS(v)         ((v) & 0xFu)
 #define UT_BUILD_ORDER_PORTS(v)   (((v) >> 4) & 0xFu)
@@ -94,6 +97,11 @@
 #define UT_FS_STALE               (1u << 0)
 #define UT_FS_GEN(v)              (((v) >> 8) & 0xFFu)
 #define UT_FS_DEAD(v)             (((v) >> 16) & 0x3u)
+#define UT_FS_GEN_LSB             8
+#define UT_FC_GEN_MASK            0x000000FFu
+#define UT_FC_CLEAR_STALE         (1u << 8)
+#define UT_FC_LINE_A              (1u << 16)
+#define UT_FC_LINE_B              (1u << 17)
 #define UT_FR_AGE_LIMIT_MASK      0x0000FFFFu
 
 /* strategy s limits, admin only */
@@ -123,6 +131,13 @@
 #define UT_SR_BUCKET_DEPTH_MASK   0x0000FFFFu
 #define UT_SR_KILL_BIT            (1u << 0)
 #define UT_SR_KILL_ON_LATE_FAIL   (1u << 1)
+#define UT_SR_TTL_MASK            0x0000FFFFu
+#define UT_SR_SHARE_DEPTH_MASK    0x0000FFFFu
+
+/* Bucket and throttle rates count 1/65536 orders or frames a cycle, and
+ * depths whole ones. */
+#define UT_RATE_FRAC_BITS         16
+#define UT_RATE_ONE               (1u << UT_RATE_FRAC_BITS)
 
 /* session k, admin only */
 #define UT_REG_SESS_BASE          0x2000u
@@ -136,6 +151,7 @@
 #define UT_SE_RING_HEAD           0x14u
 #define UT_SE_RING_TAIL           0x18u
 #define UT_SE_RING_STATUS         0x1Cu
+#define UT_SE_DEPTH_MASK          0x0000FFFFu
 
 /* time */
 #define UT_REG_TIME_BASE          0x3000u
@@ -147,6 +163,7 @@
 #define UT_TR_CYCLE               0x14u
 #define UT_REG_TIME(r)            (UT_REG_TIME_BASE + (r))
 #define UT_TR_INCR_NOMINAL        0x031A6032u
+#define UT_TR_CYCLE_MASK          0x0000FFFFu
 
 /* ----------------------------------------------------------------------------
  * Strategy window
@@ -161,6 +178,7 @@
 #define UT_REG_S_LATE_FAIL        0x0214u
 #define UT_REG_S_RING_DROP        0x0218u
 #define UT_REG_S_REASON(r)        (0x0240u + 4u * (unsigned)(r))
+#define UT_REASONS                10
 #define UT_REG_S_RING_LO          0x0020u
 #define UT_REG_S_RING_HI          0x0024u
 #define UT_REG_S_RING_SIZE        0x0028u
@@ -168,8 +186,9 @@
 #define UT_REG_S_RING_TAIL        0x0030u
 #define UT_REG_S_RING_STATUS      0x0034u
 
-/* Counters are 32 bits and wrap. Software keeps a wider copy by reading each
- * counter at least once a second and adding the difference modulo 2^32. */
+/* Counters are 32 bits and wrap, the fastest no sooner than 0.83 s. Software
+ * keeps a wider copy by reading each counter at least every 0.8 s and adding
+ * the difference modulo 2^32. */
 #define UT_COUNTER_DELTA(now, before) ((unsigned)(now) - (unsigned)(before))
 
 /* strategy and session rings */
@@ -177,6 +196,9 @@
 #define UT_RG_ERROR               (1u << 1)
 #define UT_RG_FULL                (1u << 2)
 #define UT_RING_RECORD_BYTES      64u
+#define UT_RING_LO_MASK           0xFFFFFFC0u
+#define UT_RING_SIZE_MASK         0x0000001Fu
+#define UT_RING_INDEX_MASK        0x0000FFFFu
 
 #define UT_SS_BANK                (1u << 0)
 #define UT_SS_PENDING             (1u << 1)
@@ -189,9 +211,7 @@
 #define UT_UNIT_DEC(f)            (0u + (unsigned)(f))
 #define UT_UNIT_BOOK(f)           (2u + (unsigned)(f))
 #define UT_UNIT_TRG(f)            (4u + (unsigned)(f))
-#define UT_UNIT_ARB(f)            (6u + (unsigned)(f))
 #define UT_UNIT_RISK              8u
-#define UT_UNIT_SCHED             9u
 #define UT_UNIT_TIME              10u
 #define UT_UNIT_TXB(p)            (16u + (unsigned)(p))
 
@@ -206,6 +226,7 @@
 #define UT_TBL_TXB_SESSION        1u
 #define UT_TBL_TIME_HIST          0u
 #define UT_HIST_BINS              32u
+#define UT_HIST_ADMIN_INDEX(s, b) (UT_HIST_BINS * (unsigned)(s) + (unsigned)(b))
 
 /* ----------------------------------------------------------------------------
  * Table data layouts (bit positions in the 320-bit staging data)
@@ -258,6 +279,7 @@
 #define UT_BK_TRD_SZ              160
 #define UT_BK_SEQ                 192
 #define UT_BK_W                   224
+#define UT_BK_FORCE               224
 
 /* trigger slot, one bank copy, and its condition terms */
 #define UT_SL_ARMED               0
@@ -275,6 +297,10 @@
 #define UT_SL_QTY_LSB             244
 #define UT_SL_RSLOT_LSB           276
 #define UT_SL_W                   286
+
+#define UT_SI_ROW_LSB             0
+#define UT_SI_WAY_LSB             9
+#define UT_SI_BANK                12
 
 #define UT_TM_OPD_LSB             0
 #define UT_TM_OPD_W               5
@@ -310,6 +336,9 @@
 #define UT_AW_WAY_LSB             1
 #define UT_AW_ROW_LSB             4
 #define UT_AR_WAY_W               10
+#define UT_AR_WAY_VALID           9
+#define UT_AR_PAIR_LSB            80
+#define UT_AR_PAIR_VALID          94
 
 /* pair entry */
 #define UT_PR_INSTR_LSB           0
@@ -331,12 +360,16 @@
 #define UT_SS_WINDOW_LSB          64
 #define UT_SS_CLORD_LSB           96
 #define UT_SS_MASK_LSB            128
+#define UT_SS_MASK_W              5
+#define UT_SS_IPID_LSB            144
 
 /* template descriptor bytes and patched TCP offsets */
 #define UT_TD_LEN                 124
 #define UT_TD_PRICE_OFF           125
 #define UT_TD_QTY_OFF             126
 #define UT_TD_CLORD_OFF           127
+#define UT_IP_ID_OFF              18
+#define UT_IP_SUM_OFF             24
 #define UT_TCP_SEQ_OFF            38
 #define UT_TCP_ACK_OFF            42
 #define UT_TCP_WIN_OFF            48
