@@ -55,12 +55,12 @@ $(2)/ut_params.h: rtl/include/$(1)/ut_build.vh
 	@mkdir -p $(2)
 	@sed -n 's/^ *localparam *\([A-Z0-9_]*\) *= *\([0-9]*\);.*/constexpr long long \1 = \2;/p' $$< > $$@
 
-$(2)/obj_top/Vut_top.mk: $(4) $$(shell sed -n 's/^\(rtl\/[^ ]*\.v\)$$$$/\1/p' rtl/$(1).f) rtl/$(1).f
+$(2)/obj_top/Vut_top.mk: dv/sim.mk $(4) $$(shell sed -n 's/^\(rtl\/[^ ]*\.v\)$$$$/\1/p' rtl/$(1).f) rtl/$(1).f
 	@mkdir -p $(2)/obj_top
 	@start=$$(now); \
 	  $(VERILATOR) $(SIM_VFLAGS) $(3) -f rtl/$(1).f $(4) \
 	  --top-module ut_top -Mdir $(2)/obj_top -o $$(abspath $(2))/ut_sim \
-	  -CFLAGS "-std=c++17 -I$$(abspath $(2)) -I$$(abspath dv/model) -I$$(abspath dv/harness)" \
+	  -CFLAGS "-std=c++17 -I$$(abspath $(2)) -I$$(abspath dv/model) -I$$(abspath dv/harness) -I$$(abspath sw)" \
 	  -LDFLAGS -lz $$(abspath $(SIM_SOURCES)) > $(2)/verilate.log 2>&1 \
 	  || { tail -40 $(2)/verilate.log; echo "FAIL harness-$(1): verilate"; exit 1; }; \
 	  $$(call log_job,verilate $(2)/obj_top)

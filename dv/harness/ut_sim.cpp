@@ -28,6 +28,8 @@
 #include "ut_axil.h"
 #include "ut_model.h"
 #include "ut_pcap.h"
+#include "ut_regcheck.h"
+#include "ut_regs.h"
 #include "ut_xgmii.h"
 
 // ----------------------------------------------------------------------------
@@ -64,7 +66,7 @@ constexpr int kQueueDepth = 4;
 // An order frame that starts this many cycles after a host frame reached its
 // port buffer was granted after the host frame could compete.
 constexpr uint64_t kGrantSlack = 8;
-constexpr uint8_t kAdmin = 0x10;
+constexpr uint8_t kAdmin = UT_AXUSER_ADMIN;
 
 // Longest frame an order port sends, with preamble, FCS and gap: a 128-byte
 // host frame takes 152 bytes on the wire.
@@ -231,6 +233,10 @@ class Harness {
   AxilPins axil_pins_;
   AxilMaster axil_side_;  // read channel only, for a read beside a write
   AxilPins side_pins_;
+  AxilPipe axil_pipe_;    // several accesses outstanding, for the register port cases
+  AxilPins pipe_pins_;
+  bool pipe_on_ = false;
+  RegCheckHost regcheck_;
   size_t sent_seen_[kPorts] = {};
   size_t tx_seen_[kPorts] = {};
   uint64_t last_tx_activity_ = 0;
@@ -302,8 +308,8 @@ class Harness {
                     double tolerance);
   uint32_t strat_ttl(int strat) {
     uint32_t ttl = 0, mask = 0;
-    model_.axil_read(0x1034 + 64 * uint32_t(strat), kAdmin, ttl, mask);
-    return ttl & 0xFFFF;
+    model_.axil_read(UT_REG_STRAT(strat, UT_SR_TTL), kAdmin, ttl, mask);
+    return ttl & UT_SR_TTL_MASK;
   }
   std::vector<std::pair<uint64_t, std::string>> phases_;
   uint64_t strat_last_end_[kStrats] = {};
@@ -465,6 +471,11 @@ Harness::Harness(const Options& options) : opt_(options), rng_(options.seed) {
     tx_[p].setup(rng_, opt_.tx_gap_rate);
   }
   port_last_end_.assign(kPorts, 0);
+  regcheck_.step = [this](std::function<bool()> step) { steps_.push_back(step); };
+  regcheck_.cycle = [this]() { return cycle_; };
+  regcheck_.fail = [this](const std::string& text) { fail(text); };
+  regcheck_.random = [this]() { return uint32_t(rng_()); };
+  regcheck_.pipe = &axil_pipe_;
   for (int& id : last_on_port_) id = -1;
   if (!opt_.pcap_out.empty()) {
     if (!pcap_out_.open(opt_.pcap_out)) fail("cannot write " + opt_.pcap_out);
@@ -513,6 +524,12 @@ void Harness::drive_inputs() {
     axil_pins_.araddr = side_pins_.araddr;
     axil_pins_.aruser = side_pins_.aruser;
     axil_pins_.rready = side_pins_.rready;
+  }
+  axil_pipe_.drive(cycle_, pipe_pins_);
+  pipe_on_ = !axil_pipe_.idle();
+  if (pipe_on_) {
+    if (!axil_.idle() || !axil_side_.idle()) fail("register port driven by two masters at once");
+    axil_pins_ = pipe_pins_;
   }
   if (!top_->rst_n) axil_pins_ = AxilPins();
   top_->s_axil_awvalid = axil_pins_.awvalid;
@@ -646,10 +663,11 @@ void Harness::sample_outputs() {
   axil_.on_response = [this](const AxilAccess& a, int resp, uint64_t at) {
     if (a.write && resp == kOkay) model_.write_response(a.addr, at);
     // a held session is released by the response of its tail write
-    uint32_t offset = a.addr & 0xFFFFF;
-    if (a.write && resp == kOkay && offset >= 0x2000 && offset < 0x2000 + 32u * kSessions && offset % 32 == 0x18)
-      tail_writes_[(offset - 0x2000) / 32].push_back(at);
-    if (opt_.verbose && a.write && (a.addr & 0xFFFF) < 0x1000)
+    uint32_t offset = a.addr >> UT_WINDOW_SHIFT == 0 ? a.addr : ~0u;
+    if (a.write && resp == kOkay && offset >= UT_REG_SESS_BASE && offset < UT_REG_SESS(kSessions, 0) &&
+        offset % UT_SESS_STRIDE == UT_SE_RING_TAIL)
+      tail_writes_[(offset - UT_REG_SESS_BASE) / UT_SESS_STRIDE].push_back(at);
+    if (opt_.verbose && a.write && (a.addr & (UT_WINDOW_SIZE - 1)) < UT_REG_STRAT_BASE)
       std::printf("write %s %s response at cycle %llu\n", hex32(a.addr).c_str(), hex32(a.data).c_str(),
                   (unsigned long long)at);
   };
@@ -661,10 +679,10 @@ void Harness::sample_outputs() {
       for (int k = 0; k < kSessions; k++)
         if (model_.session_rewrites(k) != rewrites[k])
           wire_rewrites_[k].assign(1, model_.session_snd_nxt(k));
-      if (opt_.verbose && (a.addr & 0xFFFF) < 0x1000)
+      if (opt_.verbose && (a.addr & (UT_WINDOW_SIZE - 1)) < UT_REG_STRAT_BASE)
         std::printf("write %s %s accepted at cycle %llu\n", hex32(a.addr).c_str(), hex32(a.data).c_str(),
                     (unsigned long long)at);
-      if (expect_resp_ == kOkay && (a.addr & 0xFFFFC) == 0x0008) {
+      if (expect_resp_ == kOkay && (a.addr & ~3u) == UT_REG_PORT_RESET) {
         for (int p = 0; p < kPorts; p++) {
           bool on = model_.port_in_reset(p);
           if (on && !port_reset_on_[p]) {
@@ -675,14 +693,16 @@ void Harness::sample_outputs() {
           port_reset_on_[p] = on;
         }
       }
-      uint32_t offset = a.addr & 0xFFFFF;
-      if (offset >= 0x2000 && offset < 0x2000 + 32u * kSessions && offset % 32 == 0x18) {
-        tail_moved_[(offset - 0x2000) / 32] = at;
+      uint32_t offset = a.addr >> UT_WINDOW_SHIFT == 0 ? a.addr : ~0u;
+      bool session_reg = offset >= UT_REG_SESS_BASE && offset < UT_REG_SESS(kSessions, 0);
+      bool strat_reg = offset >= UT_REG_STRAT_BASE && offset < UT_REG_STRAT(kStrats, 0);
+      if (session_reg && offset % UT_SESS_STRIDE == UT_SE_RING_TAIL) {
+        tail_moved_[(offset - UT_REG_SESS_BASE) / UT_SESS_STRIDE] = at;
       }
-      if (offset >= 0x2000 && offset < 0x2000 + 32u * kSessions && offset % 32 < 0x08)
-        session_replay_[(offset - 0x2000) / 32] = Replay{0, at, false};
-      if (offset >= 0x1000 && offset < 0x1000 + 64u * kStrats && (offset % 64 == 0x38 || offset % 64 == 0x3C))
-        share_replay_[(offset - 0x1000) / 64] = Replay{0, at, false};
+      if (session_reg && offset % UT_SESS_STRIDE <= UT_SE_DEPTH)
+        session_replay_[(offset - UT_REG_SESS_BASE) / UT_SESS_STRIDE] = Replay{0, at, false};
+      if (strat_reg && (offset % UT_STRAT_STRIDE == UT_SR_SHARE_RATE || offset % UT_STRAT_STRIDE == UT_SR_SHARE_DEPTH))
+        share_replay_[(offset - UT_REG_STRAT_BASE) / UT_STRAT_STRIDE] = Replay{0, at, false};
       std::vector<std::function<void()>> hooks;
       hooks.swap(on_next_write_);
       for (auto& hook : hooks) hook();
@@ -692,6 +712,9 @@ void Harness::sample_outputs() {
   };
   axil_.observe(cycle_, seen, on_accept);
   axil_side_.observe(cycle_, seen, on_accept);
+  if (pipe_on_) axil_pipe_.observe(cycle_, seen, on_accept, axil_.on_response);
+  for (const std::string& fault : axil_pipe_.faults) fail("register port: " + fault);
+  axil_pipe_.faults.clear();
 
   // Frames that have left the receive pins go to the model in the order they
   // started, once no earlier frame is still arriving on another port.
@@ -976,17 +999,17 @@ void Harness::check_bucket(const std::string& what, const std::vector<uint64_t>&
          std::to_string(depth) + ", nothing to check");
     return;
   }
-  uint64_t full = uint64_t(depth) << 16;
+  uint64_t full = uint64_t(depth) << UT_RATE_FRAC_BITS;
   uint64_t level = full;
   size_t over = 0;
   for (size_t i = 0; i < starts.size(); i++) {
     if (i > 0) level = std::min(full, level + uint64_t(rate) * (starts[i] - starts[i - 1]));
-    if (level < 0x10000) {
+    if (level < UT_RATE_ONE) {
       if (over++ < 5) fail(what + ": frame " + std::to_string(i) + " at cycle " + std::to_string(starts[i]) +
                            " starts with " + std::to_string(level) + "/65536 frames in the bucket");
-      level = 0x10000;
+      level = UT_RATE_ONE;
     }
-    level -= 0x10000;
+    level -= UT_RATE_ONE;
   }
   // the first depth frames may go at once
   size_t skip = std::min(starts.size() - 1, size_t(depth));
@@ -1017,7 +1040,7 @@ void Harness::check_share(int order_port, size_t from, size_t count, double tole
   for (int st = 0; st < kStrats; st++) {
     if (!present[size_t(st)]) continue;
     uint32_t w = 0, mask = 0;
-    model_.axil_read(0x1004 + 64 * uint32_t(st), kAdmin, w, mask);
+    model_.axil_read(UT_REG_STRAT(st, UT_SR_WEIGHT), kAdmin, w, mask);
     weight[size_t(st)] = double(std::min(4u, std::max(1u, w & 7)));
     weights += weight[size_t(st)];
   }
@@ -1114,9 +1137,9 @@ bool Harness::take_host_frame(const SeenFrame& seen) {
   port_frame(seen.port, frame.start_cycle, frame.end_cycle);
   if (on_session) {
     uint32_t rate = 0, depth = 0, mask = 0;
-    model_.axil_read(0x2000 + 32 * uint32_t(host.session), kAdmin, rate, mask);
-    model_.axil_read(0x2004 + 32 * uint32_t(host.session), kAdmin, depth, mask);
-    bucket_take(session_replay_[host.session], frame.start_cycle, rate, depth & 0xFFFF);
+    model_.axil_read(UT_REG_SESS(host.session, UT_SE_RATE), kAdmin, rate, mask);
+    model_.axil_read(UT_REG_SESS(host.session, UT_SE_DEPTH), kAdmin, depth, mask);
+    bucket_take(session_replay_[host.session], frame.start_cycle, rate, depth & UT_SE_DEPTH_MASK);
   }
   return true;
 }
@@ -1295,7 +1318,7 @@ void Harness::check_host_rx(uint64_t min_drops) {
       fail("port " + std::to_string(p) + ": none of " + std::to_string(want.size()) + " host-path frames reached m_axis");
     uint32_t dropped = uint32_t(want.size() - delivered);
     std::printf("port %d host path: %zu frames, %zu delivered, %u dropped\n", p, want.size(), delivered, dropped);
-    access(false, 0x0418 + 32 * uint32_t(p), 0, kAdmin, kOkay, false, dropped, true);
+    access(false, UT_REG_PORT(p, UT_PR_RX_DROP), 0, kAdmin, kOkay, false, dropped, true);
     total_dropped += dropped;
   }
   if (total_dropped < min_drops)
@@ -1392,12 +1415,12 @@ void Harness::ring_record(uint64_t addr, const Record& record) {
     int phase = int((seen.head / records) % 2 == 0);
     if (int(record.bytes[0] & 1) != phase)
       fail(name + " record " + std::to_string(seen.head) + " with phase " + std::to_string(record.bytes[0] & 1));
-    if (((seen.head - ring.tail) & 0xFFFF) >= records)
+    if (((seen.head - ring.tail) & UT_RING_INDEX_MASK) >= records)
       fail(name + " record written into a full ring (head " + std::to_string(seen.head) + ", tail " +
            std::to_string(ring.tail) + ")");
     seen.head++;
     seen.records.push_back(record);
-    if (((seen.head - ring.tail) & 0xFFFF) >= records) seen.was_full = true;
+    if (((seen.head - ring.tail) & UT_RING_INDEX_MASK) >= records) seen.was_full = true;
     return true;
   };
   for (int k = 0; k < kSessions; k++)
@@ -1498,7 +1521,7 @@ void Harness::check_rings() {
     uint64_t rejects = 0, reject_records = 0;
     for (int reason = 1; reason < 16; reason++) {
       uint32_t want = 0, mask = 0;
-      model_.axil_read(uint32_t(1 + st) << 16 | uint32_t(0x0240 + 4 * reason), uint8_t(st), want, mask);
+      model_.axil_read(UT_STRAT_WINDOW(st) | UT_REG_S_REASON(reason), uint8_t(st), want, mask);
       rejects += reason <= 10 ? want : 0;
       reject_records += rejected[reason];
     }
@@ -1577,7 +1600,7 @@ void Harness::access(bool write, uint32_t addr, uint32_t data, uint8_t user, int
 }
 
 void Harness::poll_status(int window, uint8_t user, const std::string& what) {
-  uint32_t addr = uint32_t(window) << 16 | 0x0148;
+  uint32_t addr = uint32_t(window) << UT_WINDOW_SHIFT | UT_REG_CMD_STATUS;
   auto polls = std::make_shared<uint64_t>(0);
   auto pending = std::make_shared<bool>(false);
   auto done = std::make_shared<bool>(false);
@@ -1591,12 +1614,12 @@ void Harness::poll_status(int window, uint8_t user, const std::string& what) {
       a.done = [=](int resp, uint32_t rdata, uint64_t) {
         *pending = false;
         if (resp != 0) fail(what + ": CMD_STATUS read refused");
-        if (!(rdata & 1)) {
+        if (!(rdata & UT_CS_BUSY)) {
           *done = true;
           uint32_t model_status = 0, mask = 0;
           // the model finished the command when CMD was accepted
           model_.axil_read(addr, user, model_status, mask);
-          if ((rdata & 0x6) != (model_status & 0x6))
+          if ((rdata & (UT_CS_ERROR | UT_CS_DONE)) != (model_status & (UT_CS_ERROR | UT_CS_DONE)))
             fail(what + ": CMD_STATUS " + hex32(rdata) + ", model " + hex32(model_status));
         } else if (++*polls > kPollLimit) {
           *done = true;
@@ -1612,7 +1635,7 @@ void Harness::poll_status(int window, uint8_t user, const std::string& what) {
 void Harness::table(int window, int unit, int tbl, uint32_t index, const Wide& data, bool write, bool load,
                     int want_error) {
   uint8_t user = window == 0 ? kAdmin : uint8_t(window - 1);
-  uint32_t base = uint32_t(window) << 16;
+  uint32_t base = uint32_t(window) << UT_WINDOW_SHIFT;
   char label[96];
   std::snprintf(label, sizeof label, "table %s unit %d table %d index %u window %d", write ? "write" : "read",
                 unit, tbl, index, window);
@@ -1621,26 +1644,26 @@ void Harness::table(int window, int unit, int tbl, uint32_t index, const Wide& d
   if (load) {
     for (int i = 0; i < kStagingWords; i++) {
       if (staging_valid_[window] && staging_[window].word[i] == data.word[i]) continue;
-      access(true, base + 0x100 + 4 * i, data.word[i], user, 0, false);
+      access(true, base + UT_REG_DATA(i), data.word[i], user, 0, false);
     }
     staging_[window] = data;
     staging_valid_[window] = true;
   }
-  access(true, base + 0x140, index, user, 0, false);
-  uint32_t cmd = uint32_t(tbl) | uint32_t(unit) << 4 | uint32_t(write) << 12;
-  access(true, base + 0x144, cmd, user, 0, false);
+  access(true, base + UT_REG_INDEX, index, user, 0, false);
+  uint32_t cmd = UT_CMD(unit, tbl, write);
+  access(true, base + UT_REG_CMD, cmd, user, 0, false);
   poll_status(window, user, what);
   if (want_error >= 0) {
     steps_.push_back([=]() {
       uint32_t status = 0, mask = 0;
-      model_.axil_read(base + 0x148, user, status, mask);
-      if (int((status >> 1) & 1) != want_error) fail(what + ": model and test disagree on the refusal");
+      model_.axil_read(base + UT_REG_CMD_STATUS, user, status, mask);
+      if (int((status & UT_CS_ERROR) != 0) != want_error) fail(what + ": model and test disagree on the refusal");
       return true;
     });
   }
   if (!write) {
     staging_valid_[window] = false;
-    for (int i = 0; i < kStagingWords; i++) access(false, base + 0x100 + 4 * i, 0, user, 0, true);
+    for (int i = 0; i < kStagingWords; i++) access(false, base + UT_REG_DATA(i), 0, user, 0, true);
   }
 }
 
@@ -1691,13 +1714,13 @@ bool Harness::parse_line(const std::string& line) {
 
   if (op == "w" && words.size() == 3) {
     uint32_t addr = uint32_t(number(words[1]));
-    uint8_t user = uint8_t(key("u", (addr >> 16) == 0 ? kAdmin : int((addr >> 16) - 1)));
+    uint8_t user = uint8_t(key("u", (addr >> UT_WINDOW_SHIFT) == 0 ? kAdmin : int((addr >> UT_WINDOW_SHIFT) - 1)));
     access(true, addr, uint32_t(number(words[2])), user, resp_of(), false);
-    int window = int(addr >> 16);
+    int window = int(addr >> UT_WINDOW_SHIFT);
     if (window <= kStrats) staging_valid_[window] = false;
   } else if (op == "r" && words.size() == 2) {
     uint32_t addr = uint32_t(number(words[1]));
-    uint8_t user = uint8_t(key("u", (addr >> 16) == 0 ? kAdmin : int((addr >> 16) - 1)));
+    uint8_t user = uint8_t(key("u", (addr >> UT_WINDOW_SHIFT) == 0 ? kAdmin : int((addr >> UT_WINDOW_SHIFT) - 1)));
     bool has_value = keys.count("val") != 0;
     access(false, addr, 0, user, resp_of(), true, uint32_t(key("val", 0)), has_value);
   } else if ((op == "tw" || op == "tr") && words.size() >= 5) {
@@ -1708,8 +1731,8 @@ bool Harness::parse_line(const std::string& line) {
           op == "tw", words.size() > 5, int(key("err", -1)));
   } else if (op == "switch" && words.size() == 2) {
     int s = int(number(words[1]));
-    uint32_t base = uint32_t(1 + s) << 16;
-    access(true, base + 0x0004, 1, uint8_t(s), kOkay, false);
+    uint32_t base = UT_STRAT_WINDOW(s);
+    access(true, base + UT_REG_S_SWITCH, UT_S_SWITCH_REQUEST, uint8_t(s), kOkay, false);
     auto polls = std::make_shared<uint64_t>(0);
     auto pending = std::make_shared<bool>(false);
     auto done = std::make_shared<bool>(false);
@@ -1718,11 +1741,11 @@ bool Harness::parse_line(const std::string& line) {
       if (!*pending) {
         *pending = true;
         AxilAccess a;
-        a.addr = base;
+        a.addr = base + UT_REG_S_STATUS;
         a.user = uint8_t(s);
         a.done = [=](int, uint32_t rdata, uint64_t) {
           *pending = false;
-          if (!(rdata & 2)) *done = true;
+          if (!(rdata & UT_SS_PENDING)) *done = true;
           if (++*polls > kPollLimit) {
             *done = true;
             fail("bank switch of strategy " + std::to_string(s) + " still pending");
@@ -1803,21 +1826,21 @@ bool Harness::parse_line(const std::string& line) {
     bool old = key("old", 0) != 0;
     bool stale_bit = key("stale", 1) != 0;
     std::string dead = keys.count("dead") ? keys["dead"] : "";
-    uint32_t lines = (dead.find('a') != std::string::npos ? 1u << 16 : 0) |
-                     (dead.find('b') != std::string::npos ? 1u << 17 : 0);
-    uint32_t base = 0x0800 + 64 * uint32_t(f);
+    uint32_t lines = (dead.find('a') != std::string::npos ? UT_FC_LINE_A : 0) |
+                     (dead.find('b') != std::string::npos ? UT_FC_LINE_B : 0);
+    uint32_t base = UT_REG_FEED(f, 0);
     auto state = std::make_shared<int>(0);
     auto generation = std::make_shared<uint32_t>(0);
     steps_.push_back([=]() {
       if (*state == 0) {
         *state = 1;
         AxilAccess a;
-        a.addr = base;
+        a.addr = base + UT_FR_STATUS;
         a.user = kAdmin;
         a.done = [=](int resp, uint32_t rdata, uint64_t) {
           if (resp != kOkay || ((rdata ^ expect_data_) & expect_mask_))
             fail("STATUS of feed " + std::to_string(f) + " read " + hex32(rdata) + ", model " + hex32(expect_data_));
-          *generation = (rdata >> 8) & 0xFF;
+          *generation = UT_FS_GEN(rdata);
           *state = 2;
         };
         axil_.push(a);
@@ -1825,8 +1848,8 @@ bool Harness::parse_line(const std::string& line) {
         *state = 3;
         AxilAccess a;
         a.write = true;
-        a.addr = base + 4;
-        a.data = ((*generation - (old ? 1 : 0)) & 0xFF) | (stale_bit ? 0x100u : 0) | lines;
+        a.addr = base + UT_FR_CLEAR;
+        a.data = ((*generation - (old ? 1 : 0)) & UT_FC_GEN_MASK) | (stale_bit ? UT_FC_CLEAR_STALE : 0) | lines;
         a.user = kAdmin;
         a.done = [=](int resp, uint32_t, uint64_t) {
           if (resp != kOkay) fail("CLEAR of feed " + std::to_string(f) + " refused");
@@ -1850,16 +1873,16 @@ bool Harness::parse_line(const std::string& line) {
         *next = cycle_ + period;
         auto left = std::make_shared<int>(kFeeds);
         for (int f = 0; f < kFeeds; f++) {
-          uint32_t base = 0x0800 + 64 * uint32_t(f);
+          uint32_t base = UT_REG_FEED(f, 0);
           AxilAccess read;
-          read.addr = base;
+          read.addr = base + UT_FR_STATUS;
           read.user = kAdmin;
           read.done = [=](int, uint32_t status, uint64_t) {
-            if (status & 1) {
+            if (status & UT_FS_STALE) {
               AxilAccess write;
               write.write = true;
-              write.addr = base + 4;
-              write.data = (status >> 8 & 0xFF) | 0x100;
+              write.addr = base + UT_FR_CLEAR;
+              write.data = UT_FS_GEN(status) | UT_FC_CLEAR_STALE;
               write.user = kAdmin;
               write.done = [=](int resp, uint32_t, uint64_t) {
                 if (resp != kOkay) fail("CLEAR of feed " + std::to_string(f) + " refused");
@@ -1881,12 +1904,12 @@ bool Harness::parse_line(const std::string& line) {
     int index = int(number(words[2]));
     steps_.push_back([=]() {
       RingSeen& seen = session ? session_seen_[index] : strat_seen_[index];
-      uint32_t addr = session ? 0x2000 + 32 * uint32_t(index) + 0x18 : uint32_t(1 + index) << 16 | 0x30;
+      uint32_t addr = session ? UT_REG_SESS(index, UT_SE_RING_TAIL) : UT_STRAT_WINDOW(index) | UT_REG_S_RING_TAIL;
       uint8_t user = session ? kAdmin : uint8_t(index);
       AxilAccess a;
       a.write = true;
       a.addr = addr;
-      a.data = uint32_t(seen.head & 0xFFFF);
+      a.data = uint32_t(seen.head & UT_RING_INDEX_MASK);
       a.user = user;
       axil_.push(a);
       return true;
@@ -1906,13 +1929,13 @@ bool Harness::parse_line(const std::string& line) {
         *next = cycle_ + 1 + rng_() % (2 * period);
         RingSeen& seen = session ? session_seen_[index] : strat_seen_[index];
         RingConfig& ring = session ? model_.session_ring(index) : model_.strat_ring(index);
-        uint32_t unread = uint32_t((seen.head - ring.tail) & 0xFFFF);
+        uint32_t unread = uint32_t((seen.head - ring.tail) & UT_RING_INDEX_MASK);
         if (unread == 0) return;
         *busy = true;
         AxilAccess a;
         a.write = true;
-        a.addr = session ? 0x2000 + 32 * uint32_t(index) + 0x18 : uint32_t(1 + index) << 16 | 0x30;
-        a.data = (ring.tail + 1 + uint32_t(rng_() % unread)) & 0xFFFF;
+        a.addr = session ? UT_REG_SESS(index, UT_SE_RING_TAIL) : UT_STRAT_WINDOW(index) | UT_REG_S_RING_TAIL;
+        a.data = (ring.tail + 1 + uint32_t(rng_() % unread)) & UT_RING_INDEX_MASK;
         a.user = session ? kAdmin : uint8_t(index);
         a.done = [=](int resp, uint32_t, uint64_t) {
           *busy = false;
@@ -1990,7 +2013,7 @@ bool Harness::parse_line(const std::string& line) {
     steps_.push_back([=]() {
       for (int f = 0; f < kFeeds; f++) {
         if (lost_on_both_) continue;
-        uint32_t addr = 0x0800 + 64 * uint32_t(f) + 0x18;
+        uint32_t addr = UT_REG_FEED(f, UT_FR_MSG_COUNT);
         access(false, addr, 0, kAdmin, kOkay, true, uint32_t(generated_[f]), true);
         std::printf("line rate: feed %d, %llu messages sent on each line\n", f, (unsigned long long)generated_[f]);
       }
@@ -2010,7 +2033,7 @@ bool Harness::parse_line(const std::string& line) {
     steps_.push_back([=]() {
       for (int p = 0; p < kPorts; p++)
         if (!rx_[p].idle()) return false;
-      if (!axil_.idle() || !to_model_.empty()) return false;
+      if (!axil_.idle() || !axil_pipe_.idle() || !to_model_.empty()) return false;
       if (!host_out_.empty()) return false;
       if (cycle_ < last_tx_activity_ + kDrainQuietCycles || cycle_ < last_rx_activity_ + kDrainQuietCycles)
         return false;
@@ -2103,12 +2126,14 @@ bool Harness::parse_line(const std::string& line) {
     double tolerance = double(key("tol10", 30)) / 10.0;
     steps_.push_back([=]() {
       uint32_t rate = 0, depth = 0, mask = 0;
-      uint32_t base = session ? 0x2000 + 32 * uint32_t(index) : 0x1038 + 64 * uint32_t(index);
-      model_.axil_read(base, kAdmin, rate, mask);
-      model_.axil_read(base + 4, kAdmin, depth, mask);
+      model_.axil_read(session ? UT_REG_SESS(index, UT_SE_RATE) : UT_REG_STRAT(index, UT_SR_SHARE_RATE), kAdmin,
+                       rate, mask);
+      model_.axil_read(session ? UT_REG_SESS(index, UT_SE_DEPTH) : UT_REG_STRAT(index, UT_SR_SHARE_DEPTH), kAdmin,
+                       depth, mask);
       std::string what = (session ? "session " : "strategy ") + std::to_string(index) +
                          (session ? " throttle" : " share bucket");
-      check_bucket(what, session ? session_starts_[index] : strat_starts_[index], rate, depth & 0xFFFF, tolerance);
+      check_bucket(what, session ? session_starts_[index] : strat_starts_[index], rate, depth & UT_SE_DEPTH_MASK,
+                   tolerance);
       return true;
     });
   } else if (op == "ttl-count" && words.size() == 1) {
@@ -2116,7 +2141,7 @@ bool Harness::parse_line(const std::string& line) {
     uint64_t least = uint64_t(key("least", 1));
     steps_.push_back([=]() {
       uint32_t dropped = 0, mask = 0;
-      model_.axil_read(uint32_t(1 + st) << 16 | (0x0240 + 4 * kRejTtl), uint8_t(st), dropped, mask);
+      model_.axil_read(UT_STRAT_WINDOW(st) | UT_REG_S_REASON(kRejTtl), uint8_t(st), dropped, mask);
       std::printf("strategy %d: %u orders dropped for their TTL, %zu sent\n", st, dropped, strat_starts_[st].size());
       if (dropped < least)
         fail("strategy " + std::to_string(st) + ": " + std::to_string(dropped) + " TTL drops, the test needs " +
@@ -2161,7 +2186,7 @@ bool Harness::parse_line(const std::string& line) {
         if (!*issued) {
           *issued = true;
           AxilAccess a;
-          a.addr = uint32_t(1 + st) << 16 | 0x100;
+          a.addr = UT_STRAT_WINDOW(st) | UT_REG_DATA0;
           a.user = uint8_t(st);
           a.done = [=](int, uint32_t rdata, uint64_t) {
             *finished = true;
@@ -2174,7 +2199,7 @@ bool Harness::parse_line(const std::string& line) {
     }
     steps_.push_back([=]() {
       uint32_t sent = 0, mask = 0;
-      model_.axil_read(uint32_t(1 + st) << 16 | 0x200, uint8_t(st), sent, mask);
+      model_.axil_read(UT_STRAT_WINDOW(st) | UT_REG_S_ORDERS, uint8_t(st), sent, mask);
       std::printf("strategy %d histogram total %llu, orders sent %u\n", st, (unsigned long long)*total, sent);
       if (sent == 0) fail("strategy " + std::to_string(st) + " sent no order, so its histogram was not checked");
       if (*total != sent)
@@ -2287,12 +2312,12 @@ bool Harness::parse_line(const std::string& line) {
         // synchronizer still holds the block in reset, and must be taken in
         // the first cycle after reset ends.
         AxilAccess a;
-        a.addr = 0x0000;
+        a.addr = UT_GLOBAL_WINDOW | UT_REG_ID;
         a.user = kAdmin;
         a.not_before = cycle_ + 1;
         a.accept_by = cycle_ + 2;
         a.done = [this](int resp, uint32_t rdata, uint64_t at) {
-          if (resp != kOkay || rdata != 0x55540001) fail("first read after reset read " + hex32(rdata));
+          if (resp != kOkay || rdata != UT_ID_VALUE) fail("first read after reset read " + hex32(rdata));
           if (at != reset_release_ + 2) fail("first read after reset taken in cycle " + std::to_string(at));
         };
         if (has_write) {
@@ -2301,7 +2326,7 @@ bool Harness::parse_line(const std::string& line) {
           w.write = true;
           w.addr = write_addr;
           w.data = write_data;
-          w.user = write_addr >> 16 ? uint8_t((write_addr >> 16) - 1) : kAdmin;
+          w.user = write_addr >> UT_WINDOW_SHIFT ? uint8_t((write_addr >> UT_WINDOW_SHIFT) - 1) : kAdmin;
           w.not_before = cycle_ + 1;
           w.accept_by = cycle_ + 2;
           w.done = [this](int resp, uint32_t, uint64_t at) {
@@ -2309,7 +2334,7 @@ bool Harness::parse_line(const std::string& line) {
             if (at != reset_release_ + 2) fail("first write after reset taken in cycle " + std::to_string(at));
           };
           axil_.push(w);
-          int window = int(write_addr >> 16);
+          int window = int(write_addr >> UT_WINDOW_SHIFT);
           if (window <= kStrats) staging_valid_[window] = false;
         } else {
           axil_.push(a);
@@ -2403,6 +2428,21 @@ bool Harness::parse_line(const std::string& line) {
     opt_.allow_queue_full = true;
   } else if (op == "allow" && words.size() == 2 && words[1] == "no_orders") {
     opt_.allow_no_orders = true;
+  } else if (op == "regmap" && words.size() == 2) {
+    regcheck_map(regcheck_, int(number(words[1])));
+  } else if (op == "axil-pipe" && words.size() == 3) {
+    int strat = int(number(words[2]));
+    if (words[1] == "read")
+      regcheck_read_pipeline(regcheck_, strat, false);
+    else if (words[1] == "rready")
+      regcheck_read_pipeline(regcheck_, strat, true);
+    else if (words[1] == "mixed")
+      regcheck_mixed(regcheck_, strat);
+    else if (words[1] == "counters")
+      regcheck_counters(regcheck_, strat, int(key("rounds", 20)));
+    else
+      return false;
+    regcheck_report(regcheck_, true);
   } else if (op == "check") {
     steps_.push_back([=]() {
       final_reads();
@@ -2760,12 +2800,12 @@ void Harness::match_orders(bool final) {
       port_frame(seen.port, frame.start_cycle, frame.end_cycle);
       {
         uint32_t rate = 0, depth = 0, share_rate = 0, share_depth = 0, mask = 0;
-        model_.axil_read(0x2000 + 32 * uint32_t(order.session), kAdmin, rate, mask);
-        model_.axil_read(0x2004 + 32 * uint32_t(order.session), kAdmin, depth, mask);
-        model_.axil_read(0x1038 + 64 * uint32_t(order.strat), kAdmin, share_rate, mask);
-        model_.axil_read(0x103C + 64 * uint32_t(order.strat), kAdmin, share_depth, mask);
-        bucket_take(session_replay_[order.session], frame.start_cycle, rate, depth & 0xFFFF);
-        bucket_take(share_replay_[order.strat], frame.start_cycle, share_rate, share_depth & 0xFFFF);
+        model_.axil_read(UT_REG_SESS(order.session, UT_SE_RATE), kAdmin, rate, mask);
+        model_.axil_read(UT_REG_SESS(order.session, UT_SE_DEPTH), kAdmin, depth, mask);
+        model_.axil_read(UT_REG_STRAT(order.strat, UT_SR_SHARE_RATE), kAdmin, share_rate, mask);
+        model_.axil_read(UT_REG_STRAT(order.strat, UT_SR_SHARE_DEPTH), kAdmin, share_depth, mask);
+        bucket_take(session_replay_[order.session], frame.start_cycle, rate, depth & UT_SE_DEPTH_MASK);
+        bucket_take(share_replay_[order.strat], frame.start_cycle, share_rate, share_depth & UT_SR_SHARE_DEPTH_MASK);
       }
       continue;
     }
@@ -2801,13 +2841,13 @@ void Harness::match_orders(bool final) {
       fail(std::string(where) + ": queued order of strategy " + std::to_string(order.strat) +
            " starts after its kill switch was set");
     Bucket& bucket = bucket_[order.strat];
-    uint64_t full = uint64_t(limit.depth) << 16;
+    uint64_t full = uint64_t(limit.depth) << UT_RATE_FRAC_BITS;
     bucket.level = std::min(full, bucket.level + uint64_t(limit.rate) * (frame.start_cycle - bucket.cycle));
     bucket.cycle = frame.start_cycle;
-    if (bucket.level < 0x10000)
+    if (bucket.level < UT_RATE_ONE)
       fail(std::string(where) + ": strategy " + std::to_string(order.strat) + " sent beyond its bucket");
     else
-      bucket.level -= 0x10000;
+      bucket.level -= UT_RATE_ONE;
 
     // contiguous sequence numbers on each session, whatever the model says
     uint32_t tcp_seq = uint32_t(b[38]) << 24 | uint32_t(b[39]) << 16 | uint32_t(b[40]) << 8 | b[41];
@@ -2885,12 +2925,12 @@ void Harness::match_orders(bool final) {
     uint32_t rate = 0, depth = 0, share_rate = 0, share_depth = 0;
     {
       uint32_t mask = 0;
-      model_.axil_read(0x2000 + 32 * uint32_t(order.session), kAdmin, rate, mask);
-      model_.axil_read(0x2004 + 32 * uint32_t(order.session), kAdmin, depth, mask);
-      model_.axil_read(0x1038 + 64 * uint32_t(order.strat), kAdmin, share_rate, mask);
-      model_.axil_read(0x103C + 64 * uint32_t(order.strat), kAdmin, share_depth, mask);
-      depth &= 0xFFFF;
-      share_depth &= 0xFFFF;
+      model_.axil_read(UT_REG_SESS(order.session, UT_SE_RATE), kAdmin, rate, mask);
+      model_.axil_read(UT_REG_SESS(order.session, UT_SE_DEPTH), kAdmin, depth, mask);
+      model_.axil_read(UT_REG_STRAT(order.strat, UT_SR_SHARE_RATE), kAdmin, share_rate, mask);
+      model_.axil_read(UT_REG_STRAT(order.strat, UT_SR_SHARE_DEPTH), kAdmin, share_depth, mask);
+      depth &= UT_SE_DEPTH_MASK;
+      share_depth &= UT_SR_SHARE_DEPTH_MASK;
     }
     if (depth || share_depth) {
       uint64_t release = decide;
@@ -3078,17 +3118,17 @@ uint64_t Harness::stalls_between(int port, uint64_t from, uint64_t to) const {
 // and takes one frame at each Start, so its level never exceeds the block's
 // and the cycle it gives is never early.
 uint64_t Harness::bucket_release(Replay& replay, uint32_t rate, uint32_t depth) const {
-  uint64_t full = uint64_t(depth) << 16;
-  if (replay.level >= 0x10000 || full < 0x10000) return replay.cycle;
+  uint64_t full = uint64_t(depth) << UT_RATE_FRAC_BITS;
+  if (replay.level >= UT_RATE_ONE || full < UT_RATE_ONE) return replay.cycle;
   if (rate == 0) return kNever / 2;
-  return replay.cycle + (0x10000 - replay.level + rate - 1) / rate;
+  return replay.cycle + (UT_RATE_ONE - replay.level + rate - 1) / rate;
 }
 
 void Harness::bucket_take(Replay& replay, uint64_t start, uint32_t rate, uint32_t depth) {
-  uint64_t full = uint64_t(depth) << 16;
+  uint64_t full = uint64_t(depth) << UT_RATE_FRAC_BITS;
   if (start > replay.cycle) replay.level = std::min(full, replay.level + uint64_t(rate) * (start - replay.cycle));
   replay.cycle = std::max(replay.cycle, start);
-  replay.level = replay.level >= 0x10000 ? replay.level - 0x10000 : 0;
+  replay.level = replay.level >= UT_RATE_ONE ? replay.level - UT_RATE_ONE : 0;
 }
 
 // Message, deciding field, copy and line timing of a measured order
@@ -3282,11 +3322,13 @@ void Harness::close_orders(bool void_them) {
 void Harness::final_reads() {
   // counters
   for (int p = 0; p < kPorts; p++)
-    for (uint32_t offset : {0x0Cu, 0x10u, 0x14u}) access(false, 0x0400 + 32 * p + offset, 0, kAdmin, kOkay, true);
+    for (uint32_t offset : {UT_PR_RX_FRAMES, UT_PR_RX_BAD, UT_PR_TX_FRAMES})
+      access(false, UT_REG_PORT(p, offset), 0, kAdmin, kOkay, true);
   for (int f = 0; f < kFeeds; f++)
-    for (uint32_t offset : {0x00u, 0x14u, 0x18u, 0x1Cu, 0x20u, 0x30u, 0x34u})
-      access(false, 0x0800 + 64 * f + offset, 0, kAdmin, kOkay, true);
-  access(false, 0x000C, 0, kAdmin, kOkay, true);
+    for (uint32_t offset : {UT_FR_STATUS, UT_FR_OOR_COUNT, UT_FR_MSG_COUNT, UT_FR_DUP_COUNT, UT_FR_GAP_COUNT,
+                            UT_FR_GAP_FIRST, UT_FR_GAP_LAST})
+      access(false, UT_REG_FEED(f, offset), 0, kAdmin, kOkay, true);
+  access(false, UT_GLOBAL_WINDOW | UT_REG_FW_COUNT, 0, kAdmin, kOkay, true);
   // Where queues may overflow, an order with a bad verdict that the wire
   // never carried may have been rejected for a full queue or for its
   // verdict, so only the total of rejects is compared.
@@ -3294,15 +3336,18 @@ void Harness::final_reads() {
   for (const ModelOrder& order : model_.orders) any_bad = any_bad || order.bad || order.leg_bad;
   for (int s = 0; s < kStrats; s++) {
     if (unsure_[s].orders) {
-      for (uint32_t offset : {0x000u, 0x200u, 0x208u, 0x20Cu, 0x214u, 0x25Cu})
-        access(false, uint32_t(1 + s) << 16 | offset, 0, uint8_t(s), kOkay, true);
+      for (uint32_t offset : {UT_REG_S_STATUS, UT_REG_S_ORDERS, UT_REG_S_EXTRA, UT_REG_S_LEG_MISS, UT_REG_S_LATE_FAIL,
+                              UT_REG_S_REASON(kRejTtl)})
+        access(false, UT_STRAT_WINDOW(s) | offset, 0, uint8_t(s), kOkay, true);
       read_unsure(s);
       continue;
     }
-    for (uint32_t offset : {0x000u, 0x200u, 0x204u, 0x208u, 0x20Cu, 0x210u, 0x214u})
-      access(false, uint32_t(1 + s) << 16 | offset, 0, uint8_t(s), kOkay, true);
+    for (uint32_t offset : {UT_REG_S_STATUS, UT_REG_S_ORDERS, UT_REG_S_REJECTS, UT_REG_S_EXTRA, UT_REG_S_LEG_MISS,
+                            UT_REG_S_ABORTED, UT_REG_S_LATE_FAIL})
+      access(false, UT_STRAT_WINDOW(s) | offset, 0, uint8_t(s), kOkay, true);
     if (!opt_.allow_queue_full || !any_bad)
-      for (uint32_t offset : {0x25Cu, 0x268u}) access(false, uint32_t(1 + s) << 16 | offset, 0, uint8_t(s), kOkay, true);
+      for (uint32_t offset : {UT_REG_S_REASON(kRejTtl), UT_REG_S_REASON(kRejFrameBad)})
+        access(false, UT_STRAT_WINDOW(s) | offset, 0, uint8_t(s), kOkay, true);
   }
 }
 
@@ -3311,7 +3356,7 @@ void Harness::final_reads() {
 // aborted it after the grant instead, or fired nothing for a stale leg
 // feed. Every other reject must match the model.
 void Harness::read_unsure(int strat) {
-  const uint32_t offsets[3] = {0x204, 0x210, 0x268};
+  const uint32_t offsets[3] = {UT_REG_S_REJECTS, UT_REG_S_ABORTED, UT_REG_S_REASON(kRejFrameBad)};
   auto values = std::make_shared<std::array<uint32_t, 3>>();
   auto left = std::make_shared<int>(3);
   auto issued = std::make_shared<bool>(false);
@@ -3320,7 +3365,7 @@ void Harness::read_unsure(int strat) {
       *issued = true;
       for (int i = 0; i < 3; i++) {
         AxilAccess a;
-        a.addr = uint32_t(1 + strat) << 16 | offsets[i];
+        a.addr = UT_STRAT_WINDOW(strat) | offsets[i];
         a.user = uint8_t(strat);
         a.done = [=](int, uint32_t rdata, uint64_t) {
           (*values)[size_t(i)] = rdata;
@@ -3332,7 +3377,7 @@ void Harness::read_unsure(int strat) {
     if (*left > 0) return false;
 
     uint32_t want[3], mask = 0;
-    for (int i = 0; i < 3; i++) model_.axil_read(uint32_t(1 + strat) << 16 | offsets[i], uint8_t(strat), want[i], mask);
+    for (int i = 0; i < 3; i++) model_.axil_read(UT_STRAT_WINDOW(strat) | offsets[i], uint8_t(strat), want[i], mask);
     const Unsure& unsure = unsure_[strat];
     int64_t rejected = int64_t((*values)[0]) - want[0], aborted = int64_t((*values)[1]) - want[1];
     int64_t reason10 = int64_t((*values)[2]) - want[2];
