@@ -441,6 +441,43 @@ def r3_firewall(s, out):
 
 
 # ----------------------------------------------------------------------------
+# Register map and register port
+# ----------------------------------------------------------------------------
+@case
+def reg_map(s, out):
+    # every register from reset, in the global window and the last strategy's
+    s.emit("allow no_orders")
+    s.emit("regmap %d" % (s.build["strats"] - 1))
+
+
+@case
+def axil_read_pipeline(s, out):
+    s.emit("allow no_orders")
+    s.emit("axil-pipe read %d" % (s.build["strats"] - 1))
+
+
+@case
+def axil_rready_hold(s, out):
+    s.emit("allow no_orders")
+    s.emit("axil-pipe rready 2")
+
+
+@case
+def axil_mixed_rw(s, out):
+    s.emit("allow no_orders")
+    s.emit("axil-pipe mixed 1")
+
+
+@case
+def axil_counters_traffic(s, out):
+    layout = LAYOUT_A
+    standard(s, layout, instruments=8, slot_for=main_slots(layout))
+    s.emit("feed %s" % feed_traffic(out, "axil_counters_traffic", layout, 0, 31, 40))
+    s.emit("axil-pipe counters 0 rounds=100")
+    s.emit("drain")
+
+
+# ----------------------------------------------------------------------------
 # Risk
 # ----------------------------------------------------------------------------
 @case
