@@ -42,6 +42,47 @@ on its own against its strategy's kill switch,
 quantity and notional limits and token bucket, while the band, exposure and
 position decisions are checked by matching the model's.
 
+Register map and register port
+------------------------------
+
+The cases below access the registers through the names of the register
+header, so that a wrong offset or field in the header fails them. Each runs
+in both builds and checks every read against the Register map section of
+the Interface Specification.
+
+.. list-table:: Register cases
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Case
+   * - ``reg_map``
+     - Every register of the global window and of the last strategy's window
+       from reset: reset values, a pattern and its complement in every
+       register (read-only and undefined bits unchanged, and no register
+       written through another's offset), offsets without a register and
+       instances the build lacks, write strobes, soft reset bits, refused
+       accesses and ``FW_COUNT``, commands to units and tables the map does
+       not list (``ERROR``, staging registers unchanged), the kill and bank
+       switch status, full and write-one-to-clear ring status bits, and the
+       clock's cycle count, rate, signed adjustments and latched high word.
+   * - ``axil_read_pipeline``
+     - Reads issued back to back with up to 16 outstanding, refused ones
+       among them, each response in order with its value.
+   * - ``axil_rready_hold``
+     - As ``axil_read_pipeline``, with ``RREADY`` low in about four cycles of
+       five, so that ``RVALID``, ``RDATA`` and ``RRESP`` must hold until taken.
+   * - ``axil_mixed_rw``
+     - Writes and reads of one window in the same cycles, a write and a read
+       of one register placed from 3 cycles apart either way (old or new
+       value, new once the read follows the write response), ``BREADY`` and
+       ``RREADY`` low at random, and a second ``CMD`` write in the cycle
+       after the first (refused while the first is busy, with ``CMD`` and
+       ``CMD_STATUS`` showing which command ran).
+   * - ``axil_counters_traffic``
+     - Counters of a feed, two ports and a strategy read back to back under
+       feed traffic, each never lower than its earlier read.
+
 Cases of the frame verdicts, arbiter, scheduler and event rings
 ===============================================================
 
