@@ -147,7 +147,9 @@ void run_serial(RegCheckHost& host, std::shared_ptr<Ops> ops) {
 // ----------------------------------------------------------------------------
 // Register table of the two windows
 // ----------------------------------------------------------------------------
-enum class Kind { kReadWrite, kReadOnly, kNoRegister, kResetOnly };
+// A ring status is written with its enable bit clear, so that the write
+// one to clear bit meets no error and the ring stays disabled.
+enum class Kind { kReadWrite, kReadOnly, kNoRegister, kResetOnly, kRingStatus };
 
 struct Reg {
   uint32_t addr;
@@ -253,6 +255,7 @@ std::vector<Reg> map_registers(int strat) {
     add(global(UT_REG_SESS(k, UT_SE_RING_SIZE)), admin, rw, 0, UT_RING_SIZE_MASK, name + "RING_SIZE");
     add(global(UT_REG_SESS(k, UT_SE_RING_HEAD)), admin, ro, 0, ~0u, name + "RING_HEAD");
     add(global(UT_REG_SESS(k, UT_SE_RING_TAIL)), admin, rw, 0, UT_RING_INDEX_MASK, name + "RING_TAIL");
+    add(global(UT_REG_SESS(k, UT_SE_RING_STATUS)), admin, Kind::kRingStatus, 0, ~UT_RG_FULL, name + "RING_STATUS");
   }
 
   add(global(UT_REG_TIME(UT_TR_NOW_HI)), admin, Kind::kResetOnly, 0, ~0u, "TIME_NOW_HI");
@@ -308,6 +311,7 @@ void sweep(Ops& ops, const std::vector<Reg>& regs) {
 
   // reset values
   for (const Reg& reg : regs) ops.push_back(rd(reg.addr, reg.user, reg.reset, reg.name + " at reset"));
+  auto compare = [](const Reg& reg) { return reg.kind == Kind::kRingStatus ? reg.mask : ~0u; };
 
   // a pattern, its complement, then the reset values again
   for (int round = 0; round < 3; round++) {
@@ -315,12 +319,13 @@ void sweep(Ops& ops, const std::vector<Reg>& regs) {
       if (reg.kind == Kind::kResetOnly) continue;
       uint32_t data = round == 0 ? pattern(reg.addr) : round == 1 ? ~pattern(reg.addr) : reg.reset;
       if (round == 2 && reg.kind != Kind::kReadWrite) continue;
+      if (reg.kind == Kind::kRingStatus) data &= ~UT_RG_ENABLE;
       ops.push_back(wr(reg.addr, reg.user, data, reg.name));
     }
     for (const Reg& reg : regs) {
       uint32_t data = round == 0 ? pattern(reg.addr) : round == 1 ? ~pattern(reg.addr) : reg.reset;
       const char* when = round == 0 ? " after the pattern" : round == 1 ? " after its complement" : " restored";
-      ops.push_back(rd(reg.addr, reg.user, value_after(reg, data), reg.name + when));
+      ops.push_back(rd(reg.addr, reg.user, value_after(reg, data), reg.name + when, compare(reg)));
     }
   }
 }
