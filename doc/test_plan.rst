@@ -117,6 +117,15 @@ there.
        ``fair_share_full``, ``weighted_share_full`` (100,000 slots, in
        ``make perf``, also with the 8 strategies of the quote build),
        ``s3_equal_share``
+   * - Weight timing
+     - Two strategies saturate one session, one at weight 4 and one raised
+       from 1 to 4 for a few cycles by pairs of ``WEIGHT`` writes whose
+       responses sweep the port's decision period. The grants of the window
+       match the model's deficit round robin, which credits each decision
+       with the weights whose write response was first valid in an earlier
+       cycle, and responses fall in the cycle before, the cycle of and the
+       cycle after a decision.
+     - ``weight_timing`` (both builds)
    * - Throttles and queue limits
      - Session throttle and share bucket rates, time-to-live and kill flush
        of queued orders.

@@ -296,7 +296,11 @@ class Harness {
 
   // scheduler figures
   void check_share(int order_port, size_t from, size_t count, double tolerance, const std::string& label);
+  void check_sched(int order_port, const std::vector<int>& queued, size_t from, size_t count, int64_t tolerance,
+                   const std::string& label);
   std::vector<int> wire_strats_[kOrderPorts];
+  std::vector<uint64_t> wire_starts_[kOrderPorts];
+  uint64_t pulse_latency_ = 0;        // register write, first cycle driven to first response
   std::vector<uint64_t> session_starts_[kSessions], strat_starts_[kStrats];
   void check_bucket(const std::string& what, const std::vector<uint64_t>& starts, uint32_t rate, uint32_t depth,
                     double tolerance);
@@ -1034,6 +1038,133 @@ void Harness::check_share(int order_port, size_t from, size_t count, double tole
   std::printf("%s max deviation %.2f %% over %zu grants\n", label.c_str(), worst, count);
   if (worst > tolerance)
     fail(label + ": max deviation " + std::to_string(worst) + " % over the limit of " + std::to_string(tolerance) + " %");
+}
+
+// Grants [from, from + count) of a port whose listed strategies keep an order
+// queued, against the model's deficit round robin with the weight in force at
+// each decision. The grants before the window bring the model to the port's
+// state. Every WEIGHT write answered inside the window is placed against its
+// nearest decision, and the cycle before, the cycle of and the cycle after a
+// decision must each be reached.
+void Harness::check_sched(int order_port, const std::vector<int>& queued, size_t from, size_t count,
+                          int64_t tolerance, const std::string& label) {
+  const std::vector<int>& wire = wire_strats_[size_t(order_port)];
+  const std::vector<uint64_t>& starts = wire_starts_[size_t(order_port)];
+  if (from == 0 || count == 0 || wire.size() < from + count) {
+    fail(label + ": " + std::to_string(wire.size()) + " frames on order port " + std::to_string(order_port) +
+         ", the window needs " + std::to_string(from + count) + " after at least one");
+    return;
+  }
+
+  // The port must send back to back with its PCS always ready, so that every
+  // decision is made in the cycle kDecisionToStart before its Start.
+  int line = kFeedPorts + order_port;
+  for (uint64_t stall : tx_stalls_[line]) {
+    if (stall + kDecisionToStart + 1 >= starts[from - 1] && stall <= starts[from + count - 1]) {
+      fail(label + ": transmit PCS gap in cycle " + std::to_string(stall) + " inside the window");
+      return;
+    }
+  }
+  uint64_t period = starts[from] - starts[from - 1];
+  for (size_t i = from; i < from + count; i++) {
+    if (starts[i] - starts[i - 1] != period) {
+      fail(label + ": frame " + std::to_string(i) + " starts " + std::to_string(starts[i] - starts[i - 1]) +
+           " cycles after the one before, the window runs at " + std::to_string(period));
+      return;
+    }
+  }
+
+  std::vector<int64_t> sent(kStrats, 0), want(kStrats, 0);
+  std::map<std::string, std::vector<int64_t>> phase_sent, phase_want;
+  std::vector<std::string> phase_order;
+  std::vector<uint64_t> decisions;
+  size_t differ = 0, first_differ = 0;
+  int first_model = -1;
+  for (size_t i = 0; i < from + count; i++) {
+    uint64_t decision = starts[i] - kDecisionToStart;
+    int winner = model_.sched_decide(order_port, decision, queued, i < from ? wire[i] : -1);
+    if (i < from) continue;
+    if (winner < 0) {
+      fail(label + ": the model has no strategy to grant at cycle " + std::to_string(decision));
+      return;
+    }
+    decisions.push_back(decision);
+    if (opt_.verbose)
+      std::printf("%s: grant %zu decided in cycle %llu, strategy %d, model %d, weights %u and %u\n", label.c_str(),
+                  i, (unsigned long long)decision, wire[i], winner, model_.weight_at(0, decision),
+                  model_.weight_at(1, decision));
+    sent[size_t(wire[i])]++;
+    want[size_t(winner)]++;
+    std::string phase;
+    for (const auto& mark : phases_)
+      if (mark.first <= decision) phase = mark.second;
+    if (!phase_sent.count(phase)) {
+      phase_order.push_back(phase);
+      phase_sent[phase].assign(kStrats, 0);
+      phase_want[phase].assign(kStrats, 0);
+    }
+    phase_sent[phase][size_t(wire[i])]++;
+    phase_want[phase][size_t(winner)]++;
+    if (winner != wire[i] && differ++ == 0) {
+      first_differ = i;
+      first_model = winner;
+    }
+  }
+
+  if (opt_.verbose)
+    for (int st : queued)
+      for (uint64_t response : model_.weight_responses(st))
+        std::printf("%s: WEIGHT of strategy %d answered in cycle %llu\n", label.c_str(), st,
+                    (unsigned long long)response);
+
+  // placement of the WEIGHT writes against the decisions
+  int64_t placed[3] = {0, 0, 0};
+  for (int st : queued) {
+    for (uint64_t response : model_.weight_responses(st)) {
+      if (response + 1 < decisions.front() || response > decisions.back() + 1) continue;
+      auto next = std::lower_bound(decisions.begin(), decisions.end(), response);
+      if (next != decisions.end() && *next - response <= 1) placed[1 - (*next - response)]++;
+      if (next != decisions.begin() && response - *(next - 1) == 1) placed[2]++;
+    }
+  }
+  std::printf("%s: %zu grants from cycle %llu, period %llu, WEIGHT responses a cycle before %lld, in %lld and a "
+              "cycle after %lld decisions\n",
+              label.c_str(), count, (unsigned long long)starts[from], (unsigned long long)period,
+              (long long)placed[0], (long long)placed[1], (long long)placed[2]);
+  for (int i = 0; i < 3; i++)
+    if (placed[i] == 0)
+      fail(label + ": no WEIGHT response " + (i == 0 ? "a cycle before" : i == 1 ? "in" : "a cycle after") +
+           " a decision cycle");
+
+  int64_t worst = 0;
+  for (const std::string& phase : phase_order) {
+    if (phase.empty()) continue;
+    std::string line = label + ": phase " + phase;
+    int64_t grants = 0;
+    for (int st = 0; st < kStrats; st++) grants += phase_sent[phase][size_t(st)];
+    for (int st : queued) {
+      int64_t difference = phase_sent[phase][size_t(st)] - phase_want[phase][size_t(st)];
+      worst = std::max(worst, difference < 0 ? -difference : difference);
+      line += ", strategy " + std::to_string(st) + " sent " + std::to_string(phase_sent[phase][size_t(st)]) +
+              " model " + std::to_string(phase_want[phase][size_t(st)]);
+    }
+    std::printf("%s of %lld grants\n", line.c_str(), (long long)grants);
+  }
+  for (int st : queued) {
+    int64_t difference = sent[size_t(st)] - want[size_t(st)];
+    worst = std::max(worst, difference < 0 ? -difference : difference);
+    std::printf("%s: strategy %d sent %lld, share %.4f, model %lld, share %.4f\n", label.c_str(), st,
+                (long long)sent[size_t(st)], double(sent[size_t(st)]) / double(count), (long long)want[size_t(st)],
+                double(want[size_t(st)]) / double(count));
+  }
+  if (differ)
+    std::printf("%s: %zu grants differ from the model's, the first is grant %zu (strategy %d, model %d) at "
+                "cycle %llu\n",
+                label.c_str(), differ, first_differ, wire[first_differ], first_model,
+                (unsigned long long)starts[first_differ]);
+  if (worst > tolerance)
+    fail(label + ": a strategy's grants differ from the model's by " + std::to_string(worst) + ", limit " +
+         std::to_string(tolerance));
 }
 
 // ----------------------------------------------------------------------------
@@ -2095,6 +2226,90 @@ bool Harness::parse_line(const std::string& line) {
       check_share(port, from, count, tolerance, label);
       return true;
     });
+  } else if (op == "tx-always-ready" && words.size() == 2) {
+    // no PCS gap cycle on an order port's transmit side from now on
+    int line = kFeedPorts + int(number(words[1]));
+    steps_.push_back([=]() {
+      tx_[line].gaps().hold_off(INT32_MAX);
+      return true;
+    });
+  } else if (op == "weight-pulse" && words.size() == 1) {
+    // Pairs of WEIGHT writes of one strategy, the first setting high and the
+    // second low, timed so that their responses come at the given offsets
+    // from one decision of a port that sends back to back, one pair every
+    // few frames.
+    int line = kFeedPorts + int(key("port", 0));
+    uint32_t addr = 0x1004 + 64 * uint32_t(key("strat", 0));
+    int64_t raise = key("raise", -1), lower = key("lower", 13);
+    uint32_t high = uint32_t(key("high", 4)), low = uint32_t(key("low", 1));
+    int pulses = int(key("count", 1));
+    size_t every = size_t(key("every", 4));
+    struct Pulse {
+      int done = 0, open = 0;
+      size_t next_frame = 0;
+    };
+    auto state = std::make_shared<Pulse>();
+    steps_.push_back([=]() {
+      if (state->open) return false;
+      if (state->done == pulses) return true;
+      const std::vector<TxFrame>& frames = tx_[line].frames;
+      size_t n = frames.size();
+      if (n < 3 || n < state->next_frame) return false;
+      uint64_t period = frames[n - 1].start_cycle - frames[n - 2].start_cycle;
+      if (frames[n - 2].start_cycle - frames[n - 3].start_cycle != period) return false;
+
+      // the first decision far enough ahead for both writes
+      uint64_t latency = pulse_latency_ ? pulse_latency_ : 3;
+      int64_t decision = int64_t(frames[n - 1].start_cycle + period - kDecisionToStart);
+      while (decision + std::min(raise, lower) - int64_t(latency) < int64_t(cycle_) + 1) decision += int64_t(period);
+      for (int which = 0; which < 2; which++) {
+        AxilAccess a;
+        a.write = true;
+        a.addr = addr;
+        a.data = which == 0 ? high : low;
+        a.user = kAdmin;
+        a.not_before = uint64_t(decision + (which == 0 ? raise : lower) - int64_t(latency));
+        uint64_t driven = a.not_before;
+        a.done = [=](int resp, uint32_t, uint64_t) {
+          if (resp != expect_resp_) fail("WEIGHT write response differs from the model");
+          pulse_latency_ = cycle_ - driven;
+          state->open--;
+        };
+        state->open++;
+        axil_.push(a);
+      }
+      state->done++;
+      state->next_frame = n + every;
+      return false;
+    });
+  } else if (op == "sched" && words.size() == 1) {
+    // grants of a saturated port against the model's deficit round robin
+    int port = int(key("port", 0));
+    size_t from = size_t(key("from", 1)), count = size_t(key("count", 0));
+    std::string upto = keys.count("upto") ? keys["upto"] : "";
+    int64_t tolerance = key("tol", 0);
+    std::vector<int> queued;
+    std::stringstream list(keys.count("strats") ? keys["strats"] : "");
+    for (std::string item; std::getline(list, item, ',');) queued.push_back(int(number(item)));
+    std::string label = keys.count("label") ? keys["label"] : "sched";
+    for (char& c : label)
+      if (c == '_') c = ' ';
+    steps_.push_back([=]() {
+      size_t window = count;
+      if (!upto.empty()) {
+        // every grant decided before the named phase began
+        window = 0;
+        for (const auto& phase : phases_) {
+          if (phase.second != upto) continue;
+          const std::vector<uint64_t>& starts = wire_starts_[size_t(port)];
+          size_t end = from;
+          while (end < starts.size() && starts[end] - kDecisionToStart < phase.first) end++;
+          window = end - from;
+        }
+      }
+      check_sched(port, queued, from, window, tolerance, label);
+      return true;
+    });
   } else if (op == "bucket" && words.size() == 1) {
     // frame starts of a session (throttle) or a strategy (share bucket)
     // against the token bucket programmed for it
@@ -2820,6 +3035,7 @@ void Harness::match_orders(bool final) {
     model_.session_advance(order.session, uint32_t(b.size() - 54), false);
     model_.order_sent(order.strat, seen.port);
     wire_strats_[size_t(order_port)].push_back(order.strat);
+    wire_starts_[size_t(order_port)].push_back(frame.start_cycle);
     session_starts_[order.session].push_back(frame.start_cycle);
     strat_starts_[order.strat].push_back(frame.start_cycle);
     orders_sent_++;

@@ -122,6 +122,7 @@ class XgmiiMonitor {
   // pins seen in this cycle with the ready given
   void sample(uint64_t cycle, uint32_t data, uint8_t control);
   bool in_frame() const { return state_ != IDLE || holding_start_; }
+  PcsGaps& gaps() { return gaps_; }
   std::vector<TxFrame> frames;
   std::vector<std::string> faults;
 

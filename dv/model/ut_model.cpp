@@ -80,6 +80,7 @@ void Model::reset() {
     feed.decoder_free = 0;
   }
   events_.clear();
+  for (int& pointer : sched_pointer_) pointer = 0;
   for (int s = 0; s < kStrats; s++) {
     strat_[s] = Strat();
     strat_[s].session = uint32_t(s);
@@ -283,7 +284,10 @@ bool Model::global_write(uint32_t offset, uint32_t data, uint64_t cycle) {
 
     switch (offset % 64) {
       case 0x00: s.session = data & 0xF; break;
-      case 0x04: s.weight = data & 0x7; break;
+      case 0x04:
+        s.weight = data & 0x7;
+        s.weight_waiting.push_back(s.weight);
+        break;
       case 0x08: s.row_base = data & 0x1FF; break;
       case 0x0C: s.row_count = data & 0x3FF; break;
       case 0x10: s.max_qty = data; break;
@@ -698,6 +702,14 @@ bool Model::table_txb(int o, int table, bool write, Window& w) {
 // ----------------------------------------------------------------------------
 void Model::write_response(uint32_t addr, uint64_t cycle) {
   uint32_t offset = addr & 0xFFFFF;
+  if (offset >= 0x1000 && offset < 0x1000 + 64u * kStrats && offset % 64 == 0x04) {
+    Strat& s = strat_[(offset - 0x1000) / 64];
+    if (!s.weight_waiting.empty()) {
+      s.weight_log.push_back({cycle, s.weight_waiting.front()});
+      s.weight_waiting.pop_front();
+    }
+    return;
+  }
   if (offset < 0x0800 || offset >= 0x0800 + 64u * kFeeds || offset % 64 != 0x04) return;
   Feed& feed = feed_[(offset - 0x800) / 64];
   feed.clear_response.push_back(cycle);
@@ -718,6 +730,60 @@ void Model::session_advance(int session, uint32_t payload, bool aborted) {
   session_[session].snd_nxt += payload;
   session_[session].clord += 1;
   session_[session].ipid = (session_[session].ipid + 1) & 0xFFFF;
+}
+
+// ----------------------------------------------------------------------------
+// Scheduler
+// ----------------------------------------------------------------------------
+// A write counts in the decisions after the cycle of its first response.
+uint32_t Model::weight_at(int strat, uint64_t cycle) const {
+  uint32_t weight = 1;
+  for (const auto& entry : strat_[strat].weight_log)
+    if (entry.first < cycle) weight = entry.second;
+  return std::min(4u, std::max(1u, weight));
+}
+
+std::vector<uint64_t> Model::weight_responses(int strat) const {
+  std::vector<uint64_t> cycles;
+  for (const auto& entry : strat_[strat].weight_log) cycles.push_back(entry.first);
+  return cycles;
+}
+
+// One decision visits the port's strategies from the pointer on, round after
+// round, until a strategy with an order queued holds a frame of credit. Every
+// visit adds the quantum of the weight in force for the decision. A strategy
+// never granted since reset is idle and holds a full frame.
+int Model::sched_decide(int order_port, uint64_t cycle, const std::vector<int>& queued, int forced) {
+  bool visited[kStrats] = {};
+  bool waiting[kStrats] = {};
+  int weight[kStrats] = {};
+  bool any = false;
+  for (int s = 0; s < kStrats; s++) {
+    visited[s] = int(strat_[s].session) / kSessionsPerPort == order_port;
+    weight[s] = int(weight_at(s, cycle));
+  }
+  for (int s : queued) {
+    if (s < 0 || s >= kStrats || !visited[s]) continue;
+    if (!strat_[s].granted) strat_[s].credit = kFrameCredit;
+    waiting[s] = forced < 0 || forced == s;
+    any = any || waiting[s];
+  }
+  if (!any) return -1;
+
+  int& pointer = sched_pointer_[order_port];
+  for (int step = 0;; step++) {
+    int s = (pointer + step) % kStrats;
+    if (!visited[s]) continue;
+    Strat& st = strat_[s];
+    st.credit += kQuantum * weight[s];
+    if (waiting[s] && st.credit >= kFrameCredit) {
+      st.credit -= kFrameCredit;
+      st.granted = true;
+      pointer = (s + 1) % kStrats;
+      return s;
+    }
+    st.credit = std::min(st.credit, kFrameCredit);
+  }
 }
 
 bool Model::killed_at(int strat, uint64_t cycle) const {

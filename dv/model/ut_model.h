@@ -72,6 +72,15 @@ constexpr uint64_t kHeldReadSlack = 4;
 // selected no later than this many cycles after its deciding byte is read.
 constexpr uint64_t kSelectLatest = 13;
 
+// A grant decided in cycle D starts its frame in cycle D + 2 when the PCS is
+// ready: the grant register, then the Start character in the output
+// register (the reaction stages of the architecture).
+constexpr uint64_t kDecisionToStart = 2;
+// Scheduler credit in bytes: a quantum of 32 per weight unit, and every order
+// frame charged as one maximum frame.
+constexpr int kQuantum = 32;
+constexpr int kFrameCredit = 128;
+
 // A leg read is made this many cycles after its instrument field, and takes
 // the leg feed's stale state and leg frame verdict of that cycle.
 constexpr uint64_t kLegReadDelay = 6;
@@ -227,6 +236,16 @@ class Model {
     port_[port].tx_frames++;
   }
   void session_advance(int session, uint32_t payload, bool aborted);
+
+  // Deficit round robin of one order port, for a port whose listed
+  // strategies keep an order queued. The decision of a frame is made in its
+  // Start cycle minus kDecisionToStart when the PCS is always ready. With
+  // forced set, the decision follows that winner, so that the model can be
+  // brought to the port's state.
+  int sched_decide(int order_port, uint64_t cycle, const std::vector<int>& queued, int forced = -1);
+  uint32_t weight_at(int strat, uint64_t cycle) const;
+  // response cycles of the WEIGHT writes of a strategy
+  std::vector<uint64_t> weight_responses(int strat) const;
 
   // host frames
   int rx_path(int port, const std::vector<uint8_t>& frame) const;
@@ -398,6 +417,12 @@ class Model {
     uint64_t late_kill = kNever;      // KILL bit 0 set by a late fail
     uint64_t kill_set = kNever;       // KILL bit 0 written by the host
     uint32_t ttl = 0, share_rate = 0, share_depth = 0;
+
+    // scheduler
+    std::deque<uint32_t> weight_waiting;                    // accepted, no response yet
+    std::vector<std::pair<uint64_t, uint32_t>> weight_log;  // response cycle, value
+    int credit = 0;
+    bool granted = false;
   };
   struct RiskSlot {
     bool known = false;
@@ -467,6 +492,7 @@ class Model {
   bool port_reset_[kPorts] = {};
   Feed feed_[kFeeds];
   Strat strat_[kStrats];
+  int sched_pointer_[kOrderPorts] = {};
   RiskSlot risk_[kRiskSlots];
   Session session_[kSessions];
   OrderPort oport_[kOrderPorts];

@@ -2014,6 +2014,34 @@ def share_bucket(s, out):
     s.emit("bucket strat=0 tol10=30")
 
 
+# Response offsets of the two WEIGHT writes of a pulse from the decision
+# they aim at: strategy 0's raise to weight 4 a cycle before, in and a cycle
+# after the decision, then its return to weight 1 likewise.
+WEIGHT_PHASES = (("raise_before", -1, 13), ("raise_at", 0, 13), ("raise_after", 1, 13),
+                 ("lower_before", -13, -1), ("lower_at", -13, 0), ("lower_after", -13, 1))
+
+
+@case
+def weight_timing(s, out):
+    # Strategies 0 and 1 share session 0 and fire on every quote of packets
+    # sent back to back, so neither queue ever empties. Strategy 1 keeps weight 4 and strategy 0 weight 1, except in the
+    # decision that a pulse aims at when its writes place weight 4 there.
+    s.emit("allow queue_full")
+    firing_setup(s, (0, 1), instruments=1)
+    one_session(s, [0, 1], {0: 1, 1: 4})
+    s.emit("tx-always-ready 0")
+    frames = [packet_payload(LAYOUT_A, 24 * n, [quote_at(0, 10000 + n % 1000, 99) for _ in range(24)])
+              for n in range(150)]
+    s.emit("feed %s lines=a" % pcap_of(out, "weight_timing", frames, spacing=None))
+    s.emit("wait 1500")
+    for name, raise_at, lower_at in WEIGHT_PHASES:
+        s.emit("phase %s" % name)
+        s.emit("weight-pulse port=0 strat=0 raise=%d lower=%d high=4 low=1 count=20 every=4" % (raise_at, lower_at))
+    s.emit("phase end")
+    s.emit("drain")
+    s.emit("sched port=0 strats=0,1 from=30 upto=end tol=0 label=weight_timing")
+
+
 @case
 def ttl_flush(s, out):
     # Strategy 0's orders wait while order port 0 is in soft reset and are
