@@ -94,6 +94,15 @@ there.
        dropped as bad and a later one is a second bad range.
      - ``ab_corrupt_seq``, ``ab_bad_decoded``, ``ab_held_bad``,
        ``ab_held_rollback``, ``ab_both_bad`` (both builds)
+   * - Packet cut short
+     - A line A copy that holds H ends right after its sequence and count
+       fields, inside the rest of its header, in the beat of its first
+       message byte just before that byte, or with the first message's length
+       and type bytes. H moves past its messages, none is delivered, no gap
+       or stale record is written and line B's later copy counts as a
+       duplicate. The model's H and the block's ``NEXT_SEQ``, ``MSG_COUNT``,
+       ``DUP_COUNT`` and ``GAP_COUNT`` are compared.
+     - ``ab_cut_header``, ``ab_cut_first_beat`` (both builds)
    * - Gap arbitration
      - B fills a gap that A later duplicates, hole timeout, a full buffer, a
        line 4,096 messages behind declared dead and its return, reordering,

@@ -2226,6 +2226,19 @@ bool Harness::parse_line(const std::string& line) {
       check_share(port, from, count, tolerance, label);
       return true;
     });
+  } else if (op == "next-seq" && words.size() == 2) {
+    // committed H of a feed, in the model and in NEXT_SEQ
+    int f = int(number(words[1]));
+    uint32_t want = uint32_t(key("val", 0));
+    uint32_t addr = 0x0808 + 64 * uint32_t(f);
+    steps_.push_back([=]() {
+      uint32_t data = 0, mask = 0;
+      model_.axil_read(addr, kAdmin, data, mask);
+      if (data != want) fail("feed " + std::to_string(f) + ": model H " + std::to_string(data) + ", test expects " +
+                             std::to_string(want));
+      return true;
+    });
+    access(false, addr, 0, kAdmin, kOkay, false, want, true);
   } else if (op == "tx-always-ready" && words.size() == 2) {
     // no PCS gap cycle on an order port's transmit side from now on
     int line = kFeedPorts + int(number(words[1]));

@@ -886,7 +886,9 @@ void Model::parse(const ModelFrame& frame) {
   packet->frame.bad = bad;
   packet->payload_off = l3 + 28;
   packet->payload_len = udp_len - 8;
-  size_t need = size_t(std::max({l.hdr_len, l.seq_off + l.seq_w, l.cnt_off + l.cnt_w}));
+  // A packet that ends after its sequence and count fields is decided like
+  // any other, also when it ends inside the rest of its header.
+  size_t need = size_t(std::max(l.seq_off + l.seq_w, l.cnt_off + l.cnt_w));
   if (packet->payload_len < need) return;
   packet->seq = uint32_t(get_bytes(b, packet->payload_off + l.seq_off, l.seq_w, l.seq_big));
   packet->count = uint32_t(get_bytes(b, packet->payload_off + l.cnt_off, l.cnt_w, l.cnt_big));
@@ -1378,8 +1380,9 @@ void Model::decode(int f, const PacketRef& packet_ref, uint32_t first, uint64_t 
         break;
       }
     }
-    // a type never programmed is skipped and is not delivered
-    if (i >= first && type_index >= 0) {
+    // A type never programmed is skipped and is not delivered, and neither
+    // is a message that the packet end cuts within its first four bytes.
+    if (i >= first && type_index >= 0 && end - pos >= 4) {
       feed.msgs++;
       stats.messages++;
       size_t avail = std::min(length, end - pos);

@@ -1481,6 +1481,56 @@ def ab_both_bad(s, out):
     counters(s, 0, orders=len(BOTH_BAD_SKEWS), aborted=len(BOTH_BAD_SKEWS))
 
 
+def cut_frame(payload, length, feed=0):
+    """A feed frame whose UDP payload is the first bytes of a packet, padded to the minimum frame."""
+    from scapy.all import Padding
+    frame = feed_frame(payload[:length], feed=feed)
+    if len(frame) < 60:
+        frame = frame / Padding(load=bytes(60 - len(frame)))
+    return frame
+
+
+def ab_cut_case(s, out, name, lengths):
+    # Line A's copies of packets 1 and 3 end `lengths` bytes into their
+    # payload, with both header fields complete, and hold H when decided. H
+    # moves past their four messages, none of which is delivered, and line
+    # B's whole copies 300 cycles later are duplicates like every other B
+    # copy. No gap is reported and the feed stays fresh.
+    arb_setup(s)
+    strat_ring(s, 0, 6)
+    payloads = four_quotes(0, 6)
+    line_a = [feed_frame(p) for p in payloads]
+    line_a[1] = cut_frame(payloads[1], lengths[0])
+    line_a[3] = cut_frame(payloads[3], lengths[1])
+    s.emit("feed %s lines=a" % frame_pcap(out, name + "_a", line_a, PACKET_SPACING_NS))
+    s.emit("feed %s lines=b skew=300" % pcap_of(out, name + "_b", payloads))
+    s.emit("drain")
+    gap_regs(s, 0, 0)
+    s.emit("next-seq 0 val=24")
+    s.read(Script.feed_reg(0, 0x1C), val=6)
+    s.read(Script.feed_reg(0, 0x18), val=16)
+    counters(s, 0, orders=4)
+    s.emit("rings")
+    s.emit("records 0 kind=4 count=0")
+    s.emit("records 0 kind=5 count=0")
+
+
+@case
+def ab_cut_header(s, out):
+    # Layout A: the count field ends at payload byte 9. One copy ends right
+    # after it, in the count field's beat, and one inside the rest of the
+    # 16-byte header.
+    ab_cut_case(s, out, "ab_cut_header", (10, 14))
+
+
+@case
+def ab_cut_first_beat(s, out):
+    # Layout A: the first message byte is payload byte 16, in lane 2 of the
+    # beat that holds bytes 14 to 17. One copy ends with the first message's
+    # length and type bytes, one just before the message.
+    ab_cut_case(s, out, "ab_cut_first_beat", (18, 16))
+
+
 # ----------------------------------------------------------------------------
 # Event and session rings
 # ----------------------------------------------------------------------------
