@@ -2074,8 +2074,10 @@ WEIGHT_PHASES = (("raise_before", -1, 13), ("raise_at", 0, 13), ("raise_after", 
 @case
 def weight_timing(s, out):
     # Strategies 0 and 1 share session 0 and fire on every quote of packets
-    # sent back to back, so neither queue ever empties. Strategy 1 keeps weight 4 and strategy 0 weight 1, except in the
-    # decision that a pulse aims at when its writes place weight 4 there.
+    # sent back to back, so neither queue ever empties. Strategy 1 keeps
+    # weight 4 and strategy 0 weight 1, except in a decision that a pulse
+    # places weight 4 in. The order port's PCS is always ready, so each
+    # decision falls two cycles before its frame's Start.
     s.emit("allow queue_full")
     firing_setup(s, (0, 1), instruments=1)
     one_session(s, [0, 1], {0: 1, 1: 4})
