@@ -127,13 +127,14 @@ there.
        ``make perf``, also with the 8 strategies of the quote build),
        ``s3_equal_share``
    * - Weight timing
-     - Two strategies saturate one session, one at weight 4 and one raised
-       from 1 to 4 for a few cycles by pairs of ``WEIGHT`` writes whose
-       responses sweep the port's decision period. The grants of the window
-       match the model's deficit round robin, which credits each decision
-       with the weights whose write response was first valid in an earlier
-       cycle, and responses fall in the cycle before, the cycle of and the
-       cycle after a decision.
+     - Two strategies saturate one session whose port's PCS is always
+       ready, one at weight 4 and one at weight 1. Pairs of ``WEIGHT``
+       writes raise the second to 4 and return it to 1, with the raise
+       answered a cycle before, in or a cycle after a decision cycle (two
+       cycles before a Start), and then likewise the return. The grants of
+       each placement match the model's deficit round robin, which credits
+       each decision with the weights whose write response was first valid
+       in an earlier cycle.
      - ``weight_timing`` (both builds)
    * - Throttles and queue limits
      - Session throttle and share bucket rates, time-to-live and kill flush
