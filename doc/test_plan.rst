@@ -135,6 +135,15 @@ there.
        dropped as bad and a later one is a second bad range.
      - ``ab_corrupt_seq``, ``ab_bad_decoded``, ``ab_held_bad``,
        ``ab_held_rollback``, ``ab_both_bad`` (both builds)
+   * - Packet cut short
+     - A line A copy that holds H ends right after its sequence and count
+       fields, inside the rest of its header, in the beat of its first
+       message byte just before that byte, or with the first message's length
+       and type bytes. H moves past its messages, none is delivered, no gap
+       or stale record is written and line B's later copy counts as a
+       duplicate. The model's H and the block's ``NEXT_SEQ``, ``MSG_COUNT``,
+       ``DUP_COUNT`` and ``GAP_COUNT`` are compared.
+     - ``ab_cut_header``, ``ab_cut_first_beat`` (both builds)
    * - Gap arbitration
      - B fills a gap that A later duplicates, hole timeout, a full buffer, a
        line 4,096 messages behind declared dead and its return, reordering,
@@ -158,6 +167,16 @@ there.
        ``fair_share_full``, ``weighted_share_full`` (100,000 slots, in
        ``make perf``, also with the 8 strategies of the quote build),
        ``s3_equal_share``
+   * - Weight timing
+     - Two strategies saturate one session whose port's PCS is always
+       ready, one at weight 4 and one at weight 1. Pairs of ``WEIGHT``
+       writes raise the second to 4 and return it to 1, with the raise
+       answered a cycle before, in or a cycle after a decision cycle (two
+       cycles before a Start), and then likewise the return. The grants of
+       each placement match the model's deficit round robin, which credits
+       each decision with the weights whose write response was first valid
+       in an earlier cycle.
+     - ``weight_timing`` (both builds)
    * - Throttles and queue limits
      - Session throttle and share bucket rates, time-to-live and kill flush
        of queued orders.

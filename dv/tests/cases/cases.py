@@ -1518,6 +1518,56 @@ def ab_both_bad(s, out):
     counters(s, 0, orders=len(BOTH_BAD_SKEWS), aborted=len(BOTH_BAD_SKEWS))
 
 
+def cut_frame(payload, length, feed=0):
+    """A feed frame whose UDP payload is the first bytes of a packet, padded to the minimum frame."""
+    from scapy.all import Padding
+    frame = feed_frame(payload[:length], feed=feed)
+    if len(frame) < 60:
+        frame = frame / Padding(load=bytes(60 - len(frame)))
+    return frame
+
+
+def ab_cut_case(s, out, name, lengths):
+    # Line A's copies of packets 1 and 3 end `lengths` bytes into their
+    # payload, with both header fields complete, and hold H when decided. H
+    # moves past their four messages, none of which is delivered, and line
+    # B's whole copies 300 cycles later are duplicates like every other B
+    # copy. No gap is reported and the feed stays fresh.
+    arb_setup(s)
+    strat_ring(s, 0, 6)
+    payloads = four_quotes(0, 6)
+    line_a = [feed_frame(p) for p in payloads]
+    line_a[1] = cut_frame(payloads[1], lengths[0])
+    line_a[3] = cut_frame(payloads[3], lengths[1])
+    s.emit("feed %s lines=a" % frame_pcap(out, name + "_a", line_a, PACKET_SPACING_NS))
+    s.emit("feed %s lines=b skew=300" % pcap_of(out, name + "_b", payloads))
+    s.emit("drain")
+    gap_regs(s, 0, 0)
+    s.emit("next-seq 0 val=24")
+    s.read(Script.feed_reg(0, 0x1C), val=6)
+    s.read(Script.feed_reg(0, 0x18), val=16)
+    counters(s, 0, orders=4)
+    s.emit("rings")
+    s.emit("records 0 kind=4 count=0")
+    s.emit("records 0 kind=5 count=0")
+
+
+@case
+def ab_cut_header(s, out):
+    # Layout A: the count field ends at payload byte 9. One copy ends right
+    # after it, in the count field's beat, and one inside the rest of the
+    # 16-byte header.
+    ab_cut_case(s, out, "ab_cut_header", (10, 14))
+
+
+@case
+def ab_cut_first_beat(s, out):
+    # Layout A: the first message byte is payload byte 16, in lane 2 of the
+    # beat that holds bytes 14 to 17. One copy ends with the first message's
+    # length and type bytes, one just before the message.
+    ab_cut_case(s, out, "ab_cut_first_beat", (18, 16))
+
+
 # ----------------------------------------------------------------------------
 # Event and session rings
 # ----------------------------------------------------------------------------
@@ -2049,6 +2099,36 @@ def share_bucket(s, out):
     s.emit("feed %s lines=a" % pcap)
     s.emit("drain")
     s.emit("bucket strat=0 tol10=30")
+
+
+# Response offsets of the two WEIGHT writes of a pulse from the decision
+# they aim at: strategy 0's raise to weight 4 a cycle before, in and a cycle
+# after the decision, then its return to weight 1 likewise.
+WEIGHT_PHASES = (("raise_before", -1, 13), ("raise_at", 0, 13), ("raise_after", 1, 13),
+                 ("lower_before", -13, -1), ("lower_at", -13, 0), ("lower_after", -13, 1))
+
+
+@case
+def weight_timing(s, out):
+    # Strategies 0 and 1 share session 0 and fire on every quote of packets
+    # sent back to back, so neither queue ever empties. Strategy 1 keeps
+    # weight 4 and strategy 0 weight 1, except in a decision that a pulse
+    # places weight 4 in. The order port's PCS is always ready, so each
+    # decision falls two cycles before its frame's Start.
+    s.emit("allow queue_full")
+    firing_setup(s, (0, 1), instruments=1)
+    one_session(s, [0, 1], {0: 1, 1: 4})
+    s.emit("tx-always-ready 0")
+    frames = [packet_payload(LAYOUT_A, 24 * n, [quote_at(0, 10000 + n % 1000, 99) for _ in range(24)])
+              for n in range(150)]
+    s.emit("feed %s lines=a" % pcap_of(out, "weight_timing", frames, spacing=None))
+    s.emit("wait 1500")
+    for name, raise_at, lower_at in WEIGHT_PHASES:
+        s.emit("phase %s" % name)
+        s.emit("weight-pulse port=0 strat=0 raise=%d lower=%d high=4 low=1 count=20 every=4" % (raise_at, lower_at))
+    s.emit("phase end")
+    s.emit("drain")
+    s.emit("sched port=0 strats=0,1 from=30 upto=end tol=0 label=weight_timing")
 
 
 @case
