@@ -114,6 +114,10 @@ export ADDITIONAL_LIBS = $(foreach macro,$(UT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$
 # ----------------------------------------------------------------------------
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
+# Hold is repaired to +20 ps, not to zero, because detailed routing moves
+# short paths by a few picoseconds after the last repair (ut_txb_xgmii ended
+# at -1.4 ps with no margin).
+export HOLD_SLACK_MARGIN = 20
 # Every macro has its pins on one long edge. Placed side by side with a 2 um
 # halo, one macro's pin edge faced the next one's back across 4 um, and
 # detailed routing of the book and the risk gate stalled there. A wide
