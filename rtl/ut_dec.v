@@ -2,9 +2,7 @@
 // ut_dec.v : programmable feed message decoder
 // ============================================================================
 
-module ut_dec #(
-    parameter FEED = 0
-) (
+module ut_dec (
     clk,
     rst_n,
     ad_valid_i,
@@ -37,8 +35,20 @@ module ut_dec #(
   `include "ut_defs.vh"
 
   // --------------------------------------------------------------------------
+  // Parameters
+  // --------------------------------------------------------------------------
+  // Declared after the includes, so that the counts default to the build's.
+  // A count may be reduced for layout, never raised, because the records keep
+  // the widths of the build.
+  parameter FEED = 0;
+  parameter TYPE_COUNT = TYPES;
+  parameter FIELD_COUNT = FIELDS;
+
+  // --------------------------------------------------------------------------
   // Constants
   // --------------------------------------------------------------------------
+  localparam SLOT_W = TYPE_COUNT > 1 ? $clog2(TYPE_COUNT) : 1;
+  localparam FIELD_INDEX_W = FIELD_COUNT > 1 ? $clog2(FIELD_COUNT) : 1;
   localparam BYTE_W = 8;
   localparam END_W = 8;
   localparam OFF_W = 16;
@@ -47,8 +57,8 @@ module ut_dec #(
   localparam WM1_W = 3;
   localparam WINDOW_W = 64;
   localparam EXT_W = WINDOW_W + BT_DATA_W;
-  localparam DESC_W = FIELDS * DT_FIELD_W;
-  localparam ENDS_W = FIELDS * END_W;
+  localparam DESC_W = FIELD_COUNT * DT_FIELD_W;
+  localparam ENDS_W = FIELD_COUNT * END_W;
 
   localparam KIND_W = 2;
   localparam [KIND_W-1:0] KIND_IDLE = 2'd0;
@@ -116,24 +126,26 @@ module ut_dec #(
   wire [END_W-1:0] dec_len_end;
   wire [LANES*BYTE_W-1:0] dec_bytes;
   wire [LANES-1:0] dec_lane_hit;
-  wire [LANES*TYPE_W-1:0] dec_lane_slot;
-  wire [LANES*TYPES-1:0] dec_lane_lowest;
+  wire [LANES*SLOT_W-1:0] dec_lane_slot;
+  wire [LANES*TYPE_COUNT-1:0] dec_lane_lowest;
   reg [LANES-1:0] dec_lookup_hit;
-  reg [LANES*TYPE_W-1:0] dec_lookup_slot;
-  reg [LANES*TYPES-1:0] dec_lookup_lowest;
-  reg [TYPE_W-1:0] dec_sel_slot;
-  reg [TYPES-1:0] dec_sel_onehot;
+  reg [LANES*SLOT_W-1:0] dec_lookup_slot;
+  reg [LANES*TYPE_COUNT-1:0] dec_lookup_lowest;
+  reg [SLOT_W-1:0] dec_sel_slot;
+  reg [TYPE_COUNT-1:0] dec_sel_onehot;
   wire [DESC_W-1:0] dec_new_desc;
   wire [ENDS_W-1:0] dec_new_end;
-  wire [FIELDS-1:0] dec_new_book_last;
-  wire [FIELDS-1:0] dec_new_instr;
+  wire [FIELD_COUNT-1:0] dec_new_book_last;
+  wire [FIELD_COUNT-1:0] dec_new_instr;
   wire dec_new_has_book;
   wire dec_info_instr;
   wire [END_W-1:0] dec_info_instr_end;
-  reg [TYPES-1:0] dec_onehot_s1;
+  reg [TYPE_COUNT-1:0] dec_onehot_s1;
 
   ut_dec_table #(
-      .FEED(FEED)
+      .FEED       (FEED),
+      .TYPE_COUNT (TYPE_COUNT),
+      .FIELD_COUNT(FIELD_COUNT)
   ) u_table (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -210,8 +222,9 @@ module ut_dec #(
     for (i = 0; i < LANES; i = i + 1) begin
       dec_lane = dec_first_lane + i[1:0];
       dec_lookup_hit[i] = dec_lane_hit[dec_lane];
-      dec_lookup_slot[i*TYPE_W+:TYPE_W] = dec_lane_slot[dec_lane*TYPE_W+:TYPE_W];
-      dec_lookup_lowest[i*TYPES+:TYPES] = dec_lane_lowest[dec_lane*TYPES+:TYPES];
+      dec_lookup_slot[i*SLOT_W+:SLOT_W] = dec_lane_slot[dec_lane*SLOT_W+:SLOT_W];
+      dec_lookup_lowest[i*TYPE_COUNT+:TYPE_COUNT] =
+          dec_lane_lowest[dec_lane*TYPE_COUNT+:TYPE_COUNT];
     end
   end
 
@@ -351,12 +364,12 @@ module ut_dec #(
   wire dec_sel_hit = |(dec_type_pos & dec_lookup_hit);
 
   always @(*) begin
-    dec_sel_slot   = {TYPE_W{1'b0}};
-    dec_sel_onehot = {TYPES{1'b0}};
+    dec_sel_slot   = {SLOT_W{1'b0}};
+    dec_sel_onehot = {TYPE_COUNT{1'b0}};
     for (i = 0; i < LANES; i = i + 1) begin
-      dec_sel_slot = dec_sel_slot | ({TYPE_W{dec_type_pos[i]}} & dec_lookup_slot[i*TYPE_W+:TYPE_W]);
+      dec_sel_slot = dec_sel_slot | ({SLOT_W{dec_type_pos[i]}} & dec_lookup_slot[i*SLOT_W+:SLOT_W]);
       dec_sel_onehot = dec_sel_onehot |
-          ({TYPES{dec_type_pos[i]}} & dec_lookup_lowest[i*TYPES+:TYPES]);
+          ({TYPE_COUNT{dec_type_pos[i]}} & dec_lookup_lowest[i*TYPE_COUNT+:TYPE_COUNT]);
     end
   end
 
@@ -440,7 +453,7 @@ module ut_dec #(
   always @(*) begin
     dec_mh_rec = {MH_W{1'b0}};
     dec_mh_rec[MH_ID_LSB+:MSGID_W] = dec_next_id_q;
-    dec_mh_rec[MH_TYPE_LSB+:TYPE_W] = dec_sel_slot;
+    dec_mh_rec[MH_TYPE_LSB+:SLOT_W] = dec_sel_slot;
     dec_mh_rec[MH_SEQ_LSB+:SEQ_W] = dec_a_mh ? dec_a_seq : dec_b_seq;
     dec_mh_rec[MH_PORT_LSB+:PORT_W] = dec_in_port;
     dec_mh_rec[MH_TAG_LSB+:TAG_W] = dec_in_tag;
@@ -631,8 +644,8 @@ module ut_dec #(
   // --------------------------------------------------------------------------
   reg [DESC_W-1:0] dec_row_desc_q;
   reg [ENDS_W-1:0] dec_row_end_q;
-  reg [FIELDS-1:0] dec_row_book_last_q;
-  reg [FIELDS-1:0] dec_row_instr_q;
+  reg [FIELD_COUNT-1:0] dec_row_book_last_q;
+  reg [FIELD_COUNT-1:0] dec_row_instr_q;
   reg dec_row_has_book_q;
   reg [IS_W-1:0] dec_defer_is_q;
 
@@ -651,12 +664,12 @@ module ut_dec #(
   // --------------------------------------------------------------------------
   reg [DESC_W-1:0] dec_pos_desc;
   reg [ENDS_W-1:0] dec_pos_end;
-  reg [FIELDS-1:0] dec_pos_book_last;
-  reg [FIELDS-1:0] dec_pos_instr;
+  reg [FIELD_COUNT-1:0] dec_pos_book_last;
+  reg [FIELD_COUNT-1:0] dec_pos_instr;
   reg dec_pos_has_book;
   reg [OFF_W-1:0] dec_off;
   reg [LANES-1:0] dec_fl_here;
-  reg [LANES*FIDX_W-1:0] dec_fl_idx;
+  reg [LANES*FIELD_INDEX_W-1:0] dec_fl_idx;
   reg [LANES*DT_FIELD_W-1:0] dec_fl_fd;
   reg [LANES-1:0] dec_fl_book_last;
   reg [LANES-1:0] dec_fl_instr;
@@ -667,7 +680,7 @@ module ut_dec #(
 
   always @(*) begin
     dec_fl_here = {LANES{1'b0}};
-    dec_fl_idx = {LANES * FIDX_W{1'b0}};
+    dec_fl_idx = {LANES * FIELD_INDEX_W{1'b0}};
     dec_fl_fd = {LANES * DT_FIELD_W{1'b0}};
     dec_fl_book_last = {LANES{1'b0}};
     dec_fl_instr = {LANES{1'b0}};
@@ -690,14 +703,14 @@ module ut_dec #(
       dec_fl_has_book[i] = dec_pos_has_book;
       // Fields of a type never overlap, so at most one matches and the
       // selection is a plain OR.
-      for (k = 0; k < FIELDS; k = k + 1) begin
+      for (k = 0; k < FIELD_COUNT; k = k + 1) begin
         dec_fd = dec_pos_desc[k*DT_FIELD_W+:DT_FIELD_W];
         dec_fl_match = dec_fd[FD_ENABLE] &&
             (dec_off == {{OFF_W - END_W{1'b0}}, dec_pos_end[k*END_W+:END_W]}) &&
             (dec_off >= {{OFF_W - END_W{1'b0}}, dec_type_off});
         dec_fl_here[i] = dec_fl_here[i] | (dec_fl_live_s1[i] && dec_fl_match);
-        dec_fl_idx[i*FIDX_W+:FIDX_W] = dec_fl_idx[i*FIDX_W+:FIDX_W] |
-            ({FIDX_W{dec_fl_match}} & k[FIDX_W-1:0]);
+        dec_fl_idx[i*FIELD_INDEX_W+:FIELD_INDEX_W] = dec_fl_idx[i*FIELD_INDEX_W+:FIELD_INDEX_W] |
+            ({FIELD_INDEX_W{dec_fl_match}} & k[FIELD_INDEX_W-1:0]);
         dec_fl_fd[i*DT_FIELD_W+:DT_FIELD_W] = dec_fl_fd[i*DT_FIELD_W+:DT_FIELD_W] |
             ({DT_FIELD_W{dec_fl_match}} & dec_fd);
         dec_fl_book_last[i] = dec_fl_book_last[i] | (dec_fl_match & dec_pos_book_last[k]);
@@ -740,7 +753,7 @@ module ut_dec #(
     for (i = 0; i < LANES; i = i + 1) begin
       dec_rec = {FL_W{1'b0}};
       dec_rec[FL_ID_LSB+:MSGID_W] = dec_fl_id_s1[i*MSGID_W+:MSGID_W];
-      dec_rec[FL_IDX_LSB+:FIDX_W] = dec_fl_idx[i*FIDX_W+:FIDX_W];
+      dec_rec[FL_IDX_LSB+:FIELD_INDEX_W] = dec_fl_idx[i*FIELD_INDEX_W+:FIELD_INDEX_W];
       dec_rec[FL_ROLE_LSB+:ROLE_W] = dec_fl_fd[i*DT_FIELD_W+FD_ROLE_LSB+:ROLE_W];
       dec_rec[FL_VALUE_LSB+:VALUE_W] = dec_fl_value[i*VALUE_W+:VALUE_W];
       dec_rec[FL_STAMP_LSB+:STAMP_W] = dec_stamp_s1;
