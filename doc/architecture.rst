@@ -216,6 +216,16 @@ Reaction histograms  32 bins x 32 bits per strategy  1R1W
 Host counters        17S + 5P + 7F x 32 bits         1R1W, one flush a cycle
 ==================== =============================== ==============================
 
+The decoder's type and field counts are parameters of ``ut_dec``
+(``TYPE_COUNT`` and ``FIELD_COUNT``). They default to the 32 types and 12
+fields of both builds, and every width of the decoder that depends on them is
+derived from them. A layout can elaborate the decoder with fewer types or
+fields. The register map keeps its addresses in that case, a ``TYPE`` index
+from the reduced count up to 31 ends its command with ``ERROR`` as an index
+out of range does, and the descriptors of the missing fields are ignored. The
+MH type and the FL field index keep their widths, with the unused upper bits
+zero.
+
 Host counters
 =============
 

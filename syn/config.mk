@@ -63,6 +63,11 @@ ifeq ($(UNIT)$(UT_RAM_MACROS),ut_book1)
 export VERILOG_TOP_PARAMS   = INSTRS 128
 endif
 
+# The decoder is laid out at 8 types of 8 fields, 25,209 Yosys cells against 62,967 at 32 x 12.
+ifeq ($(UNIT)$(UT_RAM_MACROS),ut_dec1)
+export VERILOG_TOP_PARAMS   = TYPE_COUNT 8 FIELD_COUNT 8
+endif
+
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
