@@ -2750,9 +2750,6 @@ module tb_host;
     if (!write && table_id != FAKE_BAD_TABLE) begin
       for (int i = 0; i < 10; i++) rw_value[key(window, REG_DATA0 + 4 * i)] = earlier[i*32+:32];
     end
-    if (!write && table_id == FAKE_BAD_TABLE) begin
-      for (int i = 0; i < 10; i++) rw_value[key(window, REG_DATA0 + 4 * i)] = 0;
-    end
     for (int i = 0; i < 10; i++) read_check(window, REG_DATA0 + 4 * i);
     read_check(window, REG_CMD);
   endtask
@@ -2985,6 +2982,50 @@ module tb_host;
     reset_with_access();
   endtask
 
+  // A command that the unit answers with an error is refused, so it ends
+  // with DONE and ERROR and leaves DATA0 to DATA9 and INDEX as staged. A
+  // staging write made while it runs stays too.
+  task automatic unit_refusal_test();
+    logic [31:0] status;
+    int units[$];
+    units.push_back(CFG_UNIT_RISK);
+    units.push_back(CFG_UNIT_DEC);
+    units.push_back(CFG_UNIT_TXB + UT_FEED_PORTS);
+    foreach (units[n]) begin
+      for (int write = 0; write < 2; write++) begin
+        int log_size = request_log.size();
+        stage(0, random_data(), 16'h0123);
+        write_ok(0, REG_CMD, cmd_word(units[n], FAKE_BAD_TABLE, write[0]));
+        cmd_model[0] = cmd_word(units[n], FAKE_BAD_TABLE, write[0]);
+        wait_done(0);
+        expect_eq($sformatf("unit %0d error status", units[n]), status_model[0],
+                  (3'b1 << CS_DONE) | (3'b1 << CS_ERROR));
+        expect_eq("answered on the bus", request_log.size(), log_size + 1);
+        for (int i = 0; i < 10; i++) read_check(0, REG_DATA0 + 4 * i);
+        read_check(0, REG_INDEX);
+        read_check(0, REG_CMD);
+      end
+    end
+
+    // staging written while the refused read waits on a slow unit
+    fake_latency = 40;
+    stage(0, random_data(), 16'h0321);
+    write_ok(0, REG_CMD, cmd_word(CFG_UNIT_RISK, FAKE_BAD_TABLE, 1'b0));
+    cmd_model[0] = cmd_word(CFG_UNIT_RISK, FAKE_BAD_TABLE, 1'b0);
+    write_ok(0, REG_DATA0 + 4 * 3, 32'h5A5A_0303);
+    write_ok(0, REG_DATA0 + 4 * 9, 32'hA5A5_0909);
+    read_value(0, REG_CMD_STATUS, status);
+    expect_eq("refused read still busy", status, 32'h1 << CS_BUSY);
+    wait_done(0);
+    fake_latency = 3;
+    expect_eq("slow refused read status", status_model[0], (3'b1 << CS_DONE) | (3'b1 << CS_ERROR));
+    for (int i = 0; i < 10; i++) read_check(0, REG_DATA0 + 4 * i);
+
+    // a good read afterwards still returns its result
+    stage(0, random_data(), 16'h0123);
+    run_command(0, CFG_UNIT_RISK, TBL_RISK_SLOT, 0);
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -3019,6 +3060,7 @@ module tb_host;
     next_seq_test();
     order_test();
     command_test();
+    unit_refusal_test();
     busy_test();
     switch_test();
     contention_test();
