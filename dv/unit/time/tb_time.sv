@@ -12,7 +12,7 @@ module tb_time;
   // ==========================================================================
   localparam WATCHDOG = 200000;
   localparam NOW_LATENCY = 2;
-  localparam ADJUST_LATENCY = 4;
+  localparam ADJUST_LATENCY = 2;
   localparam real CLOCK_MHZ = 322.265625;
 
   logic clk = 1'b0;
@@ -57,7 +57,8 @@ module tb_time;
   // Cycle j is the j-th cycle after reset ends. The exact sum of increments
   // over cycles before j is kept in 8.24 fixed point, and now_o in cycle j
   // shows the sum as it stood NOW_LATENCY cycles earlier plus every
-  // adjustment presented ADJUST_LATENCY or more cycles earlier.
+  // adjustment presented ADJUST_LATENCY or more cycles earlier. off_hist[j]
+  // holds the adjustments presented before cycle j.
   int cyc = 0;
   int since_reset = -1;
   logic [127:0] sum_hist[0:7];
@@ -76,7 +77,7 @@ module tb_time;
     logic [127:0] sum;
     if (j < NOW_LATENCY) return 64'd0;
     sum = sum_hist[(j-NOW_LATENCY)%8];
-    return sum[87:24] + off_hist[(j-NOW_LATENCY)%8];
+    return sum[87:24] + off_hist[(j-ADJUST_LATENCY+1)%8];
   endfunction
 
   // stimulus choices for the next cycle
@@ -103,7 +104,7 @@ module tb_time;
       end else begin
         sum_hist[j%8] = sum_hist[(j-1)%8] + {96'd0, incr_prev};
         off_hist[j%8] = off_hist[(j-1)%8];
-        if (j >= 2 && adjust_prev[1]) off_hist[j%8] = off_hist[j%8] + adjust_val_prev[1];
+        if (adjust_prev[0]) off_hist[j%8] = off_hist[j%8] + adjust_val_prev[0];
       end
 
       if (now !== expected_now(j))
@@ -130,11 +131,33 @@ module tb_time;
     incr_prev = incr;
   end
 
-  // An adjustment presented in cycle a is first seen by the model in cycle
-  // a+2, which places it on now_o in cycle a+ADJUST_LATENCY.
+  // The host registers present an adjustment in the cycle after its write,
+  // which is also the first cycle of the write response. A read that follows
+  // the response is performed two cycles later at the earliest and samples
+  // now_o in that cycle, so the adjustment must be on now_o by then.
   initial begin
-    if (ADJUST_LATENCY != NOW_LATENCY + 2) $fatal(1, "model latency constants disagree");
+    if (ADJUST_LATENCY < 1 || ADJUST_LATENCY > NOW_LATENCY) $fatal(1, "adjustment latency out of range");
   end
+
+  // One adjustment, with now_o checked against the value before it in the
+  // cycle where a register read following the write can first sample it.
+  task automatic adjust_step(input logic [63:0] value);
+    logic [63:0] earlier;
+    logic [63:0] step;
+    @(negedge clk);
+    #3;
+    force_value  = value;
+    force_adjust = 1;
+    repeat (ADJUST_LATENCY) @(negedge clk);
+    #3;
+    earlier = now;
+    @(negedge clk);
+    #3;
+    step = now - earlier - value;
+    if (step != {56'd0, incr[31:24]} && step != {56'd0, incr[31:24]} + 64'd1)
+      fail($sformatf("adjustment %016x moved now by %016x", value, now - earlier));
+    repeat (6) @(posedge clk);
+  endtask
 
 
   // ==========================================================================
@@ -551,6 +574,13 @@ module tb_time;
     error_ns = real'(now) - expected_ns;
     if (error_ns > 0.001 || error_ns < -1.001)
       fail($sformatf("now %0d ns after %0d cycles, expected %.3f", now, since_reset, expected_ns));
+
+    // signed adjustments in turn, as the host writes them
+    adjust_step(64'h0000_0001_0000_0000);
+    adjust_step(64'hFFFF_FFFF_0000_0000);
+    adjust_step(-64'sd1000);
+    adjust_step(64'd1000);
+    adjust_step(64'd0);
 
     // random rates and adjustments, some back to back
     incr_mode  = 1;
