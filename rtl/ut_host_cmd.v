@@ -231,8 +231,9 @@ module ut_host_cmd (
               data_q[j*32+:32] <= (data_q[j*32+:32] & ~host_wr_mask) | (wr_data_i & host_wr_mask);
             end
           end
-          // A read result lands after any host write of the same cycle.
-          if (finish && !host_snap_rdata[CFG_WRITE]) begin
+          // A read result lands after any host write of the same cycle. A read
+          // that the unit refuses leaves the staging words as they were.
+          if (finish && !host_snap_rdata[CFG_WRITE] && !host_cfg_err_q) begin
             data_q <= host_answer_q;
           end
         end
