@@ -80,57 +80,52 @@ module ut_time (
   // ==========================================================================
   // Offset from host adjustments
   // ==========================================================================
-  // Both halves of the offset change in one cycle so that the sum below never
-  // sees half an adjustment. A second adjustment right behind the first takes
-  // the low half from the stage register instead of the stale offset.
-  reg [31:0] time_offset_lo_q;
-  reg [31:0] time_offset_hi_q;
-  reg time_adjust_s1;
-  reg [32:0] time_adjust_lo_s1;
-  reg [31:0] time_adjust_hi_s1;
+  // An adjustment reaches now_o two cycles after it is presented, with the
+  // base of the same cycle, so that a clock read following the write response
+  // sees it. The carry out of the low half reaches the high half a cycle
+  // later, and the output sum adds the pending carry, so that no adder is
+  // longer than 34 bits.
+  reg  [31:0] time_offset_lo_q;
+  reg  [31:0] time_offset_hi_q;
+  reg         time_offset_carry_q;
 
-  wire [31:0] time_offset_lo_eff = time_adjust_s1 ? time_adjust_lo_s1[31:0] : time_offset_lo_q;
-  wire [32:0] time_adjust_lo = {1'b0, time_offset_lo_eff} + {1'b0, adjust_i[31:0]};
+  wire [31:0] time_adjust_lo = adjust_valid_i ? adjust_i[31:0] : 32'd0;
+  wire [31:0] time_adjust_hi = adjust_valid_i ? adjust_i[63:32] : 32'd0;
+  wire [32:0] time_offset_lo_sum = {1'b0, time_offset_lo_q} + {1'b0, time_adjust_lo};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      time_adjust_s1    <= 1'b0;
-      time_adjust_lo_s1 <= 33'd0;
-      time_adjust_hi_s1 <= 32'd0;
-      time_offset_lo_q  <= 32'd0;
-      time_offset_hi_q  <= 32'd0;
+      time_offset_lo_q    <= 32'd0;
+      time_offset_hi_q    <= 32'd0;
+      time_offset_carry_q <= 1'b0;
     end else begin
-      time_adjust_s1 <= adjust_valid_i;
-      if (adjust_valid_i) begin
-        time_adjust_lo_s1 <= time_adjust_lo;
-        time_adjust_hi_s1 <= adjust_i[63:32];
-      end
-      if (time_adjust_s1) begin
-        time_offset_lo_q <= time_adjust_lo_s1[31:0];
-        time_offset_hi_q <= time_offset_hi_q + time_adjust_hi_s1 + {31'd0, time_adjust_lo_s1[32]};
-      end
+      time_offset_lo_q    <= time_offset_lo_sum[31:0];
+      time_offset_hi_q    <= time_offset_hi_q + time_adjust_hi + {31'd0, time_offset_carry_q};
+      time_offset_carry_q <= time_offset_lo_sum[32];
     end
   end
 
   // ==========================================================================
   // Output sum
   // ==========================================================================
-  reg [32:0] time_now_lo_s1;
+  // The low half carries 0 to 2 into the high half in the second stage.
+  reg [33:0] time_now_lo_s1;
   reg [31:0] time_now_hi_s1;
   reg [31:0] time_now_lo_s2;
   reg [31:0] time_now_hi_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      time_now_lo_s1 <= 33'd0;
+      time_now_lo_s1 <= 34'd0;
       time_now_hi_s1 <= 32'd0;
       time_now_lo_s2 <= 32'd0;
       time_now_hi_s2 <= 32'd0;
     end else begin
-      time_now_lo_s1 <= {1'b0, time_base[31:0]} + {1'b0, time_offset_lo_q};
-      time_now_hi_s1 <= time_base[63:32] + time_offset_hi_q;
+      time_now_lo_s1 <= {2'b0, time_base[31:0]} + {2'b0, time_offset_lo_q} + {2'b0, time_adjust_lo};
+      time_now_hi_s1 <= time_base[63:32] + time_offset_hi_q + time_adjust_hi +
+          {31'd0, time_offset_carry_q};
       time_now_lo_s2 <= time_now_lo_s1[31:0];
-      time_now_hi_s2 <= time_now_hi_s1 + {31'd0, time_now_lo_s1[32]};
+      time_now_hi_s2 <= time_now_hi_s1 + {30'd0, time_now_lo_s1[33:32]};
     end
   end
 

@@ -7,6 +7,7 @@ module ut_time_chk (
     rst_n,
     incr_i,
     adjust_valid_i,
+    adjust_i,
     now_o,
     stamp_o
 );
@@ -18,13 +19,16 @@ module ut_time_chk (
   input logic rst_n;
   input logic [31:0] incr_i;
   input logic adjust_valid_i;
+  input logic [63:0] adjust_i;
   input logic [63:0] now_o;
   input logic [STAMP_W-1:0] stamp_o;
 
-  // cycles since the last reset, adjustment or rate change
+  // cycles since the last reset or rate change
   logic [ 3:0] chk_quiet;
   logic [31:0] chk_incr_prev;
   logic [63:0] chk_now_prev;
+  logic [63:0] chk_adjust_s1;
+  logic [63:0] chk_adjust_s2;
 
   always_ff @(posedge clk) begin
     chk_incr_prev <= incr_i;
@@ -34,14 +38,25 @@ module ut_time_chk (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_quiet <= '0;
-    end else if (adjust_valid_i || (incr_i != chk_incr_prev)) begin
+    end else if (incr_i != chk_incr_prev) begin
       chk_quiet <= '0;
     end else if (chk_quiet != 4'hF) begin
       chk_quiet <= chk_quiet + 1'b1;
     end
   end
 
-  wire [63:0] chk_step = now_o - chk_now_prev;
+  // adjustment as it lands on now_o
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_adjust_s1 <= '0;
+      chk_adjust_s2 <= '0;
+    end else begin
+      chk_adjust_s1 <= adjust_valid_i ? adjust_i : '0;
+      chk_adjust_s2 <= chk_adjust_s1;
+    end
+  end
+
+  wire [63:0] chk_step = now_o - chk_now_prev - chk_adjust_s2;
 
   a_stamp_step :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -50,8 +65,9 @@ module ut_time_chk (
       stamp_o
   ) + 1'b1);
 
-  // Without adjustments the clock moves by the integer part of the increment
-  // or one more.
+  // At a steady rate the clock moves by the integer part of the increment or
+  // one more, plus the adjustment presented two cycles earlier, which a
+  // register read following the write response must already see.
   a_now_rate :
   assert property (@(posedge clk) disable iff (!rst_n)
       (chk_quiet >= 4'd6) && (incr_i == chk_incr_prev) |->
@@ -64,6 +80,7 @@ bind ut_time ut_time_chk ut_time_chk_i (
     .rst_n         (rst_n),
     .incr_i        (incr_i),
     .adjust_valid_i(adjust_valid_i),
+    .adjust_i      (adjust_i),
     .now_o         (now_o),
     .stamp_o       (stamp_o)
 );
