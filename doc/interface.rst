@@ -1094,6 +1094,10 @@ Records of one ring are written in order.
 Stamps and histograms
 ---------------------
 
+A write of ``TIME_ADJUST_HI`` moves the clock by the signed 64-bit value of
+the two adjustment registers. A ``TIME_NOW_LO`` read whose address is
+accepted after the write response sees the adjusted clock.
+
 The receive stamp is the clock's value at the Start character of the
 deciding frame, and the transmit stamp its value in the first cycle in which
 the order frame's Start character is on ``xgmii_txd``. The block keeps the receive time as a 16-bit cycle count and

@@ -413,9 +413,6 @@ row is waived. The proofs are listed below, with their times at two jobs.
    * - M17
      - ``trg_way.eqy``
      - the present trigger way.
-   * - M56
-     - ``time_adjust.eqy``
-     - ``ut_time``.
    * - M08
      - ``arb_skip.eqy``
      - ``ut_arb`` (feed 0), with ``ad_o`` compared whole. The skip register
