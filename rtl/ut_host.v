@@ -270,8 +270,13 @@ module ut_host (
   wire [           RINGS-1:0] host_ring_full;
   wire [        RINGS*64-1:0] host_ring_base;
   wire [         RINGS*5-1:0] host_ring_log2;
+  // The event master works from the next state of every tail, so the tails
+  // themselves are read only by the bound isolation properties.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [        RINGS*16-1:0] host_ring_tail;
-  wire [  UT_SESSIONS*16-1:0] host_sess_tail_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [        RINGS*16-1:0] host_ring_tail_next;
+  wire [         RINGS*5-1:0] host_ring_log2_next;
   wire [           RINGS-1:0] host_ring_enable;
   wire [           RINGS-1:0] host_ring_error;
   wire [                 1:0] host_fw_refused;
@@ -462,7 +467,8 @@ module ut_host (
       .ring_base_o  (host_ring_base),
       .ring_log2_o  (host_ring_log2),
       .ring_tail_o  (host_ring_tail),
-      .sess_tail_next_o(host_sess_tail_next),
+      .ring_tail_next_o(host_ring_tail_next),
+      .ring_log2_next_o(host_ring_log2_next),
       .ring_enable_o(host_ring_enable),
       .ring_error_o (host_ring_error),
       .sess_rate_o  (sess_rate_o),
@@ -506,8 +512,8 @@ module ut_host (
       .time_incr_i     (time_incr_o),
       .ring_base_i     (host_ring_base),
       .ring_log2_i     (host_ring_log2),
-      .ring_tail_i     (host_ring_tail),
-      .ring_tail_next_i(host_sess_tail_next),
+      .ring_tail_next_i(host_ring_tail_next),
+      .ring_log2_next_i(host_ring_log2_next),
       .ring_enable_i   (host_ring_enable),
       .ring_error_i    (host_ring_error),
       .ring_retire_o   (host_ring_retire),

@@ -36,8 +36,8 @@ module ut_host_evt (
     time_incr_i,
     ring_base_i,
     ring_log2_i,
-    ring_tail_i,
     ring_tail_next_i,
+    ring_log2_next_i,
     ring_enable_i,
     ring_error_i,
     ring_retire_o,
@@ -136,8 +136,8 @@ module ut_host_evt (
 
   input wire [RINGS*64-1:0] ring_base_i;
   input wire [RINGS*5-1:0] ring_log2_i;
-  input wire [RINGS*16-1:0] ring_tail_i;
-  input wire [K*16-1:0] ring_tail_next_i;
+  input wire [RINGS*16-1:0] ring_tail_next_i;
+  input wire [RINGS*5-1:0] ring_log2_next_i;
   input wire [RINGS-1:0] ring_enable_i;
   input wire [RINGS-1:0] ring_error_i;
   output reg [RINGS-1:0] ring_retire_o;
@@ -184,28 +184,51 @@ module ut_host_evt (
   // ==========================================================================
   // The allocation pointer counts records taken for writing; bit 16 is kept
   // for the phase of a 65,536-record ring, which then holds 65,535 at most.
+  //
+  // The full flags are registered from the next state of the pointers and the
+  // size, so that the capture pick starts from flops. Both outcomes of the
+  // pick are compared ahead of it, and the pick only selects.
   reg  [RINGS*17-1:0] evt_alloc_q;
+  reg  [   RINGS-1:0] evt_full_q;
   wire [RINGS*16-1:0] evt_used;
+  wire [RINGS*16-1:0] evt_used_step;
   wire [RINGS*17-1:0] evt_size;
-  wire [   RINGS-1:0] evt_full;
+  wire [   RINGS-1:0] evt_alloc_step;
+  wire [   RINGS-1:0] evt_full_stay;
+  wire [   RINGS-1:0] evt_full_step;
 
   generate
     for (g = 0; g < RINGS; g = g + 1) begin : g_ring
-      wire [4:0] log2 = ring_log2_i[g*5+:5];
+      wire [ 4:0] log2 = ring_log2_i[g*5+:5];
+      wire [16:0] size_next = 17'd1 << ring_log2_next_i[g*5+:5];
+      wire [15:0] alloc = evt_alloc_q[g*17+:16];
+      wire [15:0] tail_next = ring_tail_next_i[g*16+:16];
+
       assign evt_size[g*17+:17] = 17'd1 << log2;
-      assign evt_used[g*16+:16] = evt_alloc_q[g*17+:16] - ring_tail_i[g*16+:16];
-      assign evt_full[g] = ({1'b0, evt_used[g*16+:16]} >= evt_size[g*17+:17]) ||
+      assign evt_used[g*16+:16] = alloc - tail_next;
+      assign evt_used_step[g*16+:16] = (alloc + 16'd1) - tail_next;
+      assign evt_full_stay[g] = ({1'b0, evt_used[g*16+:16]} >= size_next) ||
           (&evt_used[g*16+:16]);
+      assign evt_full_step[g] = ({1'b0, evt_used_step[g*16+:16]} >= size_next) ||
+          (&evt_used_step[g*16+:16]);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          evt_full_q[g] <= 1'b0;
+        end else begin
+          evt_full_q[g] <= evt_alloc_step[g] ? evt_full_step[g] : evt_full_stay[g];
+        end
+      end
     end
   endgenerate
 
-  assign ring_full_o = evt_full;
+  assign ring_full_o = evt_full_q;
 
   // ==========================================================================
   // Strategy staging
   // ==========================================================================
   wire [          S-1:0] evt_cand_valid;
-  wire [          S-1:0] evt_ring_ok = ring_enable_i[S-1:0] & ~evt_full[S-1:0];
+  wire [          S-1:0] evt_ring_ok = ring_enable_i[S-1:0] & ~evt_full_q[S-1:0];
   reg  [          S-1:0] evt_error_drop;
   reg                    evt_take;
   reg  [STRAT_IDX_W-1:0] evt_take_strat;
@@ -299,7 +322,7 @@ module ut_host_evt (
     for (i = 0; i < OP; i = i + 1) begin
       session = evt_sq_data[i*SQ_W+STX_SESSION_LSB+:SESS_IDX_W];
       evt_sq_ready_to_go[i] = evt_sq_valid[i] && (!ring_enable_i[S+session] ||
-          (!evt_full[S+session] && evt_can_capture));
+          (!evt_full_q[S+session] && evt_can_capture));
     end
   end
 
@@ -390,12 +413,16 @@ module ut_host_evt (
   // state of every count, so the scheduler sees it in the first cycle in
   // which it could grant the session again, and a tail write releases it in
   // the following cycle.
+  //
+  // The capture pick settles late, so the count is compared for both of its
+  // outcomes and the pick only selects. A record that leaves the queue of an
+  // enabled ring is always written, so its allocation and its owed count move
+  // together, and a disabled ring is never held.
   reg  [ K*OUT_W-1:0] evt_owed_q;
   reg  [OP*OUT_W-1:0] evt_port_owed_q;
   reg  [       K-1:0] evt_hold_d;
 
   wire [       K-1:0] evt_leave;
-  wire [       K-1:0] evt_alloc_take;
   wire [      OP-1:0] evt_port_grant;
   wire [      OP-1:0] evt_port_arrive;
 
@@ -405,19 +432,28 @@ module ut_host_evt (
 
       wire [OUT_W-1:0] owed = evt_owed_q[g*OUT_W+:OUT_W];
       wire [OUT_W-1:0] owed_next = owed_step(owed, sess_grant_i[g], evt_leave[g]);
-      wire [15:0] alloc_next = evt_alloc_q[RING*17+:16] + {15'd0, evt_alloc_take[g]};
-      wire [15:0] used_next = alloc_next - ring_tail_next_i[g*16+:16];
-      wire [17:0] total_next = {2'd0, used_next} + {{(18 - OUT_W) {1'b0}}, owed_next};
+
+      // record stays queued
+      wire [OUT_W-1:0] owed_stay = owed_step(owed, sess_grant_i[g], 1'b0);
+      wire [15:0] used_stay = evt_used[RING*16+:16];
+      wire [17:0] total_stay = {2'd0, used_stay} + {{(18 - OUT_W) {1'b0}}, owed_stay};
+
+      // record leaves and is written
+      wire [OUT_W-1:0] owed_leave = owed_step(owed, sess_grant_i[g], 1'b1);
+      wire [15:0] used_leave = evt_used_step[RING*16+:16];
+      wire [17:0] total_leave = {2'd0, used_leave} + {{(18 - OUT_W) {1'b0}}, owed_leave};
 
       // a ring of 65,536 records holds 65,535
       wire [           17:0] room = (ring_log2_i[RING*5+:5] == 5'd16) ? 18'd65535 :
           {1'b0, evt_size[RING*17+:17]};
+      wire over_stay = (total_stay >= room);
+      wire over_leave = (total_leave >= room);
 
       assign evt_leave[g] = evt_sq_any && (evt_sq_session == g);
-      assign evt_alloc_take[g] = evt_sq_write && (evt_sq_session == g);
 
       always @* begin
-        evt_hold_d[g] = ring_enable_i[RING] && (ring_error_i[RING] || (total_next >= room));
+        evt_hold_d[g] = ring_enable_i[RING] &&
+            (ring_error_i[RING] || (evt_leave[g] ? over_leave : over_stay));
       end
 
       always @(posedge clk or negedge rst_n) begin
@@ -490,12 +526,26 @@ module ut_host_evt (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt_cap_ptr_q <= {PTR_W{1'b0}};
-      evt_alloc_q   <= {(RINGS * 17) {1'b0}};
     end else if (evt_capture) begin
       evt_cap_ptr_q <= evt_cap_ptr_q + 1'b1;
-      evt_alloc_q[evt_cap_ring*17+:17] <= evt_cap_alloc + 1'b1;
     end
   end
+
+  // Every ring increments its own pointer, which keeps the late capture pick
+  // out of the adders.
+  generate
+    for (g = 0; g < RINGS; g = g + 1) begin : g_alloc
+      assign evt_alloc_step[g] = evt_capture && (evt_cap_ring == g);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          evt_alloc_q[g*17+:17] <= 17'd0;
+        end else if (evt_alloc_step[g]) begin
+          evt_alloc_q[g*17+:17] <= evt_alloc_q[g*17+:17] + 1'b1;
+        end
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (evt_capture) begin

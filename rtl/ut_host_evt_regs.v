@@ -20,7 +20,8 @@ module ut_host_evt_regs (
     ring_base_o,
     ring_log2_o,
     ring_tail_o,
-    sess_tail_next_o,
+    ring_tail_next_o,
+    ring_log2_next_o,
     ring_enable_o,
     ring_error_o,
     sess_rate_o,
@@ -62,7 +63,8 @@ module ut_host_evt_regs (
   output wire [RINGS*64-1:0] ring_base_o;
   output wire [RINGS*5-1:0] ring_log2_o;
   output wire [RINGS*16-1:0] ring_tail_o;
-  output wire [UT_SESSIONS*16-1:0] sess_tail_next_o;
+  output wire [RINGS*16-1:0] ring_tail_next_o;
+  output wire [RINGS*5-1:0] ring_log2_next_o;
   output wire [RINGS-1:0] ring_enable_o;
   output wire [RINGS-1:0] ring_error_o;
   output wire [UT_SESSIONS*32-1:0] sess_rate_o;
@@ -101,6 +103,20 @@ module ut_host_evt_regs (
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // sizes outside 1 to 16 are taken as the nearest end
+  function automatic [4:0] log2_of;
+    input [4:0] size;
+    begin
+      if (size == 5'd0) begin
+        log2_of = 5'd1;
+      end else if (size > 5'd16) begin
+        log2_of = 5'd16;
+      end else begin
+        log2_of = size;
+      end
+    end
+  endfunction
 
   // word select within a ring, with rate and depth for sessions
   function automatic [2:0] ring_word_of;
@@ -150,11 +166,12 @@ module ut_host_evt_regs (
       reg                      error_q;
       reg  [             31:0] rate_q;
       reg  [             15:0] depth_q;
-      reg  [              4:0] log2;
       reg  [             31:0] status;
       wire                     hit;
       wire                     tail_hit;
       wire [             15:0] tail_next;
+      wire                     size_hit;
+      wire [              4:0] size_next;
       wire [RING_WORDS*32-1:0] view;
 
       if (IS_SESSION) begin : g_sess_hit
@@ -166,6 +183,8 @@ module ut_host_evt_regs (
       assign tail_hit = hit && (evr_wr_field == RW_TAIL);
       assign tail_next = tail_hit ?
           ((tail_q & ~host_wr_mask[15:0]) | (wr_data_i[15:0] & host_wr_mask[15:0])) : tail_q;
+      assign size_hit = hit && (evr_wr_field == RW_SIZE) && wr_strb_i[0];
+      assign size_next = size_hit ? wr_data_i[4:0] : size_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -185,9 +204,7 @@ module ut_host_evt_regs (
           if (hit && evr_wr_field == RW_HI) begin
             hi_q <= (hi_q & ~host_wr_mask) | (wr_data_i & host_wr_mask);
           end
-          if (hit && evr_wr_field == RW_SIZE && wr_strb_i[0]) begin
-            size_q <= wr_data_i[4:0];
-          end
+          size_q <= size_next;
           tail_q <= tail_next;
           if (hit && evr_wr_field == RW_RATE) begin
             rate_q <= (rate_q & ~host_wr_mask) | (wr_data_i & host_wr_mask);
@@ -216,17 +233,6 @@ module ut_host_evt_regs (
         end
       end
 
-      // sizes outside 1 to 16 are taken as the nearest end
-      always @* begin
-        if (size_q == 5'd0) begin
-          log2 = 5'd1;
-        end else if (size_q > 5'd16) begin
-          log2 = 5'd16;
-        end else begin
-          log2 = size_q;
-        end
-      end
-
       always @* begin
         status            = 32'd0;
         status[RG_ENABLE] = enable_q;
@@ -235,15 +241,16 @@ module ut_host_evt_regs (
       end
 
       assign ring_base_o[r*64+:64] = {hi_q, lo_q, 6'd0};
-      assign ring_log2_o[r*5+:5] = log2;
+      assign ring_log2_o[r*5+:5] = log2_of(size_q);
+      assign ring_log2_next_o[r*5+:5] = log2_of(size_next);
       assign ring_tail_o[r*16+:16] = tail_q;
+      assign ring_tail_next_o[r*16+:16] = tail_next;
       assign ring_enable_o[r] = enable_q;
       assign ring_error_o[r] = error_q;
 
       if (IS_SESSION) begin : g_sess_out
-        assign sess_rate_o[INDEX*32+:32]      = rate_q;
-        assign sess_depth_o[INDEX*16+:16]     = depth_q;
-        assign sess_tail_next_o[INDEX*16+:16] = tail_next;
+        assign sess_rate_o[INDEX*32+:32]  = rate_q;
+        assign sess_depth_o[INDEX*16+:16] = depth_q;
       end
 
       assign view[RW_LO*32+:32] = {lo_q, 6'd0};

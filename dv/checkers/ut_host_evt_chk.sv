@@ -29,11 +29,21 @@ module ut_host_evt_chk (
     sess_grant_i,
     evt_leave,
     evt_owed_q,
+    evt_alloc_q,
+    evt_queue_hold_d,
+    ring_log2_i,
+    ring_tail_next_i,
+    ring_enable_i,
+    ring_error_i,
+    ring_full_o,
     sess_hold_o
 );
 
 `include "ut_build.vh"
 `include "ut_defs.vh"
+
+  localparam int RINGS = UT_STRATS + UT_SESSIONS;
+  localparam int SESS_PER_PORT = UT_SESSIONS / UT_ORDER_PORTS;
 
   input logic clk;
   input logic rst_n;
@@ -61,6 +71,13 @@ module ut_host_evt_chk (
   input logic [UT_SESSIONS-1:0] sess_grant_i;
   input logic [UT_SESSIONS-1:0] evt_leave;
   input logic [UT_SESSIONS*4-1:0] evt_owed_q;
+  input logic [RINGS*17-1:0] evt_alloc_q;
+  input logic [UT_ORDER_PORTS-1:0] evt_queue_hold_d;
+  input logic [RINGS*5-1:0] ring_log2_i;
+  input logic [RINGS*16-1:0] ring_tail_next_i;
+  input logic [RINGS-1:0] ring_enable_i;
+  input logic [RINGS-1:0] ring_error_i;
+  input logic [RINGS-1:0] ring_full_o;
   input logic [UT_SESSIONS-1:0] sess_hold_o;
 
   localparam int OUTSTANDING = 4;
@@ -167,6 +184,68 @@ module ut_host_evt_chk (
     a_owed_bound :
     assert property (@(posedge clk) disable iff (!rst_n) evt_owed_q[k*4+:4] <= 4'd6)
     else $error("ut_host_evt: session %0d owes more records than its queue holds", k);
+  end
+
+  // ==========================================================================
+  // Full flags and session hold against their reference
+  // ==========================================================================
+  // Both are registered from next-state values, so each is compared with the
+  // same rule applied to the registers a cycle later.
+  logic [RINGS*16-1:0] ref_tail_q;
+  logic [RINGS*5-1:0] ref_log2_q;
+  logic [RINGS-1:0] ref_enable_q;
+  logic [RINGS-1:0] ref_error_q;
+  logic [UT_ORDER_PORTS-1:0] ref_queue_hold_q;
+  logic ref_live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_tail_q <= '0;
+      ref_live_q <= 1'b0;
+    end else begin
+      ref_tail_q <= ring_tail_next_i;
+      ref_live_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ref_log2_q       <= ring_log2_i;
+    ref_enable_q     <= ring_enable_i;
+    ref_error_q      <= ring_error_i;
+    ref_queue_hold_q <= evt_queue_hold_d;
+  end
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_full
+    logic [15:0] used;
+    logic [16:0] size;
+    logic full;
+
+    assign used = evt_alloc_q[r*17+:16] - ref_tail_q[r*16+:16];
+    assign size = 17'd1 << ring_log2_i[r*5+:5];
+    assign full = ({1'b0, used} >= size) || (used == 16'hFFFF);
+
+    a_full_reference :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_full_o[r] == full)
+    else $error("ut_host_evt: ring %0d full flag differs from its pointers", r);
+  end
+
+  for (genvar k = 0; k < UT_SESSIONS; k++) begin : g_hold
+    localparam int RING = UT_STRATS + k;
+    logic [15:0] used;
+    logic [17:0] total;
+    logic [17:0] room;
+    logic ring_hold;
+
+    assign used = evt_alloc_q[RING*17+:16] - ref_tail_q[RING*16+:16];
+    assign total = {2'd0, used} + {14'd0, evt_owed_q[k*4+:4]};
+    assign room = (ref_log2_q[RING*5+:5] == 5'd16) ? 18'd65535 :
+        (18'd1 << ref_log2_q[RING*5+:5]);
+    assign ring_hold = ref_enable_q[RING] && (ref_error_q[RING] || (total >= room));
+
+    a_hold_reference :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ref_live_q |-> (sess_hold_o[k] == (ring_hold || ref_queue_hold_q[k/SESS_PER_PORT])))
+    else $error("ut_host_evt: session %0d hold differs from its ring and queue counts", k);
   end
 
   a_take_captures :
