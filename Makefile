@@ -147,9 +147,12 @@ $(foreach variant,$(VARIANTS),$(eval unit-tests-$(variant): $(foreach unit,$(UNI
 # Mutants: deliberate one-line faults, each on a copy of the RTL
 # ----------------------------------------------------------------------------
 # Each mutant is a job of its own after its unit's bench, and takes the
-# runtime objects of that bench from the object cache.
-MUTANT_TABLE := dv/mutants/mutants.tsv
-MUTANT_ROWS  := $(shell awk -F'\t' '!/^\#/ && NF >= 5 { sub("^test-", "", $$5); print $$1 ":" $$5 }' $(MUTANT_TABLE))
+# runtime objects of that bench from the object cache. The planted faults
+# run and are reported with the drawn rows.
+MUTANT_TABLE  := dv/mutants/mutants.tsv
+PLANTED_TABLE := dv/mutants/planted.tsv
+MUTANT_ROWS   := $(shell awk -F'\t' '!/^\#/ && NF >= 5 { sub("^test-", "", $$5); print $$1 ":" $$5 }' \
+                   $(MUTANT_TABLE) $(PLANTED_TABLE))
 MUTANT_IDS   := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 
 mutants: mutants-check $(addprefix mutant-,$(MUTANT_IDS))

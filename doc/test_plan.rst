@@ -431,6 +431,41 @@ The same configuration fails on the killed row M61, and without the grant
 assumption a bounded run finds a difference at step 9, so the mutant is not
 equivalent at the bare ``ut_txb`` boundary with free grants.
 
+Planted faults
+==============
+
+Besides the drawn mutants, ``dv/mutants/planted.tsv`` holds faults written by
+hand where a behaviour matters that no drawn row reaches. The table has the
+columns of the drawn one and its own ids (P01 on), and ``make mutants``
+applies each fault to a copy, runs its test and reports the planted faults in
+a line of their own. A planted fault must be killed, and none is waived.
+
+.. list-table:: Planted faults
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Fault
+     - Change
+     - Test that kills it
+   * - P01
+     - The register read channel (``ut_host_axil``) starts the next read in
+       the cycle in which the previous response is taken, so two reads can
+       be performed two cycles apart, below the three cycles for which the
+       counters' pending counts are sized.
+     - ``test-host``. Its overlapping read cases present each read address
+       while the previous response is pending and take some responses in
+       their first cycle, and ``a_read_spacing`` of the host checker fails.
+
+The overlapping read cases of ``tb_host`` read plain registers of every
+window, counters that count in every cycle, and the staging registers of one
+window while writes to the same registers are in flight. RREADY is held low
+for up to six cycles on two responses in three. A counter read must lie
+between the model's counts when its address is presented and when its
+response is taken. A read that meets a write of its register may return the
+value before or after that write, because the Interface Specification
+gives no order between a read and a write that meet on one register, and any
+other value fails.
+
 Coverage
 ========
 

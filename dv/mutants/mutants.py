@@ -2,7 +2,7 @@
 # ============================================================================
 # mutants.py : draw and run one-line RTL faults
 # ============================================================================
-"""Draw mutant lines once with shuf, or run the drawn table.
+"""Draw mutant lines once with shuf, or run the drawn table and the planted faults.
 
   mutants.py draw UNIT CONTROL DATA              append rows for UNIT to the table
   mutants.py check [--update]                    find each row's line, renumber moved rows
@@ -17,6 +17,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+PLANTED = os.path.join(ROOT, "dv", "mutants", "planted.tsv")
 SEED = os.path.join(ROOT, "dv", "mutants", "seed.txt")
 EQUIVALENT_FILE = os.path.join(ROOT, "dv", "mutants", "equivalent.txt")
 SURVIVOR_FILE = os.path.join(ROOT, "dv", "mutants", "survivors.txt")
@@ -56,6 +57,15 @@ def read_rows(path):
                     continue
                 rows.append(line.rstrip("\n").split("\t"))
     return rows
+
+
+def all_rows():
+    # the drawn table, then the planted faults
+    return read_rows(TABLE) + read_rows(PLANTED)
+
+
+def is_planted(ident):
+    return ident.startswith("P")
 
 
 EQUIVALENT = {ident: command for ident, _reason, command in read_rows(EQUIVALENT_FILE)}
@@ -189,6 +199,8 @@ def run_one(row, build_root):
     except subprocess.TimeoutExpired:
         return "FAIL mutant-%s timed out in %s, not a kill" % (ident, test)
     if result.returncode == 0 and ("PASS tb_" + unit) in result.stdout:
+        if is_planted(ident):
+            return "FAIL mutant-%s planted fault survived %s (%s:%s)" % (ident, test, path, number)
         if ident in SURVIVORS:
             status, reason = SURVIVORS[ident]
             return "%s mutant-%s survived %s: %s" % (status, ident, test, reason)
@@ -215,7 +227,7 @@ def locate(row):
 
 
 def check(update):
-    rows = read_rows(TABLE)
+    rows = all_rows()
     problems = []
     moved = {}
     idents = [row[0] for row in rows]
@@ -229,7 +241,9 @@ def check(update):
             problems.append("%s has %d columns, not 7" % (row[0], len(row)))
             continue
         ident, kind, path, number, test, old, new = row
-        if old == new or (mutate(old) is None and ident not in CARRIED):
+        if is_planted(ident) != (row in read_rows(PLANTED)):
+            problems.append("%s: ids starting with P belong to the planted table only" % ident)
+        if old == new or (mutate(old) is None and ident not in CARRIED and not is_planted(ident)):
             problems.append("%s changes nothing or matches no operator" % ident)
         if test[len("test-"):].replace("-spread", "") not in units:
             problems.append("%s names no unit bench: %s" % (ident, test))
@@ -250,15 +264,16 @@ def check(update):
         problems.append("%d waived survivors, at most 2 allowed" % len(waived))
 
     if update and moved:
-        with open(TABLE) as handle:
-            text = handle.readlines()
-        with open(TABLE, "w") as handle:
-            for line in text:
-                fields = line.rstrip("\n").split("\t")
-                if not line.startswith("#") and fields[0] in moved:
-                    fields[3] = str(moved[fields[0]])
-                    line = "\t".join(fields) + "\n"
-                handle.write(line)
+        for table in (TABLE, PLANTED):
+            with open(table) as handle:
+                text = handle.readlines()
+            with open(table, "w") as handle:
+                for line in text:
+                    fields = line.rstrip("\n").split("\t")
+                    if not line.startswith("#") and fields[0] in moved:
+                        fields[3] = str(moved[fields[0]])
+                        line = "\t".join(fields) + "\n"
+                    handle.write(line)
         print("renumbered %d rows" % len(moved))
     for problem in problems:
         print("FAIL mutants-check: %s" % problem)
@@ -273,7 +288,7 @@ def result_path(build_root, ident):
 
 def run(ids, build_root):
     from concurrent.futures import ThreadPoolExecutor
-    rows = [row for row in read_rows(TABLE) if not ids or row[0] in ids]
+    rows = [row for row in all_rows() if not ids or row[0] in ids]
     os.makedirs(os.path.join(ROOT, build_root, "mutants"), exist_ok=True)
 
     def one(row):
@@ -291,6 +306,12 @@ def run(ids, build_root):
 
 
 def verdict(results):
+    planted = [line for line in results if re.match(r"\S+ mutant-P", line)]
+    results = [line for line in results if line not in planted]
+    planted_killed = sum(1 for line in planted if " killed by " in line)
+    if planted:
+        print("planted faults: %d rows, %d killed, %d failed"
+              % (len(planted), planted_killed, len(planted) - planted_killed))
     waived = sum(1 for line in results if line.startswith("WAIVED"))
     known = sum(1 for line in results if line.startswith("KNOWN"))
     killed = sum(1 for line in results if " killed by " in line)
@@ -299,13 +320,14 @@ def verdict(results):
           % (len(results), killed, proved, waived, known, len(results) - killed - proved - waived - known))
     if waived > 2:
         print("FAIL mutants: %d waived survivors, at most 2 allowed" % waived)
-    return waived <= 2 and all(line.split()[0] in ("PASS", "WAIVED", "KNOWN") for line in results)
+    return (waived <= 2 and planted_killed == len(planted) and
+            all(line.split()[0] in ("PASS", "WAIVED", "KNOWN") for line in results))
 
 
 def report(build_root, ids):
     # one line per mutant, from the results that the make jobs wrote
     results = []
-    for ident in ids or [row[0] for row in read_rows(TABLE)]:
+    for ident in ids or [row[0] for row in all_rows()]:
         try:
             with open(result_path(build_root, ident)) as handle:
                 results.append(handle.read().strip())

@@ -541,6 +541,16 @@ module tb_host;
 
   access_t write_queue[$];
   access_t read_queue[$];
+
+  // allowed writes of plain registers, with the cycles that bound them
+  typedef struct {
+    int key;
+    logic [31:0] value;
+    longint start;
+    longint finish;
+  } write_log_t;
+
+  write_log_t write_log[$];
   int write_queued = 0;
   int write_done = 0;
   int read_queued = 0;
@@ -569,6 +579,7 @@ module tb_host;
   initial forever begin
     access_t a;
     int epoch;
+    longint write_start;
     int aw_delay;
     int w_delay;
     bit aw_done;
@@ -576,6 +587,7 @@ module tb_host;
     wait (write_queued != write_done);
     a = write_queue.pop_front();
     write_current = a;
+    write_start = cycle;
     epoch = reset_epoch;
     order_seen[a.order]++;
     aw_delay = (a.order == 2) ? $urandom_range(1, 3) : 0;
@@ -626,6 +638,7 @@ module tb_host;
         expect_eq($sformatf("bresp w%0d %h", a.window, a.offset), write_resp, OKAY);
         if (rw_value.exists(k)) begin
           rw_value[k] = ((rw_value[k] & ~byte_mask(a.strb)) | (a.data & byte_mask(a.strb))) & rw_mask[k];
+          write_log.push_back('{k, rw_value[k], write_start, cycle});
         end
       end else if (a.action == ACT_REFUSED) begin
         expect_eq($sformatf("refused bresp w%0d id %h", a.window, a.id), write_resp, SLVERR);
@@ -2362,6 +2375,197 @@ module tb_host;
     check_all_reads();
   endtask
 
+  // ==========================================================================
+  // Overlapping reads
+  // ==========================================================================
+  // Reads are issued back to back here: each address is presented as soon as
+  // the previous one is taken, so it waits while the response before it is
+  // pending. A response is taken in its first cycle or after RREADY has been
+  // held low for up to six cycles.
+  typedef struct {
+    int window;
+    int offset;
+    longint start;
+    longint finish;
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [31:0] data;
+    logic [1:0] resp;
+  } overlap_read_t;
+
+  overlap_read_t overlap_reads[$];
+  int overlap_first_cycle = 0;
+  int overlap_held = 0;
+
+  // Counter bounds are the model's counts when the address is presented and
+  // when the response is taken; other registers leave them unused. Each side
+  // drives its signals once a cycle at most, so that no two non-blocking
+  // assignments of one cycle compete.
+  function automatic int overlap_hold();
+    return ($urandom_range(2) == 0) ? 0 : $urandom_range(1, 6);
+  endfunction
+
+  task automatic overlap_reads_run(int windows[$], int offsets[$], bit counters);
+    int count = offsets.size();
+    overlap_read_t started[$];
+    overlap_reads.delete();
+    fork
+      begin : address_side
+        for (int i = 0; i < count; i++) begin
+          overlap_read_t r;
+          r.window = windows[i];
+          r.offset = offsets[i];
+          r.start  = cycle;
+          if (counters) r.low = count_value[key(r.window, r.offset)];
+          started.push_back(r);
+          s_axil_arvalid <= 1'b1;
+          s_axil_araddr  <= address(r.window, r.offset);
+          s_axil_aruser  <= owner(r.window);
+          do @(posedge clk); while (!s_axil_arready);
+        end
+        s_axil_arvalid <= 1'b0;
+        s_axil_araddr  <= 'x;
+      end
+      begin : response_side
+        int hold = overlap_hold();
+        s_axil_rready <= (hold == 0);
+        for (int i = 0; i < count; i++) begin
+          overlap_read_t r;
+          logic [31:0] first_data;
+          do @(posedge clk); while (!s_axil_rvalid);
+          if (hold == 0) begin
+            overlap_first_cycle++;
+          end else begin
+            first_data = s_axil_rdata;
+            repeat (hold - 1) @(posedge clk);
+            s_axil_rready <= 1'b1;
+            @(posedge clk);
+            expect_eq("rvalid held while rready is low", s_axil_rvalid, 1'b1);
+            expect_eq("rdata held while rready is low", s_axil_rdata, first_data);
+            overlap_held++;
+          end
+          wait (started.size() > 0);
+          r = started.pop_front();
+          r.finish = cycle;
+          r.data = s_axil_rdata;
+          r.resp = s_axil_rresp;
+          if (counters) r.high = count_value[key(r.window, r.offset)];
+          overlap_reads.push_back(r);
+          hold = overlap_hold();
+          s_axil_rready <= (i + 1 < count) && (hold == 0);
+        end
+      end
+    join
+  endtask
+
+  // A read of a register that a write changes while the read is in flight
+  // returns the value before or after that write.
+  function automatic bit overlap_possible(int k, logic [31:0] first_value, overlap_read_t r,
+                                          logic [31:0] data, output bit met);
+    write_log_t writes[$];
+    bit possible = 0;
+    met = 0;
+    foreach (write_log[i]) if (write_log[i].key == k) writes.push_back(write_log[i]);
+    if ((writes.size() == 0 || writes[0].finish >= r.start) && data == first_value) possible = 1;
+    foreach (writes[i]) begin
+      bit later_done = (i + 1 < writes.size()) && (writes[i+1].finish < r.start);
+      if (writes[i].start <= r.finish && writes[i].finish >= r.start) met = 1;
+      if (writes[i].start <= r.finish && !later_done && data == writes[i].value) possible = 1;
+    end
+    return possible;
+  endfunction
+
+  task automatic read_overlap_test();
+    int windows[$];
+    int offsets[$];
+    int keys[3];
+    int plain[3] = '{REG_DATA0, REG_DATA0 + 4, REG_INDEX};
+    logic [31:0] first_value[3];
+    int window;
+    int met_count = 0;
+
+    // plain registers of every window, read back to back
+    $display("tb_host: read_overlap_test at cycle %0d", cycle);
+    for (int n = 0; n < 240; n++) begin
+      int w = $urandom_range(WINDOWS - 1);
+      window_offsets(w);
+      windows.push_back(w);
+      offsets.push_back(all_offsets[$urandom_range(all_offsets.size() - 1)]);
+    end
+    overlap_reads_run(windows, offsets, 0);
+    foreach (overlap_reads[i]) begin
+      expect_eq($sformatf("overlap rresp w%0d %h", overlap_reads[i].window, overlap_reads[i].offset),
+                overlap_reads[i].resp, OKAY);
+      expect_eq($sformatf("overlap rdata w%0d %h", overlap_reads[i].window, overlap_reads[i].offset),
+                overlap_reads[i].data, expect_read(overlap_reads[i].window, overlap_reads[i].offset));
+    end
+
+    // counters counting in every cycle, read back to back
+    windows.delete();
+    offsets.delete();
+    for (int n = 0; n < 240; n++) begin
+      int pick = $urandom_range(2);
+      if (pick == 0) begin
+        windows.push_back(0);
+        offsets.push_back(port_reg($urandom_range(UT_PORTS - 1), PR_RX_FRAMES));
+      end else if (pick == 1) begin
+        windows.push_back(0);
+        offsets.push_back(feed_reg($urandom_range(UT_FEEDS - 1), FR_MSG_COUNT));
+      end else begin
+        windows.push_back($urandom_range(1, UT_STRATS));
+        offsets.push_back(REG_S_EXTRA);
+      end
+    end
+    $display("tb_host: overlapping counter reads at cycle %0d", cycle);
+    count_every_cycle = 1;
+    overlap_reads_run(windows, offsets, 1);
+    count_every_cycle = 0;
+    foreach (overlap_reads[i]) begin
+      overlap_read_t r = overlap_reads[i];
+      expect_eq($sformatf("counter rresp w%0d %h", r.window, r.offset), r.resp, OKAY);
+      expect_eq($sformatf("counter w%0d %h %0d within %0d to %0d", r.window, r.offset, r.data,
+                          r.low, r.high), (r.data >= r.low) && (r.data <= r.high), 1'b1);
+    end
+    repeat (3) @(posedge clk);
+    check_all_reads();
+
+    // writes and back-to-back reads of one window in the same cycles
+    $display("tb_host: overlapping reads and writes at cycle %0d", cycle);
+    window = $urandom_range(WINDOWS - 1);
+    foreach (plain[i]) begin
+      keys[i] = key(window, plain[i]);
+      first_value[i] = rw_value[keys[i]];
+    end
+    write_log.delete();
+    windows.delete();
+    offsets.delete();
+    for (int n = 0; n < 120; n++) begin
+      windows.push_back(window);
+      offsets.push_back(plain[$urandom_range(2)]);
+    end
+    for (int n = 0; n < 40; n++) begin
+      void'(queue_write(window, plain[$urandom_range(2)], owner(window), $urandom,
+                        4'($urandom_range(1, 15)), -1, ACT_OKAY));
+    end
+    overlap_reads_run(windows, offsets, 0);
+    wait (write_done == write_queued);
+    foreach (overlap_reads[i]) begin
+      overlap_read_t r = overlap_reads[i];
+      int index = (r.offset == plain[0]) ? 0 : (r.offset == plain[1]) ? 1 : 2;
+      bit met;
+      expect_eq($sformatf("mixed rresp w%0d %h", r.window, r.offset), r.resp, OKAY);
+      expect_eq($sformatf("mixed rdata w%0d %h %h", r.window, r.offset, r.data),
+                overlap_possible(keys[index], first_value[index], r, r.data, met), 1'b1);
+      met_count += met;
+    end
+    expect_eq("reads met writes of their register", met_count > 0, 1'b1);
+    window_offsets(window);
+    foreach (all_offsets[i]) read_check(window, all_offsets[i]);
+
+    expect_eq("responses taken in their first cycle", overlap_first_cycle > 0, 1'b1);
+    expect_eq("responses held by rready", overlap_held > 0, 1'b1);
+  endtask
+
   // One cycle with several ways of one strategy on every feed. EXTRA and
   // LEG_MISS must take the sum of the ways, not one per strategy or cycle.
   task automatic way_count_test();
@@ -3009,6 +3213,7 @@ module tb_host;
     repeat (3) @(posedge clk);
     check_all_reads();
     counter_rate_test();
+    read_overlap_test();
     way_count_test();
     feed_status_test();
 
