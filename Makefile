@@ -100,7 +100,7 @@ test-units-spread: unit-tests-spread
 # Arguments: build, unit, bench folder, extra Verilator options, checkers,
 # run target prefix, coverage data folder.
 define unit_rule
-$(3)/$(1)/$(2)/Vtb_$(2): $$(wildcard rtl/*.v rtl/include/*.vh rtl/include/$(1)/*.vh dv/unit/$(2)/*) $(5)
+$(3)/$(1)/$(2)/Vtb_$(2): $$(wildcard rtl/*.v rtl/include/*.vh rtl/include/$(1)/*.vh dv/unit/$(2)/* sw/*.h) $(5)
 	@mkdir -p $(3)/$(1)/$(2)
 	+@start=$$(now); \
 	  { $$(VERILATOR) $$(VFLAGS) $(4) -f rtl/$(1).f $(5) \

@@ -19,6 +19,11 @@ starts from random initial state with assertions on, and a cycle watchdog
 ends a hung run as a failure. ``make test`` runs the unit tests of every unit
 in both builds and the top-level tests of both builds.
 
+The ``ut_host`` testbench addresses the block through the software register
+header (``sw/ut_regs.h``). A small DPI-C file compiled into the bench
+includes the header and returns its offsets, masks and field macros by name,
+so a wrong offset or field in the header fails ``make test-host``.
+
 Top-level tests
 ===============
 

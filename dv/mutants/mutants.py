@@ -138,6 +138,7 @@ def draw(unit, control, data):
 def copy_tree(work):
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
+    shutil.copytree(os.path.join(ROOT, "sw"), os.path.join(work, "sw"))
     shutil.copytree(os.path.join(ROOT, "dv"), os.path.join(work, "dv"),
                     ignore=shutil.ignore_patterns("mutants", "__pycache__"))
     shutil.copy(os.path.join(ROOT, "Makefile"), work)

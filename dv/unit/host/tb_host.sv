@@ -9,6 +9,10 @@ module tb_host;
 `include "ut_build.vh"
 `include "ut_defs.vh"
 
+  // The register map is taken from the software header. The RTL's own
+  // UT_ID_VALUE shadows the imported name, so that one is named in full.
+  import ut_regs::*;
+
   // ==========================================================================
   // Settings
   // ==========================================================================
@@ -311,32 +315,35 @@ module tb_host;
     return (window << 16) | offset;
   endfunction
 
+  // Addresses, AxUSER values and register offsets come from the software
+  // register header, compiled into the bench (ut_regs_dpi.cpp).
   function automatic logic [AXIL_ADDR_W-1:0] address(int window, int offset);
-    return AXIL_ADDR_W'((window << WINDOW_SHIFT) | offset);
+    int unsigned base = (window == 0) ? UT_GLOBAL_WINDOW : UT_STRAT_WINDOW(window - 1);
+    return AXIL_ADDR_W'(base | offset);
   endfunction
 
   function automatic logic [AXIL_USER_W-1:0] user(int id, bit admin);
-    return {admin, 4'(id)};
+    return AXIL_USER_W'(UT_AXUSER_STRAT(id) | (admin ? UT_AXUSER_ADMIN : 0));
   endfunction
 
   function automatic int port_reg(int p, int r);
-    return int'(REG_PORT_BASE) + p * PORT_STRIDE + r;
+    return UT_REG_PORT(p, r);
   endfunction
 
   function automatic int feed_reg(int f, int r);
-    return int'(REG_FEED_BASE) + f * FEED_STRIDE + r;
+    return UT_REG_FEED(f, r);
   endfunction
 
   function automatic int strat_reg(int s, int r);
-    return int'(REG_STRAT_BASE) + s * STRAT_STRIDE + r;
+    return UT_REG_STRAT(s, r);
   endfunction
 
   function automatic int sess_reg(int k, int r);
-    return int'(REG_SESS_BASE) + k * SESS_STRIDE + r;
+    return UT_REG_SESS(k, r);
   endfunction
 
   function automatic int time_reg(int r);
-    return int'(REG_TIME_BASE) + r;
+    return UT_REG_TIME(r);
   endfunction
 
   function automatic void add_rw(int window, int offset, logic [31:0] reset, logic [31:0] mask);
@@ -358,81 +365,81 @@ module tb_host;
     fw_count_model = 0;
     bank_model = '0;
     now_hi_model = 0;
-    add_rw(0, REG_PORT_RESET, 0, (32'd1 << UT_PORTS) - 1);
+    add_rw(0, UT_REG_PORT_RESET, 0, (32'd1 << UT_PORTS) - 1);
     for (int p = 0; p < UT_PORTS; p++) begin
-      add_rw(0, port_reg(p, PR_MAX_LEN), 1522, 32'h0000_FFFF);
-      add_rw(0, port_reg(p, PR_GROUP), 0, 32'hFFFF_FFFF);
-      add_rw(0, port_reg(p, PR_UDP), 0, 32'h0001_FFFF);
-      count_value[key(0, port_reg(p, PR_RX_FRAMES))] = 0;
-      count_value[key(0, port_reg(p, PR_RX_BAD))] = 0;
-      count_value[key(0, port_reg(p, PR_TX_FRAMES))] = 0;
-      count_value[key(0, port_reg(p, PR_RX_DROP))] = 0;
-      count_value[key(0, port_reg(p, PR_TX_REFUSED))] = 0;
+      add_rw(0, port_reg(p, UT_PR_MAX_LEN), 1522, UT_PR_MAX_LEN_MASK);
+      add_rw(0, port_reg(p, UT_PR_GROUP), 0, 32'hFFFF_FFFF);
+      add_rw(0, port_reg(p, UT_PR_UDP), 0, UT_PR_UDP_PORT_MASK | UT_PR_UDP_MATCH_EN);
+      count_value[key(0, port_reg(p, UT_PR_RX_FRAMES))] = 0;
+      count_value[key(0, port_reg(p, UT_PR_RX_BAD))] = 0;
+      count_value[key(0, port_reg(p, UT_PR_TX_FRAMES))] = 0;
+      count_value[key(0, port_reg(p, UT_PR_RX_DROP))] = 0;
+      count_value[key(0, port_reg(p, UT_PR_TX_REFUSED))] = 0;
     end
     for (int f = 0; f < UT_FEEDS; f++) begin
-      add_rw(0, feed_reg(f, FR_HOLE_TIMEOUT), 0, 32'hFFFF_FFFF);
-      add_rw(0, feed_reg(f, FR_AGE_LIMIT), 0, 32'h0000_FFFF);
-      count_value[key(0, feed_reg(f, FR_OOR_COUNT))] = 0;
-      count_value[key(0, feed_reg(f, FR_MSG_COUNT))] = 0;
-      count_value[key(0, feed_reg(f, FR_DUP_COUNT))] = 0;
-      count_value[key(0, feed_reg(f, FR_GAP_COUNT))] = 0;
-      count_value[key(0, feed_reg(f, FR_UNKNOWN))] = 0;
-      count_value[key(0, feed_reg(f, FR_TRUNC))] = 0;
-      count_value[key(0, feed_reg(f, FR_AGE_COUNT))] = 0;
-      count_value[key(0, feed_reg(f, FR_GAP_FIRST))] = 0;
-      count_value[key(0, feed_reg(f, FR_GAP_LAST))] = 0;
+      add_rw(0, feed_reg(f, UT_FR_HOLE_TIMEOUT), 0, 32'hFFFF_FFFF);
+      add_rw(0, feed_reg(f, UT_FR_AGE_LIMIT), 0, UT_FR_AGE_LIMIT_MASK);
+      count_value[key(0, feed_reg(f, UT_FR_OOR_COUNT))] = 0;
+      count_value[key(0, feed_reg(f, UT_FR_MSG_COUNT))] = 0;
+      count_value[key(0, feed_reg(f, UT_FR_DUP_COUNT))] = 0;
+      count_value[key(0, feed_reg(f, UT_FR_GAP_COUNT))] = 0;
+      count_value[key(0, feed_reg(f, UT_FR_UNKNOWN))] = 0;
+      count_value[key(0, feed_reg(f, UT_FR_TRUNC))] = 0;
+      count_value[key(0, feed_reg(f, UT_FR_AGE_COUNT))] = 0;
+      count_value[key(0, feed_reg(f, UT_FR_GAP_FIRST))] = 0;
+      count_value[key(0, feed_reg(f, UT_FR_GAP_LAST))] = 0;
     end
     for (int s = 0; s < UT_STRATS; s++) begin
-      add_rw(0, strat_reg(s, SR_SESSION), s, 32'h0000_000F);
-      add_rw(0, strat_reg(s, SR_WEIGHT), 1, 32'h0000_0007);
-      add_rw(0, strat_reg(s, SR_ROW_BASE), s * ROWS_PER_STRAT, 32'h0000_01FF);
-      add_rw(0, strat_reg(s, SR_ROW_COUNT), ROWS_PER_STRAT, 32'h0000_03FF);
-      add_rw(0, strat_reg(s, SR_MAX_QTY), 0, 32'hFFFF_FFFF);
-      add_rw(0, strat_reg(s, SR_NOTIONAL_LO), 0, 32'hFFFF_FFFF);
-      add_rw(0, strat_reg(s, SR_NOTIONAL_HI), 0, 32'hFFFF_FFFF);
-      add_rw(0, strat_reg(s, SR_BAND), 0, 32'hFFFF_FFFF);
-      add_rw(0, strat_reg(s, SR_MAX_EXPOSURE), 0, 32'hFFFF_FFFF);
-      add_rw(0, strat_reg(s, SR_MAX_POSITION), 0, 32'hFFFF_FFFF);
-      add_rw(0, strat_reg(s, SR_BUCKET_RATE), 0, 32'hFFFF_FFFF);
-      add_rw(0, strat_reg(s, SR_BUCKET_DEPTH), 0, 32'h0000_FFFF);
-      add_rw(0, strat_reg(s, SR_KILL), 0, 32'h0000_0003);
-      add_rw(0, strat_reg(s, SR_TTL), 0, 32'h0000_FFFF);
-      add_rw(0, strat_reg(s, SR_SHARE_RATE), 0, 32'hFFFF_FFFF);
-      add_rw(0, strat_reg(s, SR_SHARE_DEPTH), 0, 32'h0000_FFFF);
-      count_value[key(s + 1, REG_S_ORDERS)] = 0;
-      count_value[key(s + 1, REG_S_REJECTS)] = 0;
-      count_value[key(s + 1, REG_S_EXTRA)] = 0;
-      count_value[key(s + 1, REG_S_LEG_MISS)] = 0;
-      count_value[key(s + 1, REG_S_ABORTED)] = 0;
-      count_value[key(s + 1, REG_S_LATE_FAIL)] = 0;
-      count_value[key(s + 1, REG_S_RING_DROP)] = 0;
-      for (int r = 1; r <= 10; r++) count_value[key(s + 1, REG_S_REASON0 + 4 * r)] = 0;
-      add_rw(s + 1, REG_S_RING_LO, 0, 32'hFFFF_FFC0);
-      add_rw(s + 1, REG_S_RING_HI, 0, 32'hFFFF_FFFF);
-      add_rw(s + 1, REG_S_RING_SIZE, 0, 32'h0000_001F);
-      add_rw(s + 1, REG_S_RING_TAIL, 0, 32'h0000_FFFF);
+      add_rw(0, strat_reg(s, UT_SR_SESSION), s, UT_SR_SESSION_MASK);
+      add_rw(0, strat_reg(s, UT_SR_WEIGHT), 1, UT_SR_WEIGHT_MASK);
+      add_rw(0, strat_reg(s, UT_SR_ROW_BASE), s * ROWS_PER_STRAT, UT_SR_ROW_BASE_MASK);
+      add_rw(0, strat_reg(s, UT_SR_ROW_COUNT), ROWS_PER_STRAT, UT_SR_ROW_COUNT_MASK);
+      add_rw(0, strat_reg(s, UT_SR_MAX_QTY), 0, 32'hFFFF_FFFF);
+      add_rw(0, strat_reg(s, UT_SR_NOTIONAL_LO), 0, 32'hFFFF_FFFF);
+      add_rw(0, strat_reg(s, UT_SR_NOTIONAL_HI), 0, 32'hFFFF_FFFF);
+      add_rw(0, strat_reg(s, UT_SR_BAND), 0, 32'hFFFF_FFFF);
+      add_rw(0, strat_reg(s, UT_SR_MAX_EXPOSURE), 0, 32'hFFFF_FFFF);
+      add_rw(0, strat_reg(s, UT_SR_MAX_POSITION), 0, 32'hFFFF_FFFF);
+      add_rw(0, strat_reg(s, UT_SR_BUCKET_RATE), 0, 32'hFFFF_FFFF);
+      add_rw(0, strat_reg(s, UT_SR_BUCKET_DEPTH), 0, UT_SR_BUCKET_DEPTH_MASK);
+      add_rw(0, strat_reg(s, UT_SR_KILL), 0, UT_SR_KILL_BIT | UT_SR_KILL_ON_LATE_FAIL);
+      add_rw(0, strat_reg(s, UT_SR_TTL), 0, 32'h0000_FFFF);
+      add_rw(0, strat_reg(s, UT_SR_SHARE_RATE), 0, 32'hFFFF_FFFF);
+      add_rw(0, strat_reg(s, UT_SR_SHARE_DEPTH), 0, 32'h0000_FFFF);
+      count_value[key(s + 1, UT_REG_S_ORDERS)] = 0;
+      count_value[key(s + 1, UT_REG_S_REJECTS)] = 0;
+      count_value[key(s + 1, UT_REG_S_EXTRA)] = 0;
+      count_value[key(s + 1, UT_REG_S_LEG_MISS)] = 0;
+      count_value[key(s + 1, UT_REG_S_ABORTED)] = 0;
+      count_value[key(s + 1, UT_REG_S_LATE_FAIL)] = 0;
+      count_value[key(s + 1, UT_REG_S_RING_DROP)] = 0;
+      for (int r = 1; r <= 10; r++) count_value[key(s + 1, UT_REG_S_REASON(r))] = 0;
+      add_rw(s + 1, UT_REG_S_RING_LO, 0, 32'hFFFF_FFC0);
+      add_rw(s + 1, UT_REG_S_RING_HI, 0, 32'hFFFF_FFFF);
+      add_rw(s + 1, UT_REG_S_RING_SIZE, 0, 32'h0000_001F);
+      add_rw(s + 1, UT_REG_S_RING_TAIL, 0, 32'h0000_FFFF);
     end
     for (int k = 0; k < UT_SESSIONS; k++) begin
-      add_rw(0, sess_reg(k, SE_RATE), 0, 32'hFFFF_FFFF);
-      add_rw(0, sess_reg(k, SE_DEPTH), 0, 32'h0000_FFFF);
-      add_rw(0, sess_reg(k, SE_RING_LO), 0, 32'hFFFF_FFC0);
-      add_rw(0, sess_reg(k, SE_RING_HI), 0, 32'hFFFF_FFFF);
-      add_rw(0, sess_reg(k, SE_RING_SIZE), 0, 32'h0000_001F);
-      add_rw(0, sess_reg(k, SE_RING_TAIL), 0, 32'h0000_FFFF);
+      add_rw(0, sess_reg(k, UT_SE_RATE), 0, 32'hFFFF_FFFF);
+      add_rw(0, sess_reg(k, UT_SE_DEPTH), 0, 32'h0000_FFFF);
+      add_rw(0, sess_reg(k, UT_SE_RING_LO), 0, 32'hFFFF_FFC0);
+      add_rw(0, sess_reg(k, UT_SE_RING_HI), 0, 32'hFFFF_FFFF);
+      add_rw(0, sess_reg(k, UT_SE_RING_SIZE), 0, 32'h0000_001F);
+      add_rw(0, sess_reg(k, UT_SE_RING_TAIL), 0, 32'h0000_FFFF);
     end
     for (int r = 0; r < RINGS; r++) begin
       ring_enable_model[r] = 0;
       ring_error_model[r] = 0;
       ring_head_model[r] = 0;
     end
-    add_rw(0, time_reg(TR_INCR), nominal_incr(), 32'hFFFF_FFFF);
-    add_rw(0, time_reg(TR_ADJUST_LO), 0, 32'hFFFF_FFFF);
-    add_rw(0, time_reg(TR_ADJUST_HI), 0, 32'hFFFF_FFFF);
+    add_rw(0, time_reg(UT_TR_INCR), nominal_incr(), 32'hFFFF_FFFF);
+    add_rw(0, time_reg(UT_TR_ADJUST_LO), 0, 32'hFFFF_FFFF);
+    add_rw(0, time_reg(UT_TR_ADJUST_HI), 0, 32'hFFFF_FFFF);
     for (int w = 0; w < WINDOWS; w++) begin
       for (int i = 0; i < 10; i++) begin
-        add_rw(w, REG_DATA0 + 4 * i, 0, 32'hFFFF_FFFF);
+        add_rw(w, UT_REG_DATA(i), 0, 32'hFFFF_FFFF);
       end
-      add_rw(w, REG_INDEX, 0, 32'h0000_FFFF);
+      add_rw(w, UT_REG_INDEX, 0, 32'h0000_FFFF);
       cmd_model[w] = 0;
       status_model[w] = 0;
     end
@@ -456,8 +463,8 @@ module tb_host;
 
   // ring r is strategy r below UT_STRATS and session r - UT_STRATS above
   function automatic int ring_key(int r, int word);
-    if (r < UT_STRATS) return key(r + 1, REG_S_RING_LO + 4 * word);
-    return key(0, sess_reg(r - UT_STRATS, SE_RING_LO + 4 * word));
+    if (r < UT_STRATS) return key(r + 1, UT_REG_S_RING_LO + 4 * word);
+    return key(0, sess_reg(r - UT_STRATS, UT_SE_RING_LO + 4 * word));
   endfunction
 
   function automatic int ring_log2(int r);
@@ -478,7 +485,8 @@ module tb_host;
   endfunction
 
   function automatic logic [31:0] ring_status_model(int r);
-    return 32'(ring_enable_model[r]) | (32'(ring_error_model[r]) << 1) | (32'(ring_full_model(r)) << 2);
+    return (ring_enable_model[r] ? UT_RG_ENABLE : 0) | (ring_error_model[r] ? UT_RG_ERROR : 0) |
+        (ring_full_model(r) ? UT_RG_FULL : 0);
   endfunction
 
   // expected read data of an allowed access
@@ -490,28 +498,28 @@ module tb_host;
     end
     if (rw_value.exists(k)) return rw_value[k];
     if (count_value.exists(k)) return count_value[k];
-    if (offset == REG_CMD) return cmd_model[window];
-    if (offset == REG_CMD_STATUS) return 32'(status_model[window]);
+    if (offset == UT_REG_CMD) return cmd_model[window];
+    if (offset == UT_REG_CMD_STATUS) return 32'(status_model[window]);
     if (window == 0) begin
-      if (offset == REG_ID) return UT_ID_VALUE;
-      if (offset == REG_BUILD) return build_value();
-      if (offset == REG_FW_COUNT) return fw_count_model;
+      if (offset == UT_REG_ID) return ut_regs::UT_ID_VALUE;
+      if (offset == UT_REG_BUILD) return build_value();
+      if (offset == UT_REG_FW_COUNT) return fw_count_model;
       for (int f = 0; f < UT_FEEDS; f++) begin
-        if (offset == feed_reg(f, FR_NEXT_SEQ)) return feed_next_seq_i[f*SEQ_W+:SEQ_W];
-        if (offset == feed_reg(f, FR_STATUS)) begin
+        if (offset == feed_reg(f, UT_FR_NEXT_SEQ)) return feed_next_seq_i[f*SEQ_W+:SEQ_W];
+        if (offset == feed_reg(f, UT_FR_STATUS)) begin
           return 32'(feed_stale_i[f]) | (32'(feed_gen_i[f*GEN_W+:GEN_W]) << FS_GEN_LSB) |
               (32'(feed_dead_i[f*2+:2]) << FS_DEAD_LSB);
         end
       end
-      if (offset == time_reg(TR_NOW_HI)) return now_hi_model;
-      if (offset == time_reg(TR_CYCLE)) return 32'(time_stamp_i);
+      if (offset == time_reg(UT_TR_NOW_HI)) return now_hi_model;
+      if (offset == time_reg(UT_TR_CYCLE)) return 32'(time_stamp_i);
       return 0;
     end
-    if (offset == REG_S_STATUS) begin
+    if (offset == UT_REG_S_STATUS) begin
       logic [31:0] status = 0;
-      status[SS_BANK] = bank_model[window-1];
-      status[SS_PENDING] = pending_model(window - 1);
-      status[SS_KILLED] = rw_value[key(0, strat_reg(window - 1, SR_KILL))][KILL_ON];
+      if (bank_model[window-1]) status |= UT_SS_BANK;
+      if (pending_model(window - 1)) status |= UT_SS_PENDING;
+      if (rw_value[key(0, strat_reg(window - 1, UT_SR_KILL))] & UT_SR_KILL_BIT) status |= UT_SS_KILLED;
       return status;
     end
     return 0;
@@ -891,8 +899,8 @@ module tb_host;
         soft_wstrb  = s_axil_wstrb;
       end
       if ((aw_now || w_now) && soft_aw_seen && soft_w_seen) begin
-        if (soft_awaddr[AXIL_ADDR_W-1:2] == address(0, REG_PORT_RESET) >> 2 &&
-            soft_awuser[AXIL_USER_ADMIN]) begin
+        if (soft_awaddr[AXIL_ADDR_W-1:2] == address(0, UT_REG_PORT_RESET) >> 2 &&
+            (soft_awuser & UT_AXUSER_ADMIN) != 0) begin
           soft_due  = 1;
           soft_want = soft_wstrb[0] ? soft_wdata[UT_PORTS-1:0] : port_soft_rst_o;
         end
@@ -905,12 +913,12 @@ module tb_host;
   task automatic soft_reset_test();
     int start_count = soft_checks;
     for (int i = 0; i < 24; i++) begin
-      write_ok(0, REG_PORT_RESET, $urandom, 4'($urandom_range(15)));
+      write_ok(0, UT_REG_PORT_RESET, $urandom, 4'($urandom_range(15)));
       if ($urandom_range(1)) repeat ($urandom_range(3)) @(posedge clk);
     end
-    refused_write(0, REG_PORT_RESET, user(0, 0));
+    refused_write(0, UT_REG_PORT_RESET, user(0, 0));
     expect_eq("soft reset writes checked", soft_checks - start_count >= 24, 1'b1);
-    expect_eq("port_soft_rst_o after the writes", port_soft_rst_o, rw_value[key(0, REG_PORT_RESET)]);
+    expect_eq("port_soft_rst_o after the writes", port_soft_rst_o, rw_value[key(0, UT_REG_PORT_RESET)]);
   endtask
 
   // ==========================================================================
@@ -995,29 +1003,29 @@ module tb_host;
     strat_extra_i <= se;
     strat_leg_miss_i <= sl;
     for (int p = 0; p < UT_PORTS; p++) begin
-      if (rf[p]) count_value[key(0, port_reg(p, PR_RX_FRAMES))]++;
-      if (rb[p]) count_value[key(0, port_reg(p, PR_RX_BAD))]++;
-      if (tf[p]) count_value[key(0, port_reg(p, PR_TX_FRAMES))]++;
-      if (rd[p]) count_value[key(0, port_reg(p, PR_RX_DROP))]++;
-      if (tr[p]) count_value[key(0, port_reg(p, PR_TX_REFUSED))]++;
+      if (rf[p]) count_value[key(0, port_reg(p, UT_PR_RX_FRAMES))]++;
+      if (rb[p]) count_value[key(0, port_reg(p, UT_PR_RX_BAD))]++;
+      if (tf[p]) count_value[key(0, port_reg(p, UT_PR_TX_FRAMES))]++;
+      if (rd[p]) count_value[key(0, port_reg(p, UT_PR_RX_DROP))]++;
+      if (tr[p]) count_value[key(0, port_reg(p, UT_PR_TX_REFUSED))]++;
     end
     for (int f = 0; f < UT_FEEDS; f++) begin
-      if (fm[f]) count_value[key(0, feed_reg(f, FR_MSG_COUNT))]++;
-      if (fd[f]) count_value[key(0, feed_reg(f, FR_DUP_COUNT))]++;
-      if (fo[f]) count_value[key(0, feed_reg(f, FR_OOR_COUNT))]++;
-      if (fu[f]) count_value[key(0, feed_reg(f, FR_UNKNOWN))]++;
-      if (ft[f]) count_value[key(0, feed_reg(f, FR_TRUNC))]++;
-      if (fa[f]) count_value[key(0, feed_reg(f, FR_AGE_COUNT))]++;
+      if (fm[f]) count_value[key(0, feed_reg(f, UT_FR_MSG_COUNT))]++;
+      if (fd[f]) count_value[key(0, feed_reg(f, UT_FR_DUP_COUNT))]++;
+      if (fo[f]) count_value[key(0, feed_reg(f, UT_FR_OOR_COUNT))]++;
+      if (fu[f]) count_value[key(0, feed_reg(f, UT_FR_UNKNOWN))]++;
+      if (ft[f]) count_value[key(0, feed_reg(f, UT_FR_TRUNC))]++;
+      if (fa[f]) count_value[key(0, feed_reg(f, UT_FR_AGE_COUNT))]++;
       if (fg[f]) begin
-        count_value[key(0, feed_reg(f, FR_GAP_COUNT))]++;
-        count_value[key(0, feed_reg(f, FR_GAP_FIRST))] = gap_first[f*SEQ_W+:SEQ_W];
-        count_value[key(0, feed_reg(f, FR_GAP_LAST))] = gap_last[f*SEQ_W+:SEQ_W];
+        count_value[key(0, feed_reg(f, UT_FR_GAP_COUNT))]++;
+        count_value[key(0, feed_reg(f, UT_FR_GAP_FIRST))] = gap_first[f*SEQ_W+:SEQ_W];
+        count_value[key(0, feed_reg(f, UT_FR_GAP_LAST))] = gap_last[f*SEQ_W+:SEQ_W];
       end
     end
     for (int f = 0; f < UT_FEEDS; f++) begin
       for (int s = 0; s < UT_STRATS; s++) begin
-        count_value[key(s + 1, REG_S_EXTRA)] += 32'(se[(f*UT_STRATS+s)*WAY_CNT_W+:WAY_CNT_W]);
-        count_value[key(s + 1, REG_S_LEG_MISS)] += 32'(sl[(f*UT_STRATS+s)*WAY_CNT_W+:WAY_CNT_W]);
+        count_value[key(s + 1, UT_REG_S_EXTRA)] += 32'(se[(f*UT_STRATS+s)*WAY_CNT_W+:WAY_CNT_W]);
+        count_value[key(s + 1, UT_REG_S_LEG_MISS)] += 32'(sl[(f*UT_STRATS+s)*WAY_CNT_W+:WAY_CNT_W]);
       end
     end
   end
@@ -1101,8 +1109,8 @@ module tb_host;
 
   function automatic void count_reject(logic [RJ_W-1:0] rj, int s);
     int r = int'(rj[RJ_REASON_LSB+:4]);
-    count_value[key(s + 1, REG_S_REJECTS)]++;
-    count_value[key(s + 1, REG_S_REASON0 + 4 * r)]++;
+    count_value[key(s + 1, UT_REG_S_REJECTS)]++;
+    count_value[key(s + 1, UT_REG_S_REASON(r))]++;
   endfunction
 
   always @(posedge clk) begin
@@ -1123,9 +1131,9 @@ module tb_host;
         seen.txc = now - item.txc_age;
         seen.ev = item.ev;
         lf_seen.push_back(seen);
-        count_value[key(s + 1, REG_S_LATE_FAIL)]++;
-        if (rw_value[key(0, strat_reg(s, SR_KILL))][KILL_LATE_FAIL]) begin
-          rw_value[key(0, strat_reg(s, SR_KILL))][KILL_ON] = 1'b1;
+        count_value[key(s + 1, UT_REG_S_LATE_FAIL)]++;
+        if (rw_value[key(0, strat_reg(s, UT_SR_KILL))] & UT_SR_KILL_ON_LATE_FAIL) begin
+          rw_value[key(0, strat_reg(s, UT_SR_KILL))] |= UT_SR_KILL_BIT;
         end
       end else begin
         lf_valid_i[FP+o] <= 1'b0;
@@ -1145,8 +1153,8 @@ module tb_host;
         seen.stx = item.stx;
         stx_seen.push_back(seen);
         if (item.stx[STX_KIND_LSB+:2] == KIND_ORDER) begin
-          if (item.stx[STX_ABORT]) count_value[key(s + 1, REG_S_ABORTED)]++;
-          else count_value[key(s + 1, REG_S_ORDERS)]++;
+          if (item.stx[STX_ABORT]) count_value[key(s + 1, UT_REG_S_ABORTED)]++;
+          else count_value[key(s + 1, UT_REG_S_ORDERS)]++;
         end
       end else begin
         stx_valid_i[FP+o] <= 1'b0;
@@ -1321,14 +1329,14 @@ module tb_host;
   endfunction
 
   function automatic int ring_offset(int r, int word);
-    if (r < UT_STRATS) return REG_S_RING_LO + 4 * word;
-    return sess_reg(r - UT_STRATS, SE_RING_LO + 4 * word);
+    if (r < UT_STRATS) return UT_REG_S_RING_LO + 4 * word;
+    return sess_reg(r - UT_STRATS, UT_SE_RING_LO + 4 * word);
   endfunction
 
   task automatic ring_status_write(int r, logic [31:0] value);
     write_ok(ring_window(r), ring_offset(r, 5), value);
-    ring_enable_model[r] = value[RG_ENABLE];
-    if (value[RG_ERROR]) ring_error_model[r] = 0;
+    ring_enable_model[r] = (value & UT_RG_ENABLE) != 0;
+    if (value & UT_RG_ERROR) ring_error_model[r] = 0;
   endtask
 
   task automatic ring_tail_write(int r, logic [15:0] tail);
@@ -1456,7 +1464,7 @@ module tb_host;
 
   task automatic use_linear_time(logic [31:0] incr);
     time_incr_tb = incr;
-    write_ok(0, time_reg(TR_INCR), incr);
+    write_ok(0, time_reg(UT_TR_INCR), incr);
     time_linear = 1;
     repeat (2) @(posedge clk);
   endtask
@@ -1469,27 +1477,27 @@ module tb_host;
     int s = $urandom_range(UT_STRATS - 1);
     int o = $urandom_range(OP - 1);
     logic [UT_STRATS-1:0] others;
-    write_ok(0, strat_reg(s, SR_KILL), 32'h0);
+    write_ok(0, strat_reg(s, UT_SR_KILL), 32'h0);
     lf_q[o].push_back(late_fail_item(s, 0, 0));
     wait_quiet();
-    read_check(0, strat_reg(s, SR_KILL));
+    read_check(0, strat_reg(s, UT_SR_KILL));
     expect_eq("no kill without bit 1", strat_kill_o[s], 1'b0);
     others = strat_kill_o;
-    write_ok(0, strat_reg(s, SR_KILL), 32'h2);
+    write_ok(0, strat_reg(s, UT_SR_KILL), 32'h2);
     lf_q[o].push_back(late_fail_item(s, 0, 0));
     wait_quiet();
-    read_check(0, strat_reg(s, SR_KILL));
-    expect_eq("kill on late fail", rw_value[key(0, strat_reg(s, SR_KILL))], 32'h3);
+    read_check(0, strat_reg(s, UT_SR_KILL));
+    expect_eq("kill on late fail", rw_value[key(0, strat_reg(s, UT_SR_KILL))], 32'h3);
     expect_eq("strat_kill_o after late fail", strat_kill_o[s], 1'b1);
     expect_eq("other strategies not killed", strat_kill_o & ~(1 << s), others & ~(1 << s));
-    read_check(s + 1, REG_S_STATUS);
-    read_check(s + 1, REG_S_LATE_FAIL);
-    write_ok(0, strat_reg(s, SR_KILL), 32'h0);
-    read_check(s + 1, REG_S_STATUS);
+    read_check(s + 1, UT_REG_S_STATUS);
+    read_check(s + 1, UT_REG_S_LATE_FAIL);
+    write_ok(0, strat_reg(s, UT_SR_KILL), 32'h0);
+    read_check(s + 1, UT_REG_S_STATUS);
 
     // the ring is off, so both records were dropped
-    count_value[key(s + 1, REG_S_RING_DROP)] += 2;
-    read_check(s + 1, REG_S_RING_DROP);
+    count_value[key(s + 1, UT_REG_S_RING_DROP)] += 2;
+    read_check(s + 1, UT_REG_S_RING_DROP);
   endtask
 
   // wrap with the phase bit, then fill the ring and count the drops
@@ -1510,17 +1518,17 @@ module tb_host;
                     late_fail_rec(seen, ring_phase(s, start + i)));
       ring_tail_write(s, 16'(start + i + 1));
     end
-    read_check(s + 1, REG_S_RING_STAT);
+    read_check(s + 1, UT_REG_S_RING_STATUS);
 
     // four fit, two are dropped
     for (int i = 0; i < 6; i++) lf_q[o].push_back(late_fail_item(s, 1, longint'(cycle) + 30 * i));
     wait_quiet();
     ring_head_model[s] += 4;
-    count_value[key(s + 1, REG_S_RING_DROP)] += 2;
-    read_check(s + 1, REG_S_RING_HEAD);
-    read_check(s + 1, REG_S_RING_STAT);
+    count_value[key(s + 1, UT_REG_S_RING_DROP)] += 2;
+    read_check(s + 1, UT_REG_S_RING_HEAD);
+    read_check(s + 1, UT_REG_S_RING_STATUS);
     expect_eq("ring full bit", ring_full_model(s), 1'b1);
-    read_check(s + 1, REG_S_RING_DROP);
+    read_check(s + 1, UT_REG_S_RING_DROP);
     for (int i = 0; i < 4; i++) begin
       seen_t seen = lf_seen[lf_seen.size()-6+i];
       expect_record($sformatf("fill record %0d", i), ring_record(s, start + 11 + i),
@@ -1550,12 +1558,12 @@ module tb_host;
     ring_head_model[t]++;
     ring_error_model[s] = 1;
     ring_enable_model[s] = 0;
-    count_value[key(s + 1, REG_S_RING_DROP)]++;
-    read_check(s + 1, REG_S_RING_STAT);
-    read_check(s + 1, REG_S_RING_HEAD);
-    read_check(s + 1, REG_S_RING_DROP);
-    read_check(t + 1, REG_S_RING_STAT);
-    read_check(t + 1, REG_S_RING_DROP);
+    count_value[key(s + 1, UT_REG_S_RING_DROP)]++;
+    read_check(s + 1, UT_REG_S_RING_STATUS);
+    read_check(s + 1, UT_REG_S_RING_HEAD);
+    read_check(s + 1, UT_REG_S_RING_DROP);
+    read_check(t + 1, UT_REG_S_RING_STATUS);
+    read_check(t + 1, UT_REG_S_RING_DROP);
     seen = (int'(lf_seen[$].ev[EV_STRAT_LSB+:4]) == t) ? lf_seen[$] : lf_seen[lf_seen.size()-2];
     expect_record("record of the healthy ring", ring_record(t, ring_head_model[t] - 1),
                   late_fail_rec(seen, ring_phase(t, ring_head_model[t] - 1)));
@@ -1563,16 +1571,16 @@ module tb_host;
     // a disabled ring drops without a write
     lf_q[0].push_back(late_fail_item(s, 2, 0));
     wait_quiet();
-    count_value[key(s + 1, REG_S_RING_DROP)]++;
-    read_check(s + 1, REG_S_RING_DROP);
-    read_check(s + 1, REG_S_RING_HEAD);
+    count_value[key(s + 1, UT_REG_S_RING_DROP)]++;
+    read_check(s + 1, UT_REG_S_RING_DROP);
+    read_check(s + 1, UT_REG_S_RING_HEAD);
 
     // cleared and enabled again, the ring takes records
     err_lo = '1;
     err_hi = '0;
     ring_tail_write(s, ring_head_model[s]);
     ring_status_write(s, 32'h3);
-    read_check(s + 1, REG_S_RING_STAT);
+    read_check(s + 1, UT_REG_S_RING_STATUS);
     lf_q[0].push_back(late_fail_item(s, 2, 0));
     wait_head(s, ring_head_model[s] + 1);
     ring_head_model[s]++;
@@ -1588,8 +1596,8 @@ module tb_host;
     wait_quiet();
     ring_head_model[r]++;
     ring_error_model[r] = 1;
-    read_check(0, sess_reg(k, SE_RING_STATUS));
-    read_check(0, sess_reg(k, SE_RING_HEAD));
+    read_check(0, sess_reg(k, UT_SE_RING_STATUS));
+    read_check(0, sess_reg(k, UT_SE_RING_HEAD));
     expect_eq("session held after write error", sess_hold_o[k], 1'b1);
     err_lo = '1;
     err_hi = '0;
@@ -1685,9 +1693,9 @@ module tb_host;
                   by_reason[r].size());
       end
       ring_head_model[s] = head;
-      read_check(s + 1, REG_S_REJECTS);
-      for (int r = 1; r <= 10; r++) read_check(s + 1, REG_S_REASON0 + 4 * r);
-      read_check(s + 1, REG_S_RING_DROP);
+      read_check(s + 1, UT_REG_S_REJECTS);
+      for (int r = 1; r <= 10; r++) read_check(s + 1, UT_REG_S_REASON(r));
+      read_check(s + 1, UT_REG_S_RING_DROP);
     end
   endtask
 
@@ -1759,10 +1767,10 @@ module tb_host;
     expect_eq("rejects dropped past the count", dropped > 0, 1'b1);
 
     expect_eq("largest record count", largest, 65535);
-    count_value[key(s + 1, REG_S_RING_DROP)] += dropped;
-    read_check(s + 1, REG_S_RING_DROP);
-    read_check(s + 1, REG_S_REJECTS);
-    read_check(s + 1, REG_S_REASON0 + 4 * reason);
+    count_value[key(s + 1, UT_REG_S_RING_DROP)] += dropped;
+    read_check(s + 1, UT_REG_S_RING_DROP);
+    read_check(s + 1, UT_REG_S_REJECTS);
+    read_check(s + 1, UT_REG_S_REASON(reason));
   endtask
 
   // gap, stale and dead events reach every strategy
@@ -1830,11 +1838,11 @@ module tb_host;
     wait_quiet();
     ring_head_model[a] += 2;
     ring_head_model[b] += 5;
-    count_value[key(a + 1, REG_S_RING_DROP)] += floods - 2;
-    read_check(a + 1, REG_S_RING_DROP);
-    read_check(b + 1, REG_S_RING_DROP);
-    read_check(a + 1, REG_S_RING_HEAD);
-    read_check(b + 1, REG_S_RING_HEAD);
+    count_value[key(a + 1, UT_REG_S_RING_DROP)] += floods - 2;
+    read_check(a + 1, UT_REG_S_RING_DROP);
+    read_check(b + 1, UT_REG_S_RING_DROP);
+    read_check(a + 1, UT_REG_S_RING_HEAD);
+    read_check(b + 1, UT_REG_S_RING_HEAD);
     n = 0;
     for (int i = 0; i < lf_seen.size() && n < 5; i++) begin
       if (int'(lf_seen[lf_seen.size()-1-i].ev[EV_STRAT_LSB+:4]) == b) begin
@@ -1980,12 +1988,12 @@ module tb_host;
     expect_eq("every granted frame has its record", checked, granted);
     expect_eq("session was held", hold_seen, 1'b1);
     expect_eq("session was released", free_seen, 1'b1);
-    read_check(0, sess_reg(k, SE_RING_HEAD));
-    read_check(0, sess_reg(k, SE_RING_STATUS));
-    count_value[key(strat + 1, REG_S_RING_DROP)] += orders;
-    read_check(strat + 1, REG_S_ORDERS);
-    read_check(strat + 1, REG_S_ABORTED);
-    read_check(strat + 1, REG_S_RING_DROP);
+    read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+    read_check(0, sess_reg(k, UT_SE_RING_STATUS));
+    count_value[key(strat + 1, UT_REG_S_RING_DROP)] += orders;
+    read_check(strat + 1, UT_REG_S_ORDERS);
+    read_check(strat + 1, UT_REG_S_ABORTED);
+    read_check(strat + 1, UT_REG_S_RING_DROP);
     ring_status_write(r, 32'h0);
   endtask
 
@@ -2027,7 +2035,7 @@ module tb_host;
         bit want;
         r = UT_STRATS + k;
         if (tail_answered && write_current.window == 0 &&
-            write_current.offset == sess_reg(k, SE_RING_TAIL)) begin
+            write_current.offset == sess_reg(k, UT_SE_RING_TAIL)) begin
           int freed;
           freed = int'(16'(write_current.data[15:0] - hold_tail_seen[k]));
           if (hold_used[k] >= ring_room(r) && freed > 0) hold_releases[k]++;
@@ -2135,7 +2143,7 @@ module tb_host;
           upto = hold_tail[w] + 16'($urandom_range(0, int'(16'(head - hold_tail[w]))));
           if (longint'(cycle) >= stop_cycle) upto = head;
           session_records(w, upto);
-          write_ok(0, sess_reg(w, SE_RING_TAIL), {16'd0, hold_tail[w]});
+          write_ok(0, sess_reg(w, UT_SE_RING_TAIL), {16'd0, hold_tail[w]});
         end
       end
     join
@@ -2147,16 +2155,16 @@ module tb_host;
       logic [15:0] head;
       ring_head_read(UT_STRATS + w, head);
       session_records(w, head);
-      write_ok(0, sess_reg(w, SE_RING_TAIL), {16'd0, hold_tail[w]});
+      write_ok(0, sess_reg(w, UT_SE_RING_TAIL), {16'd0, hold_tail[w]});
       ring_head_model[UT_STRATS + w] = head;
       expect_eq($sformatf("session %0d records written", w), hold_checked[w], granted[w]);
       if (w != k) expect_eq($sformatf("session %0d beside a held one never waited", w), hold_cycles[w], 0);
       ring_status_write(UT_STRATS + w, 32'h0);
     end
     // the strategy's ring is off, so its sent and aborted records are dropped
-    count_value[key(strat + 1, REG_S_RING_DROP)] += orders;
-    read_check(strat + 1, REG_S_RING_DROP);
-    read_check(strat + 1, REG_S_ORDERS);
+    count_value[key(strat + 1, UT_REG_S_RING_DROP)] += orders;
+    read_check(strat + 1, UT_REG_S_RING_DROP);
+    read_check(strat + 1, UT_REG_S_ORDERS);
     $display("tb_host: session %0d ring of %0d: %0d frames, peak %0d records, held %0d cycles, %0d releases",
              k, 1 << log2, granted[k], hold_peak[k], hold_cycles[k], hold_releases[k]);
     if (log2 <= 3) begin
@@ -2187,9 +2195,9 @@ module tb_host;
                               stx[STX_QTY_LSB+:32], stx[STX_CLORD_LSB+:32], stx[STX_SEQ_LSB+:32]));
     end
     ring_head_model[s] += 6;
-    read_check(s + 1, REG_S_RING_HEAD);
-    read_check(s + 1, REG_S_ORDERS);
-    read_check(s + 1, REG_S_ABORTED);
+    read_check(s + 1, UT_REG_S_RING_HEAD);
+    read_check(s + 1, UT_REG_S_ORDERS);
+    read_check(s + 1, UT_REG_S_ABORTED);
     ring_tail_write(s, ring_head_model[s]);
     ring_status_write(s, 32'h0);
   endtask
@@ -2226,13 +2234,33 @@ module tb_host;
     wait_head(s, 1);
     ring_head_model[s] = 1;
     expect_record("first record after reset", ring_record(s, 0), late_fail_rec(lf_seen[$], 1'b1));
-    read_check(s + 1, REG_S_LATE_FAIL);
+    read_check(s + 1, UT_REG_S_LATE_FAIL);
     ring_status_write(s, 32'h0);
     time_linear = 0;
     repeat (2) @(posedge clk);
   endtask
 
   // feed status, clear requests and the feed counters
+  // Fields that only the header's extractors and masks name
+  task automatic header_field_test();
+    logic [31:0] value;
+    read_value(0, UT_REG_BUILD, value);
+    expect_eq("BUILD feeds", UT_BUILD_FEEDS(value), UT_FEEDS);
+    expect_eq("BUILD order ports", UT_BUILD_ORDER_PORTS(value), UT_ORDER_PORTS);
+    expect_eq("BUILD strategies", UT_BUILD_STRATS(value), UT_STRATS);
+    expect_eq("BUILD sessions", UT_BUILD_SESSIONS(value), UT_SESSIONS);
+    expect_eq("BUILD spread", UT_BUILD_SPREAD(value), UT_SPREAD);
+    read_value(0, UT_REG_ID, value);
+    expect_eq("ID", value, ut_regs::UT_ID_VALUE);
+    expect_eq("nominal increment", UT_TR_INCR_NOMINAL, nominal_incr());
+    for (int f = 0; f < UT_FEEDS; f++) begin
+      read_value(0, feed_reg(f, UT_FR_STATUS), value);
+      expect_eq("feed stale", (value & UT_FS_STALE) != 0, feed_stale_i[f]);
+      expect_eq("feed generation", UT_FS_GEN(value), feed_gen_i[f*GEN_W+:GEN_W]);
+      expect_eq("feed dead lines", UT_FS_DEAD(value), feed_dead_i[f*2+:2]);
+    end
+  endtask
+
   task automatic feed_status_test();
     int clear_pulses[UT_FEEDS];
     for (int f = 0; f < UT_FEEDS; f++) begin
@@ -2241,13 +2269,14 @@ module tb_host;
       feed_dead_i[f*2+:2] <= 2'($urandom);
     end
     @(posedge clk);
-    for (int f = 0; f < UT_FEEDS; f++) read_check(0, feed_reg(f, FR_STATUS));
+    for (int f = 0; f < UT_FEEDS; f++) read_check(0, feed_reg(f, UT_FR_STATUS));
+    header_field_test();
     for (int f = 0; f < UT_FEEDS; f++) begin
       logic [31:0] value = $urandom;
       int pulses = 0;
       logic [31:0] seen;
       fork
-        write_ok(0, feed_reg(f, FR_CLEAR), value, 4'b0011);
+        write_ok(0, feed_reg(f, UT_FR_CLEAR), value, 4'b0011);
         while (pulses == 0) begin
           @(posedge clk);
           for (int g = 0; g < UT_FEEDS; g++) begin
@@ -2262,7 +2291,7 @@ module tb_host;
       repeat (2) @(posedge clk);
       expect_eq("one clear pulse", pulses, 1);
       expect_eq("clear data", seen, value & 32'h0000_FFFF);
-      read_check(0, feed_reg(f, FR_CLEAR));
+      read_check(0, feed_reg(f, UT_FR_CLEAR));
     end
   endtask
 
@@ -2275,13 +2304,13 @@ module tb_host;
     logic [1:0] resp;
     logic [31:0] data;
     s_axil_awvalid <= 1'b1;
-    s_axil_awaddr  <= address(0, REG_PORT_RESET);
+    s_axil_awaddr  <= address(0, UT_REG_PORT_RESET);
     s_axil_awuser  <= user(0, 1);
     s_axil_wvalid  <= 1'b1;
     s_axil_wdata   <= 32'h0000_0001;
     s_axil_wstrb   <= 4'hF;
     s_axil_arvalid <= 1'b1;
-    s_axil_araddr  <= address(0, REG_ID);
+    s_axil_araddr  <= address(0, UT_REG_ID);
     s_axil_aruser  <= user(0, 1);
     s_axil_bready  <= 1'b1;
     s_axil_rready  <= 1'b1;
@@ -2312,13 +2341,13 @@ module tb_host;
       begin
         do @(posedge clk); while (!s_axil_rvalid);
         expect_eq("first-cycle rresp", s_axil_rresp, OKAY);
-        expect_eq("first-cycle rdata", s_axil_rdata, UT_ID_VALUE);
+        expect_eq("first-cycle rdata", s_axil_rdata, ut_regs::UT_ID_VALUE);
       end
     join
     s_axil_bready <= 1'b0;
     s_axil_rready <= 1'b0;
     @(posedge clk);
-    rw_value[key(0, REG_PORT_RESET)] = 1;
+    rw_value[key(0, UT_REG_PORT_RESET)] = 1;
     expect_eq("port_soft_rst_o after first write", port_soft_rst_o, 1);
   endtask
 
@@ -2330,34 +2359,34 @@ module tb_host;
   // every mapped offset of one window, plus holes that must read 0
   function automatic void window_offsets(int window);
     all_offsets.delete();
-    for (int i = 0; i < 10; i++) all_offsets.push_back(REG_DATA0 + 4 * i);
-    all_offsets.push_back(REG_DATA0 + 40);
-    all_offsets.push_back(REG_INDEX);
-    all_offsets.push_back(REG_CMD);
-    all_offsets.push_back(REG_CMD_STATUS);
-    all_offsets.push_back(REG_CMD_STATUS + 4);
+    for (int i = 0; i < 10; i++) all_offsets.push_back(UT_REG_DATA(i));
+    all_offsets.push_back(UT_REG_DATA(UT_DATA_WORDS));
+    all_offsets.push_back(UT_REG_INDEX);
+    all_offsets.push_back(UT_REG_CMD);
+    all_offsets.push_back(UT_REG_CMD_STATUS);
+    all_offsets.push_back(UT_REG_CMD_STATUS + 4);
     all_offsets.push_back(16'hFFFC);
     if (window == 0) begin
       for (int o = 0; o < 16'h14; o += 4) all_offsets.push_back(o);
       for (int p = 0; p < UT_PORTS + 1; p++) begin
-        for (int r = 0; r < PORT_STRIDE; r += 4) all_offsets.push_back(port_reg(p, r));
+        for (int r = 0; r < UT_PORT_STRIDE; r += 4) all_offsets.push_back(port_reg(p, r));
       end
       for (int f = 0; f < UT_FEEDS + 1; f++) begin
-        for (int r = 0; r < FEED_STRIDE; r += 4) all_offsets.push_back(feed_reg(f, r));
+        for (int r = 0; r < UT_FEED_STRIDE; r += 4) all_offsets.push_back(feed_reg(f, r));
       end
       for (int s = 0; s < UT_STRATS + 1; s++) begin
-        for (int r = 0; r < STRAT_STRIDE; r += 4) all_offsets.push_back(strat_reg(s, r));
+        for (int r = 0; r < UT_STRAT_STRIDE; r += 4) all_offsets.push_back(strat_reg(s, r));
       end
       for (int r = 0; r < 16'h20; r += 4) begin
-        if (r != TR_NOW_LO) all_offsets.push_back(time_reg(r));
+        if (r != UT_TR_NOW_LO) all_offsets.push_back(time_reg(r));
       end
       for (int k = 0; k < UT_SESSIONS + 1; k++) begin
-        for (int r = 0; r < SESS_STRIDE; r += 4) all_offsets.push_back(sess_reg(k, r));
+        for (int r = 0; r < UT_SESS_STRIDE; r += 4) all_offsets.push_back(sess_reg(k, r));
       end
     end else begin
       for (int o = 0; o < 16'h40; o += 4) all_offsets.push_back(o);
       for (int o = 16'h200; o < 16'h280; o += 4) all_offsets.push_back(o);
-      all_offsets.push_back(REG_STRAT_BASE + 16'h10);
+      all_offsets.push_back(UT_REG_STRAT_BASE + 16'h10);
     end
   endfunction
 
@@ -2367,7 +2396,7 @@ module tb_host;
   task automatic counter_rate_test();
     count_every_cycle = 1;
     repeat (400) begin
-      void'(queue_read(0, port_reg($urandom_range(UT_PORTS - 1), PR_RX_FRAMES), owner(0), ACT_OKAY));
+      void'(queue_read(0, port_reg($urandom_range(UT_PORTS - 1), UT_PR_RX_FRAMES), owner(0), ACT_OKAY));
     end
     wait (read_done == read_queued);
     count_every_cycle = 0;
@@ -2479,7 +2508,7 @@ module tb_host;
     int windows[$];
     int offsets[$];
     int keys[3];
-    int plain[3] = '{REG_DATA0, REG_DATA0 + 4, REG_INDEX};
+    int plain[3] = '{UT_REG_DATA(0), UT_REG_DATA(1), UT_REG_INDEX};
     logic [31:0] first_value[3];
     int window;
     int met_count = 0;
@@ -2507,13 +2536,13 @@ module tb_host;
       int pick = $urandom_range(2);
       if (pick == 0) begin
         windows.push_back(0);
-        offsets.push_back(port_reg($urandom_range(UT_PORTS - 1), PR_RX_FRAMES));
+        offsets.push_back(port_reg($urandom_range(UT_PORTS - 1), UT_PR_RX_FRAMES));
       end else if (pick == 1) begin
         windows.push_back(0);
-        offsets.push_back(feed_reg($urandom_range(UT_FEEDS - 1), FR_MSG_COUNT));
+        offsets.push_back(feed_reg($urandom_range(UT_FEEDS - 1), UT_FR_MSG_COUNT));
       end else begin
         windows.push_back($urandom_range(1, UT_STRATS));
-        offsets.push_back(REG_S_EXTRA);
+        offsets.push_back(UT_REG_S_EXTRA);
       end
     end
     $display("tb_host: overlapping counter reads at cycle %0d", cycle);
@@ -2587,9 +2616,9 @@ module tb_host;
       extra_sum += 2 + f;
       leg_sum += UT_WAYS - f;
     end
-    read_value(s + 1, REG_S_EXTRA, extra_before);
-    read_value(s + 1, REG_S_LEG_MISS, leg_before);
-    read_value(other + 1, REG_S_EXTRA, other_before);
+    read_value(s + 1, UT_REG_S_EXTRA, extra_before);
+    read_value(s + 1, UT_REG_S_LEG_MISS, leg_before);
+    read_value(other + 1, UT_REG_S_EXTRA, other_before);
 
     @(posedge clk);
     count_ways <= 1'b1;
@@ -2597,9 +2626,9 @@ module tb_host;
     count_ways <= 1'b0;
     repeat (3) @(posedge clk);
 
-    read_value(s + 1, REG_S_EXTRA, extra_after);
-    read_value(s + 1, REG_S_LEG_MISS, leg_after);
-    read_value(other + 1, REG_S_EXTRA, other_after);
+    read_value(s + 1, UT_REG_S_EXTRA, extra_after);
+    read_value(s + 1, UT_REG_S_LEG_MISS, leg_after);
+    read_value(other + 1, UT_REG_S_EXTRA, other_after);
     expect_eq("EXTRA after one cycle of several ways", extra_after - extra_before, extra_sum);
     expect_eq("LEG_MISS after one cycle of several ways", leg_after - leg_before, leg_sum);
     expect_eq("EXTRA of another strategy", other_after - other_before, 0);
@@ -2615,44 +2644,44 @@ module tb_host;
 
   task automatic check_outputs();
     for (int p = 0; p < UT_PORTS; p++) begin
-      expect_eq("port_max_len_o", port_max_len_o[p*16+:16], rw_value[key(0, port_reg(p, PR_MAX_LEN))]);
-      expect_eq("port_group_o", port_group_o[p*32+:32], rw_value[key(0, port_reg(p, PR_GROUP))]);
-      expect_eq("port_udp_o", port_udp_o[p*16+:16], rw_value[key(0, port_reg(p, PR_UDP))] & 32'hFFFF);
-      expect_eq("port_match_en_o", port_match_en_o[p], rw_value[key(0, port_reg(p, PR_UDP))][16]);
+      expect_eq("port_max_len_o", port_max_len_o[p*16+:16], rw_value[key(0, port_reg(p, UT_PR_MAX_LEN))]);
+      expect_eq("port_group_o", port_group_o[p*32+:32], rw_value[key(0, port_reg(p, UT_PR_GROUP))]);
+      expect_eq("port_udp_o", port_udp_o[p*16+:16], rw_value[key(0, port_reg(p, UT_PR_UDP))] & UT_PR_UDP_PORT_MASK);
+      expect_eq("port_match_en_o", port_match_en_o[p], (rw_value[key(0, port_reg(p, UT_PR_UDP))] & UT_PR_UDP_MATCH_EN) != 0);
     end
-    expect_eq("port_soft_rst_o", port_soft_rst_o, rw_value[key(0, REG_PORT_RESET)]);
+    expect_eq("port_soft_rst_o", port_soft_rst_o, rw_value[key(0, UT_REG_PORT_RESET)]);
     for (int f = 0; f < UT_FEEDS; f++) begin
-      expect_eq("feed_hole_timeout_o", feed_hole_timeout_o[f*32+:32], rw_value[key(0, feed_reg(f, FR_HOLE_TIMEOUT))]);
-      expect_eq("feed_age_limit_o", feed_age_limit_o[f*16+:16], rw_value[key(0, feed_reg(f, FR_AGE_LIMIT))]);
+      expect_eq("feed_hole_timeout_o", feed_hole_timeout_o[f*32+:32], rw_value[key(0, feed_reg(f, UT_FR_HOLE_TIMEOUT))]);
+      expect_eq("feed_age_limit_o", feed_age_limit_o[f*16+:16], rw_value[key(0, feed_reg(f, UT_FR_AGE_LIMIT))]);
     end
     for (int s = 0; s < UT_STRATS; s++) begin
-      expect_eq("strat_session_o", strat_session_o[s*SESSION_W+:SESSION_W], rw_value[key(0, strat_reg(s, SR_SESSION))]);
-      expect_eq("strat_weight_o", strat_weight_o[s*3+:3], rw_value[key(0, strat_reg(s, SR_WEIGHT))]);
-      expect_eq("strat_row_base_o", strat_row_base_o[s*ROW_W+:ROW_W], rw_value[key(0, strat_reg(s, SR_ROW_BASE))]);
-      expect_eq("strat_row_count_o", strat_row_count_o[s*(ROW_W+1)+:ROW_W+1], rw_value[key(0, strat_reg(s, SR_ROW_COUNT))]);
-      expect_eq("strat_max_qty_o", strat_max_qty_o[s*32+:32], rw_value[key(0, strat_reg(s, SR_MAX_QTY))]);
+      expect_eq("strat_session_o", strat_session_o[s*SESSION_W+:SESSION_W], rw_value[key(0, strat_reg(s, UT_SR_SESSION))]);
+      expect_eq("strat_weight_o", strat_weight_o[s*3+:3], rw_value[key(0, strat_reg(s, UT_SR_WEIGHT))]);
+      expect_eq("strat_row_base_o", strat_row_base_o[s*ROW_W+:ROW_W], rw_value[key(0, strat_reg(s, UT_SR_ROW_BASE))]);
+      expect_eq("strat_row_count_o", strat_row_count_o[s*(ROW_W+1)+:ROW_W+1], rw_value[key(0, strat_reg(s, UT_SR_ROW_COUNT))]);
+      expect_eq("strat_max_qty_o", strat_max_qty_o[s*32+:32], rw_value[key(0, strat_reg(s, UT_SR_MAX_QTY))]);
       expect_eq("strat_max_notional_o", strat_max_notional_o[s*64+:64],
-                {rw_value[key(0, strat_reg(s, SR_NOTIONAL_HI))], rw_value[key(0, strat_reg(s, SR_NOTIONAL_LO))]});
-      expect_eq("strat_band_o", strat_band_o[s*32+:32], rw_value[key(0, strat_reg(s, SR_BAND))]);
-      expect_eq("strat_max_exposure_o", strat_max_exposure_o[s*32+:32], rw_value[key(0, strat_reg(s, SR_MAX_EXPOSURE))]);
-      expect_eq("strat_max_position_o", strat_max_position_o[s*32+:32], rw_value[key(0, strat_reg(s, SR_MAX_POSITION))]);
-      expect_eq("strat_bucket_rate_o", strat_bucket_rate_o[s*32+:32], rw_value[key(0, strat_reg(s, SR_BUCKET_RATE))]);
-      expect_eq("strat_bucket_depth_o", strat_bucket_depth_o[s*16+:16], rw_value[key(0, strat_reg(s, SR_BUCKET_DEPTH))]);
-      expect_eq("strat_kill_o", strat_kill_o[s], rw_value[key(0, strat_reg(s, SR_KILL))][0]);
-      expect_eq("strat_ttl_o", strat_ttl_o[s*16+:16], rw_value[key(0, strat_reg(s, SR_TTL))]);
-      expect_eq("strat_share_rate_o", strat_share_rate_o[s*32+:32], rw_value[key(0, strat_reg(s, SR_SHARE_RATE))]);
-      expect_eq("strat_share_depth_o", strat_share_depth_o[s*16+:16], rw_value[key(0, strat_reg(s, SR_SHARE_DEPTH))]);
+                {rw_value[key(0, strat_reg(s, UT_SR_NOTIONAL_HI))], rw_value[key(0, strat_reg(s, UT_SR_NOTIONAL_LO))]});
+      expect_eq("strat_band_o", strat_band_o[s*32+:32], rw_value[key(0, strat_reg(s, UT_SR_BAND))]);
+      expect_eq("strat_max_exposure_o", strat_max_exposure_o[s*32+:32], rw_value[key(0, strat_reg(s, UT_SR_MAX_EXPOSURE))]);
+      expect_eq("strat_max_position_o", strat_max_position_o[s*32+:32], rw_value[key(0, strat_reg(s, UT_SR_MAX_POSITION))]);
+      expect_eq("strat_bucket_rate_o", strat_bucket_rate_o[s*32+:32], rw_value[key(0, strat_reg(s, UT_SR_BUCKET_RATE))]);
+      expect_eq("strat_bucket_depth_o", strat_bucket_depth_o[s*16+:16], rw_value[key(0, strat_reg(s, UT_SR_BUCKET_DEPTH))]);
+      expect_eq("strat_kill_o", strat_kill_o[s], rw_value[key(0, strat_reg(s, UT_SR_KILL))][0]);
+      expect_eq("strat_ttl_o", strat_ttl_o[s*16+:16], rw_value[key(0, strat_reg(s, UT_SR_TTL))]);
+      expect_eq("strat_share_rate_o", strat_share_rate_o[s*32+:32], rw_value[key(0, strat_reg(s, UT_SR_SHARE_RATE))]);
+      expect_eq("strat_share_depth_o", strat_share_depth_o[s*16+:16], rw_value[key(0, strat_reg(s, UT_SR_SHARE_DEPTH))]);
     end
     for (int k = 0; k < UT_SESSIONS; k++) begin
       int r = UT_STRATS + k;
       logic [15:0] used = ring_head_model[r] - 16'(rw_value[ring_key(r, 4)]);
       bit hold = ring_enable_model[r] && (ring_error_model[r] || (int'(used) >= ring_room(r)));
-      expect_eq("sess_rate_o", sess_rate_o[k*32+:32], rw_value[key(0, sess_reg(k, SE_RATE))]);
-      expect_eq("sess_depth_o", sess_depth_o[k*16+:16], rw_value[key(0, sess_reg(k, SE_DEPTH))]);
+      expect_eq("sess_rate_o", sess_rate_o[k*32+:32], rw_value[key(0, sess_reg(k, UT_SE_RATE))]);
+      expect_eq("sess_depth_o", sess_depth_o[k*16+:16], rw_value[key(0, sess_reg(k, UT_SE_DEPTH))]);
       expect_eq($sformatf("sess_hold_o %0d at rest", k), sess_hold_o[k], hold);
     end
     expect_eq("bank_req_o", bank_req_o, bank_model);
-    expect_eq("time_incr_o", time_incr_o, rw_value[key(0, time_reg(TR_INCR))]);
+    expect_eq("time_incr_o", time_incr_o, rw_value[key(0, time_reg(UT_TR_INCR))]);
   endtask
 
   // every writable register with full words, then with random strobes
@@ -2673,34 +2702,34 @@ module tb_host;
 
   // read-only and absent registers take the write and keep their value
   task automatic write_read_only();
-    int offsets[$] = '{REG_ID, REG_BUILD, REG_FW_COUNT, 16'h0010, 16'h2400, 16'hFFFC};
+    int offsets[$] = '{UT_REG_ID, UT_REG_BUILD, UT_REG_FW_COUNT, 16'h0010, 16'h2400, 16'hFFFC};
     for (int p = 0; p < UT_PORTS; p++) begin
-      offsets.push_back(port_reg(p, PR_RX_FRAMES));
-      offsets.push_back(port_reg(p, PR_TX_FRAMES));
+      offsets.push_back(port_reg(p, UT_PR_RX_FRAMES));
+      offsets.push_back(port_reg(p, UT_PR_TX_FRAMES));
     end
     for (int f = 0; f < UT_FEEDS; f++) begin
-      offsets.push_back(feed_reg(f, FR_STATUS));
-      offsets.push_back(feed_reg(f, FR_CLEAR));
-      offsets.push_back(feed_reg(f, FR_MSG_COUNT));
-      offsets.push_back(feed_reg(f, FR_GAP_FIRST));
+      offsets.push_back(feed_reg(f, UT_FR_STATUS));
+      offsets.push_back(feed_reg(f, UT_FR_CLEAR));
+      offsets.push_back(feed_reg(f, UT_FR_MSG_COUNT));
+      offsets.push_back(feed_reg(f, UT_FR_GAP_FIRST));
     end
-    for (int k = 0; k < UT_SESSIONS; k++) offsets.push_back(sess_reg(k, SE_RING_HEAD));
-    offsets.push_back(time_reg(TR_NOW_HI));
-    offsets.push_back(time_reg(TR_CYCLE));
-    offsets.push_back(REG_CMD_STATUS);
+    for (int k = 0; k < UT_SESSIONS; k++) offsets.push_back(sess_reg(k, UT_SE_RING_HEAD));
+    offsets.push_back(time_reg(UT_TR_NOW_HI));
+    offsets.push_back(time_reg(UT_TR_CYCLE));
+    offsets.push_back(UT_REG_CMD_STATUS);
     foreach (offsets[i]) begin
       write_ok(0, offsets[i], 32'hA5A5_5A5A);
       read_check(0, offsets[i]);
     end
     for (int s = 0; s < UT_STRATS; s++) begin
-      write_ok(s + 1, REG_S_ORDERS, 32'hFFFF_FFFF);
-      write_ok(s + 1, REG_S_RING_HEAD, 32'hFFFF_FFFF);
-      write_ok(s + 1, REG_S_REASON0 + 4 * $urandom_range(1, 10), 32'hFFFF_FFFF);
-      read_check(s + 1, REG_S_RING_HEAD);
-      write_ok(s + 1, REG_S_STATUS, 32'hFFFF_FFFF);
-      write_ok(s + 1, REG_CMD_STATUS, 32'hFFFF_FFFF);
-      read_check(s + 1, REG_S_ORDERS);
-      read_check(s + 1, REG_S_STATUS);
+      write_ok(s + 1, UT_REG_S_ORDERS, 32'hFFFF_FFFF);
+      write_ok(s + 1, UT_REG_S_RING_HEAD, 32'hFFFF_FFFF);
+      write_ok(s + 1, UT_REG_S_REASON($urandom_range(1, 10)), 32'hFFFF_FFFF);
+      read_check(s + 1, UT_REG_S_RING_HEAD);
+      write_ok(s + 1, UT_REG_S_STATUS, 32'hFFFF_FFFF);
+      write_ok(s + 1, UT_REG_CMD_STATUS, 32'hFFFF_FFFF);
+      read_check(s + 1, UT_REG_S_ORDERS);
+      read_check(s + 1, UT_REG_S_STATUS);
     end
   endtask
 
@@ -2711,36 +2740,36 @@ module tb_host;
     int log_size = request_log.size();
     // global window without the admin bit
     for (int id = 0; id < 16; id++) begin
-      refused_write(0, port_reg(0, PR_GROUP), user(id, 0));
-      refused_write(0, REG_PORT_RESET, user(id, 0));
-      refused_write(0, REG_CMD, user(id, 0));
-      refused_read(0, REG_ID, user(id, 0));
-      refused_read(0, strat_reg(id % UT_STRATS, SR_MAX_QTY), user(id, 0));
-      refused_read(0, sess_reg(id % UT_SESSIONS, SE_RING_HEAD), user(id, 0));
-      refused_write(0, sess_reg(id % UT_SESSIONS, SE_RING_STATUS), user(id, 0));
-      refused_write(0, feed_reg(0, FR_CLEAR), user(id, 0));
+      refused_write(0, port_reg(0, UT_PR_GROUP), user(id, 0));
+      refused_write(0, UT_REG_PORT_RESET, user(id, 0));
+      refused_write(0, UT_REG_CMD, user(id, 0));
+      refused_read(0, UT_REG_ID, user(id, 0));
+      refused_read(0, strat_reg(id % UT_STRATS, UT_SR_MAX_QTY), user(id, 0));
+      refused_read(0, sess_reg(id % UT_SESSIONS, UT_SE_RING_HEAD), user(id, 0));
+      refused_write(0, sess_reg(id % UT_SESSIONS, UT_SE_RING_STATUS), user(id, 0));
+      refused_write(0, feed_reg(0, UT_FR_CLEAR), user(id, 0));
     end
     // strategy windows with every wrong ID, admin bit or not
     for (int w = 1; w < WINDOWS; w++) begin
       for (int id = 0; id < 16; id++) begin
         if (id == w - 1) continue;
-        refused_write(w, REG_DATA0, user(id, id[0]));
-        refused_write(w, REG_S_SWITCH, user(id, 1));
-        refused_read(w, REG_DATA0, user(id, !id[0]));
-        refused_read(w, REG_S_ORDERS, user(id, 1));
-        refused_read(w, REG_S_RING_LO, user(id, id[1]));
-        refused_read(w, REG_S_RING_DROP, user(id, 1));
-        refused_read(w, REG_S_REASON0 + 4 * (1 + id % 10), user(id, 0));
-        refused_write(w, REG_S_RING_STAT, user(id, 1));
-        refused_write(w, REG_S_RING_TAIL, user(id, 0));
+        refused_write(w, UT_REG_DATA0, user(id, id[0]));
+        refused_write(w, UT_REG_S_SWITCH, user(id, 1));
+        refused_read(w, UT_REG_DATA0, user(id, !id[0]));
+        refused_read(w, UT_REG_S_ORDERS, user(id, 1));
+        refused_read(w, UT_REG_S_RING_LO, user(id, id[1]));
+        refused_read(w, UT_REG_S_RING_DROP, user(id, 1));
+        refused_read(w, UT_REG_S_REASON(1 + id % 10), user(id, 0));
+        refused_write(w, UT_REG_S_RING_STATUS, user(id, 1));
+        refused_write(w, UT_REG_S_RING_TAIL, user(id, 0));
       end
-      refused_write(w, REG_CMD, user((w % 16), 1));
+      refused_write(w, UT_REG_CMD, user((w % 16), 1));
     end
     // windows that do not exist
-    for (int w = WINDOWS; w < (1 << (AXIL_ADDR_W - WINDOW_SHIFT)); w++) begin
-      refused_write(w, REG_DATA0, user(w - 1, 1));
-      refused_read(w, REG_DATA0, user(w - 1, 1));
-      refused_read(w, REG_S_STATUS, user($urandom_range(15), 0));
+    for (int w = WINDOWS; w < (1 << (UT_AXIL_ADDR_W - UT_WINDOW_SHIFT)); w++) begin
+      refused_write(w, UT_REG_DATA0, user(w - 1, 1));
+      refused_read(w, UT_REG_DATA0, user(w - 1, 1));
+      refused_read(w, UT_REG_S_STATUS, user($urandom_range(15), 0));
     end
     repeat (4) @(posedge clk);
     expect_eq("no command from refused writes", request_log.size(), log_size);
@@ -2753,13 +2782,13 @@ module tb_host;
     logic [1:0] wresp, rresp;
     logic [31:0] data;
     fork
-      axi_write(0, REG_PORT_RESET, user(3, 0), 32'hF, 4'hF, wresp, 0);
-      axi_read(0, REG_ID, user(3, 0), data, rresp);
+      axi_write(0, UT_REG_PORT_RESET, user(3, 0), 32'hF, 4'hF, wresp, 0);
+      axi_read(0, UT_REG_ID, user(3, 0), data, rresp);
     join
     expect_eq("same-cycle refused bresp", wresp, SLVERR);
     expect_eq("same-cycle refused rresp", rresp, SLVERR);
     fw_count_model += 2;
-    read_check(0, REG_FW_COUNT);
+    read_check(0, UT_REG_FW_COUNT);
   endtask
 
   // The counter saturates. The count is preset near the top to reach it.
@@ -2767,8 +2796,8 @@ module tb_host;
     @(negedge clk);
     dut.u_regs.host_fw_count_q = 32'hFFFF_FFFD;
     fw_count_model = 32'hFFFF_FFFD;
-    repeat (4) refused_read(1, REG_DATA0, user(5, 1));
-    read_check(0, REG_FW_COUNT);
+    repeat (4) refused_read(1, UT_REG_DATA0, user(5, 1));
+    read_check(0, UT_REG_FW_COUNT);
     expect_eq("firewall count saturated", fw_count_model, 32'hFFFF_FFFF);
   endtask
 
@@ -2795,10 +2824,10 @@ module tb_host;
     logic [31:0] low, high;
     logic [63:0] start, stop, seen;
     logic [1:0] resp;
-    expect_eq("time_incr_o", time_incr_o, rw_value[key(0, time_reg(TR_INCR))]);
+    expect_eq("time_incr_o", time_incr_o, rw_value[key(0, time_reg(UT_TR_INCR))]);
     time_stamp_i <= STAMP_W'($urandom);
     @(posedge clk);
-    read_check(0, time_reg(TR_CYCLE));
+    read_check(0, time_reg(UT_TR_CYCLE));
 
     // latched high half across a carry
     set_time(64'h0000_0007_FFFF_FFF0);
@@ -2806,42 +2835,42 @@ module tb_host;
     for (int n = 0; n < 12; n++) begin
       @(posedge clk);
       start = time_now_i;
-      read_value(0, time_reg(TR_NOW_LO), low);
+      read_value(0, time_reg(UT_TR_NOW_LO), low);
       stop = time_now_i;
       seen = 64'hx;
       for (logic [63:0] t = start; t <= stop; t++) begin
         if (t[31:0] == low) seen = t;
       end
-      expect_eq("TR_NOW_LO within read", seen !== 64'hx, 1'b1);
+      expect_eq("UT_TR_NOW_LO within read", seen !== 64'hx, 1'b1);
       repeat ($urandom_range(5)) @(posedge clk);
-      read_value(0, time_reg(TR_NOW_HI), high);
-      expect_eq("TR_NOW_HI latched with TR_NOW_LO", {high, low}, seen);
+      read_value(0, time_reg(UT_TR_NOW_HI), high);
+      expect_eq("UT_TR_NOW_HI latched with UT_TR_NOW_LO", {high, low}, seen);
       now_hi_model = high;
     end
 
-    // a refused TR_NOW_LO read latches nothing
+    // a refused UT_TR_NOW_LO read latches nothing
     time_run = 0;
     set_time(64'h0000_0123_0000_0000);
     @(posedge clk);
-    refused_read(0, time_reg(TR_NOW_LO), user(2, 0));
-    read_check(0, time_reg(TR_NOW_HI));
+    refused_read(0, time_reg(UT_TR_NOW_LO), user(2, 0));
+    read_check(0, time_reg(UT_TR_NOW_HI));
     time_run = 0;
 
     // adjustment applies once, on the high half
     adjust_pulses = 0;
-    write_ok(0, time_reg(TR_ADJUST_LO), 32'h8765_4321);
+    write_ok(0, time_reg(UT_TR_ADJUST_LO), 32'h8765_4321);
     repeat (3) @(posedge clk);
     expect_eq("no adjust on low half", adjust_pulses, 0);
-    write_ok(0, time_reg(TR_ADJUST_HI), 32'hFFFF_FFF0);
+    write_ok(0, time_reg(UT_TR_ADJUST_HI), 32'hFFFF_FFF0);
     repeat (3) @(posedge clk);
     expect_eq("one adjust pulse", adjust_pulses, 1);
     expect_eq("adjust value", adjust_seen, 64'hFFFF_FFF0_8765_4321);
-    axi_write(0, time_reg(TR_ADJUST_HI), user(1, 0), 32'h1, 4'hF, resp);
+    axi_write(0, time_reg(UT_TR_ADJUST_HI), user(1, 0), 32'h1, 4'hF, resp);
     expect_eq("refused adjust", resp, SLVERR);
     fw_count_model++;
     repeat (3) @(posedge clk);
     expect_eq("no adjust from refused write", adjust_pulses, 1);
-    write_ok(0, time_reg(TR_INCR), 32'h0310_0000);
+    write_ok(0, time_reg(UT_TR_INCR), 32'h0310_0000);
     @(posedge clk);
     check_outputs();
   endtask
@@ -2856,13 +2885,13 @@ module tb_host;
       logic [31:0] current = feed_next_seq_i[f*SEQ_W+:SEQ_W];
       int earlier[UT_FEEDS];
       foreach (earlier[g]) earlier[g] = next_seq_pulses[g];
-      read_check(0, feed_reg(f, FR_NEXT_SEQ));
-      write_ok(0, feed_reg(f, FR_NEXT_SEQ), value);
+      read_check(0, feed_reg(f, UT_FR_NEXT_SEQ));
+      write_ok(0, feed_reg(f, UT_FR_NEXT_SEQ), value);
       repeat (2) @(posedge clk);
       foreach (earlier[g]) expect_eq("next seq pulses", next_seq_pulses[g], earlier[g] + (g == f));
       expect_eq("next seq value", next_seq_seen, value);
       // bytes left out of a partial write keep the feed's value
-      write_ok(0, feed_reg(f, FR_NEXT_SEQ), value, 4'b0101);
+      write_ok(0, feed_reg(f, UT_FR_NEXT_SEQ), value, 4'b0101);
       repeat (2) @(posedge clk);
       expect_eq("partial next seq", next_seq_seen, (value & 32'h00FF_00FF) | (current & 32'hFF00_FF00));
       expect_eq("partial next seq pulse", next_seq_pulses[f], earlier[f] + 2);
@@ -2873,44 +2902,44 @@ module tb_host;
   // Command checks
   // ==========================================================================
   function automatic logic [31:0] cmd_word(int unit, int table_id, bit write);
-    return (32'(table_id) << CMD_TABLE_LSB) | (32'(unit) << CMD_UNIT_LSB) | (32'(write) << CMD_WRITE);
+    return UT_CMD(unit, table_id, write);
   endfunction
 
   function automatic bit unit_valid(int unit);
-    if (unit >= CFG_UNIT_DEC && unit < CFG_UNIT_DEC + UT_FEEDS) return 1;
-    if (unit >= CFG_UNIT_BOOK && unit < CFG_UNIT_BOOK + UT_FEEDS) return 1;
-    if (unit >= CFG_UNIT_TRG && unit < CFG_UNIT_TRG + UT_FEEDS) return 1;
-    if (unit == CFG_UNIT_RISK || unit == CFG_UNIT_TIME) return 1;
-    return unit >= CFG_UNIT_TXB + UT_FEED_PORTS && unit < CFG_UNIT_TXB + UT_PORTS;
+    if (unit >= UT_UNIT_DEC(0) && unit < UT_UNIT_DEC(0) + UT_FEEDS) return 1;
+    if (unit >= UT_UNIT_BOOK(0) && unit < UT_UNIT_BOOK(0) + UT_FEEDS) return 1;
+    if (unit >= UT_UNIT_TRG(0) && unit < UT_UNIT_TRG(0) + UT_FEEDS) return 1;
+    if (unit == UT_UNIT_RISK || unit == UT_UNIT_TIME) return 1;
+    return unit >= UT_UNIT_TXB(0) + UT_FEED_PORTS && unit < UT_UNIT_TXB(0) + UT_PORTS;
   endfunction
 
   // rights of a window, from the rules for strategy windows
   function automatic bit command_allowed(int window, int unit, int table_id, bit write);
-    bit trg = unit >= CFG_UNIT_TRG && unit < CFG_UNIT_TRG + UT_FEEDS;
+    bit trg = unit >= UT_UNIT_TRG(0) && unit < UT_UNIT_TRG(0) + UT_FEEDS;
     if (!unit_valid(unit)) return 0;
     if (window == 0) return 1;
-    if (trg && table_id == TBL_TRG_SLOT && write && pending_model(window - 1)) return 0;
-    if (trg) return table_id == TBL_TRG_SLOT || table_id == TBL_TRG_ARM;
-    if (unit == CFG_UNIT_TIME) return table_id == TBL_TIME_HIST;
-    return unit == CFG_UNIT_RISK && table_id == TBL_RISK_SLOT;
+    if (trg && table_id == UT_TBL_TRG_SLOT && write && pending_model(window - 1)) return 0;
+    if (trg) return table_id == UT_TBL_TRG_SLOT || table_id == UT_TBL_TRG_ARM;
+    if (unit == UT_UNIT_TIME) return table_id == UT_TBL_TIME_HIST;
+    return unit == UT_UNIT_RISK && table_id == UT_TBL_RISK_SLOT;
   endfunction
 
   task automatic wait_done(int window);
     logic [31:0] status;
     do begin
-      read_value(window, REG_CMD_STATUS, status);
-    end while (status[CS_BUSY]);
+      read_value(window, UT_REG_CMD_STATUS, status);
+    end while (status & UT_CS_BUSY);
     status_model[window] = status[2:0];
   endtask
 
   task automatic stage(int window, logic [CFG_DATA_W-1:0] data, logic [15:0] index);
-    for (int i = 0; i < 10; i++) write_ok(window, REG_DATA0 + 4 * i, data[i*32+:32]);
-    write_ok(window, REG_INDEX, {16'd0, index});
+    for (int i = 0; i < 10; i++) write_ok(window, UT_REG_DATA(i), data[i*32+:32]);
+    write_ok(window, UT_REG_INDEX, {16'd0, index});
   endtask
 
   function automatic logic [CFG_DATA_W-1:0] staged_data(int window);
     logic [CFG_DATA_W-1:0] data;
-    for (int i = 0; i < 10; i++) data[i*32+:32] = rw_value[key(window, REG_DATA0 + 4 * i)];
+    for (int i = 0; i < 10; i++) data[i*32+:32] = rw_value[key(window, UT_REG_DATA(i))];
     return data;
   endfunction
 
@@ -2925,16 +2954,16 @@ module tb_host;
     int log_size = request_log.size();
     bit allowed = command_allowed(window, unit, table_id, write);
     logic [CFG_DATA_W-1:0] data = staged_data(window);
-    logic [15:0] index = rw_value[key(window, REG_INDEX)][15:0];
+    logic [15:0] index = rw_value[key(window, UT_REG_INDEX)][15:0];
     longint k = fake_key(5'(unit), 4'(table_id), index);
     logic [CFG_DATA_W-1:0] earlier = fake_mem.exists(k) ? fake_mem[k] : fake_pattern(k);
     logic [31:0] status;
-    write_ok(window, REG_CMD, cmd_word(unit, table_id, write));
+    write_ok(window, UT_REG_CMD, cmd_word(unit, table_id, write));
     cmd_model[window] = cmd_word(unit, table_id, write);
     wait_done(window);
     if (!allowed) begin
       expect_eq($sformatf("refused command w%0d u%0d t%0d", window, unit, table_id), status_model[window],
-                (3'b1 << CS_DONE) | (3'b1 << CS_ERROR));
+                3'(UT_CS_DONE | UT_CS_ERROR));
       expect_eq("refused command stays off the bus", request_log.size(), log_size);
       return;
     end
@@ -2950,15 +2979,15 @@ module tb_host;
       if (write) expect_eq("cfg data", r.data == data, 1'b1);
     end
     expect_eq("command status", status_model[window],
-              (3'b1 << CS_DONE) | ((table_id == FAKE_BAD_TABLE) << CS_ERROR));
+              3'(UT_CS_DONE | ((table_id == FAKE_BAD_TABLE) ? UT_CS_ERROR : 0)));
     if (!write && table_id != FAKE_BAD_TABLE) begin
-      for (int i = 0; i < 10; i++) rw_value[key(window, REG_DATA0 + 4 * i)] = earlier[i*32+:32];
+      for (int i = 0; i < 10; i++) rw_value[key(window, UT_REG_DATA(i))] = earlier[i*32+:32];
     end
     if (!write && table_id == FAKE_BAD_TABLE) begin
-      for (int i = 0; i < 10; i++) rw_value[key(window, REG_DATA0 + 4 * i)] = 0;
+      for (int i = 0; i < 10; i++) rw_value[key(window, UT_REG_DATA(i))] = 0;
     end
-    for (int i = 0; i < 10; i++) read_check(window, REG_DATA0 + 4 * i);
-    read_check(window, REG_CMD);
+    for (int i = 0; i < 10; i++) read_check(window, UT_REG_DATA(i));
+    read_check(window, UT_REG_CMD);
   endtask
 
   task automatic command_test();
@@ -2967,10 +2996,10 @@ module tb_host;
 
     // admin round trip through the fake unit
     stage(0, random_data(), 16'h0123);
-    run_command(0, CFG_UNIT_TRG, TBL_TRG_SLOT, 1);
+    run_command(0, UT_UNIT_TRG(0), UT_TBL_TRG_SLOT, 1);
     stage(0, random_data(), 16'h0123);
-    run_command(0, CFG_UNIT_TRG, TBL_TRG_SLOT, 0);
-    run_command(0, CFG_UNIT_TXB + UT_FEED_PORTS, FAKE_BAD_TABLE, 0);
+    run_command(0, UT_UNIT_TRG(0), UT_TBL_TRG_SLOT, 0);
+    run_command(0, UT_UNIT_TXB(0) + UT_FEED_PORTS, FAKE_BAD_TABLE, 0);
 
     // every unit number from the admin window and from one strategy
     foreach (units[i]) begin
@@ -2989,23 +3018,23 @@ module tb_host;
 
     // strategy writes and reads its own slot and risk rows
     stage(4, random_data(), 16'h0042);
-    run_command(4, CFG_UNIT_TRG + UT_FEEDS - 1, TBL_TRG_SLOT, 1);
-    run_command(4, CFG_UNIT_TRG + UT_FEEDS - 1, TBL_TRG_SLOT, 0);
-    run_command(4, CFG_UNIT_RISK, TBL_RISK_SLOT, 1);
-    run_command(4, CFG_UNIT_RISK, TBL_RISK_SLOT, 0);
+    run_command(4, UT_UNIT_TRG(0) + UT_FEEDS - 1, UT_TBL_TRG_SLOT, 1);
+    run_command(4, UT_UNIT_TRG(0) + UT_FEEDS - 1, UT_TBL_TRG_SLOT, 0);
+    run_command(4, UT_UNIT_RISK, UT_TBL_RISK_SLOT, 1);
+    run_command(4, UT_UNIT_RISK, UT_TBL_RISK_SLOT, 0);
 
-    // partial write of REG_CMD keeps the other bytes of the last command
+    // partial write of UT_REG_CMD keeps the other bytes of the last command
     begin
       logic [31:0] last = cmd_model[2];
-      logic [31:0] next = cmd_word(CFG_UNIT_RISK, TBL_RISK_SLOT, 1);
-      write_ok(2, REG_CMD, cmd_word(CFG_UNIT_TRG, TBL_TRG_ARM, 1));
-      cmd_model[2] = cmd_word(CFG_UNIT_TRG, TBL_TRG_ARM, 1);
+      logic [31:0] next = cmd_word(UT_UNIT_RISK, UT_TBL_RISK_SLOT, 1);
+      write_ok(2, UT_REG_CMD, cmd_word(UT_UNIT_TRG(0), UT_TBL_TRG_ARM, 1));
+      cmd_model[2] = cmd_word(UT_UNIT_TRG(0), UT_TBL_TRG_ARM, 1);
       wait_done(2);
       last = cmd_model[2];
-      write_ok(2, REG_CMD, next, 4'b0001);
+      write_ok(2, UT_REG_CMD, next, 4'b0001);
       cmd_model[2] = (last & 32'hFFFF_FF00) | (next & 32'h0000_00FF);
       wait_done(2);
-      read_check(2, REG_CMD);
+      read_check(2, UT_REG_CMD);
     end
   endtask
 
@@ -3019,21 +3048,21 @@ module tb_host;
     fake_latency = 40;
     for (int w = 0; w < 3; w++) begin
       int window = (w == 0) ? 0 : (w == 1) ? 1 : UT_STRATS;
-      int unit = (window == 0) ? CFG_UNIT_BOOK : CFG_UNIT_RISK;
-      int table_id = (window == 0) ? TBL_BOOK_ENTRY : TBL_RISK_SLOT;
+      int unit = (window == 0) ? UT_UNIT_BOOK(0) : UT_UNIT_RISK;
+      int table_id = (window == 0) ? UT_TBL_BOOK_ENTRY : UT_TBL_RISK_SLOT;
       log_size = request_log.size();
       stage(window, data, 16'h0777);
-      write_ok(window, REG_CMD, cmd_word(unit, table_id, 1));
+      write_ok(window, UT_REG_CMD, cmd_word(unit, table_id, 1));
       cmd_model[window] = cmd_word(unit, table_id, 1);
-      read_value(window, REG_CMD_STATUS, status);
-      expect_eq("busy after start", status, 32'h1 << CS_BUSY);
-      axi_write(window, REG_CMD, owner(window), cmd_word(CFG_UNIT_TRG, TBL_TRG_ARM, 0), 4'hF, resp);
+      read_value(window, UT_REG_CMD_STATUS, status);
+      expect_eq("busy after start", status, UT_CS_BUSY);
+      axi_write(window, UT_REG_CMD, owner(window), cmd_word(UT_UNIT_TRG(0), UT_TBL_TRG_ARM, 0), 4'hF, resp);
       expect_eq("command while busy", resp, SLVERR);
-      read_check(window, REG_CMD);
+      read_check(window, UT_REG_CMD);
       stage(window, ~data, 16'h0888);
-      read_check(window, REG_DATA0);
+      read_check(window, UT_REG_DATA0);
       wait_done(window);
-      expect_eq("busy status done", status_model[window], 3'b1 << CS_DONE);
+      expect_eq("busy status done", status_model[window], 3'(UT_CS_DONE));
       expect_eq("one request", request_log.size(), log_size + 1);
       expect_eq("snapshot data", request_log[$].data == data, 1'b1);
       expect_eq("snapshot index", request_log[$].index, 16'h0777);
@@ -3046,61 +3075,61 @@ module tb_host;
     int s = UT_STRATS - 2;
     logic [1:0] resp;
     logic [31:0] status;
-    read_check(s + 1, REG_S_STATUS);
+    read_check(s + 1, UT_REG_S_STATUS);
 
     // switch, pending until every feed follows
-    write_ok(s + 1, REG_S_SWITCH, 32'h1);
+    write_ok(s + 1, UT_REG_S_SWITCH, 32'h1);
     bank_model[s] = !bank_model[s];
     @(posedge clk);
     expect_eq("bank_req_o toggled", bank_req_o, bank_model);
-    read_check(s + 1, REG_S_STATUS);
+    read_check(s + 1, UT_REG_S_STATUS);
     stage(s + 1, random_data(), 16'h0010);
-    run_command(s + 1, CFG_UNIT_TRG, TBL_TRG_SLOT, 1);
-    expect_eq("slot write refused while pending", status_model[s + 1][CS_ERROR], 1'b1);
-    run_command(s + 1, CFG_UNIT_TRG, TBL_TRG_SLOT, 0);
-    run_command(s + 1, CFG_UNIT_TRG, TBL_TRG_ARM, 1);
-    run_command(0, CFG_UNIT_TRG, TBL_TRG_SLOT, 1);
+    run_command(s + 1, UT_UNIT_TRG(0), UT_TBL_TRG_SLOT, 1);
+    expect_eq("slot write refused while pending", (status_model[s + 1] & UT_CS_ERROR) != 0, 1'b1);
+    run_command(s + 1, UT_UNIT_TRG(0), UT_TBL_TRG_SLOT, 0);
+    run_command(s + 1, UT_UNIT_TRG(0), UT_TBL_TRG_ARM, 1);
+    run_command(0, UT_UNIT_TRG(0), UT_TBL_TRG_SLOT, 1);
 
     // a second switch while pending is ignored
-    write_ok(s + 1, REG_S_SWITCH, 32'h1);
+    write_ok(s + 1, UT_REG_S_SWITCH, 32'h1);
     @(posedge clk);
     expect_eq("switch ignored while pending", bank_req_o, bank_model);
 
     // feeds follow one by one
     for (int f = 0; f < UT_FEEDS; f++) begin
-      read_check(s + 1, REG_S_STATUS);
+      read_check(s + 1, UT_REG_S_STATUS);
       bank_i[f*UT_STRATS+s] <= bank_model[s];
       @(posedge clk);
     end
-    read_check(s + 1, REG_S_STATUS);
-    run_command(s + 1, CFG_UNIT_TRG, TBL_TRG_SLOT, 1);
-    expect_eq("slot write after switch", status_model[s + 1][CS_ERROR], 1'b0);
+    read_check(s + 1, UT_REG_S_STATUS);
+    run_command(s + 1, UT_UNIT_TRG(0), UT_TBL_TRG_SLOT, 1);
+    expect_eq("slot write after switch", (status_model[s + 1] & UT_CS_ERROR) != 0, 1'b0);
 
     // a switch written while this window's slot write is in flight is ignored
     fake_latency = 30;
-    write_ok(s + 1, REG_CMD, cmd_word(CFG_UNIT_TRG, TBL_TRG_SLOT, 1));
-    cmd_model[s + 1] = cmd_word(CFG_UNIT_TRG, TBL_TRG_SLOT, 1);
-    write_ok(s + 1, REG_S_SWITCH, 32'h1);
+    write_ok(s + 1, UT_REG_CMD, cmd_word(UT_UNIT_TRG(0), UT_TBL_TRG_SLOT, 1));
+    cmd_model[s + 1] = cmd_word(UT_UNIT_TRG(0), UT_TBL_TRG_SLOT, 1);
+    write_ok(s + 1, UT_REG_S_SWITCH, 32'h1);
     @(posedge clk);
     expect_eq("switch held during slot write", bank_req_o, bank_model);
     wait_done(s + 1);
     fake_latency = 3;
 
     // a switch bit written without its byte strobe does nothing
-    write_ok(s + 1, REG_S_SWITCH, 32'h1, 4'b1110);
+    write_ok(s + 1, UT_REG_S_SWITCH, 32'h1, 4'b1110);
     @(posedge clk);
     expect_eq("switch needs byte 0", bank_req_o, bank_model);
-    write_ok(s + 1, REG_S_SWITCH, 32'h1);
+    write_ok(s + 1, UT_REG_S_SWITCH, 32'h1);
     bank_model[s] = !bank_model[s];
     for (int f = 0; f < UT_FEEDS; f++) bank_i[f*UT_STRATS+s] <= bank_model[s];
     @(posedge clk);
-    read_check(s + 1, REG_S_STATUS);
+    read_check(s + 1, UT_REG_S_STATUS);
     expect_eq("bank_req_o back", bank_req_o, bank_model);
 
     // killed strategy shows in its status
-    write_ok(0, strat_reg(s, SR_KILL), 32'h1);
-    read_check(s + 1, REG_S_STATUS);
-    write_ok(0, strat_reg(s, SR_KILL), 32'h0);
+    write_ok(0, strat_reg(s, UT_SR_KILL), 32'h1);
+    read_check(s + 1, UT_REG_S_STATUS);
+    write_ok(0, strat_reg(s, UT_SR_KILL), 32'h0);
   endtask
 
   // Every window starts a command while the bus is held by a slow unit. The
@@ -3116,13 +3145,13 @@ module tb_host;
       stage(w, random_data(), 16'(w));
     end
     // the first command occupies the bus while the others queue
-    write_ok(3, REG_CMD, cmd_word(CFG_UNIT_RISK, TBL_RISK_SLOT, 1));
-    cmd_model[3] = cmd_word(CFG_UNIT_RISK, TBL_RISK_SLOT, 1);
+    write_ok(3, UT_REG_CMD, cmd_word(UT_UNIT_RISK, UT_TBL_RISK_SLOT, 1));
+    cmd_model[3] = cmd_word(UT_UNIT_RISK, UT_TBL_RISK_SLOT, 1);
     for (int n = 0; n < WINDOWS; n++) begin
       int w = (n * 5 + 1) % WINDOWS;
       if (w == 3) continue;
-      write_ok(w, REG_CMD, cmd_word(CFG_UNIT_RISK, TBL_RISK_SLOT, 1));
-      cmd_model[w] = cmd_word(CFG_UNIT_RISK, TBL_RISK_SLOT, 1);
+      write_ok(w, UT_REG_CMD, cmd_word(UT_UNIT_RISK, UT_TBL_RISK_SLOT, 1));
+      cmd_model[w] = cmd_word(UT_UNIT_RISK, UT_TBL_RISK_SLOT, 1);
       waiting[w] = 1;
     end
     for (int w = 0; w < WINDOWS; w++) wait_done(w);
@@ -3157,10 +3186,10 @@ module tb_host;
     for (int order = 0; order < 3; order++) begin
       for (int n = 0; n < 4; n++) begin
         logic [31:0] value = $urandom;
-        axi_write(0, port_reg(1, PR_GROUP), user(0, 1), value, 4'hF, resp, order);
+        axi_write(0, port_reg(1, UT_PR_GROUP), user(0, 1), value, 4'hF, resp, order);
         expect_eq("ordered bresp", resp, OKAY);
-        rw_value[key(0, port_reg(1, PR_GROUP))] = value;
-        read_check(0, port_reg(1, PR_GROUP));
+        rw_value[key(0, port_reg(1, UT_PR_GROUP))] = value;
+        read_check(0, port_reg(1, UT_PR_GROUP));
       end
     end
   endtask
@@ -3170,10 +3199,10 @@ module tb_host;
     logic [1:0] resp;
     fake_latency = 20;
     stage(0, random_data(), 16'h0055);
-    write_ok(0, REG_CMD, cmd_word(CFG_UNIT_DEC, TBL_DEC_TYPE, 1));
+    write_ok(0, UT_REG_CMD, cmd_word(UT_UNIT_DEC(0), UT_TBL_DEC_TYPE, 1));
     repeat (6) @(posedge clk);
     fork
-      axi_write(0, strat_reg(0, SR_BAND), user(0, 1), 32'h1234_5678, 4'hF, resp, 1);
+      axi_write(0, strat_reg(0, UT_SR_BAND), user(0, 1), 32'h1234_5678, 4'hF, resp, 1);
       begin
         @(posedge clk);
         #0.5 rst_n = 1'b0;

@@ -1,0 +1,2 @@
+dv/unit/host/ut_regs_pkg.sv
+dv/unit/host/ut_regs_dpi.cpp
