@@ -100,7 +100,7 @@ test-units-spread: unit-tests-spread
 # Arguments: build, unit, bench folder, extra Verilator options, checkers,
 # run target prefix, coverage data folder.
 define unit_rule
-$(3)/$(1)/$(2)/Vtb_$(2): $$(wildcard rtl/*.v rtl/include/*.vh rtl/include/$(1)/*.vh dv/unit/$(2)/*) $(5)
+$(3)/$(1)/$(2)/Vtb_$(2): $$(wildcard rtl/*.v rtl/include/*.vh rtl/include/$(1)/*.vh dv/unit/$(2)/* sw/*.h) $(5)
 	@mkdir -p $(3)/$(1)/$(2)
 	+@start=$$(now); \
 	  { $$(VERILATOR) $$(VFLAGS) $(4) -f rtl/$(1).f $(5) \
@@ -147,9 +147,12 @@ $(foreach variant,$(VARIANTS),$(eval unit-tests-$(variant): $(foreach unit,$(UNI
 # Mutants: deliberate one-line faults, each on a copy of the RTL
 # ----------------------------------------------------------------------------
 # Each mutant is a job of its own after its unit's bench, and takes the
-# runtime objects of that bench from the object cache.
-MUTANT_TABLE := dv/mutants/mutants.tsv
-MUTANT_ROWS  := $(shell awk -F'\t' '!/^\#/ && NF >= 5 { sub("^test-", "", $$5); print $$1 ":" $$5 }' $(MUTANT_TABLE))
+# runtime objects of that bench from the object cache. The planted faults
+# run and are reported with the drawn rows.
+MUTANT_TABLE  := dv/mutants/mutants.tsv
+PLANTED_TABLE := dv/mutants/planted.tsv
+MUTANT_ROWS   := $(shell awk -F'\t' '!/^\#/ && NF >= 5 { sub("^test-", "", $$5); print $$1 ":" $$5 }' \
+                   $(MUTANT_TABLE) $(PLANTED_TABLE))
 MUTANT_IDS   := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 
 mutants: mutants-check $(addprefix mutant-,$(MUTANT_IDS))

@@ -19,6 +19,11 @@ starts from random initial state with assertions on, and a cycle watchdog
 ends a hung run as a failure. ``make test`` runs the unit tests of every unit
 in both builds and the top-level tests of both builds.
 
+The ``ut_host`` testbench addresses the block through the software register
+header (``sw/ut_regs.h``). A small DPI-C file compiled into the bench
+includes the header and returns its offsets, masks and field macros by name,
+so a wrong offset or field in the header fails ``make test-host``.
+
 Top-level tests
 ===============
 
@@ -487,6 +492,41 @@ partitions separate the take from the buffer state that the proof needs.
 The same configuration fails on the killed row M61, and without the grant
 assumption a bounded run finds a difference at step 9, so the mutant is not
 equivalent at the bare ``ut_txb`` boundary with free grants.
+
+Planted faults
+==============
+
+Besides the drawn mutants, ``dv/mutants/planted.tsv`` holds faults written by
+hand where a behaviour matters that no drawn row reaches. The table has the
+columns of the drawn one and its own ids (P01 on), and ``make mutants``
+applies each fault to a copy, runs its test and reports the planted faults in
+a line of their own. A planted fault must be killed, and none is waived.
+
+.. list-table:: Planted faults
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Fault
+     - Change
+     - Test that kills it
+   * - P01
+     - The register read channel (``ut_host_axil``) starts the next read in
+       the cycle in which the previous response is taken, so two reads can
+       be performed two cycles apart, below the three cycles for which the
+       counters' pending counts are sized.
+     - ``test-host``. Its overlapping read cases present each read address
+       while the previous response is pending and take some responses in
+       their first cycle, and ``a_read_spacing`` of the host checker fails.
+
+The overlapping read cases of ``tb_host`` read plain registers of every
+window, counters that count in every cycle, and the staging registers of one
+window while writes to the same registers are in flight. RREADY is held low
+for up to six cycles on two responses in three. A counter read must lie
+between the model's counts when its address is presented and when its
+response is taken. A read that meets a write of its register may return the
+value before or after that write, because the Interface Specification
+gives no order between a read and a write that meet on one register, and any
+other value fails.
 
 Coverage
 ========
