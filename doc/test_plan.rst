@@ -526,13 +526,6 @@ exclusion that names a function covers every point of its body.
        or not at all, whatever its feed events, because the harness starts
        from a random initial state that depends on the seed.
    * - both
-     - ``ut_arb``, a live packet that finishes in its first beat, and
-       ``ut_arb_line``, a bypass that finishes in its first beat
-     - cond_then
-     - Unspecified. Only a packet that ends in the beat of its first message
-       byte reaches these points. Its messages are cut short, and the
-       specification does not state how such a packet moves H.
-   * - both
      - ``ut_sched``, credit of a winner below one frame, clamped to zero
      - cond_else
      - Unspecified. The rounds of a candidate are computed a cycle before
@@ -577,6 +570,19 @@ Each runs in the bench of both builds and checks its outcome.
      - Each frame ends with an Error character and an aborted record, and
        the session reads back ``SND_NXT``, ``CLORD`` and ``IPID`` as the
        model holds them.
+   * - ``tb_arb``
+     - Packets cut short after their header fields, with 6 to 10 bytes of
+       the big-endian layout and 7 to 10 bytes of a layout with an 8-byte
+       header, so that the last beat, holding none to two message bytes,
+       arrives in the cycle of the decision (``ut_arb`` and
+       ``ut_arb_line``, a bypass that finishes in its first beat). Two of
+       them carry a bad verdict.
+     - The cut packet leaves as one beat in the cycle after it arrives,
+       with the bytes that arrived. H moves past all its messages, which
+       are never delivered, the other line's whole copy is a duplicate,
+       no gap is reported, and the next packet passes with no added delay.
+       With a bad verdict the range is reported bad and the other line's
+       copy is delivered.
 
 Cover groups
 ------------

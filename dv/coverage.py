@@ -72,16 +72,6 @@ EXCLUDE = [
      "the arbiter sends only gap, stale and dead records on the feed event path",
      "a top-level run hits it three times or not at all, whatever its feed events, "
      "so the hits come from the random initial state"),
-    ("quote", "rtl/ut_arb.v", "ab_out_state_q <= ab_finish[ab_sel] ? OUT_IDLE : OUT_LIVE;",
-     "cond_then", "needs a packet that ends in the beat of its first message byte, whose "
-     "messages are cut short, and the specification does not state how such a packet moves H"),
-    ("spread", "rtl/ut_arb.v", "ab_out_state_q <= ab_finish[ab_sel] ? OUT_IDLE : OUT_LIVE;",
-     "cond_then", "needs a packet that ends in the beat of its first message byte, whose "
-     "messages are cut short, and the specification does not state how such a packet moves H"),
-    ("quote", "rtl/ut_arb_line.v", "rd_state_q <= finish_i ? RD_SKIP : RD_FOLLOW;", "cond_then",
-     "needs a packet that ends in the beat of its first message byte, as in ut_arb"),
-    ("spread", "rtl/ut_arb_line.v", "rd_state_q <= finish_i ? RD_SKIP : RD_FOLLOW;", "cond_then",
-     "needs a packet that ends in the beat of its first message byte, as in ut_arb"),
     ("quote", "rtl/ut_sched.v", "sc_sum - {{(GAIN_W - CREDIT_W) {1'b0}}, CREDIT_FRAME} : {GAIN_W{1'b0}};",
      "cond_else", "a winner lacks a frame of credit only when a WEIGHT write lowers its quantum in "
      "the decision cycle, and the specification does not state which decision a write first counts in"),

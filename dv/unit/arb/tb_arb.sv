@@ -128,7 +128,9 @@ module tb_arb;
   // --------------------------------------------------------------------------
   // Layout 0: 16-byte header, sequence u32 at 4 and count u16 at 8, little
   // endian. Layout 1: 10-byte header, sequence u32 at 0 and count u16 at 4,
-  // big endian. Messages are 16 bytes and carry their own sequence number.
+  // big endian. Layout 3 is layout 1 with an 8-byte header, so the first
+  // message byte falls in the beat after the header fields. Messages are 16
+  // bytes and carry their own sequence number.
   int layout = 0;
   int hdr_len = 16;
   localparam int MSG_LEN = 16;
@@ -152,8 +154,8 @@ module tb_arb;
       frame[DF_CNT_OFF_LSB+:8] = 8'd10;
       frame[DF_CNT_WM1_LSB+:3] = 3'd0;
     end else begin
-      hdr_len = 10;
-      frame[DF_HDR_LEN_LSB+:8] = 8'd10;
+      hdr_len = (which == 3) ? 8 : 10;
+      frame[DF_HDR_LEN_LSB+:8] = 8'(hdr_len);
       frame[DF_SEQ_OFF_LSB+:8] = 8'd0;
       frame[DF_SEQ_WM1_LSB+:3] = 3'd3;
       frame[DF_SEQ_BE] = 1'b1;
@@ -169,8 +171,10 @@ module tb_arb;
     return 8'(seq * 7 + k * 13);
   endfunction
 
-  // A negative count makes a runt of -count bytes with no whole header.
-  function automatic void make_packet(output byte unsigned p[$], input int seq, input int count);
+  // A negative count makes a runt of -count bytes with no whole header. A
+  // length of 0 or more cuts the packet to that many bytes.
+  function automatic void make_packet(output byte unsigned p[$], input int seq, input int count,
+                                      input int length = -1);
     p = {};
     if (count < 0) begin
       for (int i = 0; i < -count; i++) p.push_back(8'($urandom));
@@ -191,6 +195,7 @@ module tb_arb;
     end
     for (int m = 0; m < count; m++)
     for (int k = 0; k < MSG_LEN; k++) p.push_back(msg_byte(seq + m, k));
+    while (length >= 0 && p.size() > length) void'(p.pop_back());
   endfunction
 
   // --------------------------------------------------------------------------
@@ -212,6 +217,7 @@ module tb_arb;
     bit good;
     int seq;
     int count;
+    int bytes;
     int start_cyc;
   } frame_t;
 
@@ -279,7 +285,10 @@ module tb_arb;
     return 4 * w + 2 >= n;
   endfunction
 
-  task automatic start_frame(input int ln, input bit good, input int seq, input int count);
+  // bytes is the number of message bytes the frame holds, all of its
+  // messages when negative
+  task automatic start_frame(input int ln, input bit good, input int seq, input int count,
+                             input int bytes = -1);
     logic [15:0] s;
     frame_t f;
     s = stamp - 16'd11;
@@ -289,6 +298,7 @@ module tb_arb;
     f.good = good;
     f.seq = seq;
     f.count = count;
+    f.bytes = (bytes < 0) ? count * MSG_LEN : bytes;
     f.start_cyc = cyc;
     frames[ln].push_back(f);
     if (frames[ln].size() > 1000) void'(frames[ln].pop_front());
@@ -397,6 +407,7 @@ module tb_arb;
   bit bad_seen[int];
   bit in_gap[int];
   bit in_bad[int];
+  bit cut_short[int];
   bit ahead_prev = 0;
 
   function automatic bit gap_covers(input int first, input int last_excl);
@@ -526,8 +537,10 @@ module tb_arb;
           begin
             int s;
             int c;
+            int bytes;
             bit good;
             good = frames[pkt_port[0]][pkt_frame].good;
+            bytes = frames[pkt_port[0]][pkt_frame].bytes;
             s = pkt_seq;
             c = pkt_count;
             if (s != frames[pkt_port[0]][pkt_frame].seq || c != frames[pkt_port[0]][pkt_frame].count)
@@ -540,15 +553,29 @@ module tb_arb;
                   frames[pkt_port[0]][pkt_frame].count
               );
             frames[pkt_port[0]].delete(pkt_frame);
-            if (rx_bytes.size() != c * MSG_LEN)
-              $fatal(1, "%0d message bytes, expected %0d", rx_bytes.size(), c * MSG_LEN);
+            if (rx_bytes.size() != bytes)
+              $fatal(1, "%0d message bytes, expected %0d", rx_bytes.size(), bytes);
             if (skip >= c) $fatal(1, "skip %0d of %0d messages delivers nothing", skip, c);
             skipped_msgs += skip;
             for (int m = skip; m < c; m++) begin
-              for (int k = 0; k < MSG_LEN; k++)
+              bit whole;
+              whole = ((m + 1) * MSG_LEN <= rx_bytes.size());
+              for (int k = 0; k < MSG_LEN && m * MSG_LEN + k < rx_bytes.size(); k++)
               if (rx_bytes[m*MSG_LEN+k] != msg_byte(s + m, k))
                 $fatal(1, "message %0d byte %0d corrupted", s + m, k);
-              if (!good) begin
+              if (good && cut_short.exists(s + m))
+                $fatal(1, "message %0d delivered after its first copy was cut short", s + m);
+              if (good && !whole) begin
+                // a message cut short still takes its place in the order
+                if (s + m != expected_next && !(s + m > expected_next && gap_covers(
+                        expected_next, s + m
+                    )))
+                  $fatal(1, "message %0d cut short, expected %0d at %0d", s + m, expected_next, cyc);
+                if (good_seen.exists(s + m) || in_gap.exists(s + m))
+                  $fatal(1, "message %0d cut short after its delivery or gap", s + m);
+                cut_short[s+m] = 1;
+                expected_next  = s + m + 1;
+              end else if (!good) begin
                 bad_seen[s+m] = 1;
                 bad_delivered++;
               end else begin
@@ -760,8 +787,8 @@ module tb_arb;
     if (next_seq_out != last_excl)
       $fatal(1, "committed H %0d, expected %0d", next_seq_out, last_excl);
     for (int m = first; m < last_excl; m++)
-      if (!good_seen.exists(m) && !in_gap.exists(m))
-        $fatal(1, "message %0d below H neither delivered nor reported", m);
+      if (!good_seen.exists(m) && !in_gap.exists(m) && !cut_short.exists(m))
+        $fatal(1, "message %0d below H neither delivered, cut short nor reported", m);
     foreach (bad_seen[m]) if (!in_bad.exists(m)) $fatal(1, "bad message %0d not reported", m);
     if (range_first.size() != 0 || stale_pending >= 0)
       $fatal(1, "reported range without its records");
@@ -890,6 +917,7 @@ module tb_arb;
     bit good;
     int seq;
     int count;
+    int bytes;
   } slot_frame_t;
 
   slot_t line_slots[2][int];
@@ -906,9 +934,10 @@ module tb_arb;
     return 5;
   endfunction
 
+  // A length of 0 or more cuts the packet to that many bytes.
   task automatic place_packet(input int ln, input int start, input int seq, input int count,
                               input bit check, output int finish, input bit good = 1,
-                              input int vd_delay = 3);
+                              input int vd_delay = 3, input int length = -1);
     byte unsigned p[$];
     int n;
     int words;
@@ -916,7 +945,7 @@ module tb_arb;
     int fields_end;
     slot_vd_t v;
     slot_frame_t fr;
-    make_packet(p, seq, count);
+    make_packet(p, seq, count, length);
     n = p.size();
     words = (n + 2 + 3) / 4;
     fields_end = header_fields_end();
@@ -944,6 +973,7 @@ module tb_arb;
         fr.good = good;
         fr.seq = seq;
         fr.count = count;
+        fr.bytes = (n > hdr_len) ? n - hdr_len : 0;
         slot_frames[ln][t] = fr;
       end
       t++;
@@ -971,7 +1001,7 @@ module tb_arb;
           if (line_slots[ln][t].beat[BT_SOF]) begin
             line_tag[ln] = line_slots[ln][t].beat[BT_TAG_LSB+:8];
             start_frame(ln, slot_frames[ln][t].good, slot_frames[ln][t].seq,
-                        slot_frames[ln][t].count);
+                        slot_frames[ln][t].count, slot_frames[ln][t].bytes);
           end
           ln_valid[ln] = 1'b1;
           ln_beat[ln*BT_W+:BT_W] = line_slots[ln][t].beat;
@@ -1537,6 +1567,62 @@ module tb_arb;
     case_end(base + total);
   endtask
 
+  // Line A's copy of a 3-message packet is cut to length bytes after its
+  // header fields, and line B's whole copy starts two cycles after A's last
+  // beat. A's copy holds H and is decided in the beat after its fields. When
+  // its last beat arrives in that cycle, as with 7 to 9 bytes of layout 1
+  // and 7 to 10 of layout 3, it passes at once as a packet of one beat
+  // holding the message bytes that arrived. H moves past all three
+  // messages, the messages A lacks are never delivered, and B's copy is a
+  // duplicate. A's next packet then passes with no added delay. With 6 bytes
+  // of layout 1 the last beat is that of the fields, so the copy is read
+  // from its buffer instead, with the same outcome. When A's verdict is bad,
+  // H goes back, the range is reported bad and B's copy is decoded.
+  task automatic case_cut_short(input int which, input int length, input bit good);
+    int s = base;
+    int finish_a;
+    int finish_b;
+    int finish_next;
+    int lives_before;
+    int dups_before;
+    int replays_before;
+    int bad_before;
+    bit at_once;
+    clean_start();
+    set_layout(which);
+    at_once = (length >= 7);
+    lives_before = lives;
+    dups_before = dups;
+    replays_before = replays;
+    bad_before = bad_delivered;
+    place_packet(0, 0, s, 3, good && at_once, finish_a, good, 3, length);
+    place_packet(1, finish_a + 2, s, 3, 1'b0, finish_b, 1'b1, 3);
+    place_packet(0, finish_b + SPACE, s + 3, 2, good && at_once, finish_next, 1'b1, 3);
+    check_latency = good && at_once;
+    play_and_drain(finish_next + 8);
+    check_latency = 0;
+    if (exp_cyc.size() != 0) $fatal(1, "cut packet: %0d bypass beats missing", exp_cyc.size());
+    if (good) begin
+      if (ev_log.size() != 0 || stale) $fatal(1, "cut packet: gap or stale reported");
+      if (dups - dups_before != 1)
+        $fatal(1, "cut packet: %0d duplicates, expected line B's copy", dups - dups_before);
+      if (lives - lives_before != (at_once ? 2 : 1) || replays - replays_before != (at_once ? 0 : 1))
+        $fatal(1, "cut packet of %0d bytes: %0d bypasses and %0d buffer reads", length,
+               lives - lives_before, replays - replays_before);
+      for (int m = s + (length > hdr_len ? (length - hdr_len) / MSG_LEN : 0); m < s + 3; m++)
+        if (!cut_short.exists(m)) $fatal(1, "cut packet: message %0d not passed over", m);
+    end else begin
+      expect_event(0, EV_GAP, GC_BAD, s, s + 2, -1);
+      expect_event(1, EV_STALE, GC_BAD, -1, -1, -1);
+      if (ev_log.size() != 2 || dups - dups_before != 0)
+        $fatal(1, "bad cut packet: %0d events, %0d duplicates", ev_log.size(), dups - dups_before);
+      for (int m = s; m < s + 3; m++)
+        if (!good_seen.exists(m)) $fatal(1, "bad cut packet: line B's message %0d not delivered", m);
+    end
+    case_end(s + 5);
+    set_layout(0);
+  endtask
+
   int behind_counts[4] = '{1, 4, 12, 95};
   int behind_lags[4] = '{0, 1, 3, 6};
 
@@ -1726,6 +1812,20 @@ module tb_arb;
     end
     $display("bad copy ahead: worst extra latency %0d cycles", behind_case_worst);
 
+    // packets that end in the beat after their header fields, before or in
+    // the beat of their first message byte, and one that ends in the beat of
+    // its fields
+    for (int length = 6; length <= 10; length++) begin
+      $display("%0d case_cut_short layout 1, %0d bytes, at %0d", cyc, length, base);
+      case_cut_short(1, length, 1'b1);
+    end
+    for (int length = 7; length <= 10; length++) begin
+      $display("%0d case_cut_short layout 3, %0d bytes, at %0d", cyc, length, base);
+      case_cut_short(3, length, 1'b1);
+    end
+    case_cut_short(3, 10, 1'b0);
+    case_cut_short(1, 8, 1'b0);
+
     // a waiting duplicate whose own bad verdict comes with or after the
     // verdict it waits for
     $display("%0d case_dup_verdict at %0d", cyc, base);
@@ -1766,6 +1866,7 @@ module tb_arb;
       bad_seen.delete();
       in_gap.delete();
       in_bad.delete();
+      cut_short.delete();
       release_reset = 1;
       scenario_ab(100, 1, 5, 10);
     end
