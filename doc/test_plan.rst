@@ -525,13 +525,6 @@ exclusion that names a function covers every point of its body.
        path. Hits are accepted: a top-level run hits the point three times
        or not at all, whatever its feed events, because the harness starts
        from a random initial state that depends on the seed.
-   * - both
-     - ``ut_sched``, credit of a winner below one frame, clamped to zero
-     - cond_else
-     - Unspecified. The rounds of a candidate are computed a cycle before
-       its credit, so only a ``WEIGHT`` write that lowers the winner's
-       quantum in the decision cycle reaches this point. The specification
-       does not state in which decision a ``WEIGHT`` write first counts.
 
 Unit cases for coverage
 -----------------------
@@ -583,6 +576,13 @@ Each runs in the bench of both builds and checks its outcome.
        no gap is reported, and the next packet passes with no added delay.
        With a bad verdict the range is reported bad and the other line's
        copy is delivered.
+   * - ``tb_sched``
+     - ``WEIGHT`` writes in a quarter of 20,000 cycles to four strategies
+       that saturate one port, at least 100 of them in a decision cycle and
+       100 in the cycle after.
+     - Every decision matches the visit-by-visit model with the weights of
+       the cycle before the decision, and the checker asserts that every
+       winner's credit covers its frame.
 
 Cover groups
 ------------
@@ -655,6 +655,11 @@ arguments from each instance's own block, so that every instance counts.
      - ``cp_deficit`` full_frame, one_round, two_rounds, three_rounds
      - Extra deficit rounds before the winner holds a frame of credit.
      - ``tb_sched``, ``main_a``, ``host_contention``
+   * -
+     - ``cp_weight_moved`` pending
+     - A ``WEIGHT`` write changes a quantum in the cycle in which a
+       decision takes its credit with the old one.
+     - ``tb_sched``
    * -
      - ``cp_host`` contended_grant, contended_wait, and ``cp_host_alone``
        grant

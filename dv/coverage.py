@@ -72,12 +72,6 @@ EXCLUDE = [
      "the arbiter sends only gap, stale and dead records on the feed event path",
      "a top-level run hits it three times or not at all, whatever its feed events, "
      "so the hits come from the random initial state"),
-    ("quote", "rtl/ut_sched.v", "sc_sum - {{(GAIN_W - CREDIT_W) {1'b0}}, CREDIT_FRAME} : {GAIN_W{1'b0}};",
-     "cond_else", "a winner lacks a frame of credit only when a WEIGHT write lowers its quantum in "
-     "the decision cycle, and the specification does not state which decision a write first counts in"),
-    ("spread", "rtl/ut_sched.v", "sc_sum - {{(GAIN_W - CREDIT_W) {1'b0}}, CREDIT_FRAME} : {GAIN_W{1'b0}};",
-     "cond_else", "a winner lacks a frame of credit only when a WEIGHT write lowers its quantum in "
-     "the decision cycle, and the specification does not state which decision a write first counts in"),
 ]
 
 # ----------------------------------------------------------------------------

@@ -296,11 +296,22 @@ module ut_sched (
   wire [O*N-1:0] arb_passed;
   wire [O*2-1:0] arb_extra;
 
+  // The rounds of a decision are drawn a cycle before it and its credit is
+  // taken a cycle after, so the quantum is kept two cycles for the credit.
+  // A WEIGHT write then counts from the next decision, and a winner never
+  // lacks a frame of credit.
+  reg [N*3-1:0] sc_quarters_q;
+  reg [N*3-1:0] sc_charge_q;
+
   reg [N*CREDIT_W-1:0] sc_credit_d;
   reg [N*ROUNDS-1:0] sc_rounds_d;
+  reg [N*3-1:0] sc_quarters_d;
   reg [GAIN_W-1:0] sc_sum;
   reg [2:0] sc_visits;
-  reg [2:0] sc_quarters;
+  reg [2:0] sc_charge;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
+  reg [N-1:0] sc_short;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg sc_won_any;
   integer s;
   integer p;
@@ -312,7 +323,8 @@ module ut_sched (
     sc_visits  = 3'd0;
     sc_won_any = 1'b0;
     for (s = 0; s < N; s = s + 1) begin
-      sc_quarters = quantum(weight_i[s*3+:3]);
+      sc_quarters_d[s*3+:3] = quantum(weight_i[s*3+:3]);
+      sc_charge = sc_charge_q[s*3+:3];
       sc_sum = {
         {(GAIN_W - CREDIT_W) {1'b0}},
         (sc_refill[s] ? CREDIT_FRAME : sc_credit_q[s*CREDIT_W+:CREDIT_W])
@@ -322,28 +334,33 @@ module ut_sched (
         if (arb_decided[p] && (arb_won[p*N+s] ||
                                sc_cand_session[s*SESSION_W+PORT_SHIFT+:OPORT_W] == p[OPORT_W-1:0])) begin
           sc_visits = {1'b0, arb_extra[p*2+:2]} + {2'b00, (arb_won[p*N+s] || arb_passed[p*N+s])};
-          sc_sum = sc_sum + {{(GAIN_W - 6) {1'b0}}, {3'd0, sc_visits} * {3'd0, sc_quarters}};
+          sc_sum = sc_sum + {{(GAIN_W - 6) {1'b0}}, {3'd0, sc_visits} * {3'd0, sc_charge}};
         end
         sc_won_any = sc_won_any || arb_won[p*N+s];
       end
+      sc_short[s] = sc_won_any && (sc_sum < {{(GAIN_W - CREDIT_W) {1'b0}}, CREDIT_FRAME});
       if (sc_won_any) begin
-        sc_sum = (sc_sum >= {{(GAIN_W - CREDIT_W) {1'b0}}, CREDIT_FRAME}) ?
-            sc_sum - {{(GAIN_W - CREDIT_W) {1'b0}}, CREDIT_FRAME} : {GAIN_W{1'b0}};
+        sc_sum = sc_sum - {{(GAIN_W - CREDIT_W) {1'b0}}, CREDIT_FRAME};
       end
       sc_credit_d[s*CREDIT_W+:CREDIT_W] =
           (sc_sum > {{(GAIN_W - CREDIT_W) {1'b0}}, CREDIT_FRAME}) ? CREDIT_FRAME : sc_sum[CREDIT_W-1:0];
-      sc_rounds_d[s*ROUNDS+:ROUNDS] = rounds(sc_credit_d[s*CREDIT_W+:CREDIT_W], sc_quarters);
+      sc_rounds_d[s*ROUNDS+:ROUNDS] = rounds(sc_credit_d[s*CREDIT_W+:CREDIT_W],
+                                             sc_quarters_d[s*3+:3]);
       sc_rounds[s*ROUNDS+:ROUNDS] = sc_refill[s] ? 4'b0001 : sc_rounds_q[s*ROUNDS+:ROUNDS];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sc_credit_q <= {(N * CREDIT_W) {1'b0}};
-      sc_rounds_q <= {N{4'b1000}};
+      sc_credit_q   <= {(N * CREDIT_W) {1'b0}};
+      sc_rounds_q   <= {N{4'b1000}};
+      sc_quarters_q <= {N{3'd1}};
+      sc_charge_q   <= {N{3'd1}};
     end else begin
-      sc_credit_q <= sc_credit_d;
-      sc_rounds_q <= sc_rounds_d;
+      sc_credit_q   <= sc_credit_d;
+      sc_rounds_q   <= sc_rounds_d;
+      sc_quarters_q <= sc_quarters_d;
+      sc_charge_q   <= sc_quarters_q;
     end
   end
 

@@ -10,7 +10,10 @@ module ut_cov_sched (
     share_ok,
     sess_ok,
     sess_hold_i,
-    kill_i
+    kill_i,
+    arb_decided,
+    sc_charge_q,
+    sc_quarters_d
 );
 
 `include "ut_build.vh"
@@ -26,6 +29,9 @@ module ut_cov_sched (
   input logic [UT_SESSIONS-1:0] sess_ok;
   input logic [UT_SESSIONS-1:0] sess_hold_i;
   input logic [N-1:0] kill_i;
+  input logic [UT_ORDER_PORTS-1:0] arb_decided;
+  input logic [N*3-1:0] sc_charge_q;
+  input logic [N*3-1:0] sc_quarters_d;
 
   // --------------------------------------------------------------------------
   // Candidates that wait
@@ -50,6 +56,9 @@ module ut_cov_sched (
     end
   end
 
+  // a quantum that moved since the decision whose credit is taken now
+  wire cov_weight_moved = (arb_decided != '0) && (sc_charge_q != sc_quarters_d);
+
   // --------------------------------------------------------------------------
   // Cover groups
   // --------------------------------------------------------------------------
@@ -58,6 +67,7 @@ module ut_cov_sched (
     cp_share_empty: coverpoint cov_share_empty iff (rst_n) {bins waits = {1'b1};}
     cp_session_hold: coverpoint cov_held iff (rst_n) {bins waits = {1'b1};}
     cp_kill: coverpoint cov_killed iff (rst_n) {bins killed = {1'b1};}
+    cp_weight_moved: coverpoint cov_weight_moved iff (rst_n) {bins pending = {1'b1};}
   endgroup
 
   cg_sched_state cov_sched_state = new;

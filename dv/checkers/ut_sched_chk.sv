@@ -19,7 +19,8 @@ module ut_sched_chk (
     rel_valid_o,
     rel_o,
     rel_ready_i,
-    sq_credit_o
+    sq_credit_o,
+    sc_short
 );
 
 `include "ut_build.vh"
@@ -45,6 +46,7 @@ module ut_sched_chk (
   input logic [REL_W-1:0] rel_o;
   input logic rel_ready_i;
   input logic [UT_STRATS-1:0] sq_credit_o;
+  input logic [UT_STRATS-1:0] sc_short;
 
   // --------------------------------------------------------------------------
   // Grants
@@ -153,6 +155,10 @@ module ut_sched_chk (
 
   a_grant_single :
   assert property (@(posedge clk) disable iff (!rst_n) !chk_double);
+
+  // the credit of every winner covers its frame
+  a_credit_covers_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_short == '0);
 
   // --------------------------------------------------------------------------
   // Releases and rejects

@@ -159,8 +159,14 @@ module tb_sched;
   int last_grant[N];
   bit backlog[N];
 
+  // A decision counts with the weights of the cycle before it, which ends
+  // three edges before the monitor sees the grant, so the monitor keeps the
+  // weights of its last two edges.
+  logic [N*3-1:0] weight_last;
+  logic [N*3-1:0] weight_prior;
+
   function automatic int quantum_of(int s);
-    int w = int'(weight[s*3+:3]);
+    int w = int'(weight_prior[s*3+:3]);
     return (w == 0) ? 1 : (w > 4) ? 4 : w;
   endfunction
 
@@ -557,6 +563,8 @@ module tb_sched;
         end
       end
     end
+    weight_prior = weight_last;
+    weight_last  = weight;
   end
 
   // ==========================================================================
@@ -1368,6 +1376,53 @@ module tb_sched;
     drain(2000);
   endtask
 
+  // Strategies 0 to 3 saturate port 0 while their weights are rewritten at
+  // random cycles. Every decision is checked visit by visit with the weights
+  // of the cycle before it, so a write in the decision cycle or the cycle
+  // after counts only from the next decision. The writes must have met those
+  // two cycles often enough.
+  task automatic test_weight_write(int cycles);
+    int writes[$];
+    int offset_count[5];
+    int d;
+    start("WEIGHT writes around decisions");
+    drr_on = 1;
+    frame_len[0] = 3;
+    for (int s = 0; s < 4; s++) weight[s*3+:3] = 3'(s + 1);
+    wait_cycles(2);
+    for (int s = 0; s < 4; s++) mode[s] = 1;
+    repeat (cycles) begin
+      wait_cycles(1);
+      if ($urandom_range(99) < 25) begin
+        int s;
+        s = $urandom_range(3);
+        weight[s*3+:3] = 3'($urandom_range(7));
+        writes.push_back(cycle);
+      end
+    end
+    for (int s = 0; s < 4; s++) mode[s] = 0;
+    drain(1000);
+
+    // Offset of each write from the nearest decision, -2 to 2. A grant is
+    // logged a cycle after the cycle of its decision.
+    for (int i = 0; i < 5; i++) offset_count[i] = 0;
+    d = 0;
+    foreach (writes[i]) begin
+      while (d + 1 < grant_cycles.size() && grant_cycles[d+1] - 1 <= writes[i] + 2) d++;
+      for (int k = d; k >= 0 && k >= d - 1; k--) begin
+        int offset;
+        offset = writes[i] - (grant_cycles[k] - 1);
+        if (offset >= -2 && offset <= 2) offset_count[offset+2]++;
+      end
+    end
+    $display("   weight writes: %0d, at decision offsets -2 to 2: %0d %0d %0d %0d %0d, %0d decisions as the model",
+             writes.size(), offset_count[0], offset_count[1], offset_count[2], offset_count[3], offset_count[4],
+             drr_checked);
+    if (offset_count[2] < 100 || offset_count[3] < 100)
+      fail("weight writes: too few writes in a decision cycle or the cycle after");
+    if (drr_checked < cycles / 10) fail($sformatf("weight writes: %0d decisions checked", drr_checked));
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -1382,6 +1437,7 @@ module tb_sched;
       test_fair(100000);
       test_weights(100000);
       test_weight_limits();
+      test_weight_write(20000);
       test_idle_credit();
       test_visits();
       test_buckets();
