@@ -570,12 +570,13 @@ Each runs in the bench of both builds and checks its outcome.
        arrives in the cycle of the decision (``ut_arb`` and
        ``ut_arb_line``, a bypass that finishes in its first beat). Two of
        them carry a bad verdict.
-     - The cut packet leaves as one beat in the cycle after it arrives,
-       with the bytes that arrived. H moves past all its messages, which
-       are never delivered, the other line's whole copy is a duplicate,
-       no gap is reported, and the next packet passes with no added delay.
-       With a bad verdict the range is reported bad and the other line's
-       copy is delivered.
+     - The cut packet leaves as one beat in the cycle after its last beat
+       arrives, with the bytes that arrived, or from its buffer when it
+       ends in the beat of its fields (6 bytes). H moves past all its
+       messages, which are never delivered, the other line's whole copy is
+       a duplicate, no gap is reported, and the next packet passes with no
+       added delay. With a bad verdict the range is reported bad and the
+       other line's copy is delivered.
    * - ``tb_sched``
      - ``WEIGHT`` writes in a quarter of 20,000 cycles to four strategies
        that saturate one port, at least 100 of them in a decision cycle and
