@@ -622,20 +622,6 @@ exclusion that names a function covers every point of its body.
        path. Hits are accepted: a top-level run hits the point three times
        or not at all, whatever its feed events, because the harness starts
        from a random initial state that depends on the seed.
-   * - both
-     - ``ut_arb``, a live packet that finishes in its first beat, and
-       ``ut_arb_line``, a bypass that finishes in its first beat
-     - cond_then
-     - Unspecified. Only a packet that ends in the beat of its first message
-       byte reaches these points. Its messages are cut short, and the
-       specification does not state how such a packet moves H.
-   * - both
-     - ``ut_sched``, credit of a winner below one frame, clamped to zero
-     - cond_else
-     - Unspecified. The rounds of a candidate are computed a cycle before
-       its credit, so only a ``WEIGHT`` write that lowers the winner's
-       quantum in the decision cycle reaches this point. The specification
-       does not state in which decision a ``WEIGHT`` write first counts.
 
 Unit cases for coverage
 -----------------------
@@ -674,6 +660,27 @@ Each runs in the bench of both builds and checks its outcome.
      - Each frame ends with an Error character and an aborted record, and
        the session reads back ``SND_NXT``, ``CLORD`` and ``IPID`` as the
        model holds them.
+   * - ``tb_arb``
+     - Packets cut short after their header fields, with 6 to 10 bytes of
+       the big-endian layout and 7 to 10 bytes of a layout with an 8-byte
+       header, so that the last beat, holding none to two message bytes,
+       arrives in the cycle of the decision (``ut_arb`` and
+       ``ut_arb_line``, a bypass that finishes in its first beat). Two of
+       them carry a bad verdict.
+     - The cut packet leaves as one beat in the cycle after its last beat
+       arrives, with the bytes that arrived, or from its buffer when it
+       ends in the beat of its fields (6 bytes). H moves past all its
+       messages, which are never delivered, the other line's whole copy is
+       a duplicate, no gap is reported, and the next packet passes with no
+       added delay. With a bad verdict the range is reported bad and the
+       other line's copy is delivered.
+   * - ``tb_sched``
+     - ``WEIGHT`` writes in a quarter of 20,000 cycles to four strategies
+       that saturate one port, at least 100 of them in a decision cycle and
+       100 in the cycle after.
+     - Every decision matches the visit-by-visit model with the weights of
+       the cycle before the decision, and the checker asserts that every
+       winner's credit covers its frame.
 
 Cover groups
 ------------
@@ -746,6 +753,11 @@ arguments from each instance's own block, so that every instance counts.
      - ``cp_deficit`` full_frame, one_round, two_rounds, three_rounds
      - Extra deficit rounds before the winner holds a frame of credit.
      - ``tb_sched``, ``main_a``, ``host_contention``
+   * -
+     - ``cp_weight_moved`` pending
+     - A ``WEIGHT`` write changes a quantum in the cycle in which a
+       decision takes its credit with the old one.
+     - ``tb_sched``
    * -
      - ``cp_host`` contended_grant, contended_wait, and ``cp_host_alone``
        grant

@@ -139,7 +139,6 @@ const Entry kEntries[] = {
     UT_ENTRY(UT_SS_KILLED),
     UT_ENTRY(UT_S_SWITCH_REQUEST),
     UT_ENTRY(UT_UNIT_RISK),
-    UT_ENTRY(UT_UNIT_SCHED),
     UT_ENTRY(UT_UNIT_TIME),
     UT_ENTRY(UT_TBL_DEC_FRAME),
     UT_ENTRY(UT_TBL_DEC_TYPE),
@@ -190,5 +189,4 @@ extern "C" unsigned ut_regs_s_reason(unsigned r) { return UT_REG_S_REASON(r); }
 extern "C" unsigned ut_regs_unit_dec(unsigned f) { return UT_UNIT_DEC(f); }
 extern "C" unsigned ut_regs_unit_book(unsigned f) { return UT_UNIT_BOOK(f); }
 extern "C" unsigned ut_regs_unit_trg(unsigned f) { return UT_UNIT_TRG(f); }
-extern "C" unsigned ut_regs_unit_arb(unsigned f) { return UT_UNIT_ARB(f); }
 extern "C" unsigned ut_regs_unit_txb(unsigned p) { return UT_UNIT_TXB(p); }

@@ -28,7 +28,6 @@ package ut_regs;
   import "DPI-C" pure function int unsigned ut_regs_unit_dec(input int unsigned f);
   import "DPI-C" pure function int unsigned ut_regs_unit_book(input int unsigned f);
   import "DPI-C" pure function int unsigned ut_regs_unit_trg(input int unsigned f);
-  import "DPI-C" pure function int unsigned ut_regs_unit_arb(input int unsigned f);
   import "DPI-C" pure function int unsigned ut_regs_unit_txb(input int unsigned p);
 
   // ==========================================================================
@@ -154,7 +153,6 @@ package ut_regs;
   int unsigned UT_SS_KILLED            = ut_regs_value("UT_SS_KILLED");
   int unsigned UT_S_SWITCH_REQUEST     = ut_regs_value("UT_S_SWITCH_REQUEST");
   int unsigned UT_UNIT_RISK            = ut_regs_value("UT_UNIT_RISK");
-  int unsigned UT_UNIT_SCHED           = ut_regs_value("UT_UNIT_SCHED");
   int unsigned UT_UNIT_TIME            = ut_regs_value("UT_UNIT_TIME");
   int unsigned UT_TBL_DEC_FRAME        = ut_regs_value("UT_TBL_DEC_FRAME");
   int unsigned UT_TBL_DEC_TYPE         = ut_regs_value("UT_TBL_DEC_TYPE");
@@ -248,10 +246,6 @@ package ut_regs;
 
   function automatic int unsigned UT_UNIT_TRG(int unsigned f);
     return ut_regs_unit_trg(f);
-  endfunction
-
-  function automatic int unsigned UT_UNIT_ARB(int unsigned f);
-    return ut_regs_unit_arb(f);
   endfunction
 
   function automatic int unsigned UT_UNIT_TXB(int unsigned p);
