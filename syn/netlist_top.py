@@ -5,10 +5,14 @@
 # Each netlist is flattened onto the Liberty functions of its cells before
 # Verilator reads it. With the platform's Verilog cell models, whose flops
 # are UDP tables, three units of 95,000 cells gave 229 MB of C++, against
-# 39 MB for ut_dec alone when flattened. A unit parameter that the netlist no
-# longer has is declared again with its synthesized value. The list fails
-# when an instance of ut_top could need another netlist than the one
-# synthesized.
+# 39 MB for ut_dec alone when flattened.
+#
+# A unit is replaced by a wrapper of its own name. An instance whose
+# parameters equal the synthesized values takes the netlist, and any other
+# instance keeps the unit's RTL, renamed. The synthesized values are the RTL
+# defaults with the unit's top parameters from the flow config. Each wrapper
+# prints at time 0 which of the two it holds, so the run log shows the
+# instances that ran as netlists.
 
 import argparse
 import glob
@@ -17,10 +21,9 @@ import re
 import subprocess
 import sys
 
-from netlist_x import box_modules, write_ram_models
+from netlist_x import box_modules, module_ports, write_ram_models
 
 PARAM_RE = re.compile(r"^\s*parameter\s+([A-Z_][A-Z0-9_]*)\s*=\s*(\d+)")
-DEFINES_RE = re.compile(r"^\s*module\s+([A-Za-z_][A-Za-z0-9_$]*)\b")
 
 
 def fail(reason):
@@ -28,24 +31,17 @@ def fail(reason):
     sys.exit(1)
 
 
-def unit_files(rtl, files, unit):
-    """RTL files used by one unit alone, found from module instances."""
-    defined = {}
-    uses = {}
-    for name in files:
-        text = re.sub(r"//.*", "", open(os.path.join(rtl, name)).read())
-        for module in re.findall(r"^\s*module\s+(\w+)", text, re.M):
-            defined[module] = name
-        uses[name] = set(re.findall(r"^\s*(ut_\w+)\s*(?:#|\w+\s*\()", text, re.M))
-    used = set()
-    todo = [unit]
-    while todo:
-        module = todo.pop()
-        if module in used or module not in defined:
-            continue
-        used.add(module)
-        todo.extend(uses[defined[module]])
-    return {defined[module] for module in used}, uses, defined
+def unit_parameters(rtl, unit):
+    """Parameters of the unit's top module with their default values."""
+    params = []
+    with open(os.path.join(rtl, unit + ".v")) as handle:
+        for line in handle:
+            match = PARAM_RE.match(line)
+            if match:
+                params.append((match.group(1), int(match.group(2))))
+            if re.match(r"^\s*\)\s*(\(|;)", line):
+                break
+    return params
 
 
 def parameter_used(rtl, unit, name):
@@ -55,13 +51,78 @@ def parameter_used(rtl, unit, name):
     return len(re.findall(r"\b{}\b".format(name), text)) > 1
 
 
-def build_count(rtl, build, name):
-    with open(os.path.join(rtl, "include", build, "ut_build.vh")) as handle:
-        for line in handle:
-            match = re.match(r"^\s*localparam\s+{}\s*=\s*(\d+)".format(name), line)
-            if match:
-                return int(match.group(1))
-    return None
+def top_parameters(config, rtl, build, unit):
+    """Top parameters that the flow config sets for one unit's synthesis."""
+    goal = "netlist-top-params"
+    command = ["make", "-s", "--no-print-directory", "-f", config,
+               "DESIGN_CONFIG=" + config, "UNIT=" + unit, "UT_BUILD=" + build,
+               "UT_RTL=" + rtl, "UT_RAM_MACROS=0",
+               "--eval", goal + ": ; @echo $(VERILOG_TOP_PARAMS)", goal]
+    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            universal_newlines=True)
+    if result.returncode != 0:
+        fail("reading the top parameters of {} from {}: {}".format(unit, config,
+                                                                    result.stdout.strip()))
+    words = result.stdout.split()
+    if len(words) % 2:
+        fail("odd top parameter list for {}: {}".format(unit, result.stdout.strip()))
+    values = {}
+    for index in range(0, len(words), 2):
+        if not words[index + 1].isdigit():
+            fail("top parameter {} of {} is not a number".format(words[index], unit))
+        values[words[index]] = int(words[index + 1])
+    return values
+
+
+def rename_module(source, target, old, new):
+    """Copy a Verilog file with one module declaration renamed."""
+    pattern = re.compile(r"^(\s*module\s+){}\b".format(re.escape(old)))
+    found = False
+    with open(source) as reader, open(target, "w") as writer:
+        for line in reader:
+            if not found and pattern.match(line):
+                line = pattern.sub(r"\g<1>" + new, line, count=1)
+                found = True
+            writer.write(line)
+    return found
+
+
+def write_wrapper(path, unit, params, synthesized, compared, ports):
+    """Module of the unit's name that picks the netlist or the RTL per instance."""
+    lines = ["module {} #(".format(unit)]
+    lines.append(",\n".join("    parameter {} = {}".format(name, value)
+                            for name, value in params))
+    lines.append(") (")
+    lines.append(",\n".join("    " + name for _, name, _ in ports))
+    lines.append(");")
+    lines.append("")
+    for direction, name, width in ports:
+        vector = "[{}:0] ".format(width - 1) if width > 1 else ""
+        lines.append("  {} {}{};".format(direction, vector, name))
+    lines.append("")
+    pins = ",\n".join("        .{0}({0})".format(name) for _, name, _ in ports)
+    condition = " && ".join("({} == {})".format(name, synthesized[name]) for name in compared)
+    lines.append("  generate")
+    lines.append("    if ({}) begin : g_netlist".format(condition or "1"))
+    lines.append("      initial $display(\"netlist-top: {} netlist at %m\");".format(unit))
+    lines.append("      {}_netlist u_unit (".format(unit))
+    lines.append(pins)
+    lines.append("      );")
+    lines.append("    end else begin : g_rtl")
+    lines.append("      initial $display(\"netlist-top: {} RTL at %m\");".format(unit))
+    if params:
+        overrides = ", ".join(".{0}({0})".format(name) for name, _ in params)
+        lines.append("      {}_rtl #({}) u_unit (".format(unit, overrides))
+    else:
+        lines.append("      {}_rtl u_unit (".format(unit))
+    lines.append(pins)
+    lines.append("      );")
+    lines.append("    end")
+    lines.append("  endgenerate")
+    lines.append("")
+    lines.append("endmodule")
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
 
 
 def main():
@@ -69,60 +130,48 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--units", required=True)
     parser.add_argument("--syn-work", required=True)
+    parser.add_argument("--unit-work", action="append", default=[],
+                        help="UNIT=FOLDER, a synthesis work folder for one unit")
+    parser.add_argument("--config", required=True)
     parser.add_argument("--rtl", required=True)
     parser.add_argument("--liberty", required=True)
     parser.add_argument("--yosys", default="yosys")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     units = args.units.split()
+    rtl = os.path.abspath(args.rtl)
+    config = os.path.abspath(args.config)
     os.makedirs(args.out, exist_ok=True)
+    work = {}
+    for entry in args.unit_work:
+        unit, _, folder = entry.partition("=")
+        if not folder:
+            fail("--unit-work takes UNIT=FOLDER, not " + entry)
+        work[unit] = folder
 
-    # RTL file list of the build
-    listing = os.path.join(args.rtl, args.build + ".f")
+    listing = os.path.join(rtl, args.build + ".f")
     entries = [line.strip() for line in open(listing) if line.strip()]
     files = [os.path.basename(entry) for entry in entries if entry.endswith(".v")]
-    # A unit's files leave the list unless RTL that stays needs them.
-    removed = set()
     for unit in units:
-        own, uses, defined = unit_files(args.rtl, files, unit)
-        removed |= own
-    seen = set()
-    todo = ["ut_top"]
-    while todo:
-        module = todo.pop()
-        if module in seen or module not in defined or module in units:
-            continue
-        seen.add(module)
-        todo.extend(uses[defined[module]])
-    needed = {defined[module] for module in seen}
-    kept = [name for name in files if name not in removed or name in needed]
+        if unit + ".v" not in files:
+            fail("{} is not in {}".format(unit, listing))
 
-    # Unit netlists on the cells' Liberty functions
     libraries = sorted(path for path in glob.glob(os.path.join(args.liberty, "*_RVT_TT_*"))
                        if "FAKE" not in path)
     if not libraries:
         fail("no standard cell Liberty in " + args.liberty)
-    netlists = []
+
+    # Netlist, renamed RTL and wrapper of each unit
+    replaced = {}
     boxes = {}
     for unit in units:
-        netlist = os.path.join(args.syn_work, "results", "asap7", unit, args.build, "1_2_yosys.v")
+        syn_work = work.get(unit, args.syn_work)
+        netlist = os.path.join(syn_work, "results", "asap7", unit, args.build, "1_2_yosys.v")
         if not os.path.exists(netlist):
             fail("no netlist of {} ({}), run make synth-{} SYN_BUILD={}".format(
                 unit, args.build, unit, args.build))
-        params = {}
-        with open(os.path.join(args.rtl, unit + ".v")) as handle:
-            for line in handle:
-                match = PARAM_RE.match(line)
-                if match:
-                    params[match.group(1)] = match.group(2)
-        # One netlist serves every instance only if the value cannot differ.
-        for name, value in params.items():
-            if not parameter_used(args.rtl, unit, name):
-                continue
-            if name == "FEED" and value == "0" and build_count(args.rtl, args.build, "UT_FEEDS") == 1:
-                continue
-            fail("{} needs one netlist per {} value".format(unit, name))
-        boxes_file = os.path.join(args.syn_work, "objects", "asap7", unit, args.build, "ram_boxes.v")
+        boxes_file = os.path.join(syn_work, "objects", "asap7", unit, args.build, "ram_boxes.v")
+
         flat = os.path.join(args.out, unit + "_flat.v")
         if not os.path.exists(flat) or os.path.getmtime(flat) < os.path.getmtime(netlist):
             script = "read_liberty -ignore_miss_func {}; {}read_verilog {}; hierarchy -top {}; " \
@@ -137,41 +186,49 @@ def main():
             if result.returncode != 0:
                 fail("flattening {} failed, see {}".format(unit, log))
             os.replace(flat + ".tmp", flat)
-        copy = os.path.join(args.out, unit + "_netlist.v")
-        header = re.compile(r"^module {}\(".format(re.escape(unit)))
-        found = False
-        in_header = False
-        with open(flat) as source, open(copy, "w") as target:
-            for line in source:
-                target.write(line)
-                if not found and header.match(line):
-                    in_header = True
-                if in_header and line.rstrip().endswith(");"):
-                    in_header = False
-                    found = True
-                    for name, value in sorted(params.items()):
-                        target.write("  parameter {} = {};\n".format(name, value))
-        if not found:
+
+        ports = module_ports(flat, unit)
+        if not ports:
             fail("no module {} in {}".format(unit, netlist))
-        netlists.append(copy)
+        gate = os.path.join(args.out, unit + "_netlist.v")
+        rename_module(flat, gate, unit, unit + "_netlist")
+        source = os.path.join(args.out, unit + "_rtl.v")
+        if not rename_module(os.path.join(rtl, unit + ".v"), source, unit, unit + "_rtl"):
+            fail("no module {} in {}.v".format(unit, unit))
+
+        params = unit_parameters(rtl, unit)
+        synthesized = dict(params)
+        for name, value in top_parameters(config, rtl, args.build, unit).items():
+            if name not in synthesized:
+                fail("the flow sets {} on {}, which has no such parameter".format(name, unit))
+            synthesized[name] = value
+        compared = [name for name, _ in params if parameter_used(rtl, unit, name)]
+        wrapper = os.path.join(args.out, unit + "_select.v")
+        write_wrapper(wrapper, unit, params, synthesized, compared, ports)
+        replaced[unit + ".v"] = [source, gate, wrapper]
+        print("netlist-top {}: {} from {}, netlist where {}".format(
+            args.build, unit, syn_work,
+            " and ".join("{} = {}".format(name, synthesized[name]) for name in compared) or "always"))
+
         try:
             for box in box_modules(boxes_file):
                 boxes[box["name"]] = box
         except ValueError as error:
             fail(str(error))
 
+    # File list: the build's RTL with each unit file swapped for its three
     rams = os.path.join(args.out, "ram_models.v")
     write_ram_models(rams, [boxes[name] for name in sorted(boxes)])
     with open(os.path.join(args.out, "gl.f"), "w") as handle:
         for entry in entries:
             if entry.startswith("+"):
-                handle.write(entry.replace("rtl/", os.path.abspath(args.rtl) + "/") + "\n")
-        for name in kept:
-            handle.write(os.path.join(os.path.abspath(args.rtl), name) + "\n")
-        for path in netlists + [rams]:
-            handle.write(os.path.abspath(path) + "\n")
-    print("netlist-top {}: {} as netlists, {} RAM shapes".format(args.build, " ".join(units),
-                                                                  len(boxes)))
+                handle.write(entry.replace("rtl/", rtl + "/") + "\n")
+        for name in files:
+            for path in replaced.get(name, [os.path.join(rtl, name)]):
+                handle.write(os.path.abspath(path) + "\n")
+        handle.write(os.path.abspath(rams) + "\n")
+    print("netlist-top {}: {} with netlists, {} RAM shapes".format(args.build, " ".join(units),
+                                                                   len(boxes)))
 
 
 if __name__ == "__main__":

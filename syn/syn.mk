@@ -96,9 +96,13 @@ $(foreach build,$(GL_BUILDS),$(addprefix netlist-x-$(build)-,$(SYN_UNITS))): net
 # One top-level test on unit netlists
 # ----------------------------------------------------------------------------
 # The harness is built with the units in GL_TOP_UNITS as their netlists and
-# the rest as RTL, without the bound checkers, which look inside the RTL.
-# ut_txb has one netlist for the first order port only, so it stays RTL. The
-# default list holds the units whose C++ builds here in reasonable time.
+# the rest as RTL, without the bound checkers, which look inside the RTL. An
+# instance whose parameters differ from the synthesized ones keeps the RTL
+# (ut_txb is synthesized for the first order port only). The test fails when
+# a listed unit has no instance on its netlist. SYN_WORK_<unit> takes one
+# unit's netlist from another synthesis folder. The default list holds the
+# units whose C++ builds here in reasonable time. Width warnings stay on, so
+# that a wrapper port narrower or wider than the RTL's is caught.
 GL_TOP_BUILD ?= quote
 GL_TOP_UNITS ?= ut_rxmac ut_parse ut_dec ut_time ut_host_rx ut_host_tx
 GL_TOP_TEST  ?= main_b
@@ -111,16 +115,20 @@ GL_MAKEARGS   = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 netlist-top:
 	@mkdir -p $(GL_TOP)
 	@python3 syn/netlist_top.py --build $(GL_TOP_BUILD) --units "$(GL_TOP_UNITS)" \
-	  --syn-work $(SYN_WORK) --rtl $(SYN_RTL) --liberty $(FLOW_HOME)/platforms/asap7/lib/NLDM \
+	  --syn-work $(SYN_WORK) $(foreach unit,$(GL_TOP_UNITS),$(if $(SYN_WORK_$(unit)),--unit-work $(unit)=$(SYN_WORK_$(unit)))) \
+	  --config syn/config.mk --rtl $(SYN_RTL) --liberty $(FLOW_HOME)/platforms/asap7/lib/NLDM \
 	  --yosys $(YOSYS) --out $(GL_TOP)
 	@sed -n 's/^ *localparam *\([A-Z0-9_]*\) *= *\([0-9]*\);.*/constexpr long long \1 = \2;/p' \
 	  $(SYN_RTL)/include/$(GL_TOP_BUILD)/ut_build.vh > $(GL_TOP)/ut_params.h
 	@start=$$(date +%s); \
-	  $(VERILATOR) $(SIM_VFLAGS) -f $(GL_TOP)/gl.f --top-module ut_top -Mdir $(GL_TOP)/obj_top \
-	  -o $(abspath $(GL_TOP))/ut_sim \
+	  $(VERILATOR) $(SIM_VFLAGS) -Wwarn-WIDTHTRUNC -Wwarn-WIDTHEXPAND -f $(GL_TOP)/gl.f \
+	  --top-module ut_top -Mdir $(GL_TOP)/obj_top -o $(abspath $(GL_TOP))/ut_sim \
 	  -CFLAGS "-std=c++17 -I$(abspath $(GL_TOP)) -I$(abspath dv/model) -I$(abspath dv/harness)" \
 	  -LDFLAGS -lz $(abspath $(SIM_SOURCES)) > $(GL_TOP)/verilate.log 2>&1 \
 	  || { tail -30 $(GL_TOP)/verilate.log; echo "FAIL netlist-top: verilate"; exit 1; }; \
+	  ! grep -A3 "^%Warning-WIDTH.*_select\.v" $(GL_TOP)/verilate.log \
+	  || { echo "FAIL netlist-top: port width differs between netlist and RTL"; exit 1; }; \
+	  echo "netlist-top verilated in $$(( $$(date +%s) - start )) s"; \
 	  $(MAKE) -s -j$(GL_JOBS) -C $(GL_TOP)/obj_top -f Vut_top.mk $(GL_MAKEARGS) > $(GL_TOP)/build.log 2>&1 \
 	  || { tail -30 $(GL_TOP)/build.log; echo "FAIL netlist-top: build"; exit 1; }; \
 	  echo "netlist-top harness built in $$(( $$(date +%s) - start )) s"
@@ -132,8 +140,13 @@ netlist-top:
 	  start=$$(date +%s); \
 	  timeout $(GL_TIMEOUT) $(GL_TOP)/ut_sim --name $(GL_TOP_TEST) --config $(GL_TOP)/cases/$(GL_TOP_TEST).cfg \
 	    $$args > $(GL_TOP)/$(GL_TOP_TEST).log 2>&1; rc=$$?; \
+	  grep "^netlist-top: " $(GL_TOP)/$(GL_TOP_TEST).log; \
 	  tail -5 $(GL_TOP)/$(GL_TOP_TEST).log; \
 	  [ $$rc = 0 ] || { echo "FAIL netlist-top $(GL_TOP_BUILD) $(GL_TOP_TEST): exit code $$rc"; exit 1; }; \
+	  for unit in $(GL_TOP_UNITS); do \
+	    grep -q "^netlist-top: $$unit netlist at " $(GL_TOP)/$(GL_TOP_TEST).log \
+	    || { echo "FAIL netlist-top $(GL_TOP_BUILD): no instance of $$unit ran as a netlist"; exit 1; }; \
+	  done; \
 	  echo "PASS netlist-top $(GL_TOP_BUILD) $(GL_TOP_TEST) in $$(( $$(date +%s) - start )) s:" \
 	    "$(GL_TOP_UNITS) as netlists"
 
