@@ -206,9 +206,9 @@ def main():
         wrapper = os.path.join(args.out, unit + "_select.v")
         write_wrapper(wrapper, unit, params, synthesized, compared, ports)
         replaced[unit + ".v"] = [source, gate, wrapper]
-        print("netlist-top {}: {} from {}, netlist where {}".format(
-            args.build, unit, syn_work,
-            " and ".join("{} = {}".format(name, synthesized[name]) for name in compared) or "always"))
+        where = " and ".join("{} = {}".format(name, synthesized[name]) for name in compared)
+        print("netlist-top {}: {} from {}, netlist {}".format(
+            args.build, unit, syn_work, "where " + where if where else "at every instance"))
 
         try:
             for box in box_modules(boxes_file):
