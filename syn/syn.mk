@@ -97,12 +97,16 @@ $(foreach build,$(GL_BUILDS),$(addprefix netlist-x-$(build)-,$(SYN_UNITS))): net
 # ----------------------------------------------------------------------------
 # The harness is built with the units in GL_TOP_UNITS as their netlists and
 # the rest as RTL, without the bound checkers, which look inside the RTL. An
-# instance whose parameters differ from the synthesized ones keeps the RTL
-# (ut_txb is synthesized for the first order port only). The test fails when
-# a listed unit has no instance on its netlist. SYN_WORK_<unit> takes one
-# unit's netlist from another synthesis folder. The default list holds the
-# units whose C++ builds here in reasonable time. Width warnings stay on, so
-# that a wrapper port narrower or wider than the RTL's is caught.
+# instance whose parameters differ from the synthesized ones keeps its RTL,
+# so only the first order port's ut_txb runs as a netlist. The run fails when
+# a listed unit has no instance on its netlist, and width warnings stay on to
+# catch a port that differs between netlist and RTL. SYN_WORK_<unit> takes
+# one unit's netlist from another synthesis folder.
+#
+# The default list holds the units whose C++ builds here in reasonable time.
+# The other quote units pass in runs of their own: ut_arb, ut_book, ut_risk,
+# ut_sched and ut_txb together (6.5 GB to verilate), then ut_trg and ut_host
+# one at a time (5 GB each), for example GL_TOP_UNITS=ut_trg.
 GL_TOP_BUILD ?= quote
 GL_TOP_UNITS ?= ut_rxmac ut_parse ut_dec ut_time ut_host_rx ut_host_tx
 GL_TOP_TEST  ?= main_b
