@@ -2828,7 +2828,9 @@ void Harness::match_orders(bool final) {
     // arbiter delivered. A good copy whose byte came earlier must have
     // completed its header later, or lost to line A in the same cycle, or
     // been refused, otherwise the delivered copy breaks the arbitration
-    // rules and the order is measured from the earlier byte.
+    // rules and the order is measured from the earlier byte. Copies that
+    // both wait in their buffers are presented in the same cycle, so a
+    // waiting line A copy wins whatever the headers' cycles.
     const DrivenFrame& decider = driven_[size_t(order.frame_id)];
     std::vector<uint8_t> payload(1, uint8_t(decider.port / 2));
     payload.insert(payload.end(), decider.frame.bytes.begin() + long(decider.payload_off), decider.frame.bytes.end());
@@ -2847,7 +2849,8 @@ void Harness::match_orders(bool final) {
                        std::to_string(header);
         if (id == order.frame_id || at >= order.decide_cycle) continue;
         first_byte = std::min(first_byte, at);
-        bool lost_race = header > order.header_cycle || (header == order.header_cycle && decider.port % 2 == 0);
+        bool lost_race = header > order.header_cycle ||
+                         (decider.port % 2 == 0 && (header == order.header_cycle || order.held));
         if (lost_race || model_.refused(id)) continue;
         if (!delivery_failed_) {
           delivery_failed_ = true;

@@ -80,6 +80,7 @@ void Model::reset() {
     feed.decoder_free = 0;
   }
   events_.clear();
+  unhandled_.clear();
   for (int s = 0; s < kStrats; s++) {
     strat_[s] = Strat();
     strat_[s].session = uint32_t(s);
@@ -846,6 +847,7 @@ void Model::parse(const ModelFrame& frame) {
 // that the model has not seen can start before it.
 void Model::schedule(uint64_t cycle, const Event& event) {
   events_.insert({{std::max(cycle, now_), int(event.kind)}, event});
+  if (event.kind == Event::kMessage) unhandled_.insert(event.received);
 }
 
 void Model::advance(uint64_t horizon) {
@@ -871,7 +873,7 @@ void Model::advance(uint64_t horizon) {
       continue;
     }
     if (events_.empty() || event_at >= horizon) {
-      done_ = horizon;
+      done_ = unhandled_.empty() ? horizon : std::min(horizon, *unhandled_.begin());
       break;
     }
 
@@ -880,7 +882,7 @@ void Model::advance(uint64_t horizon) {
     const Event& next = events_.begin()->second;
     bool stale = feed_[next.feed].stale || (kFeeds > 1 && feed_[kFeeds - 1 - next.feed].stale);
     if (next.kind == Event::kMessage && stale && event_at + kHeldReadSlack + kClearWindow + 1 >= horizon) {
-      done_ = event_at;
+      done_ = std::min(event_at, *unhandled_.begin());
       break;
     }
     Event event = events_.begin()->second;
@@ -894,19 +896,18 @@ void Model::handle(uint64_t cycle, const Event& event) {
   int f = event.feed;
   switch (event.kind) {
     case Event::kCount:
-      // Both lines' count fields of one cycle are in before either is
-      // decided, so that line A wins between equals.
-      count_arrived(f, event.packet, cycle);
-      for (auto it = events_.begin(); it != events_.end() && it->first.first == cycle; ++it)
-        if (it->second.kind == Event::kCount && it->second.feed == f) return;
-      break;
     case Event::kVerdict:
-      // every verdict of the cycle is taken before a packet is decided
-      verdict_arrived(f, event.packet, cycle);
+      // Every verdict and both lines' count fields of one cycle are in before
+      // a packet is decided, so that both lines present in that cycle.
+      if (event.kind == Event::kCount)
+        count_arrived(f, event.packet, cycle);
+      else
+        verdict_arrived(f, event.packet, cycle);
       for (auto it = events_.begin(); it != events_.end() && it->first.first == cycle; ++it)
-        if (it->second.kind == Event::kVerdict && it->second.feed == f) return;
+        if ((it->second.kind == Event::kCount || it->second.kind == Event::kVerdict) && it->second.feed == f) return;
       break;
     case Event::kMessage:
+      unhandled_.erase(unhandled_.find(event.received));
       message(f, event.packet, event.start, event.length, event.type_index, event.seq, event.strobe);
       return;
     case Event::kLeg:
@@ -1096,16 +1097,30 @@ void Model::settle(int f, uint64_t cycle) {
       for (const PacketRef& packet : feed.buffer[line]) packet->held_for |= cause;
   }
 
-  while (!feed.pending && cycle >= feed.decide_from) {
-    int pick = -1;
-    for (int line = 0; line < 2; line++) {
-      if (feed.buffer[line].empty()) continue;
-      const Packet& head = *feed.buffer[line].front();
-      if (head.count != 0 && !seq_ge(feed.h, head.seq)) continue;
-      if (pick < 0 || head.arrival < feed.buffer[pick].front()->arrival) pick = line;
+  // one packet a cycle, one that holds H ahead of a duplicate and line A
+  // between equals
+  if (feed.pending || cycle < feed.decide_from) return;
+  int pick = -1;
+  bool pick_holds = false;
+  for (int line = 0; line < 2; line++) {
+    if (feed.buffer[line].empty()) continue;
+    const Packet& head = *feed.buffer[line].front();
+    if (head.count != 0 && !seq_ge(feed.h, head.seq)) continue;
+    bool holds = head.count != 0 && !seq_ge(feed.h, head.seq + head.count);
+    if (pick < 0 || (holds && !pick_holds)) {
+      pick = line;
+      pick_holds = holds;
     }
-    if (pick < 0) return;
-    serve(f, pick, cycle);
+  }
+  if (pick < 0) return;
+  serve(f, pick, cycle);
+
+  feed.decide_from = cycle + 1;
+  if (!feed.pending) {
+    Event wake;
+    wake.kind = Event::kSettle;
+    wake.feed = f;
+    schedule(cycle + 1, wake);
   }
 }
 
@@ -1327,6 +1342,7 @@ void Model::decode(int f, const PacketRef& packet_ref, uint32_t first, uint64_t 
       event.length = avail;
       event.type_index = type_index;
       event.seq = packet.seq + i;
+      event.received = packet.frame.cycle_of(base + pos);
 
       // frame serial, decoded frame at the type byte, and the instrument
       // cycle, where the second of two instruments in one cycle counts later

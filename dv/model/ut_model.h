@@ -205,8 +205,9 @@ class Model {
   // before the horizon (the earliest Start not yet given to the model)
   void rx_frame(const ModelFrame& frame);
   void advance(uint64_t horizon);
-  // Every event before this cycle has been handled. A message held back for
-  // a CLEAR that may still come keeps it below the horizon.
+  // Every order whose deciding byte is received before this cycle has been
+  // fired. A message still queued, also one held back for a CLEAR that may
+  // still come, keeps it at the message's first byte.
   uint64_t done() const { return done_; }
 
   // checker hooks
@@ -380,6 +381,7 @@ class Model {
     int type_index = 0;
     uint32_t seq = 0;
     uint64_t strobe = 0;              // instrument cycle, for leg reads and writes
+    uint64_t received = 0;            // pin cycle of a message's first byte
     uint32_t offset = 0, data = 0;    // host write
     uint32_t clear = 0;               // number of a CLEAR write of the feed
     // orders of one message waiting for their leg reads, with the message's cycle
@@ -474,6 +476,7 @@ class Model {
   uint32_t fw_count_ = 0;
   uint32_t time_incr_ = 0x031A6032;
   std::multimap<std::pair<uint64_t, int>, Event> events_;  // (cycle, kind) -> event
+  std::multiset<uint64_t> unhandled_;  // first byte of every message still queued
   RingConfig strat_ring_[kStrats];
   RingConfig session_ring_[kSessions];
   uint64_t now_ = 0;
