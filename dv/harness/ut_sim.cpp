@@ -3442,6 +3442,20 @@ int Harness::run() {
               (unsigned long long)orders_void_);
   std::printf("%s: %llu orders fired against a CLEAR in flight were not sent\n", opt_.name.c_str(),
               (unsigned long long)orders_optional_);
+  {
+    // every model order, firm or free, and whether a free one reached the wire
+    size_t firm = 0, free_sent = 0, free_unsent = 0;
+    for (size_t i = 0; i < model_.orders.size(); i++) {
+      bool on_wire = i < sent_.size() && sent_[i].on_wire;
+      if (!model_.orders[i].optional)
+        firm++;
+      else if (on_wire)
+        free_sent++;
+      else
+        free_unsent++;
+    }
+    std::printf("orders firm %zu, free sent %zu, free unsent %zu\n", firm, free_sent, free_unsent);
+  }
   std::printf("%s: %llu dropped for a bad verdict, %llu late-failed, %llu killed, %llu gaps, %llu bad ranges, "
               "%llu dead lines, %llu messages on a stale feed\n",
               opt_.name.c_str(), (unsigned long long)orders_bad_dropped_, (unsigned long long)orders_late_failed_,
