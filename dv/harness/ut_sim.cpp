@@ -3455,6 +3455,8 @@ int Harness::run() {
         free_unsent++;
     }
     std::printf("orders firm %zu, free sent %zu, free unsent %zu\n", firm, free_sent, free_unsent);
+    std::printf("%s: %llu ways on a stale feed waited for a CLEAR that left it stale\n",
+                opt_.name.c_str(), (unsigned long long)model_.stats.clear_missed);
   }
   std::printf("%s: %llu dropped for a bad verdict, %llu late-failed, %llu killed, %llu gaps, %llu bad ranges, "
               "%llu dead lines, %llu messages on a stale feed\n",

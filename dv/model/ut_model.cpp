@@ -847,7 +847,7 @@ void Model::parse(const ModelFrame& frame) {
 // that the model has not seen can start before it.
 void Model::schedule(uint64_t cycle, const Event& event) {
   events_.insert({{std::max(cycle, now_), int(event.kind)}, event});
-  if (event.kind == Event::kMessage) unhandled_.insert(event.received);
+  if (event.kind == Event::kMessage || event.kind == Event::kSelect) unhandled_.insert(event.received);
 }
 
 void Model::advance(uint64_t horizon) {
@@ -915,11 +915,39 @@ void Model::handle(uint64_t cycle, const Event& event) {
       return;
     case Event::kHost: host_event(f, event.offset, event.data, event.clear, cycle); break;
     case Event::kSettle: break;
-    case Event::kLegRead: {
+    case Event::kSelect: {
+      unhandled_.erase(unhandled_.find(event.received));
       std::vector<std::vector<ModelOrder>>& fired = *event.fired;
+
+      // a way on a stale feed whose CLEAR found a newer cause asks the next
+      // CLEAR, and fires nothing when none is left in its window
+      uint64_t again = kNever;
+      for (std::vector<ModelOrder>& list : fired)
+        for (ModelOrder& order : list) {
+          if (!order.clear_wait) continue;
+          uint64_t queued = kNever;
+          stale_state(f, order.decide_cycle, order.read_latest, &queued);
+          if (queued != kNever) again = std::min(again, queued);
+        }
+      if (again != kNever) {
+        Event wait = event;
+        schedule(std::max(again, cycle), wait);
+        return;
+      }
       for (std::vector<ModelOrder>& list : fired) {
         size_t kept = 0;
         for (ModelOrder& order : list) {
+          if (order.clear_wait) {
+            order.clear_wait = false;
+            int state = stale_state(f, order.decide_cycle, order.read_latest);
+            bool known_bad = order.bad && order.verdict_cycle + 1 <= order.read_latest + kSelectLatest;
+            if (state == kStaleFirm && !known_bad) {
+              stats.stale_fires++;
+              stats.clear_missed++;
+              continue;
+            }
+            order.optional = state != kStaleClear;
+          }
           if (order.leg) {
             int state = leg_stale(kFeeds - 1 - f, order.leg_read);
             if (state == kStaleFirm) continue;
@@ -974,9 +1002,12 @@ int Model::leg_stale(int f, uint64_t read) const {
 // from first to last. The way must fire when every such read comes at or
 // after a clearing CLEAR, fires nothing when every read falls in a stale span
 // more than kClearWindow cycles before its CLEAR, and is free otherwise,
-// also when a stale cause starts within the range.
-int Model::stale_state(int f, uint64_t first, uint64_t last) const {
+// also when a stale cause starts within the range. A CLEAR still queued may
+// find a newer cause, so a free outcome that rests on one returns its cycle
+// in queued, and the caller asks again once it has been handled.
+int Model::stale_state(int f, uint64_t first, uint64_t last, uint64_t* queued) const {
   const Feed& feed = feed_[f];
+  if (queued) *queued = kNever;
   for (auto span = feed.stale_spans.rbegin(); span != feed.stale_spans.rend(); ++span) {
     if (span->first > last) continue;
     if (span->second <= first) return kStaleClear;
@@ -984,19 +1015,22 @@ int Model::stale_state(int f, uint64_t first, uint64_t last) const {
     uint64_t clear = span->second;
 
     // a CLEAR still queued, also one accepted in the current cycle
+    bool pending_clear = false;
     if (clear == kNever)
       for (const auto& pending : events_) {
         if (pending.first.first > last + kClearWindow) break;
         const Event& host = pending.second;
-        if (host.kind == Event::kHost && host.feed == f && host.offset == 0x04 && ((host.data >> 8) & 1) &&
-            (host.data & 0xFF) == feed.generation) {
+        if (host.kind == Event::kHost && host.feed == f && host.offset == 0x04 && ((host.data >> 8) & 1)) {
           clear = pending.first.first;
+          pending_clear = true;
           break;
         }
       }
 
-    if (clear <= first) return kStaleClear;
-    return clear != kNever && clear <= last + kClearWindow ? kStaleFree : kStaleFirm;
+    if (clear <= first && !pending_clear) return kStaleClear;
+    if (clear == kNever || clear > last + kClearWindow) return kStaleFirm;
+    if (queued && pending_clear) *queued = clear;
+    return kStaleFree;
   }
   return kStaleClear;
 }
@@ -1553,6 +1587,8 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
 
 
   std::vector<std::vector<ModelOrder>> fired(kStrats);
+  bool wait = false;
+  uint64_t wait_until = now_;
 
   for (int k = 0; k < kWays; k++) {
     if (!arm.way_known[k]) {
@@ -1704,7 +1740,8 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     ModelOrder order;
     // A byte read from a buffer may be read from its receive cycle on, up
     // to a little past the model's estimate of the read.
-    int own_stale = stale_state(f, decide_received, decide_latest);
+    uint64_t queued = kNever;
+    int own_stale = stale_state(f, decide_received, decide_latest, &queued);
 
     // A way whose deciding frame is known bad when it is selected fires on a
     // stale feed, and the gate rejects it with reason 10. Neither the cycle
@@ -1716,6 +1753,12 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
       continue;
     }
     bool optional = own_stale == kStaleFree;
+    order.clear_wait = queued != kNever;
+    order.read_latest = decide_latest;
+    if (order.clear_wait) {
+      wait = true;
+      wait_until = std::max(wait_until, queued);
+    }
     order.bad = packet.frame.bad;
     order.verdict_cycle = packet.frame.end_cycle();
     uint64_t decided = packet.frame.cycle_of(base + decide);
@@ -1761,18 +1804,24 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
   }
 
   // Ways with a leg term wait for the stale state and leg frame verdict of
-  // their read cycle, and the strategies of the message choose after them.
+  // their read cycle, and ways on a stale feed for the CLEAR that may end it.
+  // The strategies of the message choose after them.
   bool legs = false;
   for (const std::vector<ModelOrder>& list : fired)
     for (const ModelOrder& order : list) legs = legs || order.leg;
   if (legs) {
+    wait = true;
+    wait_until = std::max(wait_until, strobe + kLegReadDelay);
+  }
+  if (wait) {
     Event event;
-    event.kind = Event::kLegRead;
+    event.kind = Event::kSelect;
     event.feed = f;
     event.start = base;
     event.at = now_;
+    event.received = packet.frame.cycle_of(base + start);
     event.fired = std::make_shared<std::vector<std::vector<ModelOrder>>>(std::move(fired));
-    schedule(strobe + kLegReadDelay, event);
+    schedule(wait_until, event);
     return;
   }
   select(fired, now_, base);

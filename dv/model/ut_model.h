@@ -131,6 +131,8 @@ struct ModelOrder {
   uint64_t read_cycle = 0;            // cycle the decoder delivered the deciding byte
   int held_for = 0;                   // kHeld* causes of that wait
   bool optional = false;              // fired on a stale feed near a clearing CLEAR, may not exist
+  bool clear_wait = false;            // free only if a CLEAR still queued clears stale
+  uint64_t read_latest = 0;           // latest cycle the decoder may read the deciding byte
   int strat = 0;
   int way = 0;
   int row = 0;
@@ -170,6 +172,7 @@ struct ModelStats {
   uint64_t bad_ranges = 0;
   uint64_t dead = 0;
   uint64_t stale_fires = 0;           // messages of a stale feed, which fire nothing
+  uint64_t clear_missed = 0;          // ways on a stale feed whose queued CLEAR did not clear it
 };
 
 // event ring of a strategy or transmit ring of a session
@@ -374,7 +377,7 @@ class Model {
     std::deque<std::pair<uint64_t, PacketRef>> decoded;  // type byte cycle of delivered messages
   };
   struct Event {
-    enum Kind { kVerdict, kCount, kMessage, kLeg, kHost, kSettle, kLegRead } kind;
+    enum Kind { kVerdict, kCount, kMessage, kLeg, kHost, kSettle, kSelect } kind;
     int feed = 0;
     PacketRef packet;
     size_t start = 0, length = 0;     // message
@@ -384,7 +387,8 @@ class Model {
     uint64_t received = 0;            // pin cycle of a message's first byte
     uint32_t offset = 0, data = 0;    // host write
     uint32_t clear = 0;               // number of a CLEAR write of the feed
-    // orders of one message waiting for their leg reads, with the message's cycle
+    // orders of one message waiting for their leg reads or a CLEAR, with the
+    // message's cycle
     std::shared_ptr<std::vector<std::vector<ModelOrder>>> fired;
     uint64_t at = 0;
   };
@@ -452,7 +456,7 @@ class Model {
   uint64_t timer_expiry(int feed) const;
   int leg_stale(int feed, uint64_t read) const;
   void select(std::vector<std::vector<ModelOrder>>& fired, uint64_t at, size_t base);
-  int stale_state(int feed, uint64_t first, uint64_t last) const;
+  int stale_state(int feed, uint64_t first, uint64_t last, uint64_t* queued = nullptr) const;
   void decode(int feed, const PacketRef& packet, uint32_t first_index, uint64_t cycle);
   void message(int feed, const PacketRef& packet, size_t start, size_t length, int type_index, uint32_t seq,
                uint64_t strobe);
