@@ -499,7 +499,9 @@ The cycle in which a gap is taken is fixed only within the waits of section
 the records of the previous cause not yet queued). The outcome of a way with
 a leg term is therefore free, fired or not, when its read cycle comes after
 the first cycle in which the gap's cause holds and no later than the cycle
-in which the last of those waits ends.
+in which the last of those waits ends. The records of a cause are queued
+within 8 cycles of it, so the wait for them ends no later than 8 cycles
+after the previous cause of the leg feed.
 
 Triggers
 ========

@@ -76,8 +76,7 @@ constexpr uint64_t kSelectLatest = 13;
 // the leg feed's stale state and leg frame verdict of that cycle.
 constexpr uint64_t kLegReadDelay = 6;
 // The arbiter takes a gap only once the records of the previous cause are
-// queued. No figure is given for that wait, so the model leaves leg reads
-// free up to this many cycles after the previous cause.
+// queued, which takes at most this many cycles after that cause.
 constexpr uint64_t kCauseRecordCycles = 8;
 
 // A leg update is seen by reads whose instrument field is received at or
