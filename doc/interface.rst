@@ -317,7 +317,9 @@ not. A later message is evaluated with stale clear. The deciding byte is
 the last byte that the way reads, and the cycle in which a byte is read from
 an elastic buffer is not specified beyond coming after the cycle it was
 received. A message read from a buffer may therefore fire or not whenever
-that read can fall in those 8 cycles. While a feed is stale no trigger of
+that read can fall in those 8 cycles. A way that does not fire there makes no
+order, so it takes no exposure or bucket token and no reject counts it, also
+when its frame turns out bad. While a feed is stale no trigger of
 that feed fires, and a leg term of the other feed whose leg read falls in
 that time is false (section 7). The book keeps updating.
 

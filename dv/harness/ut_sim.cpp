@@ -2691,7 +2691,7 @@ void Harness::match_orders(bool final) {
           skipped.feed == order.feed || first_decide(i) + kFeedOrderWindow < earliest_decide(size_t(found));
       if (skipped.optional && behind) {
         order_done_[i] = 1;
-        model_.release(skipped.risk_slot, skipped.qty);
+        model_.unfire(int(i));
         orders_optional_++;
         continue;
       }
@@ -3255,7 +3255,7 @@ void Harness::close_orders(bool void_them) {
     if (void_them) {
       orders_void_++;
     } else if (order.optional) {
-      model_.release(order.risk_slot, order.qty);
+      model_.unfire(int(i));
       orders_optional_++;
     } else if (model_.killed_at(order.strat, kNever - 1) && !model_.killed_at(order.strat, order.risk_cycle)) {
       order.reason = kRejKill;

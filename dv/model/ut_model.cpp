@@ -714,6 +714,14 @@ void Model::release(int risk_slot, uint32_t qty) {
   slot.exposure -= std::min(slot.exposure, qty);
 }
 
+void Model::unfire(int number) {
+  const ModelOrder& order = orders[size_t(number)];
+  if (order.reason != kPass) return;
+  release(order.risk_slot, order.qty);
+  Strat& s = strat_[order.strat];
+  s.bucket_level = std::min(uint64_t(s.bucket_depth) * kBucketUnit, s.bucket_level + kBucketUnit);
+}
+
 void Model::session_advance(int session, uint32_t payload, bool aborted) {
   if (aborted) return;
   session_[session].snd_nxt += payload;

@@ -214,6 +214,8 @@ class Model {
 
   // checker hooks
   void release(int risk_slot, uint32_t qty);
+  // a free order that never fired gives back its exposure and bucket token
+  void unfire(int order);
   // the response of a register write, first presented on s_axil_bvalid
   void write_response(uint32_t addr, uint64_t cycle);
   void add_reject(int strat, int reason = kRejQueue) {
