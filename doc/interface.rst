@@ -323,7 +323,9 @@ not. A later message is evaluated with stale clear. The deciding byte is
 the last byte that the way reads, and the cycle in which a byte is read from
 an elastic buffer is not specified beyond coming after the cycle it was
 received. A message read from a buffer may therefore fire or not whenever
-that read can fall in those 8 cycles. While a feed is stale no trigger of
+that read can fall in those 8 cycles. A way that does not fire there makes no
+order, so it takes no exposure or bucket token and no reject counts it, also
+when its frame turns out bad. While a feed is stale no trigger of
 that feed fires, and a leg term of the other feed whose leg read falls in
 that time is false (section 7). The book keeps updating.
 
@@ -505,7 +507,9 @@ The cycle in which a gap is taken is fixed only within the waits of section
 the records of the previous cause not yet queued). The outcome of a way with
 a leg term is therefore free, fired or not, when its read cycle comes after
 the first cycle in which the gap's cause holds and no later than the cycle
-in which the last of those waits ends.
+in which the last of those waits ends. The records of a cause are queued
+within 8 cycles of it, so the wait for them ends no later than 8 cycles
+after the previous cause of the leg feed.
 
 Triggers
 ========

@@ -2959,7 +2959,7 @@ void Harness::match_orders(bool final) {
           skipped.feed == order.feed || first_decide(i) + kFeedOrderWindow < earliest_decide(size_t(found));
       if (skipped.optional && behind) {
         order_done_[i] = 1;
-        model_.release(skipped.risk_slot, skipped.qty);
+        model_.unfire(int(i));
         orders_optional_++;
         continue;
       }
@@ -3097,7 +3097,9 @@ void Harness::match_orders(bool final) {
     // arbiter delivered. A good copy whose byte came earlier must have
     // completed its header later, or lost to line A in the same cycle, or
     // been refused, otherwise the delivered copy breaks the arbitration
-    // rules and the order is measured from the earlier byte.
+    // rules and the order is measured from the earlier byte. Copies that
+    // both wait in their buffers are presented in the same cycle, so a
+    // waiting line A copy wins whatever the headers' cycles.
     const DrivenFrame& decider = driven_[size_t(order.frame_id)];
     std::vector<uint8_t> payload(1, uint8_t(decider.port / 2));
     payload.insert(payload.end(), decider.frame.bytes.begin() + long(decider.payload_off), decider.frame.bytes.end());
@@ -3116,7 +3118,8 @@ void Harness::match_orders(bool final) {
                        std::to_string(header);
         if (id == order.frame_id || at >= order.decide_cycle) continue;
         first_byte = std::min(first_byte, at);
-        bool lost_race = header > order.header_cycle || (header == order.header_cycle && decider.port % 2 == 0);
+        bool lost_race = header > order.header_cycle ||
+                         (decider.port % 2 == 0 && (header == order.header_cycle || order.held));
         if (lost_race || model_.refused(id)) continue;
         if (!delivery_failed_) {
           delivery_failed_ = true;
@@ -3521,7 +3524,7 @@ void Harness::close_orders(bool void_them) {
     if (void_them) {
       orders_void_++;
     } else if (order.optional) {
-      model_.release(order.risk_slot, order.qty);
+      model_.unfire(int(i));
       orders_optional_++;
     } else if (model_.killed_at(order.strat, kNever - 1) && !model_.killed_at(order.strat, order.risk_cycle)) {
       order.reason = kRejKill;
@@ -3713,6 +3716,22 @@ int Harness::run() {
               (unsigned long long)orders_void_);
   std::printf("%s: %llu orders fired against a CLEAR in flight were not sent\n", opt_.name.c_str(),
               (unsigned long long)orders_optional_);
+  {
+    // every model order, firm or free, and whether a free one reached the wire
+    size_t firm = 0, free_sent = 0, free_unsent = 0;
+    for (size_t i = 0; i < model_.orders.size(); i++) {
+      bool on_wire = i < sent_.size() && sent_[i].on_wire;
+      if (!model_.orders[i].optional)
+        firm++;
+      else if (on_wire)
+        free_sent++;
+      else
+        free_unsent++;
+    }
+    std::printf("orders firm %zu, free sent %zu, free unsent %zu\n", firm, free_sent, free_unsent);
+    std::printf("%s: %llu ways on a stale feed waited for a CLEAR that left it stale\n",
+                opt_.name.c_str(), (unsigned long long)model_.stats.clear_missed);
+  }
   std::printf("%s: %llu dropped for a bad verdict, %llu late-failed, %llu killed, %llu gaps, %llu bad ranges, "
               "%llu dead lines, %llu messages on a stale feed\n",
               opt_.name.c_str(), (unsigned long long)orders_bad_dropped_, (unsigned long long)orders_late_failed_,

@@ -85,8 +85,7 @@ constexpr int kFrameCredit = 128;
 // the leg feed's stale state and leg frame verdict of that cycle.
 constexpr uint64_t kLegReadDelay = 6;
 // The arbiter takes a gap only once the records of the previous cause are
-// queued. No figure is given for that wait, so the model leaves leg reads
-// free up to this many cycles after the previous cause.
+// queued, which takes at most this many cycles after that cause.
 constexpr uint64_t kCauseRecordCycles = 8;
 
 // A leg update is seen by reads whose instrument field is received at or
@@ -140,6 +139,8 @@ struct ModelOrder {
   uint64_t read_cycle = 0;            // cycle the decoder delivered the deciding byte
   int held_for = 0;                   // kHeld* causes of that wait
   bool optional = false;              // fired on a stale feed near a clearing CLEAR, may not exist
+  bool clear_wait = false;            // free only if a CLEAR still queued clears stale
+  uint64_t read_latest = 0;           // latest cycle the decoder may read the deciding byte
   int strat = 0;
   int way = 0;
   int row = 0;
@@ -179,6 +180,7 @@ struct ModelStats {
   uint64_t bad_ranges = 0;
   uint64_t dead = 0;
   uint64_t stale_fires = 0;           // messages of a stale feed, which fire nothing
+  uint64_t clear_missed = 0;          // ways on a stale feed whose queued CLEAR did not clear it
 };
 
 // event ring of a strategy or transmit ring of a session
@@ -214,12 +216,15 @@ class Model {
   // before the horizon (the earliest Start not yet given to the model)
   void rx_frame(const ModelFrame& frame);
   void advance(uint64_t horizon);
-  // Every event before this cycle has been handled. A message held back for
-  // a CLEAR that may still come keeps it below the horizon.
+  // Every order whose deciding byte is received before this cycle has been
+  // fired. A message still queued, also one held back for a CLEAR that may
+  // still come, keeps it at the message's first byte.
   uint64_t done() const { return done_; }
 
   // checker hooks
   void release(int risk_slot, uint32_t qty);
+  // a free order that never fired gives back its exposure and bucket token
+  void unfire(int order);
   // the response of a register write, first presented on s_axil_bvalid
   void write_response(uint32_t addr, uint64_t cycle);
   void add_reject(int strat, int reason = kRejQueue) {
@@ -392,16 +397,18 @@ class Model {
     std::deque<std::pair<uint64_t, PacketRef>> decoded;  // type byte cycle of delivered messages
   };
   struct Event {
-    enum Kind { kVerdict, kCount, kMessage, kLeg, kHost, kSettle, kLegRead } kind;
+    enum Kind { kVerdict, kCount, kMessage, kLeg, kHost, kSettle, kSelect } kind;
     int feed = 0;
     PacketRef packet;
     size_t start = 0, length = 0;     // message
     int type_index = 0;
     uint32_t seq = 0;
     uint64_t strobe = 0;              // instrument cycle, for leg reads and writes
+    uint64_t received = 0;            // pin cycle of a message's first byte
     uint32_t offset = 0, data = 0;    // host write
     uint32_t clear = 0;               // number of a CLEAR write of the feed
-    // orders of one message waiting for their leg reads, with the message's cycle
+    // orders of one message waiting for their leg reads or a CLEAR, with the
+    // message's cycle
     std::shared_ptr<std::vector<std::vector<ModelOrder>>> fired;
     uint64_t at = 0;
   };
@@ -475,7 +482,7 @@ class Model {
   uint64_t timer_expiry(int feed) const;
   int leg_stale(int feed, uint64_t read) const;
   void select(std::vector<std::vector<ModelOrder>>& fired, uint64_t at, size_t base);
-  int stale_state(int feed, uint64_t first, uint64_t last) const;
+  int stale_state(int feed, uint64_t first, uint64_t last, uint64_t* queued = nullptr) const;
   void decode(int feed, const PacketRef& packet, uint32_t first_index, uint64_t cycle);
   void message(int feed, const PacketRef& packet, size_t start, size_t length, int type_index, uint32_t seq,
                uint64_t strobe);
@@ -500,6 +507,7 @@ class Model {
   uint32_t fw_count_ = 0;
   uint32_t time_incr_ = 0x031A6032;
   std::multimap<std::pair<uint64_t, int>, Event> events_;  // (cycle, kind) -> event
+  std::multiset<uint64_t> unhandled_;  // first byte of every message still queued
   RingConfig strat_ring_[kStrats];
   RingConfig session_ring_[kSessions];
   uint64_t now_ = 0;
