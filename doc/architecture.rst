@@ -279,6 +279,12 @@ tail write releases it in the cycle of its write response. A record at the
 head of a port's queue therefore always finds room in its ring, and a full
 ring never delays the other sessions of the port.
 
+The ring full flags are registers as well, loaded from the next tail, size
+and allocation values. The capture pick then only selects between two
+precomputed hold outcomes, one for a record that stays queued and one for a
+record that leaves and is written, which keeps the pick, the subtract and the
+compare out of one cycle.
+
 Reaction stages
 ===============
 
