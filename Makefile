@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, elab, mutant and model targets
+# Makefile : lint, test, coverage, elab, mutant and model targets
 # ============================================================================
 
 VARIANT    ?= quote
@@ -89,49 +89,65 @@ $(addprefix elab-,$(VARIANTS)): elab-%:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-# Both builds are rules of this one make, so that -j orders all the work. The
-# two host benches and the harnesses take longest and are listed first.
+# Every test build collects coverage, so each unit bench and top-level test
+# runs once and the coverage check (dv/cov.mk) reads the data of both builds.
+# The runs record their exit codes and always succeed, so that the check
+# also runs when a test fails. The two host benches and the harnesses take
+# longest and are listed first.
+COV_ROOT := $(BUILD_ROOT)/cov
+COV_DATA := $(COV_ROOT)/data
+
 test: $(BUILD_ROOT)/unit/spread/host/Vtb_host $(BUILD_ROOT)/unit/quote/host/Vtb_host \
       $(BUILD_ROOT)/spread/ut_sim $(BUILD_ROOT)/quote/ut_sim \
-      test-top-quote test-top-spread unit-tests-quote unit-tests-spread
+      test-top-quote test-top-spread unit-tests-quote unit-tests-spread coverage-check
 
 test-units-spread: unit-tests-spread
 
-# Arguments: build, unit, bench folder, extra Verilator options, checkers,
-# run target prefix, coverage data folder.
-define unit_rule
-$(3)/$(1)/$(2)/Vtb_$(2): $$(wildcard rtl/*.v rtl/include/*.vh rtl/include/$(1)/*.vh dv/unit/$(2)/*) $(5)
-	@mkdir -p $(3)/$(1)/$(2)
-	+@start=$$(now); \
-	  { $$(VERILATOR) $$(VFLAGS) $(4) -f rtl/$(1).f $(5) \
-	    $$(if $$(wildcard dv/unit/$(2)/files.f),-f dv/unit/$(2)/files.f) dv/unit/$(2)/tb_$(2).sv \
-	    --top-module tb_$(2) -Mdir $(3)/$(1)/$(2) \
-	    && $$(MAKE) -s -C $(3)/$(1)/$(2) -f Vtb_$(2).mk $$(call unit_makeargs,$(2)) ; } \
-	  > $(3)/$(1)/$(2)/build.log 2>&1 \
-	  || { tail -40 $(3)/$(1)/$(2)/build.log; echo "FAIL $(6)-$(2)$(if $(filter spread,$(1)),-spread): build"; exit 1; }; \
-	  $$(call log_job,build $(3)/$(1)/$(2))
+# The cover checkers hold no assertion, and the mutant copies build them too.
+UNIT_CHECKERS := $(wildcard dv/checkers/*.sv)
 
-$(6)-run-$(1)-$(2): $(3)/$(1)/$(2)/Vtb_$(2)
-	@$(if $(7),mkdir -p $(7); )start=$$(now); \
-	  timeout $(UNIT_TIMEOUT) $(3)/$(1)/$(2)/Vtb_$(2) +verilator+rand+reset+2 +verilator+seed+$$(SEED) \
-	    $(if $(7),+verilator+coverage+file+$(7)/unit_$(1)_$(2).dat) \
-	    > $(3)/$(1)/$(2)/run.log 2>&1; rc=$$$$?; \
-	  $$(call log_job,run $(3)/$(1)/$(2)); \
-	  [ $$$$rc = 0 ] && grep -q "^PASS tb_$(2)" $(3)/$(1)/$(2)/run.log \
-	  && echo "PASS $(6)-$(2)$(if $(filter spread,$(1)),-spread)" \
-	  || { tail -20 $(3)/$(1)/$(2)/run.log; echo "FAIL $(6)-$(2)$(if $(filter spread,$(1)),-spread)"; exit 1; }
-.PHONY: $(6)-run-$(1)-$(2)
+# The benches keep every module a class of its own, so that a mutant copy of
+# a bench compiles again only the output groups that hold the changed module
+# and takes the testbench's objects from the object cache. The copies use
+# these options too, coverage included, for the same reason. Toggle points
+# carry no goal and are left out, because they slowed each mutant by more
+# than half.
+UNIT_TEST_VFLAGS := -fno-inline --coverage-line --coverage-user
+
+# Arguments: build, unit.
+define unit_rule
+$(BUILD_ROOT)/unit/$(1)/$(2)/Vtb_$(2): $$(wildcard rtl/*.v rtl/include/*.vh rtl/include/$(1)/*.vh dv/unit/$(2)/*) $(UNIT_CHECKERS)
+	@mkdir -p $(BUILD_ROOT)/unit/$(1)/$(2)
+	+@start=$$(now); \
+	  { $$(VERILATOR) $$(VFLAGS) $$(UNIT_TEST_VFLAGS) -f rtl/$(1).f $(UNIT_CHECKERS) \
+	    $$(if $$(wildcard dv/unit/$(2)/files.f),-f dv/unit/$(2)/files.f) dv/unit/$(2)/tb_$(2).sv \
+	    --top-module tb_$(2) -Mdir $(BUILD_ROOT)/unit/$(1)/$(2) \
+	    && $$(MAKE) -s -C $(BUILD_ROOT)/unit/$(1)/$(2) -f Vtb_$(2).mk $$(call unit_makeargs,$(2)) ; } \
+	  > $(BUILD_ROOT)/unit/$(1)/$(2)/build.log 2>&1 \
+	  || { tail -40 $(BUILD_ROOT)/unit/$(1)/$(2)/build.log; echo "FAIL test-$(2)$(if $(filter spread,$(1)),-spread): build"; exit 1; }; \
+	  $$(call log_job,build $(BUILD_ROOT)/unit/$(1)/$(2))
+
+unit-run-$(1)-$(2): $(BUILD_ROOT)/unit/$(1)/$(2)/Vtb_$(2)
+	@mkdir -p $(COV_DATA)
+	@rm -f $(COV_DATA)/unit_$(1)_$(2).dat $(BUILD_ROOT)/unit/$(1)/$(2)/run.rc; \
+	  start=$$(now); \
+	  timeout $(UNIT_TIMEOUT) $(BUILD_ROOT)/unit/$(1)/$(2)/Vtb_$(2) +verilator+rand+reset+2 +verilator+seed+$$(SEED) \
+	    +verilator+coverage+file+$(COV_DATA)/unit_$(1)_$(2).dat \
+	    > $(BUILD_ROOT)/unit/$(1)/$(2)/run.log 2>&1; \
+	  echo $$$$? > $(BUILD_ROOT)/unit/$(1)/$(2)/run.rc; \
+	  $$(call log_job,run $(BUILD_ROOT)/unit/$(1)/$(2))
+
+test-run-$(1)-$(2): unit-run-$(1)-$(2)
+	@rc=$$$$(cat $(BUILD_ROOT)/unit/$(1)/$(2)/run.rc 2> /dev/null || echo 1); \
+	  [ $$$$rc = 0 ] && grep -q "^PASS tb_$(2)" $(BUILD_ROOT)/unit/$(1)/$(2)/run.log \
+	  && echo "PASS test-$(2)$(if $(filter spread,$(1)),-spread)" \
+	  || { tail -20 $(BUILD_ROOT)/unit/$(1)/$(2)/run.log; \
+	       echo "FAIL test-$(2)$(if $(filter spread,$(1)),-spread)$$$$([ $$$$rc != 124 ] || echo ": time-out after $(UNIT_TIMEOUT) s")"; \
+	       exit 1; }
+.PHONY: unit-run-$(1)-$(2) test-run-$(1)-$(2)
 endef
 
-UNIT_CHECKERS := $(filter-out dv/checkers/ut_cov_%,$(wildcard dv/checkers/*.sv))
-
-# The test benches keep every module a class of its own, so that a mutant
-# copy of a bench compiles again only the output groups that hold the changed
-# module and takes the testbench's objects from the object cache.
-UNIT_TEST_VFLAGS := -fno-inline
-
-$(foreach variant,$(VARIANTS),$(foreach unit,$(UNITS),\
-  $(eval $(call unit_rule,$(variant),$(unit),$(BUILD_ROOT)/unit,$(UNIT_TEST_VFLAGS),$(UNIT_CHECKERS),test))))
+$(foreach variant,$(VARIANTS),$(foreach unit,$(UNITS),$(eval $(call unit_rule,$(variant),$(unit)))))
 
 $(foreach unit,$(UNITS),$(eval test-$(unit): test-run-$(VARIANT)-$(unit)))
 

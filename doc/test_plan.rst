@@ -434,20 +434,29 @@ equivalent at the bare ``ut_txb`` boundary with free grants.
 Coverage
 ========
 
-Coverage is collected outside CI, because a coverage build and run of the
-tests costs more than a quarter above the normal one (README). ``make
-coverage`` measures both builds, and ``make coverage-quote`` or ``make
-coverage-spread`` measures one. Every unit bench and the harness of the
-build are compiled again with Verilator's line, branch and user coverage and
-with the cover checkers ``dv/checkers/ut_cov_*.sv`` bound in. The unit
-benches also collect toggle points. The harness leaves them out, because
-they add about 60 % to the C++ of the design and carry no goal.
-The unit benches run as in ``make test`` and the top-level tests with the
-options of their lists, and ``dv/coverage.py`` merges the data of each build.
-A point counts as hit when any run of the build hit it in any instance, so
-the unit and top-level runs add up. Points are grouped into units by the RTL
-file name. The RAM, FIFO, reset, CRC, checksum and round-robin wrappers and
-``ut_top`` form the shared group.
+The tests collect coverage themselves, and no build of a bench or harness is
+made without it. ``make test``, and so CI, compiles every unit bench and the
+harness of both builds with Verilator's line, branch and user coverage and
+with the cover checkers ``dv/checkers/ut_cov_*.sv`` bound in. Toggle points
+carry no goal and are not collected, because they add about 60 % to the C++
+of the harness's design and slow each mutant of a unit bench by more than
+half. Each unit bench and top-level test runs once and writes its own data
+file under ``build/cov/data``. When every run of both builds has ended, the
+coverage check (``dv/coverage.py``) reads exactly those files and merges the
+data of each build. It prints the table of each build and one ``PASS`` or
+``FAIL`` line per build (``coverage-quote``, ``coverage-spread``), with a
+line for each reason to fail. The data that a failing test leaves still
+count, and its own verdict fails the run. A run that leaves no data file,
+for example one stopped by its time-out, fails the check. The mutant copies
+of a bench are built with the same options, so that their unchanged objects
+come from the object cache.
+
+``make coverage`` is the same as ``make test``. ``make coverage-quote`` and
+``make coverage-spread`` run the unit and top-level tests of one build and
+check that build alone. A point counts as hit when any run of the build hit
+it in any instance, so the unit and top-level runs add up. Points are
+grouped into units by the RTL file name. The RAM, FIFO, reset, CRC, checksum
+and round-robin wrappers and ``ut_top`` form the shared group.
 
 ``make coverage-units-quote`` and ``make coverage-units-spread`` run the unit
 benches of one build alone, without the harness. Their line and branch
@@ -457,15 +466,15 @@ an exclusion in a module that no bench elaborates (``ut_top``) is printed as
 such.
 
 Every unit must reach 90 % of its line points and 90 % of its branch points
-in each build. Toggle points are reported without a goal. The target fails
-when a unit misses the goal or has no line or branch point, when a build or
-run fails or leaves no data, when a data line cannot be read, when a cover
-group bin is missed without a waiver, and when an exclusion or waiver matches
-no point or matches a point that was hit, unless the exclusion states what
-makes such hits. The points that stay uncovered are
-written to ``uncovered_<build>_<unit>.txt`` in the coverage folder. The
-measured figures, the commit and the runs they come from are given in the
-README.
+in each build. The check fails
+when a unit misses the goal or has no line or branch point, when a run
+leaves no data, when a data line cannot be read, when a cover group bin is
+missed without a waiver, and when an exclusion or waiver matches no point
+or matches a point that was hit, unless the exclusion states what makes
+such hits. Every exclusion and waiver carries its reason in
+``dv/coverage.py``. The points that stay uncovered are written to
+``uncovered_<build>_<unit>.txt`` in ``build/cov``. The measured figures, the
+commit and the runs they come from are given in the README.
 
 Exclusions
 ----------

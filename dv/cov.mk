@@ -1,74 +1,60 @@
 # ============================================================================
-# cov.mk : coverage of the unit and top-level tests, outside CI
+# cov.mk : coverage check over the test runs
 # ============================================================================
-# Included by the Makefile after dv/sim.mk. Every bench and both harnesses are
-# built again with line, branch and user coverage and the cover checkers,
-# which the normal builds leave out.
+# Included by the Makefile after dv/sim.mk. The test builds collect coverage
+# themselves, so the targets below pick the runs of a check and read the data
+# that those runs leave in $(COV_DATA).
 
-COV_ROOT       := $(BUILD_ROOT)/cov
-COV_DATA       := $(COV_ROOT)/data
-COV_VFLAGS     := --coverage-line --coverage-toggle --coverage-user
-# Toggle points carry no goal, and in the harness they add about 60 % to the
-# C++ of the design, so only the unit benches collect them.
-COV_SIM_VFLAGS := --coverage-line --coverage-user
-COV_CHECKERS   := $(UNIT_CHECKERS) $(wildcard dv/checkers/ut_cov_*.sv)
-COV_TIMEOUT    ?= 3600
-COV_GOAL       ?= 90
+COV_GOAL ?= 90
 
-.PHONY: coverage coverage-runs coverage-report $(addprefix coverage-,$(VARIANTS)) \
-        $(addprefix coverage-units-,$(VARIANTS))
+.PHONY: coverage coverage-check coverage-report $(addprefix coverage-,$(VARIANTS)) \
+        $(addprefix coverage-check-,$(VARIANTS)) $(addprefix coverage-units-,$(VARIANTS)) \
+        $(addprefix coverage-check-units-,$(VARIANTS))
 
 # ----------------------------------------------------------------------------
-# Benches and harnesses
+# Runs and their data files
 # ----------------------------------------------------------------------------
-$(foreach variant,$(VARIANTS),$(foreach unit,$(UNITS),\
-  $(eval $(call unit_rule,$(variant),$(unit),$(COV_ROOT)/unit,$(COV_VFLAGS),$(COV_CHECKERS),cov,$(COV_DATA)))))
+cov_unit_runs = $(foreach unit,$(UNITS),unit-run-$(1)-$(unit))
+cov_unit_data = $(foreach unit,$(UNITS),$(COV_DATA)/unit_$(1)_$(unit).dat)
+cov_top_runs  = $(addprefix top-$(1)-,$($(1)_NAMES))
+cov_top_data  = $(foreach name,$($(1)_NAMES),$(COV_DATA)/top_$(1)_$(name).dat)
 
-$(foreach variant,$(VARIANTS),\
-  $(eval $(call sim_build,$(variant),$(COV_ROOT)/$(variant),$(COV_SIM_VFLAGS),$(COV_CHECKERS))))
-
-$(eval $(call sim_suite,cov-quote,$(COV_ROOT)/quote,tests.txt,$(COV_TIMEOUT),$(COV_DATA)))
-$(eval $(call sim_suite,cov-spread,$(COV_ROOT)/spread,tests_spread.txt,$(COV_TIMEOUT),$(COV_DATA)))
+# The check reads exactly the files of its runs, so that a run that left no
+# data fails it and no file of an earlier run is counted.
+COV_CHECK = python3 dv/coverage.py --goal $(COV_GOAL) --out $(COV_ROOT)
 
 # ----------------------------------------------------------------------------
-# Runs and report
+# Checks
 # ----------------------------------------------------------------------------
-# A failing run still leaves its data, so the runs are made with -k and the
-# report counts the data files it found. The target fails when a build or a
-# run failed, even if the figures meet the goal. `make coverage-spread` (or
-# -quote) measures one build alone.
-cov_verdict = [ $$runs = 0 ] || echo "FAIL $(1): a build or run failed, see above"; \
-  [ $$runs = 0 ] && [ $$report = 0 ]
-cov_runs = $(COV_ROOT)/$(1)/ut_sim test-top-cov-$(1) $(foreach unit,$(UNITS),cov-run-$(1)-$(unit))
-cov_count = $(words $(UNITS) $($(1)_NAMES))
+# `make test` runs coverage-check after every unit and top-level run of both
+# builds. A check of one build alone prints its own table and bins.
+coverage-check: $(foreach variant,$(VARIANTS),$(call cov_unit_runs,$(variant)) $(call cov_top_runs,$(variant)))
+	@start=$(now); \
+	  $(COV_CHECK) $(foreach variant,$(VARIANTS),$(call cov_unit_data,$(variant)) $(call cov_top_data,$(variant))); \
+	  status=$$?; $(call log_job,coverage check); exit $$status
 
-coverage-runs: $(call cov_runs,spread) $(call cov_runs,quote)
+define cov_rules
+coverage-check-$(1): $(call cov_unit_runs,$(1)) $(call cov_top_runs,$(1))
+	@start=$$(now); \
+	  $$(COV_CHECK) --build $(1) $(call cov_unit_data,$(1)) $(call cov_top_data,$(1)); \
+	  status=$$$$?; $$(call log_job,coverage check-$(1)); exit $$$$status
 
-coverage:
-	@rm -rf $(COV_DATA)
-	+@$(MAKE) --no-print-directory -k coverage-runs; runs=$$?; \
-	  python3 dv/coverage.py --goal $(COV_GOAL) --out $(COV_ROOT) \
-	    --expect $(words $(foreach variant,$(VARIANTS),$(UNITS)) $(quote_NAMES) $(spread_NAMES)) $(COV_DATA); \
-	  report=$$?; $(call cov_verdict,coverage)
+# The unit benches alone give a lower bound of the merged line and branch
+# figures, and their cover group bins are printed without a check.
+coverage-check-units-$(1): $(call cov_unit_runs,$(1))
+	@start=$$(now); \
+	  $$(COV_CHECK) --build $(1) --units-only --name coverage-units $(call cov_unit_data,$(1)); \
+	  status=$$$$?; $$(call log_job,coverage units-$(1)); exit $$$$status
 
-$(addprefix coverage-,$(VARIANTS)): coverage-%:
-	@mkdir -p $(COV_DATA)
-	@rm -f $(COV_DATA)/unit_$*_*.dat $(COV_DATA)/cov-$*_*.dat
-	+@$(MAKE) --no-print-directory -k $(call cov_runs,$*); runs=$$?; \
-	  python3 dv/coverage.py --goal $(COV_GOAL) --out $(COV_ROOT) --build $* \
-	    --expect $(call cov_count,$*) $(COV_DATA); \
-	  report=$$?; $(call cov_verdict,coverage-$*)
+coverage-$(1): test-top-$(1) unit-tests-$(1) coverage-check-$(1)
 
-# The unit benches of one build alone, without the harness build and the
-# top-level runs. Their line and branch figures are a lower bound of the
-# merged ones, and the cover group bins are printed without a check.
-$(addprefix coverage-units-,$(VARIANTS)): coverage-units-%:
-	@mkdir -p $(COV_DATA)
-	@rm -f $(COV_DATA)/unit_$*_*.dat
-	+@$(MAKE) --no-print-directory -k $(foreach unit,$(UNITS),cov-run-$*-$(unit)); runs=$$?; \
-	  python3 dv/coverage.py --goal $(COV_GOAL) --out $(COV_ROOT) --build $* --units-only \
-	    --expect $(words $(UNITS)) $(COV_DATA); \
-	  report=$$?; $(call cov_verdict,coverage-units-$*)
+coverage-units-$(1): unit-tests-$(1) coverage-check-units-$(1)
+endef
 
+$(foreach variant,$(VARIANTS),$(eval $(call cov_rules,$(variant))))
+
+coverage: test
+
+# the data of the latest runs, without running anything
 coverage-report:
-	@python3 dv/coverage.py --goal $(COV_GOAL) --out $(COV_ROOT) $(COV_DATA)
+	@$(COV_CHECK) $(COV_DATA)

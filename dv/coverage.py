@@ -4,16 +4,19 @@
 # ============================================================================
 """Merge Verilator coverage files and print one table per build.
 
-  coverage.py [--goal PERCENT] [--out DIR] [--expect RUNS] [--build NAME] [--units-only] DATA_DIR
+  coverage.py [--goal PERCENT] [--out DIR] [--build NAME] [--units-only] [--name NAME] DATA ...
 
-Within a build a point counts as hit when any of its runs hit it, whichever
+DATA is a data file that a run must have left, or a folder whose files are
+all read. Within a build a point counts as hit when any of its runs hit it, whichever
 hierarchy it was seen in, so unit benches and top-level runs add up. Each
 build must meet the goal for every unit on its own, and every cover group bin
 must be hit in every build measured unless it is waived below. Each bin is
 also counted over the top-level runs alone, and the bins that only a unit
-bench reached are listed without failing the check. With --units-only the data holds the unit benches alone, so the bins are printed
-but not checked, and an exclusion of a module that no bench elaborates is
-printed as such.
+bench reached are listed without failing the check. With --units-only the
+data holds the unit benches alone, so the bins are printed but not checked,
+and an exclusion of a module that no bench elaborates is printed as such.
+The verdict is one line per build, PASS NAME-BUILD or FAIL NAME-BUILD with
+each reason.
 """
 import argparse
 import collections
@@ -25,10 +28,10 @@ import sys
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 UNIT_FILE = re.compile(r"^rtl/ut_([a-z0-9]+)[a-z0-9_]*\.v$")
 SHARED = {"ram", "fifo", "rst", "crc32", "csum", "rr", "top"}
-KINDS = ("line", "branch", "toggle")
+KINDS = ("line", "branch")
 UNITS = ("arb", "book", "dec", "host", "parse", "risk", "rxmac", "sched", "shared", "time", "trg", "txb")
 BUILDS = ("quote", "spread")
-DATA_FILE = re.compile(r"^(?:unit_|cov-)(quote|spread)_")
+DATA_FILE = re.compile(r"^(?:unit|top)_(quote|spread)_")
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 SOURCES = {}
 
@@ -158,7 +161,7 @@ def read(paths, errors):
     raw = collections.defaultdict(int)
     raw_top = collections.defaultdict(int)
     for path in paths:
-        top = os.path.basename(path).startswith("cov-")
+        top = os.path.basename(path).startswith("top_")
         with open(path, errors="replace") as handle:
             for number, text in enumerate(handle, 1):
                 if text.startswith("C '"):
@@ -214,7 +217,7 @@ def table(build, points, goal, out):
     hit_notes = set()
     errors = []
     for (unit, kind, path, line, column, comment, span), count in sorted(points.items()):
-        entry = excluded(build, path, line, comment) if kind != "toggle" else None
+        entry = excluded(build, path, line, comment)
         if entry:
             used.add(entry)
             if count and len(entry) > 5:
@@ -225,33 +228,30 @@ def table(build, points, goal, out):
         totals[(unit, kind)][1] += 1
         if count:
             totals[(unit, kind)][0] += 1
-        elif kind != "toggle":
+        else:
             missed[unit].append("%s:%s %s %s" % (path, line, kind, comment))
 
     units = sorted({unit for unit, _kind in totals})
     for unit in UNITS:
         if unit not in units:
-            errors.append("%s build: no coverage point of unit %s" % (build, unit))
+            errors.append("no coverage point of unit %s" % unit)
     print("%s build" % build)
-    print("%-8s %20s %20s %22s  %s" % ("unit", "lines", "branches", "toggles", "goal"))
+    print("%-8s %20s %20s  %s" % ("unit", "lines", "branches", "goal"))
     short = []
     for unit in units:
         row = []
         for kind in KINDS:
             hit, total = totals[(unit, kind)]
-            if kind == "toggle" and not total:
-                row.append("-")
-                continue
             row.append("%6.1f %% (%d/%d)" % (percent(hit, total), hit, total))
         for kind in ("line", "branch"):
             if not totals[(unit, kind)][1]:
-                errors.append("%s build: unit %s has no %s point" % (build, unit, kind))
+                errors.append("unit %s has no %s point" % (unit, kind))
         line_pct = percent(*totals[(unit, "line")])
         branch_pct = percent(*totals[(unit, "branch")])
         met = line_pct >= goal and branch_pct >= goal
         if not met:
             short.append(unit)
-        print("%-8s %20s %20s %22s  %s" % (unit, row[0], row[1], row[2], "met" if met else "missed"))
+        print("%-8s %20s %20s  %s" % (unit, row[0], row[1], "met" if met else "missed"))
 
     # uncovered lines and branches, one file per unit
     if out:
@@ -262,27 +262,47 @@ def table(build, points, goal, out):
     return short, used, hit_notes, errors
 
 
+def data_paths(items, builds, units_only, failed):
+    # Files named on the command line must exist, folders give what they hold.
+    paths = []
+    for item in items:
+        if os.path.isdir(item):
+            found = sorted(glob.glob(os.path.join(item, "*.dat")))
+        elif os.path.isfile(item):
+            found = [item]
+        else:
+            failed[build_of(item)].append("%s left no data" % os.path.basename(item))
+            continue
+        for path in found:
+            if build_of(path) not in builds and build_of(path) is not None:
+                continue
+            if units_only and not os.path.basename(path).startswith("unit_"):
+                continue
+            paths.append(path)
+    return paths
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--goal", type=float, default=90.0)
     parser.add_argument("--out", default=None)
-    parser.add_argument("--expect", type=int, default=0)
     parser.add_argument("--build", action="append", choices=BUILDS)
     parser.add_argument("--units-only", action="store_true")
-    parser.add_argument("data")
+    parser.add_argument("--name", default="coverage")
+    parser.add_argument("data", nargs="+")
     args = parser.parse_args()
 
+    # reasons to fail, by build (None for the whole check)
+    failed = collections.defaultdict(list)
     builds = args.build or list(BUILDS)
-    paths = sorted(path for path in glob.glob(os.path.join(args.data, "*.dat"))
-                   if (build_of(path) in builds or build_of(path) is None)
-                   and not (args.units_only and not os.path.basename(path).startswith("unit_")))
-    print("coverage data: %d runs%s" % (len(paths), " of %d" % args.expect if args.expect else ""))
-    failed = []
+    paths = data_paths(args.data, builds, args.units_only, failed)
+    missing = sum(len(reasons) for reasons in failed.values())
+    print("coverage data: %d runs%s" % (len(paths), ", %d left none" % missing if missing else ""))
     by_build = collections.defaultdict(list)
     for path in paths:
         build = build_of(path)
         if build is None:
-            failed.append("%s names no build" % os.path.basename(path))
+            failed[None].append("%s names no build" % os.path.basename(path))
         else:
             by_build[build].append(path)
 
@@ -292,19 +312,21 @@ def main():
     used = set()
     hit_notes_all = set()
     seen_files = set()
+    summary = {}
     for build in builds:
         if not by_build[build]:
-            failed.append("no coverage data of the %s build in %s" % (build, args.data))
+            failed[build].append("no coverage data of the %s build" % build)
             continue
-        points, bins_of[build], top_of[build] = read(by_build[build], failed)
+        errors = []
+        points, bins_of[build], top_of[build] = read(by_build[build], errors)
         seen_files |= {key[2] for key in points}
-        short, build_used, build_hit, errors = table(build, points, args.goal, args.out)
+        short, build_used, build_hit, table_errors = table(build, points, args.goal, args.out)
         used |= build_used
         hit_notes_all |= build_hit
-        failed += errors
+        failed[build] += errors + table_errors
         if short:
-            failed.append("%s build: %s under %.0f %% of lines or branches"
-                          % (build, ", ".join(short), args.goal))
+            failed[build].append("%s under %.0f %% of lines or branches" % (", ".join(short), args.goal))
+        summary[build] = "%d runs" % len(by_build[build])
         print()
 
     # exclusions with their reasons, and those gone stale
@@ -317,15 +339,15 @@ def main():
                 print("  hit, accepted: %s" % entry[5])
         elif args.units_only and entry[1] not in seen_files:
             print("not elaborated by a unit bench: %s %s '%s'" % tuple(entry[:3]))
-        else:
-            failed.append("exclusion matches no point: %s %s '%s' %s" % tuple(entry[:4]))
+        elif entry[0] in bins_of:
+            failed[entry[0]].append("exclusion matches no point: %s '%s' %s" % tuple(entry[1:4]))
     print()
 
     # cover group bins, a count per build
     measured = [build for build in builds if build in bins_of]
     keys = sorted(set().union(*[set(bins_of[build]) for build in measured])) if measured else []
     if measured and not keys:
-        failed.append("no cover group bin in the coverage data")
+        failed[None].append("no cover group bin in the coverage data")
     if args.units_only:
         print("cover group bins of the unit benches, not checked without the top-level runs")
     # The second count of a build is that of its top-level runs alone.
@@ -337,6 +359,7 @@ def main():
     print("%-50s %s" % ("cover group bin", " ".join(heads)))
     waived = set()
     top_missed = collections.defaultdict(list)
+    bins_hit = collections.Counter()
     for group, bin_name in keys:
         row = []
         for build in measured:
@@ -350,15 +373,17 @@ def main():
             if waiver:
                 waived.add(waiver)
                 if count:
-                    failed.append("%s build: bin %s %s is waived but was hit" % (build, group, bin_name))
+                    failed[build].append("bin %s %s is waived but was hit" % (group, bin_name))
                 row.append("%10s" % "waived")
             elif count is None:
                 if not args.units_only:
-                    failed.append("%s build: bin %s %s was not elaborated" % (build, group, bin_name))
+                    failed[build].append("bin %s %s was not elaborated" % (group, bin_name))
                 row.append("%10s" % "absent")
             else:
-                if not count and not args.units_only:
-                    failed.append("%s build: bin %s %s missed" % (build, group, bin_name))
+                if count:
+                    bins_hit[build] += 1
+                elif not args.units_only:
+                    failed[build].append("bin %s %s missed" % (group, bin_name))
                 row.append("%10d" % count)
             if not args.units_only:
                 top = top_of[build].get((group, bin_name))
@@ -376,16 +401,20 @@ def main():
             print("  %s" % name)
     for entry in BIN_WAIVERS:
         if entry[0] in measured and entry not in waived and not args.units_only:
-            failed.append("bin waiver matches no bin: %s %s %s" % tuple(entry[:3]))
+            failed[entry[0]].append("bin waiver matches no bin: %s %s" % tuple(entry[1:3]))
+    print()
 
-    if args.expect and len(paths) < args.expect:
-        failed.append("%d of %d runs left no data" % (args.expect - len(paths), args.expect))
-    for reason in failed:
-        print("FAIL coverage: %s" % reason)
-    if failed:
-        return 1
-    print("PASS coverage")
-    return 0
+    # one verdict line per build
+    for build in builds:
+        for reason in failed[build]:
+            print("FAIL %s-%s: %s" % (args.name, build, reason))
+        if not failed[build]:
+            bins = "bins printed, not checked" if args.units_only else "%d bins hit" % bins_hit[build]
+            print("PASS %s-%s: %s, every unit at %.0f %% of lines and branches, %s"
+                  % (args.name, build, summary[build], args.goal, bins))
+    for reason in failed[None]:
+        print("FAIL %s: %s" % (args.name, reason))
+    return 1 if any(failed.values()) else 0
 
 
 if __name__ == "__main__":

@@ -5,7 +5,7 @@
 # rule below exists for both builds, so that one make orders all the work.
 
 SIM_SOURCES  := $(wildcard dv/harness/*.cpp) $(wildcard dv/model/*.cpp)
-SIM_CHECKERS := $(filter-out dv/checkers/ut_cov_%,$(wildcard dv/checkers/*.sv))
+SIM_CHECKERS := $(wildcard dv/checkers/*.sv)
 SIM_KNOWN    := dv/tests/known_issues.txt
 # The harness stops a hung run by its cycle watchdog. The wall-clock limit
 # only guards the machine, so it leaves room for a loaded CI run.
@@ -14,6 +14,9 @@ PERF_TIMEOUT ?= 7200
 
 SIM_VFLAGS   := --cc --exe --assert --x-assign unique --x-initial unique \
                 -Wno-fatal -Wno-lint -Wno-style
+# Lines, branches and cover groups, as in the unit benches. Toggle points
+# would add about 60 % to the C++ of the design.
+SIM_COV_VFLAGS := --coverage-line --coverage-user
 # The verilated design is built at -O1, which takes less than half the
 # compile time of -O2. The tests run up to 40 % longer (line_rate), which
 # costs less than the build saves. The harness, the model and the runtime
@@ -33,8 +36,6 @@ SIM_LIST_quote       := tests.txt
 SIM_LIST_spread      := tests_spread.txt
 SIM_PERF_LIST_quote  := tests_perf.txt
 SIM_PERF_LIST_spread := tests_perf_spread.txt
-# The cases of a build are written once, into its normal build folder, and the
-# coverage build of the same variant reads them there.
 sim_cases = $(BUILD_ROOT)/$(notdir $(1))/cases
 sim_names = $(shell awk '!/^ *\#/ && NF { print $$1 }' $(call sim_list,$(1)) 2> /dev/null)
 sim_order = $(foreach name,$(SIM_FIRST),$(filter $(name),$(1))) $(filter-out $(SIM_FIRST),$(1))
@@ -73,7 +74,6 @@ $(2)/ut_sim: $(2)/obj_top/Vut_top.mk $(2)/ut_params.h $(2)/std.cfg sim-objects-$
 
 # The long runs' cases take most of the generation time, so they are written
 # only when a long run asks for them.
-ifeq ($(2),$(BUILD_ROOT)/$(1))
 $(2)/cases/.done: $(wildcard dv/tests/cases/*.py) $(call sim_list,$(SIM_LIST_$(1)))
 	@mkdir -p $(2)
 	@start=$$(now); \
@@ -91,14 +91,14 @@ $(2)/cases/.perf: $(wildcard dv/tests/cases/*.py) $(call sim_list,$(SIM_PERF_LIS
 	  || { tail -20 $(2)/cases-perf.log; echo "FAIL cases-perf-$(1)"; exit 1; }; \
 	  $$(call log_job,cases perf-$(1))
 	@touch $$@
-endif
 
 $(2)/std.cfg: $(call sim_cases,$(2))/.done
 	@mkdir -p $(2)
 	@cp $(call sim_cases,$(2))/std.cfg $$@
 endef
 
-$(foreach variant,$(VARIANTS),$(eval $(call sim_build,$(variant),$(BUILD_ROOT)/$(variant),,$(SIM_CHECKERS))))
+$(foreach variant,$(VARIANTS),\
+  $(eval $(call sim_build,$(variant),$(BUILD_ROOT)/$(variant),$(SIM_COV_VFLAGS),$(SIM_CHECKERS))))
 
 # ----------------------------------------------------------------------------
 # Top-level tests of one list
@@ -112,9 +112,9 @@ $(1)_NAMES := $$(call sim_order,$$(call sim_names,$(3)))
 
 $$(addprefix top-$(1)-,$$($(1)_NAMES)): top-$(1)-%: $(2)/ut_sim $(call sim_cases,$(2))/$(or $(6),.done)
 	@mkdir -p $(2)/logs-$(1) $(5)
-	@start=$$(now); \
+	@$(if $(5),rm -f $(5)/top_$(1)_$$*.dat; )start=$$(now); \
 	  args=$$$$(awk -v name=$$* '$$$$1 == name { $$$$1 = ""; print; exit }' $(call sim_list,$(3))); \
-	  timeout $(4) $(2)/ut_sim --name $$* --config $(call sim_cases,$(2))/$$*.cfg $$$$args $(if $(5),--coverage-out $(5)/$(1)_$$*.dat) \
+	  timeout $(4) $(2)/ut_sim --name $$* --config $(call sim_cases,$(2))/$$*.cfg $$$$args $(if $(5),--coverage-out $(5)/top_$(1)_$$*.dat) \
 	    > $(2)/logs-$(1)/$$*.log 2>&1; \
 	  echo $$$$? > $(2)/logs-$(1)/$$*.rc; \
 	  $$(call log_job,top $(1)/$$*)
@@ -142,8 +142,8 @@ test-top-$(1): $$(addprefix top-$(1)-,$$($(1)_NAMES))
 .PHONY: test-top-$(1) $$(addprefix top-$(1)-,$$($(1)_NAMES))
 endef
 
-$(eval $(call sim_suite,quote,$(BUILD_ROOT)/quote,tests.txt,$(SIM_TIMEOUT)))
-$(eval $(call sim_suite,spread,$(BUILD_ROOT)/spread,tests_spread.txt,$(SIM_TIMEOUT)))
+$(eval $(call sim_suite,quote,$(BUILD_ROOT)/quote,tests.txt,$(SIM_TIMEOUT),$(COV_DATA)))
+$(eval $(call sim_suite,spread,$(BUILD_ROOT)/spread,tests_spread.txt,$(SIM_TIMEOUT),$(COV_DATA)))
 
 # ----------------------------------------------------------------------------
 # Long runs, outside CI
