@@ -1626,6 +1626,12 @@ Commands of two windows                                one at a time, round robi
 Configuration write and a message reading the entry    the message sees the entry wholly before or
                                                        wholly after the write; the order is free
 Histogram write and a sent order on one bin            applied one after the other; the order is free
+Register write and a read of the same register         a read whose address is accepted after the
+                                                       write response returns the written value; one
+                                                       accepted earlier returns either value, the
+                                                       order is free
+``WEIGHT`` write and a scheduler decision              the decision uses the weight answered before
+                                                       its cycle (Scheduling)
 ====================================================== ==============================================
 
 Reaction
