@@ -32,14 +32,19 @@ def fail(reason):
 
 
 def unit_parameters(rtl, unit):
-    """Parameters of the unit's top module with their default values."""
+    """Parameters of the unit's top module with their default values.
+
+    A module may declare its parameters in the body, after the include files,
+    so the whole module is read. Defaults that are not plain numbers name the
+    build's localparams and are left to the RTL.
+    """
     params = []
     with open(os.path.join(rtl, unit + ".v")) as handle:
         for line in handle:
             match = PARAM_RE.match(line)
             if match:
                 params.append((match.group(1), int(match.group(2))))
-            if re.match(r"^\s*\)\s*(\(|;)", line):
+            if re.match(r"^\s*endmodule", line):
                 break
     return params
 
