@@ -40,6 +40,14 @@ time of its processes). `.ci/run` ends with the longest jobs, the summed
 wall and CPU seconds, the slowest CI proof and the line
 `N passed, N failed`.
 
+The tests collect coverage themselves. `make test` builds every unit bench
+and the harness of both builds once, with Verilator's line, branch and user
+coverage and every bound checker (the cover checkers included), runs each
+unit bench and top-level test once, and ends with the coverage check of
+both builds. The check fails when a unit falls under 90 % of its lines or
+branches, when an exclusion has no reason, when a cover bin of the test plan
+is missed, or when a run left no data (`doc/test_plan.rst`, Coverage).
+
 Each process of a CI proof is limited to 1,200 CPU seconds
 (`FORMAL_CI_CPU`), and the proof to 3,600 s of wall time (`FORMAL_CI_TIME`).
 The CPU limit is the one that matters, because the load of a shared machine
@@ -48,64 +56,67 @@ inside the 120 minutes of CI. A proof that reaches either limit fails.
 
 Unit benches are built at -O0 without module inlining, except the scheduler
 bench at -O1, so that a mutant recompiles only the changed module's output
-groups and takes the other objects from the object cache. A mutant bench is
-run with `+stop_on_error`. The scheduler bench then ends at its first error,
-because one error already kills the mutant, while `make test` still runs it
-to the end and counts its errors. In the harness the verilated design is
-built at -O1 (`SIM_RTL_OPT`) and the harness, the model and the Verilator
-runtime at -O2 (`SIM_OPT`). Each build writes the cases of its own test list
-before its harness is linked, and `make perf` writes those of the long runs
-when it needs them. The make targets are listed below.
+groups and takes the other objects from the object cache. The mutant copies
+use the benches' options, coverage included, for the same reason. A mutant
+bench is run with `+stop_on_error`. The scheduler bench then ends at its
+first error, because one error already kills the mutant, while `make test`
+still runs it to the end and counts its errors. In the harness the verilated
+design is built at -O1 (`SIM_RTL_OPT`) and the harness, the model and the
+Verilator runtime at -O2 (`SIM_OPT`). Each build writes the cases of its own
+test list before its harness is linked, and `make perf` writes those of the
+long runs when it needs them. The make targets are listed below.
 
 | Target                   | What it runs                                        |
 |--------------------------|-----------------------------------------------------|
 | `make lint`              | Verilator -Wall and slang on both builds            |
-| `make test`              | unit and top-level tests of both builds             |
+| `make test`              | unit and top-level tests of both builds with coverage, then the coverage check |
 | `make elab`              | Yosys elaboration of both builds, no latch or loop  |
-| `make mutants`           | the deliberate test bugs of `dv/mutants/mutants.tsv` |
+| `make mutants`           | the deliberate test bugs of `dv/mutants/mutants.tsv` and `dv/mutants/planted.tsv` |
 | `make formal-ci`         | the proofs short enough for CI (`txb_session` task `prove_ci`, `sched_remap`) |
 | `make formal`            | every proof with its covers (outside CI)            |
 | `make perf`              | the long runs of `dv/tests/cases/tests_perf*.txt` (outside CI) |
-| `make coverage`          | unit and top-level tests of both builds with coverage, a table per unit and build (outside CI); `make coverage-quote` and `make coverage-spread` measure one build |
-| `make coverage-units-quote` | the unit benches of one build with coverage, a lower bound of the merged figures (outside CI); also `-spread` |
+| `make coverage`          | the same as `make test`; `make coverage-quote` and `make coverage-spread` run and check one build |
+| `make coverage-units-quote` | the unit benches of one build, a lower bound of the merged figures; also `-spread` |
 | `make model`             | Murphi models (outside CI)                          |
 | `make synth`             | unit synthesis and timing on ASAP7, flop check between units (outside CI) |
 | `make netlist-x`         | every unit netlist of both builds from X through reset in Icarus (outside CI) |
 | `make netlist-top`       | `main_b` in the harness with unit netlists in place of their RTL (outside CI) |
-| `make pnr UNIT=ut_time VARIANT=quote` | layout of one unit on ASAP7 (outside CI) |
+| `make pnr UNIT=ut_time VARIANT=quote` | layout of one unit or part on ASAP7 (outside CI) |
 
 `./build/quote/ut_sim --feed gen:burst16 --seed 11 --drop-b 0.001 --pcap-out
 orders.pcap` runs the harness on generated traffic with every trigger slot
 armed after `make test`, and `tshark -r orders.pcap -o ip.check_checksum:TRUE
 -o tcp.check_checksum:TRUE` checks the orders' checksums.
 
-A `.ci/run` was made on a clean clone of main with an empty HOME and an
-empty object cache, on this machine's 8 cores with no other work running.
-It passed, and its figures are listed below.
+The make commands of `.ci/run` were run on a clean clone of main with an
+empty object cache (`make -j4 -k lint test elab mutants` beside
+`make -j2 -k formal-ci`, with 4 jobs where `.ci/run` takes one per core),
+while three layouts and the unit syntheses shared the machine's 8 cores. The
+run passed, and its figures are listed below. Its wall time is that of a
+loaded machine and says nothing of the 30-minute aim, while the CPU sum does
+not grow with the load. On 2 cores the CPU sum gives about 46 minutes.
 
-| Wall time (`.ci/run`) | Summed wall (s) | Summed CPU (s) | Jobs | Slowest CI proof                     | Result               |
-|-----------------------|-----------------|----------------|------|--------------------------------------|----------------------|
-| 15 min (916 s in make) | 6,464          | 6,919          | 248  | `sched_remap`, 167 s wall, 143 s CPU | 219 passed, 0 failed |
+| Wall time      | Summed wall (s) | Summed CPU (s) | Jobs | Slowest CI proof                    | Result               |
+|----------------|-----------------|----------------|------|-------------------------------------|----------------------|
+| 33 min (1,954 s) | 7,648         | 5,470          | 265  | `sched_remap`, 112 s wall, 84 s CPU | 235 passed, 0 failed |
 
-The CPU sum is above the target of 6,000 s (known issues), so a 2-core
-machine should need about 60 minutes, an estimate from the CPU sum. The
-shares by kind of job are listed below.
+The shares by kind of job are listed below.
 
-| Jobs (kind in `build/times.log`)        | Jobs | CPU s |
-|-----------------------------------------|------|-------|
-| mutants (`mutant`)                      | 65   | 2,984 |
-| unit bench and harness builds (`build`) | 28   | 1,622 |
-| top-level tests (`top`)                 | 119  | 1,450 |
-| unit bench runs (`run`)                 | 26   | 384   |
-| CI proofs (`formal-ci`)                 | 2    | 205   |
-| elaboration, verilation, lint, cases    | 8    | 272   |
+| Jobs (kind in `build/times.log`)                  | Jobs | CPU s |
+|---------------------------------------------------|------|-------|
+| mutants and the planted fault (`mutant`)          | 65   | 2,014 |
+| top-level tests with coverage (`top`)             | 135  | 1,574 |
+| unit bench and harness builds (`build`)           | 28   | 1,255 |
+| unit bench runs with coverage (`run`)             | 26   | 314   |
+| CI proofs (`formal-ci`)                           | 2    | 130   |
+| elaboration, verilation, lint, cases, coverage check | 9 | 181   |
 
-The eleven mutant proofs take 1,533 of the mutants' CPU seconds, the
-largest being M10 (422), M21 (346), M65 (231) and M08 (141). The largest
-other jobs are the spread harness build (327 CPU s), the spread `line_rate`
-test (197) and the quote harness build (163). A mutant bench is run with
+The ten mutant proofs take 892 of the mutants' CPU seconds, the largest
+being M10 (264), M21 (202), M65 (129) and M08 (92). The largest other jobs
+are the spread harness build (276 CPU s), the spread `line_rate` test (198)
+and the quote harness build (148). A mutant bench is run with
 `+stop_on_error` and rebuilds only the changed module's output groups from
-the object cache, so most mutants take 15 to 40 CPU seconds.
+the object cache, so most mutants take 15 to 50 CPU seconds.
 
 ## Features that work now
 
@@ -153,6 +164,7 @@ Every figure below names the make target or test that measured it.
 | Figure                                   | Target or test           | Measured        |
 |------------------------------------------|--------------------------|-----------------|
 | Reaction, worst order of the quote list  | `make test-top`, every test | 16 cycles in `reaction_sweep`, 15 in every other test (target 16) |
+| Reaction, long sweeps of 1.8 M cycles    | `reaction_sweep_full` (`make perf`) | 16 cycles, both builds (target 16) |
 | Reaction, first packet after a bad frame on its line | `r6_fcs_on_wire`, `r6_fcs_late`, `r6_bad_queued`, `ab_corrupt_seq` | 14 cycles, both builds (target 16) |
 | Line rate, every slot armed, one-message packets up to the largest | `line_rate`, both builds | no message lost (quote: 31,170 messages, 1,848 orders) |
 | Equal share, A firing once per frame time against a saturating B (S3) | `s3_equal_share` | 0.00 % (quote and spread) |
@@ -189,6 +201,33 @@ good copy that was not refused completed its header before the delivered
 copy (or in the same cycle on line A), so a wrong choice of copy cannot hide
 a late order. In the quote sweep 2 orders came from the copy whose deciding
 byte arrived later, the worst of them 32 cycles after the earlier byte.
+
+The long sweeps of `make perf` (`reaction_sweep_full`, quote 1,824,231
+cycles and spread 1,875,278 cycles) pass their whole length in both builds.
+The worst reaction of each path on an idle port is listed below.
+
+| Path                                  | Quote | Spread |
+|---------------------------------------|-------|--------|
+| Instrument field                      | 16    | 16     |
+| Field before the slot read            | 15    | 15     |
+| Field after the slot read             | 15    | 15     |
+| Leg read                              | none  | 16     |
+| First packet after a bad frame        | 15    | 15     |
+| First packet after a loss on its line | 15    | 15     |
+
+Each run prints how many of its orders the model decided firmly and how many
+it left free, and the counts of the two long sweeps are listed below. A free
+order is checked when it is sent and accounted when it is not.
+
+| Build  | Firm orders | Free orders sent | Free orders left unsent |
+|--------|-------------|------------------|-------------------------|
+| quote  | 3,835       | 14               | 89                      |
+| spread | 7,267       | 14               | 165                     |
+
+In the spread sweep 14 orders came from the copy whose deciding byte
+arrived later, all of them copies that waited in a buffer while line A won,
+the worst 145 cycles after the earlier byte. In the quote sweep there was
+one, 13 cycles after it.
 
 The instrument field is the deciding field on the longest path.
 
@@ -305,48 +344,33 @@ still at frame 7 after 31 minutes, and k-induction at depth 14 failed its
 induction step after 23 minutes without helper invariants. The run times
 were taken on a loaded machine.
 
-`make coverage-quote` and `make coverage-spread` build every unit bench and
-the harness of one build again with Verilator's line, branch and user
-coverage and the cover checkers, run the unit benches and the top-level
-tests of the build's list, and merge their data. A point counts as hit when
-any run of the build hits it. The unit benches also collect toggle points,
-which carry no goal. The harness leaves them out, because they add about
-60 % to the C++ of the design, and the harness is already the longest build
-of these targets.
+Coverage is collected by the CI test runs themselves (Build and test). A
+point counts as hit when any run of the build hits it. The CI run listed
+under Build and test merged 161 data files (13 unit benches and 80 top-level
+tests in quote, 13 and 55 in spread), and every unit of both builds meets
+the goal of 90 % of lines and branches. Every one of the 58 cover group bins
+is hit in each build. The bins reached by unit benches alone are the four
+below in quote and 17 in spread, among them the risk reasons other than the
+band, kill, time-to-live, queue and frame reasons, the full and held rings,
+line B's return and a loss ended by a full buffer or the hole timeout.
 
-`make coverage-quote` ran on the present RTL with its 13 unit benches and
-72 top-level tests (85 data files), and every unit meets the goal of 90 % of lines and
-branches. Every one of its 57 cover group bins is hit. The top-level runs
-alone hit 53 of them, and the four below are reached by unit benches only.
+| Bin                                          | Reached in quote by |
+|----------------------------------------------|---------------------|
+| `cg_bank_switch` `cp_switch` at_packet_start | `tb_trg`            |
+| `cg_ring` `cp_error_set` error               | `tb_host`           |
+| `cg_ring` `cp_error_held` error              | `tb_host`           |
+| `cg_verdict_stage` `cp_stage` grant          | `tb_txb`            |
 
-| Bin                                          | Reached by |
-|----------------------------------------------|------------|
-| `cg_bank_switch` `cp_switch` at_packet_start | `tb_trg`   |
-| `cg_ring` `cp_error_set` error               | `tb_host`  |
-| `cg_ring` `cp_error_held` error              | `tb_host`  |
-| `cg_verdict_stage` `cp_stage` grant          | `tb_txb`   |
-
-Line A declared dead and returned to service (`cp_dead_a`) is hit at the
-top level by `ab_dead_line_a` alone, and a host frame granted and waiting
-while orders bid on its port (`cp_host`) by `host_contention` alone
-(4 grants and 217 waiting cycles). Both tests check their outcome through
-the harness: the dead and gap records, the status and sequence registers
-and the order counters in `ab_dead_line_a`, and the order grants that each
-host frame waited for and the sent frame count in `host_contention`.
-
-`make coverage-spread` ran on the present RTL with its 13 unit benches and
-47 top-level tests (60 data files), and every unit meets the goal. Every
-one of its cover group bins is hit. The top-level runs alone leave 17 bins
-to the unit benches, among them the risk reasons other than the band, kill,
-time-to-live, queue and frame reasons, the full and held rings, line B's
-return and a loss ended by a full buffer or the hole timeout.
-`ab_dead_line_a` hits `cp_dead_a` (declared and returned once) and
-`host_contention` hits `cp_host` (4 grants and 219 waiting cycles), as in
-the quote build.
+The scheduler's bin for a `WEIGHT` write that waits for the next decision
+(`cg_sched_state` `cp_weight_moved`) is hit by the scheduler bench and by
+`weight_timing` in both builds. Line A declared dead and returned to service (`cp_dead_a`) is hit at
+the top level by `ab_dead_line_a` alone, and a host frame granted and
+waiting while orders bid on its port (`cp_host`) by `host_contention` alone.
+Both tests check their outcome through the harness.
 
 The table below gives the line and branch figures of each unit.
 
-| Unit   | quote, merged               | spread, merged               |
+| Unit   | quote                       | spread                       |
 |--------|-----------------------------|------------------------------|
 | arb    | 100 %, 100 %                | 100 %, 100 %                 |
 | book   | 100 %, 100 %                | 100 %, 100 %                 |
@@ -362,40 +386,25 @@ The table below gives the line and branch figures of each unit.
 | txb    | 100 %, 100 %                | 100 %, 100 %                 |
 
 The exclusions, each with its reason, are listed in `doc/test_plan.rst`
-(Coverage), together with the unit cases added for coverage. Three excluded
-points, two in the arbiter and one in the scheduler, can only be reached by
-a behaviour that the specification does not state (known issues). The
-default of the feed event kind in ut_host is excluded but hit: each
+(Coverage), together with the unit cases added for coverage. No point is
+excluded any longer for a behaviour that the specification does not state.
+The default of the feed event kind in ut_host is excluded but hit: each
 top-level run hits it three times or not at all, whatever its feed events,
 so the hits come from the seeded random initial state of the harness.
 
-Coverage stays outside CI. Collecting it in the CI test runs would put the
-coverage builds in place of the normal ones, and they cost about half as much
-again as the normal builds and runs, against the limit of a quarter. The CPU
-seconds of `times.log` are listed below. The quote figures were measured on
-the RTL before the latest changes with the normal `make test-top-quote` and with
-`make coverage-quote`. The coverage build of the quote harness was restarted
-once, so its figure is the sum of two parts. The normal spread harness build
-was not measured again, and its figure is the one listed under Build and
-test. The coverage spread harness build does not count three harness
-objects compiled before it was restarted.
-
-| Job                                   | Normal (CPU s) | Coverage (CPU s) | Added   |
-|---------------------------------------|----------------|------------------|---------|
-| Quote harness build                   | 296            | about 427        | +44 %   |
-| Quote top-level tests, 72 runs        | 363            | 564              | +55 %   |
-| Quote harness build and tests         | 659            | about 991        | +50 %   |
-| Spread harness build                  | 523            | at least 737     | +41 %   |
-
-`dv/mutants/mutants.tsv` holds 65 deliberate test bugs, each applied to a
+`dv/mutants/mutants.tsv` holds 64 deliberate test bugs, each applied to a
 copy of the RTL and run against its unit test by `make mutants`, which first
 checks that every row's line is still in the RTL and ends with the counts of
 killed, proved and waived rows. 54 rows are killed. M08, M10, M17, M21,
-M34, M36, M56, M62, M65, M66 and M68 are proved equivalent to the RTL
+M34, M36, M62, M65, M66 and M68 are proved equivalent to the RTL
 (`dv/mutants/equivalent.txt`), with eqy or, for M65 and M66, with a
 SymbiYosys miter, and every proof is rerun in CI. No row is waived. The
 proofs, their boundaries and their run times are listed in
-`doc/test_plan.rst` (Mutant equivalence proofs).
+`doc/test_plan.rst` (Mutant equivalence proofs). `dv/mutants/planted.tsv`
+holds one hand-written deliberate test bug, P01, a host read channel that
+starts the next read two cycles after the previous one. `make mutants` runs
+it like a row of the table, and it is killed by the host checker's read
+spacing assertion in `make test-host`.
 
 Four rows came back to the table after their lines had changed. M18 and
 M23 had left when their lines were rewritten (the leg check lost its stale
@@ -406,11 +415,13 @@ the slot at all ones when reset ends, is written on the line that now loads
 that register. M66 had left with the load enable of the host buffer's parse
 registers. The enable is back in `ut_txb_host`, so that the registers load
 once a frame and hold while the next frame is written, and M66 stands on it
-as drawn. Three rows stay out because their lines are gone: M09 (the
+as drawn. Four rows stay out because their lines are gone: M09 (the
 decoder's count over a Layout A header, which the arbiter now strips), M22
-(the head valid of the scheduler's old queue) and M25 (the reset value of
-the transmit ready, now a constant). None of them was listed as a survivor
-when it left.
+(the head valid of the scheduler's old queue), M25 (the reset value of the
+transmit ready, now a constant) and M56 (the reset of the time unit's
+adjustment stage, which went when an adjustment came to reach the clock in
+the cycle it is presented). None of them was listed as a survivor when it
+left, and M56 left as a proved row.
 
 The synthesis figures below come from `make synth-<unit> SYN_BUILD=<build>`
 at the slow corner before placement, at 3,103 ps. The memories are boxes
@@ -424,35 +435,40 @@ machine with the other work, so their times are not given.
 | ut_rxmac   | quote  | 1,893   | 189     | 257         | +1,781           | +2,041                    |
 | ut_parse   | quote  | 7,023   | 999     | 930         | +1,330           | +1,833                    |
 | ut_arb     | quote  | 73,852  | 11,976  | 9,883       | +702             | +1,027                    |
-| ut_dec     | quote  | 84,950  | 12,493  | 11,114      | +385             | +1,199                    |
+| ut_dec     | quote  | 85,121  | 12,493  | 11,127      | +383             | +1,168                    |
 | ut_book    | quote  | 27,812  | 3,467   | 3,659       | +1,811           | +2,172                    |
 | ut_trg     | quote  | 315,661 | 24,865  | 37,482      | +1,193           | +1,262                    |
 | ut_risk    | quote  | 155,320 | 18,705  | 21,681      | +934             | +1,378                    |
-| ut_sched   | quote  | 80,807  | 10,154  | 10,622      | +452             | +1,192                    |
+| ut_sched   | quote  | 80,685  | 10,202  | 10,625      | +451             | +1,076                    |
 | ut_txb     | quote  | 49,145  | 8,242   | 6,767       | +1,592           | +2,055                    |
-| ut_host    | quote  | 196,997 | 32,624  | 27,323      | +870             | +870                      |
-| ut_time    | quote  | 4,030   | 577     | 570         | +1,635           | +1,998                    |
+| ut_host    | quote  | 198,802 | 32,640  | 27,438      | +1,005           | +1,005                    |
+| ut_time    | quote  | 4,704   | 513     | 619         | +1,605           | +2,003                    |
 | ut_host_rx | quote  | 6,485   | 969     | 848         | +1,781           | +2,323                    |
 | ut_host_tx | quote  | 860     | 191     | 133         | +2,200           | +2,719                    |
 | ut_rxmac   | spread | 1,893   | 189     | 257         | +1,781           | +2,041                    |
 | ut_parse   | spread | 7,023   | 999     | 930         | +1,330           | +1,833                    |
 | ut_arb     | spread | 73,852  | 11,976  | 9,883       | +702             | +1,027                    |
-| ut_dec     | spread | 84,950  | 12,493  | 11,114      | +385             | +1,199                    |
+| ut_dec     | spread | 85,121  | 12,493  | 11,127      | +383             | +1,168                    |
 | ut_book    | spread | 28,646  | 3,640   | 3,744       | +1,830           | +2,207                    |
 | ut_trg     | spread | 328,170 | 26,345  | 39,183      | +1,198           | +1,329                    |
 | ut_risk    | spread | 373,268 | 46,992  | 52,585      | +943             | +1,390                    |
-| ut_sched   | spread | 181,525 | 20,356  | 23,488      | +260             | +920                      |
+| ut_sched   | spread | 183,196 | 20,452  | 23,786      | +285             | +851                      |
 | ut_txb     | spread | 53,561  | 8,242   | 7,169       | +1,525           | +1,962                    |
-| ut_host    | spread | 343,365 | 55,078  | 47,468      | +6               | +6                        |
-| ut_time    | spread | 5,025   | 623     | 686         | +1,680           | +1,994                    |
+| ut_host    | spread | 340,624 | 55,110  | 47,642      | +667             | +667                      |
+| ut_time    | spread | 5,781   | 559     | 743         | +1,534           | +1,979                    |
 | ut_host_rx | spread | 11,268  | 1,592   | 1,453       | +1,679           | +2,205                    |
 | ut_host_tx | spread | 904     | 199     | 142         | +2,154           | +2,670                    |
 
-One instance of each unit adds up to 1,004,835 cells and 125,451 flops in
-quote and 1,493,450 cells and 188,724 flops in spread, and the block repeats
-the per-port units. The spread ut_host is the unit with the least margin
-(+6 ps, from a ring tail register into the session hold flags), and its run
-took 43 minutes, 26 of them in the mapping of ut_host_evt_stage. The worst
+One instance of each unit adds up to 1,007,363 cells and 125,451 flops in
+quote and 1,493,307 cells and 188,788 flops in spread, and the block repeats
+the per-port units. The spread ut_sched is the unit with the least margin
+(+285 ps, from the stamp input into a queue's reject reason). The spread
+ut_host met its earlier run by only +6 ps, on a path from a ring tail
+register through the capture pick into the session hold flags. Its ring full
+flags are now registers and the pick only selects between two precomputed
+hold outcomes (Architecture, Session transmit rings), which gives +667 ps
+with 32 more flops. Its worst path now runs from the capture pointer into a
+ring's allocation register. The worst
 path of the spread ut_trg runs from a message field into a way's order
 register.
 
@@ -580,59 +596,77 @@ Those netlists are of the present RTL. The other units stay RTL there,
 because their netlists are too large to build in the harness on this
 machine.
 
-`make pnr UNIT=<unit> VARIANT=<build>` takes one unit through the OpenROAD
-flow with the same `syn/config.mk` and `syn/ut_unit.sdc`. The RAM wrappers
-are built from the platform's fakeram7 and fakeregfile macros, with a
-register that holds the read data between reads as the wrapper does. Port
-delays are taken from the clock arrival at one of the unit's own flops, the
-reset is timed from placement on, and the clock is propagated after clock
-tree synthesis. The slack below (ps) is after detailed routing with
-extracted parasitics, at the slow (WC) and fast (BC) corners.
+`make pnr UNIT=<unit or part> VARIANT=<build>` takes one unit or part through
+the OpenROAD flow with the same `syn/config.mk` and `syn/ut_unit.sdc`. The
+RAM wrappers are built from the platform's fakeram7 and fakeregfile macros,
+with a register that holds the read data between reads as the wrapper does.
+Port delays are taken from the clock arrival at one of the unit's own flops,
+the reset is timed from placement on, and the clock is propagated after
+clock tree synthesis. Every macro has its pins on one long edge, so the
+macro halo is 10 um across that edge and 2 um along it, and hold is
+repaired to +20 ps. The slack below (ps, worst and total negative) is after
+detailed routing with extracted parasitics, at the slow (WC) and fast (BC)
+corners. Each row is a layout that reached every net routed, no router
+violation and no negative slack.
 
-| Unit         | Build  | Setup WS WC | Setup TNS WC | Hold WS WC | Hold TNS WC | Setup WS BC | Setup TNS BC | Hold WS BC | Hold TNS BC |
-|--------------|--------|-------------|--------------|------------|-------------|-------------|--------------|------------|-------------|
-| ut_host_tx   | quote  | +1,614.6    | 0.0          | +0.0       | 0.0         | +1,746.0    | 0.0          | +0.0       | 0.0         |
-| ut_rxmac     | quote  | +1,666.7    | 0.0          | +8.6       | 0.0         | +2,243.2    | 0.0          | +4.9       | 0.0         |
-| ut_time      | quote  | +1,626.4    | 0.0          | +17.1      | 0.0         | +2,084.3    | 0.0          | +3.9       | 0.0         |
-| ut_host_rx   | quote  | +1,367.9    | 0.0          | +20.3      | 0.0         | +1,587.1    | 0.0          | +4.7       | 0.0         |
-| ut_parse     | quote  | +1,001.5    | 0.0          | +10.1      | 0.0         | +1,817.7    | 0.0          | +1.9       | 0.0         |
-| ut_sched_arb | spread | +1,080.6    | 0.0          | +19.6      | 0.0         | +1,502.0    | 0.0          | +6.5       | 0.0         |
+| Layout | Build and sizes | Setup WS / TNS, WC | Hold WS / TNS, WC | Setup WS / TNS, BC | Hold WS / TNS, BC |
+|--------|-----------------|--------------------|-------------------|--------------------|-------------------|
+| `ut_host_tx` | quote | +1,614.6 / 0.0 | +0.0 / 0.0 | +1,746.0 / 0.0 | +0.0 / 0.0 |
+| `ut_rxmac` | quote | +1,666.7 / 0.0 | +8.6 / 0.0 | +2,243.2 / 0.0 | +4.9 / 0.0 |
+| `ut_time` | quote | +1,626.4 / 0.0 | +17.1 / 0.0 | +2,084.3 / 0.0 | +3.9 / 0.0 |
+| `ut_host_rx` | quote | +1,367.9 / 0.0 | +20.3 / 0.0 | +1,587.1 / 0.0 | +4.7 / 0.0 |
+| `ut_parse` | quote | +1,001.5 / 0.0 | +10.1 / 0.0 | +1,817.7 / 0.0 | +1.9 / 0.0 |
+| `ut_sched_arb` | spread, 16 strategies | +1,080.6 / 0.0 | +19.6 / 0.0 | +1,502.0 / 0.0 | +6.5 / 0.0 |
+| `ut_sched_arb` | quote, 8 strategies | +1,284.5 / 0.0 | +5.6 / 0.0 | +1,596.3 / 0.0 | +1.3 / 0.0 |
+| `ut_txb_patch` | quote | +996.1 / 0.0 | +36.6 / 0.0 | +1,475.2 / 0.0 | +18.1 / 0.0 |
+| `ut_txb_xgmii` | quote (second run) | +1,412.6 / 0.0 | +44.9 / 0.0 | +1,663.9 / 0.0 | +19.3 / 0.0 |
+| `ut_host_regs` | quote | +1,789.0 / 0.0 | +42.9 / 0.0 | +2,130.3 / 0.0 | +20.0 / 0.0 |
 
-The area, utilisation, router violations and power of the same layouts are
-listed below.
 
-| Unit         | Build  | Cell area (um2) | Macro area (um2) | Utilisation (%) | DRC | Power WC (mW) | Power BC (mW) |
-|--------------|--------|-----------------|------------------|-----------------|-----|---------------|---------------|
-| ut_host_tx   | quote  | 11              | 0                | 33.4            | 0   | 0.01          | 0.02          |
-| ut_rxmac     | quote  | 320             | 0                | 47.4            | 0   | 0.94          | 1.57          |
-| ut_time      | quote  | 685             | 562              | 43.0            | 0   | 4.79          | 5.44          |
-| ut_host_rx   | quote  | 1,312           | 4,494            | 41.3            | 0   | 32.11         | 33.42         |
-| ut_parse     | quote  | 974             | 0                | 41.6            | 0   | 1.66          | 2.66          |
-| ut_sched_arb | spread | 81              | 0                | 48.2            | 0   | 0.06          | 0.10          |
+The router violations, areas, run times and peak memory of the same layouts
+are listed below. Run times are wall times of the whole `make pnr` at two
+threads on a machine shared with other work, except where noted. The first
+six rows were run with a 2 um macro halo, the first eight with no hold
+margin, and ut_rxmac and ut_host_tx while the port delays were still taken
+from the ideal clock edge, which is the harder case for hold at the inputs.
 
-ut_rxmac and ut_host_tx were laid out while the port delays were still
-taken from the ideal clock edge, which is the harder case for hold at the
-inputs. The ut_parse layout took 72 minutes at 3 threads, 62 of them in
-detailed routing, with a peak of 3.0 GB. One layout is run at a time, and a
-unit past 40,000 cells is laid out at reduced sizes or by parts. The spread
-scheduler's arbiter (`make pnr UNIT=ut_sched_arb VARIANT=spread`, 16
-strategies) took 3 minutes at 2 threads. Each part below has its setting in
-`syn/config.mk` and elaborates as a top, but none has been laid out yet:
+| Layout | Build | Command | DRC | Cell area (um2) | Macro area (um2) | Utilisation (%) | Run time | Peak memory |
+|--------|-------|---------|-----|-----------------|------------------|-----------------|----------|-------------|
+| `ut_host_tx` | quote | `make pnr UNIT=ut_host_tx VARIANT=quote` | 0 | 11 | 0 | 33.4 | not recorded | not recorded |
+| `ut_rxmac` | quote | `make pnr UNIT=ut_rxmac VARIANT=quote` | 0 | 320 | 0 | 47.4 | not recorded | not recorded |
+| `ut_time` | quote | `make pnr UNIT=ut_time VARIANT=quote` | 0 | 685 | 562 | 43.0 | not recorded | not recorded |
+| `ut_host_rx` | quote | `make pnr UNIT=ut_host_rx VARIANT=quote` | 0 | 1,312 | 4,494 | 41.3 | not recorded | not recorded |
+| `ut_parse` | quote | `make pnr UNIT=ut_parse VARIANT=quote` | 0 | 974 | 0 | 41.6 | 72 min (3 threads) | 3.0 GB |
+| `ut_sched_arb` | spread | `make pnr UNIT=ut_sched_arb VARIANT=spread` | 0 | 81 | 0 | 48.2 | 3 min | not recorded |
+| `ut_sched_arb` | quote | `make pnr UNIT=ut_sched_arb VARIANT=quote` | 0 | 42 | 0 | 49.4 | 3 min | 1.1 GB |
+| `ut_txb_patch` | quote | `make pnr UNIT=ut_txb_patch VARIANT=quote` | 0 | 497 | 0 | 42.8 | 25 min | 3.5 GB |
+| `ut_txb_xgmii` | quote | `make pnr UNIT=ut_txb_xgmii VARIANT=quote` | 0 | 229 | 0 | 44.2 | 7 min | 2.5 GB |
+| `ut_host_regs` | quote | `make pnr UNIT=ut_host_regs VARIANT=quote` | 0 | 617 | 0 | 49.0 | 12 min | 2.1 GB |
 
-- ut_trg by one trigger way with its slot RAM (`make pnr UNIT=ut_trg_way_slot`,
-  top in `syn/ut_trg_way_slot.v`) and ut_risk by one risk gate with its slot
-  RAMs (`make pnr UNIT=ut_risk_gate`).
-- ut_arb by one line (`ut_arb_line`), the quote scheduler's arbiter
-  (`ut_sched_arb`), ut_txb by its session tables (`ut_txb_session`),
-  `ut_txb_patch` and `ut_txb_xgmii`.
-- ut_host by its sub-modules `ut_host_cmd`, `ut_host_cnt`, `ut_host_limits`,
-  `ut_host_evt_regs` and `ut_host_regs`. ut_host_evt_stage (79,773 cells)
-  has no part small enough.
-- ut_book at 128 instruments (`INSTRS`), where the book and the leg mirror
-  map to the platform's 1R1W register-file macros. At full size they have no
-  macro of their shape.
-- ut_dec is not laid out, because its type table alone (ut_dec_table) is
-  71,995 cells and the type count is not a parameter.
+
+ut_host_tx, ut_rxmac (with ut_crc32), ut_time (with ut_time_hist and its
+RAM), ut_host_rx (with ut_fifo, ut_rr_pick and its RAMs) and ut_parse (with
+ut_csum and ut_fifo) are laid out whole. ut_sched_arb is the deficit round
+robin of one order port of ut_sched, ut_txb_patch (with ut_csum) and
+ut_txb_xgmii (with ut_crc32) are parts of ut_txb, and ut_host_regs is a part
+of ut_host.
+The layouts that missed are listed under Known issues. No layout covers
+ut_arb, ut_book, ut_trg, ut_risk, the rest of ut_sched (its top, queues,
+buckets and snoop), the rest of ut_txb (its top, session tables, verdict
+unit and host buffer), the rest of ut_host, ut_rst_sync, ut_top or any
+spread-only logic other than the spread scheduler's arbiter.
+
+Each part has its setting in `syn/config.mk` and elaborates as a top. The
+parts configured for the large units are one trigger way with its slot RAM
+(`ut_trg_way_slot`, top in `syn/ut_trg_way_slot.v`), one risk gate with its
+slot RAMs (`ut_risk_gate`), one arbiter line (`ut_arb_line`), the session
+tables of the first order port (`ut_txb_session`), the host's sub-modules
+`ut_host_cmd`, `ut_host_cnt`, `ut_host_limits` and `ut_host_evt_regs`, ut_book
+at 128 instruments (`INSTRS`, where the book and the leg mirror map to the
+platform's 1R1W register-file macros) and ut_dec at 8 types of 8 fields
+(`TYPE_COUNT`, `FIELD_COUNT`). ut_host_evt_stage (79,773 cells) has no part
+small enough, and ut_arb, ut_trg and ut_risk have no parameter that brings
+the whole unit under 40,000 cells.
 
 The memories, their shapes and the ASAP7 macros that can hold them are
 listed below (R13). The fakeram macros are one-port and the fakeregfile
@@ -656,103 +690,77 @@ macros 1R1W.
 Each line is a failing test, a missed target, a feature not yet built or a
 weakness found and not yet mended.
 
-- `reaction_sweep_full` (`make perf`) fails in spread. Each run below used
-  the list's options, one test at a time. Quote runs its whole length
-  (1,824,231 cycles, 166 s) and passes. Every sent order matches the model,
-  the sequence invariant holds and the reject counts agree. Spread also runs
-  its whole length (1,875,278 cycles, 608 s), sends 7,065 orders, aborts
-  118 and leaves 149 free orders unsent, and every order frame matches a
-  model order. It fails only at the final counter reads: feed 0
-  `DUP_COUNT` reads 11,039 where the model counts 11,040, and the model is
-  wrong. At cycle 373,076 line A's bad duplicate (S 11,227) and line B's
-  packet S 11,235, which holds H, reach their header fields in the same
-  cycle. The Interface Specification (A/B arbitration) decides the packet
-  that holds H first, so the block lets the duplicate wait, its bad verdict
-  arrives at 373,122 while it waits, and it is dropped without a count. The
-  model picks the earlier arrival with line A winning ties, decides the
-  duplicate first and counts it. The model also decides more than one
-  packet in a cycle, against the rule of one a cycle, which changed no count
-  in this run. The model is not yet mended.
-  The worst reactions by path, up to the end of each run, are listed below.
-  Every order on an idle port met 16 cycles in both runs. In spread, 13
-  orders came from the copy whose byte arrived later, and the worst of them
-  took 17 cycles from the earlier byte.
+- Layout (`make pnr`) covers only the units and parts listed in the layout
+  tables, so the release figure of every net routed with no violation and
+  no negative slack is not met for the block. The layouts that missed are
+  listed below with their best figures. The runs were made on this
+  machine's 23 GB beside other work.
 
-  | Path                                  | Quote | Spread |
-  |---------------------------------------|-------|--------|
-  | Instrument field                      | 16    | 16     |
-  | Field before the slot read            | 15    | 15     |
-  | Field after the slot read             | 15    | 15     |
-  | Leg read                              | none  | 16     |
-  | First packet after a bad frame        | 15    | 15     |
-  | First packet after a loss on its line | 15    | 15     |
+  | Layout | Runs | Stage reached | Best figure |
+  |--------|------|---------------|-------------|
+  | `ut_risk_gate`, quote | 3 | routed, 0 violations | WC setup +546.7 ps, hold -2.5 ps (TNS -2.5); BC setup +1,554.5 ps, hold -1.0 ps (TNS -1.8); 102 min, 7.9 GB |
+  | `ut_book`, quote, 128 instruments | 2 | detailed routing, second pass | 2,980 violations after the first pass (13,118 after the initial one), WC setup +1,158.4 ps after global routing |
+  | `ut_host_limits`, quote | 1 | routed, 0 violations | WC setup +1,036.0 ps, hold +3.5 ps; BC hold -0.6 ps (TNS -0.6); 74 min, 6.1 GB |
+  | `ut_trg_way_slot`, quote | 1 | macro placement | none |
+
+  The last risk gate run took its clock tree and global routing from a run
+  without the hold margin, and the ut_host_limits run had none either, so
+  both miss hold by less than 3 ps. In the book the router's violations fell
+  at every pass, so the 10,680 left after the first pass of its first run
+  were not a placement fault. Its detailed router grew to 10.3 GB and was
+  killed when the machine ran out of memory in its second pass, as was an
+  earlier risk gate router at 6.2 GB. Two detailed routers of these sizes
+  and a test build do not fit in 23 GB together. The macro placer of the
+  trigger way ran for 40 minutes at about a tenth of a core under a load of
+  28 without placing its six macros, and the run was stopped to give its
+  slot to the book. ut_txb_xgmii missed hold by 1.4 ps on its first run and
+  passed on its second, with the hold margin.
+- The model is still lenient in places. When a strategy's first firing way
+  is free and a later one is firm, the one model order is free, where the
+  outcome is one firm order that is one of the two ways. In `risk_rejects`
+  4 orders over their bound pass because a later identical order of a full
+  queue fits it. A stale cause of the message's own feed that starts inside
+  the range of cycles in which a deciding byte can be read makes the order
+  free, so buffered packets read after a gap are not checked (5 orders in
+  `ab_buffer_full`). A way whose deciding frame can be known bad when the
+  way is selected is left free whenever the frame's last FCS byte comes no
+  more than 12 cycles after the latest read of its deciding byte, because
+  the specification gives no cycle for the selection. For leg reads the
+  model knows a gap's cycle only to within 4 cycles of its own estimate and
+  leaves leg reads free in that range. A free order left unsent returns its
+  bucket token only when the harness decides that it was not sent, so
+  orders the model decided in between see one token less.
+- A way that rests on a `CLEAR` still queued in the model, with the feed left
+  stale by a newer cause, fires nothing in the model, but no test reaches
+  that case (its counter reads 0 in every run). The bound of 8 cycles within
+  which the records of a stale cause are queued (Interface Specification,
+  Book) is shown only by the tests passing.
 - The harness matches an order frame only below the cycle up to which the
-  model has handled every event, which covers the model's hold-back of a
-  message while its feed or leg feed is stale. A packet held in an elastic
-  buffer can still be read before the model's estimate of that read, so a
-  frame waits unmatched there, and a wrong match needs an identical or a
-  very short cut frame. When a whole frame fits both an optional order and
-  a firm order of one strategy, the harness follows the port's later frames
-  and passes the optional order over once the firm order's limit has passed
-  with no frame. That limit leaves out throttle, ring-tail and soft-reset
-  releases, where the frame can still go to the firm order too early.
-- The model is lenient in places. A stale cause of the message's own feed
-  that starts inside the range of cycles in which a deciding byte can be
-  read makes the order free, so buffered packets read after a gap are not
-  checked (5 orders in `ab_buffer_full`). A new stale cause between a
-  message and a CLEAR leaves the order free instead of ruling it out. When a
-  strategy's first firing way is free and a later one is firm, the one model
-  order is free. A free order that is not sent returns its exposure to the
-  harness's books but not its bucket token, and when its verdict is bad it
-  may be missing from the block's rejects. A way whose deciding frame can be
-  known bad when the way is selected fires on a stale feed (Interface
-  Specification, Triggers, Evaluation). The specification gives no cycle
-  for the selection, and a buffered byte may be read from its receive cycle
-  on, so the model leaves such a way free whenever the frame's last FCS byte
-  comes no more than 12 cycles after the latest read of its deciding byte. In `risk_rejects` 4 orders over
-  their bound pass because a later identical order of a full queue fits it.
-  For leg reads the model knows a gap's cycle only to within the spread of
-  verdict arrival (4 cycles before and after its own estimate) and does not
-  know when the records of the previous cause are queued, so it leaves leg
-  reads free in that range and up to 8 cycles after the previous cause.
+  model has handled every event, and never to a frame that starts after the
+  first byte of a message still queued in the model. A packet held in an
+  elastic buffer can still be read before the model's estimate of that
+  read, so a frame waits unmatched there, and a wrong match needs an
+  identical or a very short cut frame. When a whole frame fits both an
+  optional order and a firm order of one strategy, the harness follows the
+  port's later frames and passes the optional order over once the firm
+  order's limit has passed with no frame. That limit leaves out throttle,
+  ring-tail and soft-reset releases, where the frame can still go to the
+  firm order too early.
 - A good copy whose first message byte arrives while the other line's bad
   copy is still decoding or waiting for its verdict is read from the buffer,
   because the feed has one decoder and the first arrival wins. It waits up
   to 387 cycles in `make test-arb` (a 1,536-byte bad copy).
-- The summed job time of a CI run is 6,919 CPU seconds in the run listed
-  under Build and test, against the target of 6,000. The mutants (2,984, of
-  which the equivalence proofs take 1,533), the unit bench and harness
-  builds (1,622) and the top-level tests (1,450) are the largest shares. A
-  build without output groups was tried on the time bench and cost more (61
-  CPU seconds against 51) with no gain for its mutants. Verilator rewrites
-  every output file of a mutant, so only the object cache, which is already
-  used, shares work between mutants.
-- Layout was run for five quote units and the spread scheduler's arbiter
-  only. The other parts of the large units listed under the layout tables,
-  ut_dec and the rest of the spread build are not laid out. The layout of ut_book at 128 instruments (quote,
-  `make pnr UNIT=ut_book VARIANT=quote`) was still in detailed routing, with
-  10,680 router violations left after its first pass, when the work stopped.
-  The layout of one risk gate with its slot RAMs (quote,
-  `make pnr UNIT=ut_risk_gate VARIANT=quote`, its second run) placed at 42 %
-  utilisation (4,175 um2 with the macros) and met setup at the slow corner
-  after clock tree synthesis (+615 ps) and global routing (+583 ps). It was
-  stopped in detailed routing, at 60 % of the first optimisation pass with
-  2,838 router violations left (5,199 after the initial pass), so that the
-  CI runs had the machine's cores.
+- The rule for a `WEIGHT` write against a scheduler decision is checked in
+  the scheduler bench and by `weight_timing` at the top level. The rule for
+  a packet cut short in the beat of its first message byte is checked in the
+  arbiter bench and by `ab_cut_header` and `ab_cut_first_beat`. The model
+  does not count `TRUNC`, so whether such a packet counts there is
+  unchecked, and the decoder's handling of a delivered packet with no
+  message bytes is tested in no bench.
 - `arb_order` is bounded (BMC depth 13 at 16-word, 4-packet buffers). PDR at
   smaller buffers did not converge in 31 minutes, and k-induction at depth 14
   failed its induction step without helper invariants. `host_firewall` is
   bounded at depth 21.
-- How a packet that ends in the beat of its first message byte moves H is
-  not stated by the specification, so its two arbiter points are excluded
-  from coverage unchecked.
-- The specification does not state in which scheduler decision a `WEIGHT`
-  write first counts. The RTL takes the winner's rounds from the old weight
-  and its credit from the new one in that cycle, and clamps a credit below
-  one frame to zero. That point is excluded from coverage unchecked.
-- The host checker asserts that register reads, and the counter reads among
-  them, start at least three cycles apart, and it holds in every unit and
-  top-level test. No test sends a read address before the previous read's
-  response, so the bound itself is not exercised: a copy whose read channel
-  starts the next read while the response is being accepted (two cycles
-  apart) still passes `make test-host`.
+- In `make -j8` the harness builds and the top-level tests start after most
+  of the mutants, so on a free machine the top-level tests come last in a CI
+  run.
