@@ -127,7 +127,7 @@ netlist-top:
 	@start=$$(date +%s); \
 	  $(VERILATOR) $(SIM_VFLAGS) -Wwarn-WIDTHTRUNC -Wwarn-WIDTHEXPAND -f $(GL_TOP)/gl.f \
 	  --top-module ut_top -Mdir $(GL_TOP)/obj_top -o $(abspath $(GL_TOP))/ut_sim \
-	  -CFLAGS "-std=c++17 -I$(abspath $(GL_TOP)) -I$(abspath dv/model) -I$(abspath dv/harness)" \
+	  -CFLAGS "-std=c++17 -I$(abspath $(GL_TOP)) -I$(abspath dv/model) -I$(abspath dv/harness) -I$(abspath sw)" \
 	  -LDFLAGS -lz $(abspath $(SIM_SOURCES)) > $(GL_TOP)/verilate.log 2>&1 \
 	  || { tail -30 $(GL_TOP)/verilate.log; echo "FAIL netlist-top: verilate"; exit 1; }; \
 	  ! grep -A3 "^%Warning-WIDTH.*_select\.v" $(GL_TOP)/verilate.log \

@@ -589,12 +589,33 @@ time (`make netlist-x-<build>-<unit>`, the same check that `make netlist-x`
 runs over the whole list). The ut_txb netlists were checked again after
 its last change.
 
-`make netlist-top` builds the harness with the netlists of ut_rxmac,
-ut_parse, ut_dec, ut_time, ut_host_rx and ut_host_tx (quote) in place of
-their RTL, and `main_b` passes on it with a worst reaction of 15 cycles.
-Those netlists are of the present RTL. The other units stay RTL there,
-because their netlists are too large to build in the harness on this
-machine.
+`make netlist-top` builds the harness with unit netlists in place of their
+RTL and runs `main_b`. Each instance of a unit named in `GL_TOP_UNITS` takes
+the netlist where its parameters equal those of the synthesis, keeps its RTL
+otherwise, and the run prints which, so ut_txb's netlist of the first order
+port (`PORT` 2) stands in `g_tx[2]` while the feed ports and the second order
+port stay RTL. `SYN_WORK_<unit>` takes one unit's netlist from another
+synthesis folder. Every quote unit has passed `main_b` as a netlist, in the
+runs below, each with the worst reaction of 15 cycles that the RTL gives.
+Peak memory is that of the largest process (Verilator), and the times are
+wall times with a cold object cache on the shared machine.
+
+| `GL_TOP_UNITS`                                   | Harness build | Peak memory | `main_b` |
+|--------------------------------------------------|---------------|-------------|----------|
+| ut_book                                          | 254 s         | 0.9 GB      | pass     |
+| ut_txb (order port 2 only)                       | 313 s         | 1.3 GB      | pass     |
+| ut_arb                                           | 334 s         | 1.8 GB      | pass     |
+| ut_sched                                         | 246 s         | 1.3 GB      | pass     |
+| ut_risk                                          | 685 s         | 2.2 GB      | pass     |
+| ut_trg                                           | 952 s         | 5.4 GB      | pass     |
+| ut_host                                          | 703 s         | 5.0 GB      | pass     |
+| ut_arb ut_book ut_risk ut_sched ut_txb           | 673 s         | 6.5 GB      | pass     |
+NETLIST_DEFAULT_ROW
+The netlists of ut_sched and ut_host in these runs are of the RTL before the
+`WEIGHT` timing change of the scheduler and the event master's hold change
+and the refused-read fix of ut_host. NETLIST_RERUN
+The default list holds the six units above the line, and ut_trg and ut_host
+were not run together, because their builds alone take 5.4 and 5.0 GB.
 
 `make pnr UNIT=<unit or part> VARIANT=<build>` takes one unit or part through
 the OpenROAD flow with the same `syn/config.mk` and `syn/ut_unit.sdc`. The
