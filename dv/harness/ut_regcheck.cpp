@@ -45,17 +45,6 @@ struct Op {
 
 using Ops = std::vector<Op>;
 
-Op rd(uint32_t addr, uint8_t user, uint32_t value, const std::string& label, uint32_t mask = ~0u) {
-  Op op;
-  op.addr = addr;
-  op.user = user;
-  op.check = true;
-  op.value = value;
-  op.mask = mask;
-  op.label = label;
-  return op;
-}
-
 Op rd_any(uint32_t addr, uint8_t user, const std::string& label) {
   Op op;
   op.addr = addr;
@@ -64,14 +53,19 @@ Op rd_any(uint32_t addr, uint8_t user, const std::string& label) {
   return op;
 }
 
+Op rd(uint32_t addr, uint8_t user, uint32_t value, const std::string& label, uint32_t mask = ~0u) {
+  Op op = rd_any(addr, user, label);
+  op.check = true;
+  op.value = value;
+  op.mask = mask;
+  return op;
+}
+
 Op wr(uint32_t addr, uint8_t user, uint32_t data, const std::string& label, uint8_t strb = 0xF) {
-  Op op;
+  Op op = rd_any(addr, user, label);
   op.write = true;
-  op.addr = addr;
-  op.user = user;
   op.data = data;
   op.strb = strb;
-  op.label = label;
   return op;
 }
 
