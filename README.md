@@ -586,8 +586,9 @@ boxes, releases reset and fails if a control output listed in
 `syn/netlist_x.tsv` is unknown in reset or in the 8 cycles after. Its
 check passed on all 26 netlists of the table above, run one netlist at a
 time (`make netlist-x-<build>-<unit>`, the same check that `make netlist-x`
-runs over the whole list). The ut_txb netlists were checked again after
-its last change.
+runs over the whole list). The netlists of ut_txb after its last change,
+and those of ut_host and ut_sched in both builds, ut_dec (quote) and ut_time
+in both builds on the present RTL, were checked again the same way.
 
 `make netlist-top` builds the harness with unit netlists in place of their
 RTL and runs `main_b`. Each instance of a unit named in `GL_TOP_UNITS` takes
@@ -610,12 +611,17 @@ wall times with a cold object cache on the shared machine.
 | ut_trg                                           | 952 s         | 5.4 GB      | pass     |
 | ut_host                                          | 703 s         | 5.0 GB      | pass     |
 | ut_arb ut_book ut_risk ut_sched ut_txb           | 673 s         | 6.5 GB      | pass     |
-NETLIST_DEFAULT_ROW
-The netlists of ut_sched and ut_host in these runs are of the RTL before the
-`WEIGHT` timing change of the scheduler and the event master's hold change
-and the refused-read fix of ut_host. NETLIST_RERUN
-The default list holds the six units above the line, and ut_trg and ut_host
-were not run together, because their builds alone take 5.4 and 5.0 GB.
+| ut_rxmac ut_parse ut_dec ut_time ut_host_rx ut_host_tx (default) | 262 s | 3.2 GB | pass |
+| ut_sched, present RTL                            | 146 s         | 1.2 GB      | pass     |
+| ut_host, present RTL                             | 467 s         | 5.1 GB      | pass     |
+
+The netlists of ut_arb, ut_book, ut_risk, ut_trg and ut_txb are of the
+present RTL. The ut_sched and ut_host netlists of the first eight runs were
+synthesized before the scheduler's `WEIGHT` timing change and the ut_host
+changes (event master hold path, refused reads), so both units and the
+default list were run again on netlists of the present RTL (last three
+rows). ut_trg and ut_host were
+not run together, because their builds alone take 5.4 and 5.0 GB.
 
 `make pnr UNIT=<unit or part> VARIANT=<build>` takes one unit or part through
 the OpenROAD flow with the same `syn/config.mk` and `syn/ut_unit.sdc`. The
@@ -642,6 +648,7 @@ violation and no negative slack.
 | `ut_txb_patch` | quote | +996.1 / 0.0 | +36.6 / 0.0 | +1,475.2 / 0.0 | +18.1 / 0.0 |
 | `ut_txb_xgmii` | quote (second run) | +1,412.6 / 0.0 | +44.9 / 0.0 | +1,663.9 / 0.0 | +19.3 / 0.0 |
 | `ut_host_regs` | quote | +1,789.0 / 0.0 | +42.9 / 0.0 | +2,130.3 / 0.0 | +20.0 / 0.0 |
+| `ut_dec` | quote, 8 types of 8 fields | +156.4 / 0.0 | +39.9 / 0.0 | +1,423.0 / 0.0 | +18.0 / 0.0 |
 
 
 The router violations, areas, run times and peak memory of the same layouts
@@ -663,6 +670,7 @@ from the ideal clock edge, which is the harder case for hold at the inputs.
 | `ut_txb_patch` | quote | `make pnr UNIT=ut_txb_patch VARIANT=quote` | 0 | 497 | 0 | 42.8 | 25 min | 3.5 GB |
 | `ut_txb_xgmii` | quote | `make pnr UNIT=ut_txb_xgmii VARIANT=quote` | 0 | 229 | 0 | 44.2 | 7 min | 2.5 GB |
 | `ut_host_regs` | quote | `make pnr UNIT=ut_host_regs VARIANT=quote` | 0 | 617 | 0 | 49.0 | 12 min | 2.1 GB |
+| `ut_dec` | quote | `make pnr UNIT=ut_dec VARIANT=quote` | 0 | 3,512 | 0 | 42.8 | 59 min | 8.2 GB |
 
 
 ut_host_tx, ut_rxmac (with ut_crc32), ut_time (with ut_time_hist and its
@@ -670,7 +678,7 @@ RAM), ut_host_rx (with ut_fifo, ut_rr_pick and its RAMs) and ut_parse (with
 ut_csum and ut_fifo) are laid out whole. ut_sched_arb is the deficit round
 robin of one order port of ut_sched, ut_txb_patch (with ut_csum) and
 ut_txb_xgmii (with ut_crc32) are parts of ut_txb, and ut_host_regs is a part
-of ut_host.
+of ut_host. ut_dec at 8 types of 8 fields (25,669 cells, against 85,121 at the builds' 32 types of 12 fields) is the whole decoder, ut_dec_table and ut_dec_value included.
 The layouts that missed are listed under Known issues. No layout covers
 ut_arb, ut_book, ut_trg, ut_risk, the rest of ut_sched (its top, queues,
 buckets and snoop), the rest of ut_txb (its top, session tables, verdict
