@@ -649,7 +649,7 @@ violation and no negative slack.
 | `ut_txb_xgmii` | quote (second run) | +1,412.6 / 0.0 | +44.9 / 0.0 | +1,663.9 / 0.0 | +19.3 / 0.0 |
 | `ut_host_regs` | quote | +1,789.0 / 0.0 | +42.9 / 0.0 | +2,130.3 / 0.0 | +20.0 / 0.0 |
 | `ut_dec` | quote, 8 types of 8 fields | +156.4 / 0.0 | +39.9 / 0.0 | +1,423.0 / 0.0 | +18.0 / 0.0 |
-
+| `ut_host_evt_regs` | quote | +1,070.4 / 0.0 | +54.0 / 0.0 | +1,490.9 / 0.0 | +19.6 / 0.0 |
 
 The router violations, areas, run times and peak memory of the same layouts
 are listed below. Run times are wall times of the whole `make pnr` at two
@@ -671,15 +671,17 @@ from the ideal clock edge, which is the harder case for hold at the inputs.
 | `ut_txb_xgmii` | quote | `make pnr UNIT=ut_txb_xgmii VARIANT=quote` | 0 | 229 | 0 | 44.2 | 7 min | 2.5 GB |
 | `ut_host_regs` | quote | `make pnr UNIT=ut_host_regs VARIANT=quote` | 0 | 617 | 0 | 49.0 | 12 min | 2.1 GB |
 | `ut_dec` | quote | `make pnr UNIT=ut_dec VARIANT=quote` | 0 | 3,512 | 0 | 42.8 | 59 min | 8.2 GB |
-
+| `ut_host_evt_regs` | quote | `make pnr UNIT=ut_host_evt_regs VARIANT=quote` | 0 | 1,843 | 0 | 48.0 | 31 min | 4.8 GB |
 
 ut_host_tx, ut_rxmac (with ut_crc32), ut_time (with ut_time_hist and its
 RAM), ut_host_rx (with ut_fifo, ut_rr_pick and its RAMs) and ut_parse (with
 ut_csum and ut_fifo) are laid out whole. ut_sched_arb is the deficit round
 robin of one order port of ut_sched, ut_txb_patch (with ut_csum) and
-ut_txb_xgmii (with ut_crc32) are parts of ut_txb, and ut_host_regs is a part
-of ut_host. ut_dec at 8 types of 8 fields (25,669 cells, against 85,121 at the builds' 32 types of 12 fields) is the whole decoder, ut_dec_table and ut_dec_value included.
-The layouts that missed are listed under Known issues. No layout covers
+ut_txb_xgmii (with ut_crc32) are parts of ut_txb, and ut_host_regs and
+ut_host_evt_regs are parts of ut_host. ut_dec at 8 types of 8 fields
+(25,669 cells, against 85,121 at the builds' 32 types of 12 fields) is the
+whole decoder, ut_dec_table and ut_dec_value included. The layouts that
+missed are listed under Known issues. No layout covers
 ut_arb, ut_book, ut_trg, ut_risk, the rest of ut_sched (its top, queues,
 buckets and snoop), the rest of ut_txb (its top, session tables, verdict
 unit and host buffer), the rest of ut_host, ut_rst_sync, ut_top or any
@@ -690,7 +692,7 @@ parts configured for the large units are one trigger way with its slot RAM
 (`ut_trg_way_slot`, top in `syn/ut_trg_way_slot.v`), one risk gate with its
 slot RAMs (`ut_risk_gate`), one arbiter line (`ut_arb_line`), the session
 tables of the first order port (`ut_txb_session`), the host's sub-modules
-`ut_host_cmd`, `ut_host_cnt`, `ut_host_limits` and `ut_host_evt_regs`, ut_book
+`ut_host_cmd`, `ut_host_cnt` and `ut_host_limits`, ut_book
 at 128 instruments (`INSTRS`, where the book and the leg mirror map to the
 platform's 1R1W register-file macros) and ut_dec at 8 types of 8 fields
 (`TYPE_COUNT`, `FIELD_COUNT`). ut_host_evt_stage (79,773 cells) has no part
