@@ -319,7 +319,8 @@ extraction in one stage missed the clock at the slow corner. A way whose
 last field completes after the slot read is evaluated in the cycle the field
 is visible at ``ut_trg``, so its path is stages 1 to 5 and then two trigger
 stages, risk, scheduler and transmit, 12 cycles in all. The
-figures measured by ``make test-top`` are in the README.
+figures measured by ``make test-top`` are given in the Sign-off Results
+(Reaction).
 
 Decisions taken on the plan
 ===========================

@@ -119,7 +119,7 @@ open has no covering test yet.
      - high
      - 1R1W only for book, leg mirror, risk slots and FIFOs; double-width
        one-port elastic buffers; both banks in one slot word.
-     - ``make synth`` memory table in the README, ``make pnr`` of
+     - memory table of the Sign-off Results (Memories), ``make pnr`` of
        ``ut_time`` and ``ut_host_rx`` with their macros behind the RAM
        wrappers; the book and leg mirror have no ASAP7 macro of their shape
        and are not laid out

@@ -570,16 +570,16 @@ missed without a waiver, and when an exclusion or waiver matches no point
 or matches a point that was hit, unless the exclusion states what makes
 such hits. Every exclusion and waiver carries its reason in
 ``dv/coverage.py``. The points that stay uncovered are written to
-``uncovered_<build>_<unit>.txt`` in ``build/cov``. The measured figures, the
-commit and the runs they come from are given in the README.
+``uncovered_<build>_<unit>.txt`` in ``build/cov``. The measured figures and
+the run they come from are given in the Sign-off Results (Coverage).
 
 Exclusions
 ----------
 
 A point is excluded where no run of the build can reach it, or where only a
 behaviour that the specification does not state can reach it, because no test
-could then check the outcome. The second kind is also listed in the README
-known issues. The exclusions held in ``dv/coverage.py`` are listed below. An
+could then check the outcome. No exclusion of the second kind is held at
+present. The exclusions held in ``dv/coverage.py`` are listed below. An
 exclusion that names a function covers every point of its body.
 
 .. list-table:: Coverage exclusions
