@@ -11,7 +11,8 @@ ussuri-t2t Architecture
 Design
 ======
 
-Eleven units form one pipeline on one clock. Every feed byte moves through
+Eleven units and the two host stream units form one pipeline on one clock.
+Every feed byte moves through
 the receive units in the cycle after it arrives, the decision path is a fixed
 pipeline, and only the scheduler's order queues can hold an order back. The
 build (quote or spread) is selected by the include directory named in the
@@ -41,11 +42,15 @@ ut_sched  one, an arbiter per order port  strategy queues, deficit round robin, 
 ut_txb    one per line port               template and host frames, sequence reservation
                                           and rollback, checksums, FCS, abort, late fail
 ut_host   one                             AXI4-Lite, firewall, staging, configuration bus,
-                                          counters, event master and rings, host streams
+                                          counters, event master and rings
 ut_time   one                             nanosecond clock, cycle stamp, histograms
 ========= =============================== ====================================================
 
-The shared blocks are ``ut_ram_1p``, ``ut_ram_1r1w``, ``ut_fifo``,
+The host frame streams have two units of their own beside ut_host, one
+instance each. ut_host_rx stores the host-path frames of every port and
+forwards them to ``m_axis`` after their verdicts, and ut_host_tx takes frames
+from ``s_axis`` and hands each to the transmit unit of its port. The shared
+blocks are ``ut_ram_1p``, ``ut_ram_1r1w``, ``ut_fifo``,
 ``ut_rst_sync``, ``ut_crc32`` (four bytes a cycle) and ``ut_csum``
 (ones-complement sum of two 16-bit words).
 
@@ -202,13 +207,14 @@ memories per feed or port are listed below.
 ==================== =============================== ==============================
 Memory               Geometry (full size)            Type
 ==================== =============================== ==============================
-Elastic buffer       2 per feed, 1,024 x 64 bits     1P, alternate write and read
+Elastic buffer       2 per feed, 1,024 x 126 bits    1P, two beats a word
 Decoder type table   32 types x 12 fields per feed   registers
 Book                 16,384 x 224 bits per feed      1R1W
 Leg mirror (spread)  16,384 x 81 bits per feed       1R1W
 Arm list             16,384 x 95 bits per feed       1P, datapath read priority
 Trigger slots        8 ways x 512 x 572 bits         1P each, datapath read priority
-Risk slots           1,024/S x 64 bits per strategy  1R1W
+Risk slots           4 x 1,024/S x 64 bits per       1R1W, a bank per write port
+                     strategy                        and a copy per read port
 Templates            16 KiB per order port           1P, transmit read priority
 Host frame buffer    128 bytes per line port         registers
 Host receive buffer  2 frames of 2 KiB per port      1R1W
@@ -231,7 +237,7 @@ Host counters
 
 The strategy, port and feed counters are words of one 1R1W RAM. Each counter
 also has a pending count in flip-flops, which takes its increments every
-cycle. In every cycle one counter is flushed: its pending count is taken and
+cycle. In every cycle one counter is flushed. Its pending count is taken and
 restarted, its word is read, and in the next cycle the sum is written back.
 A host read of a counter takes the flush of that cycle and returns the sum.
 Otherwise a sweep flushes the counters in turn. A host read takes at most one

@@ -16,8 +16,8 @@ requirements and the plan. Each finding below came with a failing case, was
 confirmed against the plan and fixed in it. The last column names the test or
 run that covers the finding in this repository. Tests are named as printed by
 ``make test`` (top-level tests without a prefix, unit tests as ``test-<unit>``,
-spread top-level tests from ``make VARIANT=spread test-top``). A finding marked
-open has no covering test yet.
+spread top-level tests from ``make VARIANT=spread test-top``). No finding is
+open.
 
 .. list-table:: Findings of the plan review
    :header-rows: 1
@@ -45,16 +45,17 @@ open has no covering test yet.
      - The cross-venue pair was writable by any strategy that armed the
        instrument, so one desk changed another desk's leg.
      - high
-     - Pair table admin only; each slot names its expected leg, a
+     - Pair table admin only. Each slot names its expected leg, and a
        mismatched leg term is false and counted.
      - ``r3_firewall``, ``sp_leg``, ``test-trg``, ``test-host``
    * - R4
      - The bank switch at the decoder's packet start overtook the previous
-       packet's last message in the trigger pipeline; shadow writes could
+       packet's last message in the trigger pipeline, and shadow writes could
        land in a bank being activated.
      - high
-     - Bank bits sampled at packet start travel with each message;
-       switch-done status; shadow writes refused while pending.
+     - Bank bits sampled at packet start travel with each message, a
+       switch-done status is kept and shadow writes are refused while
+       pending.
      - ``bank_switch``, ``bank_switch_ebuf``, ``test-trg``
    * - R5
      - A host book write in a free cycle was overwritten by an in-flight
@@ -75,7 +76,7 @@ open has no covering test yet.
      - Sequence numbers reported only through strategy rings, which drop
        when full, so the host could not retransmit.
      - high
-     - Per-session transmit ring that never drops; a full ring holds the
+     - Per-session transmit ring that never drops. A full ring holds the
        session's grants.
      - ``ring_session_full``, ``ring_session_random``, ``test-host`` (rings
        of 2, 4 and 1,024 records with random tail writes, hold checked in
@@ -83,7 +84,7 @@ open has no covering test yet.
    * - R8
      - A stale clear after gap G1 removed a newer, unread bad-frame cause.
      - high
-     - Stale generation count; a clear must name the current generation.
+     - Stale generation count. A clear must name the current generation.
      - ``ab_stale_gen``, ``test-arb``
    * - R9
      - A port soft reset ended an order with an Error character but did not
@@ -95,7 +96,7 @@ open has no covering test yet.
      - Dead and gap decisions acted on headers before the verdict, so one bit
        error killed a line or moved H far ahead.
      - high
-     - Arbiter state changes only on a good verdict; held packets with a bad
+     - Arbiter state changes only on a good verdict, and held packets with a bad
        verdict are discarded.
      - ``ab_bad_decoded``, ``ab_held_bad``, ``ab_held_rollback``,
        ``test-arb``
@@ -109,7 +110,7 @@ open has no covering test yet.
      - Weighted round robin with one frame per visit gave equal shares, and
        weight-scaled quanta made a weight-1 strategy wait four frames.
      - high
-     - Quantum of weight times a quarter frame; an idle strategy keeps one
+     - Quantum of weight times a quarter frame. An idle strategy keeps one
        maximum frame of credit.
      - ``test-sched`` (100,000 slots), ``fair_share`` and
        ``weighted_share`` (spread, 10,000 slots), ``isolation``
@@ -117,17 +118,18 @@ open has no covering test yet.
      - Every large memory was planned 1R1W, which the ASAP7 macros do not
        offer at that size.
      - high
-     - 1R1W only for book, leg mirror, risk slots and FIFOs; double-width
-       one-port elastic buffers; both banks in one slot word.
+     - 1R1W only for book, leg mirror, risk slots and FIFOs. The elastic
+       buffers are one-port and double width, and both banks share one slot
+       word.
      - memory table of the Sign-off Results (Memories), ``make pnr`` of
        ``ut_time`` and ``ut_host_rx`` with their macros behind the RAM
-       wrappers; the book and leg mirror have no ASAP7 macro of their shape
+       wrappers. The book and leg mirror have no ASAP7 macro of their shape
        and are not laid out
    * - R14
      - Two messages of different layouts put their instrument fields a cycle
        apart, inside the previous write-back, and an update was lost.
      - high
-     - The merge forwards from every update in flight; reads may launch in
+     - The merge forwards from every update in flight, and reads may launch in
        any cycle.
      - ``r14_one_cycle``, ``sp_same_instr``, ``test-book``
    * - R15
@@ -170,7 +172,7 @@ below. They are settled in the specification and covered as listed.
        update at 205 on the same instrument.
      - high
      - A host book write carries its snapshot sequence and is refused when
-       the entry is newer; a force bit overrides.
+       the entry is newer. A force bit overrides.
      - ``s2_book_snapshot``, ``test-book``
    * - S3
      - Restoring a full frame of credit to an emptied queue let one strategy
@@ -221,4 +223,4 @@ below. They are settled in the specification and covered as listed.
        and strips the header before the decoder, so no prediction is made.
      - ``test-arb`` (first-arrival cases), ``r6_fcs_on_wire``,
        ``r6_fcs_late``, ``r6_bad_queued``, ``ab_corrupt_seq``,
-       ``reaction_sweep`` (a known issue for a stale-count mismatch)
+       ``reaction_sweep``

@@ -8,10 +8,6 @@ ussuri-t2t Interface Specification
 
 .. sectnum::
 
-.. contents::
-   :local:
-   :depth: 1
-
 Design
 ======
 
@@ -77,8 +73,8 @@ and ``aruser`` of 5 bits. The AXI4 master has ``awid`` and ``bid`` of 4 bits,
 ``awaddr`` of 64 bits, ``awlen``, ``awsize``, ``awburst``, ``wdata`` of 128
 bits, ``wstrb`` of 16 bits and ``wlast``. The host receive stream has
 ``m_axis_tdata`` of 64 bits, ``m_axis_tkeep`` of 8 bits, ``m_axis_tlast`` and
-``m_axis_tuser`` of 8 bits. The host transmit stream has ``s_axis_tuser`` of 16
-bits. The stream sideband fields are listed below.
+``m_axis_tuser`` of 8 bits. The host transmit stream has ``s_axis_tkeep`` of 8
+bits, ``s_axis_tlast`` and ``s_axis_tuser`` of 16 bits. The stream sideband fields are listed below.
 
 ============== ======= ==========================================================
 Signal         Bits    Field
@@ -114,7 +110,7 @@ Clock and reset
 ``rst_n`` is asserted asynchronously. Its release is synchronized inside the
 block by two flip-flops, so the block leaves reset at the second rising edge
 of ``clk`` at which ``rst_n`` is high. From that edge on every port accepts
-transfers: an AXI4-Lite address presented in the cycle that follows it is
+transfers, so an AXI4-Lite address presented in the cycle that follows it is
 accepted in that cycle. While reset is active no port accepts a transfer.
 AXI ready outputs are low, ``s_axis_tready`` is low and XGMII receive data is
 ignored. Transmit lanes carry Idle.
@@ -188,7 +184,7 @@ B        10           u32 at 0 / u16 at 4 (channel at 6)  length u16 at 0, type 
 ======== ============ =================================== ==================
 
 The message types of Layout A are listed below. Offsets are from the first
-byte of the message; i is signed and u unsigned.
+byte of the message, and i is signed and u unsigned.
 
 ====== ======== ======= ==================================================================
 Type   Name     Length  Fields (offset, width, role)
@@ -318,8 +314,8 @@ after the host read ``STATUS`` is never cleared unseen. A cause in the cycle
 of a ``CLEAR`` wins, so stale stays set. A ``CLEAR`` that clears stale
 reaches the triggers a few cycles after its write is accepted, so the outcome
 for a message whose deciding byte is received, or read from an elastic
-buffer, in the 8 cycles before that write is free: its triggers may fire or
-not. A later message is evaluated with stale clear. The deciding byte is
+buffer, in the 8 cycles before that write is free, and its triggers may fire
+or not. A later message is evaluated with stale clear. The deciding byte is
 the last byte that the way reads, and the cycle in which a byte is read from
 an elastic buffer is not specified beyond coming after the cycle it was
 received. A message read from a buffer may therefore fire or not whenever
@@ -1038,7 +1034,7 @@ stale cause writes a gap record and, in the next cycle, a stale record with
 the same cause and the generation after it. A dead record carries cause 6,
 the line and committed H at the moment the line turned dead.
 
-Rejects of one strategy with one reason are coalesced: while a record of
+Rejects of one strategy with one reason are coalesced. While a record of
 that reason waits to be written, a further reject adds to its count and sets
 its last sequence, so every rejected order is accounted for at any firing
 rate. The first reject of a record gives its receive stamp, price and
@@ -1187,7 +1183,7 @@ buffer and no decoded packet waits for its verdict. It restarts when committed
 H moves, so a rollback, which leaves committed H where it was, does not
 restart it. The model lets the timer expire at any moment in that window,
 which covers every value of ``HOLE_TIMEOUT``. With a timer that never expires
-the model deadlocks: a hole that opens after the last packet of a burst stays
+the model deadlocks, because a hole that opens after the last packet of a burst stays
 open until the other line sends again. ``HOLE_TIMEOUT`` must therefore be
 programmed to a non-zero value.
 
@@ -1412,7 +1408,7 @@ Offset       Name                     Type  Reset        Fields
 0x2014+32k   sess k RING_HEAD         RO    0            15:0 next record the block writes
 0x2018+32k   sess k RING_TAIL         RW    0            15:0 next record the host reads
 0x201C+32k   sess k RING_STATUS       RW    0            0 enable, 1 write error (write 1 to clear), 2 full
-0x3000       TIME_NOW_LO              RO    0            nanoseconds, bits 31:0; latches bits 63:32
+0x3000       TIME_NOW_LO              RO    0            nanoseconds, bits 31:0, a read latches 63:32
 0x3004       TIME_NOW_HI              RO    0            latched bits 63:32
 0x3008       TIME_INCR                RW    0x031A6032   nanoseconds per cycle, 8.24 fixed point
 0x300C       TIME_ADJUST_LO           RW    0            signed adjustment, bits 31:0
@@ -1593,7 +1589,7 @@ The outcome wherever two requests can meet on one resource is listed below.
 Requests                                               Outcome
 ====================================================== ==============================================
 Two messages update one instrument, at any spacing     applied in message order, each sees all earlier
-Host book write and a message on one instrument        applied in the order they reach the book; the
+Host book write and a message on one instrument        applied in the order they reach the book. The
                                                        host write waits for a cycle with no message
                                                        and is refused if the entry is newer
 Leg update and a leg read of that entry (spread)       the read sees the update when its instrument
@@ -1601,35 +1597,35 @@ Leg update and a leg read of that entry (spread)       the read sees the update 
                                                        and the entry before it otherwise
 Leg read and a stale cause or ``CLEAR`` of the leg     the read takes the leg feed's stale state and
 feed (spread)                                          leg frame verdict of its own cycle, R + 6
-                                                       (section 7); the outcome is free only where a
+                                                       (section 7). The outcome is free only where a
                                                        gap's cycle is open
 Order and host fill, cancel or release on one risk     applied one after the other, orders first in a
-slot                                                   cycle; each sees the other's result
-Two strategies on one session                          one frame at a time, round robin; sequence
+slot                                                   cycle, and each sees the other's result
+Two strategies on one session                          one frame at a time, round robin. Sequence
                                                        numbers follow the order of the frames
 Orders of two strategies reach an idle port in one     the rotating pointer picks one, and the other
 cycle                                                  is granted for the first Start after that frame
 ``SESSION`` write while orders are queued              queued orders keep their session and port, and
                                                        the next arrival takes the new session
-Two ways of one strategy fire on one message           first in time, then lowest way; the rest counted
+Two ways of one strategy fire on one message           first in time, then lowest way, the rest counted
 Bank switch and a firing trigger                       the message uses the banks sampled at its
                                                        packet's start
 Both lines present a packet in one cycle               a packet that holds H first, line A first
                                                        between equals
-Two feeds fire one strategy in one cycle (spread)      feed 0's order first, feed 1's a cycle later;
-                                                       a third order finding the wait register full
+Two feeds fire one strategy in one cycle (spread)      feed 0's order first, feed 1's a cycle later.
+                                                       A third order finding the wait register full
                                                        is rejected as queue full, or with reason 10
                                                        when its frame is known bad
 Two strategies write one arm-list way                  the first command served wins, the second finds
                                                        the way taken and is refused
-Commands of two windows                                one at a time, round robin; the order is free
+Commands of two windows                                one at a time, round robin, in a free order
 Configuration write and a message reading the entry    the message sees the entry wholly before or
-                                                       wholly after the write; the order is free
-Histogram write and a sent order on one bin            applied one after the other; the order is free
+                                                       wholly after the write, in a free order
+Histogram write and a sent order on one bin            applied one after the other, in a free order
 Register write and a read of the same register         a read whose address is accepted after the
-                                                       write response returns the written value; one
-                                                       accepted earlier returns either value, the
-                                                       order is free
+                                                       write response returns the written value. One
+                                                       accepted earlier returns either value, in a
+                                                       free order
 ``WEIGHT`` write and a scheduler decision              the decision uses the weight answered before
                                                        its cycle (Scheduling)
 ====================================================== ==============================================

@@ -11,8 +11,8 @@ ussuri-t2t Sign-off Results
 Results by test
 ===============
 
-Every figure of this chapter was measured on the RTL of both builds at the
-clock of 322.265625 MHz, by the make target or test named with it. The
+Each figure of this chapter was measured by the make target or test named
+with it, on the RTL or its netlists at the clock of 322.265625 MHz. The
 results of the top-level and unit tests against the targets are listed
 below.
 

@@ -38,7 +38,7 @@ A test that fails and is listed with its reason in
 ``dv/tests/known_issues.txt`` is still run and is printed as ``KNOWN``. Every top-level run checks the invariants of the requirements:
 each order traces to one accepted message and one armed trigger that the
 model confirms, and each session's frames carry contiguous sequence numbers.
-The sequence check reads the wire alone: every good order or host frame of a
+The sequence check reads the wire alone. Every good order or host frame of a
 session must carry the number that follows the previous good frame of the
 session, and a frame cut with an Error character the number that the next
 good frame reuses. A run fails at the first frame that breaks this, and also
@@ -628,7 +628,7 @@ exclusion that names a function covers every point of its body.
      - ``ut_host_evt_stage``, default of ``feed_kind``
      - case
      - The arbiter sends only gap, stale and dead records on the feed event
-       path. Hits are accepted: a top-level run hits the point three times
+       path. Hits are accepted, because a top-level run hits the point three times
        or not at all, whatever its feed events, because the harness starts
        from a random initial state that depends on the seed.
 

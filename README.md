@@ -27,17 +27,17 @@ Two builds come from one source, selected by `VARIANT` (`rtl/quote.f`,
 
 ## Features
 
-- XGMII-32 receive with in-flight CRC-32 and frame checks; Ethernet with one
-  VLAN tag, IPv4 and UDP; feed matching on group and port.
+- XGMII-32 receive with in-flight CRC-32 and frame checks, Ethernet with one
+  VLAN tag, IPv4 and UDP, and feed matching on group and port.
 - A/B arbitration on sequence and count with elastic buffers and a bypass
   that adds no delay, committed on the frame verdict, with stale generations
   and dead lines.
-- Programmable decoding of up to 32 types of 12 fields per feed; top of book
+- Programmable decoding of up to 32 types of 12 fields per feed, and top of book
   with forwarding at any message spacing and, in spread, a leg mirror.
 - 4,096 banked trigger slots per feed, 8 ways per instrument in parallel,
   each way evaluated as soon as its own fields arrive.
 - Fixed 3-cycle risk gates with every limit, 1,024 risk slots, token bucket
-  and kill switch; rejects logged in coalesced records.
+  and kill switch, with rejects logged in coalesced records.
 - Weighted deficit round robin per order port with session throttles, share
   buckets, time-to-live and host frames at one grant in four.
 - TCP order frames from templates with sequence reservation, patching and
@@ -98,8 +98,8 @@ below.
 | `make formal-ci`              | the proofs short enough for CI (`txb_session` task `prove_ci`, `sched_remap`) |
 | `make formal`                 | every proof with its covers (outside CI)                         |
 | `make perf`                   | the long runs of `dv/tests/cases/tests_perf*.txt` (outside CI)   |
-| `make coverage`               | as `make test`; `make coverage-quote` and `make coverage-spread` run and check one build |
-| `make coverage-units-quote`   | the unit benches of one build, a lower bound of the merged figures; also `-spread` |
+| `make coverage`               | as `make test` (`make coverage-quote` and `make coverage-spread` run and check one build) |
+| `make coverage-units-quote`   | the unit benches of one build (also `-spread`), a lower bound of the merged figures |
 | `make model`                  | Murphi models (outside CI)                                       |
 | `make synth`                  | unit synthesis and timing on ASAP7, flop check between units (outside CI) |
 | `make netlist-x`              | every unit netlist of both builds from X through reset in Icarus (outside CI) |
@@ -132,7 +132,7 @@ weakness found and not yet mended.
   (Layout), so every net routed with no violation and no negative slack is
   not met for the block. ut_risk_gate and ut_host_limits miss hold by under
   3 ps, ut_book stopped in detailed routing for lack of memory and
-  ut_trg_way_slot in macro placement; their best figures are listed there.
+  ut_trg_way_slot in macro placement. Their best figures are listed there.
 - The model is still lenient in places. When a strategy's first firing way is
   free and a later one firm, the model's one order is free. In `risk_rejects`
   4 orders over their bound pass because a later identical order of a full
@@ -156,7 +156,7 @@ weakness found and not yet mended.
   elastic buffer can be read before the model's estimate, so a frame waits
   unmatched there, and a wrong match needs an identical or a very short cut
   frame. When a frame fits both an optional and a firm order of one strategy,
-  the optional one is passed over once the firm order's limit has passed;
+  the optional one is passed over once the firm order's limit has passed, and
   that limit leaves out throttle, ring-tail and soft-reset releases.
 - A good copy whose first message byte arrives while the other line's bad copy
   is still decoding or waiting for its verdict is read from the buffer,
