@@ -242,8 +242,10 @@ restarted, its word is read, and in the next cycle the sum is written back.
 A host read of a counter takes the flush of that cycle and returns the sum.
 Otherwise a sweep flushes the counters in turn. A host read takes at most one
 cycle in three, so each of the N counters is flushed within 3N/2 cycles
-(489 in the spread build), which 12-bit pending counts cover at 4 a cycle
-and 15-bit ones at the 19 drops a cycle that ``RING_DROP`` can take.
+(489 in the spread build). Each pending count is sized for that many cycles
+of its own counter's largest increment, so in the spread build a count that
+takes 4 a cycle has 11 bits and ``RING_DROP``, at the 19 drops a cycle it can
+take, has 14.
 ``EXTRA`` and ``LEG_MISS`` take up to 8 ways a cycle from each feed. Each
 trigger unit sends its per-strategy way counts from flops, and the counter
 block adds the feeds, so their pending counts are sized for 8 a cycle in the
