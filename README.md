@@ -67,7 +67,7 @@ the Sign-off Results.
 | CI wall time                            | aim of 30 minutes                    | 33 minutes on a loaded machine at 4 jobs (5,470 CPU s) | `.ci/run` |
 | Synthesis at 3,103 ps, full size        | no negative slack                    | every unit meets, least +285 ps (spread ut_sched) | `make synth` |
 | Netlist from X, top-level test          | control outputs known, test passes   | 26 of 26 netlists known, `main_b` passes with every quote unit | `make netlist-x`, `make netlist-top` |
-| Layout, WC and BC corners               | every net routed, no violation, no negative slack | missed for the block: 12 units or parts pass, 4 miss (best: ut_risk_gate hold -2.5 ps) | `make pnr` |
+| Layout, WC and BC corners               | every net routed, no violation, no negative slack | missed for the block: 12 layouts of 11 units or parts pass, 4 miss (best: ut_risk_gate hold -2.5 ps) | `make pnr` |
 
 Layout runs unit by unit, and the units over 40,000 cells as parts or at
 reduced sizes (Sign-off Results, Layout). The pipeline stages of each path
