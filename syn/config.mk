@@ -63,6 +63,14 @@ ifeq ($(UNIT)$(UT_RAM_MACROS),ut_book1)
 export VERILOG_TOP_PARAMS   = INSTRS 128
 endif
 
+# At 40 % the book's router left 2,980 M2 end-of-line and spacing violations
+# after its first pass, with no layer over 37 % in global routing, so its
+# cells are spread further.
+ifeq ($(UNIT),ut_book)
+CORE_UTILIZATION            = 30
+PLACE_DENSITY               = 0.50
+endif
+
 # The decoder is laid out at 8 types of 8 fields, 25,209 Yosys cells against 62,967 at 32 x 12.
 ifeq ($(UNIT)$(UT_RAM_MACROS),ut_dec1)
 export VERILOG_TOP_PARAMS   = TYPE_COUNT 8 FIELD_COUNT 8
