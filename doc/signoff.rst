@@ -740,7 +740,10 @@ long runs when it needs them.
 Figures
 -------
 
-The make commands of ``.ci/run`` were run on a clean clone with an empty
+``.ci/run`` on a clean checkout of main passed in 774 s on this machine's 8
+cores, run by CI after the last landing. Its CPU sum was not recorded.
+
+Before that, the make commands of ``.ci/run`` were run on a clean clone with an empty
 object cache (``make -j4 -k lint test elab mutants`` beside ``make -j2 -k
 formal-ci``, with 4 jobs where ``.ci/run`` takes one per core), while three
 layouts and the unit syntheses shared the machine's 8 cores. The run passed.

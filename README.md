@@ -64,7 +64,7 @@ the Sign-off Results.
 | Murphi models                           | pass                                 | 2 of 2                                         | `make model` |
 | Coverage                                | 90 % of lines and branches per unit, every cover bin | lowest 96.8 % lines, 96.7 % branches, 58 of 58 bins | `make test` |
 | Mutants                                 | 30 drawn, at most 2 waived           | 64 rows: 54 killed, 10 proved equivalent, none waived | `make mutants` |
-| CI wall time                            | aim of 30 minutes                    | 33 minutes on a loaded machine at 4 jobs (5,470 CPU s) | `.ci/run` |
+| CI wall time                            | aim of 30 minutes                    | 12.9 minutes (774 s), `.ci/run` on a clean checkout, 8 cores | `.ci/run` |
 | Synthesis at 3,103 ps, full size        | no negative slack                    | every unit meets, least +285 ps (spread ut_sched) | `make synth` |
 | Netlist from X, top-level test          | control outputs known, test passes   | 26 of 26 netlists known, `main_b` passes with every quote unit | `make netlist-x`, `make netlist-top` |
 | Layout, WC and BC corners               | every net routed, no violation, no negative slack | missed for the block: 12 layouts of 11 units or parts pass, 4 miss (best: ut_risk_gate hold -2.5 ps) | `make pnr` |
