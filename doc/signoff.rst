@@ -740,8 +740,8 @@ long runs when it needs them.
 Figures
 -------
 
-``.ci/run`` on a clean checkout of main passed in 774 s on this machine's 8
-cores, run by CI after the last landing. Its CPU sum was not recorded.
+``.ci/run`` on a clean checkout passed in 774 s on a free machine of 8
+cores. Its CPU sum was not recorded.
 
 Before that, the make commands of ``.ci/run`` were run on a clean clone with an empty
 object cache (``make -j4 -k lint test elab mutants`` beside ``make -j2 -k
