@@ -36,33 +36,45 @@ module ut_risk (
   `include "ut_defs.vh"
 
   // --------------------------------------------------------------------------
+  // Parameters
+  // --------------------------------------------------------------------------
+  // Declared after the includes, so that the counts default to the build's.
+  // A count may be reduced for layout, never raised, because the records keep
+  // the widths of the build. The slot count is the total, and every strategy
+  // owns an equal power-of-two share of it.
+  parameter STRAT_COUNT = UT_STRATS;
+  parameter SLOT_COUNT = UT_RISK_SLOTS;
+  parameter WAY_COUNT = UT_WAYS;
+
+  // --------------------------------------------------------------------------
   // Constants
   // --------------------------------------------------------------------------
-  localparam LANES_ORD = UT_FEEDS * UT_WAYS;
+  localparam LANES_ORD = UT_FEEDS * WAY_COUNT;
   localparam LANES_REL = UT_ORDER_PORTS + 1;
-  localparam SHARE = UT_RISK_SLOTS / UT_STRATS;
+  localparam SHARE = SLOT_COUNT / STRAT_COUNT;
   localparam SLOT_W = $clog2(SHARE);
+  localparam GATE_W = STRAT_COUNT > 1 ? $clog2(STRAT_COUNT) : 1;
   localparam INDEX_W = CFG_STRAT_LSB - CFG_INDEX_LSB;
   localparam SLOT_DATA_W = 64;
-  localparam [INDEX_W-1:0] INDEX_LIMIT = UT_RISK_SLOTS;
-  localparam [STRAT_W:0] STRAT_LIMIT = UT_STRATS;
+  localparam [INDEX_W-1:0] INDEX_LIMIT = SLOT_COUNT[INDEX_W-1:0];
+  localparam [STRAT_W:0] STRAT_LIMIT = STRAT_COUNT[STRAT_W:0];
   localparam RJ_LANES = UT_FEEDS;
 
   input wire clk;
   input wire rst_n;
   input wire [LANES_ORD-1:0] ord_valid_i;
   input wire [LANES_ORD*ORD_W-1:0] ord_i;
-  input wire [UT_STRATS*32-1:0] max_qty_i;
-  input wire [UT_STRATS*64-1:0] max_notional_i;
-  input wire [UT_STRATS*32-1:0] band_i;
-  input wire [UT_STRATS*32-1:0] max_exposure_i;
-  input wire [UT_STRATS*32-1:0] max_position_i;
-  input wire [UT_STRATS*32-1:0] bucket_rate_i;
-  input wire [UT_STRATS*16-1:0] bucket_depth_i;
-  input wire [UT_STRATS-1:0] kill_i;
+  input wire [STRAT_COUNT*32-1:0] max_qty_i;
+  input wire [STRAT_COUNT*64-1:0] max_notional_i;
+  input wire [STRAT_COUNT*32-1:0] band_i;
+  input wire [STRAT_COUNT*32-1:0] max_exposure_i;
+  input wire [STRAT_COUNT*32-1:0] max_position_i;
+  input wire [STRAT_COUNT*32-1:0] bucket_rate_i;
+  input wire [STRAT_COUNT*16-1:0] bucket_depth_i;
+  input wire [STRAT_COUNT-1:0] kill_i;
   input wire [UT_PORTS-1:0] vd_valid_i;
   input wire [UT_PORTS*VD_W-1:0] vd_i;
-  input wire [UT_STRATS-1:0] sq_credit_i;
+  input wire [STRAT_COUNT-1:0] sq_credit_i;
   input wire [LANES_REL-1:0] rel_valid_i;
   input wire [LANES_REL*REL_W-1:0] rel_i;
   output wire rel_ready_o;
@@ -71,10 +83,10 @@ module ut_risk (
   output reg cfg_ack_o;
   output reg cfg_err_o;
   output reg [CFG_DATA_W-1:0] cfg_rdata_o;
-  output wire [UT_STRATS-1:0] pass_valid_o;
-  output wire [UT_STRATS*ORD_W-1:0] pass_o;
-  output wire [UT_STRATS*RJ_LANES-1:0] rj_valid_o;
-  output wire [UT_STRATS*RJ_LANES*RJ_W-1:0] rj_o;
+  output wire [STRAT_COUNT-1:0] pass_valid_o;
+  output wire [STRAT_COUNT*ORD_W-1:0] pass_o;
+  output wire [STRAT_COUNT*RJ_LANES-1:0] rj_valid_o;
+  output wire [STRAT_COUNT*RJ_LANES*RJ_W-1:0] rj_o;
 
   // ==========================================================================
   // Configuration requests
@@ -105,14 +117,14 @@ module ut_risk (
   reg rk_host_side_q;
   reg [31:0] rk_host_pos_q;
 
-  wire [UT_STRATS-1:0] rk_host_done;
-  wire [UT_STRATS*SLOT_DATA_W-1:0] rk_host_rdata;
+  wire [STRAT_COUNT-1:0] rk_host_done;
+  wire [STRAT_COUNT*SLOT_DATA_W-1:0] rk_host_rdata;
   reg [SLOT_DATA_W-1:0] rk_done_rdata;
   integer strat;
 
   always @(*) begin
     rk_done_rdata = {SLOT_DATA_W{1'b0}};
-    for (strat = 0; strat < UT_STRATS; strat = strat + 1) begin
+    for (strat = 0; strat < STRAT_COUNT; strat = strat + 1) begin
       if (rk_host_done[strat]) begin
         rk_done_rdata = rk_host_rdata[strat*SLOT_DATA_W+:SLOT_DATA_W];
       end
@@ -161,12 +173,10 @@ module ut_risk (
   // strategy of this build is taken and dropped, so it cannot block the lane.
   wire [REL_W-1:0] rk_sched_rel = rel_i[UT_ORDER_PORTS*REL_W+:REL_W];
   wire [STRAT_W-1:0] rk_sched_strat = rk_sched_rel[REL_STRAT_LSB+:STRAT_W];
-  wire [UT_STRATS-1:0] rk_sched_ready;
+  wire [STRAT_COUNT-1:0] rk_sched_ready;
 
   assign rel_ready_o = ({1'b0, rk_sched_strat} >= STRAT_LIMIT) ? rst_n :
-      rk_sched_ready[rk_sched_strat[$clog2(
-      UT_STRATS
-  )-1:0]];
+      rk_sched_ready[rk_sched_strat[GATE_W-1:0]];
 
   // ==========================================================================
   // Gates
@@ -174,7 +184,7 @@ module ut_risk (
   genvar gate;
   genvar lane;
   generate
-    for (gate = 0; gate < UT_STRATS; gate = gate + 1) begin : g_gate
+    for (gate = 0; gate < STRAT_COUNT; gate = gate + 1) begin : g_gate
       localparam [STRAT_W-1:0] GATE_ID = gate;
 
       // transmit release lanes of this strategy
@@ -189,7 +199,10 @@ module ut_risk (
       wire [RJ_LANES*RJ_W-1:0] gate_rj;
 
       // The strategy is a port, so every gate is one module to synthesize.
-      ut_risk_gate u_gate (
+      ut_risk_gate #(
+          .SLOT_COUNT(SHARE),
+          .WAY_COUNT (WAY_COUNT)
+      ) u_gate (
           .clk           (clk),
           .rst_n         (rst_n),
           .strat_i       (GATE_ID),
@@ -227,8 +240,8 @@ module ut_risk (
 
       // reject lane k of every strategy sits in block k of the outputs
       for (lane = 0; lane < RJ_LANES; lane = lane + 1) begin : g_rj
-        assign rj_valid_o[lane*UT_STRATS+gate] = gate_rj_valid[lane];
-        assign rj_o[(lane*UT_STRATS+gate)*RJ_W+:RJ_W] = gate_rj[lane*RJ_W+:RJ_W];
+        assign rj_valid_o[lane*STRAT_COUNT+gate] = gate_rj_valid[lane];
+        assign rj_o[(lane*STRAT_COUNT+gate)*RJ_W+:RJ_W] = gate_rj[lane*RJ_W+:RJ_W];
       end
     end
   endgenerate

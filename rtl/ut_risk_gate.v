@@ -42,13 +42,20 @@ module ut_risk_gate (
   `include "ut_defs.vh"
 
   // --------------------------------------------------------------------------
+  // Parameters
+  // --------------------------------------------------------------------------
+  // Declared after the includes, so that the counts default to the build's.
+  // The slot count is this strategy's own share.
+  parameter SLOT_COUNT = UT_RISK_SLOTS / UT_STRATS;
+  parameter WAY_COUNT = UT_WAYS;
+
+  // --------------------------------------------------------------------------
   // Constants
   // --------------------------------------------------------------------------
-  localparam SHARE = UT_RISK_SLOTS / UT_STRATS;
-  localparam SLOT_W = $clog2(SHARE);
+  localparam SLOT_W = $clog2(SLOT_COUNT);
   localparam RJ_LANES = UT_FEEDS;
   localparam SLOT_DATA_W = 64;
-  localparam LANES_ORD = UT_FEEDS * UT_WAYS;
+  localparam LANES_ORD = UT_FEEDS * WAY_COUNT;
 
   localparam OP_W = 2;
   localparam [OP_W-1:0] OP_READ = RS_OP_READ;
@@ -172,11 +179,11 @@ module ut_risk_gate (
       always @(*) begin
         feed_valid = 1'b0;
         feed_ord   = {ORD_W{1'b0}};
-        for (way = 0; way < UT_WAYS; way = way + 1) begin
-          if (ord_valid_i[feed*UT_WAYS+way] &&
-              ord_i[(feed*UT_WAYS+way)*ORD_W+ORD_STRAT_LSB+:STRAT_W] == strat_i) begin
+        for (way = 0; way < WAY_COUNT; way = way + 1) begin
+          if (ord_valid_i[feed*WAY_COUNT+way] &&
+              ord_i[(feed*WAY_COUNT+way)*ORD_W+ORD_STRAT_LSB+:STRAT_W] == strat_i) begin
             feed_valid = 1'b1;
-            feed_ord   = feed_ord | ord_i[(feed*UT_WAYS+way)*ORD_W+:ORD_W];
+            feed_ord   = feed_ord | ord_i[(feed*WAY_COUNT+way)*ORD_W+:ORD_W];
           end
         end
       end
@@ -247,7 +254,9 @@ module ut_risk_gate (
   wire [SLOT_W-1:0] rk_rel_slot;
   wire [QTY_W-1:0] rk_rel_qty;
 
-  ut_risk_relq u_relq (
+  ut_risk_relq #(
+      .SLOT_COUNT(SLOT_COUNT)
+  ) u_relq (
       .clk          (clk),
       .rst_n        (rst_n),
       .txb_valid_i  (txb_valid_i),
@@ -388,7 +397,9 @@ module ut_risk_gate (
   reg [RES*SLOT_W-1:0] rk_res_slot_q;
   reg [RES*SLOT_DATA_W-1:0] rk_res_value_q;
 
-  ut_risk_slots u_slots (
+  ut_risk_slots #(
+      .SLOT_COUNT(SLOT_COUNT)
+  ) u_slots (
       .clk          (clk),
       .rst_n        (rst_n),
       .order_re_i   (rk_order_s0),

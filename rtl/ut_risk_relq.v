@@ -20,8 +20,10 @@ module ut_risk_relq (
   `include "ut_build.vh"
   `include "ut_defs.vh"
 
-  localparam SHARE = UT_RISK_SLOTS / UT_STRATS;
-  localparam SLOT_W = $clog2(SHARE);
+  // slots of one strategy, after the includes so that it defaults to the build's
+  parameter SLOT_COUNT = UT_RISK_SLOTS / UT_STRATS;
+
+  localparam SLOT_W = $clog2(SLOT_COUNT);
   localparam LANES_TXB = UT_ORDER_PORTS;
   localparam LANE_W = (LANES_TXB > 1) ? $clog2(LANES_TXB) : 1;
   localparam ENTRY_W = QTY_W + SLOT_W;

@@ -22,8 +22,10 @@ module ut_risk_slots (
   `include "ut_build.vh"
   `include "ut_defs.vh"
 
-  localparam SHARE = UT_RISK_SLOTS / UT_STRATS;
-  localparam SLOT_W = $clog2(SHARE);
+  // slots of one strategy, after the includes so that it defaults to the build's
+  parameter SLOT_COUNT = UT_RISK_SLOTS / UT_STRATS;
+
+  localparam SLOT_W = $clog2(SLOT_COUNT);
   localparam DATA_W = 64;
 
   input wire clk;
@@ -47,13 +49,13 @@ module ut_risk_slots (
   // Each write port owns one bank with a copy per read port. The table names
   // the bank that last wrote a slot, and the init bits stand in for a reset
   // of the RAMs. The caller never writes one slot from both ports at once.
-  reg [SHARE-1:0] sl_live_q;
-  reg [SHARE-1:0] sl_init_q;
+  reg [SLOT_COUNT-1:0] sl_live_q;
+  reg [SLOT_COUNT-1:0] sl_init_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sl_live_q <= {SHARE{1'b0}};
-      sl_init_q <= {SHARE{1'b0}};
+      sl_live_q <= {SLOT_COUNT{1'b0}};
+      sl_init_q <= {SLOT_COUNT{1'b0}};
     end else begin
       if (order_we_i) begin
         sl_live_q[order_waddr_i] <= 1'b0;
@@ -88,7 +90,7 @@ module ut_risk_slots (
 
   ut_ram_1r1w #(
       .WIDTH (DATA_W),
-      .DEPTH (SHARE),
+      .DEPTH (SLOT_COUNT),
       .ADDR_W(SLOT_W)
   ) u_order_bank0 (
       .clk    (clk),
@@ -102,7 +104,7 @@ module ut_risk_slots (
 
   ut_ram_1r1w #(
       .WIDTH (DATA_W),
-      .DEPTH (SHARE),
+      .DEPTH (SLOT_COUNT),
       .ADDR_W(SLOT_W)
   ) u_order_bank1 (
       .clk    (clk),
@@ -116,7 +118,7 @@ module ut_risk_slots (
 
   ut_ram_1r1w #(
       .WIDTH (DATA_W),
-      .DEPTH (SHARE),
+      .DEPTH (SLOT_COUNT),
       .ADDR_W(SLOT_W)
   ) u_maint_bank0 (
       .clk    (clk),
@@ -130,7 +132,7 @@ module ut_risk_slots (
 
   ut_ram_1r1w #(
       .WIDTH (DATA_W),
-      .DEPTH (SHARE),
+      .DEPTH (SLOT_COUNT),
       .ADDR_W(SLOT_W)
   ) u_maint_bank1 (
       .clk    (clk),

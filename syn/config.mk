@@ -68,6 +68,11 @@ ifeq ($(UNIT)$(UT_RAM_MACROS),ut_dec1)
 export VERILOG_TOP_PARAMS   = TYPE_COUNT 8 FIELD_COUNT 8
 endif
 
+# The risk unit is laid out at 2 strategies of 64 slots on 2 ways, 38,772 Yosys cells in quote and 46,298 in spread against 185,356 and 456,447.
+ifeq ($(UNIT)$(UT_RAM_MACROS),ut_risk1)
+export VERILOG_TOP_PARAMS   = STRAT_COUNT 2 SLOT_COUNT 128 WAY_COUNT 2
+endif
+
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
