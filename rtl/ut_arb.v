@@ -2,13 +2,7 @@
 // ut_arb.v : A/B line arbiter for one feed
 // ============================================================================
 
-module ut_arb #(
-    parameter FEED        = 0,
-    parameter PKT_WORDS   = 192,
-    parameter PKT_DEPTH   = 32,
-    parameter DEAD_SHIFT  = 12,
-    parameter ORDER_DEPTH = 64
-) (
+module ut_arb (
     clk,
     rst_n,
     ln_valid_i,
@@ -42,10 +36,25 @@ module ut_arb #(
   `include "ut_build.vh"
   `include "ut_defs.vh"
 
+  // --------------------------------------------------------------------------
+  // Parameters
+  // --------------------------------------------------------------------------
+  // Declared after the includes, so that the buffer depth defaults to the
+  // build's. The depth counts words of two beats and must exceed PKT_WORDS
+  // by more than two.
+  parameter FEED = 0;
+  parameter PKT_WORDS = 192;
+  parameter PKT_DEPTH = 32;
+  parameter DEAD_SHIFT = 12;
+  parameter ORDER_DEPTH = 64;
+  parameter EBUF_DEPTH = UT_EBUF_BYTES / 8;
+
+  // --------------------------------------------------------------------------
+  // Constants
+  // --------------------------------------------------------------------------
   localparam LINES = 2;
   localparam SOF_SLOTS = 4;
-  localparam EB_DEPTH = UT_EBUF_BYTES / 8;
-  localparam EB_ADDR_W = $clog2(EB_DEPTH);
+  localparam EB_ADDR_W = $clog2(EBUF_DEPTH);
   localparam EB_PTR_W = EB_ADDR_W + 1;
   localparam COUNT_W = 16;
 
@@ -136,7 +145,7 @@ module ut_arb #(
     for (line = 0; line < LINES; line = line + 1) begin : g_line
       ut_arb_line #(
           .BEAT_W   (EB_W),
-          .DEPTH    (EB_DEPTH),
+          .DEPTH    (EBUF_DEPTH),
           .ADDR_W   (EB_ADDR_W),
           .PKT_WORDS(PKT_WORDS),
           .PKT_DEPTH(PKT_DEPTH)

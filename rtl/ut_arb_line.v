@@ -143,7 +143,7 @@ module ut_arb_line #(
   wire wr_slot_now;
 
   wire ln_sof = in_valid_i && in_beat_i[BT_SOF];
-  wire ln_room = (ln_used <= ROOM_WORDS) && (ln_pkts_q < PKT_DEPTH);
+  wire ln_room = (ln_used <= ROOM_WORDS) && (ln_pkts_q < PKT_DEPTH[PKT_CNT_W-1:0]);
   wire ln_admit = ln_sof ? ln_room && !dead_i : ln_admit_q;
   wire ln_in = in_valid_i && (ln_sof || ln_in_pkt_q);
   wire [LANES-1:0] ln_msg_lanes;
