@@ -193,6 +193,12 @@ the A/B arbitration section of the interface specification. The arbiter
 unit test covers every bypass case in both builds and checks that each
 message beat of a first arrival leaves one cycle after it arrives.
 
+The buffer depth, packet room, packet and order queue depths and dead
+distance are parameters of ``ut_arb`` (``EBUF_DEPTH``, ``PKT_WORDS``,
+``PKT_DEPTH``, ``ORDER_DEPTH`` and ``DEAD_SHIFT``), which default to the
+build's values, so that a layout can elaborate the arbiter with smaller
+buffers and queues.
+
 Memories
 ========
 
@@ -225,6 +231,11 @@ from the reduced count up to 31 ends its command with ``ERROR`` as an index
 out of range does, and the descriptors of the missing fields are ignored. The
 MH type and the FL field index keep their widths, with the unused upper bits
 zero.
+
+The risk unit's strategy, slot and way counts are parameters of ``ut_risk``
+(``STRAT_COUNT``, ``SLOT_COUNT`` and ``WAY_COUNT``) that default to the
+build's, and a layout can elaborate it with fewer strategies, each of which
+keeps an equal share of the slots.
 
 Host counters
 =============

@@ -37,9 +37,9 @@ endif
 # ----------------------------------------------------------------------------
 # Units past 40,000 cells are laid out one part at a time. Each part takes
 # the parameters that its unit gives it in the build named by UT_BUILD. The
-# parts without parameters need no setting here: ut_risk_gate, ut_txb_patch,
-# ut_txb_xgmii, ut_host_cmd, ut_host_cnt, ut_host_limits, ut_host_evt_regs
-# and ut_host_regs.
+# parts without parameters need no setting here: ut_txb_patch, ut_txb_xgmii,
+# ut_host_cmd, ut_host_cnt, ut_host_limits, ut_host_evt_regs and ut_host_regs.
+# Nor does ut_risk_gate, whose parameters default to the build's.
 UT_SPREAD_BUILD = $(filter spread,$(UT_BUILD))
 
 # one line of the A/B arbiter with its elastic buffer (BEAT_W = BT_W + 2 stamps)
