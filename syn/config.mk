@@ -37,9 +37,9 @@ endif
 # ----------------------------------------------------------------------------
 # Units past 40,000 cells are laid out one part at a time. Each part takes
 # the parameters that its unit gives it in the build named by UT_BUILD. The
-# parts without parameters need no setting here: ut_risk_gate, ut_txb_patch,
-# ut_txb_xgmii, ut_host_cmd, ut_host_cnt, ut_host_limits, ut_host_evt_regs
-# and ut_host_regs.
+# parts without parameters need no setting here: ut_txb_patch, ut_txb_xgmii,
+# ut_host_cmd, ut_host_cnt, ut_host_limits, ut_host_evt_regs and ut_host_regs.
+# Nor does ut_risk_gate, whose parameters default to the build's.
 UT_SPREAD_BUILD = $(filter spread,$(UT_BUILD))
 
 # one line of the A/B arbiter with its elastic buffer (BEAT_W = BT_W + 2 stamps)
@@ -74,6 +74,16 @@ endif
 # The decoder is laid out at 8 types of 8 fields, 25,209 Yosys cells against 62,967 at 32 x 12.
 ifeq ($(UNIT)$(UT_RAM_MACROS),ut_dec1)
 export VERILOG_TOP_PARAMS   = TYPE_COUNT 8 FIELD_COUNT 8
+endif
+
+# The risk unit is laid out at 2 strategies of 64 slots on 2 ways, 38,772 Yosys cells in quote and 46,298 in spread against 185,356 and 456,447.
+ifeq ($(UNIT)$(UT_RAM_MACROS),ut_risk1)
+export VERILOG_TOP_PARAMS   = STRAT_COUNT 2 SLOT_COUNT 128 WAY_COUNT 2
+endif
+
+# The A/B arbiter is laid out with 256-word buffers and 4 packets a line, 19,509 Yosys cells against 37,717.
+ifeq ($(UNIT)$(UT_RAM_MACROS),ut_arb1)
+export VERILOG_TOP_PARAMS   = EBUF_DEPTH 256 PKT_WORDS 64 PKT_DEPTH 4 ORDER_DEPTH 8
 endif
 
 # ----------------------------------------------------------------------------
