@@ -226,6 +226,12 @@ out of range does, and the descriptors of the missing fields are ignored. The
 MH type and the FL field index keep their widths, with the unused upper bits
 zero.
 
+The scheduler's strategy, order port, session and verdict port counts are
+parameters of ``ut_sched`` (``STRAT_COUNT``, ``ORDER_PORT_COUNT``,
+``SESSION_COUNT`` and ``PORT_COUNT``), which default to the build's counts and
+can be reduced for a layout as long as every order port keeps two sessions or
+more.
+
 Host counters
 =============
 

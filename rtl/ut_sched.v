@@ -39,11 +39,22 @@ module ut_sched (
   `include "ut_defs.vh"
 
   // --------------------------------------------------------------------------
+  // Parameters
+  // --------------------------------------------------------------------------
+  // Declared after the includes, so that the counts default to the build's.
+  // A count may be reduced for layout, never raised, and every order port
+  // must keep at least two sessions.
+  parameter STRAT_COUNT = UT_STRATS;
+  parameter ORDER_PORT_COUNT = UT_ORDER_PORTS;
+  parameter SESSION_COUNT = UT_SESSIONS;
+  parameter PORT_COUNT = UT_PORTS;
+
+  // --------------------------------------------------------------------------
   // Constants
   // --------------------------------------------------------------------------
-  localparam N = UT_STRATS;
-  localparam O = UT_ORDER_PORTS;
-  localparam SESSIONS_PER_PORT = UT_SESSIONS / UT_ORDER_PORTS;
+  localparam N = STRAT_COUNT;
+  localparam O = ORDER_PORT_COUNT;
+  localparam SESSIONS_PER_PORT = SESSION_COUNT / ORDER_PORT_COUNT;
   localparam PORT_SHIFT = $clog2(SESSIONS_PER_PORT);
   localparam OPORT_W = SESSION_W - PORT_SHIFT;
   localparam ROUNDS = 4;
@@ -74,13 +85,13 @@ module ut_sched (
   input wire [N*16-1:0] ttl_i;
   input wire [N*32-1:0] share_rate_i;
   input wire [N*16-1:0] share_depth_i;
-  input wire [UT_SESSIONS*32-1:0] sess_rate_i;
-  input wire [UT_SESSIONS*16-1:0] sess_depth_i;
-  input wire [UT_SESSIONS-1:0] sess_hold_i;
+  input wire [SESSION_COUNT*32-1:0] sess_rate_i;
+  input wire [SESSION_COUNT*16-1:0] sess_depth_i;
+  input wire [SESSION_COUNT-1:0] sess_hold_i;
   input wire [N-1:0] kill_i;
   input wire [STAMP_W-1:0] stamp_i;
-  input wire [UT_PORTS-1:0] vd_valid_i;
-  input wire [UT_PORTS*VD_W-1:0] vd_i;
+  input wire [PORT_COUNT-1:0] vd_valid_i;
+  input wire [PORT_COUNT*VD_W-1:0] vd_i;
   input wire [O-1:0] host_req_i;
   input wire [O-1:0] host_on_session_i;
   input wire [O-1:0] host_retx_i;
@@ -94,7 +105,7 @@ module ut_sched (
   output reg [REL_W-1:0] rel_o;
   input wire rel_ready_i;
   output reg [N-1:0] sq_credit_o;
-  output wire [UT_SESSIONS-1:0] sess_grant_o;
+  output wire [SESSION_COUNT-1:0] sess_grant_o;
 
   // quantum in quarters of a maximum frame
   function automatic [2:0] quantum;
@@ -130,12 +141,12 @@ module ut_sched (
   endfunction
 
   // one-hot of a session, zero past the last session
-  function automatic [UT_SESSIONS-1:0] session_bit;
+  function automatic [SESSION_COUNT-1:0] session_bit;
     input [SESSION_W-1:0] session;
     integer index;
     begin
-      session_bit = {UT_SESSIONS{1'b0}};
-      for (index = 0; index < UT_SESSIONS; index = index + 1) begin
+      session_bit = {SESSION_COUNT{1'b0}};
+      for (index = 0; index < SESSION_COUNT; index = index + 1) begin
         session_bit[index] = (session == index[SESSION_W-1:0]);
       end
     end
@@ -143,12 +154,12 @@ module ut_sched (
 
   // flag of one session
   function automatic session_flag;
-    input [UT_SESSIONS-1:0] flags;
+    input [SESSION_COUNT-1:0] flags;
     input [SESSION_W-1:0] session;
     integer index;
     begin
       session_flag = 1'b0;
-      for (index = 0; index < UT_SESSIONS; index = index + 1) begin
+      for (index = 0; index < SESSION_COUNT; index = index + 1) begin
         if (session == index[SESSION_W-1:0]) begin
           session_flag = flags[index];
         end
@@ -159,14 +170,14 @@ module ut_sched (
   // ==========================================================================
   // Session throttles and share buckets
   // ==========================================================================
-  wire [UT_SESSIONS-1:0] sess_ok;
-  wire [UT_SESSIONS-1:0] sess_take;
+  wire [SESSION_COUNT-1:0] sess_ok;
+  wire [SESSION_COUNT-1:0] sess_take;
   wire [N-1:0] share_ok;
   reg [N-1:0] sc_granted_q;
 
   genvar sess;
   generate
-    for (sess = 0; sess < UT_SESSIONS; sess = sess + 1) begin : g_sess
+    for (sess = 0; sess < SESSION_COUNT; sess = sess + 1) begin : g_sess
       ut_sched_bucket u_throttle (
           .clk    (clk),
           .rst_n  (rst_n),
@@ -178,7 +189,7 @@ module ut_sched (
     end
   endgenerate
 
-  wire [UT_SESSIONS-1:0] sess_ready = sess_ok & ~sess_hold_i;
+  wire [SESSION_COUNT-1:0] sess_ready = sess_ok & ~sess_hold_i;
 
   // ==========================================================================
   // Strategy queues
@@ -211,7 +222,9 @@ module ut_sched (
           .ok_o   (share_ok[strat])
       );
 
-      ut_sched_queue u_queue (
+      ut_sched_queue #(
+          .PORT_COUNT(PORT_COUNT)
+      ) u_queue (
           .clk             (clk),
           .rst_n           (rst_n),
           .arrive_valid_i  (pass_valid_i[strat]),
@@ -434,7 +447,9 @@ module ut_sched (
 
   generate
     for (port = 0; port < O; port = port + 1) begin : g_grant
-      ut_sched_snoop u_snoop (
+      ut_sched_snoop #(
+          .PORT_COUNT(PORT_COUNT)
+      ) u_snoop (
           .ord_i     (gr_o[port*GR_W+GR_ORD_LSB+:ORD_W]),
           .vd_valid_i(vd_valid_i),
           .vd_i      (vd_i),
@@ -475,8 +490,8 @@ module ut_sched (
   // the same cycle as before. An order is granted only on its session's
   // port, so each candidate's session is decoded within the port alone.
   reg [N*SESSIONS_PER_PORT-1:0] sc_cand_bits;
-  reg [UT_SESSIONS-1:0] sc_sess_take_d;
-  reg [UT_SESSIONS-1:0] sc_sess_take_q;
+  reg [SESSION_COUNT-1:0] sc_sess_take_d;
+  reg [SESSION_COUNT-1:0] sc_sess_take_q;
 
   always @(*) begin
     for (s = 0; s < N; s = s + 1) begin
@@ -485,7 +500,7 @@ module ut_sched (
             (sc_cand_session[s*SESSION_W+:PORT_SHIFT] == k[PORT_SHIFT-1:0]);
       end
     end
-    sc_sess_take_d = {UT_SESSIONS{1'b0}};
+    sc_sess_take_d = {SESSION_COUNT{1'b0}};
     for (p = 0; p < O; p = p + 1) begin
       for (s = 0; s < N; s = s + 1) begin
         if (arb_grant[p*N+s]) begin
@@ -502,7 +517,7 @@ module ut_sched (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sc_sess_take_q <= {UT_SESSIONS{1'b0}};
+      sc_sess_take_q <= {SESSION_COUNT{1'b0}};
     end else begin
       sc_sess_take_q <= sc_sess_take_d;
     end

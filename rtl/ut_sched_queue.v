@@ -30,6 +30,11 @@ module ut_sched_queue (
   `include "ut_defs.vh"
 
   // --------------------------------------------------------------------------
+  // Parameters
+  // --------------------------------------------------------------------------
+  parameter PORT_COUNT = UT_PORTS;
+
+  // --------------------------------------------------------------------------
   // Constants
   // --------------------------------------------------------------------------
   localparam DEPTH = 4;
@@ -44,8 +49,8 @@ module ut_sched_queue (
   input wire [STAMP_W-1:0] stamp_i;
   input wire [15:0] ttl_i;
   input wire kill_i;
-  input wire [UT_PORTS-1:0] vd_valid_i;
-  input wire [UT_PORTS*VD_W-1:0] vd_i;
+  input wire [PORT_COUNT-1:0] vd_valid_i;
+  input wire [PORT_COUNT*VD_W-1:0] vd_i;
   input wire grant_i;
   input wire release_i;
   output wire empty_o;
@@ -116,7 +121,9 @@ module ut_sched_queue (
   genvar index;
   generate
     for (index = 0; index < DEPTH; index = index + 1) begin : g_snoop
-      ut_sched_snoop u_snoop (
+      ut_sched_snoop #(
+          .PORT_COUNT(PORT_COUNT)
+      ) u_snoop (
           .ord_i     (q_ord_q[index*ORD_W+:ORD_W]),
           .vd_valid_i(vd_valid_i),
           .vd_i      (vd_i),
@@ -145,7 +152,9 @@ module ut_sched_queue (
   wire [ORD_W-1:0] arr_ord;
   wire arr_bad;
 
-  ut_sched_snoop u_arrive_snoop (
+  ut_sched_snoop #(
+      .PORT_COUNT(PORT_COUNT)
+  ) u_arrive_snoop (
       .ord_i     (arrive_i),
       .vd_valid_i(vd_valid_i),
       .vd_i      (vd_i),

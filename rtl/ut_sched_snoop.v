@@ -13,9 +13,14 @@ module ut_sched_snoop (
   `include "ut_build.vh"
   `include "ut_defs.vh"
 
+  // --------------------------------------------------------------------------
+  // Parameters
+  // --------------------------------------------------------------------------
+  parameter PORT_COUNT = UT_PORTS;
+
   input wire [ORD_W-1:0] ord_i;
-  input wire [UT_PORTS-1:0] vd_valid_i;
-  input wire [UT_PORTS*VD_W-1:0] vd_i;
+  input wire [PORT_COUNT-1:0] vd_valid_i;
+  input wire [PORT_COUNT*VD_W-1:0] vd_i;
   output reg [ORD_W-1:0] ord_o;
   output wire bad_o;
 
@@ -29,7 +34,7 @@ module ut_sched_snoop (
 
   always @(*) begin
     ord_o = ord_i;
-    for (port = 0; port < UT_PORTS; port = port + 1) begin
+    for (port = 0; port < PORT_COUNT; port = port + 1) begin
       snp_port_id = port[PORT_W-1:0];
       if (vd_valid_i[port] && !ord_i[ORD_VD_KNOWN] && ord_i[ORD_PORT_LSB+:PORT_W] == snp_port_id &&
           ord_i[ORD_TAG_LSB+:TAG_W] == vd_i[port*VD_W+VD_TAG_LSB+:TAG_W]) begin

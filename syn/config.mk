@@ -68,6 +68,11 @@ ifeq ($(UNIT)$(UT_RAM_MACROS),ut_dec1)
 export VERILOG_TOP_PARAMS   = TYPE_COUNT 8 FIELD_COUNT 8
 endif
 
+# The scheduler is laid out at 2 strategies with every order port, 2 sessions per port and the feed ports' verdicts, 15,593 (quote) and 22,833 (spread) Yosys cells against 58,640 and 149,718.
+ifeq ($(UNIT)$(UT_RAM_MACROS),ut_sched1)
+export VERILOG_TOP_PARAMS   = STRAT_COUNT 2 SESSION_COUNT $(if $(UT_SPREAD_BUILD),8,4) PORT_COUNT $(if $(UT_SPREAD_BUILD),4,2)
+endif
+
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
