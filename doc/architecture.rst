@@ -231,6 +231,10 @@ parameters of ``ut_sched`` (``STRAT_COUNT``, ``ORDER_PORT_COUNT``,
 ``SESSION_COUNT`` and ``PORT_COUNT``), which default to the build's counts and
 can be reduced for a layout as long as every order port keeps two sessions or
 more.
+The transmit unit's session count and late-fail list depth are parameters of
+``ut_txb`` (``SESSION_COUNT`` and ``FAIL_ENTRIES``), which default to the
+build's sessions and 32 entries and can be reduced for a layout in the same
+way.
 
 Host counters
 =============

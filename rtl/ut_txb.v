@@ -2,9 +2,7 @@
 // ut_txb.v : order frame builder and XGMII-32 transmit
 // ============================================================================
 
-module ut_txb #(
-    parameter PORT = 0
-) (
+module ut_txb (
     clk,
     rst_n,
     soft_rst_i,
@@ -44,6 +42,15 @@ module ut_txb #(
 
   `include "ut_build.vh"
   `include "ut_defs.vh"
+
+  // --------------------------------------------------------------------------
+  // Parameters
+  // --------------------------------------------------------------------------
+  // Declared after the includes, so that the counts default to the build's.
+  // A count may be reduced for layout, never raised.
+  parameter PORT = 0;
+  parameter SESSION_COUNT = UT_SESSIONS;
+  parameter FAIL_ENTRIES = 32;
 
   input wire clk;
   input wire rst_n;
@@ -90,7 +97,7 @@ module ut_txb #(
   // ==========================================================================
   localparam ORDER_PORT = (PORT >= UT_FEED_PORTS) ? 1 : 0;
   localparam ORDER_INDEX = ORDER_PORT ? (PORT - UT_FEED_PORTS) : 0;
-  localparam SESSIONS_PER_PORT = UT_SESSIONS / UT_ORDER_PORTS;
+  localparam SESSIONS_PER_PORT = SESSION_COUNT / UT_ORDER_PORTS;
   localparam LOCAL_W = (SESSIONS_PER_PORT > 1) ? $clog2(SESSIONS_PER_PORT) : 1;
   localparam integer SESSION_FIRST = ORDER_INDEX * SESSIONS_PER_PORT;
   localparam [SESSION_W-1:0] SESSION_BASE = SESSION_FIRST[SESSION_W-1:0];
@@ -504,7 +511,9 @@ module ut_txb #(
   // ==========================================================================
   wire txb_list_full;
 
-  ut_txb_vd u_vd (
+  ut_txb_vd #(
+      .FAIL_ENTRIES(FAIL_ENTRIES)
+  ) u_vd (
       .clk         (clk),
       .rst_n       (rst_n),
       .take_i      (txb_take),
@@ -676,7 +685,8 @@ module ut_txb #(
   wire txb_advance_ipid = txb_patch_ip_q;
 
   ut_txb_session #(
-      .PORT(PORT)
+      .PORT         (PORT),
+      .SESSION_COUNT(SESSION_COUNT)
   ) u_session (
       .clk            (clk),
       .rst_n          (rst_n),

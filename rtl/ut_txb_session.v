@@ -2,9 +2,7 @@
 // ut_txb_session.v : transmit tables access and session registers
 // ============================================================================
 
-module ut_txb_session #(
-    parameter PORT = 0
-) (
+module ut_txb_session (
     clk,
     rst_n,
     cfg_req_i,
@@ -40,7 +38,13 @@ module ut_txb_session #(
   `include "ut_build.vh"
   `include "ut_defs.vh"
 
-  localparam SESSIONS_PER_PORT = UT_SESSIONS / UT_ORDER_PORTS;
+  // --------------------------------------------------------------------------
+  // Parameters
+  // --------------------------------------------------------------------------
+  parameter PORT = 0;
+  parameter SESSION_COUNT = UT_SESSIONS;
+
+  localparam integer SESSIONS_PER_PORT = SESSION_COUNT / UT_ORDER_PORTS;
   localparam LOCAL_W = (SESSIONS_PER_PORT > 1) ? $clog2(SESSIONS_PER_PORT) : 1;
   localparam CHUNK_BITS = 256;
 
@@ -86,6 +90,7 @@ module ut_txb_session #(
   localparam ORDER_INDEX = ORDER_PORT ? (PORT - UT_FEED_PORTS) : 0;
   localparam integer SESSION_FIRST = ORDER_INDEX * SESSIONS_PER_PORT;
   localparam [SESSION_W-1:0] SESSION_BASE = SESSION_FIRST[SESSION_W-1:0];
+  localparam [15:0] SESSION_LIMIT = SESSIONS_PER_PORT[15:0];
   localparam integer UNIT_NUMBER = {27'd0, CFG_UNIT_TXB} + PORT;
   localparam [4:0] UNIT_SELF = UNIT_NUMBER[4:0];
   localparam TMEM_DEPTH = UT_TEMPLATES * UT_TEMPLATE_BYTES / 32;
@@ -121,7 +126,7 @@ module ut_txb_session #(
   wire txb_cfg_is_tmpl = ORDER_PORT && txb_cfg_admin && (txb_cfg_table == TBL_TXB_TEMPLATE) &&
       (txb_cfg_index < TMEM_DEPTH);
   wire txb_cfg_is_session = ORDER_PORT && txb_cfg_admin && (txb_cfg_table == TBL_TXB_SESSION) &&
-      (txb_cfg_session_offset < SESSIONS_PER_PORT);
+      (txb_cfg_session_offset < SESSION_LIMIT);
 
   // Session accesses wait while a frame of the port is granted or on the
   // wire, and hold off the next grant meanwhile so that they cannot starve.

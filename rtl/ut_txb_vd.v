@@ -24,6 +24,11 @@ module ut_txb_vd (
   `include "ut_build.vh"
   `include "ut_defs.vh"
 
+  // --------------------------------------------------------------------------
+  // Parameters
+  // --------------------------------------------------------------------------
+  parameter FAIL_ENTRIES = 32;
+
   input wire clk;
   input wire rst_n;
   input wire take_i;
@@ -46,8 +51,8 @@ module ut_txb_vd (
   // ==========================================================================
   // Constants
   // ==========================================================================
-  localparam ENTRIES = 32;
-  localparam INDEX_W = 5;
+  localparam ENTRIES = FAIL_ENTRIES;
+  localparam INDEX_W = $clog2(FAIL_ENTRIES);
   localparam PAY_STRAT_LSB = 0;
   localparam PAY_MSG_LSB = PAY_STRAT_LSB + STRAT_W;
   localparam PAY_TCP_LSB = PAY_MSG_LSB + SEQ_W;

@@ -73,6 +73,11 @@ ifeq ($(UNIT)$(UT_RAM_MACROS),ut_sched1)
 export VERILOG_TOP_PARAMS   = STRAT_COUNT 2 SESSION_COUNT $(if $(UT_SPREAD_BUILD),8,4) PORT_COUNT $(if $(UT_SPREAD_BUILD),4,2)
 endif
 
+# The first order port's transmit unit is laid out at 2 sessions and 8 late-fail entries with its full template RAM, 18,740 (quote) and 19,280 (spread) Yosys cells against 30,035 and 32,015.
+ifeq ($(UNIT)$(UT_RAM_MACROS),ut_txb1)
+export VERILOG_TOP_PARAMS   = PORT $(if $(UT_SPREAD_BUILD),4,2) SESSION_COUNT $(if $(UT_SPREAD_BUILD),8,4) FAIL_ENTRIES 8
+endif
+
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
