@@ -86,6 +86,16 @@ ifeq ($(UNIT)$(UT_RAM_MACROS),ut_arb1)
 export VERILOG_TOP_PARAMS   = EBUF_DEPTH 256 PKT_WORDS 64 PKT_DEPTH 4 ORDER_DEPTH 8
 endif
 
+# The scheduler is laid out at 2 strategies with every order port, 2 sessions per port and the feed ports' verdicts, 15,593 (quote) and 22,833 (spread) Yosys cells against 58,640 and 149,718.
+ifeq ($(UNIT)$(UT_RAM_MACROS),ut_sched1)
+export VERILOG_TOP_PARAMS   = STRAT_COUNT 2 SESSION_COUNT $(if $(UT_SPREAD_BUILD),8,4) PORT_COUNT $(if $(UT_SPREAD_BUILD),4,2)
+endif
+
+# The first order port's transmit unit is laid out at 2 sessions and 8 late-fail entries with its full template RAM, 18,740 (quote) and 19,280 (spread) Yosys cells against 30,035 and 32,015.
+ifeq ($(UNIT)$(UT_RAM_MACROS),ut_txb1)
+export VERILOG_TOP_PARAMS   = PORT $(if $(UT_SPREAD_BUILD),4,2) SESSION_COUNT $(if $(UT_SPREAD_BUILD),8,4) FAIL_ENTRIES 8
+endif
+
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
