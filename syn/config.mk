@@ -63,10 +63,11 @@ ifeq ($(UNIT)$(UT_RAM_MACROS),ut_book1)
 export VERILOG_TOP_PARAMS   = INSTRS 128
 endif
 
-# At 40 % the book's router left 2,980 M2 end-of-line and spacing violations
-# after its first pass, with no layer over 37 % in global routing, so its
+# At 40 % the router left thousands of M2 and M3 spacing and end-of-line
+# violations in its first pass on the book (M2 and M3 at 34 % and 36 % in
+# global routing) and on the host command block (44 % and 41 %), so their
 # cells are spread further.
-ifeq ($(UNIT),ut_book)
+ifneq ($(filter $(UNIT),ut_book ut_host_cmd),)
 CORE_UTILIZATION            = 30
 PLACE_DENSITY               = 0.50
 endif
