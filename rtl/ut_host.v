@@ -117,9 +117,24 @@ module ut_host (
   `include "ut_build.vh"
   `include "ut_defs.vh"
 
+  // ==========================================================================
+  // Parameters
+  // ==========================================================================
+  // Declared after the includes, so that the counts default to the build's.
+  // Counts may be reduced for layout, never raised, because the records and
+  // the register map keep the widths of the build.
+  parameter STRAT_COUNT = UT_STRATS;
+  parameter SESSION_COUNT = UT_SESSIONS;
+  parameter FEED_COUNT = UT_FEEDS;
+  parameter FEED_PORT_COUNT = UT_FEED_PORTS;
+  parameter ORDER_PORT_COUNT = UT_ORDER_PORTS;
+  parameter REASON_COUNT = 10;
+  parameter BURST_COUNT = 4;
+
+  localparam PORT_COUNT = FEED_PORT_COUNT + ORDER_PORT_COUNT;
   localparam WIN_W = AXIL_ADDR_W - WINDOW_SHIFT;
   localparam WORD_W = WINDOW_SHIFT - 2;
-  localparam RINGS = UT_STRATS + UT_SESSIONS;
+  localparam RINGS = STRAT_COUNT + SESSION_COUNT;
   localparam DROP_W = 5;
 
   // ==========================================================================
@@ -171,75 +186,75 @@ module ut_host (
   input wire cfg_err_i;
   input wire [CFG_DATA_W-1:0] cfg_rdata_i;
 
-  output wire [UT_PORTS-1:0] port_soft_rst_o;
-  output wire [UT_PORTS*16-1:0] port_max_len_o;
-  output wire [UT_PORTS*32-1:0] port_group_o;
-  output wire [UT_PORTS*16-1:0] port_udp_o;
-  output wire [UT_PORTS-1:0] port_match_en_o;
-  output wire [UT_FEEDS-1:0] feed_next_seq_wr_o;
+  output wire [PORT_COUNT-1:0] port_soft_rst_o;
+  output wire [PORT_COUNT*16-1:0] port_max_len_o;
+  output wire [PORT_COUNT*32-1:0] port_group_o;
+  output wire [PORT_COUNT*16-1:0] port_udp_o;
+  output wire [PORT_COUNT-1:0] port_match_en_o;
+  output wire [FEED_COUNT-1:0] feed_next_seq_wr_o;
   output wire [SEQ_W-1:0] feed_next_seq_o;
-  output wire [UT_FEEDS-1:0] feed_clear_valid_o;
+  output wire [FEED_COUNT-1:0] feed_clear_valid_o;
   output wire [31:0] feed_clear_o;
-  output wire [UT_FEEDS*16-1:0] feed_age_limit_o;
-  output wire [UT_FEEDS*32-1:0] feed_hole_timeout_o;
-  output wire [UT_STRATS*SESSION_W-1:0] strat_session_o;
-  output wire [UT_STRATS*3-1:0] strat_weight_o;
-  output wire [UT_STRATS*ROW_W-1:0] strat_row_base_o;
-  output wire [UT_STRATS*(ROW_W+1)-1:0] strat_row_count_o;
-  output wire [UT_STRATS*32-1:0] strat_max_qty_o;
-  output wire [UT_STRATS*64-1:0] strat_max_notional_o;
-  output wire [UT_STRATS*32-1:0] strat_band_o;
-  output wire [UT_STRATS*32-1:0] strat_max_exposure_o;
-  output wire [UT_STRATS*32-1:0] strat_max_position_o;
-  output wire [UT_STRATS*32-1:0] strat_bucket_rate_o;
-  output wire [UT_STRATS*16-1:0] strat_bucket_depth_o;
-  output wire [UT_STRATS-1:0] strat_kill_o;
-  output wire [UT_STRATS*16-1:0] strat_ttl_o;
-  output wire [UT_STRATS*32-1:0] strat_share_rate_o;
-  output wire [UT_STRATS*16-1:0] strat_share_depth_o;
-  output wire [UT_SESSIONS*32-1:0] sess_rate_o;
-  output wire [UT_SESSIONS*16-1:0] sess_depth_o;
-  output wire [UT_SESSIONS-1:0] sess_hold_o;
-  output wire [UT_STRATS-1:0] bank_req_o;
+  output wire [FEED_COUNT*16-1:0] feed_age_limit_o;
+  output wire [FEED_COUNT*32-1:0] feed_hole_timeout_o;
+  output wire [STRAT_COUNT*SESSION_W-1:0] strat_session_o;
+  output wire [STRAT_COUNT*3-1:0] strat_weight_o;
+  output wire [STRAT_COUNT*ROW_W-1:0] strat_row_base_o;
+  output wire [STRAT_COUNT*(ROW_W+1)-1:0] strat_row_count_o;
+  output wire [STRAT_COUNT*32-1:0] strat_max_qty_o;
+  output wire [STRAT_COUNT*64-1:0] strat_max_notional_o;
+  output wire [STRAT_COUNT*32-1:0] strat_band_o;
+  output wire [STRAT_COUNT*32-1:0] strat_max_exposure_o;
+  output wire [STRAT_COUNT*32-1:0] strat_max_position_o;
+  output wire [STRAT_COUNT*32-1:0] strat_bucket_rate_o;
+  output wire [STRAT_COUNT*16-1:0] strat_bucket_depth_o;
+  output wire [STRAT_COUNT-1:0] strat_kill_o;
+  output wire [STRAT_COUNT*16-1:0] strat_ttl_o;
+  output wire [STRAT_COUNT*32-1:0] strat_share_rate_o;
+  output wire [STRAT_COUNT*16-1:0] strat_share_depth_o;
+  output wire [SESSION_COUNT*32-1:0] sess_rate_o;
+  output wire [SESSION_COUNT*16-1:0] sess_depth_o;
+  output wire [SESSION_COUNT-1:0] sess_hold_o;
+  output wire [STRAT_COUNT-1:0] bank_req_o;
   output wire [31:0] time_incr_o;
   output wire time_adjust_valid_o;
   output wire [63:0] time_adjust_o;
 
-  input wire [UT_FEEDS*UT_STRATS-1:0] bank_i;
-  input wire [UT_FEEDS*SEQ_W-1:0] feed_next_seq_i;
+  input wire [FEED_COUNT*STRAT_COUNT-1:0] bank_i;
+  input wire [FEED_COUNT*SEQ_W-1:0] feed_next_seq_i;
   input wire [63:0] time_now_i;
   input wire [STAMP_W-1:0] time_stamp_i;
 
-  input wire [UT_PORTS-1:0] rx_frame_i;
-  input wire [UT_PORTS-1:0] rx_bad_i;
-  input wire [UT_PORTS-1:0] tx_frame_i;
-  input wire [UT_FEEDS-1:0] feed_msg_i;
-  input wire [UT_FEEDS-1:0] feed_dup_i;
-  input wire [UT_FEEDS-1:0] feed_oor_i;
-  input wire [UT_FEEDS-1:0] feed_stale_i;
-  input wire [UT_FEEDS*GEN_W-1:0] feed_gen_i;
-  input wire [UT_FEEDS*2-1:0] feed_dead_i;
-  input wire [UT_FEEDS-1:0] feed_gap_i;
-  input wire [UT_FEEDS*SEQ_W-1:0] feed_gap_first_i;
-  input wire [UT_FEEDS*SEQ_W-1:0] feed_gap_last_i;
-  input wire [UT_FEEDS-1:0] feed_unknown_i;
-  input wire [UT_FEEDS-1:0] feed_trunc_i;
-  input wire [UT_FEEDS-1:0] feed_age_i;
-  input wire [UT_FEEDS-1:0] feed_ev_valid_i;
-  input wire [UT_FEEDS*EV_W-1:0] feed_ev_i;
-  input wire [UT_PORTS-1:0] port_rx_drop_i;
-  input wire [UT_PORTS-1:0] port_tx_refused_i;
-  input wire [UT_STRATS*UT_FEEDS-1:0] risk_rj_valid_i;
-  input wire [UT_STRATS*UT_FEEDS*RJ_W-1:0] risk_rj_i;
-  input wire [UT_STRATS-1:0] sched_rj_valid_i;
-  input wire [UT_STRATS*RJ_W-1:0] sched_rj_i;
-  input wire [UT_PORTS-1:0] stx_valid_i;
-  input wire [UT_PORTS*STX_W-1:0] stx_i;
-  input wire [UT_SESSIONS-1:0] sess_grant_i;
-  input wire [UT_PORTS-1:0] lf_valid_i;
-  input wire [UT_PORTS*EV_W-1:0] lf_i;
-  input wire [UT_FEEDS*UT_STRATS*WAY_CNT_W-1:0] strat_extra_i;
-  input wire [UT_FEEDS*UT_STRATS*WAY_CNT_W-1:0] strat_leg_miss_i;
+  input wire [PORT_COUNT-1:0] rx_frame_i;
+  input wire [PORT_COUNT-1:0] rx_bad_i;
+  input wire [PORT_COUNT-1:0] tx_frame_i;
+  input wire [FEED_COUNT-1:0] feed_msg_i;
+  input wire [FEED_COUNT-1:0] feed_dup_i;
+  input wire [FEED_COUNT-1:0] feed_oor_i;
+  input wire [FEED_COUNT-1:0] feed_stale_i;
+  input wire [FEED_COUNT*GEN_W-1:0] feed_gen_i;
+  input wire [FEED_COUNT*2-1:0] feed_dead_i;
+  input wire [FEED_COUNT-1:0] feed_gap_i;
+  input wire [FEED_COUNT*SEQ_W-1:0] feed_gap_first_i;
+  input wire [FEED_COUNT*SEQ_W-1:0] feed_gap_last_i;
+  input wire [FEED_COUNT-1:0] feed_unknown_i;
+  input wire [FEED_COUNT-1:0] feed_trunc_i;
+  input wire [FEED_COUNT-1:0] feed_age_i;
+  input wire [FEED_COUNT-1:0] feed_ev_valid_i;
+  input wire [FEED_COUNT*EV_W-1:0] feed_ev_i;
+  input wire [PORT_COUNT-1:0] port_rx_drop_i;
+  input wire [PORT_COUNT-1:0] port_tx_refused_i;
+  input wire [STRAT_COUNT*FEED_COUNT-1:0] risk_rj_valid_i;
+  input wire [STRAT_COUNT*FEED_COUNT*RJ_W-1:0] risk_rj_i;
+  input wire [STRAT_COUNT-1:0] sched_rj_valid_i;
+  input wire [STRAT_COUNT*RJ_W-1:0] sched_rj_i;
+  input wire [PORT_COUNT-1:0] stx_valid_i;
+  input wire [PORT_COUNT*STX_W-1:0] stx_i;
+  input wire [SESSION_COUNT-1:0] sess_grant_i;
+  input wire [PORT_COUNT-1:0] lf_valid_i;
+  input wire [PORT_COUNT*EV_W-1:0] lf_i;
+  input wire [FEED_COUNT*STRAT_COUNT*WAY_CNT_W-1:0] strat_extra_i;
+  input wire [FEED_COUNT*STRAT_COUNT*WAY_CNT_W-1:0] strat_leg_miss_i;
 
   // ==========================================================================
   // Internal access bus
@@ -253,7 +268,7 @@ module ut_host (
   wire                        host_wr_next_en;
   wire [           WIN_W-1:0] host_wr_next_window;
   wire [          WORD_W-1:0] host_wr_next_word;
-  wire [        UT_PORTS-1:0] host_wr_next_data;
+  wire [        PORT_COUNT-1:0] host_wr_next_data;
   wire                        host_wr_next_strb;
   wire                        host_rd_en;
   wire [           WIN_W-1:0] host_rd_window;
@@ -263,8 +278,8 @@ module ut_host (
   wire [                31:0] host_cmd_rd_data_s1;
   wire [                31:0] host_cnt_rd_data_s1;
   wire [                31:0] host_ring_rd_data_s1;
-  wire [       UT_STRATS-1:0] host_strat_late_fail;
-  wire [UT_STRATS*DROP_W-1:0] host_ring_drop;
+  wire [       STRAT_COUNT-1:0] host_strat_late_fail;
+  wire [STRAT_COUNT*DROP_W-1:0] host_ring_drop;
   wire [           RINGS-1:0] host_ring_retire;
   wire [           RINGS-1:0] host_ring_error_set;
   wire [           RINGS-1:0] host_ring_full;
@@ -280,13 +295,16 @@ module ut_host (
   wire [           RINGS-1:0] host_ring_enable;
   wire [           RINGS-1:0] host_ring_error;
   wire [                 1:0] host_fw_refused;
-  wire [       UT_STRATS-1:0] host_strat_pending;
-  wire [       UT_STRATS-1:0] host_strat_slot_busy;
+  wire [       STRAT_COUNT-1:0] host_strat_pending;
+  wire [       STRAT_COUNT-1:0] host_strat_slot_busy;
 
   // ==========================================================================
   // AXI4-Lite slave and firewall
   // ==========================================================================
-  ut_host_axil u_axil (
+  ut_host_axil #(
+      .STRAT_COUNT(STRAT_COUNT),
+      .PORT_COUNT (PORT_COUNT)
+  ) u_axil (
       .clk(clk),
       .rst_n(rst_n),
       .s_axil_awvalid(s_axil_awvalid),
@@ -330,7 +348,10 @@ module ut_host (
   // ==========================================================================
   // Global, port, feed and time registers
   // ==========================================================================
-  ut_host_regs u_regs (
+  ut_host_regs #(
+      .FEED_COUNT(FEED_COUNT),
+      .PORT_COUNT(PORT_COUNT)
+  ) u_regs (
       .clk                (clk),
       .rst_n              (rst_n),
       .wr_en_i            (host_wr_en),
@@ -376,7 +397,10 @@ module ut_host (
   // ==========================================================================
   // Strategy limits, kill switches and banks
   // ==========================================================================
-  ut_host_limits u_limits (
+  ut_host_limits #(
+      .STRAT_COUNT(STRAT_COUNT),
+      .FEED_COUNT (FEED_COUNT)
+  ) u_limits (
       .clk                 (clk),
       .rst_n               (rst_n),
       .wr_en_i             (host_wr_en),
@@ -413,7 +437,12 @@ module ut_host (
   // ==========================================================================
   // Counters
   // ==========================================================================
-  ut_host_cnt u_cnt (
+  ut_host_cnt #(
+      .STRAT_COUNT     (STRAT_COUNT),
+      .FEED_COUNT      (FEED_COUNT),
+      .FEED_PORT_COUNT (FEED_PORT_COUNT),
+      .ORDER_PORT_COUNT(ORDER_PORT_COUNT)
+  ) u_cnt (
       .clk              (clk),
       .rst_n            (rst_n),
       .rd_en_i          (host_rd_en),
@@ -449,7 +478,10 @@ module ut_host (
   // ==========================================================================
   // Ring and session registers
   // ==========================================================================
-  ut_host_evt_regs u_evt_regs (
+  ut_host_evt_regs #(
+      .STRAT_COUNT  (STRAT_COUNT),
+      .SESSION_COUNT(SESSION_COUNT)
+  ) u_evt_regs (
       .clk          (clk),
       .rst_n        (rst_n),
       .wr_en_i      (host_wr_en),
@@ -478,7 +510,15 @@ module ut_host (
   // ==========================================================================
   // Event master
   // ==========================================================================
-  ut_host_evt u_evt (
+  ut_host_evt #(
+      .STRAT_COUNT     (STRAT_COUNT),
+      .SESSION_COUNT   (SESSION_COUNT),
+      .FEED_COUNT      (FEED_COUNT),
+      .FEED_PORT_COUNT (FEED_PORT_COUNT),
+      .ORDER_PORT_COUNT(ORDER_PORT_COUNT),
+      .REASON_COUNT    (REASON_COUNT),
+      .BURST_COUNT     (BURST_COUNT)
+  ) u_evt (
       .clk             (clk),
       .rst_n           (rst_n),
       .m_axi_awvalid   (m_axi_awvalid),
@@ -527,7 +567,12 @@ module ut_host (
   // ==========================================================================
   // Staging, commands and configuration bus
   // ==========================================================================
-  ut_host_cmd u_cmd (
+  ut_host_cmd #(
+      .STRAT_COUNT     (STRAT_COUNT),
+      .FEED_COUNT      (FEED_COUNT),
+      .FEED_PORT_COUNT (FEED_PORT_COUNT),
+      .ORDER_PORT_COUNT(ORDER_PORT_COUNT)
+  ) u_cmd (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en_i(host_wr_en),

@@ -48,6 +48,9 @@ module ut_host_axil (
   // ==========================================================================
   // Parameters
   // ==========================================================================
+  // Declared after the includes, so that the counts default to the build's.
+  parameter STRAT_COUNT = UT_STRATS;
+  parameter PORT_COUNT = UT_PORTS;
   localparam WIN_W = AXIL_ADDR_W - WINDOW_SHIFT;
   localparam OFFSET_W = WINDOW_SHIFT;
   localparam WORD_W = OFFSET_W - 2;
@@ -92,7 +95,7 @@ module ut_host_axil (
   output wire wr_next_en_o;
   output wire [WIN_W-1:0] wr_next_window_o;
   output wire [WORD_W-1:0] wr_next_word_o;
-  output wire [UT_PORTS-1:0] wr_next_data_o;
+  output wire [PORT_COUNT-1:0] wr_next_data_o;
   output wire wr_next_strb_o;
   output wire rd_en_o;
   output wire [WIN_W-1:0] rd_window_o;
@@ -111,7 +114,7 @@ module ut_host_axil (
     begin
       if (window == {WIN_W{1'b0}}) begin
         window_allowed = user[AXIL_USER_ADMIN];
-      end else if ({1'b0, window} <= UT_STRATS) begin
+      end else if ({1'b0, window} <= STRAT_COUNT) begin
         window_allowed = (window - 1'b1) == {1'b0, user[STRAT_W-1:0]};
       end else begin
         window_allowed = 1'b0;
@@ -202,7 +205,7 @@ module ut_host_axil (
   );
   assign wr_next_window_o = host_awaddr_d[AXIL_ADDR_W-1:WINDOW_SHIFT];
   assign wr_next_word_o = host_awaddr_d[OFFSET_W-1:2];
-  assign wr_next_data_o = host_wdata_d[UT_PORTS-1:0];
+  assign wr_next_data_o = host_wdata_d[PORT_COUNT-1:0];
   assign wr_next_strb_o = host_wstrb_d[0];
 
   // ==========================================================================

@@ -30,10 +30,15 @@ module ut_host_cmd (
   // ==========================================================================
   // Parameters
   // ==========================================================================
+  // Declared after the includes, so that the counts default to the build's.
+  parameter STRAT_COUNT = UT_STRATS;
+  parameter FEED_COUNT = UT_FEEDS;
+  parameter FEED_PORT_COUNT = UT_FEED_PORTS;
+  parameter ORDER_PORT_COUNT = UT_ORDER_PORTS;
   localparam WIN_W = AXIL_ADDR_W - WINDOW_SHIFT;
   localparam OFFSET_W = WINDOW_SHIFT;
   localparam WORD_W = OFFSET_W - 2;
-  localparam WINDOWS = UT_STRATS + 1;
+  localparam WINDOWS = STRAT_COUNT + 1;
   localparam WIN_IDX_W = $clog2(WINDOWS);
   localparam DATA_WORDS = CFG_DATA_W / 32;
   localparam INDEX_W = 16;
@@ -77,8 +82,8 @@ module ut_host_cmd (
   input wire [WIN_W-1:0] rd_window_i;
   input wire [WORD_W-1:0] rd_word_i;
   output reg [31:0] rd_data_o;
-  input wire [UT_STRATS-1:0] strat_pending_i;
-  output wire [UT_STRATS-1:0] strat_slot_busy_o;
+  input wire [STRAT_COUNT-1:0] strat_pending_i;
+  output wire [STRAT_COUNT-1:0] strat_slot_busy_o;
 
   output wire cfg_req_o;
   output wire [CFG_W-1:0] cfg_o;
@@ -104,10 +109,11 @@ module ut_host_cmd (
     integer number;
     begin
       number = {27'd0, unit};
-      unit_exists = (number >= UNIT_DEC && number < UNIT_DEC + UT_FEEDS) ||
-          (number >= UNIT_BOOK && number < UNIT_BOOK + UT_FEEDS) ||
-          (number >= UNIT_TRG && number < UNIT_TRG + UT_FEEDS) || (number == UNIT_RISK) ||
-          (number == UNIT_TIME) || (number >= UNIT_TXB + UT_FEED_PORTS && number < UNIT_TXB + UT_PORTS);
+      unit_exists = (number >= UNIT_DEC && number < UNIT_DEC + FEED_COUNT) ||
+          (number >= UNIT_BOOK && number < UNIT_BOOK + FEED_COUNT) ||
+          (number >= UNIT_TRG && number < UNIT_TRG + FEED_COUNT) || (number == UNIT_RISK) ||
+          (number == UNIT_TIME) || (number >= UNIT_TXB + FEED_PORT_COUNT &&
+          number < UNIT_TXB + FEED_PORT_COUNT + ORDER_PORT_COUNT);
     end
   endfunction
 
@@ -116,7 +122,7 @@ module ut_host_cmd (
     integer number;
     begin
       number      = {27'd0, unit};
-      unit_is_trg = number >= UNIT_TRG && number < UNIT_TRG + UT_FEEDS;
+      unit_is_trg = number >= UNIT_TRG && number < UNIT_TRG + FEED_COUNT;
     end
   endfunction
 

@@ -41,17 +41,22 @@ module ut_host_cnt (
   // ==========================================================================
   // Parameters
   // ==========================================================================
+  // Declared after the includes, so that the counts default to the build's.
+  parameter STRAT_COUNT = UT_STRATS;
+  parameter FEED_COUNT = UT_FEEDS;
+  parameter FEED_PORT_COUNT = UT_FEED_PORTS;
+  parameter ORDER_PORT_COUNT = UT_ORDER_PORTS;
   localparam WIN_W = AXIL_ADDR_W - WINDOW_SHIFT;
   localparam OFFSET_W = WINDOW_SHIFT;
   localparam WORD_W = OFFSET_W - 2;
-  localparam S = UT_STRATS;
-  localparam P = UT_PORTS;
-  localparam F = UT_FEEDS;
-  localparam OP = UT_ORDER_PORTS;
-  localparam FP = UT_FEED_PORTS;
+  localparam S = STRAT_COUNT;
+  localparam F = FEED_COUNT;
+  localparam OP = ORDER_PORT_COUNT;
+  localparam FP = FEED_PORT_COUNT;
+  localparam P = FP + OP;
   localparam STRAT_IDX_W = $clog2(S);
   localparam DROP_W = 5;
-  localparam RJL = UT_FEEDS;
+  localparam RJL = F;
   localparam REASONS = 10;
 
   // counters of each block, in RAM order

@@ -54,11 +54,23 @@ module ut_host_evt (
   // ==========================================================================
   // Parameters
   // ==========================================================================
-  localparam S = UT_STRATS;
-  localparam K = UT_SESSIONS;
-  localparam F = UT_FEEDS;
-  localparam OP = UT_ORDER_PORTS;
-  localparam FP = UT_FEED_PORTS;
+  // Declared after the includes, so that the counts default to the build's.
+  parameter STRAT_COUNT = UT_STRATS;
+  parameter SESSION_COUNT = UT_SESSIONS;
+  parameter FEED_COUNT = UT_FEEDS;
+  parameter FEED_PORT_COUNT = UT_FEED_PORTS;
+  parameter ORDER_PORT_COUNT = UT_ORDER_PORTS;
+  parameter REASON_COUNT = 10;
+  // The burst count must be a power of two, because the low bits of the
+  // pointers index the entries.
+  parameter BURST_COUNT = 4;
+
+  localparam S = STRAT_COUNT;
+  localparam K = SESSION_COUNT;
+  localparam F = FEED_COUNT;
+  localparam OP = ORDER_PORT_COUNT;
+  localparam FP = FEED_PORT_COUNT;
+  localparam P = FP + OP;
   localparam RINGS = S + K;
   localparam RING_IDX_W = $clog2(RINGS);
   localparam STRAT_IDX_W = $clog2(S);
@@ -68,8 +80,8 @@ module ut_host_evt (
   localparam DROP_W = 5;
 
   // Bursts from capture to write response, and the entries that hold them.
-  localparam OUTSTANDING = 4;
-  localparam ENT_IDX_W = 2;
+  localparam OUTSTANDING = BURST_COUNT;
+  localparam ENT_IDX_W = $clog2(BURST_COUNT);
   localparam PTR_W = ENT_IDX_W + 1;
 
   // Session records wait in one queue per order port.
@@ -119,14 +131,14 @@ module ut_host_evt (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [1:0] m_axi_bresp;
 
-  input wire [S*UT_FEEDS-1:0] risk_rj_valid_i;
-  input wire [S*UT_FEEDS*RJ_W-1:0] risk_rj_i;
+  input wire [S*F-1:0] risk_rj_valid_i;
+  input wire [S*F*RJ_W-1:0] risk_rj_i;
   input wire [S-1:0] sched_rj_valid_i;
   input wire [S*RJ_W-1:0] sched_rj_i;
-  input wire [UT_PORTS-1:0] stx_valid_i;
-  input wire [UT_PORTS*STX_W-1:0] stx_i;
-  input wire [UT_PORTS-1:0] lf_valid_i;
-  input wire [UT_PORTS*EV_W-1:0] lf_i;
+  input wire [P-1:0] stx_valid_i;
+  input wire [P*STX_W-1:0] stx_i;
+  input wire [P-1:0] lf_valid_i;
+  input wire [P*EV_W-1:0] lf_i;
   input wire [F-1:0] feed_ev_valid_i;
   input wire [F*EV_W-1:0] feed_ev_i;
 
@@ -235,7 +247,13 @@ module ut_host_evt (
   wire                   evt_take_ok;
   wire [       RC_W-1:0] evt_strat_rec;
 
-  ut_host_evt_stage u_stage (
+  ut_host_evt_stage #(
+      .STRAT_COUNT     (S),
+      .FEED_COUNT      (F),
+      .FEED_PORT_COUNT (FP),
+      .ORDER_PORT_COUNT(OP),
+      .REASON_COUNT    (REASON_COUNT)
+  ) u_stage (
       .clk             (clk),
       .rst_n           (rst_n),
       .risk_rj_valid_i (risk_rj_valid_i),

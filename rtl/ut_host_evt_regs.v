@@ -31,14 +31,20 @@ module ut_host_evt_regs (
   `include "ut_build.vh"
   `include "ut_defs.vh"
 
+  // ==========================================================================
+  // Parameters
+  // ==========================================================================
+  // Declared after the includes, so that the counts default to the build's.
+  parameter STRAT_COUNT = UT_STRATS;
+  parameter SESSION_COUNT = UT_SESSIONS;
   localparam WIN_W = AXIL_ADDR_W - WINDOW_SHIFT;
   localparam OFFSET_W = WINDOW_SHIFT;
   localparam WORD_W = OFFSET_W - 2;
-  localparam RINGS = UT_STRATS + UT_SESSIONS;
-  localparam STRAT_IDX_W = $clog2(UT_STRATS);
-  localparam SESS_IDX_W = $clog2(UT_SESSIONS);
+  localparam RINGS = STRAT_COUNT + SESSION_COUNT;
+  localparam STRAT_IDX_W = $clog2(STRAT_COUNT);
+  localparam SESS_IDX_W = $clog2(SESSION_COUNT);
   localparam SESS_WORDS = SESS_STRIDE / 4;
-  localparam SESS_SPAN = $clog2(SESS_STRIDE * UT_SESSIONS);
+  localparam SESS_SPAN = $clog2(SESS_STRIDE * SESSION_COUNT);
   localparam RING_WORDS = 8;
 
   // ==========================================================================
@@ -67,8 +73,8 @@ module ut_host_evt_regs (
   output wire [RINGS*5-1:0] ring_log2_next_o;
   output wire [RINGS-1:0] ring_enable_o;
   output wire [RINGS-1:0] ring_error_o;
-  output wire [UT_SESSIONS*32-1:0] sess_rate_o;
-  output wire [UT_SESSIONS*16-1:0] sess_depth_o;
+  output wire [SESSION_COUNT*32-1:0] sess_rate_o;
+  output wire [SESSION_COUNT*16-1:0] sess_depth_o;
 
   // ==========================================================================
   // Access decode
@@ -154,8 +160,8 @@ module ut_host_evt_regs (
   genvar r;
   generate
     for (r = 0; r < RINGS; r = r + 1) begin : g_ring
-      localparam IS_SESSION = (r >= UT_STRATS);
-      localparam integer INDEX = IS_SESSION ? r - UT_STRATS : r;
+      localparam IS_SESSION = (r >= STRAT_COUNT);
+      localparam integer INDEX = IS_SESSION ? r - STRAT_COUNT : r;
 
       reg  [             31:6] lo_q;
       reg  [             31:0] hi_q;
@@ -276,14 +282,14 @@ module ut_host_evt_regs (
 
   always @* begin
     evr_rd_ring_view = {(RING_WORDS * 32) {1'b0}};
-    for (i = 0; i < UT_STRATS; i = i + 1) begin
+    for (i = 0; i < STRAT_COUNT; i = i + 1) begin
       if (evr_rd_swin && {{(32 - STRAT_IDX_W) {1'b0}}, evr_rd_strat} == i) begin
         evr_rd_ring_view = evr_rd_ring_view | evr_view[i*RING_WORDS*32+:RING_WORDS*32];
       end
     end
-    for (i = 0; i < UT_SESSIONS; i = i + 1) begin
+    for (i = 0; i < SESSION_COUNT; i = i + 1) begin
       if (evr_rd_sess && {{(32 - SESS_IDX_W) {1'b0}}, evr_rd_session} == i) begin
-        evr_rd_ring_view = evr_rd_ring_view | evr_view[(UT_STRATS+i)*RING_WORDS*32+:RING_WORDS*32];
+        evr_rd_ring_view = evr_rd_ring_view | evr_view[(STRAT_COUNT+i)*RING_WORDS*32+:RING_WORDS*32];
       end
     end
     evr_rd_view = 32'd0;

@@ -29,14 +29,25 @@ module ut_host_evt_stage (
   `include "ut_defs.vh"
 
   // ==========================================================================
-  // Sources
+  // Parameters
   // ==========================================================================
-  localparam S = UT_STRATS;
-  localparam F = UT_FEEDS;
-  localparam OP = UT_ORDER_PORTS;
-  localparam FP = UT_FEED_PORTS;
-  localparam REASONS = 10;
-  localparam RJL = UT_FEEDS;
+  // Declared after the includes, so that the counts default to the build's.
+  parameter STRAT_COUNT = UT_STRATS;
+  parameter FEED_COUNT = UT_FEEDS;
+  parameter FEED_PORT_COUNT = UT_FEED_PORTS;
+  parameter ORDER_PORT_COUNT = UT_ORDER_PORTS;
+  // A reduced reason count keeps the highest reasons, which are the ones
+  // that more than one reject lane carries.
+  parameter REASON_COUNT = 10;
+
+  localparam S = STRAT_COUNT;
+  localparam F = FEED_COUNT;
+  localparam OP = ORDER_PORT_COUNT;
+  localparam FP = FEED_PORT_COUNT;
+  localparam P = FP + OP;
+  localparam REASONS = REASON_COUNT;
+  localparam [3:0] FIRST_REASON = RJ_FRAME_BAD + 4'd1 - REASONS[3:0];
+  localparam RJL = F;
   localparam NRJ = RJL + 1;
   localparam FEED_KINDS = 3;
   localparam FEED_SLOTS = F * FEED_KINDS;
@@ -94,10 +105,10 @@ module ut_host_evt_stage (
   input wire [S*RJ_W-1:0] sched_rj_i;
   // Feed ports carry no session frames, so only order-port bits are read.
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [UT_PORTS-1:0] stx_valid_i;
-  input wire [UT_PORTS*STX_W-1:0] stx_i;
-  input wire [UT_PORTS-1:0] lf_valid_i;
-  input wire [UT_PORTS*EV_W-1:0] lf_i;
+  input wire [P-1:0] stx_valid_i;
+  input wire [P*STX_W-1:0] stx_i;
+  input wire [P-1:0] lf_valid_i;
+  input wire [P*EV_W-1:0] lf_i;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [F-1:0] feed_ev_valid_i;
   input wire [F*EV_W-1:0] feed_ev_i;
@@ -400,7 +411,7 @@ module ut_host_evt_stage (
 
       for (r = 0; r < REASONS; r = r + 1) begin : g_reason
         localparam integer SLOT = s * REASONS + r;
-        localparam [3:0] REASON = r + 1;
+        localparam [3:0] REASON = FIRST_REASON + r;
         localparam [NRJ-1:0] FROM = reason_lanes(REASON);
         localparam integer LOW = lowest_lane(FROM);
 
@@ -678,7 +689,7 @@ module ut_host_evt_stage (
     end else begin
       // coalesced rejects of one reason
       rec_o[RC_KIND_LSB+:4]   = EV_REJECT;
-      rec_o[RC_REASON_LSB+:4] = stg_take_src[3:0] - SRC_REASON[3:0] + 4'd1;
+      rec_o[RC_REASON_LSB+:4] = stg_take_src[3:0] - SRC_REASON[3:0] + FIRST_REASON;
       rec_o[RC_COUNT_LSB+:16] = stg_co_take[CO_COUNT_LSB+:16];
       rec_o[RC_FIRST_LSB+:32] = stg_co_take[CO_FIRST_LSB+:32];
       rec_o[RC_LAST_LSB+:32]  = stg_co_take[CO_LAST_LSB+:32];

@@ -42,10 +42,14 @@ module ut_host_limits (
   // ==========================================================================
   // Parameters
   // ==========================================================================
+  // Declared after the includes, so that the counts default to the build's.
+  parameter STRAT_COUNT = UT_STRATS;
+  parameter FEED_COUNT = UT_FEEDS;
   localparam WIN_W = AXIL_ADDR_W - WINDOW_SHIFT;
   localparam OFFSET_W = WINDOW_SHIFT;
   localparam WORD_W = OFFSET_W - 2;
-  localparam S = UT_STRATS;
+  localparam S = STRAT_COUNT;
+  localparam F = FEED_COUNT;
   localparam STRAT_IDX_W = $clog2(S);
   localparam STRAT_WORDS = STRAT_STRIDE / 4;
   localparam STRAT_SPAN = $clog2(STRAT_STRIDE * S);
@@ -69,7 +73,7 @@ module ut_host_limits (
 
   input wire [S-1:0] strat_slot_busy_i;
   input wire [S-1:0] strat_late_fail_i;
-  input wire [UT_FEEDS*S-1:0] bank_i;
+  input wire [F*S-1:0] bank_i;
   output wire [S-1:0] strat_pending_o;
   output wire [S*SESSION_W-1:0] strat_session_o;
   output wire [S*3-1:0] strat_weight_o;
@@ -130,7 +134,7 @@ module ut_host_limits (
       reg  [               1:0] kill_q;
       reg                       bank_req_q;
       reg  [              31:0] status;
-      wire [      UT_FEEDS-1:0] bank_differs;
+      wire [             F-1:0] bank_differs;
       wire                      switch_hit;
       wire                      kill_hit;
       wire [STRAT_WORDS*32-1:0] view;
@@ -224,7 +228,7 @@ module ut_host_limits (
       end
 
       // bank switch request
-      for (f = 0; f < UT_FEEDS; f = f + 1) begin : g_bank
+      for (f = 0; f < F; f = f + 1) begin : g_bank
         assign bank_differs[f] = bank_i[f*S+s] != bank_req_q;
       end
 

@@ -51,6 +51,9 @@ module ut_host_regs (
   // ==========================================================================
   // Parameters
   // ==========================================================================
+  // Declared after the includes, so that the counts default to the build's.
+  parameter FEED_COUNT = UT_FEEDS;
+  parameter PORT_COUNT = UT_PORTS;
   localparam WIN_W = AXIL_ADDR_W - WINDOW_SHIFT;
   localparam OFFSET_W = WINDOW_SHIFT;
   localparam WORD_W = OFFSET_W - 2;
@@ -61,12 +64,12 @@ module ut_host_regs (
   localparam [15:0] PORT_MAX_LEN_RESET = 16'd1522;
 
   // register regions, spans in byte-offset bits
-  localparam FEED_IDX_W = (UT_FEEDS > 1) ? $clog2(UT_FEEDS) : 1;
+  localparam FEED_IDX_W = (FEED_COUNT > 1) ? $clog2(FEED_COUNT) : 1;
   localparam FEED_SLOTS = 1 << FEED_IDX_W;
   localparam MISC_WORDS = 4;
   localparam MISC_SPAN = 4;
   localparam PORT_WORDS = PORT_STRIDE / 4;
-  localparam PORT_SPAN = $clog2(PORT_STRIDE * UT_PORTS);
+  localparam PORT_SPAN = $clog2(PORT_STRIDE * PORT_COUNT);
   localparam FEED_WORDS = FEED_STRIDE / 4;
   localparam FEED_USED = FR_GAP_LAST + 4;
   localparam FEED_SPAN = $clog2(FEED_STRIDE * FEED_SLOTS);
@@ -92,7 +95,7 @@ module ut_host_regs (
   input wire wr_next_en_i;
   input wire [WIN_W-1:0] wr_next_window_i;
   input wire [WORD_W-1:0] wr_next_word_i;
-  input wire [UT_PORTS-1:0] wr_next_data_i;
+  input wire [PORT_COUNT-1:0] wr_next_data_i;
   input wire wr_next_strb_i;
   input wire rd_en_i;
   input wire [WIN_W-1:0] rd_window_i;
@@ -100,31 +103,31 @@ module ut_host_regs (
   output reg [31:0] rd_data_o;
   input wire [1:0] fw_refused_i;
 
-  output wire [UT_PORTS-1:0] port_soft_rst_o;
-  output wire [UT_PORTS*16-1:0] port_max_len_o;
-  output wire [UT_PORTS*32-1:0] port_group_o;
-  output wire [UT_PORTS*16-1:0] port_udp_o;
-  output wire [UT_PORTS-1:0] port_match_en_o;
-  output wire [UT_FEEDS-1:0] feed_next_seq_wr_o;
+  output wire [PORT_COUNT-1:0] port_soft_rst_o;
+  output wire [PORT_COUNT*16-1:0] port_max_len_o;
+  output wire [PORT_COUNT*32-1:0] port_group_o;
+  output wire [PORT_COUNT*16-1:0] port_udp_o;
+  output wire [PORT_COUNT-1:0] port_match_en_o;
+  output wire [FEED_COUNT-1:0] feed_next_seq_wr_o;
   output wire [SEQ_W-1:0] feed_next_seq_o;
-  output wire [UT_FEEDS-1:0] feed_clear_valid_o;
+  output wire [FEED_COUNT-1:0] feed_clear_valid_o;
   output wire [31:0] feed_clear_o;
-  output wire [UT_FEEDS*16-1:0] feed_age_limit_o;
-  output wire [UT_FEEDS*32-1:0] feed_hole_timeout_o;
+  output wire [FEED_COUNT*16-1:0] feed_age_limit_o;
+  output wire [FEED_COUNT*32-1:0] feed_hole_timeout_o;
   output wire [31:0] time_incr_o;
   output wire time_adjust_valid_o;
   output wire [63:0] time_adjust_o;
 
-  input wire [UT_FEEDS*SEQ_W-1:0] feed_next_seq_i;
+  input wire [FEED_COUNT*SEQ_W-1:0] feed_next_seq_i;
   input wire [63:0] time_now_i;
   input wire [STAMP_W-1:0] time_stamp_i;
 
-  input wire [UT_FEEDS-1:0] feed_stale_i;
-  input wire [UT_FEEDS*GEN_W-1:0] feed_gen_i;
-  input wire [UT_FEEDS*2-1:0] feed_dead_i;
-  input wire [UT_FEEDS-1:0] feed_gap_i;
-  input wire [UT_FEEDS*SEQ_W-1:0] feed_gap_first_i;
-  input wire [UT_FEEDS*SEQ_W-1:0] feed_gap_last_i;
+  input wire [FEED_COUNT-1:0] feed_stale_i;
+  input wire [FEED_COUNT*GEN_W-1:0] feed_gen_i;
+  input wire [FEED_COUNT*2-1:0] feed_dead_i;
+  input wire [FEED_COUNT-1:0] feed_gap_i;
+  input wire [FEED_COUNT*SEQ_W-1:0] feed_gap_first_i;
+  input wire [FEED_COUNT*SEQ_W-1:0] feed_gap_last_i;
 
   // ==========================================================================
   // Access decode
@@ -136,7 +139,7 @@ module ut_host_regs (
   // ==========================================================================
   // Global registers
   // ==========================================================================
-  reg [UT_PORTS-1:0] host_port_reset_q;
+  reg [PORT_COUNT-1:0] host_port_reset_q;
   reg [31:0] host_fw_count_q;
   wire [32:0] host_fw_sum = {1'b0, host_fw_count_q} + {32'd0, fw_refused_i[0]} +
       {32'd0, fw_refused_i[1]};
@@ -149,7 +152,7 @@ module ut_host_regs (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_port_reset_q <= {UT_PORTS{1'b0}};
+      host_port_reset_q <= {PORT_COUNT{1'b0}};
       host_fw_count_q   <= 32'd0;
     end else begin
       if (host_port_reset_wr) begin
@@ -164,17 +167,17 @@ module ut_host_regs (
   wire [MISC_WORDS*32-1:0] host_misc_view;
   assign host_misc_view[REG_ID*8+:32]         = UT_ID_VALUE;
   assign host_misc_view[REG_BUILD*8+:32]      = BUILD_VALUE;
-  assign host_misc_view[REG_PORT_RESET*8+:32] = {{(32 - UT_PORTS) {1'b0}}, host_port_reset_q};
+  assign host_misc_view[REG_PORT_RESET*8+:32] = {{(32 - PORT_COUNT) {1'b0}}, host_port_reset_q};
   assign host_misc_view[REG_FW_COUNT*8+:32]   = host_fw_count_q;
 
   // ==========================================================================
   // Line ports
   // ==========================================================================
-  wire [UT_PORTS*PORT_WORDS*32-1:0] host_port_view;
+  wire [PORT_COUNT*PORT_WORDS*32-1:0] host_port_view;
 
   genvar p;
   generate
-    for (p = 0; p < UT_PORTS; p = p + 1) begin : g_port
+    for (p = 0; p < PORT_COUNT; p = p + 1) begin : g_port
       localparam integer BASE = {16'd0, REG_PORT_BASE} + p * PORT_STRIDE;
 
       reg  [             15:0] max_len_q;
@@ -219,16 +222,16 @@ module ut_host_regs (
   // Feeds
   // ==========================================================================
   wire [FEED_SLOTS*FEED_WORDS*32-1:0] host_feed_view;
-  wire [                UT_FEEDS-1:0] host_seq_hit;
-  wire [                UT_FEEDS-1:0] host_clear_hit;
-  reg  [                UT_FEEDS-1:0] host_clear_valid_q;
+  wire [              FEED_COUNT-1:0] host_seq_hit;
+  wire [              FEED_COUNT-1:0] host_clear_hit;
+  reg  [              FEED_COUNT-1:0] host_clear_valid_q;
   reg  [                        31:0] host_clear_q;
-  reg  [                UT_FEEDS-1:0] host_next_seq_wr_q;
+  reg  [              FEED_COUNT-1:0] host_next_seq_wr_q;
   reg  [                   SEQ_W-1:0] host_next_seq_q;
 
   genvar f;
   generate
-    for (f = 0; f < UT_FEEDS; f = f + 1) begin : g_feed
+    for (f = 0; f < FEED_COUNT; f = f + 1) begin : g_feed
       localparam integer BASE = {16'd0, REG_FEED_BASE} + f * FEED_STRIDE;
 
       reg  [             31:0] hole_timeout_q;
@@ -291,7 +294,7 @@ module ut_host_regs (
       assign host_feed_view[f*FEED_WORDS*32+:FEED_WORDS*32] = view;
     end
 
-    for (f = UT_FEEDS; f < FEED_SLOTS; f = f + 1) begin : g_feed_absent
+    for (f = FEED_COUNT; f < FEED_SLOTS; f = f + 1) begin : g_feed_absent
       assign host_feed_view[f*FEED_WORDS*32+:FEED_WORDS*32] = {(FEED_WORDS * 32) {1'b0}};
     end
   endgenerate
@@ -303,7 +306,7 @@ module ut_host_regs (
   // next sequence write pulse
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_next_seq_wr_q <= {UT_FEEDS{1'b0}};
+      host_next_seq_wr_q <= {FEED_COUNT{1'b0}};
       host_next_seq_q    <= {SEQ_W{1'b0}};
     end else begin
       host_next_seq_wr_q <= host_seq_hit;
@@ -319,7 +322,7 @@ module ut_host_regs (
   // clear request pulse, bytes left out of the write read as 0
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_clear_valid_q <= {UT_FEEDS{1'b0}};
+      host_clear_valid_q <= {FEED_COUNT{1'b0}};
       host_clear_q       <= 32'd0;
     end else begin
       host_clear_valid_q <= host_clear_hit;
@@ -387,7 +390,7 @@ module ut_host_regs (
   // ==========================================================================
   // Each region is an AND-OR over decoded words, so synthesis builds no
   // shifter over the register views.
-  localparam PORT_ALL = UT_PORTS * PORT_WORDS;
+  localparam PORT_ALL = PORT_COUNT * PORT_WORDS;
   localparam FEED_ALL = FEED_SLOTS * FEED_WORDS;
 
   wire host_rd_misc = host_rd_global &&
