@@ -68,6 +68,11 @@ ifeq ($(UNIT)$(UT_RAM_MACROS),ut_dec1)
 export VERILOG_TOP_PARAMS   = TYPE_COUNT 8 FIELD_COUNT 8
 endif
 
+# The host unit is laid out at 2 strategies, 4 sessions, 2 reasons and 2 bursts, 54,162 (quote) and 62,845 (spread) Yosys cells outside the macros against 152,491 and 288,754 at full size.
+ifeq ($(UNIT)$(UT_RAM_MACROS),ut_host1)
+export VERILOG_TOP_PARAMS   = STRAT_COUNT 2 SESSION_COUNT 4 REASON_COUNT 2 BURST_COUNT 2
+endif
+
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
@@ -88,6 +93,14 @@ export UT_RAM_MACROS         ?= 0
 # one cycle. Its address spans 128 rows, so the flow's check sees 8,192 bits.
 ifeq ($(UNIT),ut_trg)
 export SYNTH_MEMORY_MAX_BITS  = 8192
+endif
+
+# At reduced size the host's counter and snapshot arrays fall below 4,096
+# bits. The box limit is lowered so that they take the macros that they take
+# at full size: the counters in both builds and the snapshot in spread
+# (1,952 and 2,816 counter bits, 1,053 snapshot bits).
+ifeq ($(UNIT)$(UT_RAM_MACROS),ut_host1)
+export UT_RAM_BOX_BITS        = $(if $(UT_SPREAD_BUILD),1024,1536)
 endif
 
 # On the flat netlist ABC's speed script ran for over 25 minutes on ut_dec and
