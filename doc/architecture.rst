@@ -268,6 +268,12 @@ The rejects of one slot in one cycle are taken in lane order while the count
 is below 65,535, so a record stops at exactly 65,535 and only the rejects
 past it are dropped and counted.
 
+The counts of the host unit are parameters of ``ut_host`` that default to
+the build's values (``STRAT_COUNT``, ``SESSION_COUNT``, ``FEED_COUNT``,
+``FEED_PORT_COUNT``, ``ORDER_PORT_COUNT``, the staged reasons
+``REASON_COUNT`` and the event bursts in flight ``BURST_COUNT``), and a
+layout that stages fewer reasons keeps the highest ones.
+
 Session transmit rings
 ======================
 
