@@ -226,6 +226,13 @@ out of range does, and the descriptors of the missing fields are ignored. The
 MH type and the FL field index keep their widths, with the unused upper bits
 zero.
 
+The counts of the trigger unit are parameters of ``ut_trg`` in the same way
+(``WAY_COUNT``, ``STRAT_COUNT``, ``ROW_COUNT``, ``INSTR_COUNT``,
+``FIELD_COUNT``, ``TERM_COUNT``, ``ID_COUNT`` and ``TAG_COUNT``), which
+default to the counts of the build, and a layout that reduces them gets a unit
+that refuses configuration of the ways, rows and instruments left out, while
+message identifiers and frame tags beyond the reduced counts share entries.
+
 Host counters
 =============
 

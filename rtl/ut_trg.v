@@ -2,9 +2,7 @@
 // ut_trg.v : arm lists, trigger ways and order selection
 // ============================================================================
 
-module ut_trg #(
-    parameter FEED = 0
-) (
+module ut_trg (
     clk,
     rst_n,
     mh_valid_i,
@@ -52,8 +50,29 @@ module ut_trg #(
   `include "ut_build.vh"
   `include "ut_defs.vh"
 
+  // ---------------------------------------------------------------------------
+  // Parameters
+  // ---------------------------------------------------------------------------
+  // Declared after the includes, so that the counts default to the build's.
+  // A count may be reduced for layout, never raised, because the records keep
+  // the widths of the build.
+  parameter FEED = 0;
+  parameter WAY_COUNT = UT_WAYS;
+  parameter STRAT_COUNT = UT_STRATS;
+  parameter ROW_COUNT = UT_SLOT_ROWS;
+  parameter INSTR_COUNT = UT_INSTRS;
+  parameter FIELD_COUNT = FIELDS;
+  parameter TERM_COUNT = TERMS;
+  parameter ID_COUNT = 1 << MSGID_W;
+  parameter TAG_COUNT = 1 << TAG_W;
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
   localparam IDS = 1 << MSGID_W;
-  localparam ARM_PAIR_LSB = UT_WAYS * AR_WAY_W;
+  localparam ROW_ADDR_W = $clog2(ROW_COUNT);
+  localparam ARM_ADDR_W = $clog2(INSTR_COUNT);
+  localparam ARM_PAIR_LSB = WAY_COUNT * AR_WAY_W;
   localparam ARM_PAIR_W = PR_VALID + 1;
   localparam ARM_W = ARM_PAIR_LSB + ARM_PAIR_W;
   localparam SLOT_RAM_W = 2 * SL_W;
@@ -91,19 +110,19 @@ module ut_trg #(
   input wire [UT_FEED_PORTS*TAG_W-1:0] fr_sof_tag_i;
   input wire [UT_PORTS-1:0] vd_valid_i;
   input wire [UT_PORTS*VD_W-1:0] vd_i;
-  input wire [UT_STRATS-1:0] bank_req_i;
-  output wire [UT_STRATS-1:0] bank_o;
-  input wire [UT_STRATS*ROW_W-1:0] row_base_i;
-  input wire [UT_STRATS*(ROW_W+1)-1:0] row_count_i;
+  input wire [STRAT_COUNT-1:0] bank_req_i;
+  output wire [STRAT_COUNT-1:0] bank_o;
+  input wire [STRAT_COUNT*ROW_W-1:0] row_base_i;
+  input wire [STRAT_COUNT*(ROW_W+1)-1:0] row_count_i;
   input wire cfg_req_i;
   input wire [CFG_W-1:0] cfg_i;
   output wire cfg_ack_o;
   output wire cfg_err_o;
   output wire [CFG_DATA_W-1:0] cfg_rdata_o;
-  output wire [UT_WAYS-1:0] ord_valid_o;
-  output wire [UT_WAYS*ORD_W-1:0] ord_o;
-  output wire [UT_STRATS*WAY_CNT_W-1:0] extra_o;
-  output wire [UT_STRATS*WAY_CNT_W-1:0] leg_miss_o;
+  output wire [WAY_COUNT-1:0] ord_valid_o;
+  output wire [WAY_COUNT*ORD_W-1:0] ord_o;
+  output wire [STRAT_COUNT*WAY_CNT_W-1:0] extra_o;
+  output wire [STRAT_COUNT*WAY_CNT_W-1:0] leg_miss_o;
 
   genvar way;
 
@@ -121,13 +140,13 @@ module ut_trg #(
 
   ut_ram_1p #(
       .WIDTH (ARM_W),
-      .DEPTH (UT_INSTRS),
-      .ADDR_W(INSTR_W)
+      .DEPTH (INSTR_COUNT),
+      .ADDR_W(ARM_ADDR_W)
   ) u_arm (
       .clk    (clk),
       .en_i   (trg_lookup || cfg_arm_req),
       .we_i   (!trg_lookup && cfg_arm_we),
-      .addr_i (trg_lookup ? is_i[IS_INSTR_LSB+:INSTR_W] : cfg_arm_addr),
+      .addr_i (trg_lookup ? is_i[IS_INSTR_LSB+:ARM_ADDR_W] : cfg_arm_addr[ARM_ADDR_W-1:0]),
       .wdata_i(cfg_arm_wdata),
       .rdata_o(trg_arm_rdata)
   );
@@ -155,17 +174,17 @@ module ut_trg #(
   // ---------------------------------------------------------------------------
   // Stage 5: slot and leg reads
   // ---------------------------------------------------------------------------
-  reg [UT_WAYS-1:0] trg_arm_valid;
+  reg [WAY_COUNT-1:0] trg_arm_valid;
   wire trg_pair_valid = trg_arm_rdata[ARM_PAIR_LSB+PR_VALID];
   wire [INSTR_W-1:0] trg_pair_instr = trg_arm_rdata[ARM_PAIR_LSB+PR_INSTR_LSB+:INSTR_W];
-  wire [UT_WAYS-1:0] trg_slot_read = {UT_WAYS{trg_valid_s5}} & trg_arm_valid;
+  wire [WAY_COUNT-1:0] trg_slot_read = {WAY_COUNT{trg_valid_s5}} & trg_arm_valid;
 
   integer arm_way;
 
-  reg [UT_WAYS*ROW_W-1:0] trg_arm_row;
+  reg [WAY_COUNT*ROW_W-1:0] trg_arm_row;
 
   always @* begin
-    for (arm_way = 0; arm_way < UT_WAYS; arm_way = arm_way + 1) begin
+    for (arm_way = 0; arm_way < WAY_COUNT; arm_way = arm_way + 1) begin
       trg_arm_valid[arm_way] = trg_arm_rdata[arm_way*AR_WAY_W+AR_WAY_W-1];
       trg_arm_row[arm_way*ROW_W+:ROW_W] = trg_arm_rdata[arm_way*AR_WAY_W+:ROW_W];
     end
@@ -180,8 +199,8 @@ module ut_trg #(
   reg [MSGID_W-1:0] trg_id_s6;
   reg [INSTR_W-1:0] trg_instr_s6;
   reg [STAMP_W-1:0] trg_stamp_s6;
-  reg [UT_WAYS-1:0] trg_arm_valid_s6;
-  reg [UT_WAYS*ROW_W-1:0] trg_row_s6;
+  reg [WAY_COUNT-1:0] trg_arm_valid_s6;
+  reg [WAY_COUNT*ROW_W-1:0] trg_row_s6;
   reg trg_pair_valid_s6;
   reg [INSTR_W-1:0] trg_pair_instr_s6;
   reg trg_leg_stale_s6;
@@ -193,7 +212,7 @@ module ut_trg #(
     if (!rst_n) begin
       trg_valid_s6     <= 1'b0;
       trg_id_s6        <= {MSGID_W{1'b0}};
-      trg_arm_valid_s6 <= {UT_WAYS{1'b0}};
+      trg_arm_valid_s6 <= {WAY_COUNT{1'b0}};
       trg_leg_stale_s6 <= 1'b0;
     end else begin
       trg_valid_s6     <= trg_valid_s5;
@@ -219,23 +238,25 @@ module ut_trg #(
   wire cfg_slot_we;
   wire [ROW_W-1:0] cfg_slot_addr;
   wire [SLOT_RAM_W-1:0] cfg_slot_wdata;
-  wire [UT_WAYS*SLOT_RAM_W-1:0] trg_slot_rdata;
+  wire [WAY_COUNT*SLOT_RAM_W-1:0] trg_slot_rdata;
   wire cfg_slot_gnt = !trg_slot_read[cfg_slot_way];
   wire [SLOT_RAM_W-1:0] cfg_slot_rdata = trg_slot_rdata[cfg_slot_way*SLOT_RAM_W+:SLOT_RAM_W];
 
   generate
-    for (way = 0; way < UT_WAYS; way = way + 1) begin : g_slot
+    for (way = 0; way < WAY_COUNT; way = way + 1) begin : g_slot
       wire cfg_here = cfg_slot_req && cfg_slot_way == way && !trg_slot_read[way];
+      wire [ROW_ADDR_W-1:0] slot_addr = trg_slot_read[way] ?
+          trg_arm_row[way*ROW_W+:ROW_ADDR_W] : cfg_slot_addr[ROW_ADDR_W-1:0];
 
       ut_ram_1p #(
           .WIDTH (SLOT_RAM_W),
-          .DEPTH (UT_SLOT_ROWS),
-          .ADDR_W(ROW_W)
+          .DEPTH (ROW_COUNT),
+          .ADDR_W(ROW_ADDR_W)
       ) u_slot (
           .clk    (clk),
           .en_i   (trg_slot_read[way] || cfg_here),
           .we_i   (cfg_here && cfg_slot_we),
-          .addr_i (trg_slot_read[way] ? trg_arm_row[way*ROW_W+:ROW_W] : cfg_slot_addr),
+          .addr_i (slot_addr),
           .wdata_i(cfg_slot_wdata),
           .rdata_o(trg_slot_rdata[way*SLOT_RAM_W+:SLOT_RAM_W])
       );
@@ -247,7 +268,7 @@ module ut_trg #(
   // ---------------------------------------------------------------------------
   wire trg_busy;
   wire trg_live;
-  wire [UT_STRATS-1:0] trg_bank_busy;
+  wire [STRAT_COUNT-1:0] trg_bank_busy;
   wire [TYPE_W-1:0] trg_type_s6;
   wire [SEQ_W-1:0] trg_seq_s6;
   wire [PORT_W-1:0] trg_port_s6;
@@ -257,16 +278,20 @@ module ut_trg #(
   wire trg_settled_s5;
   wire [STAMP_W-1:0] trg_sof_s6;
   wire trg_age_ok_s6;
-  wire [UT_STRATS-1:0] trg_bank_s6;
-  wire [FIELDS-1:0] trg_snap_valid_s6;
-  wire [FIELDS*VALUE_W-1:0] trg_snap_value_s6;
-  wire [FIELDS*STAMP_W-1:0] trg_snap_stamp_s6;
+  wire [STRAT_COUNT-1:0] trg_bank_s6;
+  wire [FIELD_COUNT-1:0] trg_snap_valid_s6;
+  wire [FIELD_COUNT*VALUE_W-1:0] trg_snap_value_s6;
+  wire [FIELD_COUNT*STAMP_W-1:0] trg_snap_stamp_s6;
   wire trg_snap_bl_seen_s6;
   wire [STAMP_W-1:0] trg_snap_bl_stamp_s6;
   wire [IDS-1:0] trg_me_seen;
   wire [IDS-1:0] trg_bl_seen;
 
-  ut_trg_msg u_msg (
+  ut_trg_msg #(
+      .STRAT_COUNT(STRAT_COUNT),
+      .FIELD_COUNT(FIELD_COUNT),
+      .ID_COUNT   (ID_COUNT)
+  ) u_msg (
       .clk            (clk),
       .rst_n          (rst_n),
       .mh_valid_i     (mh_valid_i),
@@ -330,7 +355,9 @@ module ut_trg #(
   wire trg_leg_hit_s6;
   wire trg_leg_hit_bad_s6;
 
-  ut_trg_vsb u_vsb (
+  ut_trg_vsb #(
+      .TAG_COUNT(TAG_COUNT)
+  ) u_vsb (
       .clk           (clk),
       .rst_n         (rst_n),
       .fr_sof_valid_i(fr_sof_valid_i),
@@ -390,22 +417,26 @@ module ut_trg #(
   // ---------------------------------------------------------------------------
   // Ways
   // ---------------------------------------------------------------------------
-  wire [UT_WAYS-1:0] trg_ctx_valid;
-  wire [UT_WAYS-1:0] trg_ev_valid_s8;
-  wire [UT_WAYS-1:0] trg_ev_fire_s8;
-  wire [UT_WAYS-1:0] trg_ev_leg_miss_s8;
-  wire [UT_WAYS*MSGID_W-1:0] trg_ev_id_s8;
-  wire [UT_WAYS*STRAT_W-1:0] trg_ev_strat_s8;
-  wire [UT_WAYS*ORD_W-1:0] trg_ev_ord_s8;
-  wire [UT_WAYS*PRICE_W-1:0] trg_ev_price_s8;
-  wire [UT_WAYS*PRICE_W-1:0] trg_ev_offset_s8;
+  wire [WAY_COUNT-1:0] trg_ctx_valid;
+  wire [WAY_COUNT-1:0] trg_ev_valid_s8;
+  wire [WAY_COUNT-1:0] trg_ev_fire_s8;
+  wire [WAY_COUNT-1:0] trg_ev_leg_miss_s8;
+  wire [WAY_COUNT*MSGID_W-1:0] trg_ev_id_s8;
+  wire [WAY_COUNT*STRAT_W-1:0] trg_ev_strat_s8;
+  wire [WAY_COUNT*ORD_W-1:0] trg_ev_ord_s8;
+  wire [WAY_COUNT*PRICE_W-1:0] trg_ev_price_s8;
+  wire [WAY_COUNT*PRICE_W-1:0] trg_ev_offset_s8;
 
   generate
-    for (way = 0; way < UT_WAYS; way = way + 1) begin : g_way
+    for (way = 0; way < WAY_COUNT; way = way + 1) begin : g_way
       // The way number is a port, so every way is one module to synthesize.
       localparam [WAY_W-1:0] WAY_ID = way;
 
-      ut_trg_way u_way (
+      ut_trg_way #(
+          .STRAT_COUNT(STRAT_COUNT),
+          .FIELD_COUNT(FIELD_COUNT),
+          .TERM_COUNT (TERM_COUNT)
+      ) u_way (
           .clk            (clk),
           .rst_n          (rst_n),
           .way_i          (WAY_ID),
@@ -466,7 +497,9 @@ module ut_trg #(
   // Stage 8: order per strategy
   // ---------------------------------------------------------------------------
   ut_trg_sel #(
-      .FEED(FEED)
+      .FEED       (FEED),
+      .WAY_COUNT  (WAY_COUNT),
+      .STRAT_COUNT(STRAT_COUNT)
   ) u_sel (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -493,7 +526,11 @@ module ut_trg #(
   // Configuration
   // ---------------------------------------------------------------------------
   ut_trg_cfg #(
-      .FEED(FEED)
+      .FEED       (FEED),
+      .WAY_COUNT  (WAY_COUNT),
+      .STRAT_COUNT(STRAT_COUNT),
+      .ROW_COUNT  (ROW_COUNT),
+      .INSTR_COUNT(INSTR_COUNT)
   ) u_cfg (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -2,9 +2,7 @@
 // ut_trg_cfg.v : trigger table access from the configuration bus
 // ============================================================================
 
-module ut_trg_cfg #(
-    parameter FEED = 0
-) (
+module ut_trg_cfg (
     clk,
     rst_n,
     cfg_req_i,
@@ -34,8 +32,18 @@ module ut_trg_cfg #(
   `include "ut_build.vh"
   `include "ut_defs.vh"
 
+  // Parameters
+  parameter FEED = 0;
+  parameter WAY_COUNT = UT_WAYS;
+  parameter STRAT_COUNT = UT_STRATS;
+  parameter ROW_COUNT = UT_SLOT_ROWS;
+  parameter INSTR_COUNT = UT_INSTRS;
+
   localparam INDEX_W = CFG_STRAT_LSB - CFG_INDEX_LSB;
-  localparam ARM_PAIR_LSB = UT_WAYS * AR_WAY_W;
+  localparam [INDEX_W-1:0] INDEX_INSTRS = INSTR_COUNT[INDEX_W-1:0];
+  localparam [WAY_W:0] WAY_END = WAY_COUNT[WAY_W:0];
+  localparam [ROW_W:0] ROW_END = ROW_COUNT[ROW_W:0];
+  localparam ARM_PAIR_LSB = WAY_COUNT * AR_WAY_W;
   localparam ARM_PAIR_W = PR_VALID + 1;
   localparam ARM_W = ARM_PAIR_LSB + ARM_PAIR_W;
   localparam SLOT_RAM_W = 2 * SL_W;
@@ -58,10 +66,10 @@ module ut_trg_cfg #(
   output reg cfg_ack_o;
   output reg cfg_err_o;
   output reg [CFG_DATA_W-1:0] cfg_rdata_o;
-  input wire [UT_STRATS*ROW_W-1:0] row_base_i;
-  input wire [UT_STRATS*(ROW_W+1)-1:0] row_count_i;
-  input wire [UT_STRATS-1:0] bank_req_i;
-  input wire [UT_STRATS-1:0] bank_busy_i;
+  input wire [STRAT_COUNT*ROW_W-1:0] row_base_i;
+  input wire [STRAT_COUNT*(ROW_W+1)-1:0] row_count_i;
+  input wire [STRAT_COUNT-1:0] bank_req_i;
+  input wire [STRAT_COUNT-1:0] bank_busy_i;
   output wire arm_req_o;
   output wire arm_we_o;
   output wire [INSTR_W-1:0] arm_addr_o;
@@ -93,7 +101,7 @@ module ut_trg_cfg #(
   wire [WAY_W-1:0] cfg_slot_way = cfg_index[ROW_W+:WAY_W];
   wire [ROW_W-1:0] cfg_slot_row = cfg_index[0+:ROW_W];
   wire cfg_slot_bank = cfg_index[SLOT_BANK_BIT];
-  wire cfg_instr_ok = cfg_index < UT_INSTRS;
+  wire cfg_instr_ok = cfg_index < INDEX_INSTRS;
   wire [WAY_W-1:0] cfg_arm_way = cfg_data[AW_WAY_LSB+:WAY_W];
   wire [AR_WAY_W-1:0] cfg_arm_entry = {cfg_data[AW_VALID], cfg_data[AW_ROW_LSB+:ROW_W]};
   wire [STRAT_W-1:0] cfg_data_owner = cfg_data[SL_OWNER_LSB+:STRAT_W];
@@ -116,7 +124,7 @@ module ut_trg_cfg #(
     cfg_owner_shadow = 1'b0;
     cfg_base         = {ROW_W{1'b0}};
     cfg_count        = {(ROW_W + 1) {1'b0}};
-    for (strat = 0; strat < UT_STRATS; strat = strat + 1) begin
+    for (strat = 0; strat < STRAT_COUNT; strat = strat + 1) begin
       if (cfg_strat == strat[STRAT_W-1:0]) begin
         cfg_strat_ok = 1'b1;
         cfg_base     = row_base_i[strat*ROW_W+:ROW_W];
@@ -142,6 +150,15 @@ module ut_trg_cfg #(
   // ---------------------------------------------------------------------------
   // Request checks
   // ---------------------------------------------------------------------------
+  // A reduced count refuses the ways and rows that it leaves out, so that they
+  // never alias a built entry.
+  wire cfg_slot_absent = (WAY_COUNT < UT_WAYS && {1'b0, cfg_slot_way} >= WAY_END) ||
+      (ROW_COUNT < UT_SLOT_ROWS && {1'b0, cfg_slot_row} >= ROW_END);
+  wire cfg_arm_absent = cfg_write &&
+      ((WAY_COUNT < UT_WAYS && {1'b0, cfg_arm_way} >= WAY_END) ||
+       (ROW_COUNT < UT_SLOT_ROWS && cfg_arm_entry[AR_WAY_W-1] &&
+        {1'b0, cfg_arm_entry[ROW_W-1:0]} >= ROW_END));
+
   reg cfg_refuse;
 
   always @* begin
@@ -151,12 +168,15 @@ module ut_trg_cfg #(
         if (!cfg_admin && !row_owned(cfg_slot_row, cfg_base, cfg_limit)) begin
           cfg_refuse = 1'b1;
         end
+        if (cfg_slot_absent) begin
+          cfg_refuse = 1'b1;
+        end
         if (cfg_write && (!cfg_owner_ok || cfg_owner_busy)) begin
           cfg_refuse = 1'b1;
         end
       end
       TBL_TRG_ARM: begin
-        if (!cfg_instr_ok) begin
+        if (!cfg_instr_ok || cfg_arm_absent) begin
           cfg_refuse = 1'b1;
         end
       end
@@ -194,7 +214,7 @@ module ut_trg_cfg #(
         cfg_reply[0+:SL_W] = cfg_slot_bank ? cfg_old_q[SL_W+:SL_W] : cfg_old_q[0+:SL_W];
       end
       TBL_TRG_ARM: begin
-        for (way = 0; way < UT_WAYS; way = way + 1) begin
+        for (way = 0; way < WAY_COUNT; way = way + 1) begin
           if (cfg_admin || row_owned(cfg_old_q[way*AR_WAY_W+:ROW_W], cfg_base, cfg_limit)) begin
             cfg_reply[way*AR_WAY_W+:AR_WAY_W] = cfg_old_q[way*AR_WAY_W+:AR_WAY_W];
           end
@@ -219,7 +239,11 @@ module ut_trg_cfg #(
         end
       end
       TBL_TRG_ARM: begin
-        cfg_merged[cfg_arm_way*AR_WAY_W+:AR_WAY_W] = cfg_arm_entry;
+        for (way = 0; way < WAY_COUNT; way = way + 1) begin
+          if (cfg_arm_way == way[WAY_W-1:0]) begin
+            cfg_merged[way*AR_WAY_W+:AR_WAY_W] = cfg_arm_entry;
+          end
+        end
         if (!cfg_admin) begin
           if (cfg_old_way[AR_WAY_W-1] && !row_owned(
                   cfg_old_way[ROW_W-1:0], cfg_base, cfg_limit

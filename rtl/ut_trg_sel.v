@@ -2,9 +2,7 @@
 // ut_trg_sel.v : one order per strategy per message
 // ============================================================================
 
-module ut_trg_sel #(
-    parameter FEED = 0
-) (
+module ut_trg_sel (
     clk,
     rst_n,
     ev_valid_i,
@@ -29,27 +27,32 @@ module ut_trg_sel #(
   `include "ut_build.vh"
   `include "ut_defs.vh"
 
+  // Parameters
+  parameter FEED = 0;
+  parameter WAY_COUNT = UT_WAYS;
+  parameter STRAT_COUNT = UT_STRATS;
+
   localparam IDS = 1 << MSGID_W;
 
   input wire clk;
   input wire rst_n;
-  input wire [UT_WAYS-1:0] ev_valid_i;
-  input wire [UT_WAYS-1:0] ev_fire_i;
-  input wire [UT_WAYS-1:0] ev_leg_miss_i;
-  input wire [UT_WAYS*MSGID_W-1:0] ev_id_i;
-  input wire [UT_WAYS*STRAT_W-1:0] ev_strat_i;
-  input wire [UT_WAYS*ORD_W-1:0] ev_ord_i;
-  input wire [UT_WAYS*PRICE_W-1:0] ev_price_i;
-  input wire [UT_WAYS*PRICE_W-1:0] ev_offset_i;
+  input wire [WAY_COUNT-1:0] ev_valid_i;
+  input wire [WAY_COUNT-1:0] ev_fire_i;
+  input wire [WAY_COUNT-1:0] ev_leg_miss_i;
+  input wire [WAY_COUNT*MSGID_W-1:0] ev_id_i;
+  input wire [WAY_COUNT*STRAT_W-1:0] ev_strat_i;
+  input wire [WAY_COUNT*ORD_W-1:0] ev_ord_i;
+  input wire [WAY_COUNT*PRICE_W-1:0] ev_price_i;
+  input wire [WAY_COUNT*PRICE_W-1:0] ev_offset_i;
   input wire stale_i;
   input wire [UT_PORTS-1:0] vd_valid_i;
   input wire [UT_PORTS*VD_W-1:0] vd_i;
   input wire mh_valid_i;
   input wire [MSGID_W-1:0] mh_id_i;
-  output reg [UT_WAYS-1:0] ord_valid_o;
-  output reg [UT_WAYS*ORD_W-1:0] ord_o;
-  output reg [UT_STRATS*WAY_CNT_W-1:0] extra_o;
-  output reg [UT_STRATS*WAY_CNT_W-1:0] leg_miss_o;
+  output reg [WAY_COUNT-1:0] ord_valid_o;
+  output reg [WAY_COUNT*ORD_W-1:0] ord_o;
+  output reg [STRAT_COUNT*WAY_CNT_W-1:0] extra_o;
+  output reg [STRAT_COUNT*WAY_CNT_W-1:0] leg_miss_o;
 
   integer way;
   integer other;
@@ -59,16 +62,16 @@ module ut_trg_sel #(
   // ---------------------------------------------------------------------------
   // Verdicts arriving in this cycle
   // ---------------------------------------------------------------------------
-  wire [UT_WAYS-1:0] trg_own_hit;
-  wire [UT_WAYS-1:0] trg_own_hit_bad;
-  wire [UT_WAYS-1:0] trg_leg_hit;
-  wire [UT_WAYS-1:0] trg_leg_hit_bad;
-  wire [UT_WAYS-1:0] trg_own_bad;
+  wire [WAY_COUNT-1:0] trg_own_hit;
+  wire [WAY_COUNT-1:0] trg_own_hit_bad;
+  wire [WAY_COUNT-1:0] trg_leg_hit;
+  wire [WAY_COUNT-1:0] trg_leg_hit_bad;
+  wire [WAY_COUNT-1:0] trg_own_bad;
 
   genvar lane;
 
   generate
-    for (lane = 0; lane < UT_WAYS; lane = lane + 1) begin : g_snoop
+    for (lane = 0; lane < WAY_COUNT; lane = lane + 1) begin : g_snoop
       ut_trg_snoop u_own_snoop (
           .vd_valid_i(vd_valid_i),
           .vd_i      (vd_i),
@@ -95,19 +98,19 @@ module ut_trg_sel #(
   // ---------------------------------------------------------------------------
   // Winner per strategy
   // ---------------------------------------------------------------------------
-  reg [IDS*UT_STRATS-1:0] trg_sent_q;
-  reg [UT_WAYS-1:0] trg_fire;
-  reg [UT_WAYS-1:0] trg_win;
-  reg [UT_WAYS-1:0] trg_sent;
-  reg [UT_STRATS*WAY_CNT_W-1:0] trg_extra;
-  reg [UT_STRATS*WAY_CNT_W-1:0] trg_leg_miss;
-  reg [IDS*UT_STRATS-1:0] trg_sent_set;
+  reg [IDS*STRAT_COUNT-1:0] trg_sent_q;
+  reg [WAY_COUNT-1:0] trg_fire;
+  reg [WAY_COUNT-1:0] trg_win;
+  reg [WAY_COUNT-1:0] trg_sent;
+  reg [STRAT_COUNT*WAY_CNT_W-1:0] trg_extra;
+  reg [STRAT_COUNT*WAY_CNT_W-1:0] trg_leg_miss;
+  reg [IDS*STRAT_COUNT-1:0] trg_sent_set;
 
   always @* begin
-    trg_extra    = {(UT_STRATS * WAY_CNT_W) {1'b0}};
-    trg_leg_miss = {(UT_STRATS * WAY_CNT_W) {1'b0}};
-    trg_sent_set = {(IDS * UT_STRATS) {1'b0}};
-    for (way = 0; way < UT_WAYS; way = way + 1) begin
+    trg_extra    = {(STRAT_COUNT * WAY_CNT_W) {1'b0}};
+    trg_leg_miss = {(STRAT_COUNT * WAY_CNT_W) {1'b0}};
+    trg_sent_set = {(IDS * STRAT_COUNT) {1'b0}};
+    for (way = 0; way < WAY_COUNT; way = way + 1) begin
       // Stale is sampled here, not at the packet start, so a packet that began
       // before stale rose fires nothing once it is high. A bad verdict raises
       // stale in the cycle it reaches this stage, so an order of a frame known
@@ -115,9 +118,9 @@ module ut_trg_sel #(
       trg_fire[way] = ev_fire_i[way] && (!stale_i || trg_own_bad[way]);
       trg_sent[way] = 1'b0;
       for (id = 0; id < IDS; id = id + 1) begin
-        for (strat = 0; strat < UT_STRATS; strat = strat + 1) begin
+        for (strat = 0; strat < STRAT_COUNT; strat = strat + 1) begin
           if (ev_id_i[way*MSGID_W+:MSGID_W] == id[MSGID_W-1:0] && ev_strat_i[way*STRAT_W+:STRAT_W] == strat[STRAT_W-1:0]) begin
-            trg_sent[way] = trg_sent_q[id*UT_STRATS+strat];
+            trg_sent[way] = trg_sent_q[id*STRAT_COUNT+strat];
           end
         end
       end
@@ -129,7 +132,7 @@ module ut_trg_sel #(
           trg_win[way] = 1'b0;
         end
       end
-      for (strat = 0; strat < UT_STRATS; strat = strat + 1) begin
+      for (strat = 0; strat < STRAT_COUNT; strat = strat + 1) begin
         trg_extra[strat*WAY_CNT_W+:WAY_CNT_W] = trg_extra[strat*WAY_CNT_W+:WAY_CNT_W] +
             {{(WAY_CNT_W - 1) {1'b0}}, ev_strat_i[way*STRAT_W+:STRAT_W] == strat[STRAT_W-1:0] &&
              trg_fire[way] && !trg_win[way]};
@@ -138,10 +141,10 @@ module ut_trg_sel #(
              ev_valid_i[way] && ev_leg_miss_i[way]};
       end
       for (id = 0; id < IDS; id = id + 1) begin
-        for (strat = 0; strat < UT_STRATS; strat = strat + 1) begin
+        for (strat = 0; strat < STRAT_COUNT; strat = strat + 1) begin
           if (trg_win[way] && ev_id_i[way*MSGID_W+:MSGID_W] == id[MSGID_W-1:0] &&
               ev_strat_i[way*STRAT_W+:STRAT_W] == strat[STRAT_W-1:0]) begin
-            trg_sent_set[id*UT_STRATS+strat] = 1'b1;
+            trg_sent_set[id*STRAT_COUNT+strat] = 1'b1;
           end
         end
       end
@@ -149,20 +152,20 @@ module ut_trg_sel #(
   end
 
   // a new header clears the row of its identifier
-  reg [IDS*UT_STRATS-1:0] trg_sent_next;
+  reg [IDS*STRAT_COUNT-1:0] trg_sent_next;
 
   always @* begin
     trg_sent_next = trg_sent_q | trg_sent_set;
     for (id = 0; id < IDS; id = id + 1) begin
       if (mh_valid_i && mh_id_i == id[MSGID_W-1:0]) begin
-        trg_sent_next[id*UT_STRATS+:UT_STRATS] = {UT_STRATS{1'b0}};
+        trg_sent_next[id*STRAT_COUNT+:STRAT_COUNT] = {STRAT_COUNT{1'b0}};
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trg_sent_q <= {(IDS * UT_STRATS) {1'b0}};
+      trg_sent_q <= {(IDS * STRAT_COUNT) {1'b0}};
     end else begin
       trg_sent_q <= trg_sent_next;
     end
@@ -173,9 +176,9 @@ module ut_trg_sel #(
   // ---------------------------------------------------------------------------
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ord_valid_o <= {UT_WAYS{1'b0}};
-      extra_o     <= {(UT_STRATS * WAY_CNT_W) {1'b0}};
-      leg_miss_o  <= {(UT_STRATS * WAY_CNT_W) {1'b0}};
+      ord_valid_o <= {WAY_COUNT{1'b0}};
+      extra_o     <= {(STRAT_COUNT * WAY_CNT_W) {1'b0}};
+      leg_miss_o  <= {(STRAT_COUNT * WAY_CNT_W) {1'b0}};
     end else begin
       ord_valid_o <= trg_win;
       extra_o     <= trg_extra;
@@ -184,7 +187,7 @@ module ut_trg_sel #(
   end
 
   always @(posedge clk) begin
-    for (way = 0; way < UT_WAYS; way = way + 1) begin
+    for (way = 0; way < WAY_COUNT; way = way + 1) begin
       if (trg_win[way]) begin
         ord_o[way*ORD_W+:ORD_W] <= ev_ord_i[way*ORD_W+:ORD_W];
         ord_o[way*ORD_W+ORD_PRICE_LSB+:PRICE_W] <= ev_price_i[way*PRICE_W+:PRICE_W] +

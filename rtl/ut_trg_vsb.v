@@ -27,7 +27,11 @@ module ut_trg_vsb (
   `include "ut_build.vh"
   `include "ut_defs.vh"
 
-  localparam TAGS = 1 << TAG_W;
+  // Parameters
+  parameter TAG_COUNT = 1 << TAG_W;
+
+  localparam TAGS = TAG_COUNT;
+  localparam TAG_INDEX_W = $clog2(TAGS);
   localparam ENTRIES = UT_FEED_PORTS * TAGS;
   localparam PORT_BITS = $clog2(UT_FEED_PORTS);
 
@@ -69,10 +73,12 @@ module ut_trg_vsb (
     vsb_bad_next   = vsb_bad_q;
     for (port = 0; port < UT_FEED_PORTS; port = port + 1) begin
       for (tag = 0; tag < TAGS; tag = tag + 1) begin
-        if (fr_sof_valid_i[port] && fr_sof_tag_i[port*TAG_W+:TAG_W] == tag[TAG_W-1:0]) begin
+        if (fr_sof_valid_i[port] &&
+            fr_sof_tag_i[port*TAG_W+:TAG_INDEX_W] == tag[TAG_INDEX_W-1:0]) begin
           vsb_known_next[port*TAGS+tag] = 1'b0;
           vsb_bad_next[port*TAGS+tag]   = 1'b0;
-        end else if (vd_valid_i[port] && vd_i[port*VD_W+VD_TAG_LSB+:TAG_W] == tag[TAG_W-1:0]) begin
+        end else if (vd_valid_i[port] &&
+                     vd_i[port*VD_W+VD_TAG_LSB+:TAG_INDEX_W] == tag[TAG_INDEX_W-1:0]) begin
           vsb_known_next[port*TAGS+tag] = 1'b1;
           vsb_bad_next[port*TAGS+tag]   = !vd_i[port*VD_W+VD_GOOD];
         end
@@ -106,9 +112,9 @@ module ut_trg_vsb (
     input [TAG_W-1:0] tag_number;
     input hit;
     input hit_bad;
-    reg [PORT_BITS+TAG_W-1:0] index;
+    reg [PORT_BITS+TAG_INDEX_W-1:0] index;
     begin
-      index = {port_number[PORT_BITS-1:0], tag_number};
+      index = {port_number[PORT_BITS-1:0], tag_number[TAG_INDEX_W-1:0]};
       if (port_number >= UT_FEED_PORTS) begin
         lookup = 2'b00;
       end else if (known[index]) begin

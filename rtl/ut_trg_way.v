@@ -58,9 +58,17 @@ module ut_trg_way (
   `include "ut_build.vh"
   `include "ut_defs.vh"
 
+  // Parameters
+  parameter STRAT_COUNT = UT_STRATS;
+  parameter FIELD_COUNT = FIELDS;
+  parameter TERM_COUNT = TERMS;
+
   localparam IDS = 1 << MSGID_W;
-  localparam OPDS = TERMS + 1;
-  localparam PRICE_OPD = TERMS;
+  localparam FIELD_INDEX_W = FIELD_COUNT > 1 ? $clog2(FIELD_COUNT) : 1;
+  localparam [TM_OPD_W-1:0] OPD_FIELDS = FIELD_COUNT[TM_OPD_W-1:0];
+  localparam OPDS = TERM_COUNT + 1;
+  localparam PRICE_OPD = TERM_COUNT;
+  localparam KNOWN_STAMP_W = STAMP_W + 1;
   localparam WORD_W = 3;
   localparam DIFF_W = VALUE_W + 2;
   localparam integer WORD_BID_PX = BK_BID_PX / BOOKVAL_W;
@@ -76,7 +84,7 @@ module ut_trg_way (
   input wire [TYPE_W-1:0] msg_type_i;
   input wire [INSTR_W-1:0] msg_instr_i;
   input wire msg_age_ok_i;
-  input wire [UT_STRATS-1:0] msg_bank_i;
+  input wire [STRAT_COUNT-1:0] msg_bank_i;
   input wire [SEQ_W-1:0] msg_seq_i;
   input wire [PORT_W-1:0] msg_port_i;
   input wire [TAG_W-1:0] msg_tag_i;
@@ -85,9 +93,9 @@ module ut_trg_way (
   input wire [STAMP_W-1:0] msg_sof_i;
   input wire msg_vd_known_i;
   input wire msg_vd_bad_i;
-  input wire [FIELDS-1:0] snap_valid_i;
-  input wire [FIELDS*VALUE_W-1:0] snap_value_i;
-  input wire [FIELDS*STAMP_W-1:0] snap_stamp_i;
+  input wire [FIELD_COUNT-1:0] snap_valid_i;
+  input wire [FIELD_COUNT*VALUE_W-1:0] snap_value_i;
+  input wire [FIELD_COUNT*STAMP_W-1:0] snap_stamp_i;
   input wire snap_bl_seen_i;
   input wire [STAMP_W-1:0] snap_bl_stamp_i;
   input wire pair_valid_i;
@@ -127,7 +135,7 @@ module ut_trg_way (
   // ---------------------------------------------------------------------------
   function automatic opd_field;
     input [TM_OPD_W-1:0] opd;
-    opd_field = opd < FIELDS;
+    opd_field = opd < OPD_FIELDS;
   endfunction
 
   function automatic opd_book;
@@ -176,12 +184,12 @@ module ut_trg_way (
   endfunction
 
   function automatic [1:0] owner_bank;
-    input [UT_STRATS-1:0] bank;
+    input [STRAT_COUNT-1:0] bank;
     input [STRAT_W-1:0] owner;
     integer i;
     begin
       owner_bank = 2'b00;
-      for (i = 0; i < UT_STRATS; i = i + 1) begin
+      for (i = 0; i < STRAT_COUNT; i = i + 1) begin
         if (owner == i[STRAT_W-1:0]) begin
           owner_bank = {1'b1, bank[i]};
         end
@@ -303,10 +311,10 @@ module ut_trg_way (
 
       // first operand
       if (opd_field(trg_opd[j])) begin
-        trg_ld_a_ok[j]     = snap_valid_i[trg_opd[j][FIDX_W-1:0]];
-        trg_ld_a_value[j]  = snap_value_i[trg_opd[j][FIDX_W-1:0]*VALUE_W+:VALUE_W];
-        trg_ld_stamp_ok[j] = trg_ld_need[j] && snap_valid_i[trg_opd[j][FIDX_W-1:0]];
-        trg_ld_stamp[j]    = snap_stamp_i[trg_opd[j][FIDX_W-1:0]*STAMP_W+:STAMP_W];
+        trg_ld_a_ok[j]     = snap_valid_i[trg_opd[j][FIELD_INDEX_W-1:0]];
+        trg_ld_a_value[j]  = snap_value_i[trg_opd[j][FIELD_INDEX_W-1:0]*VALUE_W+:VALUE_W];
+        trg_ld_stamp_ok[j] = trg_ld_need[j] && snap_valid_i[trg_opd[j][FIELD_INDEX_W-1:0]];
+        trg_ld_stamp[j]    = snap_stamp_i[trg_opd[j][FIELD_INDEX_W-1:0]*STAMP_W+:STAMP_W];
       end else begin
         trg_ld_a_ok[j] = !opd_book(trg_opd[j]);
         trg_ld_a_value[j]  = trg_opd[j] == OPD_LEG_ASK ? trg_leg_ask :
@@ -475,7 +483,7 @@ module ut_trg_way (
   // ---------------------------------------------------------------------------
   // a - b - thr is reduced carry-save to s + c + 1, so one adder gives the
   // sign, and the result is zero exactly when c is the complement of s.
-  reg [TERMS-1:0] trg_term;
+  reg [TERM_COUNT-1:0] trg_term;
   reg [DIFF_W-1:0] trg_x;
   reg [DIFF_W-1:0] trg_y;
   reg [DIFF_W-1:0] trg_z;
@@ -486,7 +494,7 @@ module ut_trg_way (
   reg trg_zero;
 
   always @* begin
-    for (j = 0; j < TERMS; j = j + 1) begin
+    for (j = 0; j < TERM_COUNT; j = j + 1) begin
       trg_x = {{2{trg_a[j][VALUE_W-1]}}, trg_a[j]};
       trg_y = ~{{2{trg_b[j][VALUE_W-1]}}, trg_b[j]};
       trg_z = ~{{(DIFF_W - TM_THR_W) {trg_ctx_thr_q[j][TM_THR_W-1]}}, trg_ctx_thr_q[j]};
@@ -507,11 +515,21 @@ module ut_trg_way (
   // ---------------------------------------------------------------------------
   // Order stamp
   // ---------------------------------------------------------------------------
+  // A term that is not built gives no stamp.
+  reg [TERMS*KNOWN_STAMP_W-1:0] trg_term_stamp;
+
+  always @* begin
+    trg_term_stamp = {(TERMS * KNOWN_STAMP_W) {1'b0}};
+    for (j = 0; j < TERM_COUNT; j = j + 1) begin
+      trg_term_stamp[j*KNOWN_STAMP_W+:KNOWN_STAMP_W] = {trg_ctx_stamp_ok_q[j], trg_ctx_stamp_q[j]};
+    end
+  end
+
   wire [STAMP_W:0] trg_stamp_a = later(
-      {trg_ctx_stamp_ok_q[0], trg_ctx_stamp_q[0]}, {trg_ctx_stamp_ok_q[1], trg_ctx_stamp_q[1]}
+      trg_term_stamp[0*KNOWN_STAMP_W+:KNOWN_STAMP_W], trg_term_stamp[1*KNOWN_STAMP_W+:KNOWN_STAMP_W]
   );
   wire [STAMP_W:0] trg_stamp_b = later(
-      {trg_ctx_stamp_ok_q[2], trg_ctx_stamp_q[2]}, {trg_ctx_stamp_ok_q[3], trg_ctx_stamp_q[3]}
+      trg_term_stamp[2*KNOWN_STAMP_W+:KNOWN_STAMP_W], trg_term_stamp[3*KNOWN_STAMP_W+:KNOWN_STAMP_W]
   );
   wire [STAMP_W:0] trg_stamp_c = later(
       {
