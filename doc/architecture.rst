@@ -251,6 +251,12 @@ The transmit unit's session count and late-fail list depth are parameters of
 ``ut_txb`` (``SESSION_COUNT`` and ``FAIL_ENTRIES``), which default to the
 build's sessions and 32 entries and can be reduced for a layout in the same
 way.
+The counts of the trigger unit are parameters of ``ut_trg`` in the same way
+(``WAY_COUNT``, ``STRAT_COUNT``, ``ROW_COUNT``, ``INSTR_COUNT``,
+``FIELD_COUNT``, ``TERM_COUNT``, ``ID_COUNT`` and ``TAG_COUNT``), which
+default to the counts of the build, and a layout that reduces them gets a unit
+that refuses configuration of the ways, rows and instruments left out, while
+message identifiers and frame tags beyond the reduced counts share entries.
 
 Host counters
 =============
