@@ -242,15 +242,18 @@ The risk unit's strategy, slot and way counts are parameters of ``ut_risk``
 (``STRAT_COUNT``, ``SLOT_COUNT`` and ``WAY_COUNT``) that default to the
 build's, and a layout can elaborate it with fewer strategies, each of which
 keeps an equal share of the slots.
+
 The scheduler's strategy, order port, session and verdict port counts are
 parameters of ``ut_sched`` (``STRAT_COUNT``, ``ORDER_PORT_COUNT``,
 ``SESSION_COUNT`` and ``PORT_COUNT``), which default to the build's counts and
 can be reduced for a layout as long as every order port keeps two sessions or
 more.
+
 The transmit unit's session count and late-fail list depth are parameters of
 ``ut_txb`` (``SESSION_COUNT`` and ``FAIL_ENTRIES``), which default to the
 build's sessions and 32 entries and can be reduced for a layout in the same
 way.
+
 The counts of the trigger unit are parameters of ``ut_trg`` in the same way
 (``WAY_COUNT``, ``STRAT_COUNT``, ``ROW_COUNT``, ``INSTR_COUNT``,
 ``FIELD_COUNT``, ``TERM_COUNT``, ``ID_COUNT`` and ``TAG_COUNT``), which
