@@ -8,8 +8,9 @@
 # ----------------------------------------------------------------------------
 # The front end keeps one module per instance, so the eight risk gates or
 # trigger ways were mapped eight times. Modules named in UT_SHARED_MODULES
-# have no parameters and take their strategy or way number from a port, so
-# their copies are identical. Every instance is pointed at the first copy.
+# take their strategy or way number from a port, and every instance gets the
+# unit's one value of each count parameter, so their copies are identical.
+# Every instance is pointed at the first copy.
 if { [info exists ::env(UT_SHARED_MODULES)] } {
   foreach base $::env(UT_SHARED_MODULES) {
     set copies [lsort [split [string trim [yosys tee -q -s result.string select -list-mod "${base}\$*"]] "\n"]]
