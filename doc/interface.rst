@@ -591,6 +591,9 @@ message ends.
 
 Each strategy sends at most one order per message. The first of its ways to
 fire sends the order, and among ways firing in the same cycle the lowest way.
+A way fires once its slot row has been read, so between two ways of one
+strategy whose deciding bytes are received no more than 3 cycles apart the
+order is free.
 Every later firing way of that strategy for that message is counted in
 ``EXTRA``. Both counters count ways, not cycles. Three ways of one strategy
 that fire on one message in the same cycle add 2 to ``EXTRA``, and in the
@@ -1611,7 +1614,9 @@ Orders of two strategies reach an idle port in one     the rotating pointer pick
 cycle                                                  is granted for the first Start after that frame
 ``SESSION`` write while orders are queued              queued orders keep their session and port, and
                                                        the next arrival takes the new session
-Two ways of one strategy fire on one message           first in time, then lowest way; the rest counted
+Two ways of one strategy fire on one message           first in time, then lowest way; the rest counted;
+                                                       free between ways whose deciding bytes are
+                                                       received at most 3 cycles apart (section 8.2)
 Bank switch and a firing trigger                       the message uses the banks sampled at its
                                                        packet's start
 Both lines present a packet in one cycle               a packet that holds H first, line A first

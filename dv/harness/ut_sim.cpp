@@ -107,6 +107,7 @@ struct Options {
   uint64_t max_cycles = 3000000;
   bool allow_queue_full = false;
   bool allow_no_orders = false;
+  std::vector<std::string> reach;     // model cases the test must reach
   bool rx_aligned = false;
   bool verbose = false;
 };
@@ -358,6 +359,7 @@ class Harness {
   bool staging_valid_[1 + kStrats] = {};
   int expect_resp_ = 0;
   uint32_t expect_data_ = 0, expect_mask_ = 0;
+  uint32_t expect_open_ = 0;          // the read may exceed the model's value by this much
 
   // event master slave side: host memory with the rings
   struct Burst {
@@ -430,7 +432,18 @@ class Harness {
   };
   std::map<std::string, ClassWorst> excluded_worst_;
   size_t excluded_flagged_ = 0;
-  size_t excluded_ambiguous_ = 0;   // over the bound, but a later identical order fits it
+  size_t later_identical_ = 0;
+  uint64_t later_way_ = 0;          // orders sent as a way behind the first of their strategy      // frames given to a later identical order within its own bound
+  struct OrderWait {
+    const char* name;
+    uint64_t release;
+  };
+  struct WaitBound {
+    std::vector<OrderWait> waits;
+    uint64_t release = 0, ahead = 0, port_wait = 0, stalls = 0;
+  };
+  WaitBound order_waits(const ModelOrder& order, size_t index, int port, uint64_t start, uint64_t decide);
+  bool within_bound(const ModelOrder& order, size_t index, int port, uint64_t start);
 
   // waits the target leaves out, and what bounds them
   struct PortFrame {
@@ -712,6 +725,7 @@ void Harness::sample_outputs() {
       for (auto& hook : hooks) hook();
     } else {
       expect_resp_ = model_.axil_read(a.addr, a.user, expect_data_, expect_mask_);
+      expect_open_ = model_.read_open(a.addr, a.user);
     }
   };
   axil_.observe(cycle_, seen, on_accept);
@@ -1717,11 +1731,16 @@ void Harness::access(bool write, uint32_t addr, uint32_t data, uint8_t user, int
         if (want_resp >= 0 && expect_resp_ != want_resp)
           fail(what + ": model gives response " + std::to_string(expect_resp_) + ", test expects " +
                std::to_string(want_resp));
-        if (!write && compare && ((rdata ^ expect_data_) & expect_mask_))
-          fail(what + ": read " + hex32(rdata) + ", model " + hex32(expect_data_) + " mask " + hex32(expect_mask_));
+        // a counter of free ways may read up to the open count above the model
+        auto differs = [&](uint32_t value) {
+          return expect_open_ ? value - expect_data_ > expect_open_ : ((value ^ expect_data_) & expect_mask_) != 0;
+        };
+        if (!write && compare && differs(rdata))
+          fail(what + ": read " + hex32(rdata) + ", model " + hex32(expect_data_) + " mask " + hex32(expect_mask_) +
+               (expect_open_ ? " up to " + std::to_string(expect_open_) + " above" : std::string()));
         if (!write && has_value && rdata != want_value)
           fail(what + ": read " + hex32(rdata) + ", test expects " + hex32(want_value));
-        if (!write && has_value && compare && ((want_value ^ expect_data_) & expect_mask_))
+        if (!write && has_value && compare && differs(want_value))
           fail(what + ": model gives " + hex32(expect_data_) + ", test expects " + hex32(want_value));
       };
       axil_.push(a);
@@ -2656,6 +2675,8 @@ bool Harness::parse_line(const std::string& line) {
     opt_.allow_queue_full = true;
   } else if (op == "allow" && words.size() == 2 && words[1] == "no_orders") {
     opt_.allow_no_orders = true;
+  } else if (op == "reach" && words.size() == 2 && (words[1] == "either_way" || words[1] == "clear_missed")) {
+    opt_.reach.push_back(words[1]);
   } else if (op == "regmap" && words.size() == 2) {
     regcheck_map(regcheck_, int(number(words[1])));
   } else if (op == "axil-pipe" && words.size() == 3) {
@@ -2886,7 +2907,20 @@ void Harness::match_orders(bool final) {
     // been granted by its Start, at the head of its strategy's queue if one
     // is, and a cut frame passes an optional order over for the firm order
     // behind it when it starts late enough to be the firm one's.
+    // The order is sent as the first of its ways that fired, so the frame
+    // may be any way that the model could not rule out.
+    auto matching_way = [&](size_t i) {
+      const ModelOrder& order = model_.orders[i];
+      if (same_bytes(frame, model_.patch_session(order))) return 0;
+      for (size_t k = 0; k < order.alternatives.size(); k++) {
+        const ModelOrder& way = order.alternatives[k];
+        if (way.reason == kPass && frame.start_cycle > way.decide_cycle && same_bytes(frame, model_.patch_session(way)))
+          return int(k + 1);
+      }
+      return -1;
+    };
     bool undecided = false;
+    int found_way = -1, over_bound = -1, over_way = -1;
     for (int pass = frame.aborted ? -2 : 0; pass < 2 && found < 0 && !undecided; pass++) {
       for (int index : open) {
         size_t i = size_t(index);
@@ -2897,7 +2931,8 @@ void Harness::match_orders(bool final) {
           continue;
         if (pass >= 0 && !opt_.allow_queue_full && strat_ttl(model_.orders[i].strat) == 0 && !in_turn(i)) continue;
         const ModelOrder& candidate = model_.orders[i];
-        if (!same_bytes(frame, model_.patch_session(candidate))) continue;
+        int way = matching_way(i);
+        if (way < 0) continue;
         bool later_firm = false, later_same = false;
         for (int f = 0; f < kFeeds && pass <= 0 && candidate.optional; f++) {
           int firm = head[candidate.strat][f];
@@ -2916,9 +2951,29 @@ void Harness::match_orders(bool final) {
           later_firm = choice == kPassOptional;
         }
         if (later_firm) continue;
+
+        // Where queues may overflow, an identical order behind this one may
+        // be the one sent, this one having found its queue full. A frame
+        // goes to an order only within that order's own bound, unless no
+        // order fits it.
+        const ModelOrder& chosen = way > 0 ? candidate.alternatives[size_t(way - 1)] : candidate;
+        if (opt_.allow_queue_full && pass >= 0 && !within_bound(chosen, i, seen.port, frame.start_cycle)) {
+          if (over_bound < 0) {
+            over_bound = int(i);
+            over_way = way;
+          }
+          continue;
+        }
         found = int(i);
+        found_way = way;
         break;
       }
+    }
+    if (found >= 0 && over_bound >= 0) later_identical_++;
+    if (found < 0 && over_bound >= 0) {
+      found = over_bound;
+      found_way = over_way;
+      undecided = false;
     }
     if (found < 0 && !final) {
       port_waits[size_t(seen.port)] = 1;
@@ -2945,6 +3000,14 @@ void Harness::match_orders(bool final) {
       port_last_end_[size_t(seen.port)] = std::max(port_last_end_[size_t(seen.port)], frame.end_cycle);
       port_frame(seen.port, frame.start_cycle, frame.end_cycle);
       continue;
+    }
+
+    // the way sent, and with it what the message added to EXTRA
+    if (found_way >= 0) {
+      later_way_ += found_way > 0;
+      model_.resolve(found, size_t(found_way));
+      if (size_t(found) < decide_cache_.size()) decide_cache_[size_t(found)] = 0;
+      if (size_t(found) < earliest_cache_.size()) earliest_cache_[size_t(found)] = 0;
     }
 
     // orders of that strategy passed over were rejected for a full queue,
@@ -3142,118 +3205,27 @@ void Harness::match_orders(bool final) {
     // Classes the target leaves out. Each names the cycle that ends its
     // wait, and the order then has its own 16 cycles, plus the frames that
     // the port sends ahead of it and the cycles its PCS is not ready.
-    struct Wait {
-      const char* name;
-      uint64_t release;
-    };
-    std::vector<Wait> waits;
-    if (order.held) {
-      const char* name = order.held_for & kHeldHole      ? kExcludedHole
-                         : order.held_for & kHeldPending ? kExcludedPending
-                         : order.held_for & kHeldDecoder ? kExcludedDecoder
-                                                         : kExcludedHeldOther;
-      waits.push_back({name, std::max(decide, order.read_cycle)});
-    }
-    uint32_t rate = 0, depth = 0, share_rate = 0, share_depth = 0;
-    {
-      uint32_t mask = 0;
-      model_.axil_read(UT_REG_SESS(order.session, UT_SE_RATE), kAdmin, rate, mask);
-      model_.axil_read(UT_REG_SESS(order.session, UT_SE_DEPTH), kAdmin, depth, mask);
-      model_.axil_read(UT_REG_STRAT(order.strat, UT_SR_SHARE_RATE), kAdmin, share_rate, mask);
-      model_.axil_read(UT_REG_STRAT(order.strat, UT_SR_SHARE_DEPTH), kAdmin, share_depth, mask);
-      depth &= UT_SE_DEPTH_MASK;
-      share_depth &= UT_SR_SHARE_DEPTH_MASK;
-    }
-    if (depth || share_depth) {
-      uint64_t release = decide;
-      if (depth) release = std::max(release, bucket_release(session_replay_[order.session], rate, depth));
-      if (share_depth) release = std::max(release, bucket_release(share_replay_[order.strat], share_rate, share_depth));
-      waits.push_back({kExcludedThrottle, release});
-    }
-    // a session held by its full ring waits for the host to free a record
-    if (model_.session_ring(order.session).enabled()) {
-      const std::vector<uint64_t>& tails = tail_writes_[order.session];
-      auto after = std::upper_bound(tails.begin(), tails.end(), frame.start_cycle);
-      if (after != tails.begin() && *(after - 1) >= decide) waits.push_back({kExcludedRingTail, *(after - 1)});
-    }
-    for (const auto& span : reset_spans_[seen.port])
-      if (span.first <= frame.start_cycle && span.second >= decide) {
-        waits.push_back({kExcludedSoftReset, span.second == ~0ull ? frame.start_cycle : span.second + 2});
-        break;
-      }
-    // A feed 1 order waits a cycle behind its strategy's feed 0 order fired
-    // in the same cycle. The firing cycle is known only to within the window
-    // of the feed order, so a feed 0 order that close counts. Model orders
-    // are kept in firing order, so only neighbours are looked at.
-    if (kFeeds > 1 && order.feed == 1) {
-      uint64_t mine = first_decide(size_t(found));
-      auto paired = [&](size_t i) {
-        const ModelOrder& other = model_.orders[i];
-        if (other.feed != 0 || other.strat != order.strat) return false;
-        uint64_t theirs = first_decide(i);
-        return theirs + kFeedOrderWindow >= mine && theirs <= mine + kFeedOrderWindow;
-      };
-      bool pair = false;
-      for (size_t i = size_t(found); i-- > 0 && !pair && i + 64 >= size_t(found);) pair = paired(i);
-      for (size_t i = size_t(found) + 1; i < model_.orders.size() && !pair && i <= size_t(found) + 64; i++)
-        pair = paired(i);
-      if (pair) waits.push_back({kExcludedFeedPair, decide + 1});
-    }
-    uint64_t release = decide;
-    for (const Wait& wait : waits) release = std::max(release, wait.release);
-
-    // frames on the wire at the release or started after it, ahead of this one
-    uint64_t ahead = 0;
-    {
-      const std::vector<PortFrame>& frames = port_frames_[seen.port];
-      for (size_t i = frames.size(); i-- > 0;) {
-        if (frames[i].end + kPortBusyMargin <= release) break;
-        if (frames[i].start < frame.start_cycle) ahead++;
-      }
-    }
-    uint64_t port_wait = ahead ? kPortBusyMargin + kLongestFrameCycles * ahead : 0;
-    uint64_t stalls = stalls_between(seen.port, decide, frame.start_cycle);
-    if (ahead) waits.push_back({kExcludedPortBusy, decide + port_wait});
+    WaitBound wait = order_waits(order, size_t(found), seen.port, frame.start_cycle, decide);
+    std::vector<OrderWait>& waits = wait.waits;
+    uint64_t release = wait.release, ahead = wait.ahead, port_wait = wait.port_wait, stalls = wait.stalls;
     std::vector<const char*> excluded;
-    for (const Wait& wait : waits) excluded.push_back(wait.name);
+    for (const OrderWait& wait : waits) excluded.push_back(wait.name);
     excluded_flagged_ += !waits.empty();
 
     // A late order goes to the class that explains most of its wait, and
     // fails when it starts after the bound of every class that applies.
     if (reaction > kReactionTarget && !waits.empty()) {
       int64_t bound = int64_t(release - decide) + kReactionTarget + int64_t(port_wait + stalls);
-      const Wait* cause = &waits.front();
-      for (const Wait& wait : waits) {
+      const OrderWait* cause = &waits.front();
+      for (const OrderWait& wait : waits) {
         uint64_t part = wait.name == kExcludedPortBusy ? port_wait : wait.release - decide;
         uint64_t best = cause->name == kExcludedPortBusy ? port_wait : cause->release - decide;
         if (part > best) cause = &wait;
       }
-      // Where queues may overflow, a later open order of the strategy with
-      // the same frame may be the one sent, the matched one having been
-      // rejected for a full queue, so the bound holds if it holds for that one.
-      bool other_fits = false;
-      if (reaction > bound && opt_.allow_queue_full) {
-        std::vector<uint8_t> sent_bytes = model_.patch_session(order);
-        for (int index : open_[size_t(order_port)]) {
-          size_t j = size_t(index);
-          if (int(j) <= found || order_done_[j] || model_.orders[j].strat != order.strat) continue;
-          uint64_t later = first_decide(j);
-          if (later >= frame.start_cycle || int64_t(frame.start_cycle - later) > bound) continue;
-          std::vector<uint8_t> want = model_.patch_session(model_.orders[j]);
-          bool same = want.size() == sent_bytes.size();
-          for (size_t b = 0; b < want.size() && same; b++)
-            if (b != 18 && b != 19 && b != 24 && b != 25 && b != 50 && b != 51 && want[b] != sent_bytes[b]) same = false;
-          if (same) {
-            other_fits = true;
-            break;
-          }
-        }
-        if (other_fits) excluded_ambiguous_++;
-      }
       ClassWorst& worst = excluded_worst_[cause->name];
-      worst.orders += !other_fits;
+      worst.orders++;
       std::string pattern;
-      if (!other_fits && (reaction > worst.reaction || reaction - bound > worst.margin || reaction > bound)) {
+      if (reaction > worst.reaction || reaction - bound > worst.margin || reaction > bound) {
         char text[240];
         std::snprintf(text, sizeof text,
                       "strategy %d feed %d message %u, deciding byte at cycle %llu, released at %llu, %llu frames "
@@ -3263,13 +3235,13 @@ void Harness::match_orders(bool final) {
                       (unsigned long long)frame.start_cycle);
         pattern = text;
       }
-      if (!other_fits && reaction > worst.reaction) {
+      if (reaction > worst.reaction) {
         worst.reaction = reaction;
         worst.bound = bound;
         worst.pattern = pattern;
       }
-      if (!other_fits) worst.margin = std::max(worst.margin, int64_t(reaction) - bound);
-      if (reaction > bound && !other_fits)
+      worst.margin = std::max(worst.margin, int64_t(reaction) - bound);
+      if (reaction > bound)
         fail(std::string(where) + ": reaction " + std::to_string(reaction) + " cycles over the bound of " +
              std::to_string(bound) + " of every class that applies (" + cause->name + "), " + pattern);
     }
@@ -3330,8 +3302,15 @@ void Harness::match_orders(bool final) {
     if (opt_.verbose) std::printf("  deciding byte on%s\n", copy_cycles.c_str());
     port_last_end_[size_t(seen.port)] = frame.end_cycle;
     port_frame(seen.port, frame.start_cycle, frame.end_cycle);
-    bucket_take(session_replay_[order.session], frame.start_cycle, rate, depth);
-    bucket_take(share_replay_[order.strat], frame.start_cycle, share_rate, share_depth);
+    {
+      uint32_t rate = 0, depth = 0, share_rate = 0, share_depth = 0, mask = 0;
+      model_.axil_read(UT_REG_SESS(order.session, UT_SE_RATE), kAdmin, rate, mask);
+      model_.axil_read(UT_REG_SESS(order.session, UT_SE_DEPTH), kAdmin, depth, mask);
+      model_.axil_read(UT_REG_STRAT(order.strat, UT_SR_SHARE_RATE), kAdmin, share_rate, mask);
+      model_.axil_read(UT_REG_STRAT(order.strat, UT_SR_SHARE_DEPTH), kAdmin, share_depth, mask);
+      bucket_take(session_replay_[order.session], frame.start_cycle, rate, depth & UT_SE_DEPTH_MASK);
+      bucket_take(share_replay_[order.strat], frame.start_cycle, share_rate, share_depth & UT_SR_SHARE_DEPTH_MASK);
+    }
   }
   seen_ = later;
 }
@@ -3339,6 +3318,93 @@ void Harness::match_orders(bool final) {
 // ----------------------------------------------------------------------------
 // Waits the reaction target leaves out
 // ----------------------------------------------------------------------------
+// Classes of an order's wait, each with the cycle that ends it. The order
+// then has its own 16 cycles, plus the frames that the port sends ahead of
+// it and the cycles its PCS is not ready.
+Harness::WaitBound Harness::order_waits(const ModelOrder& order, size_t index, int port, uint64_t start,
+                                        uint64_t decide) {
+  WaitBound result;
+  std::vector<OrderWait>& waits = result.waits;
+  if (order.held) {
+    const char* name = order.held_for & kHeldHole      ? kExcludedHole
+                       : order.held_for & kHeldPending ? kExcludedPending
+                       : order.held_for & kHeldDecoder ? kExcludedDecoder
+                                                       : kExcludedHeldOther;
+    waits.push_back({name, std::max(decide, order.read_cycle)});
+  }
+  uint32_t rate = 0, depth = 0, share_rate = 0, share_depth = 0;
+  {
+    uint32_t mask = 0;
+    model_.axil_read(UT_REG_SESS(order.session, UT_SE_RATE), kAdmin, rate, mask);
+    model_.axil_read(UT_REG_SESS(order.session, UT_SE_DEPTH), kAdmin, depth, mask);
+    model_.axil_read(UT_REG_STRAT(order.strat, UT_SR_SHARE_RATE), kAdmin, share_rate, mask);
+    model_.axil_read(UT_REG_STRAT(order.strat, UT_SR_SHARE_DEPTH), kAdmin, share_depth, mask);
+    depth &= UT_SE_DEPTH_MASK;
+    share_depth &= UT_SR_SHARE_DEPTH_MASK;
+  }
+  if (depth || share_depth) {
+    uint64_t release = decide;
+    if (depth) release = std::max(release, bucket_release(session_replay_[order.session], rate, depth));
+    if (share_depth) release = std::max(release, bucket_release(share_replay_[order.strat], share_rate, share_depth));
+    waits.push_back({kExcludedThrottle, release});
+  }
+  // a session held by its full ring waits for the host to free a record
+  if (model_.session_ring(order.session).enabled()) {
+    const std::vector<uint64_t>& tails = tail_writes_[order.session];
+    auto after = std::upper_bound(tails.begin(), tails.end(), start);
+    if (after != tails.begin() && *(after - 1) >= decide) waits.push_back({kExcludedRingTail, *(after - 1)});
+  }
+  for (const auto& span : reset_spans_[port])
+    if (span.first <= start && span.second >= decide) {
+      waits.push_back({kExcludedSoftReset, span.second == ~0ull ? start : span.second + 2});
+      break;
+    }
+  // A feed 1 order waits a cycle behind its strategy's feed 0 order fired
+  // in the same cycle. The firing cycle is known only to within the window
+  // of the feed order, so a feed 0 order that close counts. Model orders
+  // are kept in firing order, so only neighbours are looked at.
+  if (kFeeds > 1 && order.feed == 1) {
+    uint64_t mine = first_decide(index);
+    auto paired = [&](size_t i) {
+      const ModelOrder& other = model_.orders[i];
+      if (other.feed != 0 || other.strat != order.strat) return false;
+      uint64_t theirs = first_decide(i);
+      return theirs + kFeedOrderWindow >= mine && theirs <= mine + kFeedOrderWindow;
+    };
+    bool pair = false;
+    for (size_t i = index; i-- > 0 && !pair && i + 64 >= index;) pair = paired(i);
+    for (size_t i = index + 1; i < model_.orders.size() && !pair && i <= index + 64; i++)
+      pair = paired(i);
+    if (pair) waits.push_back({kExcludedFeedPair, decide + 1});
+  }
+  uint64_t release = decide;
+  for (const OrderWait& wait : waits) release = std::max(release, wait.release);
+
+  // frames on the wire at the release or started after it, ahead of this one
+  uint64_t& ahead = result.ahead;
+  {
+    const std::vector<PortFrame>& frames = port_frames_[port];
+    for (size_t i = frames.size(); i-- > 0;) {
+      if (frames[i].end + kPortBusyMargin <= release) break;
+      if (frames[i].start < start) ahead++;
+    }
+  }
+  uint64_t port_wait = result.port_wait = ahead ? kPortBusyMargin + kLongestFrameCycles * ahead : 0;
+  result.stalls = stalls_between(port, decide, start);
+  if (ahead) waits.push_back({kExcludedPortBusy, decide + port_wait});
+  result.release = release;
+  return result;
+}
+
+bool Harness::within_bound(const ModelOrder& order, size_t index, int port, uint64_t start) {
+  uint64_t decide = order.decide_cycle;
+  if (start <= decide) return true;
+  WaitBound wait = order_waits(order, index, port, start, decide);
+  uint64_t reaction = start - decide;
+  if (wait.waits.empty()) return reaction <= uint64_t(kReactionTarget);
+  return reaction <= wait.release - decide + kReactionTarget + wait.port_wait + wait.stalls;
+}
+
 void Harness::port_frame(int port, uint64_t start, uint64_t end) { port_frames_[port].push_back({start, end}); }
 
 uint64_t Harness::stalls_between(int port, uint64_t from, uint64_t to) const {
@@ -3558,7 +3624,7 @@ void Harness::final_reads() {
       access(false, UT_REG_PORT(p, offset), 0, kAdmin, kOkay, true);
   for (int f = 0; f < kFeeds; f++)
     for (uint32_t offset : {UT_FR_STATUS, UT_FR_OOR_COUNT, UT_FR_MSG_COUNT, UT_FR_DUP_COUNT, UT_FR_GAP_COUNT,
-                            UT_FR_GAP_FIRST, UT_FR_GAP_LAST})
+                            UT_FR_TRUNC, UT_FR_GAP_FIRST, UT_FR_GAP_LAST})
       access(false, UT_REG_FEED(f, offset), 0, kAdmin, kOkay, true);
   access(false, UT_GLOBAL_WINDOW | UT_REG_FW_COUNT, 0, kAdmin, kOkay, true);
   // Where queues may overflow, an order with a bad verdict that the wire
@@ -3731,6 +3797,12 @@ int Harness::run() {
     std::printf("orders firm %zu, free sent %zu, free unsent %zu\n", firm, free_sent, free_unsent);
     std::printf("%s: %llu ways on a stale feed waited for a CLEAR that left it stale\n",
                 opt_.name.c_str(), (unsigned long long)model_.stats.clear_missed);
+    std::printf("%s: %llu firm orders of a firm way behind free ways, %llu sent as a later way\n", opt_.name.c_str(),
+                (unsigned long long)model_.stats.either_way, (unsigned long long)later_way_);
+    for (const std::string& name : opt_.reach) {
+      uint64_t count = name == "either_way" ? model_.stats.either_way : model_.stats.clear_missed;
+      if (count == 0) fail("the run never reached the model case " + name);
+    }
   }
   std::printf("%s: %llu dropped for a bad verdict, %llu late-failed, %llu killed, %llu gaps, %llu bad ranges, "
               "%llu dead lines, %llu messages on a stale feed\n",
@@ -3741,9 +3813,9 @@ int Harness::run() {
   for (const auto& path : path_worst_)
     std::printf("reaction path %s: worst %d cycles over %zu orders, %s\n", path.first.c_str(), path.second.reaction,
                 path.second.orders, path.second.pattern.c_str());
-  std::printf("reaction excluded: %zu orders in a class the target leaves out, late ones by class below, %zu over "
-              "their bound that a later identical order of a full queue fits\n",
-              excluded_flagged_, excluded_ambiguous_);
+  std::printf("reaction excluded: %zu orders in a class the target leaves out, late ones by class below, %zu frames "
+              "given to a later identical order because an earlier one could not have been sent so late\n",
+              excluded_flagged_, later_identical_);
   for (const char* name : {kExcludedPending, kExcludedHole, kExcludedDecoder, kExcludedHeldOther, kExcludedPortBusy,
                            kExcludedRingTail, kExcludedThrottle, kExcludedSoftReset, kExcludedFeedPair}) {
     auto worst = excluded_worst_.find(name);

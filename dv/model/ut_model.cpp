@@ -6,6 +6,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <numeric>
 
 
 // ----------------------------------------------------------------------------
@@ -51,7 +52,7 @@ void Model::reset() {
   }
   for (Feed& feed : feed_) {
     feed.hole_timeout = feed.age_limit = 0;
-    feed.oor = feed.msgs = feed.dups = 0;
+    feed.oor = feed.msgs = feed.dups = feed.trunc = feed.trunc_open = 0;
     feed.h = feed.h_commit = 0;
     feed.pending.reset();
     feed.delivered.reset();
@@ -153,6 +154,16 @@ int Model::axil_read(uint32_t addr, uint8_t user, uint32_t& data, uint32_t& mask
   return kOkay;
 }
 
+uint32_t Model::read_open(uint32_t addr, uint8_t user) const {
+  uint32_t window = addr >> 16;
+  uint32_t offset = addr & 0xFFFC;
+  if (!window_allowed(window, user)) return 0;
+  if (window == 0)
+    return offset >= 0x0800 && offset < 0x0800 + 64u * kFeeds && offset % 64 == 0x28 ? feed_[(offset - 0x800) / 64].trunc_open
+                                                                                    : 0;
+  return offset == 0x0208 ? strat_[window - 1].extra_open : 0;
+}
+
 // ----------------------------------------------------------------------------
 // Global window
 // ----------------------------------------------------------------------------
@@ -202,6 +213,7 @@ bool Model::global_read(uint32_t offset, uint32_t& data, uint32_t& mask) {
       case 0x14: data = feed.oor; break;
       case 0x18: data = feed.msgs; break;
       case 0x1C: data = feed.dups; break;
+      case 0x28: data = feed.trunc; break;
     }
   } else if (offset >= 0x1000 && offset < 0x1000 + 64u * kStrats) {
     const Strat& s = strat_[(offset - 0x1000) / 64];
@@ -732,6 +744,49 @@ void Model::unfire(int number) {
   release(order.risk_slot, order.qty);
   Strat& s = strat_[order.strat];
   s.bucket_level = std::min(uint64_t(s.bucket_depth) * kBucketUnit, s.bucket_level + kBucketUnit);
+}
+
+void Model::resolve(int number, size_t way) {
+  ModelOrder& order = orders[size_t(number)];
+  if (order.fired_ways.size() < 2 || way > order.alternatives.size()) return;
+
+  // The way sent fired, ways surely ahead of it did not, and the others
+  // fired if firm and may have if free.
+  const ModelOrder& sent_way = way == 0 ? order : order.alternatives[way - 1];
+  int firm_others = 0, free_others = 0;
+  for (const FiredWay& other : order.fired_ways) {
+    if (other.way == sent_way.way) continue;
+    bool ahead = other.read_cycle + kFireWindow < sent_way.read_cycle ||
+                 (other.read_cycle == sent_way.read_cycle && other.way < sent_way.way);
+    if (!other.free)
+      firm_others++;
+    else if (!ahead)
+      free_others++;
+  }
+  Strat& s = strat_[order.strat];
+  s.extra = s.extra - uint32_t(order.extra_min) + uint32_t(firm_others);
+  s.extra_open = s.extra_open - uint32_t(order.extra_max - order.extra_min) + uint32_t(free_others);
+  order.extra_min = firm_others;
+  order.extra_max = firm_others + free_others;
+  order.fired_ways.clear();
+  if (way == 0) {
+    order.alternatives.clear();
+    return;
+  }
+
+  // the exposure moves to the way sent
+  ModelOrder sent = order.alternatives[way - 1];
+  if (order.reason == kPass) {
+    release(order.risk_slot, order.qty);
+    risk_[sent.risk_slot].exposure += sent.qty;
+  }
+  sent.number = order.number;
+  sent.reason = order.reason;
+  sent.extra_min = order.extra_min;
+  sent.extra_max = order.extra_max;
+  sent.alternatives.clear();
+  sent.fired_ways.clear();
+  order = sent;
 }
 
 void Model::session_advance(int session, uint32_t payload, bool aborted) {
@@ -1419,11 +1474,23 @@ void Model::decode(int f, const PacketRef& packet_ref, uint32_t first, uint64_t 
 
   bool first_delivered = true;
   for (uint32_t i = 0; i < packet.count; i++) {
+    // A packet whose end cuts a message after its length field is cut by a
+    // bad length. Whether one that ends on a message boundary, or inside its
+    // header, counts is not specified, so TRUNC may count it.
     size_t need = size_t(std::max(l.len_off + l.len_w, l.type_off + 1));
-    if (pos + need > end) break;
+    if (pos + need > end) {
+      if (pos + size_t(l.len_off + l.len_w) <= end)
+        feed.trunc++;
+      else if (pos >= end)
+        feed.trunc_open++;
+      else
+        errors.push_back("packet ends inside a message length field, where TRUNC is not specified");
+      break;
+    }
     size_t length = get_bytes(b, base + pos + l.len_off, l.len_w, l.len_big);
     int code = b[base + pos + l.type_off];
     bool cut = length < 4 || pos + length > end;
+    if (cut) feed.trunc++;
     if (length < 4) break;
 
     int type_index = -1;
@@ -1904,20 +1971,56 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
   select(fired, now_, base);
 }
 
-// One order per strategy, first in time, then lowest way. The message's
+// One order per strategy, first in time, then lowest way. A way fires once
+// its slot has been read, so ways whose deciding bytes are read within
+// kFireWindow cycles of each other may fire in either order. The message's
 // cycle times the risk gate.
 void Model::select(std::vector<std::vector<ModelOrder>>& fired, uint64_t at, size_t base) {
+  (void)base;
   for (int s = 0; s < kStrats; s++) {
-    if (fired[s].empty()) continue;
-    size_t best = 0;
-    for (size_t i = 1; i < fired[s].size(); i++) {
-      size_t word_i = (base + fired[s][i].decide_offset + 8) / 4;
-      size_t word_best = (base + fired[s][best].decide_offset + 8) / 4;
-      if (word_i < word_best) best = i;
+    std::vector<ModelOrder>& ways = fired[s];
+    if (ways.empty()) continue;
+    auto before = [&](const ModelOrder& x, const ModelOrder& y) {
+      return x.read_cycle + kFireWindow < y.read_cycle || (x.read_cycle == y.read_cycle && x.way < y.way);
+    };
+    std::vector<size_t> rank(ways.size());
+    std::iota(rank.begin(), rank.end(), size_t(0));
+    std::stable_sort(rank.begin(), rank.end(), [&](size_t a, size_t b) {
+      return ways[a].read_cycle < ways[b].read_cycle ||
+             (ways[a].read_cycle == ways[b].read_cycle && ways[a].way < ways[b].way);
+    });
+
+    // Any way that no firm way surely fires ahead of may send the order, and
+    // the order exists for certain when one of them is firm.
+    std::vector<size_t> chosen;
+    for (size_t r : rank) {
+      bool preceded = false;
+      for (const ModelOrder& other : ways) preceded = preceded || (!other.optional && before(other, ways[r]));
+      if (!preceded) chosen.push_back(r);
     }
-    strat_[s].extra += uint32_t(fired[s].size() - 1);
-    ModelOrder order = fired[s][best];
+    bool firm = false;
+    for (size_t r : chosen) firm = firm || !ways[r].optional;
+    int firm_ways = 0;
+    for (const ModelOrder& way : ways) firm_ways += !way.optional;
+    int extra_min = firm_ways > 0 ? firm_ways - 1 : 0;
+    int extra_max = int(ways.size()) - 1;
+    if (firm && chosen.size() > 1) stats.either_way++;
+    strat_[s].extra += uint32_t(extra_min);
+    strat_[s].extra_open += uint32_t(extra_max - extra_min);
+
+    ModelOrder order = ways[chosen[0]];
     order.number = int(orders.size());
+    order.optional = !firm;
+    order.extra_min = extra_min;
+    order.extra_max = extra_max;
+    for (const ModelOrder& way : ways) order.fired_ways.push_back({way.read_cycle, way.way, way.optional});
+    for (size_t c = 1; c < chosen.size(); c++) {
+      ModelOrder alternative = ways[chosen[c]];
+      alternative.number = order.number;
+      alternative.optional = order.optional;
+      alternative.risk_cycle = std::max(alternative.decide_cycle, at) + kRiskDelay;
+      order.alternatives.push_back(alternative);
+    }
     stats.fires++;
     risk(order, std::max(order.decide_cycle, at) + kRiskDelay);
     orders.push_back(order);
@@ -1928,6 +2031,30 @@ void Model::select(std::vector<std::vector<ModelOrder>>& fired, uint64_t at, siz
 // ----------------------------------------------------------------------------
 // Risk gate
 // ----------------------------------------------------------------------------
+int Model::risk_check(const ModelOrder& order, uint64_t cycle) const {
+  const Strat& s = strat_[order.strat];
+  const RiskSlot& slot = risk_[order.risk_slot];
+  uint64_t depth = uint64_t(s.bucket_depth) * kBucketUnit;
+  uint64_t level = s.bucket_level;
+  if (cycle > s.bucket_cycle) level = std::min(depth, level + uint64_t(s.bucket_rate) * (cycle - s.bucket_cycle));
+
+  int64_t price = int32_t(order.price);
+  uint64_t abs_price = uint64_t(price < 0 ? -price : price);
+  uint64_t notional = uint64_t(s.notional_hi) << 32 | s.notional_lo;
+  int64_t band = int64_t(price) - order.mid;
+  int64_t position = int64_t(slot.position) + (order.side ? -int64_t(order.qty) : int64_t(order.qty));
+
+  if (order.leg_reject) return kRejFrameBad;
+  if (killed_at(order.strat, cycle)) return kRejKill;
+  if (order.qty == 0 || order.qty > s.max_qty) return kRejQty;
+  if (abs_price * order.qty > notional) return kRejNotional;
+  if (uint64_t(band < 0 ? -band : band) > s.band) return kRejBand;
+  if (uint64_t(slot.exposure) + order.qty > s.max_exposure) return kRejExposure;
+  if (uint64_t(position < 0 ? -position : position) > s.max_position) return kRejPosition;
+  if (level < kBucketUnit) return kRejBucket;
+  return kPass;
+}
+
 void Model::risk(ModelOrder& order, uint64_t cycle) {
   Strat& s = strat_[order.strat];
   RiskSlot& slot = risk_[order.risk_slot];
@@ -1939,32 +2066,24 @@ void Model::risk(ModelOrder& order, uint64_t cycle) {
   if (cycle > s.bucket_cycle)
     s.bucket_level = std::min(depth, s.bucket_level + uint64_t(s.bucket_rate) * (cycle - s.bucket_cycle));
   s.bucket_cycle = std::max(cycle, s.bucket_cycle);
-
-  int64_t price = int32_t(order.price);
-  uint64_t abs_price = uint64_t(price < 0 ? -price : price);
-  uint64_t notional = uint64_t(s.notional_hi) << 32 | s.notional_lo;
-  int64_t band = int64_t(price) - order.mid;
-  int64_t position = int64_t(slot.position) + (order.side ? -int64_t(order.qty) : int64_t(order.qty));
-
   order.risk_cycle = cycle;
-  if (order.leg_reject)
-    order.reason = kRejFrameBad;
-  else if (killed_at(order.strat, cycle))
-    order.reason = kRejKill;
-  else if (order.qty == 0 || order.qty > s.max_qty)
-    order.reason = kRejQty;
-  else if (abs_price * order.qty > notional)
-    order.reason = kRejNotional;
-  else if (uint64_t(band < 0 ? -band : band) > s.band)
-    order.reason = kRejBand;
-  else if (uint64_t(slot.exposure) + order.qty > s.max_exposure)
-    order.reason = kRejExposure;
-  else if (uint64_t(position < 0 ? -position : position) > s.max_position)
-    order.reason = kRejPosition;
-  else if (s.bucket_level < kBucketUnit)
-    order.reason = kRejBucket;
-  else
-    order.reason = kPass;
+  order.reason = risk_check(order, cycle);
+
+  // The other ways the order may be meet the gate in the same state. Where
+  // they would end differently the outcome cannot be predicted.
+  for (ModelOrder& alternative : order.alternatives) {
+    alternative.reason = risk_check(alternative, std::max(alternative.risk_cycle, s.bucket_cycle));
+    if (alternative.reason != order.reason) {
+      errors.push_back("ways of one order of strategy " + std::to_string(order.strat) +
+                       " meet different risk outcomes");
+      continue;
+    }
+    if (!risk_[alternative.risk_slot].known) errors.push_back("order on a risk slot never set");
+    if (alternative.reason != kPass) continue;
+    alternative.session = int(s.session);
+    alternative.order_port = alternative.session / kSessionsPerPort;
+    build_frame(alternative);
+  }
 
   if (order.reason != kPass) {
     s.rejects++;

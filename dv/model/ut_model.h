@@ -68,6 +68,11 @@ enum StaleState { kStaleClear = 0, kStaleFree, kStaleFirm };
 // cycles past the model's estimate by which a buffered byte may be read
 constexpr uint64_t kHeldReadSlack = 4;
 
+// A way fires once its slot row has been read, which the specification does
+// not time, so ways of one strategy whose deciding bytes are read within this
+// many cycles of each other may fire in either order.
+constexpr uint64_t kFireWindow = 3;
+
 // The risk gate takes 3 of the 16 cycles of the reaction target, so a way is
 // selected no later than this many cycles after its deciding byte is read.
 constexpr uint64_t kSelectLatest = 13;
@@ -162,7 +167,19 @@ struct ModelOrder {
   int leg_frame_id = -1;
   bool leg_bad = false;
   uint64_t leg_verdict_cycle = 0;
+
+  // Other ways of the strategy that may have fired first, so that the order
+  // may be any of them, and every way of the strategy that fired or may have.
+  std::vector<ModelOrder> alternatives;
+  struct FiredWay {
+    uint64_t read_cycle;
+    int way;
+    bool free;
+  };
+  std::vector<FiredWay> fired_ways;
+  int extra_min = 0, extra_max = 0;   // what the message adds to EXTRA
 };
+using FiredWay = ModelOrder::FiredWay;
 
 // why a packet waited in its elastic buffer
 constexpr int kHeldHole = 1;          // ahead of H
@@ -181,6 +198,7 @@ struct ModelStats {
   uint64_t dead = 0;
   uint64_t stale_fires = 0;           // messages of a stale feed, which fire nothing
   uint64_t clear_missed = 0;          // ways on a stale feed whose queued CLEAR did not clear it
+  uint64_t either_way = 0;            // firm orders whose first firing way was free
 };
 
 // event ring of a strategy or transmit ring of a session
@@ -232,6 +250,12 @@ class Model {
     strat_[strat].reason_count[reason]++;
   }
   void add_aborted(int strat) { strat_[strat].aborted++; }
+  // The order was sent as way k of its selection order, so the ways ahead of
+  // it did not fire.
+  void resolve(int order, size_t way);
+  // how far above the returned value a register may read, for counters of
+  // cases whose outcome is free
+  uint32_t read_open(uint32_t addr, uint8_t user) const;
   // a sent order whose verdict was bad; kills the strategy at the verdict when
   // KILL bit 1 is set and returns the orders that the kill rejects after it
   std::vector<int> late_fail(int order, uint64_t cycle);
@@ -354,7 +378,8 @@ class Model {
   using PacketRef = std::shared_ptr<Packet>;
   struct Feed {
     uint32_t hole_timeout = 0, age_limit = 0;
-    uint32_t oor = 0, msgs = 0, dups = 0;
+    uint32_t oor = 0, msgs = 0, dups = 0, trunc = 0;
+    uint32_t trunc_open = 0;          // packets short of their messages that TRUNC may count
     Layout layout;
     Type type[32];
     std::map<int, BookEntry> book;
@@ -419,6 +444,7 @@ class Model {
     int requested = 0;
     std::vector<std::pair<uint64_t, int>> switches;  // request cycle, bank
     uint32_t orders = 0, rejects = 0, extra = 0, leg_miss = 0, aborted = 0, late_fail = 0;
+    uint32_t extra_open = 0;          // free ways that EXTRA may count on top of extra
     uint32_t reason_count[16] = {};
     uint64_t bucket_level = 0, bucket_cycle = 0;
     uint64_t late_kill = kNever;      // KILL bit 0 set by a late fail
@@ -492,6 +518,7 @@ class Model {
   const LegWrite* leg_seen(int feed, int instr, uint64_t cycle) const;
   static bool known_bad_at_select(const ModelFrame& frame, uint64_t read_latest);
   int bank_at(int strat, uint64_t cycle) const;
+  int risk_check(const ModelOrder& order, uint64_t cycle) const;
   void risk(ModelOrder& order, uint64_t cycle);
   void build_frame(ModelOrder& order);
 

@@ -1532,7 +1532,8 @@ def ab_cut_case(s, out, name, lengths):
     # payload, with both header fields complete, and hold H when decided. H
     # moves past their four messages, none of which is delivered, and line
     # B's whole copies 300 cycles later are duplicates like every other B
-    # copy. No gap is reported and the feed stays fresh.
+    # copy. No gap is reported and the feed stays fresh. A copy that ends
+    # after a message's length field counts in TRUNC, which the model checks.
     arb_setup(s)
     strat_ring(s, 0, 6)
     payloads = four_quotes(0, 6)
@@ -1546,6 +1547,7 @@ def ab_cut_case(s, out, name, lengths):
     s.emit("next-seq 0 val=24")
     s.read(Script.feed_reg(0, 0x1C), val=6)
     s.read(Script.feed_reg(0, 0x18), val=16)
+    s.read(Script.feed_reg(0, 0x28))
     counters(s, 0, orders=4)
     s.emit("rings")
     s.emit("records 0 kind=4 count=0")
@@ -2404,6 +2406,175 @@ def stale_clear_held(s, out):
         s.read(Script.feed_reg(0, 0x30), val=seq - 44)
         s.read(Script.feed_reg(0, 0x34), val=seq - 33)
     s.read(Script.feed_reg(0, 0x18), val=seq + 12 * len(CLEAR_HELD_WAITS))
+
+
+# ----------------------------------------------------------------------------
+# CLEAR in live traffic, two ways of one strategy
+# ----------------------------------------------------------------------------
+CLEAR_LIVE_WAITS = (46, 55, 64, 73, 82, 91, 100, 109)
+CLEAR_LIVE_ASK_SIZE = 77
+
+
+def two_way_slots(s):
+    """Strategy st fires on quotes of instrument 2*st in two ways.
+
+    Way st decides on the instrument field and prices at 5000+st. Way
+    (st+4)%8 decides on the ask size, the last field, and prices at 6000+st,
+    so the two frames differ and each tells which way was sent.
+    """
+    build = s.build
+    quote = type_index(LAYOUT_A, "quote")
+
+    def first(st, instr):
+        if st >= WAYS or instr != 2 * st:
+            return None
+        return slot_word(st, quote, instr, [], tmpl=st, psrc=OPD_ZERO, poff=5000 + st, qty=1)
+
+    standard(s, LAYOUT_A, instruments=2 * WAYS, slot_for=first)
+    ask_sz = field(LAYOUT_A, "quote", "ask_sz")
+    for st in range(WAYS):
+        instr, way = 2 * st, (st + 4) % WAYS
+        row = row_of(build, st, instr)
+        word = slot_word(st, quote, instr, [(ask_sz, CMP_EQ, CLEAR_LIVE_ASK_SIZE)], tmpl=st, psrc=OPD_ZERO,
+                         poff=6000 + st, qty=1)
+        s.table(None, UNIT_TRG, TBL_ARM, instr, Bits().set(0, 1, 1).set(1, 3, way).set(4, 9, row))
+        for _ in range(2):
+            s.table(None, UNIT_TRG, TBL_SLOT, way << 9 | row, word)
+            s.emit("switch %d" % st)
+
+
+def clear_live_case(s, out, name, old):
+    # Each round line A's copy of one packet is decoded and fails its FCS, so
+    # the feed goes stale with a new generation. Then three packets pass at
+    # once on line A, every other message a quote on which one strategy fires
+    # in both of its ways, and a CLEAR is accepted while they arrive, each
+    # round a little later. With old set, the CLEAR names the generation
+    # before the current one and leaves the feed stale.
+    two_way_slots(s)
+    seq, fired = 0, 0
+    for number, wait in enumerate(CLEAR_LIVE_WAITS):
+        generation = number + 1
+        bad = [packet_payload(LAYOUT_A, seq, [quote_at(1, 9000 + m, 5) for m in range(4)])]
+        seq += 4
+        s.emit("feed %s lines=ab skew=40 bada=0" % pcap_of(out, "%s_%d_bad" % (name, number), bad))
+        s.emit("drain")
+        s.read(Script.feed_reg(0, 0x00), val=generation << 8 | 1)
+        frames = []
+        for _ in range(3):
+            msgs = []
+            for m in range(8):
+                if m % 2:
+                    msgs.append(quote_at(1, 9100 + m, 5))
+                else:
+                    msgs.append(message(LAYOUT_A, "quote", instr=2 * (fired % WAYS), bid_px=9200 + fired,
+                                        ask_px=9250 + fired, bid_sz=5, ask_sz=CLEAR_LIVE_ASK_SIZE))
+                    fired += 1
+            frames.append(packet_payload(LAYOUT_A, seq, msgs))
+            seq += 8
+        s.emit("feed %s lines=ab skew=300" % pcap_of(out, "%s_%d" % (name, number), frames, spacing=None))
+        s.emit("wait %d" % wait)
+        s.write(Script.feed_reg(0, 0x04), 0x100 | ((generation - 1) if old else generation))
+        s.emit("drain")
+        s.read(Script.feed_reg(0, 0x00), val=generation << 8 | int(old))
+    # the messages of each bad copy are delivered twice
+    s.read(Script.feed_reg(0, 0x18), val=seq + 4 * len(CLEAR_LIVE_WAITS))
+    s.read(Script.feed_reg(0, 0x20), val=len(CLEAR_LIVE_WAITS))
+    if old:
+        # nothing was sent while the feed stayed stale, and it fires again once cleared
+        counters(s, 0, orders=0)
+        s.write(Script.feed_reg(0, 0x04), 0x100 | len(CLEAR_LIVE_WAITS))
+        msgs = [message(LAYOUT_A, "quote", instr=0, bid_px=9500, ask_px=9550, bid_sz=5,
+                        ask_sz=CLEAR_LIVE_ASK_SIZE)]
+        s.emit("feed %s lines=ab skew=300" % pcap_of(out, name + "_after", [packet_payload(LAYOUT_A, seq, msgs)]))
+        s.emit("drain")
+        counters(s, 0, orders=1)
+
+
+@case
+def stale_clear_two_ways(s, out):
+    s.emit("reach either_way")
+    clear_live_case(s, out, "stale_clear_two_ways", old=False)
+
+
+@case
+def stale_clear_old(s, out):
+    s.emit("reach clear_missed")
+    clear_live_case(s, out, "stale_clear_old", old=True)
+
+
+# ----------------------------------------------------------------------------
+# Packets delivered with a header and no message
+# ----------------------------------------------------------------------------
+def empty_packet_quotes(layout, seq, instr, price):
+    """Four quotes from `seq`, the second of which fires strategy 0."""
+    return [message(layout, "quote", instr=instr, bid_px=price + 10 * seq + m, ask_px=price + 10 * seq + 50,
+                    bid_sz=99 if m == 1 else 5, ask_sz=1) for m in range(4)]
+
+
+def empty_packet_feed(s, out, name, layout, feed, lines, seq, instr, price):
+    """Line A sends packets 1, 3 and 5 as their header alone and loses
+    packet 4, so packet 5 is read from its elastic buffer once line B's copy
+    of packet 4, 300 cycles behind, is decoded."""
+    payloads = [packet_payload(layout, seq + 4 * n, empty_packet_quotes(layout, seq + 4 * n, instr, price))
+                for n in range(8)]
+    empty = {1, 3, 5}
+    line_a = [cut_frame(payloads[n], layout["header"], feed=feed) if n in empty else feed_frame(payloads[n], feed=feed)
+              for n in range(8) if n != 4]
+    s.emit("feed %s lines=%s" % (frame_pcap(out, name + "_a", line_a), lines[0]))
+    s.emit("feed %s lines=%s skew=300" % (pcap_of(out, name + "_b", payloads, spacing=None, feed=feed), lines[1]))
+
+
+@case
+def ab_empty_packet(s, out):
+    # First line A's copy of packet 0 ends with the first message's length
+    # and type bytes, which TRUNC counts. Then the packets of line A follow
+    # one another at the minimum gap, so the decoder gets each empty packet
+    # right before a whole one. H moves past the four messages of every
+    # short packet, none of which is delivered or fires, their book updates
+    # never happen and no gap is reported. Line B's copies of every packet
+    # but 4 are duplicates. The spread build runs the same on feed 1 with
+    # Layout B, whose empty frames carry 8 bytes of Ethernet padding.
+    build = s.build
+    feeds = build["feeds"]
+    layouts = [LAYOUT_A, LAYOUT_B][:feeds]
+    quote_b = type_index(LAYOUT_B, "quote")
+
+    def feed_slots(f, st, instr):
+        if st != 0:
+            return None
+        if f == 0:
+            return firing_slot(st, instr)
+        return slot_word(st, quote_b, instr, [(field(LAYOUT_B, "quote", "bid_sz"), CMP_EQ, 99)], tmpl=st,
+                         psrc=field(LAYOUT_B, "quote", "bid_px"), poff=0, qty=1)
+    standard(s, ["A", "B"][:feeds], instruments=2, feed_slots=feed_slots)
+    strat_ring(s, 0, 6)
+    lines = ["ab", "cd"]
+    for f, layout in enumerate(layouts):
+        first = packet_payload(layout, 0, empty_packet_quotes(layout, 0, 1, 9000 - 2000 * f))
+        cut = layout["header"] + layout["type_off"] + 1
+        s.emit("feed %s lines=%s" % (frame_pcap(out, "ab_empty_packet_cut_%d" % f, [cut_frame(first, cut, feed=f)]),
+                                     lines[f][0]))
+        s.emit("feed %s lines=%s skew=300" % (pcap_of(out, "ab_empty_packet_whole_%d" % f, [first], feed=f),
+                                              lines[f][1]))
+    s.emit("drain")
+    for f in range(feeds):
+        s.read(Script.feed_reg(f, 0x28))
+        s.read(Script.feed_reg(f, 0x18), val=0)
+    for f, layout in enumerate(layouts):
+        empty_packet_feed(s, out, "ab_empty_packet_%d" % f, layout, f, lines[f], 4, 1, 9000 - 2000 * f)
+    s.emit("drain")
+    for f in range(feeds):
+        s.read(Script.feed_reg(f, 0x00), val=0)
+        s.read(Script.feed_reg(f, 0x18), val=20)
+        s.read(Script.feed_reg(f, 0x1C), val=8)
+        s.read(Script.feed_reg(f, 0x20), val=0)
+        s.read(Script.feed_reg(f, 0x28))
+        s.emit("next-seq %d val=36" % f)
+        s.table(None, UNIT_BOOK + f, 0, 1, read=True)
+    counters(s, 0, orders=5 * feeds)
+    s.emit("rings")
+    s.emit("records 0 kind=4 count=0")
+    s.emit("records 0 kind=5 count=0")
 
 
 # ----------------------------------------------------------------------------
