@@ -47,6 +47,15 @@ on its own against its strategy's kill switch,
 quantity and notional limits and token bucket, while the band, exposure and
 position decisions are checked by matching the model's.
 
+Where queues may overflow, a frame that fits several identical open orders
+of one strategy goes to the first of them whose own bound (Interface
+Specification, Reaction) it meets, and the orders before it count as
+rejected for a full queue. Every sent order is checked against its own
+bound. An order of a strategy that fired in several ways may be sent as any
+way that the model cannot rule out, and ``EXTRA`` is compared as a range
+until the frame shows which way was sent. Counters whose outcome the
+specification leaves open are compared the same way.
+
 Register map and register port
 ------------------------------
 
@@ -128,9 +137,15 @@ there.
        (R8). A clear accepted while buffered packets of the stale feed are
        read: an order whose deciding byte can be read in the 8 cycles before
        the write is free, one read after it is sent and one read earlier is
-       not.
-     - ``ab_lost_both``, ``ab_stale_gen``, ``stale_clear_held`` (both
-       builds)
+       not. A clear accepted while packets of the stale feed pass at once,
+       each firing strategy firing in two ways whose deciding bytes are 3
+       cycles apart, so that the frame of either way is accepted where the
+       first is free or the two may fire in either order, and no other
+       frame is. A clear naming the generation before the current one,
+       accepted among such packets, fires nothing, also for the ways that
+       the model held back for it.
+     - ``ab_lost_both``, ``ab_stale_gen``, ``stale_clear_held``,
+       ``stale_clear_two_ways``, ``stale_clear_old`` (both builds)
    * - Verdict commit
      - A corrupt sequence field with a bad FCS changes neither H nor a line's
        dead state, a bad verdict after decode rolls H back, and held packets
@@ -147,8 +162,16 @@ there.
        and type bytes. H moves past its messages, none is delivered, no gap
        or stale record is written and line B's later copy counts as a
        duplicate. The model's H and the block's ``NEXT_SEQ``, ``MSG_COUNT``,
-       ``DUP_COUNT`` and ``GAP_COUNT`` are compared.
-     - ``ab_cut_header``, ``ab_cut_first_beat`` (both builds)
+       ``DUP_COUNT``, ``GAP_COUNT`` and ``TRUNC`` are compared. A copy that
+       ends after the first message's length field counts in ``TRUNC``,
+       while the count of a copy that ends on a message boundary or inside
+       its header is left open. Copies that carry their header and no
+       message bytes, each right before a whole packet and one of them read
+       from its elastic buffer, change no book entry and fire nothing
+       (Layout A, and Layout B with Ethernet padding on feed 1 of the spread
+       build).
+     - ``ab_cut_header``, ``ab_cut_first_beat``, ``ab_empty_packet`` (both
+       builds)
    * - Gap arbitration
      - B fills a gap that A later duplicates, hole timeout, a full buffer, a
        line 4,096 messages behind declared dead and its return, reordering,
@@ -205,10 +228,12 @@ there.
        stale records, a full session ring holding its grants (R7), rejects
        on every message coalesced (R15), histogram totals and window
        isolation. Random host tail writes on session rings of 4 and 1,024
-       records with orders and host frames on both sessions.
+       records with orders and host frames on both sessions. Sent records
+       of orders decided on either feed, each with its own feed bit.
      - ``ring_wrap``, ``ring_full``, ``ring_gap``, ``ring_session_full``,
        ``ring_session_random``,
-       ``reject_coalesce``, ``hist_totals``, ``window_isolation``
+       ``reject_coalesce``, ``hist_totals``, ``window_isolation``,
+       ``ring_feed_sent`` (spread)
    * - Way counters
      - Three ways of one strategy fire on one message in one cycle, and two
        ways of another strategy have a pair mismatch in one cycle, so the

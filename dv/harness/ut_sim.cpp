@@ -1660,8 +1660,10 @@ void Harness::check_rings() {
       if (!same)
         fail("strategy " + std::to_string(st) + " sent record " + std::to_string(i) + ": message " +
              std::to_string(r.word(1)) + " price " + std::to_string(int32_t(r.word(8))) + " qty " +
-             std::to_string(r.word(9)) + ", order on message " + std::to_string(order.msg_seq) + " price " +
-             std::to_string(int32_t(order.price)) + " qty " + std::to_string(order.qty));
+             std::to_string(r.word(9)) + " session and feed word " + hex32(r.word(3)) + ", order on message " +
+             std::to_string(order.msg_seq) + " price " + std::to_string(int32_t(order.price)) + " qty " +
+             std::to_string(order.qty) + " session " + std::to_string(order.session) + " feed " +
+             std::to_string(order.feed));
     }
     uint64_t rejects = 0, reject_records = 0;
     for (int reason = 1; reason < 16; reason++) {

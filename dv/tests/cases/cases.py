@@ -2547,10 +2547,9 @@ def ab_empty_packet(s, out):
         return slot_word(st, quote_b, instr, [(field(LAYOUT_B, "quote", "bid_sz"), CMP_EQ, 99)], tmpl=st,
                          psrc=field(LAYOUT_B, "quote", "bid_px"), poff=0, qty=1)
     standard(s, ["A", "B"][:feeds], instruments=2, feed_slots=feed_slots)
-    strat_ring(s, 0, 6)
     lines = ["ab", "cd"]
     for f, layout in enumerate(layouts):
-        first = packet_payload(layout, 0, empty_packet_quotes(layout, 0, 1, 9000 - 2000 * f))
+        first = packet_payload(layout, 0, empty_packet_quotes(layout, 0, 0, 9000 - 2000 * f))
         cut = layout["header"] + layout["type_off"] + 1
         s.emit("feed %s lines=%s" % (frame_pcap(out, "ab_empty_packet_cut_%d" % f, [cut_frame(first, cut, feed=f)]),
                                      lines[f][0]))
@@ -2561,7 +2560,7 @@ def ab_empty_packet(s, out):
         s.read(Script.feed_reg(f, 0x28))
         s.read(Script.feed_reg(f, 0x18), val=0)
     for f, layout in enumerate(layouts):
-        empty_packet_feed(s, out, "ab_empty_packet_%d" % f, layout, f, lines[f], 4, 1, 9000 - 2000 * f)
+        empty_packet_feed(s, out, "ab_empty_packet_%d" % f, layout, f, lines[f], 4, 0, 9000 - 2000 * f)
     s.emit("drain")
     for f in range(feeds):
         s.read(Script.feed_reg(f, 0x00), val=0)
@@ -2570,11 +2569,22 @@ def ab_empty_packet(s, out):
         s.read(Script.feed_reg(f, 0x20), val=0)
         s.read(Script.feed_reg(f, 0x28))
         s.emit("next-seq %d val=36" % f)
-        s.table(None, UNIT_BOOK + f, 0, 1, read=True)
+        s.table(None, UNIT_BOOK + f, 0, 0, read=True)
     counters(s, 0, orders=5 * feeds)
+
+
+@spread_case
+def ring_feed_sent(s, out):
+    # Strategy 0 fires on both feeds, and its ring holds a sent record for
+    # every order, whose feed bit names the feed of the deciding message.
+    standard(s, "A", instruments=2, slot_for=lambda st, instr: firing_slot(st, instr) if st == 0 else None)
+    strat_ring(s, 0, 6)
+    s.emit("feed %s lines=ab" % pcap_of(out, "ring_feed_sent_0", four_quotes(0, 4)))
+    s.emit("feed %s lines=cd skew=100" % pcap_of(out, "ring_feed_sent_1", four_quotes(0, 4, price=7000), feed=1))
+    s.emit("drain")
+    counters(s, 0, orders=8)
     s.emit("rings")
-    s.emit("records 0 kind=4 count=0")
-    s.emit("records 0 kind=5 count=0")
+    s.emit("records 0 kind=1 count=8")
 
 
 # ----------------------------------------------------------------------------
