@@ -2677,7 +2677,8 @@ bool Harness::parse_line(const std::string& line) {
     opt_.allow_queue_full = true;
   } else if (op == "allow" && words.size() == 2 && words[1] == "no_orders") {
     opt_.allow_no_orders = true;
-  } else if (op == "reach" && words.size() == 2 && (words[1] == "either_way" || words[1] == "clear_missed")) {
+  } else if (op == "reach" && words.size() == 2 &&
+             (words[1] == "either_way" || words[1] == "free_first" || words[1] == "clear_missed")) {
     opt_.reach.push_back(words[1]);
   } else if (op == "regmap" && words.size() == 2) {
     regcheck_map(regcheck_, int(number(words[1])));
@@ -3799,10 +3800,14 @@ int Harness::run() {
     std::printf("orders firm %zu, free sent %zu, free unsent %zu\n", firm, free_sent, free_unsent);
     std::printf("%s: %llu ways on a stale feed waited for a CLEAR that left it stale\n",
                 opt_.name.c_str(), (unsigned long long)model_.stats.clear_missed);
-    std::printf("%s: %llu firm orders of a firm way behind free ways, %llu sent as a later way\n", opt_.name.c_str(),
-                (unsigned long long)model_.stats.either_way, (unsigned long long)later_way_);
+    std::printf("%s: %llu firm orders that may be sent as more than one way, %llu of them behind a free way, %llu "
+                "sent as a later way\n",
+                opt_.name.c_str(), (unsigned long long)model_.stats.either_way,
+                (unsigned long long)model_.stats.free_first, (unsigned long long)later_way_);
     for (const std::string& name : opt_.reach) {
-      uint64_t count = name == "either_way" ? model_.stats.either_way : model_.stats.clear_missed;
+      uint64_t count = name == "either_way"   ? model_.stats.either_way
+                       : name == "free_first" ? model_.stats.free_first
+                                              : model_.stats.clear_missed;
       if (count == 0) fail("the run never reached the model case " + name);
     }
   }

@@ -2005,6 +2005,7 @@ void Model::select(std::vector<std::vector<ModelOrder>>& fired, uint64_t at, siz
     int extra_min = firm_ways > 0 ? firm_ways - 1 : 0;
     int extra_max = int(ways.size()) - 1;
     if (firm && chosen.size() > 1) stats.either_way++;
+    if (firm && chosen.size() > 1 && ways[chosen[0]].optional) stats.free_first++;
     strat_[s].extra += uint32_t(extra_min);
     strat_[s].extra_open += uint32_t(extra_max - extra_min);
 

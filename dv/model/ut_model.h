@@ -198,7 +198,8 @@ struct ModelStats {
   uint64_t dead = 0;
   uint64_t stale_fires = 0;           // messages of a stale feed, which fire nothing
   uint64_t clear_missed = 0;          // ways on a stale feed whose queued CLEAR did not clear it
-  uint64_t either_way = 0;            // firm orders whose first firing way was free
+  uint64_t either_way = 0;            // firm orders that may be sent as more than one way
+  uint64_t free_first = 0;            // of these, those whose first way may not have fired
 };
 
 // event ring of a strategy or transmit ring of a session

@@ -2413,43 +2413,53 @@ def stale_clear_held(s, out):
 # ----------------------------------------------------------------------------
 CLEAR_LIVE_WAITS = (46, 55, 64, 73, 82, 91, 100, 109)
 CLEAR_LIVE_ASK_SIZE = 77
+CLEAR_LIVE_TIME = 0x5A5A
 
 
 def two_way_slots(s):
-    """Strategy st fires on quotes of instrument 2*st in two ways.
+    """Strategy st fires in two ways on quotes of instrument 2*st and on
+    depth messages of instrument 2*st+16.
 
-    Way st decides on the instrument field and prices at 5000+st. Way
-    (st+4)%8 decides on the ask size, the last field, and prices at 6000+st,
-    so the two frames differ and each tells which way was sent.
+    Way st decides on the instrument field. Way (st+4)%8 decides on the last
+    field, the ask size of a quote 3 cycles later or the time of a depth
+    message 8 cycles later. Each way has its own price, so the frame tells
+    which way was sent.
     """
     build = s.build
-    quote = type_index(LAYOUT_A, "quote")
+    quote, depth = type_index(LAYOUT_A, "quote"), type_index(LAYOUT_A, "depth")
 
     def first(st, instr):
-        if st >= WAYS or instr != 2 * st:
+        if st >= WAYS:
             return None
-        return slot_word(st, quote, instr, [], tmpl=st, psrc=OPD_ZERO, poff=5000 + st, qty=1)
+        if instr == 2 * st:
+            return slot_word(st, quote, instr, [], tmpl=st, psrc=OPD_ZERO, poff=5000 + st, qty=1)
+        if instr == 2 * st + 16:
+            return slot_word(st, depth, instr, [], tmpl=st, psrc=OPD_ZERO, poff=5100 + st, qty=1)
+        return None
 
-    standard(s, LAYOUT_A, instruments=2 * WAYS, slot_for=first)
-    ask_sz = field(LAYOUT_A, "quote", "ask_sz")
+    standard(s, LAYOUT_A, instruments=2 * WAYS + 16, slot_for=first)
+    last = [(quote, 0, field(LAYOUT_A, "quote", "ask_sz"), CLEAR_LIVE_ASK_SIZE, 6000),
+            (depth, 16, field(LAYOUT_A, "depth", "time"), CLEAR_LIVE_TIME, 6100)]
     for st in range(WAYS):
-        instr, way = 2 * st, (st + 4) % WAYS
-        row = row_of(build, st, instr)
-        word = slot_word(st, quote, instr, [(ask_sz, CMP_EQ, CLEAR_LIVE_ASK_SIZE)], tmpl=st, psrc=OPD_ZERO,
-                         poff=6000 + st, qty=1)
-        s.table(None, UNIT_TRG, TBL_ARM, instr, Bits().set(0, 1, 1).set(1, 3, way).set(4, 9, row))
-        for _ in range(2):
-            s.table(None, UNIT_TRG, TBL_SLOT, way << 9 | row, word)
-            s.emit("switch %d" % st)
+        way = (st + 4) % WAYS
+        for type_entry, offset, last_field, value, price in last:
+            instr = 2 * st + offset
+            row = row_of(build, st, instr)
+            word = slot_word(st, type_entry, instr, [(last_field, CMP_EQ, value)], tmpl=st, psrc=OPD_ZERO,
+                             poff=price + st, qty=1)
+            s.table(None, UNIT_TRG, TBL_ARM, instr, Bits().set(0, 1, 1).set(1, 3, way).set(4, 9, row))
+            for _ in range(2):
+                s.table(None, UNIT_TRG, TBL_SLOT, way << 9 | row, word)
+                s.emit("switch %d" % st)
 
 
 def clear_live_case(s, out, name, old):
     # Each round line A's copy of one packet is decoded and fails its FCS, so
     # the feed goes stale with a new generation. Then three packets pass at
-    # once on line A, every other message a quote on which one strategy fires
-    # in both of its ways, and a CLEAR is accepted while they arrive, each
-    # round a little later. With old set, the CLEAR names the generation
-    # before the current one and leaves the feed stale.
+    # once on line A, every other message a quote or a depth message on which
+    # one strategy fires in both of its ways, and a CLEAR is accepted while
+    # they arrive, each round a little later. With old set, the CLEAR names
+    # the generation before the current one and leaves the feed stale.
     two_way_slots(s)
     seq, fired = 0, 0
     for number, wait in enumerate(CLEAR_LIVE_WAITS):
@@ -2463,12 +2473,17 @@ def clear_live_case(s, out, name, old):
         for _ in range(3):
             msgs = []
             for m in range(8):
-                if m % 2:
-                    msgs.append(quote_at(1, 9100 + m, 5))
-                else:
-                    msgs.append(message(LAYOUT_A, "quote", instr=2 * (fired % WAYS), bid_px=9200 + fired,
-                                        ask_px=9250 + fired, bid_sz=5, ask_sz=CLEAR_LIVE_ASK_SIZE))
+                st = fired % WAYS
+                if m % 4 == 0:
+                    msgs.append(message(LAYOUT_A, "quote", instr=2 * st, bid_px=9200 + fired, ask_px=9250 + fired,
+                                        bid_sz=5, ask_sz=CLEAR_LIVE_ASK_SIZE))
                     fired += 1
+                elif m % 4 == 2:
+                    msgs.append(message(LAYOUT_A, "depth", instr=2 * st + 16, bid_px=9200 + fired,
+                                        ask_px=9250 + fired, bid_sz=5, ask_sz=5, time=CLEAR_LIVE_TIME))
+                    fired += 1
+                else:
+                    msgs.append(quote_at(1, 9100 + m, 5))
             frames.append(packet_payload(LAYOUT_A, seq, msgs))
             seq += 8
         s.emit("feed %s lines=ab skew=300" % pcap_of(out, "%s_%d" % (name, number), frames, spacing=None))
@@ -2493,6 +2508,7 @@ def clear_live_case(s, out, name, old):
 @case
 def stale_clear_two_ways(s, out):
     s.emit("reach either_way")
+    s.emit("reach free_first")
     clear_live_case(s, out, "stale_clear_two_ways", old=False)
 
 
