@@ -1089,7 +1089,7 @@ void Model::handle(uint64_t cycle, const Event& event) {
         }
         list.resize(kept);
       }
-      select(fired, event.at, event.start);
+      select(fired, event.at);
       return;
     }
   }
@@ -1961,22 +1961,20 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
     Event event;
     event.kind = Event::kSelect;
     event.feed = f;
-    event.start = base;
     event.at = now_;
     event.received = packet.frame.cycle_of(base + start);
     event.fired = std::make_shared<std::vector<std::vector<ModelOrder>>>(std::move(fired));
     schedule(wait_until, event);
     return;
   }
-  select(fired, now_, base);
+  select(fired, now_);
 }
 
 // One order per strategy, first in time, then lowest way. A way fires once
 // its slot has been read, so ways whose deciding bytes are read within
 // kFireWindow cycles of each other may fire in either order. The message's
 // cycle times the risk gate.
-void Model::select(std::vector<std::vector<ModelOrder>>& fired, uint64_t at, size_t base) {
-  (void)base;
+void Model::select(std::vector<std::vector<ModelOrder>>& fired, uint64_t at) {
   for (int s = 0; s < kStrats; s++) {
     std::vector<ModelOrder>& ways = fired[s];
     if (ways.empty()) continue;
@@ -2070,8 +2068,8 @@ void Model::risk(ModelOrder& order, uint64_t cycle) {
   order.risk_cycle = cycle;
   order.reason = risk_check(order, cycle);
 
-  // The other ways the order may be meet the gate in the same state. Where
-  // they would end differently the outcome cannot be predicted.
+  // Every other way that the order may be meets the gate in the same state,
+  // and where they would end differently the outcome cannot be predicted.
   for (ModelOrder& alternative : order.alternatives) {
     alternative.reason = risk_check(alternative, std::max(alternative.risk_cycle, s.bucket_cycle));
     if (alternative.reason != order.reason) {

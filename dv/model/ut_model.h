@@ -251,8 +251,8 @@ class Model {
     strat_[strat].reason_count[reason]++;
   }
   void add_aborted(int strat) { strat_[strat].aborted++; }
-  // The order was sent as way k of its selection order, so the ways ahead of
-  // it did not fire.
+  // The order was sent as its first way (0) or as one of its alternatives,
+  // which settles what its message added to EXTRA.
   void resolve(int order, size_t way);
   // how far above the returned value a register may read, for counters of
   // cases whose outcome is free
@@ -508,7 +508,7 @@ class Model {
   void drop_packet(int feed, const PacketRef& packet);
   uint64_t timer_expiry(int feed) const;
   int leg_stale(int feed, uint64_t read) const;
-  void select(std::vector<std::vector<ModelOrder>>& fired, uint64_t at, size_t base);
+  void select(std::vector<std::vector<ModelOrder>>& fired, uint64_t at);
   int stale_state(int feed, uint64_t first, uint64_t last, uint64_t* queued = nullptr) const;
   void decode(int feed, const PacketRef& packet, uint32_t first_index, uint64_t cycle);
   void message(int feed, const PacketRef& packet, size_t start, size_t length, int type_index, uint32_t seq,
