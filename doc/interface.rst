@@ -588,8 +588,9 @@ message ends.
 Each strategy sends at most one order per message. The first of its ways to
 fire sends the order, and among ways firing in the same cycle the lowest way.
 A way fires once its slot row has been read, so between two ways of one
-strategy whose deciding bytes are received no more than 3 cycles apart the
-order is free.
+strategy whose deciding bytes are received no more than 3 cycles apart,
+either way can send the order.
+
 Every later firing way of that strategy for that message is counted in
 ``EXTRA``. Both counters count ways, not cycles. Three ways of one strategy
 that fire on one message in the same cycle add 2 to ``EXTRA``, and in the
