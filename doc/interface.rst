@@ -387,6 +387,7 @@ Case                                        Action
 Message index below the arbiter's skip      framed, not delivered
 Type code not programmed                    skipped by its length, counted
 Length below 4 or past the packet end       rest of the packet skipped, counted
+Packet ends before its C messages           counted as a cut packet (``TRUNC``)
 More bytes after C messages                 ignored
 Instrument 16,384 or above                  no book update, no trigger, counted
 Message bytes older than ``AGE_LIMIT``      book updated, no trigger fires
@@ -1020,7 +1021,8 @@ Bytes   Bits      Field
 4..7              message sequence, or first sequence of a range
 8..11             last message sequence of coalesced rejects, or of a range
 12..15  3:0       session
-12..15  8         feed
+12..15  8         feed (gap, stale and dead events, and the deciding message of
+                  a sent or aborted order)
 12..15  9         line (dead events)
 16..23            receive stamp, nanoseconds
 24..31            transmit stamp, nanoseconds (sent, aborted on the wire,

@@ -91,7 +91,8 @@ module ut_host_evt_stage (
   localparam XS_QTY_LSB = 105;
   localparam XS_CLORD_LSB = 137;
   localparam XS_SEQ_LSB = 169;
-  localparam XS_W = 201;
+  localparam XS_FEED = 201;
+  localparam XS_W = 202;
 
   // ==========================================================================
   // Ports
@@ -168,6 +169,7 @@ module ut_host_evt_stage (
     input [STX_W-1:0] stx;
     begin
       order_slot = {
+        stx[STX_FEED],
         stx[STX_SEQ_LSB+:32],
         stx[STX_CLORD_LSB+:32],
         stx[STX_QTY_LSB+:32],
@@ -686,6 +688,7 @@ module ut_host_evt_stage (
       rec_o[RC_QTY_LSB+:32]    = xs[XS_QTY_LSB+:32];
       rec_o[RC_CLORD_LSB+:32]  = xs[XS_CLORD_LSB+:32];
       rec_o[RC_TCPSEQ_LSB+:32] = xs[XS_SEQ_LSB+:32];
+      rec_o[RC_FEED]           = xs[XS_FEED];
     end else begin
       // coalesced rejects of one reason
       rec_o[RC_KIND_LSB+:4]   = EV_REJECT;

@@ -66,13 +66,12 @@ module ut_sched (
   // one maximum order frame and its gap on the wire, 148 bytes
   localparam [AGE_W-1:0] IDLE_CYCLES = 6'd37;
 
-  // No unit reads the trigger way and row, the feed, the mid or the
-  // instrument of an order after the risk gate. They are cleared on entry,
-  // so that their queue and grant flops fall away in synthesis.
+  // No unit reads the trigger way and row, the mid or the instrument of an
+  // order after the risk gate. They are cleared on entry, so that their queue
+  // and grant flops fall away in synthesis. The feed stays for the sent record.
   localparam [ORD_W-1:0] ORD_DROP =
       ({{(ORD_W - WAY_W) {1'b0}}, {WAY_W{1'b1}}} << ORD_WAY_LSB) |
       ({{(ORD_W - ROW_W) {1'b0}}, {ROW_W{1'b1}}} << ORD_ROW_LSB) |
-      ({{(ORD_W - FEED_W) {1'b0}}, {FEED_W{1'b1}}} << ORD_FEED) |
       ({{(ORD_W - 32) {1'b0}}, {32{1'b1}}} << ORD_MID_LSB) |
       ({{(ORD_W - INSTR_W) {1'b0}}, {INSTR_W{1'b1}}} << ORD_INSTR_LSB);
 

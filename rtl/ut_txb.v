@@ -223,6 +223,7 @@ module ut_txb (
   reg [QTY_W-1:0] txb_frame_qty_q;
   reg [SEQ_W-1:0] txb_frame_seq_q;
   reg [SEQ_W-1:0] txb_frame_mseq_q;
+  reg txb_frame_feed_q;
   reg [SEQ_W-1:0] txb_frame_ack_q;
   reg [15:0] txb_frame_window_q;
   reg [31:0] txb_frame_clord_q;
@@ -259,6 +260,7 @@ module ut_txb (
         txb_frame_qty_q <= {QTY_W{1'b0}};
         txb_frame_seq_q <= (txb_host_tcp && host_retx_o) ? txb_host_tcp_seq : txb_session_snd_nxt;
         txb_frame_mseq_q <= {SEQ_W{1'b0}};
+        txb_frame_feed_q <= 1'b0;
         txb_frame_ack_q <= {SEQ_W{1'b0}};
         txb_frame_window_q <= 16'd0;
         txb_frame_clord_q <= 32'd0;
@@ -271,6 +273,7 @@ module ut_txb (
         txb_frame_qty_q    <= txb_gr_qty;
         txb_frame_seq_q    <= txb_session_snd_nxt;
         txb_frame_mseq_q   <= gr_i[GR_ORD_LSB+ORD_SEQ_LSB+:SEQ_W];
+        txb_frame_feed_q   <= gr_i[GR_ORD_LSB+ORD_FEED];
         txb_frame_ack_q    <= txb_session_ack;
         txb_frame_window_q <= txb_session_window;
         txb_frame_clord_q  <= txb_session_clord;
@@ -643,6 +646,7 @@ module ut_txb (
       stx_o[STX_DEC_LSB+:STAMP_W]       <= txb_frame_dec_q;
       stx_o[STX_TXC_LSB+:STAMP_W]       <= txb_frame_txc_q;
       stx_o[STX_MSEQ_LSB+:SEQ_W]        <= txb_frame_mseq_q;
+      stx_o[STX_FEED]                   <= txb_frame_feed_q;
       rel_o[REL_STRAT_LSB+:STRAT_W]     <= txb_frame_strat_q;
       rel_o[REL_RSLOT_LSB+:RSLOT_W]     <= txb_frame_rslot_q;
       rel_o[REL_SIDE]                   <= txb_frame_side_q;

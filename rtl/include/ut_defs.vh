@@ -249,7 +249,8 @@ localparam STX_SOF_LSB     = 155;
 localparam STX_DEC_LSB     = 171;
 localparam STX_TXC_LSB     = 187;
 localparam STX_MSEQ_LSB    = 203;
-localparam STX_W           = 235;
+localparam STX_FEED        = 235;
+localparam STX_W           = 236;
 
 // ----------------------------------------------------------------------------
 // Event record: any unit -> host

@@ -133,23 +133,24 @@ weakness found and not yet mended.
   not met for the block. ut_risk_gate and ut_host_limits miss hold by under
   3 ps, ut_book stopped in detailed routing for lack of memory and
   ut_trg_way_slot in macro placement. Their best figures are listed there.
-- The model is still lenient in places. When a strategy's first firing way is
-  free and a later one firm, the model's one order is free. In `risk_rejects`
-  4 orders over their bound pass because a later identical order of a full
-  queue fits it. A stale cause of the message's own feed inside the range of
-  cycles in which a deciding byte can be read makes the order free, so
-  buffered packets read after a gap are not checked (5 orders in
-  `ab_buffer_full`). A way whose deciding frame can be known bad when it is
-  selected is left free when the frame's last FCS byte comes within 12 cycles
-  of the latest read of its deciding byte, because the specification gives
-  no cycle for the selection. Leg reads within 4 cycles of the model's
-  estimate of a gap are left free. A free order left unsent returns its bucket
-  token only when the harness decides it was not sent, so orders decided in
-  between see one token less.
-- A way that rests on a `CLEAR` still queued in the model, with the feed left
-  stale by a newer cause, fires nothing in the model, and no test reaches that
-  case. The bound of 8 cycles within which the records of a stale cause are
-  queued (Interface Specification, Book) is shown only by the tests passing.
+- The model is still lenient in places. Where queues may overflow, a frame
+  that fits several identical orders of one strategy goes to the first whose
+  own bound it meets, so an earlier identical order sent late cannot be told
+  from a later one sent in time (3 frames in `risk_rejects`). A stale cause of
+  the message's own feed inside the range of cycles in which a deciding byte
+  can be read makes the order free, so buffered packets read after a gap are
+  not checked (5 orders in `ab_buffer_full`). A way whose deciding frame can
+  be known bad when it is selected is left free when the frame's last FCS byte
+  comes within 12 cycles of the latest read of its deciding byte, because the
+  specification gives no cycle for the selection. Leg reads within 4 cycles
+  of the model's estimate of a gap are left free. A free order left unsent
+  returns its bucket token only when the harness decides it was not sent, so
+  orders decided in between see one token less. Where the ways that one order
+  could be would meet different risk outcomes, the model stops with an error
+  (no test reaches this), and `UNKNOWN` and `AGE_COUNT` are not modelled (the
+  model expects 0).
+- The bound of 8 cycles within which the records of a stale cause are queued
+  (Interface Specification, Book) is shown only by the tests passing.
 - The harness matches an order frame only below the cycle up to which the
   model has handled every event, and never to a frame that starts after the
   first byte of a message still queued in the model. A packet held in an
@@ -162,11 +163,12 @@ weakness found and not yet mended.
   is still decoding or waiting for its verdict is read from the buffer,
   because the feed has one decoder. It waits up to 387 cycles in
   `make test-arb` (a 1,536-byte bad copy).
-- A packet cut short in the beat of its first message byte is checked in the
-  arbiter bench and by `ab_cut_header` and `ab_cut_first_beat`, but the model
-  does not count `TRUNC`, so whether it counts there is unchecked. The
-  decoder's handling of a delivered packet with no message bytes is tested in
-  no bench.
+- `TRUNC` is compared with the model, but the model leaves open the count of
+  a packet that ends on a message boundary or inside its header short of its
+  C messages, which the block counts as the Interface Specification states
+  (`ab_cut_header`, `ab_cut_first_beat` and `ab_empty_packet` read it). A
+  packet that ends inside a two-byte length field (Layout B) stops the model
+  with an error, and no test sends one.
 - `arb_order` is bounded (BMC depth 13 at 16-word, 4-packet buffers), because
   PDR and k-induction did not converge, and `host_firewall` is bounded at
   depth 21.
