@@ -351,7 +351,7 @@ ut_parse     quote    7,023     999      930          +1,330            +1,833
 ut_arb       quote    73,852    11,976   9,883        +702              +1,027
 ut_dec       quote    85,121    12,493   11,127       +383              +1,168
 ut_book      quote    27,812    3,467    3,659        +1,811            +2,172
-ut_trg       quote    315,661   24,865   37,482       +1,193            +1,262
+ut_trg       quote    313,656   24,865   37,277       +1,198            +1,382
 ut_risk      quote    155,320   18,705   21,681       +934              +1,378
 ut_sched     quote    80,685    10,202   10,625       +451              +1,076
 ut_txb       quote    49,145    8,242    6,767        +1,592            +2,055
@@ -364,7 +364,7 @@ ut_parse     spread   7,023     999      930          +1,330            +1,833
 ut_arb       spread   73,852    11,976   9,883        +702              +1,027
 ut_dec       spread   85,121    12,493   11,127       +383              +1,168
 ut_book      spread   28,646    3,640    3,744        +1,830            +2,207
-ut_trg       spread   328,170   26,345   39,183       +1,198            +1,329
+ut_trg       spread   330,924   26,345   39,475       +1,271            +1,455
 ut_risk      spread   373,268   46,992   52,585       +943              +1,390
 ut_sched     spread   183,196   20,452   23,786       +285              +851
 ut_txb       spread   53,561    8,242    7,169        +1,525            +1,962
@@ -374,8 +374,8 @@ ut_host_rx   spread   11,268    1,592    1,453        +1,679            +2,205
 ut_host_tx   spread   904       199      142          +2,154            +2,670
 ============ ======== ========= ======== ============ ================= ==========================
 
-One instance of each unit adds up to 1,007,363 cells and 125,451 flops in
-quote and 1,493,307 cells and 188,788 flops in spread, and the block repeats
+One instance of each unit adds up to 1,005,358 cells and 125,451 flops in
+quote and 1,496,061 cells and 188,788 flops in spread, and the block repeats
 the per-port units. The spread ut_sched is the unit with the least margin
 (+285 ps, from the stamp input into a queue's reject reason). The worst path
 of the spread ut_trg runs from a message field into a way's order register.
