@@ -354,7 +354,7 @@ ut_book      quote    27,812    3,467    3,659        +1,811            +2,172
 ut_trg       quote    313,656   24,865   37,277       +1,198            +1,382
 ut_risk      quote    155,320   18,705   21,681       +934              +1,378
 ut_sched     quote    80,685    10,202   10,625       +451              +1,076
-ut_txb       quote    49,145    8,242    6,767        +1,592            +2,055
+ut_txb       quote    49,243    8,244    6,793        +1,583            +2,064
 ut_host      quote    198,802   32,640   27,438       +1,005            +1,005
 ut_time      quote    4,704     513      619          +1,605            +2,003
 ut_host_rx   quote    6,485     969      848          +1,781            +2,323
@@ -367,7 +367,7 @@ ut_book      spread   28,646    3,640    3,744        +1,830            +2,207
 ut_trg       spread   330,924   26,345   39,475       +1,271            +1,455
 ut_risk      spread   373,268   46,992   52,585       +943              +1,390
 ut_sched     spread   183,196   20,452   23,786       +285              +851
-ut_txb       spread   53,561    8,242    7,169        +1,525            +1,962
+ut_txb       spread   52,944    8,244    7,148        +1,582            +2,091
 ut_host      spread   340,624   55,110   47,642       +667              +667
 ut_time      spread   5,781     559      743          +1,534            +1,979
 ut_host_rx   spread   11,268    1,592    1,453        +1,679            +2,205
