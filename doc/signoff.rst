@@ -599,13 +599,37 @@ Each part has its setting in ``syn/config.mk`` and elaborates as a top. The
 parts configured for the large units are one trigger way with its slot RAM
 (``ut_trg_way_slot``, top in ``syn/ut_trg_way_slot.v``), one risk gate with
 its slot RAMs (``ut_risk_gate``), one arbiter line (``ut_arb_line``), the
-session tables of the first order port (``ut_txb_session``), the host's
-sub-modules ``ut_host_cmd``, ``ut_host_cnt`` and ``ut_host_limits``, ut_book
-at 128 instruments (``INSTRS``, where the book and the leg mirror map to the
-platform's 1R1W register-file macros) and ut_dec at 8 types of 8 fields
-(``TYPE_COUNT``, ``FIELD_COUNT``). ut_host_evt_stage (79,773 cells) has no
-part small enough, and ut_arb, ut_trg and ut_risk have no parameter that
-brings the whole unit under 40,000 cells.
+session tables of the first order port (``ut_txb_session``) and the host's
+sub-modules ``ut_host_cmd``, ``ut_host_cnt``, ``ut_host_limits``,
+``ut_host_regs`` and ``ut_host_evt_regs``, each at full size.
+
+A part does not hold the logic of the unit top that instantiates it, so the
+large units are also laid out whole at reduced counts. Each count is a
+parameter that defaults to the build's value, and the full-size logic of both
+builds was shown unchanged by a Yosys equivalence check of each unit before
+and after the counts became parameters. The reduced settings are listed
+below, with the Yosys cell counts of a generic synthesis against the full
+size.
+
+======== ================================================================= ===============================
+Unit     Reduced counts (``VERILOG_TOP_PARAMS``)                           Generic cells, quote (full)
+======== ================================================================= ===============================
+ut_arb   256-word buffers, 64-word packets, 4 packets, 8 orders a line     19,509 (37,717)
+ut_dec   8 types of 8 fields                                               25,209 (62,967)
+ut_book  128 instruments                                                   not counted
+ut_trg   2 ways, 2 strategies, 256 rows, 2,048 instruments, 2 fields,      29,526 (not counted)
+         2 terms, 2 identifiers, 16 tags
+ut_risk  2 strategies of 64 slots on 2 ways                                38,772 (185,356)
+ut_sched 2 strategies, 4 sessions (8 in spread), 2 verdict ports (4)       15,593 (58,640)
+ut_txb   first order port, 4 sessions (8 in spread), 8 late-fail entries   18,740 (30,035)
+ut_host  2 strategies, 4 sessions, 2 reject reasons, 2 bursts              54,162 (152,491)
+======== ================================================================= ===============================
+
+The reduced units keep every kind of logic of their build (the spread leg
+logic, the four order ports of the spread scheduler, the spread risk gate's
+early rejects and the spread event staging among them), and their memories
+map to the same macro kinds. A reduced unit is not simulated and exists only
+to be laid out.
 
 Layouts that pass
 -----------------
