@@ -355,7 +355,7 @@ ut_trg       quote    313,656   24,865   37,277       +1,198            +1,382
 ut_risk      quote    155,320   18,705   21,681       +934              +1,378
 ut_sched     quote    80,685    10,202   10,625       +451              +1,076
 ut_txb       quote    49,243    8,244    6,793        +1,583            +2,064
-ut_host      quote    198,802   32,640   27,438       +1,005            +1,005
+ut_host      quote    197,816   32,642   27,383       +1,037            +1,037
 ut_time      quote    4,704     513      619          +1,605            +2,003
 ut_host_rx   quote    6,485     969      848          +1,781            +2,323
 ut_host_tx   quote    860       191      133          +2,200            +2,719
@@ -368,14 +368,14 @@ ut_trg       spread   330,924   26,345   39,475       +1,271            +1,455
 ut_risk      spread   373,268   46,992   52,585       +943              +1,390
 ut_sched     spread   183,196   20,452   23,786       +285              +851
 ut_txb       spread   52,944    8,244    7,148        +1,582            +2,091
-ut_host      spread   340,624   55,110   47,642       +667              +667
+ut_host      spread   339,161   55,114   47,556       +647              +647
 ut_time      spread   5,781     559      743          +1,534            +1,979
 ut_host_rx   spread   11,268    1,592    1,453        +1,679            +2,205
 ut_host_tx   spread   904       199      142          +2,154            +2,670
 ============ ======== ========= ======== ============ ================= ==========================
 
-One instance of each unit adds up to 1,005,358 cells and 125,451 flops in
-quote and 1,496,061 cells and 188,788 flops in spread, and the block repeats
+One instance of each unit adds up to 1,004,470 cells and 125,455 flops in
+quote and 1,493,981 cells and 188,794 flops in spread, and the block repeats
 the per-port units. The spread ut_sched is the unit with the least margin
 (+285 ps, from the stamp input into a queue's reject reason). The worst path
 of the spread ut_trg runs from a message field into a way's order register.
@@ -383,9 +383,10 @@ of the spread ut_trg runs from a message field into a way's order register.
 The spread ut_host met its earlier run by only +6 ps, on a path from a ring
 tail register through the capture pick into the session hold flags. Its ring
 full flags are now registers and the pick only selects between two
-precomputed hold outcomes (Architecture, Session transmit rings), which gives
-+667 ps with 32 more flops. Its worst path now runs from the capture pointer
-into a ring's allocation register.
+precomputed hold outcomes (Architecture, Session transmit rings), which gave
++667 ps with 32 more flops. With the feed bit added to the sent record it
+meets by +647 ps, on a path from the capture pointer into a ring's
+allocation register.
 
 ut_dec, ut_trg, ut_risk and ut_host are mapped one sub-module at a time. The
 front end elaborates one module per instance, so the risk gates and trigger
