@@ -568,17 +568,23 @@ ut_trg                                                                 952 s    
 ut_host                                                                703 s          5.0 GB       pass
 ut_arb ut_book ut_risk ut_sched ut_txb                                 673 s          6.5 GB       pass
 ut_rxmac ut_parse ut_dec ut_time ut_host_rx ut_host_tx (default)       262 s          3.2 GB       pass
-ut_sched, present RTL                                                  146 s          1.2 GB       pass
-ut_host, present RTL                                                   467 s          5.1 GB       pass
+ut_sched, before the sent record's feed                                146 s          1.2 GB       pass
+ut_host, before the sent record's feed                                 467 s          5.1 GB       pass
+ut_sched ut_txb, present RTL                                           402 s          not taken    pass
+ut_host, present RTL                                                   675 s          not taken    pass
 ====================================================================== ============== ============ =======
 
-The netlists of ut_arb, ut_book, ut_risk, ut_trg and ut_txb are of the
-present RTL. The ut_sched and ut_host netlists of the first eight runs were
-synthesized before the scheduler's ``WEIGHT`` timing change and the ut_host
-changes (event master hold path, refused reads), so both units and the
-default list were run again on netlists of the present RTL (last three rows).
-ut_trg and ut_host were not run together, because their builds alone take 5.4
-and 5.0 GB.
+The netlists of ut_arb, ut_book and ut_risk are of the present RTL. The
+ut_sched and ut_host netlists of the first eight runs were synthesized before
+the scheduler's ``WEIGHT`` timing change and the ut_host changes (event
+master hold path, refused reads), so both units and the default list were run
+again (rows ten and eleven). The sent record then took the order's feed,
+which changes ut_sched, ut_txb and ut_host, so those three were run once more
+on netlists of the present RTL (last two rows, peak memory not taken). The
+ut_trg netlist of its row predates the rewrite of its arm-entry write, which
+was proven equivalent at full size but was not run as a netlist. ut_trg and
+ut_host were not run together, because their builds alone take 5.4 and 5.0
+GB.
 
 Layout
 ======
@@ -655,6 +661,9 @@ Layout                  Build and sizes               Setup WS / TNS, WC    Hold
 ``ut_host_regs``        quote                         +1,789.0 / 0.0        +42.9 / 0.0          +2,130.3 / 0.0        +20.0 / 0.0
 ``ut_dec``              quote, 8 types of 8 fields    +156.4 / 0.0          +39.9 / 0.0          +1,423.0 / 0.0        +18.0 / 0.0
 ``ut_host_evt_regs``    quote                         +1,070.4 / 0.0        +54.0 / 0.0          +1,490.9 / 0.0        +19.6 / 0.0
+``ut_txb_session``      quote                         +1,116.1 / 0.0        +44.4 / 0.0          +1,487.4 / 0.0        +17.0 / 0.0
+``ut_sched``            quote, reduced                +220.2 / 0.0          +44.1 / 0.0          +1,420.8 / 0.0        +19.1 / 0.0
+``ut_txb``              quote, reduced                +859.8 / 0.0          +35.2 / 0.0          +1,730.7 / 0.0        +7.0 / 0.0
 ======================  ============================  ====================  ===================  ====================  =================
 
 The router violations, areas, run times and peak memory of the same layouts
@@ -679,20 +688,35 @@ Layout                  Build     Command                                       
 ``ut_host_regs``        quote     ``make pnr UNIT=ut_host_regs VARIANT=quote``        0      617                0                   49.0               12 min                2.1 GB
 ``ut_dec``              quote     ``make pnr UNIT=ut_dec VARIANT=quote``              0      3,512              0                   42.8               59 min                8.2 GB
 ``ut_host_evt_regs``    quote     ``make pnr UNIT=ut_host_evt_regs VARIANT=quote``    0      1,843              0                   48.0               31 min                4.8 GB
+``ut_txb_session``      quote     ``make pnr UNIT=ut_txb_session VARIANT=quote``      0      861                0                   48.3               23 min                2.6 GB
+``ut_sched``            quote     ``make pnr UNIT=ut_sched VARIANT=quote``            0      3,113              0                   42.6               60 min                7.1 GB
+``ut_txb``              quote     ``make pnr UNIT=ut_txb VARIANT=quote``              0      4,690              5,586               41.7               93 min                12.8 GB
 ======================  ========  ==================================================  =====  =================  ==================  =================  ====================  ============
 
 ut_host_tx, ut_rxmac (with ut_crc32), ut_time (with ut_time_hist and its RAM),
 ut_host_rx (with ut_fifo, ut_rr_pick and its RAMs) and ut_parse (with ut_csum
 and ut_fifo) are laid out whole. ut_sched_arb is the deficit round robin of
-one order port of ut_sched, ut_txb_patch (with ut_csum) and ut_txb_xgmii
-(with ut_crc32) are parts of ut_txb, and ut_host_regs and ut_host_evt_regs
-are parts of ut_host. ut_dec at 8 types of 8 fields (25,669 cells, against
-85,121 at the builds' 32 types of 12 fields) is the whole decoder,
-ut_dec_table and ut_dec_value included. No layout covers ut_arb, ut_book,
-ut_trg, ut_risk, the rest of ut_sched (its top, queues, buckets and snoop),
-the rest of ut_txb (its top, session tables, verdict unit and host buffer),
-the rest of ut_host, ut_rst_sync, ut_top or any spread-only logic other than
-the spread scheduler's arbiter.
+one order port of ut_sched, ut_txb_patch (with ut_csum), ut_txb_xgmii (with
+ut_crc32) and ut_txb_session are parts of ut_txb, and ut_host_regs and
+ut_host_evt_regs are parts of ut_host. ut_dec at 8 types of 8 fields
+(25,669 cells, against 85,121 at the builds' 32 types of 12 fields) is the
+whole decoder, ut_dec_table and ut_dec_value included. The reduced ut_sched
+(21,970 cells) is the whole scheduler, its top with ut_sched_queue,
+ut_sched_bucket, ut_sched_snoop and ut_sched_arb. The reduced ut_txb of the
+first order port (31,345 cells) is the whole transmit unit, its top with
+ut_txb_session, ut_txb_patch, ut_txb_vd, ut_txb_host, ut_txb_xgmii, ut_csum,
+ut_crc32 and its template RAM on two macros. Both were laid out on the RTL
+before the sent record took the order's feed, which adds one register to
+ut_txb and keeps one bit of each queued order in ut_sched. The cell counts
+are those of the flow's synthesis.
+
+The quote build's ut_rxmac, ut_parse, ut_dec, ut_sched, ut_txb, ut_time,
+ut_host_rx and ut_host_tx are therefore routed with every module they hold.
+No layout covers ut_arb, ut_book, ut_trg, ut_risk, the top and the other
+sub-modules of ut_host (ut_host_axil, ut_host_cmd, ut_host_cnt,
+ut_host_limits, ut_host_evt, ut_host_evt_stage and ut_host_evt_stamp),
+ut_rst_sync, ut_top or any spread-only logic other than the spread
+scheduler's arbiter.
 
 Layouts that missed
 -------------------
@@ -706,20 +730,32 @@ Layout                                 Runs    Stage reached                    
 ``ut_risk_gate``, quote                3       routed, 0 violations             WC setup +546.7 ps, hold -2.5 ps (TNS -2.5); BC setup +1,554.5 ps, hold -1.0 ps (TNS -1.8); 102 min, 7.9 GB
 ``ut_book``, quote, 128 instruments    2       detailed routing, second pass    2,980 violations after the first pass (13,118 after the initial one), WC setup +1,158.4 ps after global routing
 ``ut_host_limits``, quote              1       routed, 0 violations             WC setup +1,036.0 ps, hold +3.5 ps; BC hold -0.6 ps (TNS -0.6); 74 min, 6.1 GB
-``ut_trg_way_slot``, quote             1       macro placement                  none
+``ut_trg_way_slot``, quote             2       detailed routing, first pass     router killed at 13.3 GB at 10 % of its first pass, WC setup +844.8 ps after global routing
+``ut_host_cmd``, quote                 1       detailed routing, first pass     router killed at 10.9 GB with 6,037 violations at 60 % of its first pass
+``ut_risk``, quote, reduced            1       detailed routing, first pass     router killed at 9.4 GB, WC setup +645.0 ps after global routing (36,769 cells)
 =====================================  ======  ===============================  ===============================================================================================================
 
 The last risk gate run took its clock tree and global routing from a run
 without the hold margin, and the ut_host_limits run had none either, so both
 miss hold by less than 3 ps. In the book the router's violations fell at every
 pass, so the 10,680 left after the first pass of its first run were not a
-placement fault. Its detailed router grew to 10.3 GB and was killed when the
-machine ran out of memory in its second pass, as was an earlier risk gate
-router at 6.2 GB. Two detailed routers of these sizes and a test build do not
-fit in 23 GB together. The macro placer of the trigger way ran for 40 minutes
-at about a tenth of a core under a load of 28 without placing its six macros,
-and the run was stopped to give its slot to the book. ut_txb_xgmii missed hold
-by 1.4 ps on its first run and passed on its second, with the hold margin.
+placement fault. The book and the host command block now start at 30 %
+utilisation (``syn/config.mk``), because their first passes left thousands of
+M2 end-of-line and spacing violations, and neither has run since.
+
+The detailed router takes 7 to 13 GB on every layout of over 20,000 cells,
+whether or not it holds macros, and grows through its first pass. The book
+router (10.3 GB), an earlier risk gate router (6.2 GB) and the trigger way,
+host command block and reduced risk unit routers above were killed by the
+kernel's out-of-memory killer while other routers, test builds or
+equivalence runs shared the machine's 23 GB. Later layouts ran their detailed
+routers one at a time, which is how the reduced ut_sched and ut_txb passed.
+The trigger way's second run placed its six macros in minutes on a free
+machine, where its first had stalled for 40 minutes under a load of 28.
+ut_txb_xgmii missed hold by 1.4 ps on its first run and passed on its second,
+with the hold margin. The reduced ut_arb, ut_trg and ut_host (63,326 cells)
+were placed, but their routers were still waiting when these figures were
+taken.
 
 Continuous integration
 ======================
