@@ -461,6 +461,7 @@ class Harness {
   uint64_t stalls_between(int port, uint64_t from, uint64_t to) const;
   uint64_t bucket_release(Replay& replay, uint32_t rate, uint32_t depth) const;
   void bucket_take(Replay& replay, uint64_t start, uint32_t rate, uint32_t depth);
+  void order_buckets_take(const ModelOrder& order, uint64_t start);
   bool reaction_failed_ = false;
   std::string reaction_pattern(const ModelOrder& order, int copy, uint64_t decide, uint64_t start);
   uint64_t orders_sent_ = 0, orders_queue_rejected_ = 0, orders_aborted_ = 0, orders_void_ = 0;
@@ -3092,15 +3093,7 @@ void Harness::match_orders(bool final) {
       orders_aborted_++;
       port_last_end_[size_t(seen.port)] = std::max(port_last_end_[size_t(seen.port)], frame.end_cycle);
       port_frame(seen.port, frame.start_cycle, frame.end_cycle);
-      {
-        uint32_t rate = 0, depth = 0, share_rate = 0, share_depth = 0, mask = 0;
-        model_.axil_read(UT_REG_SESS(order.session, UT_SE_RATE), kAdmin, rate, mask);
-        model_.axil_read(UT_REG_SESS(order.session, UT_SE_DEPTH), kAdmin, depth, mask);
-        model_.axil_read(UT_REG_STRAT(order.strat, UT_SR_SHARE_RATE), kAdmin, share_rate, mask);
-        model_.axil_read(UT_REG_STRAT(order.strat, UT_SR_SHARE_DEPTH), kAdmin, share_depth, mask);
-        bucket_take(session_replay_[order.session], frame.start_cycle, rate, depth & UT_SE_DEPTH_MASK);
-        bucket_take(share_replay_[order.strat], frame.start_cycle, share_rate, share_depth & UT_SR_SHARE_DEPTH_MASK);
-      }
+      order_buckets_take(order, frame.start_cycle);
       continue;
     }
 
@@ -3305,15 +3298,7 @@ void Harness::match_orders(bool final) {
     if (opt_.verbose) std::printf("  deciding byte on%s\n", copy_cycles.c_str());
     port_last_end_[size_t(seen.port)] = frame.end_cycle;
     port_frame(seen.port, frame.start_cycle, frame.end_cycle);
-    {
-      uint32_t rate = 0, depth = 0, share_rate = 0, share_depth = 0, mask = 0;
-      model_.axil_read(UT_REG_SESS(order.session, UT_SE_RATE), kAdmin, rate, mask);
-      model_.axil_read(UT_REG_SESS(order.session, UT_SE_DEPTH), kAdmin, depth, mask);
-      model_.axil_read(UT_REG_STRAT(order.strat, UT_SR_SHARE_RATE), kAdmin, share_rate, mask);
-      model_.axil_read(UT_REG_STRAT(order.strat, UT_SR_SHARE_DEPTH), kAdmin, share_depth, mask);
-      bucket_take(session_replay_[order.session], frame.start_cycle, rate, depth & UT_SE_DEPTH_MASK);
-      bucket_take(share_replay_[order.strat], frame.start_cycle, share_rate, share_depth & UT_SR_SHARE_DEPTH_MASK);
-    }
+    order_buckets_take(order, frame.start_cycle);
   }
   seen_ = later;
 }
@@ -3430,6 +3415,17 @@ void Harness::bucket_take(Replay& replay, uint64_t start, uint32_t rate, uint32_
   if (start > replay.cycle) replay.level = std::min(full, replay.level + uint64_t(rate) * (start - replay.cycle));
   replay.cycle = std::max(replay.cycle, start);
   replay.level = replay.level >= UT_RATE_ONE ? replay.level - UT_RATE_ONE : 0;
+}
+
+// session and share buckets of an order frame that started on the wire
+void Harness::order_buckets_take(const ModelOrder& order, uint64_t start) {
+  uint32_t rate = 0, depth = 0, share_rate = 0, share_depth = 0, mask = 0;
+  model_.axil_read(UT_REG_SESS(order.session, UT_SE_RATE), kAdmin, rate, mask);
+  model_.axil_read(UT_REG_SESS(order.session, UT_SE_DEPTH), kAdmin, depth, mask);
+  model_.axil_read(UT_REG_STRAT(order.strat, UT_SR_SHARE_RATE), kAdmin, share_rate, mask);
+  model_.axil_read(UT_REG_STRAT(order.strat, UT_SR_SHARE_DEPTH), kAdmin, share_depth, mask);
+  bucket_take(session_replay_[order.session], start, rate, depth & UT_SE_DEPTH_MASK);
+  bucket_take(share_replay_[order.strat], start, share_rate, share_depth & UT_SR_SHARE_DEPTH_MASK);
 }
 
 // Message, deciding field, copy and line timing of a measured order
