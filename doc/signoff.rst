@@ -542,7 +542,11 @@ netlists of the unit synthesis table, run one netlist at a time (``make
 netlist-x-<build>-<unit>``, the same check that ``make netlist-x`` runs over
 the whole list). The netlists of ut_txb after its last change, and those of
 ut_host and ut_sched in both builds, ut_dec (quote) and ut_time in both
-builds on the present RTL, were checked again the same way.
+builds on the present RTL, were checked again the same way. So were the
+netlists of ut_sched, ut_txb and ut_host in both builds after the sent record
+took the order's feed, and of ut_trg in both builds after its arm-entry write
+was rewritten. The ut_time netlist predates the one bit that this adds to the
+transmit record, which ut_time takes in but does not use.
 
 ``make netlist-top`` builds the harness with unit netlists in place of their
 RTL and runs ``main_b``. Each instance of a unit named in ``GL_TOP_UNITS``
