@@ -545,8 +545,9 @@ ut_host and ut_sched in both builds, ut_dec (quote) and ut_time in both
 builds on the present RTL, were checked again the same way. So were the
 netlists of ut_sched, ut_txb and ut_host in both builds after the sent record
 took the order's feed, and of ut_trg in both builds after its arm-entry write
-was rewritten. The ut_time netlist predates the one bit that this adds to the
-transmit record, which ut_time takes in but does not use.
+was rewritten, and of ut_time in both builds, whose transmit record input is
+one bit wider (the same cells and slack as before). ``make netlist-top
+GL_TOP_UNITS=ut_time`` passes ``main_b`` on that netlist (135 s).
 
 ``make netlist-top`` builds the harness with unit netlists in place of their
 RTL and runs ``main_b``. Each instance of a unit named in ``GL_TOP_UNITS``
