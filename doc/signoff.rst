@@ -669,6 +669,7 @@ Layout                  Build and sizes               Setup WS / TNS, WC    Hold
 ``ut_txb_session``      quote                         +1,116.1 / 0.0        +44.4 / 0.0          +1,487.4 / 0.0        +17.0 / 0.0
 ``ut_sched``            quote, reduced                +220.2 / 0.0          +44.1 / 0.0          +1,420.8 / 0.0        +19.1 / 0.0
 ``ut_txb``              quote, reduced                +859.8 / 0.0          +35.2 / 0.0          +1,730.7 / 0.0        +7.0 / 0.0
+``ut_arb``              quote, reduced                +377.3 / 0.0          +30.8 / 0.0          +1,519.8 / 0.0        +13.7 / 0.0
 ======================  ============================  ====================  ===================  ====================  =================
 
 The router violations, areas, run times and peak memory of the same layouts
@@ -696,6 +697,7 @@ Layout                  Build     Command                                       
 ``ut_txb_session``      quote     ``make pnr UNIT=ut_txb_session VARIANT=quote``      0      861                0                   48.3               23 min                2.6 GB
 ``ut_sched``            quote     ``make pnr UNIT=ut_sched VARIANT=quote``            0      3,113              0                   42.6               60 min                7.1 GB
 ``ut_txb``              quote     ``make pnr UNIT=ut_txb VARIANT=quote``              0      4,690              5,586               41.7               93 min                12.8 GB
+``ut_arb``              quote     ``make pnr UNIT=ut_arb VARIANT=quote``              0      4,066              5,586               41.3               120 min               11.6 GB
 ======================  ========  ==================================================  =====  =================  ==================  =================  ====================  ============
 
 ut_host_tx, ut_rxmac (with ut_crc32), ut_time (with ut_time_hist and its RAM),
@@ -713,11 +715,13 @@ ut_txb_session, ut_txb_patch, ut_txb_vd, ut_txb_host, ut_txb_xgmii, ut_csum,
 ut_crc32 and its template RAM on two macros. Both were laid out on the RTL
 before the sent record took the order's feed, which adds one register to
 ut_txb and keeps one bit of each queued order in ut_sched. The cell counts
-are those of the flow's synthesis.
+are those of the flow's synthesis. The reduced ut_arb (28,186 cells) is the
+whole A/B arbiter, its top with ut_arb_feed, both ut_arb_line instances with
+ut_arb_ebuf and their elastic buffers on one macro each, and ut_fifo.
 
-The quote build's ut_rxmac, ut_parse, ut_dec, ut_sched, ut_txb, ut_time,
-ut_host_rx and ut_host_tx are therefore routed with every module they hold.
-No layout covers ut_arb, ut_book, ut_trg, ut_risk, the top and the other
+The quote build's ut_rxmac, ut_parse, ut_arb, ut_dec, ut_sched, ut_txb,
+ut_time, ut_host_rx and ut_host_tx are therefore routed with every module they hold.
+No layout covers ut_book, ut_trg, ut_risk, the top and the other
 sub-modules of ut_host (ut_host_axil, ut_host_cmd, ut_host_cnt,
 ut_host_limits, ut_host_evt, ut_host_evt_stage and ut_host_evt_stamp),
 ut_rst_sync, ut_top or any spread-only logic other than the spread
@@ -758,8 +762,8 @@ routers one at a time, which is how the reduced ut_sched and ut_txb passed.
 The trigger way's second run placed its six macros in minutes on a free
 machine, where its first had stalled for 40 minutes under a load of 28.
 ut_txb_xgmii missed hold by 1.4 ps on its first run and passed on its second,
-with the hold margin. The reduced ut_arb, ut_trg and ut_host (63,326 cells)
-were placed, but their routers were still waiting when these figures were
+with the hold margin. The reduced ut_trg and ut_host (63,326 cells) were
+placed, but their routers were still waiting when these figures were
 taken.
 
 Continuous integration

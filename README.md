@@ -67,7 +67,7 @@ the Sign-off Results.
 | CI wall time                            | aim of 30 minutes                    | 12.9 minutes (774 s), `.ci/run` on a clean checkout, 8 cores | `.ci/run` |
 | Synthesis at 3,103 ps, full size        | no negative slack                    | every unit meets, least +285 ps (spread ut_sched) | `make synth` |
 | Netlist from X, top-level test          | control outputs known, test passes   | 26 of 26 netlists known, `main_b` passes with every quote unit | `make netlist-x`, `make netlist-top` |
-| Layout, WC and BC corners               | every net routed, no violation, no negative slack | missed for the block: 15 layouts of 14 units or parts pass, ut_sched and ut_txb among them whole at reduced counts, 6 miss (best: ut_risk_gate hold -2.5 ps) | `make pnr` |
+| Layout, WC and BC corners               | every net routed, no violation, no negative slack | missed for the block: 16 layouts of 15 units or parts pass, ut_arb, ut_sched and ut_txb among them whole at reduced counts, 6 miss (best: ut_risk_gate hold -2.5 ps) | `make pnr` |
 
 Layout runs unit by unit, and the units over 40,000 cells as parts or at
 reduced sizes (Sign-off Results, Layout). The pipeline stages of each path
@@ -130,8 +130,8 @@ weakness found and not yet mended.
 
 - Layout (`make pnr`) covers only the units and parts of the Sign-off Results
   (Layout), so every net routed with no violation and no negative slack is
-  not met for the block. ut_arb, ut_book, ut_trg, ut_risk and most of ut_host
-  are in no passing layout, nor is any spread-only logic but the scheduler's
+  not met for the block. ut_book, ut_trg, ut_risk and most of ut_host are in
+  no passing layout, nor is any spread-only logic but the scheduler's
   arbiter. ut_risk_gate and ut_host_limits miss hold by under 3 ps, and the
   detailed routers of ut_book, ut_trg_way_slot, ut_host_cmd and the reduced
   ut_risk were killed for lack of memory (7 to 13 GB each on a 23 GB
