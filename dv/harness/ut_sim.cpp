@@ -2133,16 +2133,17 @@ bool Harness::parse_line(const std::string& line) {
       return true;
     });
   } else if (op == "records" && words.size() == 2) {
-    // records of one kind in a strategy's ring, with the sequence and line
-    // fields that kind carries
+    // records of one kind in a strategy's ring, of one feed with feed=, with
+    // the sequence and line fields that kind carries
     int st = int(number(words[1]));
     int kind = int(key("kind", 0));
     int count = int(key("count", 0));
-    int64_t seq = key("seq", -1), line = key("line", -1), cause = key("cause", -1);
+    int64_t seq = key("seq", -1), line = key("line", -1), cause = key("cause", -1), feed = key("feed", -1);
     steps_.push_back([=]() {
       int found = 0;
       for (const Record& r : strat_seen_[st].records) {
         if (int((r.word(0) >> 4) & 0xF) != kind) continue;
+        if (feed >= 0 && int64_t((r.word(3) >> 8) & 1) != feed) continue;
         found++;
         if ((seq >= 0 && r.word(1) != uint32_t(seq)) || (line >= 0 && int64_t((r.word(3) >> 9) & 1) != line) ||
             (cause >= 0 && int64_t((r.word(0) >> 8) & 0xF) != cause))
@@ -2153,7 +2154,8 @@ bool Harness::parse_line(const std::string& line) {
       }
       if (found != count)
         fail("strategy " + std::to_string(st) + " ring holds " + std::to_string(found) + " records of kind " +
-             std::to_string(kind) + ", expected " + std::to_string(count));
+             std::to_string(kind) + (feed >= 0 ? " of feed " + std::to_string(feed) : std::string()) +
+             ", expected " + std::to_string(count));
       return true;
     });
   } else if (op == "rings" && words.size() == 1) {
