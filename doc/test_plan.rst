@@ -172,6 +172,13 @@ there.
        build).
      - ``ab_cut_header``, ``ab_cut_first_beat``, ``ab_empty_packet`` (both
        builds)
+   * - Long packets
+     - With ``MAX_LEN`` at 9,000 on both lines, packets of 1,480 to 4,000
+       payload bytes hold beats and then one quote that ends the payload,
+       line B 2,000 cycles behind line A, so every packet passes at once.
+       Every message is decoded, ``TRUNC`` stays 0, every quote updates the
+       book and fires, and line B's copies are duplicates.
+     - ``long_packet`` (both builds)
    * - Gap arbitration
      - B fills a gap that A later duplicates, hole timeout, a full buffer, a
        line 4,096 messages behind declared dead and its return, reordering,
@@ -186,6 +193,13 @@ there.
        ``held_cross_feed`` (both builds), ``ab_random_cross_feed``,
        ``ab_random_twin_orders`` and ``ab_random_held_order`` (spread,
        ``ab_random`` at other seeds)
+   * - Dead line records
+     - Line B of feed 0 is silent while line A delivers 4,200 messages, and
+       in the spread build line A of feed 1 then likewise. A packet lost on
+       the live line is a gap of cause 2. Every ring gets one dead record
+       per feed, with the feed in bit 8 of bytes 12..15 and the line in bit
+       9, and gap and stale records of that feed with bit 9 clear.
+     - ``dead_record_line`` (both builds)
    * - Deficit round robin
      - 16 equal strategies saturating one session over 100,000 slots, each
        within 2% of its share, and weights 1 to 4 within 3% (R12). Strategy
@@ -241,6 +255,12 @@ there.
        One cycle in which several ways of one strategy are reported by
        every feed adds the sum of the feeds to ``EXTRA`` and ``LEG_MISS``.
      - ``tb_trg``, ``tb_host`` (both builds)
+   * - Leg miss
+     - A leg term on an instrument whose pair is not valid is false and
+       counts no leg miss, nor does one whose pair equals the slot's
+       ``LEG``. In the spread build a valid pair that differs from ``LEG``
+       counts one, and the equal pair fires.
+     - ``leg_miss_unset`` (both builds)
    * - Reaction
      - Random A/B lag per packet with either line leading, a bad leading
        copy, loss and bad FCS on both lines, PCS gap cycles, packets of one
@@ -264,6 +284,17 @@ there.
        ``make perf``), ``reaction_sweep_early_cut`` and
        ``reaction_sweep_stale_reject`` (quote), ``reaction_sweep_optional_head``
        (spread), the sweep at other seeds
+   * - Reaction after a decoder stall
+     - A layout whose messages X, Y and Z put the instrument fields of X and
+       Y in one 32-bit word ahead of a firing X', against control packets
+       with X' at the same offsets and no such word. The order port's PCS is
+       always ready, or keeps its gap pattern so that a gap cycle falls at
+       every offset from the deciding byte. Random packets of such messages
+       at random spacing with either line leading, and back-to-back packets
+       at line rate. Every order on an idle port meets 16 cycles, which
+       leaves no exception for a decoder stall.
+     - ``dec_stall_ready``, ``dec_stall_gaps``, ``dec_stall_random``,
+       ``dec_stall_line_rate`` (both builds)
    * - Line rate
      - Every trigger slot armed (512 instruments times 8 ways), messages over
        armed and unarmed instruments, packets of one message up to the

@@ -11,6 +11,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from scapy.all import UDP, Ether, wrpcap
 
+from ut_case import R_ASK_SZ, R_BID_SZ
 from ut_case import (ROWS, WAYS, CMP_EQ, CMP_GE, CMP_GT, CMP_LT, CMP_LE, LAYOUT_A, LAYOUT_B, OPD_ASK_PX, OPD_BID_PX,
                      OPD_BID_SZ, OPD_EDGE_BUY, OPD_EDGE_SELL, OPD_LEG_ASK, OPD_LEG_BID, OPD_SPREAD, OPD_TRD_PX,
                      OPD_TRD_SZ, OPD_ZERO, R_INSTR, R_TRD_PX, R_TRD_SZ, RISK_SLOTS, TBL_ARM, TBL_PAIR, TBL_SLOT,
@@ -2601,6 +2602,267 @@ def ring_feed_sent(s, out):
     counters(s, 0, orders=8)
     s.emit("rings")
     s.emit("records 0 kind=1 count=8")
+
+
+# ----------------------------------------------------------------------------
+# Long packets, decoder stalls, dead records and leg misses
+# ----------------------------------------------------------------------------
+LONG_INSTRUMENT = 1310
+LONG_LENGTHS = (1480, 1520, 1532, 1540, 1552, 1600, 2000, 4000)
+LONG_MAX_LEN = 9000
+
+
+@case
+def long_packet(s, out):
+    # Beats and then one quote of instrument 1,310 that ends the payload, in
+    # packets of 1,480 to 4,000 bytes. Line B carries each packet 2,000 cycles
+    # after line A, so every packet passes at once and B's copies are
+    # duplicates. Every message must be decoded and every quote must fire.
+    build = s.build
+    firing_setup(s, ())
+    for port in range(2):
+        s.write(Script.port_reg(port, 0x00), LONG_MAX_LEN)
+
+    row = row_of(build, 0, LONG_INSTRUMENT)
+    s.table(None, UNIT_BOOK, 0, LONG_INSTRUMENT, book_word(9990, 10, 10010, 10, 10000, 1, 0))
+    s.table(None, UNIT_TRG, TBL_PAIR, LONG_INSTRUMENT, Bits())
+    for way in range(WAYS):
+        owner = owner_of(build, way, LONG_INSTRUMENT)
+        s.table(None, UNIT_TRG, TBL_ARM, LONG_INSTRUMENT,
+                Bits().set(0, 1, int(way == 0)).set(1, 3, way).set(4, 9, row_of(build, owner, LONG_INSTRUMENT)))
+    slot = slot_word(0, type_index(LAYOUT_A, "quote"), LONG_INSTRUMENT, [], tmpl=0,
+                     psrc=field(LAYOUT_A, "quote", "bid_px"), poff=0, qty=1)
+    for _ in range(2):
+        s.table(None, UNIT_TRG, TBL_SLOT, row, slot)
+        s.emit("switch 0")
+
+    payloads, seq = [], 0
+    for n, length in enumerate(LONG_LENGTHS):
+        beats = (length - LAYOUT_A["header"] - 16) // 4
+        msgs = [message(LAYOUT_A, "beat")] * beats
+        msgs.append(message(LAYOUT_A, "quote", instr=LONG_INSTRUMENT, bid_px=10000 + n, ask_px=10100 + n,
+                            bid_sz=100 + n, ask_sz=200 + n))
+        payload = packet_payload(LAYOUT_A, seq, msgs)
+        assert len(payload) == length
+        payloads.append(payload)
+        seq += len(msgs)
+    s.emit("feed %s lines=ab skew=2000" % pcap_of(out, "long_packet", payloads, spacing=10000))
+    s.emit("drain")
+
+    s.read(Script.feed_reg(0, 0x00), val=0)
+    s.read(Script.feed_reg(0, 0x18), val=seq)
+    s.read(Script.feed_reg(0, 0x1C), val=len(LONG_LENGTHS))
+    s.read(Script.feed_reg(0, 0x20), val=0)
+    s.read(Script.feed_reg(0, 0x28), val=0)
+    s.table(None, UNIT_BOOK, 0, LONG_INSTRUMENT, read=True)
+    counters(s, 0, orders=len(LONG_LENGTHS))
+
+
+# Type byte at message offset 0 and a one-byte length at 2. In the packet
+# [Z, X, Y, X'] the instruments of X and Y end at frame offsets 68 and 70,
+# in one 32-bit word, and X' ends at 78. The control [Z, Z, Z, X'] puts X' at
+# the same offsets with no such word ahead of it.
+STALL_LAYOUT = dict(
+    big=False, header=16, seq=(4, 4), count=(8, 2), length=(2, 1), type_off=0,
+    types=[
+        (0x58, "x", 6, [("bid_sz", 3, 2, 0, R_BID_SZ), ("instr", 5, 1, 0, R_INSTR)]),
+        (0x59, "y", 4, [("instr", 1, 1, 0, R_INSTR), ("ask_sz", 3, 1, 0, R_ASK_SZ)]),
+        (0x5A, "z", 5, [("size", 1, 1, 0, R_TRD_SZ), ("instr", 4, 1, 0, R_INSTR)]),
+    ])
+STALL_SIZE = 4242
+STALL_INSTRUMENTS = 8
+
+
+def stall_setup(s, feeds=1):
+    """Strategy 4f fires on X messages of feed f with bid size 4,242 on an
+    even instrument, priced from the book's bid, which differs per
+    instrument."""
+    build = s.build
+    x = type_index(STALL_LAYOUT, "x")
+    size = field(STALL_LAYOUT, "x", "bid_sz")
+
+    def feed_slots(f, st, instr):
+        if f >= feeds or st != 4 * f or instr % 2:
+            return None
+        return slot_word(st, x, instr, [(size, CMP_EQ, STALL_SIZE)], tmpl=st, psrc=OPD_BID_PX, poff=0, qty=1)
+    standard(s, [STALL_LAYOUT] * build["feeds"], instruments=STALL_INSTRUMENTS, feed_slots=feed_slots,
+             book=lambda instr: book_word(9000 + 10 * instr, 10, 9100 + 10 * instr, 10, 9050, 1, 0))
+
+
+def stall_message(kind, rng, fire=False, instr=None):
+    instr = rng.randrange(STALL_INSTRUMENTS) if instr is None else instr
+    if kind == "x":
+        return message(STALL_LAYOUT, "x", bid_sz=STALL_SIZE if fire else rng.randint(0, 4000), instr=instr)
+    if kind == "y":
+        return message(STALL_LAYOUT, "y", instr=instr, ask_sz=rng.randint(0, 255))
+    return message(STALL_LAYOUT, "z", size=rng.randint(0, 255), instr=instr)
+
+
+def stall_directed(s, out, name, ready):
+    # Packets [Z, X, Y, X'] and their controls [Z, Z, Z, X'] alternate on both
+    # lines, 322 cycles apart, so that the transmit PCS gap falls at every
+    # offset from the deciding byte when the port keeps its gap pattern.
+    stall_setup(s)
+    if ready:
+        for port in range(s.build["order_ports"]):
+            s.emit("tx-always-ready %d" % port)
+    rng = random.Random(45)
+    packets = []
+    for n in range(132):
+        fire = stall_message("x", rng, fire=True, instr=2 * (n % 4))
+        if n % 2:
+            packets.append([stall_message("z", rng) for _ in range(3)] + [fire])
+        else:
+            packets.append([stall_message("z", rng), stall_message("x", rng), stall_message("y", rng), fire])
+    frames = packet_frames(STALL_LAYOUT, packets)
+    s.emit("feed %s lines=ab skew=100" % frame_pcap(out, name, frames, 1000))
+    s.emit("drain")
+    s.read(Script.feed_reg(0, 0x18), val=4 * len(packets))
+    counters(s, 0, orders=len(packets))
+
+
+@case
+def dec_stall_ready(s, out):
+    stall_directed(s, out, "dec_stall_ready", ready=True)
+
+
+@case
+def dec_stall_gaps(s, out):
+    stall_directed(s, out, "dec_stall_gaps", ready=False)
+
+
+def stall_traffic(s, out, name, packets, most, spacing, fire_rate):
+    """Random packets of X, Y and Z messages on both lines of every feed."""
+    feeds = s.build["feeds"]
+    stall_setup(s, feeds)
+    rng = random.Random(sum(map(ord, name)))
+    lines = ["ab", "cd"]
+    counts = []
+    for f in range(feeds):
+        batches = []
+        for _ in range(packets):
+            batch = []
+            for _ in range(rng.randint(1, most)):
+                kind = rng.choice("xyz")
+                batch.append(stall_message(kind, rng, fire=kind == "x" and rng.random() < fire_rate))
+            batches.append(batch)
+        counts.append(sum(map(len, batches)))
+        frames = packet_frames(STALL_LAYOUT, batches, feed=f)
+        if spacing:
+            for n, frame in enumerate(frames):
+                frame.time = (n * spacing + rng.randint(0, 400)) / 1e9
+            pcap = "%s_%d.pcap" % (name, f)
+            wrpcap(os.path.join(out, pcap), frames)
+            s.emit("feed %s lines=%s jitter=60" % (pcap, lines[f]))
+        else:
+            pcap = frame_pcap(out, "%s_%d" % (name, f), frames)
+            s.emit("feed %s lines=%s skew=300" % (pcap, lines[f]))
+    s.emit("drain")
+    for f in range(feeds):
+        s.read(Script.feed_reg(f, 0x00), val=0)
+        s.read(Script.feed_reg(f, 0x18), val=counts[f])
+
+
+@case
+def dec_stall_random(s, out):
+    # one to twelve messages a packet, at random spacing with either line
+    # leading, so that instruments meet in one word in every pairing
+    stall_traffic(s, out, "dec_stall_random", packets=300, most=12, spacing=1200, fire_rate=0.1)
+
+
+@case
+def dec_stall_line_rate(s, out):
+    # back-to-back packets of up to 60 messages, line B 300 cycles behind
+    stall_traffic(s, out, "dec_stall_line_rate", packets=1500, most=60, spacing=None, fire_rate=0.02)
+
+
+DEAD_BEATS = 300
+DEAD_PACKETS = 14
+DEAD_RINGS = (0, 5)
+
+
+def dead_record_feed(s, out, f, dead):
+    # The dead line is silent while the other line delivers 4,200 beats, in
+    # packets of 300, so the dead line falls 4,200 behind when the last one
+    # commits. A packet lost on the live line is then a gap at once (cause
+    # 2). The host returns the line to service and it fires strategy 0.
+    lines = "ab" if f == 0 else "cd"
+    live = lines[0] if dead == "b" else lines[1]
+    back = lines[1] if dead == "b" else lines[0]
+    dead_bit = 1 << (16 if dead == "a" else 17)
+    name = "dead_record_line_%d" % f
+    frames = [packet_payload(LAYOUT_A, DEAD_BEATS * n, [message(LAYOUT_A, "beat")] * DEAD_BEATS)
+              for n in range(DEAD_PACKETS + 2)]
+    s.emit("feed %s lines=%s" % (pcap_of(out, name + "_0", frames[:DEAD_PACKETS], spacing=None, feed=f), live))
+    s.emit("drain")
+    s.read(Script.feed_reg(f, 0x00), val=dead_bit)
+    s.emit("feed %s lines=%s" % (pcap_of(out, name + "_1", frames[DEAD_PACKETS + 1:], feed=f), live))
+    s.emit("drain")
+    s.read(Script.feed_reg(f, 0x00), val=dead_bit | 0x101)
+    s.read(Script.feed_reg(f, 0x30), val=DEAD_BEATS * DEAD_PACKETS)
+    s.read(Script.feed_reg(f, 0x34), val=DEAD_BEATS * (DEAD_PACKETS + 1) - 1)
+    s.emit("clear %d dead=%s" % (f, dead))
+    s.read(Script.feed_reg(f, 0x00), val=0x100)
+    s.emit("feed %s lines=%s" % (pcap_of(out, name + "_2", four_quotes(DEAD_BEATS * (DEAD_PACKETS + 2), 3), feed=f),
+                                 back))
+    s.emit("drain")
+
+
+@case
+def dead_record_line(s, out):
+    # Feed 0 loses line B, and in the spread build feed 1 then loses line A.
+    # Every ring gets the dead record with the line in bit 9 and the feed in
+    # bit 8, and a gap and a stale record of cause 2 with bit 9 clear.
+    feeds = s.build["feeds"]
+    firing_setup(s, (0,))
+    for st in DEAD_RINGS:
+        strat_ring(s, st, 6)
+    dead = ["b", "a"]
+    for f in range(feeds):
+        dead_record_feed(s, out, f, dead[f])
+    counters(s, 0, orders=3 * feeds)
+    s.emit("rings")
+    committed = DEAD_BEATS * DEAD_PACKETS
+    for st in DEAD_RINGS:
+        for f in range(feeds):
+            line = int(dead[f] == "b")
+            s.emit("records %d kind=8 feed=%d count=1 seq=%d line=%d cause=6" % (st, f, committed, line))
+            s.emit("records %d kind=4 feed=%d count=1 seq=%d line=0 cause=2" % (st, f, committed))
+            s.emit("records %d kind=5 feed=%d count=1 line=0 cause=2" % (st, f))
+
+
+LEG_PAIR = 6
+
+
+@case
+def leg_miss_unset(s, out):
+    # Strategy 0 has a leg term on instruments 0, 2 and 4. The pair of
+    # instrument 0 is not valid, that of 2 is the slot's LEG and that of 4
+    # differs from it. Only 4 counts a leg miss, and only in the spread build,
+    # where 2 fires. Strategy 1 fires on every quote of instrument 0.
+    spread = s.build["feeds"] > 1
+
+    def slot_for(st, instr):
+        if st == 1 and instr == 0:
+            return firing_slot(st, instr)
+        if st != 0 or instr not in (0, 2, 4):
+            return None
+        return slot_word(0, type_index(LAYOUT_A, "quote"), instr,
+                         [(OPD_LEG_BID, CMP_GT, -1000000), (field(LAYOUT_A, "quote", "bid_sz"), CMP_EQ, 99)],
+                         tmpl=0, psrc=field(LAYOUT_A, "quote", "bid_px"), poff=0, qty=1, leg=LEG_PAIR)
+    standard(s, LAYOUT_A, instruments=8, slot_for=slot_for)
+    s.table(None, UNIT_TRG, TBL_PAIR, 2, Bits().set(0, 14, LEG_PAIR).set(14, 1, 1))
+    instruments = [0, 2]
+    if spread:
+        s.table(None, UNIT_TRG, TBL_PAIR, 4, Bits().set(0, 14, LEG_PAIR + 1).set(14, 1, 1))
+        instruments.append(4)
+    payloads = [packet_payload(LAYOUT_A, n, [quote_at(instr, 10000 + n, 99)]) for n, instr in enumerate(instruments)]
+    s.emit("feed %s lines=ab skew=100" % pcap_of(out, "leg_miss_unset", payloads))
+    s.emit("drain")
+    s.read(Script.strat_window(0, 0x20C), val=int(spread))
+    s.read(Script.strat_window(1, 0x20C), val=0)
+    counters(s, 0, orders=int(spread))
+    counters(s, 1, orders=1)
 
 
 # ----------------------------------------------------------------------------
