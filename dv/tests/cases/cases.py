@@ -2612,12 +2612,9 @@ LONG_LENGTHS = (1480, 1520, 1532, 1540, 1552, 1600, 2000, 4000)
 LONG_MAX_LEN = 9000
 
 
-@case
-def long_packet(s, out):
-    # Beats and then one quote of instrument 1,310 that ends the payload, in
-    # packets of 1,480 to 4,000 bytes. Line B carries each packet 2,000 cycles
-    # after line A, so every packet passes at once and B's copies are
-    # duplicates. Every message must be decoded and every quote must fire.
+def long_setup(s):
+    """MAX_LEN 9,000 on both lines of feed 0, and strategy 0 firing on every
+    quote of instrument 1,310."""
     build = s.build
     firing_setup(s, ())
     for port in range(2):
@@ -2636,8 +2633,11 @@ def long_packet(s, out):
         s.table(None, UNIT_TRG, TBL_SLOT, row, slot)
         s.emit("switch 0")
 
+
+def long_payloads(lengths):
+    """Beats and then one quote of instrument 1,310 that ends the payload."""
     payloads, seq = [], 0
-    for n, length in enumerate(LONG_LENGTHS):
+    for n, length in enumerate(lengths):
         beats = (length - LAYOUT_A["header"] - 16) // 4
         msgs = [message(LAYOUT_A, "beat")] * beats
         msgs.append(message(LAYOUT_A, "quote", instr=LONG_INSTRUMENT, bid_px=10000 + n, ask_px=10100 + n,
@@ -2646,16 +2646,63 @@ def long_packet(s, out):
         assert len(payload) == length
         payloads.append(payload)
         seq += len(msgs)
-    s.emit("feed %s lines=ab skew=2000" % pcap_of(out, "long_packet", payloads, spacing=10000))
-    s.emit("drain")
+    return payloads, seq
 
+
+def long_checks(s, messages, duplicates, orders):
     s.read(Script.feed_reg(0, 0x00), val=0)
-    s.read(Script.feed_reg(0, 0x18), val=seq)
-    s.read(Script.feed_reg(0, 0x1C), val=len(LONG_LENGTHS))
+    s.read(Script.feed_reg(0, 0x18), val=messages)
+    s.read(Script.feed_reg(0, 0x1C), val=duplicates)
     s.read(Script.feed_reg(0, 0x20), val=0)
     s.read(Script.feed_reg(0, 0x28), val=0)
     s.table(None, UNIT_BOOK, 0, LONG_INSTRUMENT, read=True)
-    counters(s, 0, orders=len(LONG_LENGTHS))
+    counters(s, 0, orders=orders)
+
+
+@case
+def long_packet(s, out):
+    # Packets of 1,480 to 4,000 bytes. Line B carries each 2,000 cycles after
+    # line A, so every packet passes at once and B's copies are duplicates.
+    long_setup(s)
+    payloads, messages = long_payloads(LONG_LENGTHS)
+    s.emit("feed %s lines=ab skew=2000" % pcap_of(out, "long_packet", payloads, spacing=10000))
+    s.emit("drain")
+    long_checks(s, messages, len(payloads), len(payloads))
+
+
+def long_lines(s, out, name, lengths, spacing, lag):
+    """Every packet on line B, lag cycles behind, and all but packet 1 on
+    line A, which waits for B's packet 1 to fill its hole."""
+    frames = [feed_frame(p) for p in long_payloads(lengths)[0]]
+    for n, frame in enumerate(frames):
+        frame.time = n * spacing / 1e9
+    wrpcap(os.path.join(out, name + "_a.pcap"), frames[:1] + frames[2:])
+    wrpcap(os.path.join(out, name + "_b.pcap"), frames)
+    s.emit("feed %s_a.pcap lines=a" % name)
+    s.emit("feed %s_b.pcap lines=b skew=%d" % (name, lag))
+    s.emit("drain")
+
+
+@case
+def long_packet_held(s, out):
+    # Line A's 4,000-byte packet 2 waits in its buffer ahead of H until line
+    # B's packet 1 arrives, 5,000 cycles behind A, and is then read from the
+    # buffer whole. Packet 3 passes at once.
+    long_setup(s)
+    lengths = (200, 200, 4000, 200)
+    long_lines(s, out, "long_packet_held", lengths, 10000, 5000)
+    long_checks(s, long_payloads(lengths)[1], 3, len(lengths))
+
+
+@case
+def long_packet_lost(s, out):
+    # Line A's 8,300-byte packet 2 waits ahead of H and cannot fit its 8 KiB
+    # buffer, so that copy is lost. Line B's copy, 8,000 cycles behind,
+    # holds H when it arrives and passes at once, uncut.
+    long_setup(s)
+    lengths = (200, 200, 8300)
+    long_lines(s, out, "long_packet_lost", lengths, 15000, 8000)
+    long_checks(s, long_payloads(lengths)[1], 1, len(lengths))
 
 
 # Type byte at message offset 0 and a one-byte length at 2. In the packet
