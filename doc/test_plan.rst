@@ -177,8 +177,12 @@ there.
        payload bytes hold beats and then one quote that ends the payload,
        line B 2,000 cycles behind line A, so every packet passes at once.
        Every message is decoded, ``TRUNC`` stays 0, every quote updates the
-       book and fires, and line B's copies are duplicates.
-     - ``long_packet`` (both builds)
+       book and fires, and line B's copies are duplicates. A 4,000-byte
+       packet held ahead of H in an empty buffer is read from it whole once
+       line B fills the hole. A held copy of 8,300 bytes does not fit its
+       8 KiB buffer and is dropped, and line B's copy passes at once, uncut.
+     - ``long_packet``, ``long_packet_held``, ``long_packet_lost`` (both
+       builds)
    * - Gap arbitration
      - B fills a gap that A later duplicates, hole timeout, a full buffer, a
        line 4,096 messages behind declared dead and its return, reordering,
