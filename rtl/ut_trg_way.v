@@ -255,7 +255,9 @@ module ut_trg_way (
       trg_copy[SL_TYPE_LSB+:TYPE_W] == msg_type_i &&
       trg_copy[SL_INSTR_LSB+:INSTR_W] == msg_instr_i && msg_age_ok_i;
 
-  wire trg_leg_match = pair_valid_i && pair_instr_i == trg_copy[SL_LEG_LSB+:INSTR_W];
+  wire trg_leg_same = pair_instr_i == trg_copy[SL_LEG_LSB+:INSTR_W];
+  wire trg_leg_match = pair_valid_i && trg_leg_same;
+  wire trg_leg_mismatch = pair_valid_i && !trg_leg_same;
   wire trg_leg_ok = (UT_SPREAD != 0) && trg_leg_match;
 
   wire [VALUE_W-1:0] trg_leg_bid = sext32(leg_i[LEG_BID+:BOOKVAL_W]);
@@ -300,7 +302,7 @@ module ut_trg_way (
           if (!opd_known(trg_opd[j]) || (opd_leg(trg_opd[j]) && !trg_leg_ok)) begin
             trg_ld_nofire = 1'b1;
           end
-          if (opd_leg(trg_opd[j]) && !trg_leg_match) begin
+          if (opd_leg(trg_opd[j]) && trg_leg_mismatch) begin
             trg_ld_leg_miss = 1'b1;
           end
           if (opd_leg(trg_opd[j]) && trg_leg_ok) begin

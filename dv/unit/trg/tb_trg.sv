@@ -1176,6 +1176,7 @@ module tb_trg;
     int row;
     int owner;
     bit leg_match;
+    bit leg_mismatch;
     bit leg_ok;
     bit [LEG_W-1:0] leg;
     bit static_false;
@@ -1223,6 +1224,8 @@ module tb_trg;
       end
       leg_match = arm[ARM_PAIR_LSB+PR_VALID] &&
           arm[ARM_PAIR_LSB+:INSTR_W] == cp[SL_LEG_LSB+:INSTR_W];
+      leg_mismatch = arm[ARM_PAIR_LSB+PR_VALID] &&
+          arm[ARM_PAIR_LSB+:INSTR_W] != cp[SL_LEG_LSB+:INSTR_W];
       leg_ok = UT_SPREAD != 0 && leg_match;
 
       // needs and static results
@@ -1245,7 +1248,7 @@ module tb_trg;
             static_false = 1;
             continue;
           end
-          if (opd >= 24 && opd <= 27 && !leg_match) leg_miss = 1;
+          if (opd >= 24 && opd <= 27 && leg_mismatch) leg_miss = 1;
           if (opd >= 24 && opd <= 27 && leg_ok) leg_used = 1;
           if (!(opd < FIELDS || (opd >= 16 && opd <= 22) || (opd >= 24 && opd <= 27) ||
                 opd == OPD_ZERO) || (opd >= 24 && opd <= 27 && !leg_ok)) begin
