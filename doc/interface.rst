@@ -1367,9 +1367,9 @@ Offset       Name                     Type  Reset        Fields
 0x0400+32p   port p MAX_LEN           RW    1522         15:0 maximum frame length
 0x0404+32p   port p GROUP             RW    0            IPv4 multicast group of the feed line
 0x0408+32p   port p UDP               RW    0            15:0 UDP port, 16 match enable
-0x040C+32p   port p RX_FRAMES         RO    0            frames received
+0x040C+32p   port p RX_FRAMES         RO    0            frames received, good or bad
 0x0410+32p   port p RX_BAD            RO    0            frames with a bad verdict
-0x0414+32p   port p TX_FRAMES         RO    0            frames sent
+0x0414+32p   port p TX_FRAMES         RO    0            frames sent whole
 0x0418+32p   port p RX_DROP           RO    0            host-path frames dropped
 0x041C+32p   port p TX_REFUSED        RO    0            host frames over 128 bytes
 0x0800+64f   feed f STATUS            RO    0            0 stale, 15:8 stale generation, 16 line A
@@ -1377,7 +1377,7 @@ Offset       Name                     Type  Reset        Fields
 0x0804+64f   feed f CLEAR             WO    0            7:0 generation, 8 clear stale, 16 line A
                                                          back in service, 17 line B
 0x0808+64f   feed f NEXT_SEQ          RW    0            next expected sequence number H
-0x080C+64f   feed f HOLE_TIMEOUT      RW    0            cycles, 0 stops the timer
+0x080C+64f   feed f HOLE_TIMEOUT      RW    0            31:0 cycles, 0 stops the timer
 0x0810+64f   feed f AGE_LIMIT         RW    0            15:0 cycles, 0 disables
 0x0814+64f   feed f OOR_COUNT         RO    0            instruments out of range
 0x0818+64f   feed f MSG_COUNT         RO    0            messages delivered, also from a packet
@@ -1399,14 +1399,14 @@ Offset       Name                     Type  Reset        Fields
 0x101C+64s   strat s BAND             RW    0            price band around the mid
 0x1020+64s   strat s MAX_EXPOSURE     RW    0            maximum exposure per risk slot
 0x1024+64s   strat s MAX_POSITION     RW    0            maximum absolute position per slot
-0x1028+64s   strat s BUCKET_RATE      RW    0            1/65536 orders per cycle
+0x1028+64s   strat s BUCKET_RATE      RW    0            31:0 1/65536 orders per cycle
 0x102C+64s   strat s BUCKET_DEPTH     RW    0            15:0 orders
 0x1030+64s   strat s KILL             RW    0            0 kill switch (also set by a late fail
                                                          when bit 1 is set), 1 kill on late fail
 0x1034+64s   strat s TTL              RW    0            15:0 time-to-live in cycles, 0 off
-0x1038+64s   strat s SHARE_RATE       RW    0            1/65536 frames per cycle
+0x1038+64s   strat s SHARE_RATE       RW    0            31:0 1/65536 frames per cycle
 0x103C+64s   strat s SHARE_DEPTH      RW    0            15:0 frames, 0 turns the bucket off
-0x2000+32k   sess k RATE              RW    0            1/65536 frames per cycle
+0x2000+32k   sess k RATE              RW    0            31:0 1/65536 frames per cycle
 0x2004+32k   sess k DEPTH             RW    0            15:0 frames, 0 turns the throttle off
 0x2008+32k   sess k RING_LO           RW    0            ring base, bits 31:0 (bits 5:0 read 0)
 0x200C+32k   sess k RING_HI           RW    0            ring base, bits 63:32
