@@ -102,7 +102,8 @@ with ``xgmii_rx_valid`` low carries nothing and is ignored. On transmit, a word
 is taken by the PCS in a cycle with ``xgmii_tx_ready`` high. When it is low the
 block presents the same word again in the next cycle, so a frame pauses but is
 never broken. A 10GBASE-R PCS at this width gives one gap cycle in 33 in each
-direction.
+direction. Any pattern of ``xgmii_tx_ready`` and ``xgmii_rx_valid`` is
+accepted. The rate targets assume the PCS pattern.
 
 Clock and reset
 ===============
@@ -117,8 +118,8 @@ ignored. Transmit lanes carry Idle.
 
 Reset clears every control register and every queue. Table memories (book,
 arm lists, slots, templates, risk slots, reaction histograms) are not cleared and must be loaded by
-the host before use. The registers return to the reset values of
-the register map.
+the host before use. Reset clears the ``FRAME``, ``TYPE`` and ``SESSION``
+tables. The registers return to the reset values of the register map.
 
 Each line port has a soft reset bit in ``PORT_RESET``. While the bit is set,
 the port's receive side ignores its input and its transmit side sends Idle.
@@ -149,11 +150,12 @@ IPv4 total length or UDP length does not fit the received bytes.
 IPv4 and UDP
 ------------
 
-The Ethernet type must be 0x0800, optionally after one 802.1Q tag (0x8100).
-An IPv4 header must have version 4, IHL 5, the MF flag clear, a fragment
-offset of 0 and a correct header checksum. A frame that fails these checks is
-dropped before its payload and counted. It goes neither to a feed nor to the
-host, and its verdict is that of its frame checks.
+A frame whose Ethernet type, after at most one 802.1Q tag (0x8100), is not
+0x0800 goes to the host path. An IPv4 header must have version 4, IHL 5, the
+MF flag clear, a fragment offset of 0 and a correct header checksum. An IPv4
+frame that fails these checks is dropped before its payload and counted only
+in ``RX_FRAMES`` (and ``RX_BAD`` when its frame is bad). It goes neither to a
+feed nor to the host, and its verdict is that of its frame checks.
 
 A frame on a feed line port is a feed frame when the port's match is enabled,
 its IPv4 destination equals the port's ``GROUP`` and its UDP destination port
@@ -223,7 +225,8 @@ A/B arbitration
 
 Each feed keeps its next expected sequence number H (register ``NEXT_SEQ``,
 reset 0, written by the host before traffic). Messages reach the decoder
-strictly in sequence order and exactly once. The rules are listed below.
+strictly in sequence order and exactly once. Sequence numbers compare in
+serial arithmetic modulo 2^32. The rules are listed below.
 
 * A packet whose range S to S+C-1 holds H is decoded from message H-S on,
   and the messages below H are skipped. H becomes S+C as soon as the packet's
@@ -376,8 +379,8 @@ which the decoder relies on.
   layout that breaks this rule is still decoded correctly, but every packet
   is read from its elastic buffer.
 * A field that ends before the type byte is never delivered.
-* Only the lowest enabled field with the instrument role launches the book
-  and trigger reads.
+* Only the enabled instrument field of lowest index launches the book and
+  trigger reads.
 
 Unusual messages are handled as listed below.
 
@@ -1512,6 +1515,9 @@ Bits    Field
 43      message length field big-endian
 51:44   message type field offset (one byte)
 ======= ==================================================
+
+A sequence field narrower than 4 bytes is zero-extended and must not wrap. A
+wider one keeps its low 32 bits.
 
 The ``TYPE`` table (index 0 to 31) holds one message type. Bits 7:0 are the
 type code and bit 8 enables the entry. Field k (0 to 11) is described by
