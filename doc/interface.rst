@@ -568,7 +568,9 @@ Operand Value
 Book values are 32-bit and sign-extended. The comparisons are 0 always true,
 1 equal, 2 not equal, 3 less, 4 less or equal, 5 greater, 6 greater or equal
 and 7 never, all signed on 64 bits against the sign-extended threshold. A term
-with any other operand code is false.
+with comparison 0 is true and one with 7 false whatever its operand, and it
+reads no field and counts no leg miss. A term with another comparison and any
+other operand code is false.
 
 Evaluation
 ----------
@@ -576,13 +578,14 @@ Evaluation
 A way hits when the arm-list way is valid and the slot copy of the owner's
 bank is armed and names the message's type entry and instrument. The bank is
 the one the owner had active on this feed when the message's packet started.
-A way fires when all four terms are true. A field that the way reads must
-have arrived before the message ended, otherwise the way does not fire. A
-leg term is false in the quote build, when the pair is not set, when the pair
-differs from the slot's ``LEG`` (counted as a leg miss for the owner), and
-when the other feed is stale in the cycle of the leg read (section 7). A way
-with such a pair mismatch adds one to the owner's ``LEG_MISS``, however many
-of its terms read the leg.
+A way fires when all four terms are true. A way reads its instrument field,
+the operands of its terms with comparisons 1 to 6 and its price source. A
+field that the way reads must have arrived before the message ended,
+otherwise the way does not fire. A leg term is false in the quote build, when
+the pair is not set, when the pair differs from the slot's ``LEG`` (counted as
+a leg miss for the owner), and when the other feed is stale in the cycle of
+the leg read (section 7). A way with such a pair mismatch adds one to the
+owner's ``LEG_MISS``, however many of its terms read the leg.
 
 Each way is evaluated once per message, as soon as every input it reads is
 complete. Book values count as complete when the message's last book-role
@@ -655,11 +658,12 @@ A strategy writes slot copies into its shadow bank, which is the bank it has
 not requested, and then requests a switch through ``SWITCH``. Each feed
 switches the strategy at its next packet start, or at once when the feed has
 no packet in progress. ``STATUS.PENDING`` is set from the request until every
-feed has switched. Slot writes of that strategy are refused while the switch
-is pending and for four cycles after it completes, so that messages of the
-previous packet finish reading their slot rows. A new switch request is
-ignored while one is pending or while the window's own ``SLOT`` write is in
-flight, because that write was checked against the current bank.
+feed has switched. Slot writes that name the strategy as owner, the admin's
+included, are refused while the switch is pending and for four cycles after it
+completes, so that messages of the previous packet finish reading their slot
+rows. A new switch request is ignored while one is pending or while the
+window's own ``SLOT`` write is in flight, because that write was checked
+against the current bank.
 
 Risk
 ====
@@ -1491,8 +1495,9 @@ A strategy window may use only ``SLOT`` and ``ARM`` of each feed,
 ``RISK_SLOT`` and ``HIST``. The ``HIST`` index is the bin (0 to 31) for a
 strategy and 32s plus the bin for the admin, and the count is in ``DATA0``. Every other table, a unit that does not exist in the build, an
 index out of range or a table the unit does not have ends the command with
-``ERROR``. A strategy's ``SLOT`` write also ends with ``ERROR`` while its bank
-switch is pending.
+``ERROR``. A ``SLOT`` write that names a strategy as owner, the admin's
+included, also ends with ``ERROR`` while that strategy's bank switch is
+pending (section 8.3).
 
 Decoder tables
 --------------
@@ -1548,10 +1553,11 @@ Trigger tables
 --------------
 
 The ``SLOT`` table index holds the row in bits 8:0, the way in bits 11:9 and,
-for a read, the bank in bit 12. A write stores bits 285:0 (section 8.1) into the
-shadow bank of the row's owner. A strategy may write and read only rows in
-its own range, and the owner field of its writes is forced to its own ID. The
-admin may write any row and gives the owner in the data.
+for a read, the bank in bit 12. Bits 15:13 are ignored. A write stores bits
+285:0 (section 8.1) into the shadow bank of the row's owner. A strategy may
+write and read only rows in its own range, and the owner field of its writes
+is forced to its own ID. The admin may write any row and gives the owner in
+the data.
 
 The ``ARM`` table index is the instrument. A write sets one way: bit 0 valid,
 bits 3:1 way, bits 12:4 row. A strategy may write a way that is free or names
