@@ -714,7 +714,8 @@ the scheduler holds it until then.
 
 The order token bucket of a strategy holds a level in 1/65536 orders. Each
 cycle it adds ``BUCKET_RATE`` up to ``BUCKET_DEPTH`` orders. A passing order
-takes one order. The level resets to 0.
+takes one order. The level resets to 0. A ``BUCKET_DEPTH`` written below the
+level clips the level at once.
 
 Scheduling
 ==========
@@ -766,17 +767,23 @@ the depth. A frame needs one frame in its session's bucket and, for an order,
 one in its strategy's share bucket, and takes one from each when granted. A
 host frame on a session, a retransmission included, also takes a frame from
 the session's throttle, because the exchange counts every message. A depth of
-0 turns the bucket off. A strategy waiting on its share bucket never holds the
-port for another. A strategy's credit never exceeds one maximum frame.
+0 turns the bucket off. While its depth is 0 a bucket's level is 0, so it
+starts empty. A strategy waiting on its share bucket never holds the port for
+another. A strategy's credit never exceeds one maximum frame.
 
-The age of an order is the cycle stamp minus the order's stamp (the cycle of
-its deciding byte), modulo 65,536. An order whose age is above its strategy's
-``TTL`` (0 turns the check off) is never granted. It is dropped with reason 9
-and its exposure released, also when it arrives at an empty queue. An order
-queued while its strategy's kill switch is set, or arriving while it is set,
-is dropped with reason 7 and its exposure released, even if the switch clears
-before the order reaches the head. When several causes meet an order in one
-cycle, reason 10 comes before 7 and 7 before 9.
+The age of an order is the cycle stamp minus the order's stamp, modulo
+65,536. The order's stamp is the cycle in which its deciding byte enters the
+arbiter, which is 2 cycles after that byte is received at the pins, also when
+its packet is read from an elastic buffer. An order whose age is above its
+strategy's ``TTL`` (0 turns the check off) is never granted, so it is granted
+no later than ``TTL`` + 2 cycles after its deciding byte at the pins. It is
+dropped with reason 9 and its exposure released, also when it arrives at an
+empty queue. An order waiting in its queue is checked against ``TTL`` as it
+stands in each cycle. An order queued while its strategy's kill switch is
+set, or arriving while it is set, is dropped with reason 7 and its exposure
+released, even if the switch clears before the order reaches the head. When
+several causes meet an order in one cycle, reason 10 comes before 7 and 7
+before 9.
 
 A grant is held until the transmit unit takes it in a cycle with its ready
 high, and a grant is decided only for a port that is ready and holds no
@@ -1635,7 +1642,10 @@ Both lines present a packet in one cycle               a packet that holds H fir
 Two feeds fire one strategy in one cycle (spread)      feed 0's order first, feed 1's a cycle later.
                                                        A third order finding the wait register full
                                                        is rejected as queue full, or with reason 10
-                                                       when its frame is known bad
+                                                       when its frame is known bad. The wait register
+                                                       is full when both feeds fired the strategy in
+                                                       the previous cycle, or when it was full then
+                                                       and either feed fired
 Two strategies write one arm-list way                  the first command served wins, the second finds
                                                        the way taken and is refused
 Commands of two windows                                one at a time, round robin, in a free order
@@ -1698,6 +1708,12 @@ Session held by its full transmit ring      the response of the ``RING_TAIL`` wr
 Session throttle or strategy share bucket   the cycle in which both hold one frame, at their
                                             programmed rates after the frames they last gave
 Port soft reset                             the second cycle after ``PORT_RESET`` clears
+Order queued behind its own strategy's      the cycle it reaches the head of its queue
+earlier orders
+Port held by its full session record queue  the cycle the event master takes a record of the
+(section 12.2)                              port
+Port's list of 32 pending orders full       the verdicts of the oldest pending order's frames
+(section 11.3)
 Order of feed 1 whose strategy fired on     the cycle after the deciding byte (spread, the
 feed 0 in the same cycle                    wait register of section 16)
 =========================================== ==================================================
