@@ -964,21 +964,24 @@ record. Other frames pass unpatched.
 
 A host frame shorter than 60 bytes is padded with zeros to 60 bytes. The TCP
 fields are patched only when the IPv4 header length is 5 words and the frame
-holds at least 54 bytes. The payload length is the IPv4 total length minus 20
-minus four times the TCP data offset. An IPv4 frame on a session that is not
-TCP gets its identification patched and writes a record with payload length 0
-and the current ``SND_NXT``. A retransmission's record carries its own
-sequence number. A granted host frame that is aborted, before its Start
-character or on the wire, is consumed and its record is marked aborted. An
-abort on the wire returns ``IPID`` to the value the frame reserved, also for
-a retransmission. A frame is accepted while its port is in soft reset and
-waits until the bit is cleared.
+holds at least 54 bytes. A TCP frame that fails either condition keeps its TCP
+fields and is recorded as a non-TCP frame. The payload length is the IPv4
+total length minus 20 minus four times the TCP data offset. An IPv4 frame on a
+session that is not TCP gets its identification patched and writes a record
+with payload length 0 and the current ``SND_NXT``. A retransmission's record
+carries its own sequence number. A granted host frame that is aborted, before
+its Start character or on the wire, is consumed and its record is marked
+aborted. An abort on the wire returns ``IPID`` to the value the frame
+reserved, also for a retransmission. A frame is accepted while its port is in
+soft reset and waits until the bit is cleared.
 
 All host-path traffic of every line port goes to ``m_axis``. A frame carries
 the received bytes from the destination MAC address to the end of the FCS, 8
 bytes a beat with byte 0 in bits 7:0, and ``tkeep`` marks the bytes of the
 last beat. A frame without bytes is sent as one beat with ``tkeep`` 0. Each
-port stores up to two frames of at most 2,048 bytes. A frame is forwarded
+port stores up to two frames of at most 2,048 bytes. A buffer is free again
+from the cycle in which its frame's last beat enters the output queue of four
+beats ahead of ``m_axis``. A frame is forwarded
 whole once it has ended and its verdict is known, with the port and the
 verdict in ``tuser``. The frames of one port leave in the order they arrived,
 and ports are served round robin, one frame at a time. A frame that finds
@@ -1030,7 +1033,7 @@ Bytes   Bits      Field
 0..3    0         phase
 0..3    7:4       kind
 0..3    11:8      reason (reject reason, or gap cause)
-0..3    15:12     strategy
+0..3    15:12     strategy (the ring's own in every kind)
 0..3    31:16     count (rejects, or stale generation)
 4..7              message sequence, or first sequence of a range
 8..11             last message sequence of coalesced rejects, or of a range
@@ -1067,7 +1070,9 @@ An error response clears bit 0 of ``RING_STATUS``, sets bit 1 and counts the
 record as dropped. Bit 2 reads 1 while the ring is full. A ``RING_SIZE`` of 0
 counts as 1 and one above 16 as 16, and a ring of 65,536 records holds at
 most 65,535. Sent, aborted and late-fail records carry the sequence number
-of the order's deciding message. A
+of the order's deciding message. An aborted record carries the price,
+quantity, client order ID and TCP sequence number that its frame carried or
+would have carried. A
 strategy's full, slow or disabled ring never delays another strategy's
 records, a session record or any order.
 
@@ -1089,7 +1094,8 @@ Bytes   Bits      Field
 4..7              TCP sequence number
 8..11             client order ID
 12..15  3:0       session
-16..23            transmit stamp, nanoseconds
+16..23            transmit stamp, nanoseconds (0 for a frame aborted before its
+                  Start)
 24..31            receive stamp of the deciding frame, nanoseconds
 32..35            order price
 36..39            order quantity
@@ -1104,7 +1110,8 @@ releases the session from the cycle in which its write response is given,
 and other sessions are never held by it. The records of one order port wait
 in a queue of four for the event master, and the port's sessions are held
 while the queue and the port's granted frames without a record would fill
-it. A write error sets ``RING_STATUS`` bit 1 and
+it, so a port sends at most eight frames on sessions with an enabled ring
+while host memory accepts no event write. A write error sets ``RING_STATUS`` bit 1 and
 holds the session until the host clears it, and the ring stays enabled.
 Records of a session whose ring is disabled are discarded, and the session is
 not held. The event master uses ``awid`` 0, serves session records first,
@@ -1602,8 +1609,10 @@ is the session number. It holds ``SND_NXT`` in bits 31:0, ``ACK`` in 63:32,
 bits 132:128 select which of the five fields are written, in that order. A
 write of ``SND_NXT``, ``CLORD`` or ``IPID`` while a frame of the port is
 granted or on the wire waits until the frame has ended or been aborted, so a
-rollback never overwrites it. Both tables are admin only and must be
-addressed to the order port that carries the session.
+rollback never overwrites it. A write accepted in the few cycles before a
+frame's Start takes effect before or after that frame, in a free order, and
+the frame carries wholly the old or wholly the new values. Both tables are
+admin only and must be addressed to the order port that carries the session.
 
 Requests that meet
 ==================
