@@ -55,6 +55,7 @@ module ut_dec (
   localparam CNT_W = 16;
   localparam POS_W = 3;
   localparam WM1_W = 3;
+  localparam FORM_W = 5;
   localparam WINDOW_W = 64;
   localparam EXT_W = WINDOW_W + BT_DATA_W;
   localparam DESC_W = FIELD_COUNT * DT_FIELD_W;
@@ -115,10 +116,11 @@ module ut_dec (
   reg [STAMP_W-1:0] dec_first_stamp_q;
   reg dec_any_q;
   reg dec_more_q;
-  reg dec_defer_q;
   reg [WINDOW_W-1:0] dec_hist_q;
   reg dec_ins_ok_q;
   reg [END_W-1:0] dec_ins_end_q;
+  reg [FORM_W-1:0] dec_ins_form_q;
+  reg dec_ins_book_q;
 
   // --------------------------------------------------------------------------
   // Layout tables
@@ -140,6 +142,8 @@ module ut_dec (
   wire dec_new_has_book;
   wire dec_info_instr;
   wire [END_W-1:0] dec_info_instr_end;
+  wire [FORM_W-1:0] dec_info_instr_form;
+  wire dec_info_has_book;
   reg [TYPE_COUNT-1:0] dec_onehot_s1;
 
   ut_dec_table #(
@@ -147,28 +151,30 @@ module ut_dec (
       .TYPE_COUNT (TYPE_COUNT),
       .FIELD_COUNT(FIELD_COUNT)
   ) u_table (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cfg_req_i       (cfg_req_i),
-      .cfg_i           (cfg_i),
-      .cfg_ack_o       (cfg_ack_o),
-      .cfg_err_o       (cfg_err_o),
-      .cfg_rdata_o     (cfg_rdata_o),
-      .frame_o         (frame_o),
-      .len_end_o       (dec_len_end),
-      .lookup_byte_i   (ad_i[AD_DATA_LSB+:BT_DATA_W]),
-      .lookup_hit_o    (dec_lane_hit),
-      .lookup_slot_o   (dec_lane_slot),
-      .lookup_lowest_o (dec_lane_lowest),
-      .row_select_i    (dec_onehot_s1),
-      .row_desc_o      (dec_new_desc),
-      .row_end_o       (dec_new_end),
-      .row_book_last_o (dec_new_book_last),
-      .row_instr_o     (dec_new_instr),
-      .row_has_book_o  (dec_new_has_book),
-      .info_select_i   (dec_sel_onehot),
-      .info_instr_o    (dec_info_instr),
-      .info_instr_end_o(dec_info_instr_end)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_req_i        (cfg_req_i),
+      .cfg_i            (cfg_i),
+      .cfg_ack_o        (cfg_ack_o),
+      .cfg_err_o        (cfg_err_o),
+      .cfg_rdata_o      (cfg_rdata_o),
+      .frame_o          (frame_o),
+      .len_end_o        (dec_len_end),
+      .lookup_byte_i    (ad_i[AD_DATA_LSB+:BT_DATA_W]),
+      .lookup_hit_o     (dec_lane_hit),
+      .lookup_slot_o    (dec_lane_slot),
+      .lookup_lowest_o  (dec_lane_lowest),
+      .row_select_i     (dec_onehot_s1),
+      .row_desc_o       (dec_new_desc),
+      .row_end_o        (dec_new_end),
+      .row_book_last_o  (dec_new_book_last),
+      .row_instr_o      (dec_new_instr),
+      .row_has_book_o   (dec_new_has_book),
+      .info_select_i    (dec_sel_onehot),
+      .info_instr_o     (dec_info_instr),
+      .info_instr_end_o (dec_info_instr_end),
+      .info_instr_form_o(dec_info_instr_form),
+      .info_has_book_o  (dec_info_has_book)
   );
 
   wire [WM1_W-1:0] dec_len_wm1 = frame_o[DF_LEN_WM1_LSB+:WM1_W];
@@ -420,25 +426,73 @@ module ut_dec (
   end
 
   // --------------------------------------------------------------------------
-  // Strobe collision
+  // Instrument strobe slots
   // --------------------------------------------------------------------------
-  // Two strobes leave one beat only when the instrument of the current message
-  // and that of the next one both complete in it. The next message's type is
-  // then in this beat and the current one's was taken earlier, so the small
-  // per-type instrument end decides it a stage ahead of the field match.
+  // One strobe leaves a cycle, and a beat can complete the instruments of the
+  // current message and the next one. The current message's instrument is
+  // sent a cycle early, from this stage, whenever its type came in an earlier
+  // beat and the beat in stage 2 sends no strobe. Messages are at least four
+  // bytes long, so n beats complete at most n + 1 instruments, and the first
+  // of n + 1 always has its type in an earlier beat. Sending early whenever
+  // the slot is free therefore never leaves a strobe behind its own beat.
   wire dec_info_ok = dec_info_instr && (dec_info_instr_end >= dec_type_off);
-  reg  dec_is_a_pred;
+  reg [LANES-1:0] dec_ins_lane;
+  reg dec_is_a_known;
+  reg dec_is_a_new;
   always @(*) begin
-    dec_is_a_pred = 1'b0;
+    dec_is_a_known = 1'b0;
+    dec_is_a_new   = 1'b0;
     for (i = 0; i < LANES; i = i + 1) begin
-      if (dec_in_a[i] && (dec_moff[i] == {{OFF_W - END_W{1'b0}}, dec_ins_end_q})) begin
-        dec_is_a_pred = 1'b1;
+      dec_ins_lane[i] = dec_in_a[i] && (dec_moff[i] == {{OFF_W - END_W{1'b0}}, dec_ins_end_q});
+      if (dec_ins_lane[i] && !dec_cut_a[i]) begin
+        dec_is_a_known = 1'b1;
+      end
+      if (dec_in_a[i] && !dec_cut_a[i] &&
+          (dec_moff[i] == {{OFF_W - END_W{1'b0}}, dec_info_instr_end})) begin
+        dec_is_a_new = 1'b1;
       end
     end
   end
-  wire dec_is_b_pred = dec_b_mh && dec_info_ok &&
+
+  wire dec_early_ok = dec_a_msg && dec_a_dlv_q && dec_ins_ok_q && dec_is_a_known;
+  wire dec_slot_a = dec_a_mh && dec_info_ok && dec_is_a_new;
+  wire dec_slot_b = dec_b_mh && dec_info_ok &&
       ({{END_W - POS_W{1'b0}}, dec_b_count} > dec_info_instr_end);
-  wire dec_collide = dec_a_msg && dec_a_dlv_q && dec_ins_ok_q && dec_is_a_pred && dec_is_b_pred;
+
+  reg dec_slot_s1;
+  wire dec_early = dec_take && dec_early_ok && !dec_slot_s1;
+  wire dec_slot_next = dec_take && ((dec_early_ok && !dec_early) || dec_slot_a || dec_slot_b);
+
+  // early strobe value
+  reg [WINDOW_W-1:0] dec_ins_window;
+  always @(*) begin
+    dec_ins_window = {WINDOW_W{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      dec_ins_window = dec_ins_window |
+          ({WINDOW_W{dec_ins_lane[i]}} & dec_ext[(i+1)*BYTE_W+:WINDOW_W]);
+    end
+  end
+
+  wire [VALUE_W-1:0] dec_ins_value;
+  ut_dec_value #(
+      .OUT_W(VALUE_W)
+  ) u_ins_value (
+      .window_i(dec_ins_window),
+      .wm1_i   (dec_ins_form_q[0+:WM1_W]),
+      .big_i   (dec_ins_form_q[WM1_W]),
+      .signed_i(dec_ins_form_q[WM1_W+1]),
+      .value_o (dec_ins_value)
+  );
+
+  reg [IS_W-1:0] dec_early_rec;
+  always @(*) begin
+    dec_early_rec = {IS_W{1'b0}};
+    dec_early_rec[IS_ID_LSB+:MSGID_W] = dec_id_q;
+    dec_early_rec[IS_INSTR_LSB+:INSTR_W] = dec_ins_value[INSTR_W-1:0];
+    dec_early_rec[IS_IN_RANGE] = (dec_ins_value[VALUE_W-1:INSTR_BITS] == 0);
+    dec_early_rec[IS_BOOK_LAST] = !dec_ins_book_q;
+    dec_early_rec[IS_STAMP_LSB+:STAMP_W] = dec_in_stamp;
+  end
 
   // --------------------------------------------------------------------------
   // Message header record
@@ -491,11 +545,7 @@ module ut_dec (
 
   wire [CNT_W-1:0] dec_next_idx_upd = dec_a_item_end ? (dec_a_next_idx + 16'd1) : dec_a_next_idx;
 
-  wire dec_defer_next = dec_take && dec_collide;
-
-  // Ready leaves a flop, so that no logic of this unit sits on the
-  // arbiter's output path. It is low in reset, in the first cycle after it
-  // and for one cycle after a beat with two strobes.
+  // Ready leaves a flop, low in reset and in the first cycle after it.
   reg dec_ready_q;
   assign ad_ready_o = dec_ready_q;
 
@@ -518,17 +568,19 @@ module ut_dec (
       dec_first_stamp_q <= {STAMP_W{1'b0}};
       dec_any_q <= 1'b0;
       dec_more_q <= 1'b0;
-      dec_defer_q <= 1'b0;
       dec_ready_q <= 1'b0;
       dec_ins_ok_q <= 1'b0;
       dec_ins_end_q <= {END_W{1'b0}};
+      dec_ins_form_q <= {FORM_W{1'b0}};
+      dec_ins_book_q <= 1'b0;
       idle_o <= 1'b1;
     end else begin
-      dec_defer_q <= dec_defer_next;
-      dec_ready_q <= !dec_defer_next;
+      dec_ready_q <= 1'b1;
       if (dec_take && (dec_a_type_here || dec_b_type_here)) begin
-        dec_ins_ok_q  <= dec_info_ok;
-        dec_ins_end_q <= dec_info_instr_end;
+        dec_ins_ok_q   <= dec_info_ok;
+        dec_ins_end_q  <= dec_info_instr_end;
+        dec_ins_form_q <= dec_info_instr_form;
+        dec_ins_book_q <= dec_info_has_book;
       end
       if (dec_take) begin
         dec_kind_q <= dec_kind_next;
@@ -571,8 +623,8 @@ module ut_dec (
           dec_any_q <= 1'b0;
         end
       end
-      // stage 2 still holds the beat taken now, and a deferred strobe after it
-      idle_o <= !dec_take && (dec_kind_q == KIND_IDLE) && !dec_defer_q;
+      // stage 2 still holds the beat taken now
+      idle_o <= !dec_take && (dec_kind_q == KIND_IDLE);
     end
   end
 
@@ -595,7 +647,7 @@ module ut_dec (
   reg dec_msg_s1;
   reg dec_unknown_s1;
   reg dec_trunc_s1;
-  reg dec_defer_s2;
+  reg dec_early_s1;
   reg [EXT_W-1:BYTE_W] dec_ext_s1;
   reg [LANES-1:0] dec_new_row_s1;
   reg [LANES-1:0] dec_in_b_s1;
@@ -614,7 +666,8 @@ module ut_dec (
       dec_msg_s1 <= 1'b0;
       dec_unknown_s1 <= 1'b0;
       dec_trunc_s1 <= 1'b0;
-      dec_defer_s2 <= 1'b0;
+      dec_early_s1 <= 1'b0;
+      dec_slot_s1 <= 1'b0;
     end else begin
       dec_type_here_s1 <= dec_take && (dec_a_type_here || dec_b_type_here);
       dec_fl_live_s1 <= dec_take ? dec_fl_live : {LANES{1'b0}};
@@ -623,7 +676,8 @@ module ut_dec (
       dec_msg_s1 <= dec_take && dec_me_ok;
       dec_unknown_s1 <= dec_take && (dec_a_unknown || dec_b_unknown);
       dec_trunc_s1 <= dec_take && dec_trunc;
-      dec_defer_s2 <= dec_defer_q;
+      dec_early_s1 <= dec_early;
+      dec_slot_s1 <= dec_slot_next;
     end
   end
 
@@ -647,7 +701,6 @@ module ut_dec (
   reg [FIELD_COUNT-1:0] dec_row_book_last_q;
   reg [FIELD_COUNT-1:0] dec_row_instr_q;
   reg dec_row_has_book_q;
-  reg [IS_W-1:0] dec_defer_is_q;
 
   always @(posedge clk) begin
     if (dec_type_here_s1) begin
@@ -794,7 +847,7 @@ module ut_dec (
         if (dec_in_b_s1[i]) begin
           dec_is_b = dec_is_rec;
           dec_is_b_here = 1'b1;
-        end else begin
+        end else if (!dec_early_s1) begin
           dec_is_a = dec_is_rec;
           dec_is_a_here = 1'b1;
         end
@@ -805,14 +858,6 @@ module ut_dec (
   // --------------------------------------------------------------------------
   // Output records
   // --------------------------------------------------------------------------
-  wire dec_is_both = dec_is_a_here && dec_is_b_here;
-
-  always @(posedge clk) begin
-    if (dec_is_both) begin
-      dec_defer_is_q <= dec_is_b;
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mh_valid_o <= 1'b0;
@@ -825,7 +870,7 @@ module ut_dec (
       age_o <= 1'b0;
     end else begin
       mh_valid_o <= dec_mh_valid_s1;
-      is_valid_o <= dec_defer_s2 || dec_is_a_here || dec_is_b_here;
+      is_valid_o <= dec_early || dec_is_a_here || dec_is_b_here;
       fl_valid_o <= dec_fl_lane_valid;
       me_valid_o <= dec_me_valid_s1;
       msg_o <= dec_msg_s1;
@@ -839,8 +884,8 @@ module ut_dec (
     mh_o <= dec_mh_s1;
     fl_o <= dec_fl_lanes;
     me_o <= dec_me_s1;
-    if (dec_defer_s2) begin
-      is_o <= dec_defer_is_q;
+    if (dec_early) begin
+      is_o <= dec_early_rec;
     end else begin
       is_o <= dec_is_a_here ? dec_is_a : dec_is_b;
     end

@@ -24,7 +24,9 @@ module ut_dec_table (
     row_has_book_o,
     info_select_i,
     info_instr_o,
-    info_instr_end_o
+    info_instr_end_o,
+    info_instr_form_o,
+    info_has_book_o
 );
 
   `include "ut_build.vh"
@@ -44,6 +46,7 @@ module ut_dec_table (
   localparam SLOT_W = TYPE_COUNT > 1 ? $clog2(TYPE_COUNT) : 1;
   localparam ENTRY_W = DT_FIELD_LSB + FIELD_COUNT * DT_FIELD_W;
   localparam END_W = 8;
+  localparam FORM_W = 5;
   localparam CODE_W = 8;
   localparam INDEX_W = 16;
   localparam [INDEX_W-1:0] INDEX_TYPES = TYPE_COUNT[INDEX_W-1:0];
@@ -82,6 +85,8 @@ module ut_dec_table (
   input wire [TYPE_COUNT-1:0] info_select_i;
   output reg info_instr_o;
   output reg [END_W-1:0] info_instr_end_o;
+  output reg [FORM_W-1:0] info_instr_form_o;
+  output reg info_has_book_o;
 
   // --------------------------------------------------------------------------
   // Request decode
@@ -110,6 +115,7 @@ module ut_dec_table (
   reg [FIELD_COUNT-1:0] dec_calc_instr;
   reg dec_calc_instr_seen;
   reg [END_W-1:0] dec_calc_instr_end;
+  reg [FORM_W-1:0] dec_calc_instr_form;
   reg [DT_FIELD_W-1:0] dec_calc_fd;
   integer k;
 
@@ -119,6 +125,7 @@ module ut_dec_table (
     dec_calc_instr = {FIELD_COUNT{1'b0}};
     dec_calc_instr_seen = 1'b0;
     dec_calc_instr_end = {END_W{1'b0}};
+    dec_calc_instr_form = {FORM_W{1'b0}};
     dec_calc_fd = {DT_FIELD_W{1'b0}};
     for (k = 0; k < FIELD_COUNT; k = k + 1) begin
       dec_calc_fd = dec_cfg_data[DT_FIELD_LSB+k*DT_FIELD_W+:DT_FIELD_W];
@@ -130,6 +137,7 @@ module ut_dec_table (
         dec_calc_instr[k]   = 1'b1;
         dec_calc_instr_seen = 1'b1;
         dec_calc_instr_end  = dec_calc_end[k*END_W+:END_W];
+        dec_calc_instr_form = dec_calc_fd[FD_WM1_LSB+:FORM_W];
       end
     end
   end
@@ -138,12 +146,14 @@ module ut_dec_table (
   reg [FIELD_COUNT-1:0] dec_calc_book_q;
   reg [FIELD_COUNT-1:0] dec_calc_instr_q;
   reg [END_W-1:0] dec_calc_instr_end_q;
+  reg [FORM_W-1:0] dec_calc_instr_form_q;
 
   always @(posedge clk) begin
-    dec_calc_end_q       <= dec_calc_end;
-    dec_calc_book_q      <= dec_calc_book;
-    dec_calc_instr_q     <= dec_calc_instr;
-    dec_calc_instr_end_q <= dec_calc_instr_end;
+    dec_calc_end_q        <= dec_calc_end;
+    dec_calc_book_q       <= dec_calc_book;
+    dec_calc_instr_q      <= dec_calc_instr;
+    dec_calc_instr_end_q  <= dec_calc_instr_end;
+    dec_calc_instr_form_q <= dec_calc_instr_form;
   end
 
   // Pairwise compares instead of a max search keep the last book field to one
@@ -230,6 +240,7 @@ module ut_dec_table (
   wire [TYPE_COUNT-1:0] dec_has_book_flat;
   wire [TYPE_COUNT-1:0] dec_has_instr_flat;
   wire [TYPE_COUNT*END_W-1:0] dec_instr_end_flat;
+  wire [TYPE_COUNT*FORM_W-1:0] dec_instr_form_flat;
 
   genvar s;
   generate
@@ -241,6 +252,7 @@ module ut_dec_table (
       reg dec_has_book_q;
       reg dec_has_instr_q;
       reg [END_W-1:0] dec_instr_end_q;
+      reg [FORM_W-1:0] dec_instr_form_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -251,6 +263,7 @@ module ut_dec_table (
           dec_has_book_q <= 1'b0;
           dec_has_instr_q <= 1'b0;
           dec_instr_end_q <= {END_W{1'b0}};
+          dec_instr_form_q <= {FORM_W{1'b0}};
         end else if (dec_type_load && (dec_cfg_slot == s)) begin
           dec_type_q <= dec_cfg_data[ENTRY_W-1:0];
           dec_end_q <= dec_calc_end_q;
@@ -259,6 +272,7 @@ module ut_dec_table (
           dec_has_book_q <= |dec_calc_book_q;
           dec_has_instr_q <= |dec_calc_instr_q;
           dec_instr_end_q <= dec_calc_instr_end_q;
+          dec_instr_form_q <= dec_calc_instr_form_q;
         end
       end
 
@@ -269,6 +283,7 @@ module ut_dec_table (
       assign dec_has_book_flat[s] = dec_has_book_q;
       assign dec_has_instr_flat[s] = dec_has_instr_q;
       assign dec_instr_end_flat[s*END_W+:END_W] = dec_instr_end_q;
+      assign dec_instr_form_flat[s*FORM_W+:FORM_W] = dec_instr_form_q;
     end
   endgenerate
 
@@ -344,10 +359,15 @@ module ut_dec_table (
   always @(*) begin
     info_instr_o = 1'b0;
     info_instr_end_o = {END_W{1'b0}};
+    info_instr_form_o = {FORM_W{1'b0}};
+    info_has_book_o = 1'b0;
     for (t = 0; t < TYPE_COUNT; t = t + 1) begin
       info_instr_o = info_instr_o | (info_select_i[t] & dec_has_instr_flat[t]);
       info_instr_end_o = info_instr_end_o | ({END_W{info_select_i[t]}} &
           dec_instr_end_flat[t*END_W+:END_W]);
+      info_instr_form_o = info_instr_form_o | ({FORM_W{info_select_i[t]}} &
+          dec_instr_form_flat[t*FORM_W+:FORM_W]);
+      info_has_book_o = info_has_book_o | (info_select_i[t] & dec_has_book_flat[t]);
     end
   end
 

@@ -29,7 +29,8 @@ module ut_dec_chk #(
     trunc_o,
     age_o,
     dec_kind_q,
-    dec_defer_q,
+    dec_early,
+    dec_slot_s1,
     dec_is_a_here,
     dec_is_b_here
 );
@@ -61,7 +62,8 @@ module ut_dec_chk #(
   input logic trunc_o;
   input logic age_o;
   input logic [1:0] dec_kind_q;
-  input logic dec_defer_q;
+  input logic dec_early;
+  input logic dec_slot_s1;
   input logic dec_is_a_here;
   input logic dec_is_b_here;
 
@@ -96,19 +98,16 @@ module ut_dec_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ad_valid_i && chk_be == 4'b0000 |-> ad_i[AD_EOP]);
 
-  // ready drops for the deferred strobe only, one cycle at a time
-  a_ready_low_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !ad_ready_o |=> ad_ready_o);
-
-  // Ready leaves a flop, so it is also low in the first cycle after reset.
+  // The arbiter's bypass relies on a decoder that never stalls, so ready is
+  // low only in the first cycle after reset.
   logic chk_run_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) chk_run_q <= 1'b0;
     else chk_run_q <= 1'b1;
   end
 
-  a_ready_low_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) !ad_ready_o && chk_run_q |=> is_valid_o);
+  a_ready_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_run_q |-> ad_ready_o);
 
   // --------------------------------------------------------------------------
   // Output shape
@@ -120,18 +119,26 @@ module ut_dec_chk #(
   a_age_with_header :
   assert property (@(posedge clk) disable iff (!rst_n) age_o |-> mh_valid_o && !mh_o[MH_AGE_OK]);
 
-  // The strobe collision is predicted in stage 1 and must match the field
-  // match of stage 2, which runs while the prediction holds ready low.
-  a_collision_predicted :
+  // The strobe slot of stage 2 is predicted in stage 1 and must match the
+  // field match. Two strobes of stage 2, or an early strobe beside one, would
+  // lose an instrument.
+  a_slot_predicted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (dec_is_a_here && dec_is_b_here) == dec_defer_q);
+      (dec_is_a_here || dec_is_b_here) == dec_slot_s1);
+
+  a_one_late_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dec_is_a_here && dec_is_b_here));
+
+  a_early_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_early |-> !dec_is_a_here && !dec_is_b_here);
 
   a_msg_with_good_end :
   assert property (@(posedge clk) disable iff (!rst_n) msg_o |-> me_valid_o && me_o[ME_OK]);
 
   a_idle_no_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      idle_o |-> (dec_kind_q == KIND_IDLE) && !dec_defer_q);
+      idle_o |-> (dec_kind_q == KIND_IDLE));
 
   // Skip the first edge of a reset held from time zero, where no reset edge
   // has reached the flops yet.

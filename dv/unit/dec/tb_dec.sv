@@ -15,6 +15,7 @@ module tb_dec;
   localparam int LAYOUT_A = 0;
   localparam int LAYOUT_B = 1;
   localparam int LAYOUT_C = 2;
+  localparam int LAYOUT_D = 3;
 
   localparam int ST_IDLE = 0;
   localparam int ST_MSG = 2;
@@ -255,6 +256,25 @@ module tb_dec;
     field_set(31, 6, 5, 1, 0, 0, ROLE_BID_SZ);
   endfunction
 
+  // Layout D: messages of 4 to 6 bytes whose instruments complete two to a
+  // beat, one-byte length at 2 and type byte at 0
+  function automatic void layout_d();
+    layout_clear();
+    lay_id = LAYOUT_D;
+    frame_set(16, 4, 4, 0, 8, 2, 0, 2, 1, 0, 0);
+    type_set(0, 8'h58, 6);
+    field_set(0, 0, 3, 2, 0, 0, ROLE_BID_SZ);
+    field_set(0, 1, 5, 1, 0, 0, ROLE_INSTR);
+    type_set(1, 8'h59, 4);
+    field_set(1, 0, 1, 1, 0, 0, ROLE_INSTR);
+    field_set(1, 1, 3, 1, 0, 0, ROLE_ASK_SZ);
+    type_set(2, 8'h5A, 5);
+    field_set(2, 0, 4, 1, 0, 0, ROLE_INSTR);
+    field_set(2, 1, 1, 1, 0, 0, ROLE_TRD_SZ);
+    type_set(3, 8'h57, 4);
+    field_set(3, 0, 3, 1, 0, 0, ROLE_INSTR);
+  endfunction
+
   // contents after reset
   function automatic void layout_zero();
     layout_clear();
@@ -414,6 +434,7 @@ module tb_dec;
   int bm_fl_serial[$];
   logic [IS_W-1:0] bm_is[$];
   int bm_is_serial[$];
+  bit bm_is_early[$];
   bit bm_me;
   logic [ME_W-1:0] bm_me_rec;
   bit bm_msg;
@@ -421,9 +442,10 @@ module tb_dec;
   int bm_unknown_serial;
   bit bm_trunc;
 
-  // Expectations one, two and three cycles ahead. The records of a beat
-  // leave the second stage two cycles after the beat is taken, while ready
-  // drops in the cycle after it.
+  // Expectations one and two cycles ahead. The records of a beat leave the
+  // second stage two cycles after the beat is taken. An instrument strobe may
+  // leave a cycle earlier, when its type byte came in an earlier beat and the
+  // previous beat sends no strobe in that cycle. A strobe never leaves later.
   bit e1_mh, e1_is, e1_me, e1_msg, e1_unknown, e1_trunc, e1_stall;
   logic [MH_W-1:0] e1_mh_rec;
   logic [IS_W-1:0] e1_is_rec;
@@ -434,11 +456,10 @@ module tb_dec;
   logic [IS_W-1:0] e2_is_rec;
   logic [ME_W-1:0] e2_me_rec;
   logic [FL_W-1:0] e2_fl[$];
-  bit e3_is;
-  logic [IS_W-1:0] e3_is_rec;
+  bit early_last;
 
   // coverage of what the run exercised
-  int cov_mh, cov_fl, cov_is, cov_is_deferred, cov_me_ok, cov_me_bad, cov_unknown, cov_trunc;
+  int cov_mh, cov_fl, cov_is, cov_is_early, cov_is_pair, cov_is_chain, cov_me_ok, cov_me_bad, cov_unknown, cov_trunc;
   int cov_fl4, cov_split_beat, cov_skipped, cov_age_bad, cov_out_of_range, cov_signed_neg;
   int cov_settled, cov_settled_late;
   bit m_first_settled;
@@ -515,6 +536,7 @@ module tb_dec;
         if (bm_is_serial[q] == m_serial) begin
           bm_is.delete(q);
           bm_is_serial.delete(q);
+          bm_is_early.delete(q);
         end
       end
       if (bm_unknown && bm_unknown_serial == m_serial) bm_unknown = 0;
@@ -614,6 +636,8 @@ module tb_dec;
                 if (v == UT_INSTRS) cov_range_edge++;
                 bm_is.push_back(s);
                 bm_is_serial.push_back(m_serial);
+                // its type byte came in an earlier beat
+                bm_is_early.push_back(!m_type_beat);
               end
             end
           end
@@ -641,6 +665,7 @@ module tb_dec;
     bm_fl_serial.delete();
     bm_is.delete();
     bm_is_serial.delete();
+    bm_is_early.delete();
     bm_me = 0;
     bm_msg = 0;
     bm_unknown = 0;
@@ -690,7 +715,7 @@ module tb_dec;
     e2_unknown = 0;
     e2_trunc = 0;
     e2_fl.delete();
-    e3_is = 0;
+    early_last = 0;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -803,9 +828,7 @@ module tb_dec;
       e2_unknown = 0;
       e2_trunc = 0;
       e2_fl.delete();
-      e2_is = e3_is;
-      e2_is_rec = e3_is_rec;
-      e3_is = 0;
+      e2_is = 0;
 
       // model the beat taken at this edge
       if (ad_valid_i && ad_ready_o) begin
@@ -820,21 +843,27 @@ module tb_dec;
         e2_trunc = bm_trunc;
         foreach (bm_fl[q]) e2_fl.push_back(bm_fl[q]);
         if (bm_is.size() > 2) $fatal(1, "tb_dec: model produced more than two strobes in a beat");
-        if (bm_is.size() >= 1) begin
-          if (e2_is) $fatal(1, "tb_dec: model strobe meets a deferred strobe");
+        if (bm_is.size() == 2) cov_is_pair++;
+        if (bm_is.size() >= 1 && bm_is_early[0] && !e1_is) begin
+          e1_is = 1;
+          e1_is_rec = bm_is[0];
+          cov_is_early++;
+          if (early_last) cov_is_chain++;
+          early_last = 1;
+          bm_is.pop_front();
+        end else begin
+          early_last = 0;
+        end
+        if (bm_is.size() > 1)
+          $fatal(1, "tb_dec: cycle %0d two strobes for one slot, one would leave late", cycle);
+        if (bm_is.size() == 1) begin
           e2_is = 1;
           e2_is_rec = bm_is[0];
-        end
-        if (bm_is.size() == 2) begin
-          e3_is = 1;
-          e3_is_rec = bm_is[1];
-          e1_stall = 1;
-          cov_is_deferred++;
         end
         cov_mh += bm_mh;
         cov_fl += bm_fl.size();
         cov_fl4 += (bm_fl.size() == 4);
-        cov_is += bm_is.size();
+        cov_is += bm_is_early.size();
         cov_me_ok += (bm_me && bm_me_rec[ME_OK]);
         cov_me_bad += (bm_me && !bm_me_rec[ME_OK]);
         cov_unknown += bm_unknown;
@@ -850,6 +879,7 @@ module tb_dec;
       end else begin
         ad_valid_i <= 1'b0;
       end
+      if (!(ad_valid_i && ad_ready_o)) early_last = 0;
     end
   end
 
@@ -996,6 +1026,71 @@ module tb_dec;
     end
   endtask
 
+  // One packet of the given types of layout D, from lane 2 of its first beat
+  // and with no gap cycle, as the arbiter passes it after a 16-byte header.
+  task automatic send_types(input int slots[$]);
+    byte unsigned pkt[$];
+    logic [AD_W-1:0] header = '0;
+    logic [AD_W-1:0] beat;
+    int pos = 0;
+    int lane0 = 2;
+    foreach (slots[m]) begin
+      byte unsigned msg[$];
+      int t = slots[m];
+      int ins = instr_field(t);
+      for (int j = 0; j < ty_len[t]; j++) msg.push_back(8'($urandom));
+      put_value(msg, fd_off[t][ins], fd_wm1[t][ins], fd_be[t][ins],
+                longint'($urandom_range(UT_INSTRS - 1)));
+      put_value(msg, lay_len_off, lay_len_wm1, lay_len_be, longint'(ty_len[t]));
+      msg[lay_type_off] = 8'(ty_code[t]);
+      foreach (msg[j]) pkt.push_back(msg[j]);
+    end
+    header[AD_SEQ_LSB+:SEQ_W] = SEQ_W'($urandom);
+    header[AD_CNT_LSB+:AD_CNT_W] = AD_CNT_W'(slots.size());
+    header[AD_SOF_LSB+:STAMP_W] = STAMP_W'($urandom);
+    while (pos < pkt.size()) begin
+      int n = 4 - lane0;
+      if (n > pkt.size() - pos) n = pkt.size() - pos;
+      beat = header;
+      for (int j = 0; j < n; j++) begin
+        beat[AD_DATA_LSB+8*(lane0+j)+:8] = pkt[pos+j];
+        beat[AD_BE_LSB+lane0+j] = 1'b1;
+      end
+      beat[AD_SOP] = (pos == 0);
+      pos += n;
+      beat[AD_EOP] = (pos >= pkt.size());
+      beat[AD_STAMP_LSB+:STAMP_W] = 16'(cycle + beat_q.size());
+      beat_q.push_back(beat);
+      lane0 = 0;
+    end
+  endtask
+
+  // Runs of short messages whose instruments complete two to a beat. Every
+  // strobe must leave no later than the other records of its beat, which
+  // the checking above enforces cycle by cycle.
+  task automatic instrument_runs();
+    int pair_before = cov_is_pair;
+    int chain_before = cov_is_chain;
+    layout_d();
+    program_layout();
+    gap_percent = 0;
+    // X and Y instruments in one word, after Z, and X' alone
+    send_types('{2, 0, 1, 0});
+    send_types('{2, 2, 2, 0});
+    // three 4-byte messages, then the pair: every strobe of the run leaves early
+    send_types('{3, 3, 3, 1, 1, 1, 1});
+    // pairs in every second beat
+    send_types('{0, 1, 0, 1, 0, 1, 0, 1});
+    send_types('{3, 3, 3, 3, 3, 3, 1, 1, 1, 2, 1, 0, 1, 3, 1});
+    drain();
+    if (cov_is_pair - pair_before < 6 || cov_is_chain - chain_before < 4)
+      $fatal(1, "tb_dec: instrument runs gave %0d pairs and %0d early chains",
+             cov_is_pair - pair_before, cov_is_chain - chain_before);
+    gap_percent = 15;
+    run_packets(PACKETS_PER_LAYOUT / 2);
+    drain();
+  endtask
+
   task automatic run_packets(int packets);
     for (int p = 0; p < packets; p++) begin
       int mode = 0;
@@ -1039,6 +1134,8 @@ module tb_dec;
 
     cfg_refusals();
 
+    instrument_runs();
+
     layout_a();
     run_layout(20);
 
@@ -1077,15 +1174,17 @@ module tb_dec;
     run_packets(PACKETS_PER_LAYOUT / 2);
     drain();
 
-    $display("tb_dec: mh %0d fl %0d four-lane %0d split %0d is %0d deferred %0d me %0d/%0d", cov_mh,
-             cov_fl, cov_fl4, cov_split_beat, cov_is, cov_is_deferred, cov_me_ok, cov_me_bad);
+    $display("tb_dec: mh %0d fl %0d four-lane %0d split %0d is %0d me %0d/%0d", cov_mh, cov_fl,
+             cov_fl4, cov_split_beat, cov_is, cov_me_ok, cov_me_bad);
+    $display("tb_dec: early strobes %0d, beats with two %0d, early after early %0d", cov_is_early,
+             cov_is_pair, cov_is_chain);
     $display("tb_dec: unknown %0d trunc %0d skipped %0d age %0d range %0d negative %0d",
              cov_unknown, cov_trunc, cov_skipped, cov_age_bad, cov_out_of_range, cov_signed_neg);
     $display("tb_dec: fields with a gap cycle inside %0d, instrument at the range limit %0d",
              cov_gap_field, cov_range_edge);
     $display("tb_dec: settled messages %0d, of them after the flag rose in a packet %0d",
              cov_settled, cov_settled_late);
-    if (cov_mh < 1000 || cov_fl < 4000 || cov_is < 800 || cov_is_deferred < 5 ||
+    if (cov_mh < 1000 || cov_fl < 4000 || cov_is < 800 || cov_is_pair < 5 || cov_is_chain < 20 ||
         cov_me_ok < 800 || cov_me_bad < 20 || cov_unknown < 50 || cov_trunc < 100 ||
         cov_skipped < 50 || cov_age_bad < 20 || cov_out_of_range < 50 || cov_fl4 < 5 ||
         cov_split_beat < 50 || cov_signed_neg < 100 || cov_gap_field < 100 || cov_range_edge < 20 ||
