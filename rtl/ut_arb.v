@@ -129,7 +129,6 @@ module ut_arb (
   wire [LINES-1:0] ab_rd_settled;
   reg [LINES-1:0] ab_rd_grant;
   reg [LINES-1:0] ab_bypass;
-  reg [LINES-1:0] ab_fallback;
   reg [LINES-1:0] ab_finish;
   wire [LINES-1:0] ab_rd_valid;
   wire [LINES*EB_W-1:0] ab_rd_beat;
@@ -193,7 +192,7 @@ module ut_arb (
           .rd_settled_o   (ab_rd_settled[line]),
           .rd_grant_i     (ab_rd_grant[line]),
           .bypass_i       (ab_bypass[line]),
-          .fallback_i     (ab_fallback[line]),
+          .fallback_i     (1'b0),
           .finish_i       (ab_finish[line]),
           .rd_valid_o     (ab_rd_valid[line]),
           .rd_beat_o      (ab_rd_beat[line*EB_W+:EB_W]),
@@ -346,7 +345,9 @@ module ut_arb (
 
   // A packet decided to hold H is bypassed when the output is idle, nothing
   // waits in the order queue, and no beat of it has been written yet. The
-  // quiet test of each line runs beside the sequence compares.
+  // quiet test of each line runs beside the sequence compares. The decoder
+  // must then take a beat in every cycle until the packet ends, because the
+  // bypass has no way back into the buffer.
   reg [LINES-1:0] ab_quiet;
   always @(*) begin
     for (idx = 0; idx < LINES; idx = idx + 1) begin
@@ -357,7 +358,7 @@ module ut_arb (
 
   wire ab_idle = (ab_out_state_q == OUT_IDLE);
   wire ab_out_free = !ad_valid_o || ad_ready_i;
-  wire ab_live_go = ab_decide && ab_sel_hold && ab_idle && !ab_order_valid && ab_out_free &&
+  wire ab_live_go = ab_decide && ab_sel_hold && ab_idle && !ab_order_valid && ad_ready_i &&
       ab_quiet[ab_sel];
 
   assign ab_act_deliver = ab_sel_hold;
@@ -536,7 +537,6 @@ module ut_arb (
   always @(*) begin
     ab_rd_grant  = {LINES{1'b0}};
     ab_bypass    = {LINES{1'b0}};
-    ab_fallback  = {LINES{1'b0}};
     ab_finish    = {LINES{1'b0}};
     ab_rd_ready  = {LINES{1'b0}};
     ab_order_pop = 1'b0;
@@ -551,8 +551,6 @@ module ut_arb (
     if (ab_busy) begin
       if (ab_send && ab_src_beat[BT_EOF]) begin
         ab_finish[ab_cur] = 1'b1;
-      end else if (ab_from_live && ab_src_valid && !ab_send) begin
-        ab_fallback[ab_cur] = 1'b1;
       end
       if (!ab_from_live) begin
         ab_rd_ready[ab_cur] = ab_send;
@@ -595,8 +593,6 @@ module ut_arb (
         default: begin
           if (ab_send && ab_src_beat[BT_EOF]) begin
             ab_out_state_q <= OUT_IDLE;
-          end else if (ab_fallback[ab_cur]) begin
-            ab_out_state_q <= OUT_BUF;
           end
         end
       endcase
