@@ -192,7 +192,6 @@ module ut_arb (
           .rd_settled_o   (ab_rd_settled[line]),
           .rd_grant_i     (ab_rd_grant[line]),
           .bypass_i       (ab_bypass[line]),
-          .fallback_i     (1'b0),
           .finish_i       (ab_finish[line]),
           .rd_valid_o     (ab_rd_valid[line]),
           .rd_beat_o      (ab_rd_beat[line*EB_W+:EB_W]),

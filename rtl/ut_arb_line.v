@@ -52,7 +52,6 @@ module ut_arb_line #(
     rd_settled_o,
     rd_grant_i,
     bypass_i,
-    fallback_i,
     finish_i,
     rd_valid_o,
     rd_beat_o,
@@ -109,7 +108,6 @@ module ut_arb_line #(
   output wire rd_settled_o;
   input wire rd_grant_i;
   input wire bypass_i;
-  input wire fallback_i;
   input wire finish_i;
   output wire rd_valid_o;
   output wire [BEAT_W-1:0] rd_beat_o;
@@ -427,7 +425,6 @@ module ut_arb_line #(
   reg [PTR_W-1:0] rd_start_q;
   reg eb_seek;
   reg [PTR_W-1:0] eb_seek_word;
-  reg eb_seek_slot;
 
   assign wr_slot_now = eb_wr_slot;
 
@@ -446,7 +443,7 @@ module ut_arb_line #(
       .used_o     (ln_used),
       .seek_i     (eb_seek),
       .seek_word_i(eb_seek_word),
-      .seek_slot_i(eb_seek_slot),
+      .seek_slot_i(1'b0),
       .rd_valid_o (rd_valid_o),
       .rd_beat_o  (rd_beat_o[RAM_BEAT_W-1:0]),
       .rd_ready_i (rd_ready_i)
@@ -553,14 +550,9 @@ module ut_arb_line #(
   always @(*) begin
     eb_seek      = 1'b0;
     eb_seek_word = rd_start_q;
-    eb_seek_slot = 1'b0;
     if (ln_end_pop) begin
       eb_seek      = 1'b1;
       eb_seek_word = end_head;
-    end else if (fallback_i) begin
-      eb_seek      = 1'b1;
-      eb_seek_word = eb_wr_word;
-      eb_seek_slot = eb_wr_slot;
     end
   end
 
@@ -582,8 +574,6 @@ module ut_arb_line #(
         RD_FOLLOW: begin
           if (finish_i) begin
             rd_state_q <= RD_SKIP;
-          end else if (fallback_i) begin
-            rd_state_q <= RD_STREAM;
           end
         end
         RD_STREAM: begin
