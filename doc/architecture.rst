@@ -68,9 +68,9 @@ rxmac to parse               BT         4 bytes, lane enables, start, end, tag n
 parse to arb                 BT         payload bytes of a feed frame          none
 rxmac to parse, parse out    VD         frame tag and verdict                  none
 arb to dec                   AD         message bytes, packet start and end,   valid, ready
-                                        sequence number, count, skip count,
-                                        deciding port and tag, settled flag,
-                                        arrival stamp
+                                        sequence number, count, skip count,    (ready low
+                                        deciding port and tag, settled flag,   only after
+                                        arrival stamp                          reset)
 dec to book, trg             MH         message ID, type, sequence, frame,     none
                                         settled flag, age flag, packet start,
                                         stamp
@@ -107,6 +107,19 @@ The decoder hands each message over in records of its own, tagged with a
 messages never share a lane. A message ID is reused only after the message's
 end record, so the book and the triggers keep per-message state indexed by
 it.
+
+The book and the arm lists take one instrument strobe a cycle, but one beat
+can complete the instruments of the current message and the next. The
+decoder therefore sends the current message's strobe from its first stage, a
+cycle early, whenever that message's type came in an earlier beat and the
+second stage sends no strobe in the same cycle. The first stage assembles the
+value from the instrument's width, byte order and sign, which the type table
+hands over with the instrument's end when the type byte arrives. Messages are
+at least four bytes long, so n beats complete at most n + 1 instruments, and
+the first of n + 1 always has its type in an earlier beat. Sending early
+whenever the slot is free thus keeps every strobe on time, and the decoder
+never stalls the arbiter. A stall would take the packet off the bypass and
+add the buffer latency to the rest of it.
 
 Frame verdicts reach the order holders as a bus of one verdict per port and
 cycle, registered once at the top level. The trigger unit looks up the state
@@ -178,10 +191,12 @@ or end the packet into its elastic buffer, and clears the byte enables of
 header lanes. The decoder therefore does no header work, takes S and C from
 the first beat and needs no cancel for a duplicate, which never reaches it.
 
-A packet that holds H is bypassed when the decoder input is idle, the order
-queue of waiting packets is empty and its line has written no beat of it.
-Its first message beat may arrive in the cycle of the decision and is then
-loaded at once. Any other packet that holds H is queued, in decision order,
+A packet that holds H is bypassed when the decoder input is idle and ready,
+the order queue of waiting packets is empty and its line has written no beat
+of it. Its first message beat may arrive in the cycle of the decision and is
+then loaded at once. The decoder takes a beat in every cycle, so a bypassed
+packet passes whole with no added delay and the bypass has no way back into
+the buffer. Any other packet that holds H is queued, in decision order,
 and read from its buffer. One head is decided a cycle. Heads that hold H
 are decided before duplicates and drops, so a duplicate on one line never
 delays a first arrival on the other, and line A goes first between two
@@ -358,7 +373,9 @@ Stage Unit      Work                                                  Cycle
 
 That is 15 cycles against the target of 16, leaving 1 for a transmit PCS gap.
 The decoder takes two stages because message framing, type lookup and field
-extraction in one stage missed the clock at the slow corner. A way whose
+extraction in one stage missed the clock at the slow corner. An instrument
+strobe sent early from stage 4 (Records between units) shortens the path to
+14 cycles, and no strobe leaves after stage 5. A way whose
 last field completes after the slot read is evaluated in the cycle the field
 is visible at ``ut_trg``, so its path is stages 1 to 5 and then two trigger
 stages, risk, scheduler and transmit, 12 cycles in all. The

@@ -278,8 +278,6 @@ First packet after a bad verdict and its rollback   no added delay
 Packet held ahead of H for a hole                   buffer
 Decoder still reading an earlier packet, or a       buffer
 decoded packet waiting for its verdict
-Decoder stall while the packet passes               buffer from the stalled
-                                                    beat on
 Header fields ending less than four bytes ahead     buffer
 of the first message byte
 =================================================== ===========================
@@ -345,7 +343,16 @@ delivered with its type, sequence number, the port and tag of the frame its
 bytes came from, whether it is settled (section 11.3), and each of its
 fields. A field is complete in the cycle its last byte reaches the decoder,
 also when a PCS gap cycle falls inside it, and its record leaves the decoder
-two cycles later.
+two cycles later. The decoder takes a beat in every cycle and never holds a
+packet back.
+
+The instrument field also launches the book and trigger reads, one message a
+cycle. Its strobe leaves one cycle after the field is complete, a cycle ahead
+of the field record, when the message's type byte reached the decoder in an
+earlier cycle and no other strobe leaves in that cycle. Otherwise it leaves
+with the field record. Because messages are at least four bytes long, this
+rule never leaves a strobe later than its field record, also when one beat
+completes the instruments of two messages.
 
 Up to 32 message types can be programmed per feed. Each type has a code and
 up to 12 fields, each with an offset, a width of 1 to 8 bytes, a byte order, a
@@ -445,8 +452,8 @@ R before V - 1      the entry before the update
 The same rule holds when either packet was read from an elastic buffer, with
 each field counted from the cycle its last byte reaches the decoder, less the
 fixed delay from the pins to the decoder of a packet that passes with no
-added delay. An instrument that the decoder delivers a cycle late (the second
-of two instruments completed in one beat) counts one cycle later. There is no
+added delay. An instrument whose strobe leaves the decoder a cycle early
+(section 6) counts one cycle earlier. There is no
 forwarding into leg reads, so an update that has not reached V leaves the
 entry as the previous update wrote it, together with that update's frame.
 
@@ -897,8 +904,8 @@ message reaches the trigger unit (at the slot read for a deciding frame, and
 when the leg feed reports the frame for a leg frame), and from the verdict
 bus after that. Such a message left the arbiter before its frame's verdict,
 and it reaches the trigger unit a bounded time later, because the decoder
-defers at most one cycle per beat and the instrument field ends within the
-first 135 bytes of the message. A port cannot start 256 frames in that time,
+never stalls and the instrument field ends within the first 135 bytes of the
+message. A port cannot start 256 frames in that time,
 so the tag has not been reused and the verdict is the frame's own.
 
 An order frame is cut at a word boundary. The word after the last word
@@ -1675,9 +1682,8 @@ verdict is pending                          after that verdict, which comes at m
 Packet held while the decoder reads an      the cycle the decoder reads the deciding byte,
 earlier packet from a buffer                after it has read the earlier packet
 Packet read from its buffer for another     the cycle the decoder reads the deciding byte
-reason of section 5 (a decoder stall,
-header fields close to the first message
-byte)
+reason of section 5 (header fields close
+to the first message byte)
 Port sent a frame that ended less than 4    the deciding byte, with the frames ahead counted
 cycles before the deciding byte, or is      as above
 sending one
