@@ -428,23 +428,21 @@ module ut_dec (
   // --------------------------------------------------------------------------
   // Instrument strobe slots
   // --------------------------------------------------------------------------
-  // One strobe leaves a cycle, and a beat can complete the instruments of the
-  // current message and the next one. The current message's instrument is
-  // sent a cycle early, from this stage, whenever its type came in an earlier
-  // beat and the beat in stage 2 sends no strobe. Messages are at least four
-  // bytes long, so n beats complete at most n + 1 instruments, and the first
-  // of n + 1 always has its type in an earlier beat. Sending early whenever
-  // the slot is free therefore never leaves a strobe behind its own beat.
+  // One strobe leaves a cycle, but a beat can complete two instruments. The
+  // current message's strobe is sent a cycle early from this stage whenever
+  // its type came in an earlier beat and stage 2 sends none. With messages of
+  // at least four bytes, n beats complete at most n + 1 instruments and the
+  // first of them has its type in an earlier beat, so no strobe is ever late.
   wire dec_info_ok = dec_info_instr && (dec_info_instr_end >= dec_type_off);
-  reg [LANES-1:0] dec_ins_lane;
+  reg [LANES-1:0] dec_ins_at;
   reg dec_is_a_known;
   reg dec_is_a_new;
   always @(*) begin
     dec_is_a_known = 1'b0;
     dec_is_a_new   = 1'b0;
     for (i = 0; i < LANES; i = i + 1) begin
-      dec_ins_lane[i] = dec_in_a[i] && (dec_moff[i] == {{OFF_W - END_W{1'b0}}, dec_ins_end_q});
-      if (dec_ins_lane[i] && !dec_cut_a[i]) begin
+      dec_ins_at[i] = dec_pos_valid[i] && (dec_moff[i] == {{OFF_W - END_W{1'b0}}, dec_ins_end_q});
+      if (dec_ins_at[i] && dec_in_a[i] && !dec_cut_a[i]) begin
         dec_is_a_known = 1'b1;
       end
       if (dec_in_a[i] && !dec_cut_a[i] &&
@@ -463,13 +461,14 @@ module ut_dec (
   wire dec_early = dec_take && dec_early_ok && !dec_slot_s1;
   wire dec_slot_next = dec_take && ((dec_early_ok && !dec_early) || dec_slot_a || dec_slot_b);
 
-  // early strobe value
+  // The window is selected by position alone, so that the value does not
+  // wait for the message end search.
   reg [WINDOW_W-1:0] dec_ins_window;
   always @(*) begin
     dec_ins_window = {WINDOW_W{1'b0}};
     for (i = 0; i < LANES; i = i + 1) begin
       dec_ins_window = dec_ins_window |
-          ({WINDOW_W{dec_ins_lane[i]}} & dec_ext[(i+1)*BYTE_W+:WINDOW_W]);
+          ({WINDOW_W{dec_ins_at[i]}} & dec_ext[(i+1)*BYTE_W+:WINDOW_W]);
     end
   end
 
