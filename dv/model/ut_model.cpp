@@ -57,7 +57,7 @@ void Model::reset() {
     feed.pending.reset();
     feed.delivered.reset();
     feed.serial = 0;
-    feed.last_instr = kNever;
+    feed.last_strobe = kNever;
     feed.decoded.clear();
     feed.dropped.clear();
     for (int line = 0; line < 2; line++) {
@@ -1523,7 +1523,8 @@ void Model::decode(int f, const PacketRef& packet_ref, uint32_t first, uint64_t 
       event.received = packet.frame.cycle_of(base + pos);
 
       // frame serial, decoded frame at the type byte, and the instrument
-      // cycle, where the second of two instruments in one cycle counts later
+      // cycle, a cycle early when the type byte came in an earlier cycle and
+      // no other strobe holds that cycle
       if (first_delivered) {
         feed.serial = (feed.serial + 1) & 0xFFFF;
         packet.serial = feed.serial;
@@ -1536,8 +1537,10 @@ void Model::decode(int f, const PacketRef& packet_ref, uint32_t first, uint64_t 
         if (!fd.enable || fd.role != 1) continue;
         if (size_t(fd.offset + fd.width) <= avail) {
           uint64_t instr_at = decoder_cycle(packet, pos + size_t(fd.offset + fd.width - 1));
-          event.strobe = instr_at == feed.last_instr ? instr_at + 1 : instr_at;
-          feed.last_instr = instr_at;
+          uint64_t type_at = decoder_cycle(packet, pos + size_t(l.type_off));
+          bool early = type_at < instr_at && (feed.last_strobe == kNever || feed.last_strobe + 1 < instr_at);
+          event.strobe = early ? instr_at - 1 : instr_at;
+          feed.last_strobe = event.strobe;
         }
         break;
       }

@@ -419,7 +419,7 @@ class Model {
     uint64_t decoder_free = 0;
     PacketRef delivered;              // packet of the last message delivered, for leg verdicts
     uint32_t serial = 0;
-    uint64_t last_instr = kNever;     // instrument cycle of the last message delivered
+    uint64_t last_strobe = kNever;    // strobe cycle of the last message delivered
     std::deque<std::pair<uint64_t, PacketRef>> decoded;  // type byte cycle of delivered messages
   };
   struct Event {
