@@ -18,6 +18,7 @@ module ut_arb_ebuf #(
     seek_i,
     seek_word_i,
     seek_slot_i,
+    rd_word_o,
     rd_valid_o,
     rd_beat_o,
     rd_ready_i
@@ -41,6 +42,7 @@ module ut_arb_ebuf #(
   input wire seek_i;
   input wire [PTR_W-1:0] seek_word_i;
   input wire seek_slot_i;
+  output wire [PTR_W-1:0] rd_word_o;
   output wire rd_valid_o;
   output wire [BEAT_W-1:0] rd_beat_o;
   input wire rd_ready_i;
@@ -119,6 +121,7 @@ module ut_arb_ebuf #(
 
   assign rd_valid_o = eb_w0_valid_q && eb_cur_slot[SLOT_W-1];
   assign rd_beat_o  = eb_cur_slot[BEAT_W-1:0];
+  assign rd_word_o  = eb_rp_word_q;
 
   wire eb_take = rd_valid_o && rd_ready_i;
   wire eb_next_word = eb_take && eb_rp_slot_q;

@@ -36,6 +36,7 @@ module ut_arb_line #(
     vd_done_o,
     vd_good_o,
     vd_dec_o,
+    vd_lost_o,
     vd_fin_o,
     act_push_i,
     act_deliver_i,
@@ -93,6 +94,7 @@ module ut_arb_line #(
   output wire vd_done_o;
   output wire vd_good_o;
   output wire vd_dec_o;
+  output wire vd_lost_o;
   output reg [SEQ_W-1:0] vd_fin_o;
   input wire act_push_i;
   input wire act_deliver_i;
@@ -118,12 +120,14 @@ module ut_arb_line #(
   // --------------------------------------------------------------------------
   // Limits
   // --------------------------------------------------------------------------
-  // Room for one packet of a 1,536-byte payload is kept free at every start,
-  // so a packet admitted whole always fits. Longer packets are cut short.
+  // A packet starts only with room for PKT_WORDS words. Space is freed
+  // behind the reader, and behind the writer while the packet being written
+  // passes live or is skipped, so only a packet read late can outgrow it.
   localparam integer PKT_WORDS_INT = PKT_WORDS;
   localparam integer ROOM_INT = DEPTH - PKT_WORDS_INT - 2;
-  localparam [PTR_W-1:0] PKT_LIMIT = PKT_WORDS_INT[PTR_W-1:0];
+  localparam integer DEPTH_INT = DEPTH;
   localparam [PTR_W-1:0] ROOM_WORDS = ROOM_INT[PTR_W-1:0];
+  localparam [PTR_W-1:0] FULL_WORDS = DEPTH_INT[PTR_W-1:0];
   localparam PKT_CNT_W = $clog2(PKT_DEPTH) + 1;
   localparam HD_W = SEQ_W + COUNT_W + 1;
   localparam ACT_W = 2 + AD_SKIP_W + SEQ_W + COUNT_W;
@@ -135,7 +139,7 @@ module ut_arb_line #(
   // --------------------------------------------------------------------------
   reg ln_in_pkt_q;
   reg ln_admit_q;
-  reg [PTR_W-1:0] ln_pkt_words_q;
+  reg ln_lost_q;
   reg [PKT_CNT_W-1:0] ln_pkts_q;
   reg ln_wrote_q;
   wire [PTR_W-1:0] ln_used;
@@ -148,10 +152,12 @@ module ut_arb_line #(
   wire ln_in = in_valid_i && (ln_sof || ln_in_pkt_q);
   wire [LANES-1:0] ln_msg_lanes;
   wire ln_msg = |ln_msg_lanes;
-  wire ln_cut = ln_admit && !ln_sof && !in_beat_i[BT_EOF] && ln_msg && wr_slot_now &&
-      (ln_pkt_words_q >= PKT_LIMIT - 1'b1);
   wire ln_take = in_valid_i && (ln_sof || ln_in_pkt_q) && ln_admit;
-  wire ln_eof = in_beat_i[BT_EOF] || ln_cut;
+
+  // A message beat that fills the last free word ends the copy there, and
+  // the rest of its frame is dropped.
+  wire ln_lose = ln_take && !in_beat_i[BT_EOF] && ln_msg && wr_slot_now && (ln_used >= FULL_WORDS);
+  wire ln_eof = in_beat_i[BT_EOF] || ln_lose;
 
   // Header-only beats are not written. The first beat written carries the
   // start flag, so the buffer and the bypass both begin at the first message.
@@ -160,22 +166,18 @@ module ut_arb_line #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ln_in_pkt_q    <= 1'b0;
-      ln_admit_q     <= 1'b0;
-      ln_pkt_words_q <= {PTR_W{1'b0}};
-      ln_pkts_q      <= {PKT_CNT_W{1'b0}};
-      ln_wrote_q     <= 1'b0;
-      ovf_o          <= 1'b0;
+      ln_in_pkt_q <= 1'b0;
+      ln_admit_q  <= 1'b0;
+      ln_lost_q   <= 1'b0;
+      ln_pkts_q   <= {PKT_CNT_W{1'b0}};
+      ln_wrote_q  <= 1'b0;
+      ovf_o       <= 1'b0;
     end else begin
-      ovf_o <= (ln_sof && !ln_room && !dead_i) || (ln_take && ln_cut);
+      ovf_o     <= (ln_sof && !ln_room && !dead_i) || ln_lose;
+      ln_lost_q <= ln_lose;
       if (ln_in) begin
         ln_in_pkt_q <= !in_beat_i[BT_EOF];
         ln_admit_q  <= ln_admit && !(ln_take && ln_eof);
-      end
-      if (ln_take && ln_sof) begin
-        ln_pkt_words_q <= {PTR_W{1'b0}};
-      end else if (ln_write) begin
-        ln_pkt_words_q <= ln_pkt_words_q + {{(PTR_W - 1) {1'b0}}, wr_slot_now};
       end
       if (ln_write) begin
         ln_wrote_q <= 1'b1;
@@ -201,7 +203,7 @@ module ut_arb_line #(
     in_beat_i[BT_TAG_LSB+:TAG_W],
     ln_eof,
     ln_first,
-    ln_cut ? {BT_BE_W{1'b0}} : ln_msg_lanes,
+    ln_msg_lanes,
     in_beat_i[BT_DATA_LSB+:BT_DATA_W]
   };
 
@@ -285,7 +287,7 @@ module ut_arb_line #(
 
   wire hd_done_now = hd_seq_done_d && hd_cnt_done_d;
   wire hd_pushed = !ln_sof && hd_pushed_q;
-  wire hd_complete = ln_in && !hd_pushed && (hd_done_now || in_beat_i[BT_EOF] || (ln_take && ln_cut));
+  wire hd_complete = ln_in && !hd_pushed && (hd_done_now || in_beat_i[BT_EOF] || ln_lose);
   wire hd_push = hd_complete && ln_take;
   wire [HD_W-1:0] hd_push_data = {hd_done_now, hd_cnt_d, hd_seq_d[SEQ_W-1:0]};
 
@@ -343,6 +345,10 @@ module ut_arb_line #(
   // every older header has its verdict at hand when it is decided. Runts
   // need no verdict and take no entry there. A runt can be queued behind the
   // waiting packet, so the headers ahead of that packet are counted.
+  //
+  // A held copy that is lost takes a bad verdict at once, and its own
+  // verdict then only raises the line position. A decoded copy that is lost
+  // keeps waiting for its own verdict, which is flagged.
   localparam VS_STATE_W = 2;
   localparam [VS_STATE_W-1:0] VS_NONE = 2'd0;
   localparam [VS_STATE_W-1:0] VS_HELD = 2'd1;
@@ -355,6 +361,10 @@ module ut_arb_line #(
   reg [TAG_W-1:0] vs_tag_q;
 
   wire vs_hit = vd_valid_q && (vs_state_q != VS_NONE) && (vd_q[VD_TAG_LSB+:TAG_W] == vs_tag_q);
+  wire vs_lost = ln_lost_q && (vs_state_q == VS_HELD);
+  reg vs_dec_lost_q;
+  wire vs_known = vs_hit || vs_lost;
+  wire vs_good = vd_q[VD_GOOD] && !vs_lost;
   reg [PKT_CNT_W-1:0] vs_ahead_q;
   wire vs_head = (vs_state_q == VS_HELD) && (vs_ahead_q == {PKT_CNT_W{1'b0}});
   wire vs_new = hd_complete && hd_done_now;
@@ -365,7 +375,7 @@ module ut_arb_line #(
   wire vq_wr_ready;
   wire [PKT_CNT_W-1:0] vq_level;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire vq_push = vs_hit && (vs_state_q == VS_HELD) && !(hd_pop_i && vs_head);
+  wire vq_push = vs_known && (vs_state_q == VS_HELD) && !(hd_pop_i && vs_head);
   wire vq_pop = hd_pop_i && hd_ok_o && vq_valid;
 
   ut_fifo #(
@@ -376,27 +386,29 @@ module ut_arb_line #(
       .rst_n     (rst_n),
       .wr_valid_i(vq_push),
       .wr_ready_o(vq_wr_ready),
-      .wr_data_i (vd_q[VD_GOOD]),
+      .wr_data_i (vs_good),
       .rd_valid_o(vq_valid),
       .rd_ready_i(vq_pop),
       .rd_data_o (vq_head),
       .level_o   (vq_level)
   );
 
-  assign hd_vd_known_o = !hd_ok_o || vq_valid || (vs_hit && vs_head);
-  assign hd_vd_good_o = vq_valid ? vq_head : vd_q[VD_GOOD];
-  assign vd_done_o = vs_hit;
-  assign vd_good_o = vd_q[VD_GOOD];
+  assign hd_vd_known_o = !hd_ok_o || vq_valid || (vs_known && vs_head);
+  assign hd_vd_good_o = vq_valid ? vq_head : vs_good;
+  assign vd_done_o = vs_known;
+  assign vd_good_o = vs_good;
   assign vd_dec_o = (vs_state_q == VS_DEC);
+  assign vd_lost_o = vs_dec_lost_q || (ln_lost_q && (vs_state_q == VS_DEC));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vd_valid_q <= 1'b0;
-      vd_q       <= {VD_W{1'b0}};
-      vs_state_q <= VS_NONE;
-      vs_tag_q   <= {TAG_W{1'b0}};
-      vs_ahead_q <= {PKT_CNT_W{1'b0}};
-      vd_fin_o   <= {SEQ_W{1'b0}};
+      vd_valid_q    <= 1'b0;
+      vd_q          <= {VD_W{1'b0}};
+      vs_state_q    <= VS_NONE;
+      vs_tag_q      <= {TAG_W{1'b0}};
+      vs_ahead_q    <= {PKT_CNT_W{1'b0}};
+      vs_dec_lost_q <= 1'b0;
+      vd_fin_o      <= {SEQ_W{1'b0}};
     end else begin
       vd_valid_q <= vd_valid_i;
       if (vd_valid_i) begin
@@ -408,9 +420,16 @@ module ut_arb_line #(
         vs_ahead_q <= vs_ahead_q - 1'b1;
       end
       if (vs_new) begin
+        vs_dec_lost_q <= 1'b0;
+      end else if (ln_lost_q && (vs_state_q == VS_DEC)) begin
+        vs_dec_lost_q <= 1'b1;
+      end
+      if (vs_new) begin
         vs_state_q <= ln_take ? VS_HELD : VS_DROP;
         vs_tag_q   <= in_beat_i[BT_TAG_LSB+:TAG_W];
         vd_fin_o   <= hd_seq_d[SEQ_W-1:0] + {{(SEQ_W - COUNT_W) {1'b0}}, hd_cnt_d};
+      end else if (vs_lost) begin
+        vs_state_q <= VS_DROP;
       end else if (vs_hit) begin
         vs_state_q <= VS_NONE;
       end else if (hd_pop_i && vs_head) begin
@@ -425,6 +444,8 @@ module ut_arb_line #(
   wire [PTR_W-1:0] eb_wr_word;
   wire eb_wr_slot;
   reg [PTR_W-1:0] rd_start_q;
+  reg [PTR_W-1:0] rd_free_q;
+  wire [PTR_W-1:0] eb_rd_word;
   reg eb_seek;
   reg [PTR_W-1:0] eb_seek_word;
   reg eb_seek_slot;
@@ -442,11 +463,12 @@ module ut_arb_line #(
       .wr_beat_i  (live_beat_o[RAM_BEAT_W-1:0]),
       .wr_word_o  (eb_wr_word),
       .wr_slot_o  (eb_wr_slot),
-      .free_word_i(rd_start_q),
+      .free_word_i(rd_free_q),
       .used_o     (ln_used),
       .seek_i     (eb_seek),
       .seek_word_i(eb_seek_word),
       .seek_slot_i(eb_seek_slot),
+      .rd_word_o  (eb_rd_word),
       .rd_valid_o (rd_valid_o),
       .rd_beat_o  (rd_beat_o[RAM_BEAT_W-1:0]),
       .rd_ready_i (rd_ready_i)
@@ -568,7 +590,19 @@ module ut_arb_line #(
     if (!rst_n) begin
       rd_state_q <= RD_START;
       rd_start_q <= {PTR_W{1'b0}};
+      rd_free_q  <= {PTR_W{1'b0}};
     end else begin
+      // Without an end queued, every word past the reader belongs to the
+      // packet being written, so a packet that passes live or is skipped
+      // frees its words as they are written.
+      if (ln_end_pop) begin
+        rd_free_q <= end_head;
+      end else if (rd_state_q == RD_STREAM) begin
+        rd_free_q <= eb_rd_word;
+      end else if ((rd_state_q == RD_FOLLOW) || ((rd_state_q == RD_SKIP) && !end_valid)) begin
+        rd_free_q <= eb_wr_word;
+      end
+
       case (rd_state_q)
         RD_START: begin
           if (act_valid && !act_deliver) begin
