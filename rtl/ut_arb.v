@@ -117,6 +117,7 @@ module ut_arb (
   wire [LINES-1:0] ab_vd_done;
   wire [LINES-1:0] ab_vd_good;
   wire [LINES-1:0] ab_vd_dec;
+  wire [LINES-1:0] ab_vd_lost;
   wire [LINES*SEQ_W-1:0] ab_vd_fin;
   reg [LINES-1:0] ab_act_push;
   wire ab_act_deliver;
@@ -177,6 +178,7 @@ module ut_arb (
           .vd_done_o      (ab_vd_done[line]),
           .vd_good_o      (ab_vd_good[line]),
           .vd_dec_o       (ab_vd_dec[line]),
+          .vd_lost_o      (ab_vd_lost[line]),
           .vd_fin_o       (ab_vd_fin[line*SEQ_W+:SEQ_W]),
           .act_push_i     (ab_act_push[line]),
           .act_deliver_i  (ab_act_deliver),
@@ -248,6 +250,10 @@ module ut_arb (
   wire ab_vd_of_dec = ab_dec_busy_q && ab_vd_done[ab_dec_line_q] && ab_vd_dec[ab_dec_line_q];
   wire ab_resolve_good = ab_vd_of_dec && ab_vd_good[ab_dec_line_q];
   wire ab_rollback = ab_vd_of_dec && !ab_vd_good[ab_dec_line_q];
+
+  // A decoded copy that outgrew its buffer and then proves good commits H,
+  // and its range is reported, because the messages past its end are lost.
+  wire ab_lost_good = ab_resolve_good && ab_vd_lost[ab_dec_line_q];
 
   // Only drops are decided while a decoded packet waits for its verdict, so
   // a rollback never has a later decision on top of it.
@@ -435,10 +441,10 @@ module ut_arb (
       .dec_busy_i    (ab_dec_busy_q),
       .hole_timeout_i(hole_timeout_i),
       .expired_o     (ab_expired),
-      .cause_valid_i (ab_gap || ab_rollback),
-      .cause_i       (ab_rollback ? GC_BAD : ab_gap_cause),
+      .cause_valid_i (ab_gap || ab_rollback || ab_lost_good),
+      .cause_i       (ab_rollback ? GC_BAD : (ab_lost_good ? GC_FULL : ab_gap_cause)),
       .cause_first_i (ab_commit_q),
-      .cause_last_i  ((ab_rollback ? ab_next_q : ab_gap_target) - 1'b1),
+      .cause_last_i  ((ab_gap ? ab_gap_target : ab_next_q) - 1'b1),
       .cause_idle_o  (ab_cause_idle),
       .clear_valid_i (clear_valid_i),
       .clear_i       (clear_i),
