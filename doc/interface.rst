@@ -259,8 +259,11 @@ an elastic buffer of 8 KiB, which holds at most 32 packets. A packet that
 holds H when it is decided passes with no added delay when the decoder input
 is idle, no decided packet waits in a buffer, and none of its message bytes
 has arrived yet. Every other packet that is delivered is read from its
-buffer. A packet that does not fit the buffer, or starts on a dead line, is
-dropped.
+buffer. A packet that starts while its buffer is full (section 5.1), or
+starts on a dead line, is dropped. The arbiter sets no limit on the length of
+a packet. A packet that passes with no added delay frees its buffer space
+as it arrives, so it is never cut. A packet that waits in its buffer is lost
+when the buffer fills before the packet has ended (section 5.1).
 
 The paths taken by a packet that holds H are listed below.
 
@@ -306,7 +309,36 @@ than a packet of 1,536 bytes. A gap is taken only while no decoded packet waits
 for its verdict, no other packet is being decided and the event records of
 the previous cause have been queued.
 
-Every cause of stale (a gap, or a bad verdict of a decoded packet) increments
+A copy that fills the last free word of its buffer is lost. Its line ends
+the copy in that beat and drops the rest of its frame. Nothing counts the
+loss itself, and what follows depends on the copy's state, as listed below.
+
+=================================================== ===========================
+Lost copy                                           Outcome
+=================================================== ===========================
+Not yet decided, or held past H                     dropped as a copy with a
+                                                    bad verdict, and its own
+                                                    good verdict raises the
+                                                    line position
+Decided as a duplicate or drop                      dropped, as decided
+Decoded, bad verdict                                as any bad decoded packet
+Decoded, good verdict                               H committed at S+C, and
+                                                    the range from the old H
+                                                    to S+C-1 reported as a
+                                                    gap with cause 4
+=================================================== ===========================
+
+A lost copy that is not decoded leaves its messages to the other line's copy
+or to a gap. A decoded copy delivers the message bytes written before it was
+lost, and the decoder counts it as a cut packet (``TRUNC``) when they end
+before its C messages. With a good verdict the messages it delivered stand,
+the other line's copy is a duplicate, and the reported range contains every
+message of the copy because the arbiter does not know which of them were
+whole. The range is reported when the verdict arrives, which can be before
+the decoder has read the copy.
+
+Every cause of stale (a gap, a bad verdict of a decoded packet, or a decoded
+copy lost with a good verdict) increments
 the feed's 8-bit stale generation, which ``STATUS`` shows with the stale bit.
 A write of ``CLEAR`` with bit 8 set names a generation in bits 7:0 and clears
 stale only when that generation is the current one, so a cause that arrived
@@ -1003,7 +1035,8 @@ Kind   Name       Written when
 3      aborted    a granted order was not sent, or was ended with an Error
                   character
 4      gap        a gap or a bad range was reported (first and last sequence)
-5      stale      the feed became stale (generation in the count field)
+5      stale      a cause made the feed stale or kept it stale (generation in
+                  the count field)
 6      late-fail  a sent order's deciding frame turned out bad
 8      dead       a line became dead
 ====== ========== ==========================================================
@@ -1035,9 +1068,11 @@ Bytes   Bits      Field
 ======= ========= ==============================================================
 
 The gap causes are 1 the other line passed the hole, 2 the other line is
-dead, 3 hole timeout, 4 buffer full and 5 a bad verdict after decode. Every
-stale cause writes a gap record and, in the next cycle, a stale record with
-the same cause and the generation after it. A dead record carries cause 6,
+dead, 3 hole timeout, 4 buffer full (also a decoded copy lost at a full
+buffer) and 5 a bad verdict after decode. Every stale cause writes a gap
+record and, in the next cycle, a stale record with the same cause and the
+generation after it, also when the feed is already stale. A gap record
+carries no generation, so its count field is 0. A dead record carries cause 6,
 the line and committed H at the moment the line turned dead.
 
 Rejects of one strategy with one reason are coalesced. While a record of

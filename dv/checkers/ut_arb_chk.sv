@@ -45,6 +45,7 @@ module ut_arb_chk #(
     cause_push,
     cause_ready,
     ln_rd_state,
+    ln_lose,
     ln_hd_push,
     ln_hd_ready,
     ln_hd_level,
@@ -107,6 +108,7 @@ module ut_arb_chk #(
   input logic cause_push;
   input logic cause_ready;
   input logic [3:0] ln_rd_state;
+  input logic [1:0] ln_lose;
   input logic [1:0] ln_hd_push;
   input logic [1:0] ln_hd_ready;
   input logic [11:0] ln_hd_level;
@@ -303,8 +305,7 @@ module ut_arb_chk #(
       ab_pend_queued_q |-> ab_dec_busy_q && ab_order_valid);
 
   a_waiting_packet_granted_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ab_grant_pend |-> ab_pend_queued_q);
+  assert property (@(posedge clk) disable iff (!rst_n) ab_grant_pend |-> ab_pend_queued_q);
 
   a_waiting_packet_at_output :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -327,6 +328,10 @@ module ut_arb_chk #(
     a_stream_from_buffer :
     assert property (@(posedge clk) disable iff (!rst_n)
         chk_rd == RD_STREAM |-> ab_out_state_q == OUT_BUF);
+
+    // A packet that passes live frees its words as they are written.
+    a_live_never_lost :
+    assert property (@(posedge clk) disable iff (!rst_n) ln_lose[line] |-> chk_rd != RD_FOLLOW);
 
     // Each line has at most one packet waiting for its verdict.
     a_one_verdict_pending :
@@ -398,6 +403,7 @@ bind ut_arb ut_arb_chk #(
     .cause_push(u_feed.cause_valid_i),
     .cause_ready(u_feed.cq_ready),
     .ln_rd_state({g_line[1].u_line.rd_state_q, g_line[0].u_line.rd_state_q}),
+    .ln_lose({g_line[1].u_line.ln_lose, g_line[0].u_line.ln_lose}),
     .ln_hd_push({g_line[1].u_line.hd_push, g_line[0].u_line.hd_push}),
     .ln_hd_ready({g_line[1].u_line.hd_wr_ready, g_line[0].u_line.hd_wr_ready}),
     .ln_hd_level({g_line[1].u_line.hd_level, g_line[0].u_line.hd_level}),

@@ -134,6 +134,7 @@ module tb_arb;
   int layout = 0;
   int hdr_len = 16;
   localparam int MSG_LEN = 16;
+  localparam int EBUF_WORDS = UT_EBUF_BYTES / 8;
 
   task automatic set_layout(input int which);
     layout = which;
@@ -219,6 +220,7 @@ module tb_arb;
     int count;
     int bytes;
     int start_cyc;
+    bit lost;
   } frame_t;
 
   vd_t vd_sched[2][$];
@@ -244,10 +246,15 @@ module tb_arb;
         ln_vd[ln*VD_W+VD_TAG_LSB+:TAG_W] = vd_sched[ln][0].tag;
         vd_cyc[ln][vd_sched[ln][0].tag] = cyc;
         if ($test$plusargs("trace"))
-          $display("%0d VD line %0d tag %0d good %b vs %0d tag %0d", cyc, ln, vd_sched[ln][0].tag,
-                   vd_sched[ln][0].good, ln ? dut.g_line[1].u_line.vs_state_q :
-                   dut.g_line[0].u_line.vs_state_q, ln ? dut.g_line[1].u_line.vs_tag_q :
-                   dut.g_line[0].u_line.vs_tag_q);
+          $display(
+              "%0d VD line %0d tag %0d good %b vs %0d tag %0d",
+              cyc,
+              ln,
+              vd_sched[ln][0].tag,
+              vd_sched[ln][0].good,
+              ln ? dut.g_line[1].u_line.vs_state_q : dut.g_line[0].u_line.vs_state_q,
+              ln ? dut.g_line[1].u_line.vs_tag_q : dut.g_line[0].u_line.vs_tag_q
+          );
         void'(vd_sched[ln].pop_front());
       end else begin
         ln_vd_valid[ln] = 1'b0;
@@ -286,9 +293,10 @@ module tb_arb;
   endfunction
 
   // bytes is the number of message bytes the frame holds, all of its
-  // messages when negative
+  // messages when negative. A lost copy outgrows its buffer, so the arbiter
+  // may end it early.
   task automatic start_frame(input int ln, input bit good, input int seq, input int count,
-                             input int bytes = -1);
+                             input int bytes = -1, input bit lost = 0);
     logic [15:0] s;
     frame_t f;
     s = stamp - 16'd11;
@@ -300,6 +308,7 @@ module tb_arb;
     f.count = count;
     f.bytes = (bytes < 0) ? count * MSG_LEN : bytes;
     f.start_cyc = cyc;
+    f.lost = lost;
     frames[ln].push_back(f);
     if (frames[ln].size() > 1000) void'(frames[ln].pop_front());
   endtask
@@ -463,11 +472,11 @@ module tb_arb;
         end
         if (ad[AD_SOP]) begin
           if (in_packet) $fatal(1, "SOP inside a packet at %0d", cyc);
-          rx_bytes  = {};
+          rx_bytes = {};
           in_packet = 1;
-          pkt_tag   = ad[AD_TAG_LSB+:8];
-          pkt_port  = ad[AD_PORT_LSB+:PORT_W];
-          pkt_seq   = ad[AD_SEQ_LSB+:SEQ_W];
+          pkt_tag = ad[AD_TAG_LSB+:8];
+          pkt_port = ad[AD_PORT_LSB+:PORT_W];
+          pkt_seq = ad[AD_SEQ_LSB+:SEQ_W];
           pkt_count = ad[AD_CNT_LSB+:AD_CNT_W];
           pkt_settled = ad[AD_SETTLED];
           pkt_buffered = route_buffer_prev;
@@ -503,14 +512,20 @@ module tb_arb;
           );
         if (ad[AD_SOP]) begin
           settled_count[pkt_buffered][pkt_settled]++;
-          settled_of[pkt_seq] = pkt_settled;
+          settled_of[pkt_seq]  = pkt_settled;
           buffered_of[pkt_seq] = pkt_buffered;
         end
         if (ad[AD_SETTLED] && (!frames[pkt_port[0]][pkt_frame].good ||
                                vd_cyc[pkt_port[0]][pkt_tag] < frames[pkt_port[0]][pkt_frame].start_cyc ||
                                vd_cyc[pkt_port[0]][pkt_tag] >= cyc))
-          $fatal(1, "packet %0d settled at %0d, its frame's verdict good %0d at %0d", pkt_seq, cyc,
-                 frames[pkt_port[0]][pkt_frame].good, vd_cyc[pkt_port[0]][pkt_tag]);
+          $fatal(
+              1,
+              "packet %0d settled at %0d, its frame's verdict good %0d at %0d",
+              pkt_seq,
+              cyc,
+              frames[pkt_port[0]][pkt_frame].good,
+              vd_cyc[pkt_port[0]][pkt_tag]
+          );
         if ($test$plusargs("trace"))
           $display(
               "%0d AD be %b sop %b eop %b skip %h port %0d data %h",
@@ -539,8 +554,13 @@ module tb_arb;
             int c;
             int bytes;
             bit good;
-            good = frames[pkt_port[0]][pkt_frame].good;
+            good  = frames[pkt_port[0]][pkt_frame].good;
             bytes = frames[pkt_port[0]][pkt_frame].bytes;
+            if (frames[pkt_port[0]][pkt_frame].lost) begin
+              if (rx_bytes.size() >= bytes)
+                $fatal(1, "lost copy of packet %0d delivered whole", pkt_seq);
+              bytes = rx_bytes.size();
+            end
             s = pkt_seq;
             c = pkt_count;
             if (s != frames[pkt_port[0]][pkt_frame].seq || c != frames[pkt_port[0]][pkt_frame].count)
@@ -570,8 +590,10 @@ module tb_arb;
                 if (s + m != expected_next && !(s + m > expected_next && gap_covers(
                         expected_next, s + m
                     )))
-                  $fatal(1, "message %0d cut short, expected %0d at %0d", s + m, expected_next, cyc);
-                if (good_seen.exists(s + m) || in_gap.exists(s + m))
+                  $fatal(
+                      1, "message %0d cut short, expected %0d at %0d", s + m, expected_next, cyc
+                  );
+                if (good_seen.exists(s + m) || (in_gap.exists(s + m) && !lost_range))
                   $fatal(1, "message %0d cut short after its delivery or gap", s + m);
                 cut_short[s+m] = 1;
                 expected_next  = s + m + 1;
@@ -592,7 +614,7 @@ module tb_arb;
                       skip,
                       cyc
                   );
-                if (good_seen.exists(s + m) || in_gap.exists(s + m))
+                if (good_seen.exists(s + m) || (in_gap.exists(s + m) && !lost_range))
                   $fatal(1, "message %0d delivered twice or after its gap", s + m);
                 good_seen[s+m] = 1;
                 expected_next  = s + m + 1;
@@ -685,6 +707,9 @@ module tb_arb;
   int stale_pending = -1;
   int gap_pulses = 0;
   int gap_cyc[$];
+  // The range of a lost copy is reported when its verdict arrives, while
+  // its messages may still be read from its buffer.
+  bit lost_range = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -758,7 +783,8 @@ module tb_arb;
             if (r.reason == GC_BAD) begin
               in_bad[m] = 1;
             end else begin
-              if (good_seen.exists(m)) $fatal(1, "gap reports delivered message %0d", m);
+              if (good_seen.exists(m) && !(lost_range && r.reason == GC_FULL))
+                $fatal(1, "gap reports delivered message %0d", m);
               in_gap[m] = 1;
             end
           end
@@ -918,6 +944,7 @@ module tb_arb;
     int seq;
     int count;
     int bytes;
+    bit lost;
   } slot_frame_t;
 
   slot_t line_slots[2][int];
@@ -937,7 +964,7 @@ module tb_arb;
   // A length of 0 or more cuts the packet to that many bytes.
   task automatic place_packet(input int ln, input int start, input int seq, input int count,
                               input bit check, output int finish, input bit good = 1,
-                              input int vd_delay = 3, input int length = -1);
+                              input int vd_delay = 3, input int length = -1, input bit lost = 0);
     byte unsigned p[$];
     int n;
     int words;
@@ -974,6 +1001,7 @@ module tb_arb;
         fr.seq = seq;
         fr.count = count;
         fr.bytes = (n > hdr_len) ? n - hdr_len : 0;
+        fr.lost = lost;
         slot_frames[ln][t] = fr;
       end
       t++;
@@ -988,7 +1016,7 @@ module tb_arb;
   // Marks the message beats of a placed packet as first arrival beats.
   task automatic mark_first_arrival(input int ln, input int start, input int finish);
     for (int t = start; t < finish; t++)
-    if (line_slots[ln].exists(t) && line_slots[ln][t].message) line_slots[ln][t].check = 1'b1;
+      if (line_slots[ln].exists(t) && line_slots[ln][t].message) line_slots[ln][t].check = 1'b1;
   endtask
 
   // Plays the placed packets from cycle -4 to last and clears them.
@@ -1001,7 +1029,8 @@ module tb_arb;
           if (line_slots[ln][t].beat[BT_SOF]) begin
             line_tag[ln] = line_slots[ln][t].beat[BT_TAG_LSB+:8];
             start_frame(ln, slot_frames[ln][t].good, slot_frames[ln][t].seq,
-                        slot_frames[ln][t].count, slot_frames[ln][t].bytes);
+                        slot_frames[ln][t].count, slot_frames[ln][t].bytes,
+                        slot_frames[ln][t].lost);
           end
           ln_valid[ln] = 1'b1;
           ln_beat[ln*BT_W+:BT_W] = line_slots[ln][t].beat;
@@ -1036,9 +1065,9 @@ module tb_arb;
   localparam int SPACING = 10;
 
   task automatic scenario_skew(input int packets, input int lead, input int skew_min,
-                               input int skew_max, input bit whole = 1'b0,
-                               input int miss_at = -1, input int misses = 1);
-    int free_at[2];
+                               input int skew_max, input bit whole = 1'b0, input int miss_at = -1,
+                               input int misses = 1);
+    int free_at  [2];
     int s = base;
     int t = 0;
     int last = 0;
@@ -1066,8 +1095,8 @@ module tb_arb;
       start[first] = (t > free_at[first]) ? t : free_at[first];
       start[1-first] = start[first] + skew;
       if (start[1-first] < free_at[1-first]) start[1-first] = free_at[1-first];
-      done[0] = 1 << 30;
-      done[1] = 1 << 30;
+      done[0]   = 1 << 30;
+      done[1]   = 1 << 30;
       finish[0] = start[0];
       finish[1] = start[1];
       for (int ln = 0; ln < 2; ln++) begin
@@ -1212,8 +1241,16 @@ module tb_arb;
     drain();
     case_end(s + 24);
     if (!settled_of.exists(s) || settled_of[s] || buffered_of[s] || !rose_in.exists(s))
-      $fatal(1, "stalled bypass packet %0d: settled %b buffered %b rose %b", s, settled_of[s],
-             buffered_of[s], rose_in.exists(s));
+      $fatal(
+          1,
+          "stalled bypass packet %0d: settled %b buffered %b rose %b",
+          s,
+          settled_of[s],
+          buffered_of[s],
+          rose_in.exists(
+              s
+          )
+      );
     if (!settled_of.exists(s + 12) || !settled_of[s+12] || !buffered_of[s+12])
       $fatal(1, "packet %0d decided before its verdict and read after it was not settled", s + 12);
   endtask
@@ -1454,15 +1491,28 @@ module tb_arb;
     expect_event(0, EV_GAP, GC_BAD, s, s + count - 1, -1);
     expect_event(1, EV_STALE, GC_BAD, -1, -1, -1);
     if (ev_log.size() != 2 || bad_delivered - bad_before != count)
-      $fatal(1, "bad copy ahead: %0d events, %0d bad messages decoded", ev_log.size(),
-             bad_delivered - bad_before);
+      $fatal(
+          1,
+          "bad copy ahead: %0d events, %0d bad messages decoded",
+          ev_log.size(),
+          bad_delivered - bad_before
+      );
     if (replays - replays_before != 1 || lives - lives_before != 1)
-      $fatal(1, "bad copy ahead: %0d buffer reads and %0d bypasses, expected 1 and 1",
-             replays - replays_before, lives - lives_before);
+      $fatal(
+          1,
+          "bad copy ahead: %0d buffer reads and %0d bypasses, expected 1 and 1",
+          replays - replays_before,
+          lives - lives_before
+      );
     // A's verdict reaches the arbiter 3 cycles after its last beat
     if (behind_first < finish_a + 3 - first_msg_b || behind_first > finish_a + 3 - first_msg_b + 4)
-      $fatal(1, "bad copy ahead: B's first beat %0d cycles late, A ended at %0d, B began at %0d",
-             behind_first, finish_a, lag);
+      $fatal(
+          1,
+          "bad copy ahead: B's first beat %0d cycles late, A ended at %0d, B began at %0d",
+          behind_first,
+          finish_a,
+          lag
+      );
     if (behind_worst > behind_case_worst) behind_case_worst = behind_worst;
     case_end(s + count);
   endtask
@@ -1483,8 +1533,13 @@ module tb_arb;
     play_and_drain(finish_a + 8);
     if (ev_log.size() != 0) $fatal(1, "duplicate with a bad verdict caused a cause");
     if (dups - dups_before != later)
-      $fatal(1, "B verdict %0d cycles after A's: %0d duplicates counted, expected %0d", later,
-             dups - dups_before, later);
+      $fatal(
+          1,
+          "B verdict %0d cycles after A's: %0d duplicates counted, expected %0d",
+          later,
+          dups - dups_before,
+          later
+      );
     case_end(s + 3);
   endtask
 
@@ -1607,24 +1662,167 @@ module tb_arb;
       if (dups - dups_before != 1)
         $fatal(1, "cut packet: %0d duplicates, expected line B's copy", dups - dups_before);
       if (lives - lives_before != (at_once ? 2 : 1) || replays - replays_before != (at_once ? 0 : 1))
-        $fatal(1, "cut packet of %0d bytes: %0d bypasses and %0d buffer reads", length,
-               lives - lives_before, replays - replays_before);
+        $fatal(
+            1,
+            "cut packet of %0d bytes: %0d bypasses and %0d buffer reads",
+            length,
+            lives - lives_before,
+            replays - replays_before
+        );
       for (int m = s + (length > hdr_len ? (length - hdr_len) / MSG_LEN : 0); m < s + 3; m++)
-        if (!cut_short.exists(m)) $fatal(1, "cut packet: message %0d not passed over", m);
+      if (!cut_short.exists(m)) $fatal(1, "cut packet: message %0d not passed over", m);
     end else begin
       expect_event(0, EV_GAP, GC_BAD, s, s + 2, -1);
       expect_event(1, EV_STALE, GC_BAD, -1, -1, -1);
       if (ev_log.size() != 2 || dups - dups_before != 0)
         $fatal(1, "bad cut packet: %0d events, %0d duplicates", ev_log.size(), dups - dups_before);
       for (int m = s; m < s + 3; m++)
-        if (!good_seen.exists(m)) $fatal(1, "bad cut packet: line B's message %0d not delivered", m);
+      if (!good_seen.exists(m)) $fatal(1, "bad cut packet: line B's message %0d not delivered", m);
     end
     case_end(s + 5);
     set_layout(0);
   endtask
 
+  // Line A's copy of a long packet passes live and line B's copy starts lag
+  // cycles after it. Every message beat of A's copy leaves one cycle after
+  // it arrives, nothing is reported, and A's next packet passes live too.
+  // B's copy waits in its buffer for A's verdict and is then a duplicate,
+  // unless it has outgrown the buffer by then and is lost.
+  task automatic case_long_live(input int count, input int lag);
+    int s = base;
+    int finish_a;
+    int finish_b;
+    int finish_next;
+    int lives_before;
+    int dups_before;
+    int replays_before;
+    int overflows_before;
+    bit b_lost;
+    clean_start();
+    lives_before = lives;
+    dups_before = dups;
+    replays_before = replays;
+    overflows_before = overflows;
+    // B's copy is decided a few cycles after A's last beat
+    b_lost = (hdr_len + count * MSG_LEN) / 8 > EBUF_WORDS + (lag + 8) / 2;
+    place_packet(0, 0, s, count, 1'b1, finish_a);
+    place_packet(1, lag, s, count, 1'b0, finish_b);
+    place_packet(0, finish_b + SPACE, s + count, 2, 1'b1, finish_next);
+    allow_overflow = 1;
+    check_latency  = 1;
+    play_and_drain(finish_next + 8);
+    check_latency  = 0;
+    allow_overflow = 0;
+    if (exp_cyc.size() != 0) $fatal(1, "long packet: %0d bypass beats missing", exp_cyc.size());
+    if (ev_log.size() != 0 || stale) $fatal(1, "long packet: gap or stale reported");
+    if (lives - lives_before != 2 || replays - replays_before != 0)
+      $fatal(
+          1,
+          "long packet of %0d: %0d bypasses and %0d buffer reads",
+          count,
+          lives - lives_before,
+          replays - replays_before
+      );
+    if (dups - dups_before != !b_lost || overflows - overflows_before != b_lost)
+      $fatal(
+          1,
+          "long packet of %0d: B's copy gave %0d duplicates and %0d losses",
+          count,
+          dups - dups_before,
+          overflows - overflows_before
+      );
+    case_end(s + count + 2);
+  endtask
+
+  // Line A loses a short packet and holds the long packet after it past the
+  // hole, then sends a short one. Line B sends the short packet b_at cycles
+  // after A's long copy starts, then its long copy when b_long is set. A's
+  // long copy is read from its buffer while it still arrives when B comes
+  // early. When B comes late, A's copy has outgrown its buffer and is lost
+  // (a_lost), so B's copy is decoded, or the hole timer turns its range
+  // into a gap.
+  task automatic case_long_held(input int count, input int b_at, input bit b_long,
+                                input bit a_lost);
+    int s = base;
+    int ta;
+    int tb;
+    int overflows_before;
+    clean_start();
+    overflows_before = overflows;
+    hole_timeout = b_long ? 0 : 400;
+    ta = 0;
+    put(0, ta, s + 2, count);
+    put(0, ta, s + 2 + count, 2);
+    tb = b_at;
+    put(1, tb, s, 2);
+    if (b_long) put(1, tb, s + 2, count);
+    allow_overflow = 1;
+    play_and_drain((ta > tb ? ta : tb) + 8);
+    for (int i = 0; i < 4000 && expected_next < s + 4 + count; i++) @(posedge clk);
+    drain();
+    allow_overflow = 0;
+    hole_timeout   = 0;
+    if (overflows - overflows_before != a_lost)
+      $fatal(1, "held long packet of %0d: %0d losses", count, overflows - overflows_before);
+    if (b_long || !a_lost) begin
+      if (ev_log.size() != 0 || stale) $fatal(1, "held long packet: gap or stale reported");
+    end else begin
+      expect_event(0, EV_GAP, GC_TIMEOUT, s + 2, s + 1 + count, -1);
+      expect_event(1, EV_STALE, GC_TIMEOUT, -1, -1, -1);
+      if (ev_log.size() != 2) $fatal(1, "lost long packet: %0d events", ev_log.size());
+    end
+    if (!a_lost && !buffered_of[s+2])
+      $fatal(1, "held long packet %0d not read from its buffer", s + 2);
+    case_end(s + 4 + count);
+  endtask
+
+  // Line A's long copy passes live until the decoder stalls, then waits in
+  // its buffer, which it outgrows. The copy ends there and the rest of its
+  // frame is dropped. With a good verdict H stays past the packet, its whole
+  // range is reported with cause 4 and line B's copy is a duplicate. With a
+  // bad verdict H goes back, the range is reported bad and B's copy is
+  // decoded.
+  task automatic case_long_lost_decoded(input int count, input bit good);
+    int s = base;
+    int finish_a;
+    int finish_b;
+    int overflows_before;
+    int dups_before;
+    clean_start();
+    overflows_before = overflows;
+    dups_before = dups;
+    place_packet(0, 0, s, count, 1'b0, finish_a, good, 3, -1, 1'b1);
+    place_packet(1, finish_a + 2 * EBUF_WORDS * 2 + 200, s, count, 1'b0, finish_b);
+    allow_overflow = 1;
+    lost_range = 1;
+    fork
+      play_slots(finish_b + 8);
+      begin
+        repeat (40) @(negedge clk);
+        force ad_ready = 1'b0;
+        repeat (finish_a) @(negedge clk);
+        release ad_ready;
+      end
+    join
+    drain();
+    allow_overflow = 0;
+    lost_range = 0;
+    expect_event(0, EV_GAP, good ? GC_FULL : GC_BAD, s, s + count - 1, -1);
+    expect_event(1, EV_STALE, good ? GC_FULL : GC_BAD, -1, -1, -1);
+    if (ev_log.size() != 2 || overflows - overflows_before != 1 || dups - dups_before != good)
+      $fatal(
+          1,
+          "lost decoded copy: %0d events, %0d losses, %0d duplicates",
+          ev_log.size(),
+          overflows - overflows_before,
+          dups - dups_before
+      );
+    case_end(s + count);
+  endtask
+
   int behind_counts[4] = '{1, 4, 12, 95};
-  int behind_lags[4] = '{0, 1, 3, 6};
+  int long_counts  [4] = '{96, 97, 250, 562};
+  int behind_lags  [4] = '{0, 1, 3, 6};
 
   initial begin
     set_layout(0);
@@ -1826,6 +2024,20 @@ module tb_arb;
     case_cut_short(3, 10, 1'b0);
     case_cut_short(1, 8, 1'b0);
 
+    // packets past a 1,536-byte payload, live, held and lost
+    set_traffic(0, 0, 1);
+    foreach (long_counts[i]) begin
+      $display("%0d case_long_live %0d at %0d", cyc, long_counts[i], base);
+      case_long_live(long_counts[i], 8);
+    end
+    $display("%0d case_long_held at %0d", cyc, base);
+    case_long_held(250, 300, 1'b1, 1'b0);
+    case_long_held(562, 2400, 1'b1, 1'b1);
+    case_long_held(562, 2150, 1'b0, 1'b1);
+    $display("%0d case_long_lost_decoded at %0d", cyc, base);
+    case_long_lost_decoded(562, 1'b1);
+    case_long_lost_decoded(562, 1'b0);
+
     // a waiting duplicate whose own bad verdict comes with or after the
     // verdict it waits for
     $display("%0d case_dup_verdict at %0d", cyc, base);
@@ -1842,10 +2054,10 @@ module tb_arb;
     // reset in mid-packet, next packet in the first cycle after release
     begin
       pkt_t pk;
-      pk.seq = base;
+      pk.seq   = base;
       pk.count = 20;
       pk.delay = 0;
-      pk.bad = 0;
+      pk.bad   = 0;
       set_traffic(0, 0, 1);
       plan[0].push_back(pk);
       fork
