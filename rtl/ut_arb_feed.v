@@ -229,10 +229,11 @@ module ut_arb_feed #(
     ev_rec = {EV_W{1'b0}};
     ev_rec[EV_AUX_LSB+32] = FEED[0];
     if (cq_valid) begin
-      ev_rec[EV_TYPE_LSB+:4] = cq_stale_q ? EV_STALE : EV_GAP;
+      ev_rec[EV_TYPE_LSB+:4]   = cq_stale_q ? EV_STALE : EV_GAP;
       ev_rec[EV_REASON_LSB+:4] = cq_head[CQ_CAUSE_LSB+:CAUSE_W];
-      ev_rec[EV_COUNT_LSB+:GEN_W] = cq_head[CQ_GEN_LSB+:GEN_W];
-      if (!cq_stale_q) begin
+      if (cq_stale_q) begin
+        ev_rec[EV_COUNT_LSB+:GEN_W] = cq_head[CQ_GEN_LSB+:GEN_W];
+      end else begin
         ev_rec[EV_SEQ_LSB+:SEQ_W] = cq_head[CQ_FIRST_LSB+:SEQ_W];
         ev_rec[EV_AUX_LSB+:SEQ_W] = cq_head[CQ_LAST_LSB+:SEQ_W];
       end

@@ -774,8 +774,8 @@ module tb_arb;
           void'(range_last.pop_front());
           exp_stale = stale_expected.pop_front();
           gen_rec++;
-          if (r.count != (gen_rec & 8'hFF))
-            $fatal(1, "gap record generation %0d, expected %0d", r.count, gen_rec & 8'hFF);
+          // the generation goes in the stale record only
+          if (r.count != 0) $fatal(1, "gap record count %0d, expected 0", r.count);
           if (r.reason < GC_PASSED || r.reason > GC_BAD) $fatal(1, "gap cause %0d", r.reason);
           if (r.last < r.first || r.last - r.first > 100000)
             $fatal(1, "gap range %0d..%0d", r.first, r.last);
@@ -788,7 +788,7 @@ module tb_arb;
               in_gap[m] = 1;
             end
           end
-          stale_pending = exp_stale ? r.count : -1;
+          stale_pending = exp_stale ? (gen_rec & 8'hFF) : -1;
         end else if (r.kind == EV_STALE) begin
           if (stale_pending < 0 || r.count != stale_pending)
             $fatal(1, "unexpected stale record at %0d", cyc);
@@ -1290,7 +1290,7 @@ module tb_arb;
       end
     end
     play_and_drain(ta > tb ? ta : tb);
-    expect_event(0, EV_GAP, GC_PASSED, s + 6, s + 8, (g + 1) & 255);
+    expect_event(0, EV_GAP, GC_PASSED, s + 6, s + 8, 0);
     expect_event(1, EV_STALE, GC_PASSED, -1, -1, (g + 1) & 255);
     if (ev_log.size() != 2 || !stale || stale_gen != GEN_W'(g + 1) || gap_first != s + 6 ||
         gap_last != s + 8)
@@ -1316,7 +1316,7 @@ module tb_arb;
     put(0, ta, s + 4, 2);
     put(1, tb, s + 4, 2);
     play_and_drain(ta > tb ? ta : tb);
-    expect_event(0, EV_GAP, GC_PASSED, s + 2, s + 3, (g + 2) & 255);
+    expect_event(0, EV_GAP, GC_PASSED, s + 2, s + 3, 0);
     if (ev_log.size() != 1) $fatal(1, "stale record for a feed already stale");
     host_clear(32'h100 | ((g + 1) & 255));
     if (!stale) $fatal(1, "CLEAR naming the generation before the last cause cleared stale");
