@@ -41,13 +41,12 @@ module ut_arb_feed #(
   localparam CAUSE_DEPTH = 8;
   localparam CAUSE_W = 4;
 
-  // queued cause: reason, range, new generation, feed was clean before
+  // queued cause: reason, range, new generation
   localparam CQ_CAUSE_LSB = 0;
   localparam CQ_FIRST_LSB = CQ_CAUSE_LSB + CAUSE_W;
   localparam CQ_LAST_LSB = CQ_FIRST_LSB + SEQ_W;
   localparam CQ_GEN_LSB = CQ_LAST_LSB + SEQ_W;
-  localparam CQ_NEW_STALE = CQ_GEN_LSB + GEN_W;
-  localparam CQ_W = CQ_NEW_STALE + 1;
+  localparam CQ_W = CQ_GEN_LSB + GEN_W;
 
   input wire clk;
   input wire rst_n;
@@ -184,8 +183,9 @@ module ut_arb_feed #(
   // --------------------------------------------------------------------------
   // Event records
   // --------------------------------------------------------------------------
-  // At most one cause a cycle. Gaps wait for an empty queue, so only
-  // rollbacks, one per verdict, can pile up behind a gap.
+  // At most one cause a cycle, and each writes a gap record and then a
+  // stale record. Gaps wait for an empty queue, so only verdicts of decoded
+  // packets, one per packet, can pile up behind a gap.
   wire [CQ_W-1:0] cq_head;
   wire cq_valid;
   reg cq_stale_q;
@@ -199,9 +199,8 @@ module ut_arb_feed #(
   assign cq_data[CQ_FIRST_LSB+:SEQ_W] = cause_first_i;
   assign cq_data[CQ_LAST_LSB+:SEQ_W] = cause_last_i;
   assign cq_data[CQ_GEN_LSB+:GEN_W] = stale_gen_o + 1'b1;
-  assign cq_data[CQ_NEW_STALE] = !stale_o;
 
-  wire cq_pop = cq_valid && (cq_stale_q || !cq_head[CQ_NEW_STALE]);
+  wire cq_pop = cq_valid && cq_stale_q;
 
   ut_fifo #(
       .WIDTH(CQ_W),

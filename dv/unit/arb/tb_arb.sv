@@ -686,7 +686,8 @@ module tb_arb;
   // Event monitor
   // --------------------------------------------------------------------------
   // Every gap_o pulse is one reported range. Its record follows in order,
-  // then a stale record when the feed was clean before the cause.
+  // and the next record is its stale record with the same cause and the
+  // cause's generation, also when the feed was stale before.
   typedef struct {
     int kind;
     int reason;
@@ -700,11 +701,10 @@ module tb_arb;
   ev_rec_t ev_log[$];
   int range_first[$];
   int range_last[$];
-  bit stale_expected[$];
   int gen_ref = 0;
   int gen_rec = 0;
-  bit stale_prev = 0;
   int stale_pending = -1;
+  int stale_reason;
   int gap_pulses = 0;
   int gap_cyc[$];
   // The range of a lost copy is reported when its verdict arrives, while
@@ -715,20 +715,16 @@ module tb_arb;
     if (!rst_n) begin
       gen_ref = 0;
       gen_rec = 0;
-      stale_prev <= 0;
       stale_pending = -1;
       range_first = {};
       range_last = {};
-      stale_expected = {};
     end else begin
-      stale_prev <= stale;
       if (gap) begin
         gen_ref++;
         gap_pulses++;
         gap_cyc.push_back(cyc);
         range_first.push_back(gap_first);
         range_last.push_back(gap_last);
-        stale_expected.push_back(!stale_prev);
         if (!stale) $fatal(1, "cause without stale at %0d", cyc);
       end
       if (stale_gen != GEN_W'(gen_ref))
@@ -759,7 +755,6 @@ module tb_arb;
         if (stale_pending >= 0 && r.kind != EV_STALE)
           $fatal(1, "stale record missing after its gap at %0d", cyc);
         if (r.kind == EV_GAP) begin
-          bit exp_stale;
           if (range_first.size() == 0) $fatal(1, "gap record without a reported range at %0d", cyc);
           if (r.first != range_first[0] || r.last != range_last[0])
             $fatal(
@@ -772,7 +767,6 @@ module tb_arb;
             );
           void'(range_first.pop_front());
           void'(range_last.pop_front());
-          exp_stale = stale_expected.pop_front();
           gen_rec++;
           // the generation goes in the stale record only
           if (r.count != 0) $fatal(1, "gap record count %0d, expected 0", r.count);
@@ -788,9 +782,10 @@ module tb_arb;
               in_gap[m] = 1;
             end
           end
-          stale_pending = exp_stale ? (gen_rec & 8'hFF) : -1;
+          stale_pending = gen_rec & 8'hFF;
+          stale_reason  = r.reason;
         end else if (r.kind == EV_STALE) begin
-          if (stale_pending < 0 || r.count != stale_pending)
+          if (stale_pending < 0 || r.count != stale_pending || r.reason != stale_reason)
             $fatal(1, "unexpected stale record at %0d", cyc);
           stale_pending = -1;
         end else if (r.kind == EV_DEAD) begin
@@ -1305,8 +1300,8 @@ module tb_arb;
     host_clear(32'h100 | ((g) & 255));
     if (!stale) $fatal(1, "CLEAR with an old generation cleared stale");
 
-    // a second cause while stale: no stale record, and the generation it
-    // replaced no longer clears
+    // a second cause while stale writes its gap and stale records, and the
+    // generation it replaced no longer clears
     ev_log = {};
     s = s + 15;
     ta = 0;
@@ -1317,12 +1312,50 @@ module tb_arb;
     put(1, tb, s + 4, 2);
     play_and_drain(ta > tb ? ta : tb);
     expect_event(0, EV_GAP, GC_PASSED, s + 2, s + 3, 0);
-    if (ev_log.size() != 1) $fatal(1, "stale record for a feed already stale");
+    expect_event(1, EV_STALE, GC_PASSED, -1, -1, (g + 2) & 255);
+    if (ev_log.size() != 2) $fatal(1, "second cause: %0d events, expected 2", ev_log.size());
     host_clear(32'h100 | ((g + 1) & 255));
     if (!stale) $fatal(1, "CLEAR naming the generation before the last cause cleared stale");
     host_clear(32'h100 | ((g + 2) & 255));
     if (stale) $fatal(1, "CLEAR with the current generation left the feed stale");
     case_end(s + 6);
+  endtask
+
+  // Three stale causes with no CLEAR between them: line A's bad copies of
+  // two decoded packets, which line B repairs, and a hole that the timer
+  // closes. Each cause writes its gap record and in the next cycle its stale
+  // record with the generation after the previous one.
+  task automatic case_stale_causes();
+    int ta = 0;
+    int tb = 4;
+    int s = base;
+    int g;
+    clean_start();
+    g = stale_gen;
+    hole_timeout = 300;
+    for (int i = 0; i < 3; i++) begin
+      put(0, ta, s + 3 * i, 3, i == 0);
+      put(1, tb, s + 3 * i, 3);
+    end
+    put(0, ta, s + 12, 3);
+    play_and_drain(ta + 10);
+    hole_timeout = 0;
+    expect_event(0, EV_GAP, GC_BAD, s + 3, s + 5, 0);
+    expect_event(1, EV_STALE, GC_BAD, -1, -1, (g + 1) & 255);
+    expect_event(2, EV_GAP, GC_BAD, s + 6, s + 8, 0);
+    expect_event(3, EV_STALE, GC_BAD, -1, -1, (g + 2) & 255);
+    expect_event(4, EV_GAP, GC_TIMEOUT, s + 9, s + 11, 0);
+    expect_event(5, EV_STALE, GC_TIMEOUT, -1, -1, (g + 3) & 255);
+    for (int i = 0; i < 6; i += 2)
+      if (ev_log[i+1].cyc != ev_log[i].cyc + 1)
+        $fatal(1, "stale record of cause %0d not in the cycle after its gap record", i / 2);
+    if (ev_log.size() != 6 || !stale || stale_gen != GEN_W'(g + 3))
+      $fatal(
+          1, "three causes: %0d events, stale %b, generation %0d", ev_log.size(), stale, stale_gen
+      );
+    host_clear(32'h100 | ((g + 3) & 255));
+    if (stale) $fatal(1, "CLEAR with the newest stale record's generation left stale set");
+    case_end(s + 15);
   endtask
 
   // Line B stays silent. Line A holds a packet past a hole that the timer
@@ -1983,6 +2016,8 @@ module tb_arb;
     case_lost_on_both();
     $display("%0d case_hole_timeout at %0d", cyc, base);
     case_hole_timeout();
+    $display("%0d case_stale_causes at %0d", cyc, base);
+    case_stale_causes();
     $display("%0d case_buffer_full at %0d", cyc, base);
     case_buffer_full();
     $display("%0d case_bad_after_decode at %0d", cyc, base);
