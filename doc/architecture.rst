@@ -193,17 +193,18 @@ test that a line is quiet (reader at the packet start, nothing written)
 runs beside them. The hold-first selection adds one select after the
 compares, and no compare of two sequence numbers is placed after another.
 
-A line frees buffer words behind its reader. While the packet being written
-passes on the bypass, or is skipped and no other packet of the line is
-queued, none of its words is read again. They are freed as they are
-written, so neither kind of packet can outgrow the buffer. A packet is admitted only with
-room for ``PKT_WORDS`` words, which is the buffer-full rule and no limit on
-its length. A packet that fills the last free word while it waits is lost.
-Its line writes that beat as its end and drops the rest of the frame. A
-held copy then takes a bad verdict in the line, and its own verdict only
-raises the line position. A decoded copy keeps its own verdict, flagged as
-lost, so ``ut_arb`` reports its range with cause 4 on a good verdict and
-rolls it back on a bad one.
+A packet that has ended frees its buffer words when the reader passes its
+end. Once the reader has reached the packet still arriving, its words are
+freed as the reader takes them, or as they are written when the packet
+passes on the bypass or is skipped, so a packet on the bypass never
+outgrows the buffer. A packet is admitted only with room for ``PKT_WORDS``
+words, which is the buffer-full rule and no limit on its length. A packet
+that fills the last free word while it waits is lost. Its line writes that
+beat as its end and drops the rest of the frame. A held copy then takes a
+bad verdict in the line, and its own verdict only raises the line position.
+A decoded copy keeps its own verdict, flagged as lost, so ``ut_arb``
+reports its range with cause 4 on a good verdict and rolls it back on a bad
+one.
 
 The cases that stay on the bypass, and the ones that do not, are listed in
 the A/B arbitration section of the interface specification. The arbiter

@@ -592,14 +592,15 @@ module ut_arb_line #(
       rd_start_q <= {PTR_W{1'b0}};
       rd_free_q  <= {PTR_W{1'b0}};
     end else begin
-      // Without an end queued, every word past the reader belongs to the
-      // packet being written, so a packet that passes live or is skipped
-      // frees its words as they are written.
+      // Without an end queued, the words past the reader belong to the
+      // packet still arriving. They are freed as they are read, or as they
+      // are written while that packet passes live or is skipped. A packet
+      // that has ended frees its words when the reader passes its end.
       if (ln_end_pop) begin
         rd_free_q <= end_head;
-      end else if (rd_state_q == RD_STREAM) begin
+      end else if (!end_valid && (rd_state_q == RD_STREAM)) begin
         rd_free_q <= eb_rd_word;
-      end else if ((rd_state_q == RD_FOLLOW) || ((rd_state_q == RD_SKIP) && !end_valid)) begin
+      end else if (!end_valid && (rd_state_q != RD_START)) begin
         rd_free_q <= eb_wr_word;
       end
 
