@@ -84,6 +84,11 @@ module ut_host_evt (
   localparam ENT_IDX_W = $clog2(BURST_COUNT);
   localparam PTR_W = ENT_IDX_W + 1;
 
+  // Session records are kept from capture until written with OKAY. Only
+  // records in flight can fail, so one keep slot per burst is enough.
+  localparam KEEP = OUTSTANDING;
+  localparam KS_W = 2 + 1 + 4 + 16 + 4 * 32;
+
   // Session records wait in one queue per order port.
   localparam SESS_QUEUE = 4;
   localparam LEVEL_W = 3;
@@ -182,6 +187,31 @@ module ut_host_evt (
     end
   endfunction
 
+  // session fields of a record, for the keep slots
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [KS_W-1:0] keep_of;
+    input [RC_W-1:0] rec;
+    begin
+      keep_of = {rec[RC_KIND_LSB+:2], rec[RC_REASON_LSB], rec[RC_STRAT_LSB+:4],
+                 rec[RC_COUNT_LSB+:16], rec[RC_TCPSEQ_LSB+:32], rec[RC_CLORD_LSB+:32],
+                 rec[RC_PRICE_LSB+:32], rec[RC_QTY_LSB+:32]};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic [RC_W-1:0] kept_record;
+    input [KS_W-1:0] keep;
+    input [SESS_IDX_W-1:0] session;
+    begin
+      kept_record = {RC_W{1'b0}};
+      {kept_record[RC_KIND_LSB+:2], kept_record[RC_REASON_LSB], kept_record[RC_STRAT_LSB+:4],
+       kept_record[RC_COUNT_LSB+:16], kept_record[RC_TCPSEQ_LSB+:32],
+       kept_record[RC_CLORD_LSB+:32], kept_record[RC_PRICE_LSB+:32],
+       kept_record[RC_QTY_LSB+:32]} = keep;
+      kept_record[RC_SESSION_LSB+:SESS_IDX_W] = session;
+    end
+  endfunction
+
   function automatic [RC_W-1:0] record_of;
     input [ENT_W-1:0] entry;
     begin
@@ -206,8 +236,10 @@ module ut_host_evt (
   wire [RINGS*16-1:0] evt_used_step;
   wire [RINGS*17-1:0] evt_size;
   wire [   RINGS-1:0] evt_alloc_step;
+  wire [   RINGS-1:0] evt_alloc_back;
   wire [   RINGS-1:0] evt_full_stay;
   wire [   RINGS-1:0] evt_full_step;
+  wire [   RINGS-1:0] evt_full_back;
 
   generate
     for (g = 0; g < RINGS; g = g + 1) begin : g_ring
@@ -224,11 +256,22 @@ module ut_host_evt (
       assign evt_full_step[g] = ({1'b0, evt_used_step[g*16+:16]} >= size_next) ||
           (&evt_used_step[g*16+:16]);
 
+      if (g >= S) begin : g_back
+        wire [15:0] used_back = (alloc - 16'd1) - tail_next;
+        assign evt_full_back[g] = ({1'b0, used_back} >= size_next) || (&used_back);
+      end else begin : g_no_back
+        assign evt_full_back[g] = 1'b0;
+      end
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           evt_full_q[g] <= 1'b0;
+        end else if (evt_alloc_step[g]) begin
+          evt_full_q[g] <= evt_full_step[g];
+        end else if (evt_alloc_back[g]) begin
+          evt_full_q[g] <= evt_full_back[g];
         end else begin
-          evt_full_q[g] <= evt_alloc_step[g] ? evt_full_step[g] : evt_full_stay[g];
+          evt_full_q[g] <= evt_full_stay[g];
         end
       end
     end
@@ -313,12 +356,97 @@ module ut_host_evt (
   endgenerate
 
   // ==========================================================================
-  // Capture: session records first, then strategies round robin
+  // Kept session records
   // ==========================================================================
-  reg  [      PTR_W-1:0] evt_cap_ptr_q;
-  reg  [      PTR_W-1:0] evt_b_ptr_q;
-  wire [      PTR_W-1:0] evt_inflight = evt_cap_ptr_q - evt_b_ptr_q;
-  wire                   evt_can_capture = (evt_inflight < OUTSTANDING);
+  // A session record holds a keep slot from capture until its write returns
+  // OKAY. An error response parks it, and every later response of the same
+  // session is parked too, so that RING_HEAD stops at the failed slot. Once
+  // the host has cleared the error and nothing of the session is in flight,
+  // the parked records are written again, oldest first, to their own slots.
+  // A ring turned off discards them and takes their slots back.
+  reg  [            PTR_W-1:0] evt_cap_ptr_q;
+  reg  [            PTR_W-1:0] evt_b_ptr_q;
+  wire [            PTR_W-1:0] evt_inflight = evt_cap_ptr_q - evt_b_ptr_q;
+  wire                         evt_can_capture = (evt_inflight < OUTSTANDING);
+
+  reg  [             KEEP-1:0] keep_valid_q;
+  reg  [             KEEP-1:0] keep_issued_q;
+  reg  [        KEEP*KEEP-1:0] keep_older_q;
+  reg  [  KEEP*SESS_IDX_W-1:0] keep_session_q;
+  reg  [             KEEP-1:0] keep_phase_q;
+  reg  [          KEEP*16-1:0] keep_slot_q;
+  reg  [        KEEP*KS_W-1:0] keep_rec_q;
+  reg  [          KEEP*64-1:0] keep_rx_ns_q;
+  reg  [          KEEP*64-1:0] keep_tx_ns_q;
+  reg  [                K-1:0] evt_keep_q;
+  wire [             KEEP-1:0] keep_parked = keep_valid_q & ~keep_issued_q;
+  reg  [             KEEP-1:0] keep_ready;
+  reg  [             KEEP-1:0] keep_stale;
+  reg  [                K-1:0] evt_sess_parked;
+  reg  [                K-1:0] evt_sess_flying;
+  reg                          keep_any;
+  reg  [        ENT_IDX_W-1:0] keep_pick;
+  reg                          keep_free_any;
+  reg  [        ENT_IDX_W-1:0] keep_free_pick;
+  reg                          keep_drop_any;
+  reg  [        ENT_IDX_W-1:0] keep_drop_pick;
+  wire                         evt_rewrite = keep_any && evt_can_capture;
+  wire [       SESS_IDX_W-1:0] keep_pick_session = keep_session_q[keep_pick*SESS_IDX_W+:SESS_IDX_W];
+  wire [       SESS_IDX_W-1:0] keep_drop_session = keep_session_q[keep_drop_pick*SESS_IDX_W+:SESS_IDX_W];
+
+  always @* begin : p_keep_state
+    reg [SESS_IDX_W-1:0] session;
+    evt_sess_parked = {K{1'b0}};
+    evt_sess_flying = {K{1'b0}};
+    for (i = 0; i < KEEP; i = i + 1) begin
+      session = keep_session_q[i*SESS_IDX_W+:SESS_IDX_W];
+      keep_ready[i] = keep_parked[i] && ring_enable_i[S+session] && !ring_error_i[S+session] &&
+          !evt_keep_q[session];
+      keep_stale[i] = keep_parked[i] && !ring_enable_i[S+session];
+      if (keep_parked[i]) begin
+        evt_sess_parked[session] = 1'b1;
+      end
+      if (keep_valid_q[i] && keep_issued_q[i]) begin
+        evt_sess_flying[session] = 1'b1;
+      end
+    end
+  end
+
+  // oldest ready record, first free slot, first stale record
+  always @* begin : p_keep_pick
+    integer j;
+    reg older;
+    keep_any       = 1'b0;
+    keep_pick      = {ENT_IDX_W{1'b0}};
+    keep_free_any  = 1'b0;
+    keep_free_pick = {ENT_IDX_W{1'b0}};
+    keep_drop_any  = 1'b0;
+    keep_drop_pick = {ENT_IDX_W{1'b0}};
+    for (i = KEEP - 1; i >= 0; i = i - 1) begin
+      older = 1'b0;
+      for (j = 0; j < KEEP; j = j + 1) begin
+        if (keep_ready[j] && keep_older_q[j*KEEP+i]) begin
+          older = 1'b1;
+        end
+      end
+      if (keep_ready[i] && !older) begin
+        keep_any  = 1'b1;
+        keep_pick = i[ENT_IDX_W-1:0];
+      end
+      if (!keep_valid_q[i]) begin
+        keep_free_any  = 1'b1;
+        keep_free_pick = i[ENT_IDX_W-1:0];
+      end
+      if (keep_stale[i]) begin
+        keep_drop_any  = 1'b1;
+        keep_drop_pick = i[ENT_IDX_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Capture: kept records, then new session records, then strategies
+  // ==========================================================================
   reg  [ PORT_IDX_W-1:0] evt_sq_ptr_q;
   reg  [STRAT_IDX_W-1:0] evt_st_ptr_q;
   reg  [         OP-1:0] evt_sq_ready_to_go;
@@ -333,14 +461,17 @@ module ut_host_evt (
   reg  [       RC_W-1:0] evt_cap_rec;
   reg                    evt_cap_session;
 
-  // a session head goes when its ring has room, or is discarded when its
-  // ring is off
+  // A session head goes when its ring has room, or is discarded when its
+  // ring is off. It waits behind its session's parked records, so that the
+  // ring is written in order.
   always @* begin : p_sq_ready
     reg [SESS_IDX_W-1:0] session;
+    reg blocked;
     for (i = 0; i < OP; i = i + 1) begin
       session = evt_sq_data[i*SQ_W+STX_SESSION_LSB+:SESS_IDX_W];
-      evt_sq_ready_to_go[i] = evt_sq_valid[i] && (!ring_enable_i[S+session] ||
-          (!evt_full_q[S+session] && evt_can_capture));
+      blocked = evt_keep_q[session] || ring_error_i[S+session] || evt_sess_parked[session];
+      evt_sq_ready_to_go[i] = evt_sq_valid[i] && !evt_rewrite && (!ring_enable_i[S+session] ||
+          (!evt_full_q[S+session] && evt_can_capture && keep_free_any && !blocked));
     end
   end
 
@@ -379,7 +510,7 @@ module ut_host_evt (
         evt_take_strat = strat;
       end
     end
-    evt_take = evt_st_any && !evt_sq_any && evt_can_capture;
+    evt_take = evt_st_any && !evt_sq_any && evt_can_capture && !evt_rewrite;
   end
 
   // session record in the common layout
@@ -399,9 +530,12 @@ module ut_host_evt (
     evt_cap_rec[RC_PRICE_LSB+:32] = evt_sq_head[STX_PRICE_LSB+:32];
     evt_cap_rec[RC_QTY_LSB+:32] = evt_sq_head[STX_QTY_LSB+:32];
 
-    evt_capture = evt_sq_write || evt_take_ok;
-    evt_cap_session = evt_sq_write;
-    if (evt_sq_write) begin
+    evt_capture = evt_rewrite || evt_sq_write || evt_take_ok;
+    evt_cap_session = evt_rewrite || evt_sq_write;
+    if (evt_rewrite) begin
+      evt_cap_ring = S[RING_IDX_W-1:0] + {{(RING_IDX_W - SESS_IDX_W) {1'b0}}, keep_pick_session};
+      evt_cap_rec  = kept_record(keep_rec_q[keep_pick*KS_W+:KS_W], keep_pick_session);
+    end else if (evt_sq_write) begin
       evt_cap_ring = S[RING_IDX_W-1:0] + {{(RING_IDX_W - SESS_IDX_W) {1'b0}}, evt_sq_session};
     end else begin
       evt_cap_ring = {{(RING_IDX_W - STRAT_IDX_W) {1'b0}}, evt_take_strat};
@@ -529,6 +663,8 @@ module ut_host_evt (
   reg [OUTSTANDING*ENT_W-1:0] ent_rec_q;
   reg [OUTSTANDING*RING_IDX_W-1:0] ent_ring_q;
   reg [OUTSTANDING-1:0] ent_session_q;
+  reg [OUTSTANDING-1:0] ent_rewrite_q;
+  reg [OUTSTANDING*ENT_IDX_W-1:0] ent_keep_q;
   reg [OUTSTANDING-1:0] ent_phase_q;
   reg [OUTSTANDING*16-1:0] ent_slot_q;
   reg [OUTSTANDING*64-1:0] ent_addr_q;
@@ -550,27 +686,43 @@ module ut_host_evt (
   end
 
   // Every ring increments its own pointer, which keeps the late capture pick
-  // out of the adders.
+  // out of the adders. A kept record already owns its slot.
+  wire [RING_IDX_W-1:0] keep_drop_ring = S[RING_IDX_W-1:0] +
+      {{(RING_IDX_W - SESS_IDX_W) {1'b0}}, keep_drop_session};
+
   generate
     for (g = 0; g < RINGS; g = g + 1) begin : g_alloc
-      assign evt_alloc_step[g] = evt_capture && (evt_cap_ring == g);
+      assign evt_alloc_step[g] = evt_capture && !evt_rewrite && (evt_cap_ring == g);
+      assign evt_alloc_back[g] = (g >= S) && keep_drop_any && (keep_drop_ring == g);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           evt_alloc_q[g*17+:17] <= 17'd0;
         end else if (evt_alloc_step[g]) begin
           evt_alloc_q[g*17+:17] <= evt_alloc_q[g*17+:17] + 1'b1;
+        end else if (evt_alloc_back[g]) begin
+          evt_alloc_q[g*17+:17] <= evt_alloc_q[g*17+:17] - 1'b1;
         end
       end
     end
   endgenerate
 
+  wire keep_pick_phase = keep_phase_q[keep_pick];
+  wire [15:0] keep_pick_slot = keep_slot_q[keep_pick*16+:16];
+
   always @(posedge clk) begin
     if (evt_capture) begin
       ent_ring_q[ent_cap_idx*RING_IDX_W+:RING_IDX_W] <= evt_cap_ring;
       ent_session_q[ent_cap_idx] <= evt_cap_session;
-      ent_phase_q[ent_cap_idx] <= !evt_cap_alloc[evt_cap_log2];
-      ent_slot_q[ent_cap_idx*16+:16] <= evt_cap_alloc[15:0] & evt_cap_mask;
+      ent_rewrite_q[ent_cap_idx] <= evt_rewrite;
+      ent_keep_q[ent_cap_idx*ENT_IDX_W+:ENT_IDX_W] <= evt_rewrite ? keep_pick : keep_free_pick;
+      if (evt_rewrite) begin
+        ent_phase_q[ent_cap_idx] <= keep_pick_phase;
+        ent_slot_q[ent_cap_idx*16+:16] <= keep_pick_slot;
+      end else begin
+        ent_phase_q[ent_cap_idx] <= !evt_cap_alloc[evt_cap_log2];
+        ent_slot_q[ent_cap_idx*16+:16] <= evt_cap_alloc[15:0] & evt_cap_mask;
+      end
     end
   end
 
@@ -644,14 +796,36 @@ module ut_host_evt (
   wire [ENT_IDX_W-1:0] pipe_done_idx = pipe_idx_q[(DONE_LAT-1)*ENT_IDX_W+:ENT_IDX_W];
   wire pipe_done = pipe_valid_q[DONE_LAT-1];
 
-  // the address waits in the entry's own register until the stamps arrive
+  // The address waits in the entry's own register until the stamps arrive.
+  // A kept record brings its stamps from its keep slot.
+  wire pipe_done_new = pipe_done && !ent_rewrite_q[pipe_done_idx];
+  wire [ENT_IDX_W-1:0] pipe_done_keep = ent_keep_q[pipe_done_idx*ENT_IDX_W+:ENT_IDX_W];
+
   always @(posedge clk) begin
     if (pipe_valid_q[2]) begin
       ent_addr_q[pipe_idx_q[2*ENT_IDX_W+:ENT_IDX_W]*64+:64] <= {pipe_addr_hi_s3, pipe_addr_lo_s3};
     end
-    if (pipe_done) begin
+    if (evt_rewrite) begin
+      ent_rx_ns_q[ent_cap_idx*64+:64] <= keep_rx_ns_q[keep_pick*64+:64];
+      ent_tx_ns_q[ent_cap_idx*64+:64] <= keep_tx_ns_q[keep_pick*64+:64];
+    end
+    if (pipe_done_new) begin
       ent_rx_ns_q[pipe_done_idx*64+:64] <= pipe_rx_ns;
       ent_tx_ns_q[pipe_done_idx*64+:64] <= pipe_tx_ns;
+    end
+  end
+
+  // keep slot contents
+  always @(posedge clk) begin
+    if (evt_sq_write) begin
+      keep_session_q[keep_free_pick*SESS_IDX_W+:SESS_IDX_W] <= evt_sq_session;
+      keep_phase_q[keep_free_pick] <= !evt_cap_alloc[evt_cap_log2];
+      keep_slot_q[keep_free_pick*16+:16] <= evt_cap_alloc[15:0] & evt_cap_mask;
+      keep_rec_q[keep_free_pick*KS_W+:KS_W] <= keep_of(evt_cap_rec);
+    end
+    if (pipe_done_new && ent_session_q[pipe_done_idx]) begin
+      keep_rx_ns_q[pipe_done_keep*64+:64] <= pipe_rx_ns;
+      keep_tx_ns_q[pipe_done_keep*64+:64] <= pipe_tx_ns;
     end
   end
 
@@ -707,9 +881,67 @@ module ut_host_evt (
     end
   end
 
-  // retire in order, with the ring of the oldest burst
+  // Retire in order, with the ring of the oldest burst. A session record
+  // retires only when written with OKAY and nothing before it is parked.
   wire [RING_IDX_W-1:0] evt_b_ring = ent_ring_q[evt_b_idx*RING_IDX_W+:RING_IDX_W];
   wire evt_b_error = (m_axi_bresp != RESP_OKAY);
+  wire evt_b_session = ent_session_q[evt_b_idx];
+  wire [ENT_IDX_W-1:0] evt_b_keep = ent_keep_q[evt_b_idx*ENT_IDX_W+:ENT_IDX_W];
+  wire [SESS_IDX_W-1:0] evt_b_sess = keep_session_q[evt_b_keep*SESS_IDX_W+:SESS_IDX_W];
+  wire evt_b_kept = evt_b_session && (evt_b_error || evt_keep_q[evt_b_sess]);
+
+  // Bit i*KEEP+j of the age matrix is set when slot i is older than slot j.
+  always @(posedge clk or negedge rst_n) begin : p_keep_flags
+    integer j;
+    if (!rst_n) begin
+      keep_valid_q  <= {KEEP{1'b0}};
+      keep_issued_q <= {KEEP{1'b0}};
+      keep_older_q  <= {(KEEP * KEEP) {1'b0}};
+    end else begin
+      if (evt_sq_write) begin
+        keep_valid_q[keep_free_pick]  <= 1'b1;
+        keep_issued_q[keep_free_pick] <= 1'b1;
+        for (i = 0; i < KEEP; i = i + 1) begin
+          for (j = 0; j < KEEP; j = j + 1) begin
+            if (j[ENT_IDX_W-1:0] == keep_free_pick) begin
+              keep_older_q[i*KEEP+j] <= keep_valid_q[i];
+            end else if (i[ENT_IDX_W-1:0] == keep_free_pick) begin
+              keep_older_q[i*KEEP+j] <= 1'b0;
+            end
+          end
+        end
+      end
+      if (evt_rewrite) begin
+        keep_issued_q[keep_pick] <= 1'b1;
+      end
+      if (evt_b_fire && evt_b_session) begin
+        if (evt_b_kept) begin
+          keep_issued_q[evt_b_keep] <= 1'b0;
+        end else begin
+          keep_valid_q[evt_b_keep] <= 1'b0;
+        end
+      end
+      if (keep_drop_any) begin
+        keep_valid_q[keep_drop_pick] <= 1'b0;
+      end
+    end
+  end
+
+  // A session keeps its responses from its first error until the host has
+  // cleared the error and none of its records is in flight.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_keep_q <= {K{1'b0}};
+    end else begin
+      for (i = 0; i < K; i = i + 1) begin
+        if (evt_b_fire && evt_b_session && evt_b_error && evt_b_sess == i[SESS_IDX_W-1:0]) begin
+          evt_keep_q[i] <= 1'b1;
+        end else if (!ring_error_i[S+i] && !ring_error_o[S+i] && !evt_sess_flying[i]) begin
+          evt_keep_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -721,7 +953,7 @@ module ut_host_evt (
       ring_error_o   <= {RINGS{1'b0}};
       evt_error_drop <= {S{1'b0}};
       if (evt_b_fire) begin
-        ring_retire_o[evt_b_ring] <= 1'b1;
+        ring_retire_o[evt_b_ring] <= !evt_b_kept;
         ring_error_o[evt_b_ring]  <= evt_b_error;
         if (evt_b_ring < S) begin
           evt_error_drop[evt_b_ring[STRAT_IDX_W-1:0]] <= evt_b_error;

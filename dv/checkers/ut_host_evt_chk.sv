@@ -36,6 +36,13 @@ module ut_host_evt_chk (
     ring_enable_i,
     ring_error_i,
     ring_full_o,
+    ring_retire_o,
+    ring_error_o,
+    evt_sq_write,
+    evt_rewrite,
+    keep_free_any,
+    evt_sess_parked,
+    evt_sq_session,
     sess_hold_o
 );
 
@@ -78,6 +85,13 @@ module ut_host_evt_chk (
   input logic [RINGS-1:0] ring_enable_i;
   input logic [RINGS-1:0] ring_error_i;
   input logic [RINGS-1:0] ring_full_o;
+  input logic [RINGS-1:0] ring_retire_o;
+  input logic [RINGS-1:0] ring_error_o;
+  input logic evt_sq_write;
+  input logic evt_rewrite;
+  input logic keep_free_any;
+  input logic [UT_SESSIONS-1:0] evt_sess_parked;
+  input logic [$clog2(UT_SESSIONS)-1:0] evt_sq_session;
   input logic [UT_SESSIONS-1:0] sess_hold_o;
 
   localparam int OUTSTANDING = 4;
@@ -247,6 +261,23 @@ module ut_host_evt_chk (
         ref_live_q |-> (sess_hold_o[k] == (ring_hold || ref_queue_hold_q[k/SESS_PER_PORT])))
     else $error("ut_host_evt: session %0d hold differs from its ring and queue counts", k);
   end
+
+  // ==========================================================================
+  // Kept session records
+  // ==========================================================================
+  a_session_no_retire_on_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ring_retire_o[RINGS-1:UT_STRATS] & ring_error_o[RINGS-1:UT_STRATS]) == '0)
+  else $error("ut_host_evt: session ring head advanced past a failed write");
+
+  a_keep_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_sq_write |-> keep_free_any && !evt_rewrite)
+  else $error("ut_host_evt: session record captured without a keep slot");
+
+  a_parked_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_sq_write |-> !evt_sess_parked[evt_sq_session])
+  else $error("ut_host_evt: session record written ahead of its parked records");
 
   a_take_captures :
   assert property (@(posedge clk) disable iff (!rst_n) evt_take_ok |-> evt_take && evt_capture)

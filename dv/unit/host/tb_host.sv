@@ -1594,20 +1594,117 @@ module tb_host;
     item = session_item(k, KIND_HOST, s, 0);
     send_frame(k, item);
     wait_quiet();
-    ring_head_model[r]++;
     ring_error_model[r] = 1;
     read_check(0, sess_reg(k, UT_SE_RING_STATUS));
     read_check(0, sess_reg(k, UT_SE_RING_HEAD));
     expect_eq("session held after write error", sess_hold_o[k], 1'b1);
     err_lo = '1;
     err_hi = '0;
-    ring_tail_write(r, ring_head_model[r]);
     ring_status_write(r, 32'h3);
+    wait_head(r, ring_head_model[r] + 1);
+    ring_head_model[r]++;
+    expect_record("session record written again", ring_record(r, ring_head_model[r] - 1),
+                  session_rec(stx_seen[$], ring_phase(r, ring_head_model[r] - 1)));
+    ring_tail_write(r, ring_head_model[r]);
     repeat (3) @(posedge clk);
     expect_eq("session released after clear", sess_hold_o[k], 1'b0);
     ring_status_write(r, 32'h0);
     ring_status_write(s, 32'h0);
     ring_status_write(t, 32'h0);
+  endtask
+
+  // ==========================================================================
+  // Session ring write errors and absent stamps
+  // ==========================================================================
+  function automatic logic [511:0] last_session_rec(int back, int r, int index);
+    return session_rec(stx_seen[stx_seen.size()-back], ring_phase(r, index));
+  endfunction
+
+  // frames of session k with every write response held back until all of
+  // their bursts have been written
+  task automatic session_burst(int k, int count);
+    int target = b_pend.size() + count;
+    int stall = b_stall;
+    b_stall = 100;
+    for (int i = 0; i < count; i++) begin
+      send_frame(k, session_item(k, KIND_HOST, 0, longint'(cycle) + 4 * i));
+    end
+    while (b_pend.size() < target) @(posedge clk);
+    b_stall = stall;
+    wait_quiet();
+  endtask
+
+  // Slot start+1 of session k's ring fails, with the next two records
+  // written behind it. The head stops before the failed slot and the session
+  // is held. A clear while the slot still fails parks them again, and a clear
+  // after it is mended writes all three to their own slots.
+  task automatic session_error_test();
+    int k = $urandom_range(UT_SESSIONS - 1);
+    int r = UT_STRATS + k;
+    int start;
+    ring_setup(r, 4);
+    start = ring_head_model[r];
+    err_lo = ring_base[r] + 64 * ((start + 1) % 16);
+    err_hi = err_lo + 64;
+    session_burst(k, 4);
+    ring_head_model[r] = 16'(start + 1);
+    ring_error_model[r] = 1;
+    read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+    read_check(0, sess_reg(k, UT_SE_RING_STATUS));
+    expect_eq("session held after write error", sess_hold_o[k], 1'b1);
+    expect_record("record before the failed slot", ring_record(r, start),
+                  last_session_rec(4, r, start));
+    expect_record("record written behind the failed slot", ring_record(r, start + 2),
+                  last_session_rec(2, r, start + 2));
+
+    // cleared while the slot still fails
+    ring_status_write(r, 32'h3);
+    wait_quiet();
+    ring_error_model[r] = 1;
+    read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+    read_check(0, sess_reg(k, UT_SE_RING_STATUS));
+    expect_eq("session held after a failed rewrite", sess_hold_o[k], 1'b1);
+
+    // cleared after the slot is mended
+    err_lo = '1;
+    err_hi = '0;
+    ring_status_write(r, 32'h3);
+    wait_head(r, start + 4);
+    ring_head_model[r] = 16'(start + 4);
+    for (int i = 1; i < 4; i++) begin
+      expect_record($sformatf("rewritten record %0d", i), ring_record(r, start + i),
+                    last_session_rec(4 - i, r, start + i));
+    end
+    read_check(0, sess_reg(k, UT_SE_RING_STATUS));
+    repeat (3) @(posedge clk);
+    expect_eq("session released after the rewrite", sess_hold_o[k], 1'b0);
+
+    // parked records of a ring turned off are discarded and give back their slots
+    err_lo = ring_base[r] + 64 * ((start + 4) % 16);
+    err_hi = err_lo + 64;
+    session_burst(k, 2);
+    ring_error_model[r] = 1;
+    read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+    ring_status_write(r, 32'h0);
+    repeat (8) @(posedge clk);
+    err_lo = '1;
+    err_hi = '0;
+    ring_status_write(r, 32'h3);
+    session_burst(k, 3);
+    ring_head_model[r] = 16'(start + 7);
+    read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+    read_check(0, sess_reg(k, UT_SE_RING_STATUS));
+    for (int i = 0; i < 3; i++) begin
+      expect_record($sformatf("record %0d after the ring was turned off", i),
+                    ring_record(r, start + 4 + i), last_session_rec(3 - i, r, start + 4 + i));
+    end
+    ring_tail_write(r, ring_head_model[r]);
+    ring_status_write(r, 32'h0);
+  endtask
+
+  task automatic session_ring_cases();
+    $display("tb_host: session_error_test at cycle %0d", cycle);
+    session_error_test();
   endtask
 
   // rejects from both sources of every strategy in every cycle
@@ -3309,6 +3406,7 @@ module tb_host;
     ring_wrap_test();
     $display("tb_host: error_test at cycle %0d", cycle);
     error_test();
+    session_ring_cases();
     $display("tb_host: order_record_test at cycle %0d", cycle);
     order_record_test();
     $display("tb_host: isolation_test at cycle %0d", cycle);
