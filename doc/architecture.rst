@@ -328,6 +328,23 @@ precomputed hold outcomes, one for a record that stays queued and one for a
 record that leaves and is written, which keeps the pick, the subtract and the
 compare out of one cycle.
 
+A session record also takes one of four keep slots at capture, one for each
+burst the event master can have outstanding, and frees it when its write
+returns OKAY. A keep slot holds the session fields of the record, its slot
+and phase, and both stamps as converted, about 300 flip-flops. An error
+response parks the record and sets a keep flag for the session, which
+parks every later response of that session whatever its response, so the
+head stops at the failed slot and no record of the session retires out of
+order. The flag clears once the host has cleared ``RING_STATUS`` bit 1 and
+none of the session's records is in flight. The parked records then return
+to the capture pick ahead of every other source, oldest first by a 4-by-4
+age matrix, and pass through the address stages again, so a base that the
+host corrected in the meantime is used. A new record of a session with
+parked records stays in its port queue, so the ring is written in order.
+Parked records of a ring that is turned off are discarded one a cycle, and
+each one steps the ring's allocation pointer back, because the discarded
+records are always the newest of their ring.
+
 Reaction stages
 ===============
 

@@ -1092,8 +1092,15 @@ in a queue of four for the event master, and the port's sessions are held
 while the queue and the port's granted frames without a record would fill
 it. A write error sets ``RING_STATUS`` bit 1 and
 holds the session until the host clears it, and the ring stays enabled.
-Records of a session whose ring is disabled are discarded, and the session is
-not held. The event master uses ``awid`` 0, serves session records first,
+``RING_HEAD`` of a session ring advances only past records written with OKAY.
+A record whose write gets an error response, and every record of the session
+issued behind it, is written again to its own slot with the same contents
+once the host has cleared the error. At most four session records are in
+flight or waiting to be written again. While a session has records waiting,
+its later records stay at the head of the port's queue, so the other
+sessions of the port can be held until the host clears the error.
+Records of a session whose ring is disabled are discarded, those waiting to
+be written again included, and the session is not held. The event master uses ``awid`` 0, serves session records first,
 then strategy records round robin, with at most four bursts outstanding.
 Records of one ring are written in order.
 
