@@ -491,20 +491,25 @@ module ut_txb (
       .idle_o       (txb_wire_idle)
   );
 
-  // transmit stamp, in the first cycle the Start character is on the pins
+  // Transmit stamp, in the first cycle the Start character is on the pins.
+  // A stamp of 0 is a valid cycle, so a frame without a Start is flagged.
   reg txb_started_q;
+  reg txb_frame_started_q;
   reg [STAMP_W-1:0] txb_frame_txc_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      txb_started_q   <= 1'b0;
-      txb_frame_txc_q <= {STAMP_W{1'b0}};
+      txb_started_q       <= 1'b0;
+      txb_frame_started_q <= 1'b0;
+      txb_frame_txc_q     <= {STAMP_W{1'b0}};
     end else begin
       txb_started_q <= txb_start_now;
       if (txb_take) begin
-        txb_frame_txc_q <= {STAMP_W{1'b0}};
+        txb_frame_started_q <= 1'b0;
+        txb_frame_txc_q     <= {STAMP_W{1'b0}};
       end else if (txb_started_q) begin
-        txb_frame_txc_q <= stamp_i;
+        txb_frame_started_q <= 1'b1;
+        txb_frame_txc_q     <= stamp_i;
       end
     end
   end
@@ -647,6 +652,7 @@ module ut_txb (
       stx_o[STX_TXC_LSB+:STAMP_W]       <= txb_frame_txc_q;
       stx_o[STX_MSEQ_LSB+:SEQ_W]        <= txb_frame_mseq_q;
       stx_o[STX_FEED]                   <= txb_frame_feed_q;
+      stx_o[STX_STARTED]                <= txb_frame_started_q;
       rel_o[REL_STRAT_LSB+:STRAT_W]     <= txb_frame_strat_q;
       rel_o[REL_RSLOT_LSB+:RSLOT_W]     <= txb_frame_rslot_q;
       rel_o[REL_SIDE]                   <= txb_frame_side_q;

@@ -250,7 +250,8 @@ localparam STX_DEC_LSB     = 171;
 localparam STX_TXC_LSB     = 187;
 localparam STX_MSEQ_LSB    = 203;
 localparam STX_FEED        = 235;
-localparam STX_W           = 236;
+localparam STX_STARTED     = 236;
+localparam STX_W           = 237;
 
 // ----------------------------------------------------------------------------
 // Event record: any unit -> host

@@ -937,7 +937,9 @@ module tb_txb;
              stx[STX_MSEQ_LSB+:SEQ_W],
              exp_msg_seq[g]
              ));
-      if (STX_W > STX_MSEQ_LSB + SEQ_W && (stx >> (STX_MSEQ_LSB + SEQ_W)) != 0)
+      if (stx[STX_STARTED] != !exp_no_start[g])
+        fail($sformatf("record %0d started flag %0d", g, stx[STX_STARTED]));
+      if (((stx & ~(STX_W'(1) << STX_STARTED)) >> (STX_MSEQ_LSB + SEQ_W)) != 0)
         fail("record upper bits");
       if (rel_valid != (exp_abort[g] && exp_kind[g] == FK_ORDER))
         fail("release does not match the abort flag");
