@@ -154,7 +154,9 @@ ways' context registers with the leg terms.
 Every timestamp inside the block is a 16-bit cycle stamp. The event master
 converts a stamp into nanoseconds when it writes a record, from the clock's
 value and increment at that time, so that no 64-bit time travels with an
-order.
+order. Because a stamp of 0 is a valid cycle, the session transmit record
+carries a flag that the frame had a Start, and a frame without one gets a
+transmit stamp of 0.
 
 The configuration bus carries one request at a time from the host. The host
 holds the request until the addressed unit acknowledges it for one cycle with

@@ -322,10 +322,10 @@ module ut_host_evt (
   // ==========================================================================
   // Session record queues, one per order port
   // ==========================================================================
-  // A session record uses every transmit field but the decoder stamp and the
-  // message sequence, so the queues hold the rest.
+  // A session record uses every transmit field but the decoder stamp, the
+  // message sequence and the feed, so the queues hold the rest.
   localparam SQ_LOW_W = STX_DEC_LSB;
-  localparam SQ_W = SQ_LOW_W + 16;
+  localparam SQ_W = SQ_LOW_W + 17;
 
   wire [     OP-1:0] evt_sq_valid;
   wire [OP*SQ_W-1:0] evt_sq_data;
@@ -346,7 +346,8 @@ module ut_host_evt (
           .rst_n     (rst_n),
           .wr_valid_i(stx_valid_i[FP+g]),
           .wr_ready_o(evt_sq_ready[g]),
-          .wr_data_i ({stx_i[(FP+g)*STX_W+STX_TXC_LSB+:16], stx_i[(FP+g)*STX_W+:SQ_LOW_W]}),
+          .wr_data_i ({stx_i[(FP+g)*STX_W+STX_STARTED], stx_i[(FP+g)*STX_W+STX_TXC_LSB+:16],
+                       stx_i[(FP+g)*STX_W+:SQ_LOW_W]}),
           .rd_valid_o(evt_sq_valid[g]),
           .rd_ready_i(evt_sq_pop[g]),
           .rd_data_o (evt_sq_data[g*SQ_W+:SQ_W]),
@@ -491,6 +492,7 @@ module ut_host_evt (
       if (evt_sq_pick == i[PORT_IDX_W-1:0]) begin
         evt_sq_head[0+:SQ_LOW_W]     = evt_sq_data[i*SQ_W+:SQ_LOW_W];
         evt_sq_head[STX_TXC_LSB+:16] = evt_sq_data[i*SQ_W+SQ_LOW_W+:16];
+        evt_sq_head[STX_STARTED]     = evt_sq_data[i*SQ_W+SQ_LOW_W+16];
       end
     end
     evt_sq_session          = evt_sq_head[STX_SESSION_LSB+:SESS_IDX_W];
@@ -524,7 +526,7 @@ module ut_host_evt (
     evt_cap_rec[RC_CLORD_LSB+:32] = evt_sq_head[STX_CLORD_LSB+:32];
     evt_cap_rec[RC_SESSION_LSB+:4] = evt_sq_head[STX_SESSION_LSB+:4];
     evt_cap_rec[RC_TXC_LSB+:16] = evt_sq_head[STX_TXC_LSB+:16];
-    evt_cap_rec[RC_TXC_EN] = 1'b1;
+    evt_cap_rec[RC_TXC_EN] = evt_sq_head[STX_STARTED];
     evt_cap_rec[RC_SOF_LSB+:16] = evt_sq_head[STX_SOF_LSB+:16];
     evt_cap_rec[RC_SOF_EN] = (evt_sq_head[STX_KIND_LSB+:2] == KIND_ORDER);
     evt_cap_rec[RC_PRICE_LSB+:32] = evt_sq_head[STX_PRICE_LSB+:32];

@@ -1702,9 +1702,34 @@ module tb_host;
     ring_status_write(r, 32'h0);
   endtask
 
+  // An aborted frame without a Start has a transmit stamp of 0, while one
+  // that started in a cycle stamped 0 keeps its stamp.
+  task automatic absent_stamp_test();
+    int k = $urandom_range(UT_SESSIONS - 1);
+    int r = UT_STRATS + k;
+    ring_setup(r, 4);
+    for (int i = 0; i < 4; i++) begin
+      longint due = longint'(cycle) + 50;
+      src_t item = session_item(k, (i < 2) ? KIND_HOST : KIND_RETX, 0, due);
+      item.stx[STX_ABORT] = 1'b1;
+      item.stx[STX_STARTED] = i[0];
+      item.txc_age = int'((due + 1) & 16'hFFFF);
+      send_frame(k, item);
+      wait_head(r, ring_head_model[r] + 1);
+      ring_head_model[r]++;
+      expect_eq("transmit stamp field 0", stx_seen[$].stx[STX_TXC_LSB+:16], 16'd0);
+      expect_record($sformatf("aborted frame %0d, started %0d", i, i[0]),
+                    ring_record(r, ring_head_model[r] - 1), last_session_rec(1, r, ring_head_model[r] - 1));
+    end
+    ring_tail_write(r, ring_head_model[r]);
+    ring_status_write(r, 32'h0);
+  endtask
+
   task automatic session_ring_cases();
     $display("tb_host: session_error_test at cycle %0d", cycle);
     session_error_test();
+    $display("tb_host: absent_stamp_test at cycle %0d", cycle);
+    absent_stamp_test();
   endtask
 
   // rejects from both sources of every strategy in every cycle
@@ -1989,6 +2014,7 @@ module tb_host;
     item.stx[STX_STRAT_LSB+:4] = 4'(strat);
     item.stx[STX_KIND_LSB+:2] = 2'(frame_kind);
     item.stx[STX_ABORT] = ($urandom_range(9) == 0);
+    item.stx[STX_STARTED] = 1'b1;
     item.stx[STX_PRICE_LSB+:32] = $urandom;
     item.stx[STX_QTY_LSB+:32] = $urandom;
     item.stx[STX_CLORD_LSB+:32] = $urandom;
@@ -2004,7 +2030,8 @@ module tb_host;
     bit order = (stx[STX_KIND_LSB+:2] == KIND_ORDER);
     return sess_rec(phase, int'(stx[STX_KIND_LSB+:2]), stx[STX_ABORT], int'(stx[STX_STRAT_LSB+:4]),
                     int'(stx[STX_LEN_LSB+:16]), stx[STX_SEQ_LSB+:32], stx[STX_CLORD_LSB+:32],
-                    int'(stx[STX_SESSION_LSB+:4]), ns_at(seen.txc), order ? ns_at(seen.sof) : 64'd0,
+                    int'(stx[STX_SESSION_LSB+:4]), stx[STX_STARTED] ? ns_at(seen.txc) : 64'd0,
+                    order ? ns_at(seen.sof) : 64'd0,
                     stx[STX_PRICE_LSB+:32], stx[STX_QTY_LSB+:32]);
   endfunction
 
