@@ -383,7 +383,6 @@ module ut_host_evt (
   wire [             KEEP-1:0] keep_parked = keep_valid_q & ~keep_issued_q;
   reg  [             KEEP-1:0] keep_ready;
   reg  [             KEEP-1:0] keep_stale;
-  reg  [                K-1:0] evt_sess_parked;
   reg  [                K-1:0] evt_sess_flying;
   reg                          keep_any;
   reg  [        ENT_IDX_W-1:0] keep_pick;
@@ -395,18 +394,15 @@ module ut_host_evt (
   wire [       SESS_IDX_W-1:0] keep_pick_session = keep_session_q[keep_pick*SESS_IDX_W+:SESS_IDX_W];
   wire [       SESS_IDX_W-1:0] keep_drop_session = keep_session_q[keep_drop_pick*SESS_IDX_W+:SESS_IDX_W];
 
+  // The keep flag is set before RING_STATUS bit 1 and cleared after it, so
+  // it alone gates the session's records.
   always @* begin : p_keep_state
     reg [SESS_IDX_W-1:0] session;
-    evt_sess_parked = {K{1'b0}};
     evt_sess_flying = {K{1'b0}};
     for (i = 0; i < KEEP; i = i + 1) begin
       session = keep_session_q[i*SESS_IDX_W+:SESS_IDX_W];
-      keep_ready[i] = keep_parked[i] && ring_enable_i[S+session] && !ring_error_i[S+session] &&
-          !evt_keep_q[session];
+      keep_ready[i] = keep_parked[i] && ring_enable_i[S+session] && !evt_keep_q[session];
       keep_stale[i] = keep_parked[i] && !ring_enable_i[S+session];
-      if (keep_parked[i]) begin
-        evt_sess_parked[session] = 1'b1;
-      end
       if (keep_valid_q[i] && keep_issued_q[i]) begin
         evt_sess_flying[session] = 1'b1;
       end
@@ -463,16 +459,14 @@ module ut_host_evt (
   reg                    evt_cap_session;
 
   // A session head goes when its ring has room, or is discarded when its
-  // ring is off. It waits behind its session's parked records, so that the
-  // ring is written in order.
+  // ring is off. It waits while its session keeps responses, and parked
+  // records go ahead of every queue, so the ring is written in order.
   always @* begin : p_sq_ready
     reg [SESS_IDX_W-1:0] session;
-    reg blocked;
     for (i = 0; i < OP; i = i + 1) begin
       session = evt_sq_data[i*SQ_W+STX_SESSION_LSB+:SESS_IDX_W];
-      blocked = evt_keep_q[session] || ring_error_i[S+session] || evt_sess_parked[session];
       evt_sq_ready_to_go[i] = evt_sq_valid[i] && !evt_rewrite && (!ring_enable_i[S+session] ||
-          (!evt_full_q[S+session] && evt_can_capture && keep_free_any && !blocked));
+          (!evt_full_q[S+session] && evt_can_capture && keep_free_any && !evt_keep_q[session]));
     end
   end
 

@@ -41,7 +41,10 @@ module ut_host_evt_chk (
     evt_sq_write,
     evt_rewrite,
     keep_free_any,
-    evt_sess_parked,
+    keep_valid_q,
+    keep_issued_q,
+    keep_session_q,
+    evt_keep_q,
     evt_sq_session,
     sess_hold_o
 );
@@ -51,6 +54,8 @@ module ut_host_evt_chk (
 
   localparam int RINGS = UT_STRATS + UT_SESSIONS;
   localparam int SESS_PER_PORT = UT_SESSIONS / UT_ORDER_PORTS;
+  localparam int OUTSTANDING = 4;
+  localparam int SESS_IDX_W = $clog2(UT_SESSIONS);
 
   input logic clk;
   input logic rst_n;
@@ -90,11 +95,13 @@ module ut_host_evt_chk (
   input logic evt_sq_write;
   input logic evt_rewrite;
   input logic keep_free_any;
-  input logic [UT_SESSIONS-1:0] evt_sess_parked;
+  input logic [OUTSTANDING-1:0] keep_valid_q;
+  input logic [OUTSTANDING-1:0] keep_issued_q;
+  input logic [OUTSTANDING*$clog2(UT_SESSIONS)-1:0] keep_session_q;
+  input logic [UT_SESSIONS-1:0] evt_keep_q;
   input logic [$clog2(UT_SESSIONS)-1:0] evt_sq_session;
   input logic [UT_SESSIONS-1:0] sess_hold_o;
 
-  localparam int OUTSTANDING = 4;
 
   // ==========================================================================
   // Burst bookkeeping
@@ -274,10 +281,25 @@ module ut_host_evt_chk (
   assert property (@(posedge clk) disable iff (!rst_n) evt_sq_write |-> keep_free_any && !evt_rewrite)
   else $error("ut_host_evt: session record captured without a keep slot");
 
+  logic [UT_SESSIONS-1:0] sess_parked;
+
+  always_comb begin
+    sess_parked = '0;
+    for (int j = 0; j < OUTSTANDING; j++) begin
+      if (keep_valid_q[j] && !keep_issued_q[j]) sess_parked[keep_session_q[j*SESS_IDX_W+:SESS_IDX_W]] = 1'b1;
+    end
+  end
+
   a_parked_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      evt_sq_write |-> !evt_sess_parked[evt_sq_session])
+      evt_sq_write |-> !sess_parked[evt_sq_session])
   else $error("ut_host_evt: session record written ahead of its parked records");
+
+  for (genvar k = 0; k < UT_SESSIONS; k++) begin : g_keep
+    a_error_keeps :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_error_i[UT_STRATS+k] |-> evt_keep_q[k])
+    else $error("ut_host_evt: session %0d error set without its keep flag", k);
+  end
 
   a_take_captures :
   assert property (@(posedge clk) disable iff (!rst_n) evt_take_ok |-> evt_take && evt_capture)

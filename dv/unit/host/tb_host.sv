@@ -1620,6 +1620,24 @@ module tb_host;
     return session_rec(stx_seen[stx_seen.size()-back], ring_phase(r, index));
   endfunction
 
+  // slots of one ring's bursts in address order
+  int aw_log_ring = -1;
+  int aw_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && aw_log_ring >= 0 && m_axi_awvalid && m_axi_awready) begin
+      logic [63:0] offset;
+      offset = m_axi_awaddr - ring_base[aw_log_ring];
+      if (offset < 64 * 16) aw_log.push_back(int'(offset >> 6));
+    end
+  end
+
+  function automatic void expect_slots(string what, int start, int count);
+    expect_eq($sformatf("%s: bursts", what), aw_log.size(), count);
+    foreach (aw_log[i]) expect_eq($sformatf("%s: slot of burst %0d", what, i), aw_log[i], (start + i) % 16);
+    aw_log.delete();
+  endfunction
+
   // frames of session k with every write response held back until all of
   // their bursts have been written
   task automatic session_burst(int k, int count);
@@ -1668,8 +1686,12 @@ module tb_host;
     // cleared after the slot is mended
     err_lo = '1;
     err_hi = '0;
+    aw_log_ring = r;
+    aw_log.delete();
     ring_status_write(r, 32'h3);
     wait_head(r, start + 4);
+    wait_quiet();
+    expect_slots("rewrite in slot order", start + 1, 3);
     ring_head_model[r] = 16'(start + 4);
     for (int i = 1; i < 4; i++) begin
       expect_record($sformatf("rewritten record %0d", i), ring_record(r, start + i),
@@ -1678,6 +1700,41 @@ module tb_host;
     read_check(0, sess_reg(k, UT_SE_RING_STATUS));
     repeat (3) @(posedge clk);
     expect_eq("session released after the rewrite", sess_hold_o[k], 1'b0);
+
+    // cleared while the three records behind the failed one are in flight
+    start = ring_head_model[r];
+    err_lo = ring_base[r] + 64 * (start % 16);
+    err_hi = err_lo + 64;
+    b_stall = 100;
+    for (int i = 0; i < 4; i++) begin
+      send_frame(k, session_item(k, KIND_HOST, 0, longint'(cycle) + 4 * i));
+    end
+    while (b_pend.size() < 4) @(posedge clk);
+    @(negedge clk);
+    foreach (b_pend[i]) b_pend[i].due = longint'(cycle) + 100000;
+    b_pend[0].due = longint'(cycle);
+    b_stall = 0;
+    begin
+      logic [31:0] status;
+      do read_value(0, sess_reg(k, UT_SE_RING_STATUS), status); while (!(status & UT_RG_ERROR));
+    end
+    err_lo = '1;
+    err_hi = '0;
+    aw_log.delete();
+    ring_status_write(r, 32'h3);
+    read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+    @(negedge clk);
+    foreach (b_pend[i]) b_pend[i].due = longint'(cycle);
+    b_stall = 30;
+    wait_head(r, start + 4);
+    wait_quiet();
+    expect_slots("rewrite after a clear with records in flight", start, 4);
+    ring_head_model[r] = 16'(start + 4);
+    for (int i = 0; i < 4; i++) begin
+      expect_record($sformatf("record %0d in flight at the clear", i), ring_record(r, start + i),
+                    last_session_rec(4 - i, r, start + i));
+    end
+    aw_log_ring = -1;
 
     // parked records of a ring turned off are discarded and give back their slots
     err_lo = ring_base[r] + 64 * ((start + 4) % 16);
