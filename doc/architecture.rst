@@ -341,9 +341,9 @@ order. The flag clears once the host has cleared ``RING_STATUS`` bit 1 and
 none of the session's records is in flight. The parked records then return
 to the capture pick ahead of every other source, oldest first by a 4-by-4
 age matrix, and pass through the address stages again, so a base that the
-host corrected in the meantime is used. A new record of a session with
-parked records stays in its port queue, so the ring is written in order.
-Parked records of a ring that is turned off are discarded one a cycle, and
+host corrected in the meantime is used. New records of the session stay in
+its port queue while the flag is set, so the ring is written in order.
+Parked records of a ring that is turned off are discarded one per cycle, and
 each one steps the ring's allocation pointer back, because the discarded
 records are always the newest of their ring.
 
