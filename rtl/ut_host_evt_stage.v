@@ -52,12 +52,19 @@ module ut_host_evt_stage (
   localparam FEED_KINDS = 3;
   localparam FEED_SLOTS = F * FEED_KINDS;
   localparam SRC_LF = FEED_SLOTS;
-  localparam SRC_STX = SRC_LF + OP;
-  localparam SRC_REASON = SRC_STX + OP;
+  localparam SRC_SENT = SRC_LF + OP;
+  localparam SRC_ABORT = SRC_SENT + OP;
+  localparam SRC_REASON = SRC_ABORT + OP;
   localparam SOURCES = SRC_REASON + REASONS;
   localparam SRC_W = $clog2(SOURCES);
+  localparam SRC_PAD = 1 << SRC_W;
   localparam STRAT_IDX_W = $clog2(S);
   localparam DROP_W = 5;
+
+  // late-fail, sent and aborted slots of one strategy, in source order
+  localparam ORDER_SLOTS = 3 * OP;
+  localparam ORDER_IDX_W = $clog2(ORDER_SLOTS);
+  localparam ORDER_PAD = 1 << ORDER_IDX_W;
 
   // gap, stale and dead slot
   localparam FS_TYPE_LSB = 0;
@@ -69,30 +76,19 @@ module ut_host_evt_stage (
   localparam FS_SOF_LSB = 89;
   localparam FS_W = 105;
 
-  // late-fail slot
-  localparam LS_TYPE_LSB = 0;
-  localparam LS_STRAT_LSB = 4;
-  localparam LS_SESSION_LSB = 8;
-  localparam LS_SEQ_LSB = 12;
-  localparam LS_SOF_LSB = 44;
-  localparam LS_TXC_LSB = 60;
-  localparam LS_CLORD_LSB = 76;
-  localparam LS_TCPSEQ_LSB = 108;
-  localparam LS_W = 140;
-
-  // sent or aborted order slot
-  localparam XS_STRAT_LSB = 0;
-  localparam XS_ABORT = 4;
-  localparam XS_SESSION_LSB = 5;
-  localparam XS_MSEQ_LSB = 9;
-  localparam XS_SOF_LSB = 41;
-  localparam XS_TXC_LSB = 57;
-  localparam XS_PRICE_LSB = 73;
-  localparam XS_QTY_LSB = 105;
-  localparam XS_CLORD_LSB = 137;
-  localparam XS_SEQ_LSB = 169;
-  localparam XS_FEED = 201;
-  localparam XS_W = 202;
+  // Sent and aborted slot. A late-fail slot keeps only the low LS_W bits,
+  // which hold every field of its record.
+  localparam XS_MSEQ_LSB = 0;
+  localparam XS_SOF_LSB = 32;
+  localparam XS_TXC_LSB = 48;
+  localparam XS_TCPSEQ_LSB = 64;
+  localparam XS_CLORD_LSB = 96;
+  localparam XS_SESSION_LSB = 128;
+  localparam LS_W = 132;
+  localparam XS_PRICE_LSB = 132;
+  localparam XS_QTY_LSB = 164;
+  localparam XS_FEED = 196;
+  localparam XS_W = 197;
 
   // ==========================================================================
   // Ports
@@ -153,14 +149,12 @@ module ut_host_evt_stage (
     input [EV_W-1:0] ev;
     begin
       late_slot = {
-        ev[EV_AUX_LSB+32+:32],
+        ev[EV_REASON_LSB+:4],
         ev[EV_AUX_LSB+:32],
+        ev[EV_AUX_LSB+32+:32],
         ev[EV_TXC_LSB+:16],
         ev[EV_SOF_LSB+:16],
-        ev[EV_SEQ_LSB+:32],
-        ev[EV_REASON_LSB+:4],
-        ev[EV_STRAT_LSB+:4],
-        ev[EV_TYPE_LSB+:4]
+        ev[EV_SEQ_LSB+:32]
       };
     end
   endfunction
@@ -169,17 +163,15 @@ module ut_host_evt_stage (
     input [STX_W-1:0] stx;
     begin
       order_slot = {
-        stx[STX_FEED],
-        stx[STX_SEQ_LSB+:32],
-        stx[STX_CLORD_LSB+:32],
+        stx[STX_FEED] && (F > 1),
         stx[STX_QTY_LSB+:32],
         stx[STX_PRICE_LSB+:32],
+        stx[STX_SESSION_LSB+:4],
+        stx[STX_CLORD_LSB+:32],
+        stx[STX_SEQ_LSB+:32],
         stx[STX_TXC_LSB+:16],
         stx[STX_SOF_LSB+:16],
-        stx[STX_MSEQ_LSB+:32],
-        stx[STX_SESSION_LSB+:4],
-        stx[STX_ABORT],
-        stx[STX_STRAT_LSB+:4]
+        stx[STX_MSEQ_LSB+:32]
       };
     end
   endfunction
@@ -188,21 +180,22 @@ module ut_host_evt_stage (
   // ==========================================================================
   // Candidate selection
   // ==========================================================================
-  reg [S*SRC_W-1:0] stg_src_q;
+  reg  [  S*SRC_W-1:0] stg_src_q;
   wire [S*SOURCES-1:0] stg_live;
-  wire [S-1:0] stg_act;
-  wire [S-1:0] stg_local_drop;
-  reg [SRC_W-1:0] stg_take_src;
-  wire [31:0] stg_take_index = {{(32 - SRC_W) {1'b0}}, stg_take_src};
+  wire [        S-1:0] stg_still;
+  wire [        S-1:0] stg_act;
+  wire [        S-1:0] stg_local_drop;
+  reg  [    SRC_W-1:0] stg_take_src;
+  wire [         31:0] stg_take_index = {{(32 - SRC_W) {1'b0}}, stg_take_src};
 
   // A candidate is one cycle old, so it is checked against the live sources
   // before it is taken or dropped.
   generate
     for (s = 0; s < S; s = s + 1) begin : g_act
       wire [SRC_W-1:0] src = stg_src_q[s*SRC_W+:SRC_W];
-      wire still = stg_live[s*SOURCES+src];
-      assign stg_local_drop[s] = cand_valid_o[s] && !ring_ok_i[s] && still;
-      assign stg_act[s] = stg_local_drop[s] || (take_i && take_strat_i == s && still);
+      assign stg_still[s] = stg_live[s*SOURCES+src];
+      assign stg_local_drop[s] = cand_valid_o[s] && !ring_ok_i[s] && stg_still[s];
+      assign stg_act[s] = stg_local_drop[s] || (take_i && take_strat_i == s && stg_still[s]);
     end
   endgenerate
 
@@ -210,24 +203,41 @@ module ut_host_evt_stage (
     stg_take_src = stg_src_q[take_strat_i*SRC_W+:SRC_W];
   end
 
-  assign take_ok_o = take_i && stg_live[take_strat_i*SOURCES+stg_take_src];
+  assign take_ok_o = take_i && stg_still[take_strat_i];
 
-  // lowest live source of each strategy
-  reg [S*SRC_W-1:0] stg_src_d;
-  reg [S-1:0] stg_any_d;
+  // Lowest live source of each strategy, found by a tree of pairs so that
+  // the depth grows with the log of the source count.
+  wire [S*SRC_W-1:0] stg_src_d;
+  wire [      S-1:0] stg_any_d;
 
-  always @* begin
-    stg_src_d = {(S * SRC_W) {1'b0}};
-    stg_any_d = {S{1'b0}};
-    for (i = 0; i < S; i = i + 1) begin
-      for (j = SOURCES - 1; j >= 0; j = j - 1) begin
-        if (stg_live[i*SOURCES+j]) begin
-          stg_src_d[i*SRC_W+:SRC_W] = j[SRC_W-1:0];
-          stg_any_d[i] = 1'b1;
+  generate
+    for (s = 0; s < S; s = s + 1) begin : g_lowest
+      for (level = 0; level <= SRC_W; level = level + 1) begin : g_level
+        wire [(SRC_PAD>>level)-1:0] any;
+        wire [(SRC_PAD>>level)*SRC_W-1:0] index;
+
+        for (k = 0; k < (SRC_PAD >> level); k = k + 1) begin : g_node
+          if (level == 0) begin : g_leaf
+            if (k < SOURCES) begin : g_source
+              assign any[k] = stg_live[s*SOURCES+k];
+            end else begin : g_pad
+              assign any[k] = 1'b0;
+            end
+            assign index[k*SRC_W+:SRC_W] = k[SRC_W-1:0];
+          end else begin : g_pair
+            wire low = g_level[level-1].any[2*k];
+            assign any[k] = low || g_level[level-1].any[2*k+1];
+            assign index[k*SRC_W+:SRC_W] = low ?
+                g_level[level-1].index[2*k*SRC_W+:SRC_W] :
+                g_level[level-1].index[(2*k+1)*SRC_W+:SRC_W];
+          end
         end
       end
+
+      assign stg_any_d[s] = g_level[SRC_W].any[0];
+      assign stg_src_d[s*SRC_W+:SRC_W] = g_level[SRC_W].index;
     end
-  end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -305,50 +315,75 @@ module ut_host_evt_stage (
   endgenerate
 
   // ==========================================================================
-  // Late-fail and transmit slots, one of each per order port
+  // Order slots: late-fail, sent and aborted, per strategy and order port
   // ==========================================================================
-  reg [OP*LS_W-1:0] stg_lf_q;
-  reg [OP-1:0] stg_lf_valid_q;
-  reg [OP*XS_W-1:0] stg_stx_q;
-  reg [OP-1:0] stg_stx_valid_q;
-  reg [OP*S-1:0] stg_lf_drop;
-  reg [OP*S-1:0] stg_stx_drop;
+  // A record waits in the slot of its own kind, strategy and port, so only a
+  // newer record of that slot replaces it. Of a port's sent and aborted
+  // records, the older one is offered first.
+  reg  [S*OP*LS_W-1:0] stg_lf_q;
+  reg  [S*OP*XS_W-1:0] stg_sent_q;
+  reg  [S*OP*XS_W-1:0] stg_abort_q;
+  reg  [     S*OP-1:0] stg_lf_valid_q;
+  reg  [     S*OP-1:0] stg_sent_valid_q;
+  reg  [     S*OP-1:0] stg_abort_valid_q;
+  reg  [     S*OP-1:0] stg_abort_first_q;
+  wire [     OP*S-1:0] stg_lf_drop;
+  wire [     OP*S-1:0] stg_stx_drop;
 
   generate
     for (k = 0; k < OP; k = k + 1) begin : g_port
       wire lf_arrive = lf_valid_i[FP+k];
+      wire [STRAT_W-1:0] lf_strat = lf_i[(FP+k)*EV_W+EV_STRAT_LSB+:STRAT_W];
       wire stx_arrive = stx_valid_i[FP+k] && (stx_i[(FP+k)*STX_W+STX_KIND_LSB+:2] == KIND_ORDER);
-      wire [STRAT_W-1:0] lf_owner = stg_lf_q[k*LS_W+LS_STRAT_LSB+:STRAT_W];
-      wire [STRAT_W-1:0] stx_owner = stg_stx_q[k*XS_W+XS_STRAT_LSB+:STRAT_W];
-      wire lf_clear = stg_clear[lf_owner[STRAT_IDX_W-1:0]*SOURCES+SRC_LF+k];
-      wire stx_clear = stg_clear[stx_owner[STRAT_IDX_W-1:0]*SOURCES+SRC_STX+k];
+      wire [STRAT_W-1:0] stx_strat = stx_i[(FP+k)*STX_W+STX_STRAT_LSB+:STRAT_W];
+      wire stx_abort = stx_i[(FP+k)*STX_W+STX_ABORT];
+      wire [LS_W-1:0] lf_slot = late_slot(lf_i[(FP+k)*EV_W+:EV_W]);
+      wire [XS_W-1:0] stx_slot = order_slot(stx_i[(FP+k)*STX_W+:STX_W]);
 
-      // an unread record of the same port is lost to its own strategy
-      always @* begin
-        for (i = 0; i < S; i = i + 1) begin
-          stg_lf_drop[k*S+i]  = lf_arrive && stg_lf_valid_q[k] && !lf_clear && (lf_owner == i[STRAT_W-1:0]);
-          stg_stx_drop[k*S+i] = stx_arrive && stg_stx_valid_q[k] && !stx_clear && (stx_owner == i[STRAT_W-1:0]);
-        end
-      end
+      for (s = 0; s < S; s = s + 1) begin : g_strat
+        localparam integer SLOT = s * OP + k;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          stg_lf_q[k*LS_W+:LS_W]  <= {LS_W{1'b0}};
-          stg_lf_valid_q[k]       <= 1'b0;
-          stg_stx_q[k*XS_W+:XS_W] <= {XS_W{1'b0}};
-          stg_stx_valid_q[k]      <= 1'b0;
-        end else begin
-          if (lf_arrive) begin
-            stg_lf_q[k*LS_W+:LS_W] <= late_slot(lf_i[(FP+k)*EV_W+:EV_W]);
-            stg_lf_valid_q[k]      <= 1'b1;
-          end else if (lf_clear) begin
-            stg_lf_valid_q[k] <= 1'b0;
+        wire lf_in = lf_arrive && (lf_strat == s);
+        wire stx_in = stx_arrive && (stx_strat == s);
+        wire sent_in = stx_in && !stx_abort;
+        wire abort_in = stx_in && stx_abort;
+        wire lf_clear = stg_clear[s*SOURCES+SRC_LF+k];
+        wire sent_clear = stg_clear[s*SOURCES+SRC_SENT+k];
+        wire abort_clear = stg_clear[s*SOURCES+SRC_ABORT+k];
+        wire lf_valid = stg_lf_valid_q[SLOT];
+        wire sent_valid = stg_sent_valid_q[SLOT];
+        wire abort_valid = stg_abort_valid_q[SLOT];
+
+        // a record still waiting in the slot is replaced
+        assign stg_lf_drop[k*S+s] = lf_in && lf_valid && !lf_clear;
+        assign stg_stx_drop[k*S+s] = (sent_in && sent_valid && !sent_clear) ||
+            (abort_in && abort_valid && !abort_clear);
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            stg_lf_valid_q[SLOT]    <= 1'b0;
+            stg_sent_valid_q[SLOT]  <= 1'b0;
+            stg_abort_valid_q[SLOT] <= 1'b0;
+            stg_abort_first_q[SLOT] <= 1'b0;
+          end else begin
+            stg_lf_valid_q[SLOT]    <= lf_in || (lf_valid && !lf_clear);
+            stg_sent_valid_q[SLOT]  <= sent_in || (sent_valid && !sent_clear);
+            stg_abort_valid_q[SLOT] <= abort_in || (abort_valid && !abort_clear);
+            if (stx_in) begin
+              stg_abort_first_q[SLOT] <= !stx_abort;
+            end
           end
-          if (stx_arrive) begin
-            stg_stx_q[k*XS_W+:XS_W] <= order_slot(stx_i[(FP+k)*STX_W+:STX_W]);
-            stg_stx_valid_q[k]      <= 1'b1;
-          end else if (stx_clear) begin
-            stg_stx_valid_q[k] <= 1'b0;
+        end
+
+        always @(posedge clk) begin
+          if (lf_in) begin
+            stg_lf_q[SLOT*LS_W+:LS_W] <= lf_slot;
+          end
+          if (sent_in) begin
+            stg_sent_q[SLOT*XS_W+:XS_W] <= stx_slot;
+          end
+          if (abort_in) begin
+            stg_abort_q[SLOT*XS_W+:XS_W] <= stx_slot;
           end
         end
       end
@@ -523,10 +558,14 @@ module ut_host_evt_stage (
         assign stg_live[s*SOURCES+k] = stg_feed_pend_q[k*S+s];
       end
       for (k = 0; k < OP; k = k + 1) begin : g_port_live
-        assign stg_live[s*SOURCES+SRC_LF+k] = stg_lf_valid_q[k] &&
-            (stg_lf_q[k*LS_W+LS_STRAT_LSB+:STRAT_W] == s);
-        assign stg_live[s*SOURCES+SRC_STX+k] = stg_stx_valid_q[k] &&
-            (stg_stx_q[k*XS_W+XS_STRAT_LSB+:STRAT_W] == s);
+        localparam integer SLOT = s * OP + k;
+        wire sent_valid = stg_sent_valid_q[SLOT];
+        wire abort_valid = stg_abort_valid_q[SLOT];
+        wire abort_first = stg_abort_first_q[SLOT];
+
+        assign stg_live[s*SOURCES+SRC_LF+k] = stg_lf_valid_q[SLOT];
+        assign stg_live[s*SOURCES+SRC_SENT+k] = sent_valid && !(abort_valid && abort_first);
+        assign stg_live[s*SOURCES+SRC_ABORT+k] = abort_valid && !(sent_valid && !abort_first);
       end
       for (r = 0; r < REASONS; r = r + 1) begin : g_reason_live
         assign stg_live[s*SOURCES+SRC_REASON+r] = stg_co_valid_q[s*REASONS+r];
@@ -578,7 +617,7 @@ module ut_host_evt_stage (
   localparam REASON_PAD = 1 << REASON_IDX_W;
 
   wire [S*CO_W-1:0] stg_co_cand;
-  wire [CO_W-1:0] stg_co_take;
+  wire [  CO_W-1:0] stg_co_take;
 
   generate
     for (s = 0; s < S; s = s + 1) begin : g_co_pick
@@ -625,32 +664,75 @@ module ut_host_evt_stage (
   assign stg_co_take = g_take_level[STRAT_IDX_W].node;
 
   // ==========================================================================
+  // Order slot of the taken strategy
+  // ==========================================================================
+  // As for the rejects, each strategy picks its order slot with its
+  // registered source, and the taken strategy is picked last.
+  wire [S*XS_W-1:0] stg_order_cand;
+  wire [  XS_W-1:0] stg_order_take;
+
+  generate
+    for (s = 0; s < S; s = s + 1) begin : g_order_pick
+      // only read when the source is an order slot
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SRC_W-1:0] pick = stg_src_q[s*SRC_W+:SRC_W] - SRC_LF[SRC_W-1:0];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      for (level = 0; level <= ORDER_IDX_W; level = level + 1) begin : g_level
+        wire [(ORDER_PAD>>level)*XS_W-1:0] node;
+
+        for (k = 0; k < (ORDER_PAD >> level); k = k + 1) begin : g_node
+          localparam integer SLOT = s * OP + (k % OP);
+
+          if (level == 0) begin : g_leaf
+            if (k < OP) begin : g_lf
+              assign node[k*XS_W+:XS_W] = {{(XS_W - LS_W) {1'b0}}, stg_lf_q[SLOT*LS_W+:LS_W]};
+            end else if (k < 2 * OP) begin : g_sent
+              assign node[k*XS_W+:XS_W] = stg_sent_q[SLOT*XS_W+:XS_W];
+            end else if (k < ORDER_SLOTS) begin : g_abort
+              assign node[k*XS_W+:XS_W] = stg_abort_q[SLOT*XS_W+:XS_W];
+            end else begin : g_pad
+              assign node[k*XS_W+:XS_W] = {XS_W{1'b0}};
+            end
+          end else begin : g_mux
+            assign node[k*XS_W+:XS_W] = pick[level-1] ?
+                g_level[level-1].node[(2*k+1)*XS_W+:XS_W] : g_level[level-1].node[2*k*XS_W+:XS_W];
+          end
+        end
+      end
+
+      assign stg_order_cand[s*XS_W+:XS_W] = g_level[ORDER_IDX_W].node;
+    end
+
+    for (level = 0; level <= STRAT_IDX_W; level = level + 1) begin : g_order_level
+      wire [(S>>level)*XS_W-1:0] node;
+
+      for (k = 0; k < (S >> level); k = k + 1) begin : g_node
+        if (level == 0) begin : g_leaf
+          assign node[k*XS_W+:XS_W] = stg_order_cand[k*XS_W+:XS_W];
+        end else begin : g_mux
+          assign node[k*XS_W+:XS_W] = take_strat_i[level-1] ?
+              g_order_level[level-1].node[(2*k+1)*XS_W+:XS_W] :
+              g_order_level[level-1].node[2*k*XS_W+:XS_W];
+        end
+      end
+    end
+  endgenerate
+
+  assign stg_order_take = g_order_level[STRAT_IDX_W].node;
+
+  // ==========================================================================
   // Record of the taken candidate
   // ==========================================================================
   always @* begin : p_record
     reg [FS_W-1:0] fs;
-    // the owner field repeats the taken strategy
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg [LS_W-1:0] ls;
-    reg [XS_W-1:0] xs;
-    /* verilator lint_on UNUSEDSIGNAL */
     rec_o = {RC_W{1'b0}};
     rec_o[RC_STRAT_LSB+:4] = {{(4 - STRAT_IDX_W) {1'b0}}, take_strat_i};
     fs = {FS_W{1'b0}};
-    ls = {LS_W{1'b0}};
-    xs = {XS_W{1'b0}};
     for (i = 0; i < FEED_SLOTS; i = i + 1) begin
       if (stg_take_index == i) begin
         fs = stg_feed_q[i*FS_W+:FS_W];
         rec_o[RC_FEED] = (i >= FEED_KINDS);
-      end
-    end
-    for (i = 0; i < OP; i = i + 1) begin
-      if (stg_take_index == SRC_LF + i) begin
-        ls = stg_lf_q[i*LS_W+:LS_W];
-      end
-      if (stg_take_index == SRC_STX + i) begin
-        xs = stg_stx_q[i*XS_W+:XS_W];
       end
     end
 
@@ -664,31 +746,26 @@ module ut_host_evt_stage (
       rec_o[RC_LINE]          = fs[FS_LINE];
       rec_o[RC_SOF_LSB+:16]   = fs[FS_SOF_LSB+:16];
       rec_o[RC_SOF_EN]        = 1'b1;
-    end else if (stg_take_src < SRC_STX) begin
-      // late fail, with the session in the reason field
-      rec_o[RC_KIND_LSB+:4]    = ls[LS_TYPE_LSB+:4];
-      rec_o[RC_FIRST_LSB+:32]  = ls[LS_SEQ_LSB+:32];
-      rec_o[RC_SESSION_LSB+:4] = ls[LS_SESSION_LSB+:4];
-      rec_o[RC_SOF_LSB+:16]    = ls[LS_SOF_LSB+:16];
-      rec_o[RC_SOF_EN]         = 1'b1;
-      rec_o[RC_TXC_LSB+:16]    = ls[LS_TXC_LSB+:16];
-      rec_o[RC_TXC_EN]         = 1'b1;
-      rec_o[RC_CLORD_LSB+:32]  = ls[LS_CLORD_LSB+:32];
-      rec_o[RC_TCPSEQ_LSB+:32] = ls[LS_TCPSEQ_LSB+:32];
     end else if (stg_take_src < SRC_REASON) begin
-      // sent or aborted order
-      rec_o[RC_KIND_LSB+:4]    = xs[XS_ABORT] ? EV_ABORT : EV_SENT;
-      rec_o[RC_FIRST_LSB+:32]  = xs[XS_MSEQ_LSB+:32];
-      rec_o[RC_SESSION_LSB+:4] = xs[XS_SESSION_LSB+:4];
-      rec_o[RC_SOF_LSB+:16]    = xs[XS_SOF_LSB+:16];
+      // late fail, sent or aborted order, the fields a late fail lacks at 0
+      if (stg_take_src < SRC_SENT) begin
+        rec_o[RC_KIND_LSB+:4] = EV_LATEFAIL;
+      end else if (stg_take_src < SRC_ABORT) begin
+        rec_o[RC_KIND_LSB+:4] = EV_SENT;
+      end else begin
+        rec_o[RC_KIND_LSB+:4] = EV_ABORT;
+      end
+      rec_o[RC_FIRST_LSB+:32]  = stg_order_take[XS_MSEQ_LSB+:32];
+      rec_o[RC_SESSION_LSB+:4] = stg_order_take[XS_SESSION_LSB+:4];
+      rec_o[RC_SOF_LSB+:16]    = stg_order_take[XS_SOF_LSB+:16];
       rec_o[RC_SOF_EN]         = 1'b1;
-      rec_o[RC_TXC_LSB+:16]    = xs[XS_TXC_LSB+:16];
+      rec_o[RC_TXC_LSB+:16]    = stg_order_take[XS_TXC_LSB+:16];
       rec_o[RC_TXC_EN]         = 1'b1;
-      rec_o[RC_PRICE_LSB+:32]  = xs[XS_PRICE_LSB+:32];
-      rec_o[RC_QTY_LSB+:32]    = xs[XS_QTY_LSB+:32];
-      rec_o[RC_CLORD_LSB+:32]  = xs[XS_CLORD_LSB+:32];
-      rec_o[RC_TCPSEQ_LSB+:32] = xs[XS_SEQ_LSB+:32];
-      rec_o[RC_FEED]           = xs[XS_FEED];
+      rec_o[RC_PRICE_LSB+:32]  = stg_order_take[XS_PRICE_LSB+:32];
+      rec_o[RC_QTY_LSB+:32]    = stg_order_take[XS_QTY_LSB+:32];
+      rec_o[RC_CLORD_LSB+:32]  = stg_order_take[XS_CLORD_LSB+:32];
+      rec_o[RC_TCPSEQ_LSB+:32] = stg_order_take[XS_TCPSEQ_LSB+:32];
+      rec_o[RC_FEED]           = stg_order_take[XS_FEED];
     end else begin
       // coalesced rejects of one reason
       rec_o[RC_KIND_LSB+:4]   = EV_REJECT;

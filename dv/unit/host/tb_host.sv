@@ -1882,6 +1882,160 @@ module tb_host;
   endtask
 
   // ==========================================================================
+  // Event staging: record slots and record fields
+  // ==========================================================================
+  function automatic logic [511:0] order_rec(seen_t seen, bit phase);
+    logic [STX_W-1:0] stx = seen.stx;
+    return strat_rec(phase, stx[STX_ABORT] ? EV_ABORT : EV_SENT, 0, int'(stx[STX_STRAT_LSB+:4]), 0,
+                     stx[STX_MSEQ_LSB+:32], 0, int'(stx[STX_SESSION_LSB+:4]), stx[STX_FEED], 0,
+                     ns_at(seen.sof), ns_at(seen.txc), stx[STX_PRICE_LSB+:32], stx[STX_QTY_LSB+:32],
+                     stx[STX_CLORD_LSB+:32], stx[STX_SEQ_LSB+:32]);
+  endfunction
+
+  // one order frame of strategy s on session k, sent or aborted
+  function automatic logic [31:0] stage_order(int s, int k, bit aborted, longint due);
+    src_t item = session_item(k, KIND_ORDER, s, due);
+    item.stx[STX_ABORT] = aborted;
+    item.stx[STX_FEED] = (UT_FEEDS > 1) ? 1'($urandom) : 1'b0;
+    send_frame(k, item);
+    return item.stx[STX_MSEQ_LSB+:32];
+  endfunction
+
+  // gap, stale and dead events of feed f from cycle due on
+  task automatic stage_feed_events(int f, longint due);
+    for (int kind = 0; kind < 3; kind++) begin
+      src_t item = empty_item(due + kind);
+      item.ev[EV_TYPE_LSB+:4] = (kind == 0) ? EV_GAP : (kind == 1) ? EV_STALE : EV_DEAD;
+      item.ev[EV_REASON_LSB+:4] = (kind == 2) ? GC_BEHIND : GC_BAD;
+      item.ev[EV_COUNT_LSB+:16] = (kind == 1) ? 16'($urandom_range(1, 255)) : 16'd0;
+      item.ev[EV_SEQ_LSB+:32] = $urandom;
+      item.ev[EV_AUX_LSB+:32] = (kind == 0) ? $urandom : 32'd0;
+      fev_q[f].push_back(item);
+    end
+  endtask
+
+  // The ring of strategy s from index start holds the feed records given
+  // and exactly the sent, aborted and late-fail records of s seen since the
+  // marks, less the record that a later one replaced. Sent and aborted
+  // records of one port are in the order of the wire.
+  task automatic stage_check_orders(int s, int start, int feed_records, int stx_first, int lf_first,
+                                    logic [31:0] replaced_mseq);
+    logic [15:0] head;
+    logic [511:0] want[$];
+    int want_port[$];
+    int found_at[$];
+    int feeds = 0;
+    ring_head_read(s, head);
+    for (int e = stx_first; e < stx_seen.size(); e++) begin
+      logic [STX_W-1:0] stx = stx_seen[e].stx;
+      if (int'(stx[STX_STRAT_LSB+:4]) == s && stx[STX_KIND_LSB+:2] == KIND_ORDER &&
+          stx[STX_MSEQ_LSB+:32] != replaced_mseq) begin
+        want.push_back(order_rec(stx_seen[e], 1'b0));
+        want_port.push_back(int'(stx[STX_SESSION_LSB+:4]) / SESS_PER_PORT);
+      end
+    end
+    for (int e = lf_first; e < lf_seen.size(); e++) begin
+      if (int'(lf_seen[e].ev[EV_STRAT_LSB+:4]) == s) begin
+        want.push_back(late_fail_rec(lf_seen[e], 1'b0));
+        want_port.push_back(-1);
+      end
+    end
+    foreach (want[w]) found_at.push_back(-1);
+    expect_eq($sformatf("s%0d records staged", s), 16'(head - 16'(start)), 16'(feed_records + want.size()));
+    for (int index = start; index != int'(head); index = (index + 1) & 16'hFFFF) begin
+      logic [511:0] rec = ring_record(s, index);
+      int kind = int'(rec[7:4]);
+      expect_eq($sformatf("s%0d record %0d phase", s, index), rec[0], ring_phase(s, index));
+      if (kind == EV_GAP || kind == EV_STALE || kind == EV_DEAD) begin
+        feeds++;
+      end else begin
+        bit matched = 0;
+        foreach (want[w]) begin
+          if (!matched && found_at[w] < 0 && rec[511:1] === want[w][511:1]) begin
+            found_at[w] = index - start;
+            matched = 1;
+          end
+        end
+        checks++;
+        if (!matched) $fatal(1, "tb_host: s%0d record %h matches no staged order", s, rec);
+      end
+    end
+    expect_eq($sformatf("s%0d feed records", s), feeds, feed_records);
+    foreach (want[w]) begin
+      for (int v = w + 1; v < want.size(); v++) begin
+        if (want_port[w] >= 0 && want_port[w] == want_port[v]) begin
+          expect_eq($sformatf("s%0d port %0d records in wire order", s, want_port[w]),
+                    found_at[w] < found_at[v], 1'b1);
+        end
+      end
+    end
+    ring_head_model[s] = head;
+  endtask
+
+  // Strategies a and b take turns on one port with every kind of order
+  // record, while the feed records of a bad frame fill every strategy's
+  // staging ahead of them. Strategy c shares the port with its ring off.
+  // Only the second sent record of a on the port replaces one of its own.
+  task automatic order_slot_test();
+    int o = $urandom_range(OP - 1);
+    int o2 = (o + 1) % OP;
+    int k = o * SESS_PER_PORT + $urandom_range(SESS_PER_PORT - 1);
+    int k2 = o2 * SESS_PER_PORT + $urandom_range(SESS_PER_PORT - 1);
+    int a = $urandom_range(UT_STRATS - 1);
+    int b = (a + 1 + $urandom_range(UT_STRATS - 2)) % UT_STRATS;
+    int c;
+    int start[UT_STRATS];
+    int stx_first = stx_seen.size();
+    int lf_first = lf_seen.size();
+    longint base;
+    logic [31:0] replaced;
+    do c = $urandom_range(UT_STRATS - 1); while (c == a || c == b);
+    ring_status_write(UT_STRATS + k, 32'h0);
+    ring_status_write(UT_STRATS + k2, 32'h0);
+    for (int s = 0; s < UT_STRATS; s++) begin
+      if (s == c) ring_status_write(s, 32'h0);
+      else ring_setup(s, 6);
+      start[s] = ring_head_model[s];
+    end
+
+    base = longint'(cycle) + 4;
+    stage_feed_events(0, base);
+    void'(stage_order(a, k, 1, base + 4));
+    void'(stage_order(b, k, 0, base + 5));
+    void'(stage_order(c, k, 0, base + 6));
+    replaced = stage_order(a, k, 0, base + 7);
+    void'(stage_order(b, k, 1, base + 8));
+    lf_q[o].push_back(late_fail_item(a, 0, base + 9));
+    lf_q[o].push_back(late_fail_item(b, 0, base + 10));
+    void'(stage_order(a, k, 0, base + 11));
+    if (OP > 1) begin
+      void'(stage_order(a, k2, 0, base + 5));
+      void'(stage_order(a, k2, 1, base + 8));
+      void'(stage_order(b, k2, 0, base + 10));
+    end
+    wait_quiet();
+
+    count_value[key(a + 1, UT_REG_S_RING_DROP)] += 1;
+    count_value[key(c + 1, UT_REG_S_RING_DROP)] += 4;
+    stage_check_orders(a, start[a], 3, stx_first, lf_first, replaced);
+    stage_check_orders(b, start[b], 3, stx_first, lf_first, 32'hFFFF_FFFF);
+    for (int s = 0; s < UT_STRATS; s++) begin
+      if (s != a && s != b && s != c) begin
+        stage_check_orders(s, start[s], 3, stx_first, lf_first, 32'hFFFF_FFFF);
+      end
+      read_check(s + 1, UT_REG_S_RING_HEAD);
+      read_check(s + 1, UT_REG_S_RING_DROP);
+      ring_tail_write(s, ring_head_model[s]);
+      ring_status_write(s, 32'h0);
+    end
+  endtask
+
+  task automatic staging_test();
+    $display("tb_host: staging_test at cycle %0d", cycle);
+    order_slot_test();
+  endtask
+
+  // ==========================================================================
   // Session rings
   // ==========================================================================
   function automatic src_t session_item(int k, int frame_kind, int strat, longint due);
@@ -3335,6 +3489,7 @@ module tb_host;
     set_stalls(30, 30, 30);
     $display("tb_host: stamp_fraction_test at cycle %0d", cycle);
     stamp_fraction_test();
+    staging_test();
     $display("tb_host: coalesce_saturation_test at cycle %0d", cycle);
     coalesce_saturation_test(1);
     coalesce_saturation_test(2);
