@@ -82,9 +82,9 @@ module ut_host_evt_stage (
   localparam XS_SOF_LSB = 32;
   localparam XS_TXC_LSB = 48;
   localparam XS_TCPSEQ_LSB = 64;
+  localparam LS_W = 96;
   localparam XS_CLORD_LSB = 96;
   localparam XS_SESSION_LSB = 128;
-  localparam LS_W = 132;
   localparam XS_PRICE_LSB = 132;
   localparam XS_QTY_LSB = 164;
   localparam XS_FEED = 196;
@@ -149,12 +149,7 @@ module ut_host_evt_stage (
     input [EV_W-1:0] ev;
     begin
       late_slot = {
-        ev[EV_REASON_LSB+:4],
-        ev[EV_AUX_LSB+:32],
-        ev[EV_AUX_LSB+32+:32],
-        ev[EV_TXC_LSB+:16],
-        ev[EV_SOF_LSB+:16],
-        ev[EV_SEQ_LSB+:32]
+        ev[EV_LF_TCPSEQ_LSB+:32], ev[EV_TXC_LSB+:16], ev[EV_SOF_LSB+:16], ev[EV_SEQ_LSB+:32]
       };
     end
   endfunction

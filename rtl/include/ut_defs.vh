@@ -274,6 +274,14 @@ localparam [3:0] EV_LATEFAIL = 4'd6;
 localparam [3:0] EV_DROP     = 4'd7;
 localparam [3:0] EV_DEAD     = 4'd8;
 
+// auxiliary field of a late-fail event
+localparam EV_LF_TCPSEQ_LSB = EV_AUX_LSB;
+
+// auxiliary field of a gap, stale or dead event, above the last sequence of
+// a range
+localparam EV_FD_FEED       = EV_AUX_LSB + 32;
+localparam EV_FD_LINE       = EV_AUX_LSB + 33;
+
 // causes of gap, stale and dead events (EV_REASON)
 localparam [3:0] GC_PASSED   = 4'd1;
 localparam [3:0] GC_DEAD     = 4'd2;

@@ -1433,11 +1433,13 @@ module tb_host;
   // ==========================================================================
   // Source items
   // ==========================================================================
-  function automatic src_t late_fail_item(int s, int session, longint due);
+  // A late-fail event uses neither its reason field nor the high half of
+  // its auxiliary field, so the items put values there that no record shows.
+  function automatic src_t late_fail_item(int s, int reason, longint due);
     src_t item = empty_item(due);
     item.ev[EV_TYPE_LSB+:4] = EV_LATEFAIL;
     item.ev[EV_STRAT_LSB+:4] = 4'(s);
-    item.ev[EV_REASON_LSB+:4] = 4'(session);
+    item.ev[EV_REASON_LSB+:4] = 4'(reason);
     item.ev[EV_SEQ_LSB+:32] = $urandom;
     item.ev[EV_AUX_LSB+:64] = {$urandom, $urandom};
     item.sof_age = $urandom_range(40, 3000);
@@ -1447,9 +1449,8 @@ module tb_host;
 
   function automatic logic [511:0] late_fail_rec(seen_t seen, bit phase);
     int s = int'(seen.ev[EV_STRAT_LSB+:4]);
-    return strat_rec(phase, EV_LATEFAIL, 0, s, 0, seen.ev[EV_SEQ_LSB+:32], 0,
-                     int'(seen.ev[EV_REASON_LSB+:4]), 0, 0, ns_at(seen.sof), ns_at(seen.txc), 0, 0,
-                     seen.ev[EV_AUX_LSB+:32], seen.ev[EV_AUX_LSB+32+:32]);
+    return strat_rec(phase, EV_LATEFAIL, 0, s, 0, seen.ev[EV_SEQ_LSB+:32], 0, 0, 0, 0, ns_at(seen.sof),
+                     ns_at(seen.txc), 0, 0, 0, seen.ev[EV_LF_TCPSEQ_LSB+:32]);
   endfunction
 
   task automatic wait_head(int r, int want);
@@ -2030,9 +2031,35 @@ module tb_host;
     end
   endtask
 
+  // A late-fail record carries the TCP sequence sent in bytes 44..47, and
+  // 0 in the client order ID and session, on every order port.
+  task automatic late_fail_field_test();
+    int s = $urandom_range(UT_STRATS - 1);
+    ring_setup(s, 4);
+    for (int o = 0; o < OP; o++) begin
+      logic [511:0] rec;
+      seen_t seen;
+      src_t item;
+      item = late_fail_item(s, 0, 0);
+      item.ev[EV_AUX_LSB+32+:32] = 32'd0;
+      lf_q[o].push_back(item);
+      wait_head(s, ring_head_model[s] + 1);
+      ring_head_model[s]++;
+      seen = lf_seen[$];
+      rec = ring_record(s, ring_head_model[s] - 1);
+      expect_eq("late-fail TCP sequence, bytes 44..47", rec[383:352], seen.ev[EV_LF_TCPSEQ_LSB+:32]);
+      expect_eq("late-fail client order ID, bytes 40..43", rec[351:320], 0);
+      expect_eq("late-fail session", rec[99:96], 0);
+      expect_record("late-fail record", rec, late_fail_rec(seen, ring_phase(s, ring_head_model[s] - 1)));
+    end
+    ring_tail_write(s, ring_head_model[s]);
+    ring_status_write(s, 32'h0);
+  endtask
+
   task automatic staging_test();
     $display("tb_host: staging_test at cycle %0d", cycle);
     order_slot_test();
+    late_fail_field_test();
   endtask
 
   // ==========================================================================
