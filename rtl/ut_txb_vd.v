@@ -315,7 +315,7 @@ module ut_txb_vd (
         lf_o[EV_TYPE_LSB+:4]        <= EV_LATEFAIL;
         lf_o[EV_STRAT_LSB+:STRAT_W] <= lf_pay_rdata[PAY_STRAT_LSB+:STRAT_W];
         lf_o[EV_SEQ_LSB+:SEQ_W]     <= lf_pay_rdata[PAY_MSG_LSB+:SEQ_W];
-        lf_o[EV_AUX_LSB+:SEQ_W]     <= lf_pay_rdata[PAY_TCP_LSB+:SEQ_W];
+        lf_o[EV_LF_TCPSEQ_LSB+:SEQ_W] <= lf_pay_rdata[PAY_TCP_LSB+:SEQ_W];
         lf_o[EV_SOF_LSB+:STAMP_W]   <= lf_pay_rdata[PAY_SOF_LSB+:STAMP_W];
         lf_o[EV_TXC_LSB+:STAMP_W]   <= lf_pay_rdata[PAY_TXC_LSB+:STAMP_W];
       end
