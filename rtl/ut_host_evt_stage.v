@@ -135,7 +135,7 @@ module ut_host_evt_stage (
     begin
       feed_slot = {
         ev[EV_SOF_LSB+:16],
-        ev[EV_AUX_LSB+32],
+        ev[EV_FD_LINE],
         ev[EV_AUX_LSB+:32],
         ev[EV_SEQ_LSB+:32],
         ev[EV_COUNT_LSB+:16],

@@ -1787,7 +1787,8 @@ module tb_host;
         item.ev[EV_COUNT_LSB+:16] = (kind == 1) ? 16'($urandom_range(255)) : 16'd0;
         item.ev[EV_SEQ_LSB+:32] = (kind == 0) ? $urandom : 32'd0;
         item.ev[EV_AUX_LSB+:32] = (kind == 0) ? $urandom : 32'd0;
-        item.ev[EV_AUX_LSB+32] = (kind == 2) ? 1'($urandom) : 1'b0;
+        item.ev[EV_FD_FEED] = f[0];
+        item.ev[EV_FD_LINE] = (kind == 2) ? 1'($urandom) : 1'b0;
         item.sof_age = $urandom_range(1, 100);
         fev_q[f].push_back(item);
       end
@@ -1808,7 +1809,7 @@ module tb_host;
           logic [511:0] want = strat_rec(ring_phase(s, index), int'(seen.ev[EV_TYPE_LSB+:4]),
                                          int'(seen.ev[EV_REASON_LSB+:4]), s,
                                          int'(seen.ev[EV_COUNT_LSB+:16]), seen.ev[EV_SEQ_LSB+:32],
-                                         seen.ev[EV_AUX_LSB+:32], 0, f[0], seen.ev[EV_AUX_LSB+32],
+                                         seen.ev[EV_AUX_LSB+:32], 0, f[0], seen.ev[EV_FD_LINE],
                                          ns_at(seen.sof), 0, 0, 0, 0, 0);
           if (!found[e-first_seen] && rec === want) begin
             found[e-first_seen] = 1;
@@ -2056,10 +2057,72 @@ module tb_host;
     ring_status_write(s, 32'h0);
   endtask
 
+  // one feed event with the fields that the arbiter gives it
+  function automatic src_t feed_item(int f, logic [3:0] kind, bit line, longint due);
+    src_t item = empty_item(due);
+    item.ev[EV_TYPE_LSB+:4] = kind;
+    item.ev[EV_REASON_LSB+:4] = (kind == EV_DEAD) ? GC_BEHIND : GC_TIMEOUT;
+    item.ev[EV_COUNT_LSB+:16] = (kind == EV_STALE) ? 16'($urandom_range(1, 255)) : 16'd0;
+    item.ev[EV_SEQ_LSB+:32] = $urandom;
+    item.ev[EV_AUX_LSB+:32] = (kind == EV_GAP) ? $urandom : 32'd0;
+    item.ev[EV_FD_FEED] = f[0];
+    item.ev[EV_FD_LINE] = line;
+    item.sof_age = $urandom_range(1, 100);
+    return item;
+  endfunction
+
+  function automatic logic [511:0] feed_rec(seen_t seen, int s, bit phase);
+    return strat_rec(phase, int'(seen.ev[EV_TYPE_LSB+:4]), int'(seen.ev[EV_REASON_LSB+:4]), s,
+                     int'(seen.ev[EV_COUNT_LSB+:16]), seen.ev[EV_SEQ_LSB+:32], seen.ev[EV_AUX_LSB+:32],
+                     0, seen.port[0], seen.ev[EV_FD_LINE], ns_at(seen.sof), 0, 0, 0, 0, 0);
+  endfunction
+
+  // Gap, stale and dead records of every feed in every ring, the line bit
+  // set only in the dead record of line B
+  task automatic feed_record_test();
+    for (int s = 0; s < UT_STRATS; s++) ring_setup(s, 6);
+    for (int round = 0; round < 2; round++) begin
+      int first_seen = fev_seen.size();
+      longint base = longint'(cycle) + 4;
+      for (int f = 0; f < UT_FEEDS; f++) begin
+        if (round == 0) begin
+          fev_q[f].push_back(feed_item(f, EV_GAP, 0, base));
+          fev_q[f].push_back(feed_item(f, EV_STALE, 0, base + 1));
+        end
+        fev_q[f].push_back(feed_item(f, EV_DEAD, round[0], base + 2));
+      end
+      wait_quiet();
+      for (int s = 0; s < UT_STRATS; s++) begin
+        logic [15:0] head;
+        ring_head_read(s, head);
+        expect_eq($sformatf("s%0d feed records, round %0d", s, round), 16'(head - ring_head_model[s]),
+                  16'(fev_seen.size() - first_seen));
+        for (int index = int'(ring_head_model[s]); index != int'(head); index = (index + 1) & 16'hFFFF) begin
+          logic [511:0] rec = ring_record(s, index);
+          bit matched = 0;
+          for (int e = first_seen; e < fev_seen.size(); e++) begin
+            matched = matched || (rec === feed_rec(fev_seen[e], s, ring_phase(s, index)));
+          end
+          checks++;
+          if (!matched) $fatal(1, "tb_host: s%0d feed record %h matches no event", s, rec);
+          expect_eq($sformatf("s%0d line bit, kind %0d", s, rec[7:4]), rec[105],
+                    rec[7:4] == EV_DEAD && round == 1);
+        end
+        ring_head_model[s] = head;
+      end
+    end
+    for (int s = 0; s < UT_STRATS; s++) begin
+      read_check(s + 1, UT_REG_S_RING_DROP);
+      ring_tail_write(s, ring_head_model[s]);
+      ring_status_write(s, 32'h0);
+    end
+  endtask
+
   task automatic staging_test();
     $display("tb_host: staging_test at cycle %0d", cycle);
     order_slot_test();
     late_fail_field_test();
+    feed_record_test();
   endtask
 
   // ==========================================================================
