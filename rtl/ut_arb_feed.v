@@ -240,7 +240,7 @@ module ut_arb_feed #(
       ev_rec[EV_TYPE_LSB+:4] = EV_DEAD;
       ev_rec[EV_REASON_LSB+:4] = GC_BEHIND;
       ev_rec[EV_SEQ_LSB+:SEQ_W] = fd_dead_seq_q[ev_dead_line*SEQ_W+:SEQ_W];
-      ev_rec[EV_AUX_LSB+33] = ev_dead_line;
+      ev_rec[EV_FD_LINE] = ev_dead_line;
     end
   end
 
