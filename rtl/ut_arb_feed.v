@@ -227,7 +227,7 @@ module ut_arb_feed #(
   reg [EV_W-1:0] ev_rec;
   always @(*) begin
     ev_rec = {EV_W{1'b0}};
-    ev_rec[EV_AUX_LSB+32] = FEED[0];
+    ev_rec[EV_FD_FEED] = FEED[0];
     if (cq_valid) begin
       ev_rec[EV_TYPE_LSB+:4] = cq_stale_q ? EV_STALE : EV_GAP;
       ev_rec[EV_REASON_LSB+:4] = cq_head[CQ_CAUSE_LSB+:CAUSE_W];
