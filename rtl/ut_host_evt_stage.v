@@ -73,8 +73,7 @@ module ut_host_evt_stage (
   localparam FS_FIRST_LSB = 24;
   localparam FS_LAST_LSB = 56;
   localparam FS_LINE = 88;
-  localparam FS_SOF_LSB = 89;
-  localparam FS_W = 105;
+  localparam FS_W = 89;
 
   // Sent and aborted slot. A late-fail slot keeps only the low LS_W bits,
   // which hold every field of its record.
@@ -134,7 +133,6 @@ module ut_host_evt_stage (
     input [EV_W-1:0] ev;
     begin
       feed_slot = {
-        ev[EV_SOF_LSB+:16],
         ev[EV_FD_LINE],
         ev[EV_AUX_LSB+:32],
         ev[EV_SEQ_LSB+:32],
@@ -732,15 +730,14 @@ module ut_host_evt_stage (
     end
 
     if (stg_take_src < SRC_LF) begin
-      // gap, stale or dead, copied for every strategy
+      // Gap, stale or dead, copied for every strategy. No frame decided the
+      // event, so its record carries no stamp.
       rec_o[RC_KIND_LSB+:4]   = fs[FS_TYPE_LSB+:4];
       rec_o[RC_REASON_LSB+:4] = fs[FS_REASON_LSB+:4];
       rec_o[RC_COUNT_LSB+:16] = fs[FS_COUNT_LSB+:16];
       rec_o[RC_FIRST_LSB+:32] = fs[FS_FIRST_LSB+:32];
       rec_o[RC_LAST_LSB+:32]  = fs[FS_LAST_LSB+:32];
       rec_o[RC_LINE]          = fs[FS_LINE];
-      rec_o[RC_SOF_LSB+:16]   = fs[FS_SOF_LSB+:16];
-      rec_o[RC_SOF_EN]        = 1'b1;
     end else if (stg_take_src < SRC_REASON) begin
       // late fail, sent or aborted order, the fields a late fail lacks at 0
       if (stg_take_src < SRC_SENT) begin

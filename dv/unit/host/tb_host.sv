@@ -1810,7 +1810,7 @@ module tb_host;
                                          int'(seen.ev[EV_REASON_LSB+:4]), s,
                                          int'(seen.ev[EV_COUNT_LSB+:16]), seen.ev[EV_SEQ_LSB+:32],
                                          seen.ev[EV_AUX_LSB+:32], 0, f[0], seen.ev[EV_FD_LINE],
-                                         ns_at(seen.sof), 0, 0, 0, 0, 0);
+                                         0, 0, 0, 0, 0, 0);
           if (!found[e-first_seen] && rec === want) begin
             found[e-first_seen] = 1;
             matched = 1;
@@ -2057,7 +2057,8 @@ module tb_host;
     ring_status_write(s, 32'h0);
   endtask
 
-  // one feed event with the fields that the arbiter gives it
+  // One feed event with the fields that the arbiter gives it. Driven at its
+  // due cycle, it has a stamp field of 0.
   function automatic src_t feed_item(int f, logic [3:0] kind, bit line, longint due);
     src_t item = empty_item(due);
     item.ev[EV_TYPE_LSB+:4] = kind;
@@ -2067,18 +2068,18 @@ module tb_host;
     item.ev[EV_AUX_LSB+:32] = (kind == EV_GAP) ? $urandom : 32'd0;
     item.ev[EV_FD_FEED] = f[0];
     item.ev[EV_FD_LINE] = line;
-    item.sof_age = $urandom_range(1, 100);
+    item.sof_age = int'(due + 1);
     return item;
   endfunction
 
   function automatic logic [511:0] feed_rec(seen_t seen, int s, bit phase);
     return strat_rec(phase, int'(seen.ev[EV_TYPE_LSB+:4]), int'(seen.ev[EV_REASON_LSB+:4]), s,
                      int'(seen.ev[EV_COUNT_LSB+:16]), seen.ev[EV_SEQ_LSB+:32], seen.ev[EV_AUX_LSB+:32],
-                     0, seen.port[0], seen.ev[EV_FD_LINE], ns_at(seen.sof), 0, 0, 0, 0, 0);
+                     0, seen.port[0], seen.ev[EV_FD_LINE], 0, 0, 0, 0, 0, 0);
   endfunction
 
   // Gap, stale and dead records of every feed in every ring, the line bit
-  // set only in the dead record of line B
+  // set only in the dead record of line B, and no receive stamp
   task automatic feed_record_test();
     for (int s = 0; s < UT_STRATS; s++) ring_setup(s, 6);
     for (int round = 0; round < 2; round++) begin
@@ -2107,6 +2108,7 @@ module tb_host;
           if (!matched) $fatal(1, "tb_host: s%0d feed record %h matches no event", s, rec);
           expect_eq($sformatf("s%0d line bit, kind %0d", s, rec[7:4]), rec[105],
                     rec[7:4] == EV_DEAD && round == 1);
+          expect_eq($sformatf("s%0d receive stamp, kind %0d", s, rec[7:4]), rec[191:128], 64'd0);
         end
         ring_head_model[s] = head;
       end
