@@ -283,6 +283,63 @@ cycle before takes the written value, because the RAM returns the old word.
 A counter not written since reset reads as 0, so the RAM needs no clearing
 pass.
 
+Event staging
+=============
+
+Each strategy stages the records for its ring and offers the event master one
+candidate a cycle, its lowest live source in the order below. The candidate
+is registered. The master takes it, or the staging drops it and counts it in
+``RING_DROP`` when the strategy's ring is full or disabled, so a strategy's
+ring never holds back another strategy's records. The lowest source is found
+by a tree of pairs, five levels for the 28 sources of the spread build.
+
+========================= ======================== ============================
+Sources in order          Slots                    Replaced by
+========================= ======================== ============================
+Gap, stale, dead          one per feed and kind,   a newer event of the slot's
+                          shared by strategies     feed and kind
+Late-fail, sent, aborted  one per strategy, order  a newer record of the slot's
+                          port and kind            kind, strategy and port
+Rejects                   one per strategy and     none, a further reject adds
+                          reason                   to the waiting record
+========================= ======================== ============================
+
+A feed slot keeps a pending bit per strategy, and a new event of the slot
+drops the old one for every strategy whose copy is still unwritten. The
+sent and aborted slots of one strategy and port carry a bit that marks the
+older of the two, which is offered first, so these records reach the ring in
+the order in which their frames ended or were aborted. The taken record is
+picked by two mux trees, each strategy's order slot from its registered
+source and then the taken strategy, as for the rejects.
+
+A record can wait for as long as the event master serves session records
+and other strategies, and that has no bound while orders flow. In that time
+one strategy can end frames of both kinds on every order port it has used,
+because a ``SESSION`` write moves the strategy while its queued orders keep
+their port, and a late fail can follow on each port. A smaller store would
+have to drop a record that no newer record of its own slot replaces, or hold
+the transmit unit and so delay orders. The order slots therefore stay in
+flip-flops, one of each kind per strategy and order port, with only the
+fields of their records. Their sizes are listed below.
+
+==================== ======= ============== ============== =================
+Slot                 Bits    Quote flops    Spread flops   Fields
+==================== ======= ============== ============== =================
+Late-fail            96      1,536          6,144          message sequence,
+                                                           both stamps, TCP
+                                                           sequence
+Sent                 197     3,152          12,608         as late-fail, and
+                                                           client order ID,
+                                                           session, price,
+                                                           quantity, feed
+Aborted              197     3,152          12,608         as sent
+Valid and order      4       64             256
+Total                        7,904          31,616
+==================== ======= ============== ============== =================
+
+The quote build has 16 strategy and port pairs and the spread build 64. Feed
+slots keep no stamp, because no frame decides a gap, stale or dead event.
+
 Reject staging
 ==============
 

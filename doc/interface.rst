@@ -1023,8 +1023,8 @@ Bytes   Bits      Field
 12..15  3:0       session
 12..15  8         feed (gap, stale and dead events, and the deciding message of
                   a sent or aborted order)
-12..15  9         line (dead events)
-16..23            receive stamp, nanoseconds
+12..15  9         line of a dead event, 1 for line B
+16..23            receive stamp, nanoseconds (sent, rejected, aborted, late-fail)
 24..31            transmit stamp, nanoseconds (sent, aborted on the wire,
                   late-fail)
 32..35            order price
@@ -1046,9 +1046,13 @@ its last sequence, so every rejected order is accounted for at any firing
 rate. The first reject of a record gives its receive stamp, price and
 quantity. A reject that would carry the count past 65,535 is dropped and
 counted in ``RING_DROP``. A record that finds its ring full or disabled is
-dropped and counted, and so is an unwritten gap, stale, dead, sent, aborted
-or late-fail record that a newer one of the same kind from the same feed or
-port replaces. ``RING_HEAD`` advances when a record's write response returns.
+dropped and counted. An unwritten gap, stale or dead record is dropped and
+counted when a newer one of the same kind from the same feed replaces it,
+and an unwritten sent, aborted or late-fail record when a newer one of the
+same kind, the same strategy and the same order port replaces it. No other
+record is replaced. A strategy's sent and aborted records of one order port
+are written in the order in which their frames ended or were aborted.
+``RING_HEAD`` advances when a record's write response returns.
 An error response clears bit 0 of ``RING_STATUS``, sets bit 1 and counts the
 record as dropped. Bit 2 reads 1 while the ring is full. A ``RING_SIZE`` of 0
 counts as 1 and one above 16 as 16, and a ring of 65,536 records holds at
