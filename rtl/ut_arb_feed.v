@@ -226,7 +226,7 @@ module ut_arb_feed #(
   reg [EV_W-1:0] ev_rec;
   always @(*) begin
     ev_rec = {EV_W{1'b0}};
-    ev_rec[EV_AUX_LSB+32] = FEED[0];
+    ev_rec[EV_FD_FEED] = FEED[0];
     if (cq_valid) begin
       ev_rec[EV_TYPE_LSB+:4]   = cq_stale_q ? EV_STALE : EV_GAP;
       ev_rec[EV_REASON_LSB+:4] = cq_head[CQ_CAUSE_LSB+:CAUSE_W];
@@ -240,7 +240,7 @@ module ut_arb_feed #(
       ev_rec[EV_TYPE_LSB+:4] = EV_DEAD;
       ev_rec[EV_REASON_LSB+:4] = GC_BEHIND;
       ev_rec[EV_SEQ_LSB+:SEQ_W] = fd_dead_seq_q[ev_dead_line*SEQ_W+:SEQ_W];
-      ev_rec[EV_AUX_LSB+33] = ev_dead_line;
+      ev_rec[EV_FD_LINE] = ev_dead_line;
     end
   end
 
