@@ -186,6 +186,10 @@ module ut_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ab_live_go |-> ab_out_state_q == OUT_IDLE && ab_sel_hold);
 
+  // The bypass holds no beat, so the decoder takes every beat it sends
+  a_ready_while_live :
+  assert property (@(posedge clk) disable iff (!rst_n) ab_out_state_q == OUT_LIVE |-> ad_ready_i);
+
   // A packet's sequence, count and skip travel unchanged with every beat,
   // and the skip leaves at least one message to deliver. The settled flag
   // can rise inside a packet, never fall.
