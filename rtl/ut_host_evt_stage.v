@@ -87,7 +87,8 @@ module ut_host_evt_stage (
   localparam XS_PRICE_LSB = 132;
   localparam XS_QTY_LSB = 164;
   localparam XS_FEED = 196;
-  localparam XS_W = 197;
+  localparam XS_STARTED = 197;
+  localparam XS_W = 198;
 
   // ==========================================================================
   // Ports
@@ -156,6 +157,7 @@ module ut_host_evt_stage (
     input [STX_W-1:0] stx;
     begin
       order_slot = {
+        stx[STX_STARTED],
         stx[STX_FEED] && (F > 1),
         stx[STX_QTY_LSB+:32],
         stx[STX_PRICE_LSB+:32],
@@ -752,7 +754,7 @@ module ut_host_evt_stage (
       rec_o[RC_SOF_LSB+:16]    = stg_order_take[XS_SOF_LSB+:16];
       rec_o[RC_SOF_EN]         = 1'b1;
       rec_o[RC_TXC_LSB+:16]    = stg_order_take[XS_TXC_LSB+:16];
-      rec_o[RC_TXC_EN]         = 1'b1;
+      rec_o[RC_TXC_EN]         = (stg_take_src < SRC_SENT) || stg_order_take[XS_STARTED];
       rec_o[RC_PRICE_LSB+:32]  = stg_order_take[XS_PRICE_LSB+:32];
       rec_o[RC_QTY_LSB+:32]    = stg_order_take[XS_QTY_LSB+:32];
       rec_o[RC_CLORD_LSB+:32]  = stg_order_take[XS_CLORD_LSB+:32];
