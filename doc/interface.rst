@@ -1234,8 +1234,12 @@ Held packet (S > H) with a good verdict         stays held, line position raised
 Held packet (S > H) with a bad verdict          discarded, no gap and no position change
 Held packet when the other line's packet        stays held, and the hole rules apply again
 holding H turns out bad                         from the old H
-Packet at a full buffer or on a dead line       dropped, and a good verdict raises the
-                                                position of a line that is not dead
+Packet at a full buffer or on a dead line, or   dropped, and a good verdict raises the
+a held copy that outgrows its buffer            position of a line that is not dead
+Decoded copy that outgrows its buffer           good verdict: H committed, the range from H
+                                                before the packet to S+C-1 reported with
+                                                cause 4, stale set, generation incremented.
+                                                Bad verdict: as any bad decoded packet
 Hole with a good held packet                    gap on the hole timer, on a good held packet
                                                 past H on the other line, when the other line
                                                 is dead, or when the buffer is full
@@ -1371,8 +1375,7 @@ seq     3 orders of 2 strategies, 2 new host frames, 1 retransmission of the
 
 The arbitration model leaves out sequence and generation wrap (an 8-bit
 generation can be cleared by mistake after 256 unread causes), beats and the
-skip count, decoder stalls other than as a delay before a decision, a corrupt
-count field, host writes of ``NEXT_SEQ``, the age limit and the second feed of
+skip count, a copy lost after its decision, a corrupt count field, host writes of ``NEXT_SEQ``, the age limit and the second feed of
 the spread build. A loss, a frame verdict or a host read that would fall
 between a header and its decision is taken before the header instead, which
 reaches the same states with fewer orders. The sequence model leaves out the
@@ -1798,6 +1801,8 @@ UDP checksum or length                          the frame dropped, aborted or la
 IPv4 checksum, options or fragment              frame dropped before the payload
 Duplicate packet                                dropped, counted (``DUP_COUNT``)
 Gap, bad verdict after decode                   feed stale, gap and stale events (``GAP_COUNT``)
+Packet waiting in a full buffer                 copy lost, a decoded copy's range reported
+                                                with cause 4 (``GAP_COUNT``)
 Line 4,096 messages behind                      line dead, dead event
 Unknown type, bad length                        message or rest of packet skipped (``UNKNOWN``,
                                                 ``TRUNC``)
