@@ -117,6 +117,7 @@ module ut_arb (
   wire [LINES-1:0] ab_vd_done;
   wire [LINES-1:0] ab_vd_good;
   wire [LINES-1:0] ab_vd_dec;
+  wire [LINES-1:0] ab_vd_lost;
   wire [LINES*SEQ_W-1:0] ab_vd_fin;
   reg [LINES-1:0] ab_act_push;
   wire ab_act_deliver;
@@ -129,7 +130,6 @@ module ut_arb (
   wire [LINES-1:0] ab_rd_settled;
   reg [LINES-1:0] ab_rd_grant;
   reg [LINES-1:0] ab_bypass;
-  reg [LINES-1:0] ab_fallback;
   reg [LINES-1:0] ab_finish;
   wire [LINES-1:0] ab_rd_valid;
   wire [LINES*EB_W-1:0] ab_rd_beat;
@@ -177,6 +177,7 @@ module ut_arb (
           .vd_done_o      (ab_vd_done[line]),
           .vd_good_o      (ab_vd_good[line]),
           .vd_dec_o       (ab_vd_dec[line]),
+          .vd_lost_o      (ab_vd_lost[line]),
           .vd_fin_o       (ab_vd_fin[line*SEQ_W+:SEQ_W]),
           .act_push_i     (ab_act_push[line]),
           .act_deliver_i  (ab_act_deliver),
@@ -193,7 +194,6 @@ module ut_arb (
           .rd_settled_o   (ab_rd_settled[line]),
           .rd_grant_i     (ab_rd_grant[line]),
           .bypass_i       (ab_bypass[line]),
-          .fallback_i     (ab_fallback[line]),
           .finish_i       (ab_finish[line]),
           .rd_valid_o     (ab_rd_valid[line]),
           .rd_beat_o      (ab_rd_beat[line*EB_W+:EB_W]),
@@ -248,6 +248,10 @@ module ut_arb (
   wire ab_vd_of_dec = ab_dec_busy_q && ab_vd_done[ab_dec_line_q] && ab_vd_dec[ab_dec_line_q];
   wire ab_resolve_good = ab_vd_of_dec && ab_vd_good[ab_dec_line_q];
   wire ab_rollback = ab_vd_of_dec && !ab_vd_good[ab_dec_line_q];
+
+  // A decoded copy that outgrew its buffer and then proves good commits H,
+  // and its range is reported, because the messages past its end are lost.
+  wire ab_lost_good = ab_resolve_good && ab_vd_lost[ab_dec_line_q];
 
   // Only drops are decided while a decoded packet waits for its verdict, so
   // a rollback never has a later decision on top of it.
@@ -346,7 +350,9 @@ module ut_arb (
 
   // A packet decided to hold H is bypassed when the output is idle, nothing
   // waits in the order queue, and no beat of it has been written yet. The
-  // quiet test of each line runs beside the sequence compares.
+  // quiet test of each line runs beside the sequence compares. The decoder
+  // must then take a beat in every cycle until the packet ends, because the
+  // bypass has no way back into the buffer.
   reg [LINES-1:0] ab_quiet;
   always @(*) begin
     for (idx = 0; idx < LINES; idx = idx + 1) begin
@@ -357,7 +363,7 @@ module ut_arb (
 
   wire ab_idle = (ab_out_state_q == OUT_IDLE);
   wire ab_out_free = !ad_valid_o || ad_ready_i;
-  wire ab_live_go = ab_decide && ab_sel_hold && ab_idle && !ab_order_valid && ab_out_free &&
+  wire ab_live_go = ab_decide && ab_sel_hold && ab_idle && !ab_order_valid && ad_ready_i &&
       ab_quiet[ab_sel];
 
   assign ab_act_deliver = ab_sel_hold;
@@ -435,10 +441,10 @@ module ut_arb (
       .dec_busy_i    (ab_dec_busy_q),
       .hole_timeout_i(hole_timeout_i),
       .expired_o     (ab_expired),
-      .cause_valid_i (ab_gap || ab_rollback),
-      .cause_i       (ab_rollback ? GC_BAD : ab_gap_cause),
+      .cause_valid_i (ab_gap || ab_rollback || ab_lost_good),
+      .cause_i       (ab_rollback ? GC_BAD : (ab_lost_good ? GC_FULL : ab_gap_cause)),
       .cause_first_i (ab_commit_q),
-      .cause_last_i  ((ab_rollback ? ab_next_q : ab_gap_target) - 1'b1),
+      .cause_last_i  ((ab_gap ? ab_gap_target : ab_next_q) - 1'b1),
       .cause_idle_o  (ab_cause_idle),
       .clear_valid_i (clear_valid_i),
       .clear_i       (clear_i),
@@ -536,7 +542,6 @@ module ut_arb (
   always @(*) begin
     ab_rd_grant  = {LINES{1'b0}};
     ab_bypass    = {LINES{1'b0}};
-    ab_fallback  = {LINES{1'b0}};
     ab_finish    = {LINES{1'b0}};
     ab_rd_ready  = {LINES{1'b0}};
     ab_order_pop = 1'b0;
@@ -551,8 +556,6 @@ module ut_arb (
     if (ab_busy) begin
       if (ab_send && ab_src_beat[BT_EOF]) begin
         ab_finish[ab_cur] = 1'b1;
-      end else if (ab_from_live && ab_src_valid && !ab_send) begin
-        ab_fallback[ab_cur] = 1'b1;
       end
       if (!ab_from_live) begin
         ab_rd_ready[ab_cur] = ab_send;
@@ -595,8 +598,6 @@ module ut_arb (
         default: begin
           if (ab_send && ab_src_beat[BT_EOF]) begin
             ab_out_state_q <= OUT_IDLE;
-          end else if (ab_fallback[ab_cur]) begin
-            ab_out_state_q <= OUT_BUF;
           end
         end
       endcase
