@@ -179,8 +179,9 @@ there.
        Every message is decoded, ``TRUNC`` stays 0, every quote updates the
        book and fires, and line B's copies are duplicates. A 4,000-byte
        packet held ahead of H in an empty buffer is read from it whole once
-       line B fills the hole. A held copy of 8,300 bytes does not fit its
-       8 KiB buffer and is dropped, and line B's copy passes at once, uncut.
+       line B fills the hole. A held copy of 8,300 bytes fills its 8 KiB
+       buffer before its end and is lost, and line B's copy passes at once,
+       uncut.
      - ``long_packet``, ``long_packet_held``, ``long_packet_lost`` (both
        builds)
    * - Gap arbitration

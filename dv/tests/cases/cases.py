@@ -2696,9 +2696,9 @@ def long_packet_held(s, out):
 
 @case
 def long_packet_lost(s, out):
-    # Line A's 8,300-byte packet 2 waits ahead of H and cannot fit its 8 KiB
-    # buffer, so that copy is lost. Line B's copy, 8,000 cycles behind,
-    # holds H when it arrives and passes at once, uncut.
+    # Line A's 8,300-byte packet 2 waits ahead of H and fills its 8 KiB
+    # buffer before its end, so that copy is lost. Line B's copy, 8,000
+    # cycles behind, holds H when it arrives and passes at once, uncut.
     long_setup(s)
     lengths = (200, 200, 8300)
     long_lines(s, out, "long_packet_lost", lengths, 15000, 8000)
