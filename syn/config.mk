@@ -72,6 +72,12 @@ CORE_UTILIZATION            = 30
 PLACE_DENSITY               = 0.50
 endif
 
+# The two histogram macros of the time unit, side by side with their 10 um
+# pin-edge halos, are wider than the core at 40 %.
+ifeq ($(UNIT),ut_time)
+CORE_UTILIZATION            = 25
+endif
+
 # The decoder is laid out at 8 types of 8 fields, 25,209 Yosys cells against 62,967 at 32 x 12.
 ifeq ($(UNIT)$(UT_RAM_MACROS),ut_dec1)
 export VERILOG_TOP_PARAMS   = TYPE_COUNT 8 FIELD_COUNT 8
