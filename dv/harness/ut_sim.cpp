@@ -83,6 +83,14 @@ constexpr const char* kExcludedRingTail = "ring-tail";
 constexpr const char* kExcludedThrottle = "throttle-share";
 constexpr const char* kExcludedSoftReset = "soft-reset";
 constexpr const char* kExcludedFeedPair = "feed-pair-wait";
+constexpr const char* kExcludedRingError = "ring-error";
+
+// A stamp may differ from the clock at its Start by the rounding of the
+// 16-bit cycle conversion, which this many cycles cover.
+constexpr int64_t kStampSlackCycles = 2;
+// A grant decided before a session ring's error response may still start
+// after it, behind the longest frame on its port.
+constexpr uint64_t kHoldSlack = 2 + kLongestFrameCycles + 4;
 
 // feed addressing of std.cfg, which gen:burst16 must match
 constexpr uint32_t kStdGroup = 0xEF010101;
@@ -255,6 +263,7 @@ class Harness {
   struct Sent {
     bool on_wire = false, aborted = false;
     uint64_t start = 0, end = 0;
+    uint32_t tcp_seq = 0;
   };
   std::vector<Sent> sent_;
   std::vector<int> open_[kOrderPorts];
@@ -366,10 +375,12 @@ class Harness {
     int id = 0;
     uint64_t addr = 0;
     int len = 0, size = 0, burst = 0;
+    uint64_t accepted = 0;
   };
   struct Response {
     uint64_t ready = 0;
     int id = 0, resp = 0;
+    int session = -1;                 // session ring of a failed write
   };
   struct Record {
     uint64_t cycle = 0;
@@ -380,20 +391,50 @@ class Harness {
     }
   };
   struct RingSeen {
-    uint64_t head = 0;                // records written so far
+    uint64_t head = 0;                // index of the next record
     bool was_full = false;
-    std::vector<Record> records;
+    std::vector<Record> records;      // last write of each index
+    std::vector<uint64_t> writes;     // address cycle of every write, failed ones too
+    uint64_t restart = kNever;        // first failed record, written again after the clear
+    std::set<uint64_t> failed;        // failed records not yet written again
+    // records the host may read: none past a failed one
+    uint64_t readable() const { return failed.empty() ? head : *failed.begin(); }
   };
   struct SessionFrame {
     int strat = 0, kind = 0;
     bool tcp = true;
     uint32_t seq = 0, clord = 0, length = 0, price = 0, qty = 0;
     bool aborted = false;
+    uint64_t start = 0;               // Start character on the pins
+    int order = -1;                   // model order, -1 for a host frame
+  };
+  // the host memory answers SLVERR to one write into a session ring
+  struct MemoryError {
+    int session = 0;
+    uint64_t write = 0;               // counted from 1
+  };
+  struct RingChecks {
+    bool fields = false;              // every field of every record
+    bool exact = false;               // one record per order event, nothing dropped
+    bool stale = false;               // and one gap and one stale record per stale cause
+    int early = 0;                    // least session records of frames aborted before their Start
   };
   void axi_drive();
   void axi_sample();
-  void ring_record(uint64_t addr, const Record& record);
-  void check_rings();
+  void ring_record(const Burst& burst, const Record& record, bool error);
+  void check_rings(const RingChecks& checks);
+  int early_order(int session, size_t index, const Record& record);
+  std::map<std::pair<int, size_t>, int> early_records_;  // session record -> order
+  void check_stamp(const std::string& what, uint64_t stamp, uint64_t cycle);
+  uint64_t rx_start(int frame_id) const;
+  std::vector<MemoryError> memory_errors_;
+  std::vector<uint64_t> ring_errors_[kSessions];     // error responses taken
+  std::vector<uint64_t> ring_clears_[kSessions];     // RING_STATUS writes clearing bit 1, accepted
+  std::vector<uint64_t> clear_responses_[kSessions]; // and their responses
+  std::vector<char> may_abort_;       // dropped for a bad verdict, or aborted after the grant
+  std::vector<char> early_;           // aborted before its Start, seen in its session ring
+  std::vector<std::vector<int>> strat_late_;  // per strategy, late-failed orders
+  bool clock_steered_ = false;        // a TIME_INCR or TIME_ADJUST write was accepted
   std::deque<Burst> aw_waiting_;
   std::deque<Record> w_done_;
   std::vector<uint8_t> w_data_;
@@ -657,6 +698,10 @@ void Harness::sample_outputs() {
     tx_[p].sample(cycle_, data, control);
     for (; tx_seen_[p] < tx_[p].frames.size(); tx_seen_[p]++) {
       const TxFrame& frame = tx_[p].frames[tx_seen_[p]];
+      if (opt_.verbose)
+        std::printf("port %d transmits %zu bytes from cycle %llu to %llu%s\n", p, frame.bytes.size(),
+                    (unsigned long long)frame.start_cycle, (unsigned long long)frame.end_cycle,
+                    frame.aborted ? ", cut" : "");
       if (p < kFeedPorts) {
         if (!take_host_frame({p, frame})) fail("frame sent on feed port " + std::to_string(p) + " is no host frame");
         continue;
@@ -685,6 +730,10 @@ void Harness::sample_outputs() {
     if (a.write && resp == kOkay && offset >= UT_REG_SESS_BASE && offset < UT_REG_SESS(kSessions, 0) &&
         offset % UT_SESS_STRIDE == UT_SE_RING_TAIL)
       tail_writes_[(offset - UT_REG_SESS_BASE) / UT_SESS_STRIDE].push_back(at);
+    // and a session held by a write error by the response of its clear
+    if (a.write && resp == kOkay && offset >= UT_REG_SESS_BASE && offset < UT_REG_SESS(kSessions, 0) &&
+        offset % UT_SESS_STRIDE == UT_SE_RING_STATUS && (a.data & UT_RG_ERROR))
+      clear_responses_[(offset - UT_REG_SESS_BASE) / UT_SESS_STRIDE].push_back(at);
     if (opt_.verbose && a.write && (a.addr & (UT_WINDOW_SIZE - 1)) < UT_REG_STRAT_BASE)
       std::printf("write %s %s response at cycle %llu\n", hex32(a.addr).c_str(), hex32(a.data).c_str(),
                   (unsigned long long)at);
@@ -717,6 +766,9 @@ void Harness::sample_outputs() {
       if (session_reg && offset % UT_SESS_STRIDE == UT_SE_RING_TAIL) {
         tail_moved_[(offset - UT_REG_SESS_BASE) / UT_SESS_STRIDE] = at;
       }
+      if (session_reg && offset % UT_SESS_STRIDE == UT_SE_RING_STATUS && (a.data & UT_RG_ERROR))
+        ring_clears_[(offset - UT_REG_SESS_BASE) / UT_SESS_STRIDE].push_back(at);
+      if (offset == UT_REG_TIME(UT_TR_INCR) || offset == UT_REG_TIME(UT_TR_ADJUST_HI)) clock_steered_ = true;
       if (session_reg && offset % UT_SESS_STRIDE <= UT_SE_DEPTH)
         session_replay_[(offset - UT_REG_SESS_BASE) / UT_SESS_STRIDE] = Replay{0, at, false};
       if (strat_reg && (offset % UT_STRAT_STRIDE == UT_SR_SHARE_RATE || offset % UT_STRAT_STRIDE == UT_SR_SHARE_DEPTH))
@@ -1270,6 +1322,7 @@ bool Harness::take_host_frame(const SeenFrame& seen) {
     record.seq = tcp ? field(want, 38, 4) : 0;
     record.length = payload;
     record.aborted = frame.aborted;
+    record.start = frame.start_cycle;
     session_frames_[host.session].push_back(record);
     if (tcp && !frame.aborted && pcap_out_.is_open()) {
       pcap_out_.write(uint64_t(double(frame.start_cycle) * kClockPeriodNs), frame.bytes);
@@ -1498,8 +1551,13 @@ void Harness::axi_sample() {
   if ((top_->m_axi_awvalid || top_->m_axi_wvalid) && !any_ring && records_ == 0)
     fail("event master active with no ring enabled");
 
-  // write response taken
+  // write response taken, and a failed session record holds its session
   if (top_->m_axi_bvalid && top_->m_axi_bready) {
+    const Response& response = b_queue_.front();
+    if (response.session >= 0) {
+      model_.session_ring(response.session).status |= UT_RG_ERROR;
+      ring_errors_[response.session].push_back(cycle_);
+    }
     b_queue_.pop_front();
     bursts_open_--;
   }
@@ -1511,6 +1569,7 @@ void Harness::axi_sample() {
     burst.len = top_->m_axi_awlen;
     burst.size = top_->m_axi_awsize;
     burst.burst = top_->m_axi_awburst;
+    burst.accepted = cycle_;
     if (burst.len != 3 || burst.size != 4 || burst.burst != 1 || (burst.addr & 0x3F))
       fail("event burst at " + hex32(uint32_t(burst.addr)) + " with awlen " + std::to_string(burst.len) +
            ", awsize " + std::to_string(burst.size) + ", awburst " + std::to_string(burst.burst));
@@ -1543,29 +1602,58 @@ void Harness::axi_sample() {
     Record record = w_done_.front();
     aw_waiting_.pop_front();
     w_done_.pop_front();
-    b_queue_.push_back({cycle_ + 2 + rng_() % 19, burst.id, kOkay});
+    Response response{cycle_ + 2 + rng_() % 19, burst.id, kOkay};
+    for (int k = 0; k < kSessions; k++) {
+      RingConfig& ring = model_.session_ring(k);
+      if (!ring.enabled() || burst.addr < ring.base() || burst.addr >= ring.base() + 64 * ring.records()) continue;
+      uint64_t write = session_seen_[k].writes.size() + 1;
+      for (const MemoryError& error : memory_errors_)
+        if (error.session == k && error.write == write) response.session = k;
+    }
+    if (response.session >= 0) response.resp = kSlvErr;
+    b_queue_.push_back(response);
     records_++;
-    ring_record(burst.addr, record);
+    ring_record(burst, record, response.session >= 0);
   }
 }
 
 // A record must land at the ring's next slot with the phase of its pass.
-void Harness::ring_record(uint64_t addr, const Record& record) {
+// After a failed write the session ring goes on from the failed slot, and
+// every record written there again must hold the bytes of its first write.
+void Harness::ring_record(const Burst& burst, const Record& record, bool error) {
+  uint64_t addr = burst.addr;
   auto place = [&](RingConfig& ring, RingSeen& seen, const std::string& name) {
     uint64_t records = ring.records();
     if (!ring.enabled() || records == 0 || addr < ring.base() || addr >= ring.base() + 64 * records) return false;
     uint64_t slot = (addr - ring.base()) / 64;
-    if (slot != seen.head % records)
-      fail(name + " record at slot " + std::to_string(slot) + ", expected slot " +
-           std::to_string(seen.head % records));
-    int phase = int((seen.head / records) % 2 == 0);
+    if (seen.restart != kNever && slot == seen.restart % records) {
+      seen.head = seen.restart;
+      seen.restart = kNever;
+    }
+    uint64_t index = seen.head;
+    seen.writes.push_back(burst.accepted);
+    if (slot != index % records)
+      fail(name + " record at slot " + std::to_string(slot) + ", expected slot " + std::to_string(index % records));
+    int phase = int((index / records) % 2 == 0);
     if (int(record.bytes[0] & 1) != phase)
-      fail(name + " record " + std::to_string(seen.head) + " with phase " + std::to_string(record.bytes[0] & 1));
-    if (((seen.head - ring.tail) & UT_RING_INDEX_MASK) >= records)
-      fail(name + " record written into a full ring (head " + std::to_string(seen.head) + ", tail " +
+      fail(name + " record " + std::to_string(index) + " with phase " + std::to_string(record.bytes[0] & 1));
+    if (((index - ring.tail) & UT_RING_INDEX_MASK) >= records)
+      fail(name + " record written into a full ring (head " + std::to_string(index) + ", tail " +
            std::to_string(ring.tail) + ")");
-    seen.head++;
-    seen.records.push_back(record);
+    if (index < seen.records.size()) {
+      if (seen.records[index].bytes != record.bytes)
+        fail(name + " record " + std::to_string(index) + " written again with other contents");
+      seen.records[index] = record;
+    } else {
+      seen.records.push_back(record);
+    }
+    if (error) {
+      seen.failed.insert(index);
+      if (seen.restart == kNever) seen.restart = index;
+    } else {
+      seen.failed.erase(index);
+    }
+    seen.head = index + 1;
     if (((seen.head - ring.tail) & UT_RING_INDEX_MASK) >= records) seen.was_full = true;
     return true;
   };
@@ -1576,53 +1664,138 @@ void Harness::ring_record(uint64_t addr, const Record& record) {
   fail("event record at " + hex32(uint32_t(addr >> 32)) + hex32(uint32_t(addr)).substr(2) + " outside every ring");
 }
 
-// Session rings hold one record per frame sent, in order. Strategy rings hold
-// one sent record per order frame, in order, and reject records whose counts
-// add up to the rejects of each reason.
-void Harness::check_rings() {
+// Session rings hold one record per frame sent, in order, and one for each
+// granted frame aborted before its Start. Strategy rings hold one sent record
+// per order frame, in order, and reject records whose counts add up to the
+// rejects of each reason. The exact checks also want every record the block
+// owes a ring with room, with nothing counted in RING_DROP, and the field
+// checks compare every field of every record.
+void Harness::check_rings(const RingChecks& checks) {
+  auto stamp = [](const Record& r, int at) { return uint64_t(r.word(at / 4)) | uint64_t(r.word(at / 4 + 1)) << 32; };
+  auto zero = [](const Record& r, int from, int to) {
+    for (int b = from; b < to; b++)
+      if (r.bytes[size_t(b)]) return false;
+    return true;
+  };
+  int early_seen = 0;
+
   for (auto& entry : session_seen_) {
     int k = entry.first;
     const RingSeen& seen = entry.second;
+    std::string name = "session " + std::to_string(k);
     if (!model_.session_ring(k).enabled() && seen.records.empty()) continue;
-    const std::vector<SessionFrame>& frames = session_frames_[k];
-    if (seen.records.size() != frames.size())
-      fail("session " + std::to_string(k) + " ring holds " + std::to_string(seen.records.size()) + " records for " +
-           std::to_string(frames.size()) + " frames");
-    for (size_t i = 0; i < std::min(seen.records.size(), frames.size()); i++) {
-      const Record& r = seen.records[i];
-      const SessionFrame& want = frames[i];
-      uint32_t w0 = r.word(0);
-      bool same = int((w0 >> 4) & 3) == want.kind && bool((w0 >> 8) & 1) == want.aborted &&
-                  (r.word(3) & 0xF) == uint32_t(k);
-      if (want.tcp) same = same && (w0 >> 16) == want.length && r.word(1) == want.seq;
-      if (want.kind == 0)
-        same = same && int((w0 >> 12) & 0xF) == want.strat && r.word(2) == want.clord && r.word(8) == want.price &&
-               r.word(9) == want.qty;
-      for (int b = 40; b < 64; b++) same = same && r.bytes[size_t(b)] == 0;
-      if (!same) {
-        char text[200];
-        std::snprintf(text, sizeof text,
-                      "session %d record %zu: word0 %08x seq %08x clord %08x price %08x qty %08x, frame seq %08x "
-                      "clord %08x length %u%s",
-                      k, i, w0, r.word(1), r.word(2), r.word(8), r.word(9), want.seq, want.clord, want.length,
-                      want.aborted ? " aborted" : "");
-        fail(text);
-      }
+    for (uint64_t index : seen.failed)
+      fail(name + " record " + std::to_string(index) + " failed and was never written again");
+
+    // A write error holds the session's grants and records until the host
+    // clears it. A grant decided before the error response may still start.
+    int port = kFeedPorts + k / kSessionsPerPort;
+    for (uint64_t error : ring_errors_[k]) {
+      auto clear = std::upper_bound(ring_clears_[k].begin(), ring_clears_[k].end(), error);
+      auto release = std::upper_bound(clear_responses_[k].begin(), clear_responses_[k].end(), error);
+      uint64_t cleared = clear == ring_clears_[k].end() ? kNever : *clear;
+      uint64_t released = release == clear_responses_[k].end() ? kNever : *release;
+      for (uint64_t write : seen.writes)
+        if (write > error && write <= cleared)
+          fail(name + " record written at cycle " + std::to_string(write) + ", after the write error at cycle " +
+               std::to_string(error) + " and before the host cleared it");
+      for (const SessionFrame& frame : session_frames_[k])
+        if (frame.start > error + kHoldSlack + stalls_between(port, error, frame.start) && frame.start < released)
+          fail(name + " frame started at cycle " + std::to_string(frame.start) + ", after the write error at cycle " +
+               std::to_string(error) + " and before the host cleared it");
     }
+
+    const std::vector<SessionFrame>& frames = session_frames_[k];
+    auto same = [&](const Record& r, const SessionFrame& want) {
+      uint32_t w0 = r.word(0);
+      bool match = int((w0 >> 4) & 3) == want.kind && bool((w0 >> 8) & 1) == want.aborted &&
+                   (r.word(3) & 0xF) == uint32_t(k);
+      if (want.tcp) match = match && (w0 >> 16) == want.length && r.word(1) == want.seq;
+      if (want.kind == 0)
+        match = match && int((w0 >> 12) & 0xF) == want.strat && r.word(2) == want.clord &&
+                r.word(8) == want.price && r.word(9) == want.qty;
+      return match && zero(r, 40, 64);
+    };
+    size_t next = 0;
+    for (size_t i = 0; i < seen.records.size(); i++) {
+      const Record& r = seen.records[i];
+      std::string what = name + " record " + std::to_string(i);
+      if (next < frames.size() && same(r, frames[next])) {
+        const SessionFrame& frame = frames[next++];
+        if (checks.fields) {
+          check_stamp(what + " transmit", stamp(r, 16), frame.start);
+          if (frame.order >= 0)
+            check_stamp(what + " receive", stamp(r, 24), rx_start(model_.orders[size_t(frame.order)].frame_id));
+        }
+        continue;
+      }
+
+      // A granted order aborted before its Start carries the numbers that
+      // the session's next frame takes, and no transmit stamp.
+      int found = ((r.word(0) >> 8) & 1) && ((r.word(0) >> 4) & 3) == 0 ? early_order(k, i, r) : -1;
+      if (found >= 0) {
+        const ModelOrder& order = model_.orders[size_t(found)];
+        early_seen++;
+        uint32_t seq = model_.session_snd_nxt(k), clord = model_.session_clord(k);
+        bool seq_known = true, clord_known = true;
+        if (next < frames.size()) {
+          seq = frames[next].seq;
+          clord = frames[next].clord;
+          seq_known = frames[next].tcp && frames[next].kind != 2;
+          clord_known = frames[next].kind == 0;
+        }
+        uint32_t length = uint32_t(model_.patch_session(order).size() - 54);
+        if ((seq_known && r.word(1) != seq) || (clord_known && r.word(2) != clord) || (r.word(0) >> 16) != length ||
+            !zero(r, 40, 64))
+          fail(what + " of an order aborted before its Start: word0 " + hex32(r.word(0)) + " seq " + hex32(r.word(1)) +
+               " clord " + hex32(r.word(2)) + ", expected length " + std::to_string(length) + " seq " + hex32(seq) +
+               " clord " + hex32(clord));
+        if (checks.fields) {
+          if (stamp(r, 16) != 0)
+            fail(what + " of an order aborted before its Start has transmit stamp " + std::to_string(stamp(r, 16)) +
+                 ", expected 0");
+          check_stamp(what + " receive", stamp(r, 24), rx_start(order.frame_id));
+        }
+        continue;
+      }
+
+      char text[240];
+      if (next < frames.size()) {
+        const SessionFrame& want = frames[next++];
+        std::snprintf(text, sizeof text,
+                      "%s: word0 %08x seq %08x clord %08x price %08x qty %08x, frame seq %08x clord %08x length "
+                      "%u%s",
+                      what.c_str(), r.word(0), r.word(1), r.word(2), r.word(8), r.word(9), want.seq, want.clord,
+                      want.length, want.aborted ? " aborted" : "");
+      } else {
+        std::snprintf(text, sizeof text, "%s: word0 %08x seq %08x clord %08x price %08x qty %08x, no frame left",
+                      what.c_str(), r.word(0), r.word(1), r.word(2), r.word(8), r.word(9));
+      }
+      fail(text);
+    }
+    if (next < frames.size())
+      fail(name + " ring holds " + std::to_string(seen.records.size()) + " records for " +
+           std::to_string(frames.size()) + " frames");
   }
 
   for (int st = 0; st < kStrats; st++) {
     RingConfig& ring = model_.strat_ring(st);
     if (!ring.enabled() && (strat_seen_.count(st) == 0 || strat_seen_[st].records.empty())) continue;
     const RingSeen& seen = strat_seen_[st];
-    std::vector<const Record*> sent, aborted;
+    std::string name = "strategy " + std::to_string(st);
+    std::vector<const Record*> sent, aborted, late, gap_records, stale_records;
     uint64_t rejected[16] = {};
     uint64_t others = 0;
     for (const Record& r : seen.records) {
       int kind = int((r.word(0) >> 4) & 0xF);
-      if (int((r.word(0) >> 12) & 0xF) != st && kind <= 3)
-        fail("strategy " + std::to_string(st) + " ring holds a record of strategy " +
-             std::to_string((r.word(0) >> 12) & 0xF));
+      if (opt_.verbose) {
+        std::printf("%s record at cycle %llu:", name.c_str(), (unsigned long long)r.cycle);
+        for (int i = 0; i < 12; i++) std::printf(" %08x", r.word(i));
+        std::printf("\n");
+      }
+      if (int((r.word(0) >> 12) & 0xF) != st && (kind <= 3 || kind == 6))
+        fail(name + " ring holds a record of strategy " + std::to_string((r.word(0) >> 12) & 0xF));
+      if (checks.fields && !zero(r, 48, 64)) fail(name + " record of kind " + std::to_string(kind) + " with bytes 48 to 63 set");
       if (kind == 1) sent.push_back(&r);
       else if (kind == 2) rejected[(r.word(0) >> 8) & 0xF] += r.word(0) >> 16;
       if (kind == 2 && opt_.verbose)
@@ -1630,24 +1803,48 @@ void Harness::check_rings() {
                     (r.word(0) >> 8) & 0xF, r.word(0) >> 16, r.word(1), r.word(2));
       else others++;
       if (kind == 3) aborted.push_back(&r);
+      if (kind == 4) gap_records.push_back(&r);
+      if (kind == 5) stale_records.push_back(&r);
+      if (kind == 6) late.push_back(&r);
     }
 
     // aborted records name the deciding message of an order with a bad
     // verdict or one cut by a soft reset, in the order of the wire when
     // every abort was seen there
     const std::vector<int>& cut = st < int(strat_aborted_.size()) ? strat_aborted_[st] : std::vector<int>();
+    std::vector<int> early;
+    for (size_t i = 0; i < early_.size(); i++)
+      if (early_[i] && model_.orders[i].strat == st) early.push_back(int(i));
+    std::vector<char> claimed(model_.orders.size(), 0);
     for (size_t i = 0; i < aborted.size(); i++) {
-      uint32_t seq = aborted[i]->word(1);
+      const Record& r = *aborted[i];
+      uint32_t seq = r.word(1);
       bool named = false;
-      if (aborted.size() == cut.size()) {
+      if (aborted.size() == cut.size() && early.empty()) {
         named = model_.orders[size_t(cut[i])].msg_seq == seq;
       } else {
         for (const ModelOrder& order : model_.orders)
           named = named || (order.strat == st && order.msg_seq == seq);
       }
       if (!named)
-        fail("strategy " + std::to_string(st) + " aborted record " + std::to_string(i) + " names message " +
-             std::to_string(seq) + ", which decided no aborted order of the strategy");
+        fail(name + " aborted record " + std::to_string(i) + " names message " + std::to_string(seq) +
+             ", which decided no aborted order of the strategy");
+      if (!checks.fields) continue;
+      int found = -1;
+      for (int index : cut)
+        if (found < 0 && !claimed[size_t(index)] && model_.orders[size_t(index)].msg_seq == seq) found = index;
+      for (int index : early)
+        if (found < 0 && !claimed[size_t(index)] && model_.orders[size_t(index)].msg_seq == seq) found = index;
+      if (found < 0) continue;
+      claimed[size_t(found)] = 1;
+      std::string what = name + " aborted record " + std::to_string(i);
+      const ModelOrder& order = model_.orders[size_t(found)];
+      check_stamp(what + " receive", stamp(r, 16), rx_start(order.frame_id));
+      if (sent_[size_t(found)].on_wire)
+        check_stamp(what + " transmit", stamp(r, 24), sent_[size_t(found)].start);
+      else if (stamp(r, 24) != 0)
+        fail(what + " of an order aborted before its Start has transmit stamp " + std::to_string(stamp(r, 24)) +
+             ", expected 0");
     }
 
     // records the block owes this strategy, when it rejected nothing
@@ -1659,13 +1856,41 @@ void Harness::check_rings() {
       bool same = r.word(1) == order.msg_seq && r.word(8) == order.price && r.word(9) == order.qty &&
                   (r.word(3) & 0xF) == uint32_t(order.session) && ((r.word(3) >> 8) & 1) == uint32_t(order.feed);
       if (!same)
-        fail("strategy " + std::to_string(st) + " sent record " + std::to_string(i) + ": message " +
-             std::to_string(r.word(1)) + " price " + std::to_string(int32_t(r.word(8))) + " qty " +
-             std::to_string(r.word(9)) + " session and feed word " + hex32(r.word(3)) + ", order on message " +
-             std::to_string(order.msg_seq) + " price " + std::to_string(int32_t(order.price)) + " qty " +
-             std::to_string(order.qty) + " session " + std::to_string(order.session) + " feed " +
-             std::to_string(order.feed));
+        fail(name + " sent record " + std::to_string(i) + ": message " + std::to_string(r.word(1)) + " price " +
+             std::to_string(int32_t(r.word(8))) + " qty " + std::to_string(r.word(9)) + " session and feed word " +
+             hex32(r.word(3)) + ", order on message " + std::to_string(order.msg_seq) + " price " +
+             std::to_string(int32_t(order.price)) + " qty " + std::to_string(order.qty) + " session " +
+             std::to_string(order.session) + " feed " + std::to_string(order.feed));
+      if (checks.fields) {
+        std::string what = name + " sent record " + std::to_string(i);
+        check_stamp(what + " receive", stamp(r, 16), rx_start(order.frame_id));
+        check_stamp(what + " transmit", stamp(r, 24), sent_[size_t(orders[i])].start);
+      }
     }
+
+    // late-fail records carry the TCP sequence number sent and no client
+    // order ID
+    const std::vector<int>& failed = st < int(strat_late_.size()) ? strat_late_[st] : std::vector<int>();
+    for (size_t i = 0; i < late.size(); i++) {
+      const Record& r = *late[i];
+      std::string what = name + " late-fail record " + std::to_string(i);
+      int found = -1;
+      for (int index : failed)
+        if (found < 0 && !claimed[size_t(index)] && model_.orders[size_t(index)].msg_seq == r.word(1)) found = index;
+      if (found < 0) {
+        fail(what + " names message " + std::to_string(r.word(1)) + ", which decided no late-failed order");
+        continue;
+      }
+      claimed[size_t(found)] = 1;
+      if (!checks.fields) continue;
+      const Sent& wire = sent_[size_t(found)];
+      if (r.word(10) != 0 || r.word(11) != wire.tcp_seq || (r.word(0) >> 8) != uint32_t(st) << 4)
+        fail(what + ": word0 " + hex32(r.word(0)) + ", client order ID " + hex32(r.word(10)) + ", TCP sequence " +
+             hex32(r.word(11)) + ", expected client order ID 0 and TCP sequence " + hex32(wire.tcp_seq));
+      check_stamp(what + " receive", stamp(r, 16), rx_start(model_.orders[size_t(found)].frame_id));
+      check_stamp(what + " transmit", stamp(r, 24), wire.start);
+    }
+
     uint64_t rejects = 0, reject_records = 0;
     for (int reason = 1; reason < 16; reason++) {
       uint32_t want = 0, mask = 0;
@@ -1676,39 +1901,148 @@ void Harness::check_rings() {
     uint64_t owed = orders.size() + others;
     uint64_t written = sent.size() + others;
     if (reject_records == 0 && rejects == 0) {
-      if (written > owed) fail("strategy " + std::to_string(st) + " ring holds more records than it is owed");
-      ring.drops = uint32_t(owed - std::min(owed, written));
-    } else if (!seen.was_full && reject_records != rejects) {
-      fail("strategy " + std::to_string(st) + " reject records count " + std::to_string(reject_records) +
-           " rejects, the strategy rejected " + std::to_string(rejects));
+      if (written > owed) fail(name + " ring holds more records than it is owed");
+      if (!checks.exact) ring.drops = uint32_t(owed - std::min(owed, written));
+    } else if (!seen.was_full && (reject_records > rejects || reject_records + unsure_[st].orders < rejects)) {
+      // an order with an open outcome may have been aborted or never fired
+      fail(name + " reject records count " + std::to_string(reject_records) + " rejects, the strategy rejected " +
+           std::to_string(rejects) + (unsure_[st].orders ? " less up to " + std::to_string(unsure_[st].orders) : ""));
     }
-    // gap and bad range reports, in order, and a stale record after the first
-    std::vector<const Record*> gap_records, stale_records;
-    for (const Record& r : seen.records) {
-      int kind = int((r.word(0) >> 4) & 0xF);
-      if (kind == 4) gap_records.push_back(&r);
-      if (kind == 5) stale_records.push_back(&r);
+    if (checks.exact && !seen.was_full) {
+      if (sent.size() != orders.size() || aborted.size() != cut.size() + early.size() || late.size() != failed.size())
+        fail(name + " ring holds " + std::to_string(sent.size()) + " sent, " + std::to_string(aborted.size()) +
+             " aborted and " + std::to_string(late.size()) + " late-fail records for " + std::to_string(orders.size()) +
+             " orders sent, " + std::to_string(cut.size() + early.size()) + " aborted and " +
+             std::to_string(failed.size()) + " late-failed");
     }
-    if (!seen.was_full) {
+
+    // Gap and bad range reports, in order, each with its stale record. With
+    // the exact checks a record may be missing only where a newer one of its
+    // kind and feed follows, which may have replaced it, and RING_DROP counts
+    // it. With the stale checks none may be missing.
+    if (!seen.was_full && !checks.exact && !checks.stale) {
       if (gap_records.size() != model_.gaps.size())
-        fail("strategy " + std::to_string(st) + " ring holds " + std::to_string(gap_records.size()) +
-             " gap records, the model reported " + std::to_string(model_.gaps.size()));
+        fail(name + " ring holds " + std::to_string(gap_records.size()) + " gap records, the model reported " +
+             std::to_string(model_.gaps.size()));
       for (size_t i = 0; i < std::min(gap_records.size(), model_.gaps.size()); i++) {
         const Record& r = *gap_records[i];
         const ModelGap& gap = model_.gaps[i];
         if (int((r.word(0) >> 8) & 0xF) != gap.cause || r.word(1) != gap.first || r.word(2) != gap.last ||
             int((r.word(3) >> 8) & 1) != gap.feed)
-          fail("strategy " + std::to_string(st) + " gap record " + std::to_string(i) + ": cause " +
-               std::to_string((r.word(0) >> 8) & 0xF) + " range " + std::to_string(r.word(1)) + " to " +
-               std::to_string(r.word(2)) + ", model cause " + std::to_string(gap.cause) + " range " +
-               std::to_string(gap.first) + " to " + std::to_string(gap.last));
+          fail(name + " gap record " + std::to_string(i) + ": cause " + std::to_string((r.word(0) >> 8) & 0xF) +
+               " range " + std::to_string(r.word(1)) + " to " + std::to_string(r.word(2)) + ", model cause " +
+               std::to_string(gap.cause) + " range " + std::to_string(gap.first) + " to " + std::to_string(gap.last));
       }
-      if (!model_.gaps.empty() && stale_records.empty())
-        fail("strategy " + std::to_string(st) + " ring holds no stale record");
+      if (!model_.gaps.empty() && stale_records.empty()) fail(name + " ring holds no stale record");
+    } else if (!seen.was_full) {
+      uint32_t replaced = 0;
+      for (int kind : {4, 5}) {
+        const std::vector<const Record*>& records = kind == 4 ? gap_records : stale_records;
+        const char* label = kind == 4 ? " gap record" : " stale record";
+        auto matches = [&](const Record& r, const ModelGap& gap) {
+          bool same = int((r.word(0) >> 8) & 0xF) == gap.cause && int((r.word(3) >> 8) & 1) == gap.feed;
+          if (kind == 4) return same && r.word(1) == gap.first && r.word(2) == gap.last;
+          return same && (r.word(0) >> 16) == gap.generation;
+        };
+        size_t next = 0;
+        for (size_t i = 0; i < model_.gaps.size(); i++) {
+          const ModelGap& gap = model_.gaps[i];
+          if (next < records.size() && matches(*records[next], gap)) {
+            next++;
+            continue;
+          }
+          bool newer = false;
+          for (size_t j = i + 1; j < model_.gaps.size(); j++) newer = newer || model_.gaps[j].feed == gap.feed;
+          if (newer && !checks.stale) {
+            replaced++;
+            continue;
+          }
+          std::string found = "none";
+          if (next < records.size()) {
+            const Record& r = *records[next];
+            found = "cause " + std::to_string((r.word(0) >> 8) & 0xF) + " count " + std::to_string(r.word(0) >> 16) +
+                    " range " + std::to_string(r.word(1)) + " to " + std::to_string(r.word(2));
+          }
+          fail(name + " ring holds no" + label + " of stale cause " + std::to_string(i + 1) + " (feed " +
+               std::to_string(gap.feed) + " cause " + std::to_string(gap.cause) + " range " + std::to_string(gap.first) +
+               " to " + std::to_string(gap.last) + " generation " + std::to_string(gap.generation) + "), next " +
+               found);
+        }
+        if (next < records.size())
+          fail(name + " ring holds " + std::to_string(records.size() - next) + label + "s that no stale cause of the "
+               "model explains");
+      }
+      ring.drops = replaced;
+    }
+
+    // Feed events have no stamp, price, quantity, order ID or session, a
+    // gap or stale record no line and a gap or dead record no count.
+    if (checks.fields) {
+      for (size_t i = 0; i < seen.records.size(); i++) {
+        const Record& r = seen.records[i];
+        int kind = int((r.word(0) >> 4) & 0xF);
+        if (kind != 4 && kind != 5 && kind != 8) continue;
+        uint32_t word3 = r.word(3) & ~(kind == 8 ? 0x300u : 0x100u);
+        bool count = kind != 5 && (r.word(0) >> 16) != 0;
+        if (stamp(r, 16) || stamp(r, 24) || !zero(r, 32, 48) || word3 || count || (kind == 8 && ((r.word(0) >> 8) & 0xF) != 6))
+          fail(name + " record " + std::to_string(i) + " of kind " + std::to_string(kind) + ": word0 " +
+               hex32(r.word(0)) + " word3 " + hex32(r.word(3)) + " receive stamp " + std::to_string(stamp(r, 16)) +
+               " transmit stamp " + std::to_string(stamp(r, 24)) + ", price to TCP sequence " +
+               (zero(r, 32, 48) ? "0" : "not 0"));
+      }
     }
     std::printf("strategy %d ring: %zu records, %zu sent, %llu rejects in records, %llu other\n", st,
                 seen.records.size(), sent.size(), (unsigned long long)reject_records, (unsigned long long)others);
   }
+  if (early_seen < checks.early)
+    fail(std::to_string(early_seen) + " session records of orders aborted before their Start, the test needs " +
+         std::to_string(checks.early));
+  std::printf("session records of orders aborted before their Start: %d\n", early_seen);
+}
+
+// A session record of an aborted order that the wire never carried belongs
+// to an order whose bad verdict the harness settled as dropped or aborted
+// after its grant. The record decides it was aborted.
+int Harness::early_order(int session, size_t index, const Record& r) {
+  auto known = early_records_.find({session, index});
+  if (known != early_records_.end()) return known->second;
+  early_.resize(model_.orders.size(), 0);
+  may_abort_.resize(model_.orders.size(), 0);
+  for (size_t i = 0; i < model_.orders.size(); i++) {
+    ModelOrder& order = model_.orders[i];
+    if (!may_abort_[i] || early_[i] || order.session != session) continue;
+    if (int((r.word(0) >> 12) & 0xF) != order.strat || r.word(8) != order.price || r.word(9) != order.qty) continue;
+    early_[i] = 1;
+    early_records_[{session, index}] = int(i);
+    model_.undo_reject(order.strat, kRejFrameBad);
+    model_.add_aborted(order.strat);
+    Unsure& unsure = unsure_[order.strat];
+    unsure.orders--;
+    unsure.may_abort--;
+    if (order.optional) unsure.may_vanish--;
+    orders_bad_dropped_--;
+    orders_aborted_++;
+    return int(i);
+  }
+  return -1;
+}
+
+// nanoseconds from the block's clock, which starts at 0 as the block leaves
+// reset and the run never steers
+void Harness::check_stamp(const std::string& what, uint64_t stamp, uint64_t cycle) {
+  if (clock_steered_ || cycle == 0) return;
+  double ns_per_cycle = double(UT_TR_INCR_NOMINAL) / double(1u << 24);
+  double want = double(int64_t(cycle) - int64_t(reset_release_ + 2)) * ns_per_cycle;
+  if (std::fabs(double(int64_t(stamp)) - want) > double(kStampSlackCycles) * ns_per_cycle + 1.0)
+    fail(what + " stamp " + std::to_string(int64_t(stamp)) + " ns, the clock read " + std::to_string(int64_t(want)) +
+         " ns in cycle " + std::to_string(cycle));
+}
+
+uint64_t Harness::rx_start(int frame_id) const {
+  if (frame_id < 0 || size_t(frame_id) >= driven_.size()) return 0;
+  for (const RxSent& sent : rx_[driven_[size_t(frame_id)].port].sent)
+    if (sent.id == frame_id) return sent.start_cycle;
+  return 0;
 }
 
 // ----------------------------------------------------------------------------
@@ -2062,7 +2396,7 @@ bool Harness::parse_line(const std::string& line) {
       AxilAccess a;
       a.write = true;
       a.addr = addr;
-      a.data = uint32_t(seen.head & UT_RING_INDEX_MASK);
+      a.data = uint32_t(seen.readable() & UT_RING_INDEX_MASK);
       a.user = user;
       axil_.push(a);
       return true;
@@ -2082,7 +2416,7 @@ bool Harness::parse_line(const std::string& line) {
         *next = cycle_ + 1 + rng_() % (2 * period);
         RingSeen& seen = session ? session_seen_[index] : strat_seen_[index];
         RingConfig& ring = session ? model_.session_ring(index) : model_.strat_ring(index);
-        uint32_t unread = uint32_t((seen.head - ring.tail) & UT_RING_INDEX_MASK);
+        uint32_t unread = uint32_t((seen.readable() - ring.tail) & UT_RING_INDEX_MASK);
         if (unread == 0) return;
         *busy = true;
         AxilAccess a;
@@ -2156,11 +2490,102 @@ bool Harness::parse_line(const std::string& line) {
              std::to_string(kind) + ", expected " + std::to_string(count));
       return true;
     });
-  } else if (op == "rings" && words.size() == 1) {
+  } else if (op == "rings") {
+    // with fields, every field of every record; with exact, one record for
+    // each order event the block owes a ring with room; with stale, also for
+    // each stale cause; early=N wants at least N session records of orders
+    // aborted before their Start
+    RingChecks checks;
+    for (size_t i = 1; i < words.size(); i++) {
+      if (words[i] == "fields") checks.fields = true;
+      else if (words[i] == "exact") checks.exact = true;
+      else if (words[i] == "stale") checks.stale = checks.exact = true;
+      else return false;
+    }
+    checks.early = int(key("early", 0));
     steps_.push_back([=]() {
-      check_rings();
+      check_rings(checks);
       return true;
     });
+  } else if (op == "record" && words.size() == 3 && (words[1] == "strategy" || words[1] == "session")) {
+    // Fields of one record of a ring: the nth record of a kind of a strategy
+    // ring, or the nth record of a session ring. Fields are named as in the
+    // record layouts.
+    struct Field {
+      const char* name;
+      int offset, lsb, width;
+    };
+    static const Field strategy_fields[] = {
+        {"phase", 0, 0, 1},   {"cause", 0, 8, 4},   {"strat", 0, 12, 4}, {"count", 0, 16, 16},
+        {"seq", 4, 0, 32},    {"last", 8, 0, 32},   {"session", 12, 0, 4}, {"feed", 12, 8, 1},
+        {"line", 12, 9, 1},   {"rx", 16, 0, 64},    {"tx", 24, 0, 64},   {"price", 32, 0, 32},
+        {"qty", 36, 0, 32},   {"clord", 40, 0, 32}, {"tcp", 44, 0, 32}};
+    static const Field session_fields[] = {
+        {"phase", 0, 0, 1},  {"frame", 0, 4, 2}, {"aborted", 0, 8, 1}, {"strat", 0, 12, 4},
+        {"length", 0, 16, 16}, {"tcp", 4, 0, 32}, {"clord", 8, 0, 32}, {"session", 12, 0, 4},
+        {"tx", 16, 0, 64},   {"rx", 24, 0, 64},  {"price", 32, 0, 32}, {"qty", 36, 0, 32}};
+    bool session = words[1] == "session";
+    int index = int(number(words[2]));
+    int kind = int(key("kind", -1));
+    size_t nth = size_t(key("nth", 0));
+    std::vector<std::pair<Field, uint64_t>> want;
+    for (const auto& entry : keys) {
+      if (entry.first == "kind" || entry.first == "nth") continue;
+      const Field* found = nullptr;
+      for (const Field& f : session ? std::vector<Field>(std::begin(session_fields), std::end(session_fields))
+                                    : std::vector<Field>(std::begin(strategy_fields), std::end(strategy_fields)))
+        if (entry.first == f.name) found = &f;
+      if (!found) return false;
+      want.push_back({*found, number(entry.second)});
+    }
+    if (!session && kind < 0) return false;
+    std::string label = line;
+    steps_.push_back([=]() {
+      const RingSeen& seen = session ? session_seen_[index] : strat_seen_[index];
+      size_t seen_of_kind = 0;
+      for (const Record& r : seen.records) {
+        if (!session && int((r.word(0) >> 4) & 0xF) != kind) continue;
+        if (seen_of_kind++ != nth) continue;
+        for (const auto& field : want) {
+          uint64_t value = 0;
+          for (int b = 7; b >= 0; b--) value = value << 8 | r.bytes[size_t(field.first.offset + b)];
+          value = (value >> field.first.lsb) & (field.first.width == 64 ? ~0ull : (1ull << field.first.width) - 1);
+          if (value != field.second)
+            fail(label + ": " + field.first.name + " is " + std::to_string(value) + ", expected " +
+                 std::to_string(field.second));
+        }
+        return true;
+      }
+      fail(label + ": the ring holds " + std::to_string(seen_of_kind) + " such records");
+      return true;
+    });
+  } else if (op == "tx-stall" && words.size() == 2) {
+    // From now on the PCS of an order port is not ready for `cycles` cycles
+    // from `after` cycles past the end of each frame, so that the next grant
+    // waits longer for its Start.
+    int line = kFeedPorts + int(number(words[1]));
+    uint64_t after = uint64_t(key("after", 0)), cycles = uint64_t(key("cycles", 1));
+    auto counted = std::make_shared<size_t>(0);
+    auto from = std::make_shared<uint64_t>(kNever);
+    steps_.push_back([=]() {
+      *counted = tx_[line].frames.size();
+      watchers_.push_back([=]() {
+        const std::vector<TxFrame>& frames = tx_[line].frames;
+        if (frames.size() < *counted) *counted = frames.size();
+        if (frames.size() > *counted) {
+          *counted = frames.size();
+          *from = frames.back().end_cycle + after;
+        }
+        if (*from != kNever && cycle_ >= *from && cycle_ < *from + cycles) tx_[line].gaps().force_gap();
+      });
+      return true;
+    });
+  } else if (op == "memory-error" && words.size() == 3 && words[1] == "session") {
+    // the host memory answers SLVERR to the given write into a session ring
+    MemoryError error;
+    error.session = int(number(words[2]));
+    error.write = uint64_t(key("write", 1));
+    memory_errors_.push_back(error);
   } else if (op == "lossless" && words.size() == 1) {
     // every generated message delivered, unless a packet was lost on both lines
     steps_.push_back([=]() {
@@ -3053,6 +3478,9 @@ void Harness::match_orders(bool final) {
     sent.aborted = frame.aborted;
     sent.start = frame.start_cycle;
     sent.end = frame.end_cycle;
+    if (frame.bytes.size() >= 42)
+      sent.tcp_seq = uint32_t(frame.bytes[38]) << 24 | uint32_t(frame.bytes[39]) << 16 |
+                     uint32_t(frame.bytes[40]) << 8 | frame.bytes[41];
 
     // A frame is cut only for a bad verdict or a soft reset of its port.
     {
@@ -3068,6 +3496,8 @@ void Harness::match_orders(bool final) {
       record.price = order.price;
       record.qty = order.qty;
       record.aborted = frame.aborted;
+      record.start = frame.start_cycle;
+      record.order = found;
       session_frames_[order.session].push_back(record);
       if (!frame.aborted) {
         if (strat_sent_.size() < size_t(kStrats)) strat_sent_.resize(kStrats);
@@ -3342,6 +3772,13 @@ Harness::WaitBound Harness::order_waits(const ModelOrder& order, size_t index, i
     auto after = std::upper_bound(tails.begin(), tails.end(), start);
     if (after != tails.begin() && *(after - 1) >= decide) waits.push_back({kExcludedRingTail, *(after - 1)});
   }
+  // and one held by a write error waits for the host to clear it
+  for (uint64_t error : ring_errors_[order.session]) {
+    if (error > start) break;
+    const std::vector<uint64_t>& clears = clear_responses_[order.session];
+    auto clear = std::upper_bound(clears.begin(), clears.end(), error);
+    if (clear != clears.end() && *clear >= decide && *clear <= start) waits.push_back({kExcludedRingError, *clear});
+  }
   for (const auto& span : reset_spans_[port])
     if (span.first <= start && span.second >= decide) {
       waits.push_back({kExcludedSoftReset, span.second == ~0ull ? start : span.second + 2});
@@ -3507,6 +3944,8 @@ void Harness::settle_verdicts(bool final) {
     } else if (sent.on_wire) {
       model_.outcome[i] = kOutcomeLateFail;
       orders_late_failed_++;
+      if (strat_late_.size() < size_t(kStrats)) strat_late_.resize(kStrats);
+      strat_late_[size_t(order.strat)].push_back(int(i));
       if (sent.end > verdict + kVerdictSlack)
         fail(std::string(what) + " was sent whole to cycle " + std::to_string(sent.end) + " instead of aborted");
       for (int killed : model_.late_fail(int(i), verdict)) {
@@ -3532,6 +3971,10 @@ void Harness::settle_verdicts(bool final) {
                     (unsigned long long)order.decide_cycle, order.bad ? ", own frame bad" : "",
                     order.leg_bad ? ", leg frame bad" : "", order.optional ? ", optional" : "",
                     order.held ? ", held" : "", may_vanish ? ", may vanish" : "");
+      if (may_abort) {
+        may_abort_.resize(model_.orders.size(), 0);
+        may_abort_[i] = 1;
+      }
       if (may_vanish || may_abort) {
         Unsure& unsure = unsure_[order.strat];
         unsure.orders++;
@@ -3820,7 +4263,8 @@ int Harness::run() {
               "given to a later identical order because an earlier one could not have been sent so late\n",
               excluded_flagged_, later_identical_);
   for (const char* name : {kExcludedPending, kExcludedHole, kExcludedDecoder, kExcludedHeldOther, kExcludedPortBusy,
-                           kExcludedRingTail, kExcludedThrottle, kExcludedSoftReset, kExcludedFeedPair}) {
+                           kExcludedRingTail, kExcludedThrottle, kExcludedSoftReset, kExcludedFeedPair,
+                           kExcludedRingError}) {
     auto worst = excluded_worst_.find(name);
     if (worst == excluded_worst_.end())
       std::printf("reaction excluded %s max - cycles, 0 late orders\n", name);

@@ -1385,7 +1385,8 @@ void Model::report(int f, int cause, uint32_t first, uint32_t fin, uint64_t cycl
   feed.gap_count++;
   feed.gap_first = first;
   feed.gap_last = fin - 1;
-  gaps.push_back({f, cause, first, fin - 1, cycle});
+  // the cause's own generation follows in new_cause
+  gaps.push_back({f, cause, first, fin - 1, cycle, (feed.generation + 1) & 0xFF});
 }
 
 void Model::new_cause(int f, uint64_t cycle, uint64_t leg_from) {

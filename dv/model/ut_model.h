@@ -217,6 +217,7 @@ struct ModelGap {
   int cause = 0;
   uint32_t first = 0, last = 0;
   uint64_t cycle = 0;
+  uint32_t generation = 0;            // stale generation after the cause
 };
 
 // ----------------------------------------------------------------------------
@@ -251,6 +252,11 @@ class Model {
     strat_[strat].reason_count[reason]++;
   }
   void add_aborted(int strat) { strat_[strat].aborted++; }
+  // an order taken as rejected was aborted after its grant instead
+  void undo_reject(int strat, int reason) {
+    strat_[strat].rejects--;
+    strat_[strat].reason_count[reason]--;
+  }
   // The order was sent as its first way (0) or as one of its alternatives,
   // which settles what its message added to EXTRA.
   void resolve(int order, size_t way);
