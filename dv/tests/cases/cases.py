@@ -2604,6 +2604,255 @@ def ring_feed_sent(s, out):
 
 
 # ----------------------------------------------------------------------------
+# Ring records: write errors, replaced records and record fields
+# ----------------------------------------------------------------------------
+SESSION_REG = 0x2000
+RING_HEAD, RING_STATUS, RING_DROP = 0x14, 0x1C, 0x218
+SND_NXT_0 = 0x10000000
+CYCLE_NS = 3.103
+
+
+def cycle_pcap(out, name, payloads, cycles, feed=0):
+    """Feed frames a given number of cycles apart, in a nanosecond pcap."""
+    frames = [feed_frame(p, feed=feed) for p in payloads]
+    for n, frame in enumerate(frames):
+        frame.time = n * cycles * CYCLE_NS / 1e9
+    wrpcap(os.path.join(out, name + ".pcap"), frames, nano=True)
+    return name + ".pcap"
+
+
+def every_ring(s, log2_size=8):
+    """An event ring for every strategy and a transmit ring for session 0."""
+    for st in range(s.build["strats"]):
+        strat_ring(s, st, log2_size)
+    session_ring(s, 0, log2_size)
+
+
+@case
+def ring_session_error(s, out):
+    # The host memory answers SLVERR to the second record of session 0's
+    # ring. The session is held with the error bit set, so orders 3 and 4
+    # wait in the strategy's queue, and RING_HEAD stays on the failed
+    # record. Once the host clears the error, the failed record is written
+    # again to its own slot and three more orders follow: seven frames,
+    # seven records and no hole.
+    firing_setup(s, (0,))
+    session_ring(s, 0, 12)
+    s.emit("memory-error session 0 write=2")
+    frames = [packet_payload(LAYOUT_A, n, [quote_at(0, 10000 + n, 99)]) for n in range(7)]
+    s.emit("feed %s lines=a" % cycle_pcap(out, "ring_session_error_0", frames[:4], 200))
+    s.emit("wait 1500")
+    s.read(SESSION_REG + RING_STATUS, val=3)
+    s.read(SESSION_REG + RING_HEAD, val=1)
+    s.read(Script.strat_window(0, 0x200), val=2)
+    s.write(SESSION_REG + RING_STATUS, 3)
+    s.emit("wait 300")
+    s.emit("feed %s lines=a" % cycle_pcap(out, "ring_session_error_1", frames[4:], 200))
+    s.emit("drain")
+    s.emit("rings fields stale")
+    for n in range(7):
+        s.emit("record session 0 nth=%d aborted=0 strat=0 tcp=0x%x clord=%d" % (n, SND_NXT_0 + 24 * n, n))
+    s.read(SESSION_REG + RING_HEAD, val=7)
+    s.read(SESSION_REG + RING_STATUS, val=1)
+    counters(s, 0, orders=7)
+
+
+@case
+def ring_abort_then_sent(s, out):
+    # Sixteen rounds. Line A's copy of a packet fails its FCS while the
+    # order of its first quote is on the wire, which cuts it. The host
+    # clears stale at once, and line B's copy, 60 to 130 cycles behind,
+    # fires the same order again on the same port, sent whole while the gap
+    # and stale records of the bad copy may still wait for every strategy's
+    # ring. Strategy 0's ring keeps an aborted and a sent record of every
+    # round, and nothing is dropped.
+    firing_setup(s, (0,))
+    long_template(s, 0)
+    every_ring(s)
+    rng = random.Random(4501)
+    for n in range(16):
+        msgs = [quote_at(0, 10000 + n, 99)] + [quote_at(0, 9000 + m, 5) for m in range(5)]
+        pcap = pcap_of(out, "ring_abort_then_sent_%d" % n, [packet_payload(LAYOUT_A, 6 * n, msgs)])
+        s.emit("feed %s lines=ab skew=%d bada=0" % (pcap, rng.randint(60, 130)))
+        s.emit("wait 60")
+        s.emit("clear 0")
+        s.emit("wait 600")
+    s.emit("drain")
+    s.emit("rings fields stale")
+    s.emit("records 0 kind=3 count=16")
+    s.emit("records 0 kind=1 count=16")
+    s.read(Script.strat_window(0, RING_DROP), val=0)
+    counters(s, 0, orders=16, aborted=16)
+
+
+@case
+def ring_sent_then_abort(s, out):
+    # Twelve pairs. A bad frame on line A queues its gap and stale records for
+    # every strategy's ring, and the host's CLEAR starts two packets on line
+    # A at once. The first packet's quote fires an order that is sent whole,
+    # and the second packet's quote an order on the same port, which its own
+    # bad FCS cuts. Line B's copies, 10 cycles behind, repair the bad frames
+    # while the feed is stale. Strategy 0's ring keeps the sent and the
+    # aborted record of every pair, and nothing is dropped.
+    firing_setup(s, (0,))
+    every_ring(s)
+    beat = message(LAYOUT_A, "beat")
+    for n in range(12):
+        seq = 7 * n
+        spoiled = packet_payload(LAYOUT_A, seq, [beat])
+        first = packet_payload(LAYOUT_A, seq + 1, [quote_at(0, 10000 + n, 99)])
+        second = packet_payload(LAYOUT_A, seq + 2, [quote_at(0, 11000 + n, 99)] +
+                                [quote_at(0, 9000 + m, 5) for m in range(4)])
+        s.emit("feed %s lines=ab skew=10 bada=0" % pcap_of(out, "ring_sent_then_abort_%da" % n, [spoiled]))
+        s.emit("wait 35")
+        pcap = pcap_of(out, "ring_sent_then_abort_%db" % n, [first, second], spacing=None)
+        s.emit("feed %s lines=ab skew=10 bada=1 after=write" % pcap)
+        s.emit("clear 0")
+        s.emit("wait 150")
+        s.emit("clear 0")
+        s.emit("wait 300")
+    s.emit("drain")
+    # A gap or stale record that waits when the next cause of the feed comes
+    # may be replaced by it, and RING_DROP counts it.
+    s.emit("rings fields exact")
+    s.emit("records 0 kind=1 count=12")
+    s.emit("records 0 kind=3 count=12")
+    s.read(Script.strat_window(0, RING_DROP))
+    counters(s, 0, orders=12, aborted=12)
+
+
+@spread_case
+def ring_two_strats_port(s, out):
+    # 33 rounds. A bad frame on feed 1 queues its gap and stale records for
+    # all 16 strategies. Then one feed 0 packet fires strategy 1 and then
+    # strategy 2, whose sessions share order port 0, and both orders are
+    # sent whole. Each ring keeps a sent record of every order, and nothing
+    # is dropped.
+    firing_setup(s, (1, 2), slot=lambda st, instr: firing_slot(st, instr, size=96 + st))
+    every_ring(s)
+    beat = message(LAYOUT_A, "beat")
+    for n in range(33):
+        bad = pcap_of(out, "ring_two_strats_port_c%d" % n, [packet_payload(LAYOUT_A, n, [beat])], feed=1)
+        s.emit("feed %s lines=cd skew=10 bada=0" % bad)
+        s.emit("wait 30")
+        pair = packet_payload(LAYOUT_A, 2 * n, [quote_at(0, 10000 + n, 97), quote_at(0, 10100 + n, 98)])
+        s.emit("feed %s lines=ab skew=100" % pcap_of(out, "ring_two_strats_port_a%d" % n, [pair]))
+        s.emit("wait 300")
+        s.emit("clear 1")
+        s.emit("wait 200")
+    s.emit("drain")
+    s.emit("rings fields stale")
+    for st in (1, 2):
+        s.emit("records %d kind=1 count=33" % st)
+        s.read(Script.strat_window(st, RING_DROP), val=0)
+        counters(s, st, orders=33)
+
+
+@case
+def ring_late_fail_fields(s, out):
+    # The second order has ended long before its deciding frame fails its
+    # FCS. The late-fail record carries the message sequence, the TCP
+    # sequence number sent in bytes 44 to 47, no client order ID and both
+    # stamps.
+    verdict_setup(s)
+    strat_ring(s, 0, 6)
+    session_ring(s, 0, 6)
+    tail = [quote_at(0, 9000 + m, 5) for m in range(60)]
+    s.emit("feed %s lines=a" % pcap_of(out, "ring_late_fail_fields_0",
+                                       [packet_payload(LAYOUT_A, 0, [quote_at(0, 10000, 99)])]))
+    s.emit("drain")
+    s.emit("feed %s lines=a bada=0" % pcap_of(out, "ring_late_fail_fields_1",
+                                              [packet_payload(LAYOUT_A, 1, [quote_at(0, 10001, 99)] + tail)]))
+    s.emit("drain")
+    s.emit("wait 1000")
+    s.emit("rings fields stale")
+    # a 124-byte order carries 70 payload bytes
+    s.emit("record strategy 0 kind=6 nth=0 strat=0 cause=0 count=0 seq=1 clord=0 tcp=0x%x" % (SND_NXT_0 + 70))
+    s.emit("record session 0 nth=1 aborted=0 tcp=0x%x clord=1" % (SND_NXT_0 + 70))
+    counters(s, 0, orders=2, late_fail=1, aborted=0)
+
+
+@case
+def ring_feed_fields(s, out):
+    # A hole that times out, then line A alone carries 46 packets of 91
+    # quotes so that line B falls 4,096 messages behind and is dead. The
+    # gap, stale and dead records carry no stamp, and the gap record no
+    # count. The stale record holds generation 1.
+    arb_setup(s, hole_timeout=5000)
+    strat_ring(s, 0, 8)
+    frames = four_quotes(0, 7)
+    s.emit("feed %s lines=a" % pcap_of(out, "ring_feed_fields_0", frames[:3] + frames[4:]))
+    s.emit("wait 9500")
+    gap_regs(s, 0x101, 1, 12, 15)
+    big = [packet_payload(LAYOUT_A, 28 + 91 * n, [quote_at(0, 9000 + m, 5) for m in range(91)]) for n in range(46)]
+    s.emit("feed %s lines=a" % pcap_of(out, "ring_feed_fields_1", big, spacing=None))
+    s.emit("drain")
+    gap_regs(s, 0x20101, 1)
+    s.emit("rings fields stale")
+    s.emit("record strategy 0 kind=4 nth=0 cause=3 count=0 seq=12 last=15 rx=0 tx=0 price=0 qty=0 clord=0 tcp=0")
+    s.emit("record strategy 0 kind=5 nth=0 cause=3 count=1 rx=0 tx=0 price=0 qty=0 clord=0 tcp=0")
+    s.emit("record strategy 0 kind=8 nth=0 cause=6 count=0 rx=0 tx=0 price=0 qty=0 clord=0 tcp=0")
+    counters(s, 0, orders=3)
+
+
+@case
+def ring_abort_early(s, out):
+    # 32 rounds. A good packet fires a 124-byte order of strategy 1, and the
+    # next packet, bad on line A, fires strategy 0 on the same port with its
+    # quote followed by 10 to 25 beats. The PCS holds the port for 4 cycles
+    # after each frame, so the verdict meets strategy 0's order in its
+    # queue, between its grant and its Start, or on the wire. Line B's
+    # copies, 200 cycles behind, fire strategy 0 again after the host's
+    # CLEAR. The session record of an order aborted before its Start has no
+    # transmit stamp, nor has its aborted record.
+    firing_setup(s, (0, 1), slot=lambda st, instr: firing_slot(st, instr, size=99 - st))
+    long_template(s, 1)
+    for st in (0, 1):
+        strat_ring(s, st, 8)
+        session_ring(s, st, 8)
+    s.emit("tx-stall 0 after=0 cycles=4")
+    beat = message(LAYOUT_A, "beat")
+    seq = 0
+    for n in range(32):
+        spoiled = [quote_at(0, 10000 + n, 99)] + [beat] * (10 + n % 16)
+        payloads = [packet_payload(LAYOUT_A, seq, [quote_at(0, 12000 + n, 98)]), packet_payload(LAYOUT_A, seq + 1, spoiled)]
+        seq += 1 + len(spoiled)
+        pcap = pcap_of(out, "ring_abort_early_%d" % n, payloads, spacing=None)
+        s.emit("feed %s lines=ab skew=200 bada=1" % pcap)
+        s.emit("wait 150")
+        s.emit("clear 0")
+        s.emit("wait 500")
+    s.emit("drain")
+    s.emit("rings fields stale early=1")
+    for st in (0, 1):
+        s.read(Script.strat_window(st, RING_DROP), val=0)
+        counters(s, st, orders=32)
+
+
+@case
+def ring_stale_causes(s, out):
+    # Three stale causes before any CLEAR: two decoded packets that fail
+    # their FCS on line A, each repaired by line B, then a hole on line A
+    # that times out. Each cause writes its gap record and a stale record
+    # with its own generation, 1, 2 and 3, and nothing is dropped.
+    arb_setup(s, hole_timeout=3000)
+    strat_ring(s, 0, 6)
+    frames = four_quotes(0, 9)
+    s.emit("feed %s lines=ab skew=150 bada=1" % pcap_of(out, "ring_stale_causes_0", frames[:3]))
+    s.emit("drain")
+    s.emit("feed %s lines=ab skew=150 bada=1" % pcap_of(out, "ring_stale_causes_1", frames[3:6]))
+    s.emit("drain")
+    s.emit("feed %s lines=a" % pcap_of(out, "ring_stale_causes_2", frames[7:9]))
+    s.emit("wait 6000")
+    s.emit("drain")
+    gap_regs(s, 0x301, 3, 24, 27)
+    s.emit("rings fields stale")
+    for n, cause in enumerate((5, 5, 3)):
+        s.emit("record strategy 0 kind=5 nth=%d cause=%d count=%d" % (n, cause, n + 1))
+    s.read(Script.strat_window(0, RING_DROP), val=0)
+
+
+# ----------------------------------------------------------------------------
 # Driver
 # ----------------------------------------------------------------------------
 def main():
