@@ -1795,7 +1795,8 @@ void Harness::check_rings(const RingChecks& checks) {
       }
       if (int((r.word(0) >> 12) & 0xF) != st && (kind <= 3 || kind == 6))
         fail(name + " ring holds a record of strategy " + std::to_string((r.word(0) >> 12) & 0xF));
-      if (checks.fields && !zero(r, 48, 64)) fail(name + " record of kind " + std::to_string(kind) + " with bytes 48 to 63 set");
+      if (checks.fields && !zero(r, 48, 64))
+        fail(name + " record of kind " + std::to_string(kind) + " with bytes 48 to 63 set");
       if (kind == 1) sent.push_back(&r);
       else if (kind == 2) rejected[(r.word(0) >> 8) & 0xF] += r.word(0) >> 16;
       if (kind == 2 && opt_.verbose)
@@ -1964,9 +1965,9 @@ void Harness::check_rings(const RingChecks& checks) {
                     " range " + std::to_string(r.word(1)) + " to " + std::to_string(r.word(2));
           }
           fail(name + " ring holds no" + label + " of stale cause " + std::to_string(i + 1) + " (feed " +
-               std::to_string(gap.feed) + " cause " + std::to_string(gap.cause) + " range " + std::to_string(gap.first) +
-               " to " + std::to_string(gap.last) + " generation " + std::to_string(gap.generation) + "), next " +
-               found);
+               std::to_string(gap.feed) + " cause " + std::to_string(gap.cause) + " range " +
+               std::to_string(gap.first) + " to " + std::to_string(gap.last) + " generation " +
+               std::to_string(gap.generation) + "), next " + found);
         }
         if (next < records.size())
           fail(name + " ring holds " + std::to_string(records.size() - next) + label + "s that no stale cause of the "
@@ -1984,7 +1985,8 @@ void Harness::check_rings(const RingChecks& checks) {
         if (kind != 4 && kind != 5 && kind != 8) continue;
         uint32_t word3 = r.word(3) & ~(kind == 8 ? 0x300u : 0x100u);
         bool count = kind != 5 && (r.word(0) >> 16) != 0;
-        if (stamp(r, 16) || stamp(r, 24) || !zero(r, 32, 48) || word3 || count || (kind == 8 && ((r.word(0) >> 8) & 0xF) != 6))
+        bool cause = kind == 8 && ((r.word(0) >> 8) & 0xF) != 6;
+        if (stamp(r, 16) || stamp(r, 24) || !zero(r, 32, 48) || word3 || count || cause)
           fail(name + " record " + std::to_string(i) + " of kind " + std::to_string(kind) + ": word0 " +
                hex32(r.word(0)) + " word3 " + hex32(r.word(3)) + " receive stamp " + std::to_string(stamp(r, 16)) +
                " transmit stamp " + std::to_string(stamp(r, 24)) + ", price to TCP sequence " +

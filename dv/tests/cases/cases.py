@@ -2815,7 +2815,8 @@ def ring_abort_early(s, out):
     seq = 0
     for n in range(32):
         spoiled = [quote_at(0, 10000 + n, 99)] + [beat] * (10 + n % 16)
-        payloads = [packet_payload(LAYOUT_A, seq, [quote_at(0, 12000 + n, 98)]), packet_payload(LAYOUT_A, seq + 1, spoiled)]
+        payloads = [packet_payload(LAYOUT_A, seq, [quote_at(0, 12000 + n, 98)]),
+                    packet_payload(LAYOUT_A, seq + 1, spoiled)]
         seq += 1 + len(spoiled)
         pcap = pcap_of(out, "ring_abort_early_%d" % n, payloads, spacing=None)
         s.emit("feed %s lines=ab skew=200 bada=1" % pcap)
