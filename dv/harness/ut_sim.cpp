@@ -263,7 +263,7 @@ class Harness {
   struct Sent {
     bool on_wire = false, aborted = false;
     uint64_t start = 0, end = 0;
-    uint32_t tcp_seq = 0;
+    uint32_t tcp_seq = 0, clord = 0;  // numbers the frame carried or would have carried
   };
   std::vector<Sent> sent_;
   std::vector<int> open_[kOrderPorts];
@@ -412,6 +412,7 @@ class Harness {
   struct MemoryError {
     int session = 0;
     uint64_t write = 0;               // counted from 1
+    uint64_t delay = 0;               // cycles to the response, 0 for the usual 2 to 20
   };
   struct RingChecks {
     bool fields = false;              // every field of every record
@@ -1529,7 +1530,7 @@ void Harness::check_host_rx(uint64_t min_drops) {
 // Event master: host memory
 // ----------------------------------------------------------------------------
 // Ready signals are random, and a write response comes 2 to 20 cycles after
-// the burst is complete.
+// the burst is complete, or later behind a delayed one.
 void Harness::axi_drive() {
   std::uniform_real_distribution<double> chance(0.0, 1.0);
   top_->m_axi_awready = chance(rng_) < opt_.axi_ready;
@@ -1607,8 +1608,11 @@ void Harness::axi_sample() {
       RingConfig& ring = model_.session_ring(k);
       if (!ring.enabled() || burst.addr < ring.base() || burst.addr >= ring.base() + 64 * ring.records()) continue;
       uint64_t write = session_seen_[k].writes.size() + 1;
-      for (const MemoryError& error : memory_errors_)
-        if (error.session == k && error.write == write) response.session = k;
+      for (const MemoryError& error : memory_errors_) {
+        if (error.session != k || error.write != write) continue;
+        response.session = k;
+        if (error.delay) response.ready = cycle_ + error.delay;
+      }
     }
     if (response.session >= 0) response.resp = kSlvErr;
     b_queue_.push_back(response);
@@ -1736,6 +1740,8 @@ void Harness::check_rings(const RingChecks& checks) {
       if (found >= 0) {
         const ModelOrder& order = model_.orders[size_t(found)];
         early_seen++;
+        sent_[size_t(found)].tcp_seq = r.word(1);
+        sent_[size_t(found)].clord = r.word(2);
         uint32_t seq = model_.session_snd_nxt(k), clord = model_.session_clord(k);
         bool seq_known = true, clord_known = true;
         if (next < frames.size()) {
@@ -1793,7 +1799,7 @@ void Harness::check_rings(const RingChecks& checks) {
         for (int i = 0; i < 12; i++) std::printf(" %08x", r.word(i));
         std::printf("\n");
       }
-      if (int((r.word(0) >> 12) & 0xF) != st && (kind <= 3 || kind == 6))
+      if (int((r.word(0) >> 12) & 0xF) != st && (kind <= 3 || kind == 6 || checks.fields))
         fail(name + " ring holds a record of strategy " + std::to_string((r.word(0) >> 12) & 0xF));
       if (checks.fields && !zero(r, 48, 64))
         fail(name + " record of kind " + std::to_string(kind) + " with bytes 48 to 63 set");
@@ -1840,6 +1846,12 @@ void Harness::check_rings(const RingChecks& checks) {
       claimed[size_t(found)] = 1;
       std::string what = name + " aborted record " + std::to_string(i);
       const ModelOrder& order = model_.orders[size_t(found)];
+      const Sent& frame = sent_[size_t(found)];
+      if (r.word(8) != order.price || r.word(9) != order.qty || r.word(10) != frame.clord ||
+          r.word(11) != frame.tcp_seq)
+        fail(what + ": price " + hex32(r.word(8)) + " qty " + hex32(r.word(9)) + " client order ID " +
+             hex32(r.word(10)) + " TCP sequence " + hex32(r.word(11)) + ", the frame's " + hex32(order.price) + " " +
+             hex32(order.qty) + " " + hex32(frame.clord) + " " + hex32(frame.tcp_seq));
       check_stamp(what + " receive", stamp(r, 16), rx_start(order.frame_id));
       if (sent_[size_t(found)].on_wire)
         check_stamp(what + " transmit", stamp(r, 24), sent_[size_t(found)].start);
@@ -2583,10 +2595,13 @@ bool Harness::parse_line(const std::string& line) {
       return true;
     });
   } else if (op == "memory-error" && words.size() == 3 && words[1] == "session") {
-    // the host memory answers SLVERR to the given write into a session ring
+    // The host memory answers SLVERR to the given write into a session ring,
+    // after `delay` cycles if given. Later responses wait behind it, because
+    // the event master uses one ID.
     MemoryError error;
     error.session = int(number(words[2]));
     error.write = uint64_t(key("write", 1));
+    error.delay = uint64_t(key("delay", 0));
     memory_errors_.push_back(error);
   } else if (op == "lossless" && words.size() == 1) {
     // every generated message delivered, unless a packet was lost on both lines
@@ -3480,9 +3495,6 @@ void Harness::match_orders(bool final) {
     sent.aborted = frame.aborted;
     sent.start = frame.start_cycle;
     sent.end = frame.end_cycle;
-    if (frame.bytes.size() >= 42)
-      sent.tcp_seq = uint32_t(frame.bytes[38]) << 24 | uint32_t(frame.bytes[39]) << 16 |
-                     uint32_t(frame.bytes[40]) << 8 | frame.bytes[41];
 
     // A frame is cut only for a bad verdict or a soft reset of its port.
     {
@@ -3501,6 +3513,8 @@ void Harness::match_orders(bool final) {
       record.start = frame.start_cycle;
       record.order = found;
       session_frames_[order.session].push_back(record);
+      sent.tcp_seq = record.seq;
+      sent.clord = record.clord;
       if (!frame.aborted) {
         if (strat_sent_.size() < size_t(kStrats)) strat_sent_.resize(kStrats);
         strat_sent_[size_t(order.strat)].push_back(found);

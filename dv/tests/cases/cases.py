@@ -2658,6 +2658,34 @@ def ring_session_error(s, out):
 
 
 @case
+def ring_session_error_behind(s, out):
+    # Four orders leave back to back, and the memory answers SLVERR to the
+    # second record of session 0's ring 80 cycles late, so the records of
+    # orders 3 and 4 are issued behind it. After the host clears the error,
+    # all three are written again from the failed slot, and the ring shows
+    # no hole.
+    firing_setup(s, (0,))
+    session_ring(s, 0, 12)
+    s.emit("memory-error session 0 write=2 delay=80")
+    quotes = [quote_at(0, 10000 + n, 99) for n in range(4)]
+    s.emit("feed %s lines=a" % pcap_of(out, "ring_session_error_behind_0", [packet_payload(LAYOUT_A, 0, quotes)]))
+    s.emit("wait 1000")
+    s.read(SESSION_REG + RING_STATUS, val=3)
+    s.read(SESSION_REG + RING_HEAD, val=1)
+    s.write(SESSION_REG + RING_STATUS, 3)
+    s.emit("wait 300")
+    s.emit("feed %s lines=a" % pcap_of(out, "ring_session_error_behind_1",
+                                       [packet_payload(LAYOUT_A, 4, [quote_at(0, 10004, 99)])]))
+    s.emit("drain")
+    s.emit("rings fields stale")
+    for n in range(5):
+        s.emit("record session 0 nth=%d aborted=0 strat=0 tcp=0x%x clord=%d" % (n, SND_NXT_0 + 24 * n, n))
+    s.read(SESSION_REG + RING_HEAD, val=5)
+    s.read(SESSION_REG + RING_STATUS, val=1)
+    counters(s, 0, orders=5)
+
+
+@case
 def ring_abort_then_sent(s, out):
     # Sixteen rounds. Line A's copy of a packet fails its FCS while the
     # order of its first quote is on the wire, which cuts it. The host
