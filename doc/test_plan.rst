@@ -235,33 +235,32 @@ there.
        ``reject_coalesce``, ``hist_totals``, ``window_isolation``,
        ``ring_feed_sent`` (spread)
    * - Ring records
-     - The host memory answers SLVERR to the second record of a session
-       ring. The session is held with ``RING_STATUS`` bit 1 set and
-       ``RING_HEAD`` on the failed record, and after the host clears the
-       error the record is written again to its own slot with the same
-       bytes. When the error response comes 80 cycles late, the records
-       issued behind the failed one are written again after it. An aborted
-       order followed on its port by a sent order, and a
-       sent order followed by an aborted one, each while the gap and stale
-       records of a bad frame wait, and two strategies of one order port
-       sending while feed 1's records wait (spread). Every sent, aborted and
-       late-fail record the block owes a ring with room is there, and
-       ``RING_DROP`` counts only gap and stale records that a newer one of
-       the feed may have replaced. Every field of every record is compared:
-       the ring's own strategy in every kind, the late-fail record's TCP
-       sequence number, the aborted record's price, quantity, client order
-       ID and TCP sequence number, gap, stale and dead records with no stamp
-       and a gap record with no count, stamps within
-       two cycles of the clock at their Start characters, and a transmit
-       stamp of 0 in the session and aborted records of an order aborted
-       before its Start, which the PCS reaches by holding the port for 4
-       cycles after each frame. Three stale causes before a ``CLEAR`` leave
-       three stale records with generations 1, 2 and 3.
+     - The host memory answers SLVERR to the second record of a session ring.
+       The session is held with ``RING_STATUS`` bit 1 set and ``RING_HEAD`` on
+       the failed record, and after the host clears the error the record is
+       written again to its own slot with the same bytes. When the error
+       response comes 80 cycles late, the records issued behind the failed one
+       are written again after it. An aborted order followed on its port by a
+       sent order, and a sent order followed by an aborted one, each while the
+       gap and stale records of a bad frame wait, and two strategies of one
+       order port sending while feed 1's records wait (spread). Every sent,
+       aborted and late-fail record the block owes a ring with room is there,
+       and ``RING_DROP`` counts only gap and stale records that a newer one of
+       the feed may have replaced. Every field of every record is compared: the
+       ring's own strategy in every kind, the late-fail record's TCP sequence
+       number, the aborted record's price, quantity, client order ID and TCP
+       sequence number, gap, stale and dead records with no stamp and a gap
+       record with no count, stamps within four cycles of the clock at their
+       Start characters and the two stamps of a record within a cycle of the
+       distance between its Start characters, a transmit stamp of 0 in the
+       session and aborted records of an order aborted before its Start, which
+       the PCS reaches by holding the port for 4 cycles after each frame. Three
+       stale causes before a ``CLEAR`` leave three stale records with
+       generations 1, 2 and 3.
      - ``ring_session_error``, ``ring_session_error_behind``,
-       ``ring_abort_then_sent``,
-       ``ring_sent_then_abort``, ``ring_late_fail_fields``,
-       ``ring_feed_fields``, ``ring_abort_early``, ``ring_stale_causes``
-       (both builds), ``ring_two_strats_port`` (spread)
+       ``ring_abort_then_sent``, ``ring_sent_then_abort``,
+       ``ring_late_fail_fields``, ``ring_feed_fields``, ``ring_abort_early``,
+       ``ring_stale_causes`` (both builds), ``ring_two_strats_port`` (spread)
    * - Way counters
      - Three ways of one strategy fire on one message in one cycle, and two
        ways of another strategy have a pair mismatch in one cycle, so the

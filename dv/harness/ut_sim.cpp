@@ -85,9 +85,11 @@ constexpr const char* kExcludedSoftReset = "soft-reset";
 constexpr const char* kExcludedFeedPair = "feed-pair-wait";
 constexpr const char* kExcludedRingError = "ring-error";
 
-// A stamp may differ from the clock at its Start by the rounding of the
-// 16-bit cycle conversion, which this many cycles cover.
-constexpr int64_t kStampSlackCycles = 2;
+// The harness knows the block's clock from its reset to within a few
+// cycles. Two stamps of one record are compared more closely, leaving only
+// the rounding of the 16-bit cycle conversion.
+constexpr double kStampSlackCycles = 4;
+constexpr double kStampPairSlackCycles = 1;
 // A grant decided before a session ring's error response may still start
 // after it, behind the longest frame on its port.
 constexpr uint64_t kHoldSlack = 2 + kLongestFrameCycles + 4;
@@ -427,6 +429,7 @@ class Harness {
   int early_order(int session, size_t index, const Record& record);
   std::map<std::pair<int, size_t>, int> early_records_;  // session record -> order
   void check_stamp(const std::string& what, uint64_t stamp, uint64_t cycle);
+  void check_stamps(const std::string& what, uint64_t rx, uint64_t rx_cycle, uint64_t tx, uint64_t tx_cycle);
   uint64_t rx_start(int frame_id) const;
   std::vector<MemoryError> memory_errors_;
   std::vector<uint64_t> ring_errors_[kSessions];     // error responses taken
@@ -1727,9 +1730,11 @@ void Harness::check_rings(const RingChecks& checks) {
       if (next < frames.size() && same(r, frames[next])) {
         const SessionFrame& frame = frames[next++];
         if (checks.fields) {
-          check_stamp(what + " transmit", stamp(r, 16), frame.start);
           if (frame.order >= 0)
-            check_stamp(what + " receive", stamp(r, 24), rx_start(model_.orders[size_t(frame.order)].frame_id));
+            check_stamps(what, stamp(r, 24), rx_start(model_.orders[size_t(frame.order)].frame_id), stamp(r, 16),
+                         frame.start);
+          else
+            check_stamp(what + " transmit", stamp(r, 16), frame.start);
         }
         continue;
       }
@@ -1852,12 +1857,14 @@ void Harness::check_rings(const RingChecks& checks) {
         fail(what + ": price " + hex32(r.word(8)) + " qty " + hex32(r.word(9)) + " client order ID " +
              hex32(r.word(10)) + " TCP sequence " + hex32(r.word(11)) + ", the frame's " + hex32(order.price) + " " +
              hex32(order.qty) + " " + hex32(frame.clord) + " " + hex32(frame.tcp_seq));
-      check_stamp(what + " receive", stamp(r, 16), rx_start(order.frame_id));
-      if (sent_[size_t(found)].on_wire)
-        check_stamp(what + " transmit", stamp(r, 24), sent_[size_t(found)].start);
-      else if (stamp(r, 24) != 0)
-        fail(what + " of an order aborted before its Start has transmit stamp " + std::to_string(stamp(r, 24)) +
-             ", expected 0");
+      if (frame.on_wire) {
+        check_stamps(what, stamp(r, 16), rx_start(order.frame_id), stamp(r, 24), frame.start);
+      } else {
+        check_stamp(what + " receive", stamp(r, 16), rx_start(order.frame_id));
+        if (stamp(r, 24) != 0)
+          fail(what + " of an order aborted before its Start has transmit stamp " + std::to_string(stamp(r, 24)) +
+               ", expected 0");
+      }
     }
 
     // records the block owes this strategy, when it rejected nothing
@@ -1876,8 +1883,7 @@ void Harness::check_rings(const RingChecks& checks) {
              std::to_string(order.session) + " feed " + std::to_string(order.feed));
       if (checks.fields) {
         std::string what = name + " sent record " + std::to_string(i);
-        check_stamp(what + " receive", stamp(r, 16), rx_start(order.frame_id));
-        check_stamp(what + " transmit", stamp(r, 24), sent_[size_t(orders[i])].start);
+        check_stamps(what, stamp(r, 16), rx_start(order.frame_id), stamp(r, 24), sent_[size_t(orders[i])].start);
       }
     }
 
@@ -1900,8 +1906,7 @@ void Harness::check_rings(const RingChecks& checks) {
       if (r.word(10) != 0 || r.word(11) != wire.tcp_seq || (r.word(0) >> 8) != uint32_t(st) << 4)
         fail(what + ": word0 " + hex32(r.word(0)) + ", client order ID " + hex32(r.word(10)) + ", TCP sequence " +
              hex32(r.word(11)) + ", expected client order ID 0 and TCP sequence " + hex32(wire.tcp_seq));
-      check_stamp(what + " receive", stamp(r, 16), rx_start(model_.orders[size_t(found)].frame_id));
-      check_stamp(what + " transmit", stamp(r, 24), wire.start);
+      check_stamps(what, stamp(r, 16), rx_start(model_.orders[size_t(found)].frame_id), stamp(r, 24), wire.start);
     }
 
     uint64_t rejects = 0, reject_records = 0;
@@ -2047,9 +2052,22 @@ void Harness::check_stamp(const std::string& what, uint64_t stamp, uint64_t cycl
   if (clock_steered_ || cycle == 0) return;
   double ns_per_cycle = double(UT_TR_INCR_NOMINAL) / double(1u << 24);
   double want = double(int64_t(cycle) - int64_t(reset_release_ + 2)) * ns_per_cycle;
-  if (std::fabs(double(int64_t(stamp)) - want) > double(kStampSlackCycles) * ns_per_cycle + 1.0)
+  if (std::fabs(double(int64_t(stamp)) - want) > kStampSlackCycles * ns_per_cycle + 1.0)
     fail(what + " stamp " + std::to_string(int64_t(stamp)) + " ns, the clock read " + std::to_string(int64_t(want)) +
          " ns in cycle " + std::to_string(cycle));
+}
+
+// receive and transmit stamps of one record, each against the clock and
+// their difference against the cycles between the two Start characters
+void Harness::check_stamps(const std::string& what, uint64_t rx, uint64_t rx_cycle, uint64_t tx, uint64_t tx_cycle) {
+  check_stamp(what + " receive", rx, rx_cycle);
+  check_stamp(what + " transmit", tx, tx_cycle);
+  if (clock_steered_ || rx_cycle == 0 || tx_cycle == 0) return;
+  double ns_per_cycle = double(UT_TR_INCR_NOMINAL) / double(1u << 24);
+  double want = double(int64_t(tx_cycle) - int64_t(rx_cycle)) * ns_per_cycle;
+  if (std::fabs(double(int64_t(tx - rx)) - want) > kStampPairSlackCycles * ns_per_cycle + 1.0)
+    fail(what + " stamps " + std::to_string(int64_t(tx - rx)) + " ns apart, the Start characters " +
+         std::to_string(int64_t(want)) + " ns");
 }
 
 uint64_t Harness::rx_start(int frame_id) const {
