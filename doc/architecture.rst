@@ -68,9 +68,9 @@ rxmac to parse               BT         4 bytes, lane enables, start, end, tag n
 parse to arb                 BT         payload bytes of a feed frame          none
 rxmac to parse, parse out    VD         frame tag and verdict                  none
 arb to dec                   AD         message bytes, packet start and end,   valid, ready
-                                        sequence number, count, skip count,
-                                        deciding port and tag, settled flag,
-                                        arrival stamp
+                                        sequence number, count, skip count,    (ready low
+                                        deciding port and tag, settled flag,   only after
+                                        arrival stamp                          reset)
 dec to book, trg             MH         message ID, type, sequence, frame,     none
                                         settled flag, age flag, packet start,
                                         stamp
@@ -107,6 +107,19 @@ The decoder hands each message over in records of its own, tagged with a
 messages never share a lane. A message ID is reused only after the message's
 end record, so the book and the triggers keep per-message state indexed by
 it.
+
+The book and the arm lists take one instrument strobe a cycle, but one beat
+can complete the instruments of the current message and the next. The
+decoder therefore sends the current message's strobe from its first stage, a
+cycle early, whenever that message's type came in an earlier beat and the
+second stage sends no strobe in the same cycle. The first stage assembles the
+value from the instrument's width, byte order and sign, which the type table
+hands over with the instrument's end when the type byte arrives. Messages are
+at least four bytes long, so n beats complete at most n + 1 instruments, and
+the first of n + 1 always has its type in an earlier beat. Sending early
+whenever the slot is free thus keeps every strobe on time, and the decoder
+never stalls the arbiter. A stall would take the packet off the bypass and
+add the buffer latency to the rest of it.
 
 Frame verdicts reach the order holders as a bus of one verdict per port and
 cycle, registered once at the top level. The trigger unit looks up the state
@@ -154,7 +167,9 @@ ways' context registers with the leg terms.
 Every timestamp inside the block is a 16-bit cycle stamp. The event master
 converts a stamp into nanoseconds when it writes a record, from the clock's
 value and increment at that time, so that no 64-bit time travels with an
-order.
+order. Because a stamp of 0 is a valid cycle, the session transmit record
+carries a flag that the frame had a Start, and a frame without one gets a
+transmit stamp of 0.
 
 The configuration bus carries one request at a time from the host. The host
 holds the request until the addressed unit acknowledges it for one cycle with
@@ -178,10 +193,12 @@ or end the packet into its elastic buffer, and clears the byte enables of
 header lanes. The decoder therefore does no header work, takes S and C from
 the first beat and needs no cancel for a duplicate, which never reaches it.
 
-A packet that holds H is bypassed when the decoder input is idle, the order
-queue of waiting packets is empty and its line has written no beat of it.
-Its first message beat may arrive in the cycle of the decision and is then
-loaded at once. Any other packet that holds H is queued, in decision order,
+A packet that holds H is bypassed when the decoder input is idle and ready,
+the order queue of waiting packets is empty and its line has written no beat
+of it. Its first message beat may arrive in the cycle of the decision and is
+then loaded at once. The decoder takes a beat in every cycle, so a bypassed
+packet passes whole with no added delay and the bypass has no way back into
+the buffer. Any other packet that holds H is queued, in decision order,
 and read from its buffer. One head is decided a cycle. Heads that hold H
 are decided before duplicates and drops, so a duplicate on one line never
 delays a first arrival on the other, and line A goes first between two
@@ -193,13 +210,26 @@ test that a line is quiet (reader at the packet start, nothing written)
 runs beside them. The hold-first selection adds one select after the
 compares, and no compare of two sequence numbers is placed after another.
 
+A packet that has ended frees its buffer words when the reader passes its
+end. Once the reader has reached the packet still arriving, its words are
+freed as the reader takes them, or as they are written when the packet
+passes on the bypass or is skipped, so a packet on the bypass never
+outgrows the buffer. A packet is admitted only with room for ``PKT_WORDS``
+words, which is the buffer-full rule and no limit on its length. A packet
+that fills the last free word while it waits is lost. Its line writes that
+beat as its end and drops the rest of the frame. A held copy then takes a
+bad verdict in the line, and its own verdict only raises the line position.
+A decoded copy keeps its own verdict, flagged as lost, so ``ut_arb``
+reports its range with cause 4 on a good verdict and rolls it back on a bad
+one.
+
 The cases that stay on the bypass, and the ones that do not, are listed in
 the A/B arbitration section of the interface specification. The arbiter
 unit test covers every bypass case in both builds and checks that each
 message beat of a first arrival leaves one cycle after it arrives.
 
-The buffer depth, packet room, packet and order queue depths and dead
-distance are parameters of ``ut_arb`` (``EBUF_DEPTH``, ``PKT_WORDS``,
+The buffer depth, room kept at a packet start, packet and order queue
+depths and dead distance are parameters of ``ut_arb`` (``EBUF_DEPTH``, ``PKT_WORDS``,
 ``PKT_DEPTH``, ``ORDER_DEPTH`` and ``DEAD_SHIFT``), which default to the
 build's values, so that a layout can elaborate the arbiter with smaller
 buffers and queues.
@@ -283,6 +313,63 @@ cycle before takes the written value, because the RAM returns the old word.
 A counter not written since reset reads as 0, so the RAM needs no clearing
 pass.
 
+Event staging
+=============
+
+Each strategy stages the records for its ring and offers the event master one
+candidate a cycle, its lowest live source in the order below. The candidate
+is registered. The master takes it, or the staging drops it and counts it in
+``RING_DROP`` when the strategy's ring is full or disabled, so a strategy's
+ring never holds back another strategy's records. The lowest source is found
+by a tree of pairs, five levels for the 28 sources of the spread build.
+
+========================= ======================== ============================
+Sources in order          Slots                    Replaced by
+========================= ======================== ============================
+Gap, stale, dead          one per feed and kind,   a newer event of the slot's
+                          shared by strategies     feed and kind
+Late-fail, sent, aborted  one per strategy, order  a newer record of the slot's
+                          port and kind            kind, strategy and port
+Rejects                   one per strategy and     none, a further reject adds
+                          reason                   to the waiting record
+========================= ======================== ============================
+
+A feed slot keeps a pending bit per strategy, and a new event of the slot
+drops the old one for every strategy whose copy is still unwritten. The
+sent and aborted slots of one strategy and port carry a bit that marks the
+older of the two, which is offered first, so these records reach the ring in
+the order in which their frames ended or were aborted. The taken record is
+picked by two mux trees, each strategy's order slot from its registered
+source and then the taken strategy, as for the rejects.
+
+A record can wait for as long as the event master serves session records
+and other strategies, and that has no bound while orders flow. In that time
+one strategy can end frames of both kinds on every order port it has used,
+because a ``SESSION`` write moves the strategy while its queued orders keep
+their port, and a late fail can follow on each port. A smaller store would
+have to drop a record that no newer record of its own slot replaces, or hold
+the transmit unit and so delay orders. The order slots therefore stay in
+flip-flops, one of each kind per strategy and order port, with only the
+fields of their records. Their sizes are listed below.
+
+==================== ======= ============== ============== =================
+Slot                 Bits    Quote flops    Spread flops   Fields
+==================== ======= ============== ============== =================
+Late-fail            96      1,536          6,144          message sequence,
+                                                           both stamps, TCP
+                                                           sequence
+Sent                 197     3,152          12,608         as late-fail, and
+                                                           client order ID,
+                                                           session, price,
+                                                           quantity, feed
+Aborted              197     3,152          12,608         as sent
+Valid and order      4       64             256
+Total                        7,904          31,616
+==================== ======= ============== ============== =================
+
+The quote build has 16 strategy and port pairs and the spread build 64. Feed
+slots keep no stamp, because no frame decides a gap, stale or dead event.
+
 Reject staging
 ==============
 
@@ -328,6 +415,23 @@ precomputed hold outcomes, one for a record that stays queued and one for a
 record that leaves and is written, which keeps the pick, the subtract and the
 compare out of one cycle.
 
+A session record also takes one of four keep slots at capture, one for each
+burst the event master can have outstanding, and frees it when its write
+returns OKAY. A keep slot holds the session fields of the record, its slot
+and phase, and both stamps as converted, about 300 flip-flops. An error
+response parks the record and sets a keep flag for the session, which
+parks every later response of that session whatever its response, so the
+head stops at the failed slot and no record of the session retires out of
+order. The flag clears once the host has cleared ``RING_STATUS`` bit 1 and
+none of the session's records is in flight. The parked records then return
+to the capture pick ahead of every other source, oldest first by a 4-by-4
+age matrix, and pass through the address stages again, so a base that the
+host corrected in the meantime is used. New records of the session stay in
+its port queue while the flag is set, so the ring is written in order.
+Parked records of a ring that is turned off are discarded one per cycle, and
+each one steps the ring's allocation pointer back, because the discarded
+records are always the newest of their ring.
+
 Reaction stages
 ===============
 
@@ -358,7 +462,9 @@ Stage Unit      Work                                                  Cycle
 
 That is 15 cycles against the target of 16, leaving 1 for a transmit PCS gap.
 The decoder takes two stages because message framing, type lookup and field
-extraction in one stage missed the clock at the slow corner. A way whose
+extraction in one stage missed the clock at the slow corner. An instrument
+strobe sent early from stage 4 (Records between units) shortens the path to
+14 cycles, and no strobe leaves after stage 5. A way whose
 last field completes after the slot read is evaluated in the cycle the field
 is visible at ``ut_trg``, so its path is stages 1 to 5 and then two trigger
 stages, risk, scheduler and transmit, 12 cycles in all. The

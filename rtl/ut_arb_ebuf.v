@@ -17,7 +17,7 @@ module ut_arb_ebuf #(
     used_o,
     seek_i,
     seek_word_i,
-    seek_slot_i,
+    rd_word_o,
     rd_valid_o,
     rd_beat_o,
     rd_ready_i
@@ -40,7 +40,7 @@ module ut_arb_ebuf #(
   output wire [PTR_W-1:0] used_o;
   input wire seek_i;
   input wire [PTR_W-1:0] seek_word_i;
-  input wire seek_slot_i;
+  output wire [PTR_W-1:0] rd_word_o;
   output wire rd_valid_o;
   output wire [BEAT_W-1:0] rd_beat_o;
   input wire rd_ready_i;
@@ -119,6 +119,7 @@ module ut_arb_ebuf #(
 
   assign rd_valid_o = eb_w0_valid_q && eb_cur_slot[SLOT_W-1];
   assign rd_beat_o  = eb_cur_slot[BEAT_W-1:0];
+  assign rd_word_o  = eb_rp_word_q;
 
   wire eb_take = rd_valid_o && rd_ready_i;
   wire eb_next_word = eb_take && eb_rp_slot_q;
@@ -139,7 +140,7 @@ module ut_arb_ebuf #(
     eb_w1_d       = eb_w1_q;
     if (seek_i) begin
       eb_rp_word_d  = seek_word_i;
-      eb_rp_slot_d  = seek_slot_i;
+      eb_rp_slot_d  = 1'b0;
       eb_w0_valid_d = 1'b0;
       eb_w1_valid_d = 1'b0;
     end else begin

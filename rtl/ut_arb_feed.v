@@ -41,13 +41,12 @@ module ut_arb_feed #(
   localparam CAUSE_DEPTH = 8;
   localparam CAUSE_W = 4;
 
-  // queued cause: reason, range, new generation, feed was clean before
+  // queued cause: reason, range, new generation
   localparam CQ_CAUSE_LSB = 0;
   localparam CQ_FIRST_LSB = CQ_CAUSE_LSB + CAUSE_W;
   localparam CQ_LAST_LSB = CQ_FIRST_LSB + SEQ_W;
   localparam CQ_GEN_LSB = CQ_LAST_LSB + SEQ_W;
-  localparam CQ_NEW_STALE = CQ_GEN_LSB + GEN_W;
-  localparam CQ_W = CQ_NEW_STALE + 1;
+  localparam CQ_W = CQ_GEN_LSB + GEN_W;
 
   input wire clk;
   input wire rst_n;
@@ -184,8 +183,9 @@ module ut_arb_feed #(
   // --------------------------------------------------------------------------
   // Event records
   // --------------------------------------------------------------------------
-  // At most one cause a cycle. Gaps wait for an empty queue, so only
-  // rollbacks, one per verdict, can pile up behind a gap.
+  // At most one cause a cycle, and each writes a gap record and then a
+  // stale record. Gaps wait for an empty queue, so only verdicts of decoded
+  // packets, one per packet, can pile up behind a gap.
   wire [CQ_W-1:0] cq_head;
   wire cq_valid;
   reg cq_stale_q;
@@ -199,9 +199,8 @@ module ut_arb_feed #(
   assign cq_data[CQ_FIRST_LSB+:SEQ_W] = cause_first_i;
   assign cq_data[CQ_LAST_LSB+:SEQ_W] = cause_last_i;
   assign cq_data[CQ_GEN_LSB+:GEN_W] = stale_gen_o + 1'b1;
-  assign cq_data[CQ_NEW_STALE] = !stale_o;
 
-  wire cq_pop = cq_valid && (cq_stale_q || !cq_head[CQ_NEW_STALE]);
+  wire cq_pop = cq_valid && cq_stale_q;
 
   ut_fifo #(
       .WIDTH(CQ_W),
@@ -227,12 +226,13 @@ module ut_arb_feed #(
   reg [EV_W-1:0] ev_rec;
   always @(*) begin
     ev_rec = {EV_W{1'b0}};
-    ev_rec[EV_AUX_LSB+32] = FEED[0];
+    ev_rec[EV_FD_FEED] = FEED[0];
     if (cq_valid) begin
-      ev_rec[EV_TYPE_LSB+:4] = cq_stale_q ? EV_STALE : EV_GAP;
+      ev_rec[EV_TYPE_LSB+:4]   = cq_stale_q ? EV_STALE : EV_GAP;
       ev_rec[EV_REASON_LSB+:4] = cq_head[CQ_CAUSE_LSB+:CAUSE_W];
-      ev_rec[EV_COUNT_LSB+:GEN_W] = cq_head[CQ_GEN_LSB+:GEN_W];
-      if (!cq_stale_q) begin
+      if (cq_stale_q) begin
+        ev_rec[EV_COUNT_LSB+:GEN_W] = cq_head[CQ_GEN_LSB+:GEN_W];
+      end else begin
         ev_rec[EV_SEQ_LSB+:SEQ_W] = cq_head[CQ_FIRST_LSB+:SEQ_W];
         ev_rec[EV_AUX_LSB+:SEQ_W] = cq_head[CQ_LAST_LSB+:SEQ_W];
       end
@@ -240,7 +240,7 @@ module ut_arb_feed #(
       ev_rec[EV_TYPE_LSB+:4] = EV_DEAD;
       ev_rec[EV_REASON_LSB+:4] = GC_BEHIND;
       ev_rec[EV_SEQ_LSB+:SEQ_W] = fd_dead_seq_q[ev_dead_line*SEQ_W+:SEQ_W];
-      ev_rec[EV_AUX_LSB+33] = ev_dead_line;
+      ev_rec[EV_FD_LINE] = ev_dead_line;
     end
   end
 

@@ -250,7 +250,8 @@ localparam STX_DEC_LSB     = 171;
 localparam STX_TXC_LSB     = 187;
 localparam STX_MSEQ_LSB    = 203;
 localparam STX_FEED        = 235;
-localparam STX_W           = 236;
+localparam STX_STARTED     = 236;
+localparam STX_W           = 237;
 
 // ----------------------------------------------------------------------------
 // Event record: any unit -> host
@@ -273,6 +274,14 @@ localparam [3:0] EV_STALE    = 4'd5;
 localparam [3:0] EV_LATEFAIL = 4'd6;
 localparam [3:0] EV_DROP     = 4'd7;
 localparam [3:0] EV_DEAD     = 4'd8;
+
+// auxiliary field of a late-fail event
+localparam EV_LF_TCPSEQ_LSB = EV_AUX_LSB;
+
+// auxiliary field of a gap, stale or dead event, above the last sequence of
+// a range
+localparam EV_FD_FEED       = EV_AUX_LSB + 32;
+localparam EV_FD_LINE       = EV_AUX_LSB + 33;
 
 // causes of gap, stale and dead events (EV_REASON)
 localparam [3:0] GC_PASSED   = 4'd1;

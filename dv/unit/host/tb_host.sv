@@ -1433,11 +1433,13 @@ module tb_host;
   // ==========================================================================
   // Source items
   // ==========================================================================
-  function automatic src_t late_fail_item(int s, int session, longint due);
+  // A late-fail event uses neither its reason field nor the high half of
+  // its auxiliary field, so the items put values there that no record shows.
+  function automatic src_t late_fail_item(int s, int reason, longint due);
     src_t item = empty_item(due);
     item.ev[EV_TYPE_LSB+:4] = EV_LATEFAIL;
     item.ev[EV_STRAT_LSB+:4] = 4'(s);
-    item.ev[EV_REASON_LSB+:4] = 4'(session);
+    item.ev[EV_REASON_LSB+:4] = 4'(reason);
     item.ev[EV_SEQ_LSB+:32] = $urandom;
     item.ev[EV_AUX_LSB+:64] = {$urandom, $urandom};
     item.sof_age = $urandom_range(40, 3000);
@@ -1447,9 +1449,8 @@ module tb_host;
 
   function automatic logic [511:0] late_fail_rec(seen_t seen, bit phase);
     int s = int'(seen.ev[EV_STRAT_LSB+:4]);
-    return strat_rec(phase, EV_LATEFAIL, 0, s, 0, seen.ev[EV_SEQ_LSB+:32], 0,
-                     int'(seen.ev[EV_REASON_LSB+:4]), 0, 0, ns_at(seen.sof), ns_at(seen.txc), 0, 0,
-                     seen.ev[EV_AUX_LSB+:32], seen.ev[EV_AUX_LSB+32+:32]);
+    return strat_rec(phase, EV_LATEFAIL, 0, s, 0, seen.ev[EV_SEQ_LSB+:32], 0, 0, 0, 0, ns_at(seen.sof),
+                     ns_at(seen.txc), 0, 0, 0, seen.ev[EV_LF_TCPSEQ_LSB+:32]);
   endfunction
 
   task automatic wait_head(int r, int want);
@@ -1594,20 +1595,199 @@ module tb_host;
     item = session_item(k, KIND_HOST, s, 0);
     send_frame(k, item);
     wait_quiet();
-    ring_head_model[r]++;
     ring_error_model[r] = 1;
     read_check(0, sess_reg(k, UT_SE_RING_STATUS));
     read_check(0, sess_reg(k, UT_SE_RING_HEAD));
     expect_eq("session held after write error", sess_hold_o[k], 1'b1);
     err_lo = '1;
     err_hi = '0;
-    ring_tail_write(r, ring_head_model[r]);
     ring_status_write(r, 32'h3);
+    wait_head(r, ring_head_model[r] + 1);
+    ring_head_model[r]++;
+    expect_record("session record written again", ring_record(r, ring_head_model[r] - 1),
+                  session_rec(stx_seen[$], ring_phase(r, ring_head_model[r] - 1)));
+    ring_tail_write(r, ring_head_model[r]);
     repeat (3) @(posedge clk);
     expect_eq("session released after clear", sess_hold_o[k], 1'b0);
     ring_status_write(r, 32'h0);
     ring_status_write(s, 32'h0);
     ring_status_write(t, 32'h0);
+  endtask
+
+  // ==========================================================================
+  // Session ring write errors and absent stamps
+  // ==========================================================================
+  function automatic logic [511:0] last_session_rec(int back, int r, int index);
+    return session_rec(stx_seen[stx_seen.size()-back], ring_phase(r, index));
+  endfunction
+
+  // slots of one ring's bursts in address order
+  int aw_log_ring = -1;
+  int aw_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && aw_log_ring >= 0 && m_axi_awvalid && m_axi_awready) begin
+      logic [63:0] offset;
+      offset = m_axi_awaddr - ring_base[aw_log_ring];
+      if (offset < 64 * 16) aw_log.push_back(int'(offset >> 6));
+    end
+  end
+
+  function automatic void expect_slots(string what, int start, int count);
+    expect_eq($sformatf("%s: bursts", what), aw_log.size(), count);
+    foreach (aw_log[i]) expect_eq($sformatf("%s: slot of burst %0d", what, i), aw_log[i], (start + i) % 16);
+    aw_log.delete();
+  endfunction
+
+  // frames of session k with every write response held back until all of
+  // their bursts have been written
+  task automatic session_burst(int k, int count);
+    int target = b_pend.size() + count;
+    int stall = b_stall;
+    b_stall = 100;
+    for (int i = 0; i < count; i++) begin
+      send_frame(k, session_item(k, KIND_HOST, 0, longint'(cycle) + 4 * i));
+    end
+    while (b_pend.size() < target) @(posedge clk);
+    b_stall = stall;
+    wait_quiet();
+  endtask
+
+  // Slot start+1 of session k's ring fails, with the next two records
+  // written behind it. The head stops before the failed slot and the session
+  // is held. A clear while the slot still fails parks them again, and a clear
+  // after it is mended writes all three to their own slots.
+  task automatic session_error_test();
+    int k = $urandom_range(UT_SESSIONS - 1);
+    int r = UT_STRATS + k;
+    int start;
+    ring_setup(r, 4);
+    start = ring_head_model[r];
+    err_lo = ring_base[r] + 64 * ((start + 1) % 16);
+    err_hi = err_lo + 64;
+    session_burst(k, 4);
+    ring_head_model[r] = 16'(start + 1);
+    ring_error_model[r] = 1;
+    read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+    read_check(0, sess_reg(k, UT_SE_RING_STATUS));
+    expect_eq("session held after write error", sess_hold_o[k], 1'b1);
+    expect_record("record before the failed slot", ring_record(r, start),
+                  last_session_rec(4, r, start));
+    expect_record("record written behind the failed slot", ring_record(r, start + 2),
+                  last_session_rec(2, r, start + 2));
+
+    // cleared while the slot still fails
+    ring_status_write(r, 32'h3);
+    wait_quiet();
+    ring_error_model[r] = 1;
+    read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+    read_check(0, sess_reg(k, UT_SE_RING_STATUS));
+    expect_eq("session held after a failed rewrite", sess_hold_o[k], 1'b1);
+
+    // cleared after the slot is mended
+    err_lo = '1;
+    err_hi = '0;
+    aw_log_ring = r;
+    aw_log.delete();
+    ring_status_write(r, 32'h3);
+    wait_head(r, start + 4);
+    wait_quiet();
+    expect_slots("rewrite in slot order", start + 1, 3);
+    ring_head_model[r] = 16'(start + 4);
+    for (int i = 1; i < 4; i++) begin
+      expect_record($sformatf("rewritten record %0d", i), ring_record(r, start + i),
+                    last_session_rec(4 - i, r, start + i));
+    end
+    read_check(0, sess_reg(k, UT_SE_RING_STATUS));
+    repeat (3) @(posedge clk);
+    expect_eq("session released after the rewrite", sess_hold_o[k], 1'b0);
+
+    // cleared while the three records behind the failed one are in flight
+    start = ring_head_model[r];
+    err_lo = ring_base[r] + 64 * (start % 16);
+    err_hi = err_lo + 64;
+    b_stall = 100;
+    for (int i = 0; i < 4; i++) begin
+      send_frame(k, session_item(k, KIND_HOST, 0, longint'(cycle) + 4 * i));
+    end
+    while (b_pend.size() < 4) @(posedge clk);
+    @(negedge clk);
+    foreach (b_pend[i]) b_pend[i].due = longint'(cycle) + 100000;
+    b_pend[0].due = longint'(cycle);
+    b_stall = 0;
+    begin
+      logic [31:0] status;
+      do read_value(0, sess_reg(k, UT_SE_RING_STATUS), status); while (!(status & UT_RG_ERROR));
+    end
+    err_lo = '1;
+    err_hi = '0;
+    aw_log.delete();
+    ring_status_write(r, 32'h3);
+    read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+    @(negedge clk);
+    foreach (b_pend[i]) b_pend[i].due = longint'(cycle);
+    b_stall = 30;
+    wait_head(r, start + 4);
+    wait_quiet();
+    expect_slots("rewrite after a clear with records in flight", start, 4);
+    ring_head_model[r] = 16'(start + 4);
+    for (int i = 0; i < 4; i++) begin
+      expect_record($sformatf("record %0d in flight at the clear", i), ring_record(r, start + i),
+                    last_session_rec(4 - i, r, start + i));
+    end
+    aw_log_ring = -1;
+
+    // parked records of a ring turned off are discarded and give back their slots
+    err_lo = ring_base[r] + 64 * ((start + 4) % 16);
+    err_hi = err_lo + 64;
+    session_burst(k, 2);
+    ring_error_model[r] = 1;
+    read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+    ring_status_write(r, 32'h0);
+    repeat (8) @(posedge clk);
+    err_lo = '1;
+    err_hi = '0;
+    ring_status_write(r, 32'h3);
+    session_burst(k, 3);
+    ring_head_model[r] = 16'(start + 7);
+    read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+    read_check(0, sess_reg(k, UT_SE_RING_STATUS));
+    for (int i = 0; i < 3; i++) begin
+      expect_record($sformatf("record %0d after the ring was turned off", i),
+                    ring_record(r, start + 4 + i), last_session_rec(3 - i, r, start + 4 + i));
+    end
+    ring_tail_write(r, ring_head_model[r]);
+    ring_status_write(r, 32'h0);
+  endtask
+
+  // An aborted frame without a Start has a transmit stamp of 0, while one
+  // that started in a cycle stamped 0 keeps its stamp.
+  task automatic absent_stamp_test();
+    int k = $urandom_range(UT_SESSIONS - 1);
+    int r = UT_STRATS + k;
+    ring_setup(r, 4);
+    for (int i = 0; i < 4; i++) begin
+      longint due = longint'(cycle) + 50;
+      src_t item = session_item(k, (i < 2) ? KIND_HOST : KIND_RETX, 0, due);
+      item.stx[STX_ABORT] = 1'b1;
+      item.stx[STX_STARTED] = i[0];
+      item.txc_age = int'((due + 1) & 16'hFFFF);
+      send_frame(k, item);
+      wait_head(r, ring_head_model[r] + 1);
+      ring_head_model[r]++;
+      expect_eq("transmit stamp field 0", stx_seen[$].stx[STX_TXC_LSB+:16], 16'd0);
+      expect_record($sformatf("aborted frame %0d, started %0d", i, i[0]),
+                    ring_record(r, ring_head_model[r] - 1), last_session_rec(1, r, ring_head_model[r] - 1));
+    end
+    ring_tail_write(r, ring_head_model[r]);
+    ring_status_write(r, 32'h0);
+  endtask
+
+  task automatic session_ring_cases();
+    $display("tb_host: session_error_test at cycle %0d", cycle);
+    session_error_test();
+    $display("tb_host: absent_stamp_test at cycle %0d", cycle);
+    absent_stamp_test();
   endtask
 
   // rejects from both sources of every strategy in every cycle
@@ -1786,7 +1966,8 @@ module tb_host;
         item.ev[EV_COUNT_LSB+:16] = (kind == 1) ? 16'($urandom_range(255)) : 16'd0;
         item.ev[EV_SEQ_LSB+:32] = (kind == 0) ? $urandom : 32'd0;
         item.ev[EV_AUX_LSB+:32] = (kind == 0) ? $urandom : 32'd0;
-        item.ev[EV_AUX_LSB+32] = (kind == 2) ? 1'($urandom) : 1'b0;
+        item.ev[EV_FD_FEED] = f[0];
+        item.ev[EV_FD_LINE] = (kind == 2) ? 1'($urandom) : 1'b0;
         item.sof_age = $urandom_range(1, 100);
         fev_q[f].push_back(item);
       end
@@ -1807,8 +1988,8 @@ module tb_host;
           logic [511:0] want = strat_rec(ring_phase(s, index), int'(seen.ev[EV_TYPE_LSB+:4]),
                                          int'(seen.ev[EV_REASON_LSB+:4]), s,
                                          int'(seen.ev[EV_COUNT_LSB+:16]), seen.ev[EV_SEQ_LSB+:32],
-                                         seen.ev[EV_AUX_LSB+:32], 0, f[0], seen.ev[EV_AUX_LSB+32],
-                                         ns_at(seen.sof), 0, 0, 0, 0, 0);
+                                         seen.ev[EV_AUX_LSB+:32], 0, f[0], seen.ev[EV_FD_LINE],
+                                         0, 0, 0, 0, 0, 0);
           if (!found[e-first_seen] && rec === want) begin
             found[e-first_seen] = 1;
             matched = 1;
@@ -1882,6 +2063,250 @@ module tb_host;
   endtask
 
   // ==========================================================================
+  // Event staging: record slots and record fields
+  // ==========================================================================
+  function automatic logic [511:0] order_rec(seen_t seen, bit phase);
+    logic [STX_W-1:0] stx = seen.stx;
+    return strat_rec(phase, stx[STX_ABORT] ? EV_ABORT : EV_SENT, 0, int'(stx[STX_STRAT_LSB+:4]), 0,
+                     stx[STX_MSEQ_LSB+:32], 0, int'(stx[STX_SESSION_LSB+:4]), stx[STX_FEED], 0,
+                     ns_at(seen.sof), ns_at(seen.txc), stx[STX_PRICE_LSB+:32], stx[STX_QTY_LSB+:32],
+                     stx[STX_CLORD_LSB+:32], stx[STX_SEQ_LSB+:32]);
+  endfunction
+
+  // one order frame of strategy s on session k, sent or aborted
+  function automatic logic [31:0] stage_order(int s, int k, bit aborted, longint due);
+    src_t item = session_item(k, KIND_ORDER, s, due);
+    item.stx[STX_ABORT] = aborted;
+    item.stx[STX_FEED] = (UT_FEEDS > 1) ? 1'($urandom) : 1'b0;
+    send_frame(k, item);
+    return item.stx[STX_MSEQ_LSB+:32];
+  endfunction
+
+  // gap, stale and dead events of feed f from cycle due on
+  task automatic stage_feed_events(int f, longint due);
+    for (int kind = 0; kind < 3; kind++) begin
+      src_t item = empty_item(due + kind);
+      item.ev[EV_TYPE_LSB+:4] = (kind == 0) ? EV_GAP : (kind == 1) ? EV_STALE : EV_DEAD;
+      item.ev[EV_REASON_LSB+:4] = (kind == 2) ? GC_BEHIND : GC_BAD;
+      item.ev[EV_COUNT_LSB+:16] = (kind == 1) ? 16'($urandom_range(1, 255)) : 16'd0;
+      item.ev[EV_SEQ_LSB+:32] = $urandom;
+      item.ev[EV_AUX_LSB+:32] = (kind == 0) ? $urandom : 32'd0;
+      fev_q[f].push_back(item);
+    end
+  endtask
+
+  // The ring of strategy s from index start holds the feed records given
+  // and exactly the sent, aborted and late-fail records of s seen since the
+  // marks, less the record that a later one replaced. Sent and aborted
+  // records of one port are in the order of the wire.
+  task automatic stage_check_orders(int s, int start, int feed_records, int stx_first, int lf_first,
+                                    logic [31:0] replaced_mseq);
+    logic [15:0] head;
+    logic [511:0] want[$];
+    int want_port[$];
+    int found_at[$];
+    int feeds = 0;
+    ring_head_read(s, head);
+    for (int e = stx_first; e < stx_seen.size(); e++) begin
+      logic [STX_W-1:0] stx = stx_seen[e].stx;
+      if (int'(stx[STX_STRAT_LSB+:4]) == s && stx[STX_KIND_LSB+:2] == KIND_ORDER &&
+          stx[STX_MSEQ_LSB+:32] != replaced_mseq) begin
+        want.push_back(order_rec(stx_seen[e], 1'b0));
+        want_port.push_back(int'(stx[STX_SESSION_LSB+:4]) / SESS_PER_PORT);
+      end
+    end
+    for (int e = lf_first; e < lf_seen.size(); e++) begin
+      if (int'(lf_seen[e].ev[EV_STRAT_LSB+:4]) == s) begin
+        want.push_back(late_fail_rec(lf_seen[e], 1'b0));
+        want_port.push_back(-1);
+      end
+    end
+    foreach (want[w]) found_at.push_back(-1);
+    expect_eq($sformatf("s%0d records staged", s), 16'(head - 16'(start)), 16'(feed_records + want.size()));
+    for (int index = start; index != int'(head); index = (index + 1) & 16'hFFFF) begin
+      logic [511:0] rec = ring_record(s, index);
+      int kind = int'(rec[7:4]);
+      expect_eq($sformatf("s%0d record %0d phase", s, index), rec[0], ring_phase(s, index));
+      if (kind == EV_GAP || kind == EV_STALE || kind == EV_DEAD) begin
+        feeds++;
+      end else begin
+        bit matched = 0;
+        foreach (want[w]) begin
+          if (!matched && found_at[w] < 0 && rec[511:1] === want[w][511:1]) begin
+            found_at[w] = index - start;
+            matched = 1;
+          end
+        end
+        checks++;
+        if (!matched) $fatal(1, "tb_host: s%0d record %h matches no staged order", s, rec);
+      end
+    end
+    expect_eq($sformatf("s%0d feed records", s), feeds, feed_records);
+    foreach (want[w]) begin
+      for (int v = w + 1; v < want.size(); v++) begin
+        if (want_port[w] >= 0 && want_port[w] == want_port[v]) begin
+          expect_eq($sformatf("s%0d port %0d records in wire order", s, want_port[w]),
+                    found_at[w] < found_at[v], 1'b1);
+        end
+      end
+    end
+    ring_head_model[s] = head;
+  endtask
+
+  // Strategies a and b take turns on one port with every kind of order
+  // record, while the feed records of a bad frame fill every strategy's
+  // staging ahead of them. Strategy c shares the port with its ring off.
+  // Only the second sent record of a on the port replaces one of its own.
+  task automatic order_slot_test();
+    int o = $urandom_range(OP - 1);
+    int o2 = (o + 1) % OP;
+    int k = o * SESS_PER_PORT + $urandom_range(SESS_PER_PORT - 1);
+    int k2 = o2 * SESS_PER_PORT + $urandom_range(SESS_PER_PORT - 1);
+    int a = $urandom_range(UT_STRATS - 1);
+    int b = (a + 1 + $urandom_range(UT_STRATS - 2)) % UT_STRATS;
+    int c;
+    int start[UT_STRATS];
+    int stx_first = stx_seen.size();
+    int lf_first = lf_seen.size();
+    longint base;
+    logic [31:0] replaced;
+    do c = $urandom_range(UT_STRATS - 1); while (c == a || c == b);
+    ring_status_write(UT_STRATS + k, 32'h0);
+    ring_status_write(UT_STRATS + k2, 32'h0);
+    for (int s = 0; s < UT_STRATS; s++) begin
+      if (s == c) ring_status_write(s, 32'h0);
+      else ring_setup(s, 6);
+      start[s] = ring_head_model[s];
+    end
+
+    base = longint'(cycle) + 4;
+    stage_feed_events(0, base);
+    void'(stage_order(a, k, 1, base + 4));
+    void'(stage_order(b, k, 0, base + 5));
+    void'(stage_order(c, k, 0, base + 6));
+    replaced = stage_order(a, k, 0, base + 7);
+    void'(stage_order(b, k, 1, base + 8));
+    lf_q[o].push_back(late_fail_item(a, 0, base + 9));
+    lf_q[o].push_back(late_fail_item(b, 0, base + 10));
+    void'(stage_order(a, k, 0, base + 11));
+    if (OP > 1) begin
+      void'(stage_order(a, k2, 0, base + 5));
+      void'(stage_order(a, k2, 1, base + 8));
+      void'(stage_order(b, k2, 0, base + 10));
+    end
+    wait_quiet();
+
+    count_value[key(a + 1, UT_REG_S_RING_DROP)] += 1;
+    count_value[key(c + 1, UT_REG_S_RING_DROP)] += 4;
+    stage_check_orders(a, start[a], 3, stx_first, lf_first, replaced);
+    stage_check_orders(b, start[b], 3, stx_first, lf_first, 32'hFFFF_FFFF);
+    for (int s = 0; s < UT_STRATS; s++) begin
+      if (s != a && s != b && s != c) begin
+        stage_check_orders(s, start[s], 3, stx_first, lf_first, 32'hFFFF_FFFF);
+      end
+      read_check(s + 1, UT_REG_S_RING_HEAD);
+      read_check(s + 1, UT_REG_S_RING_DROP);
+      ring_tail_write(s, ring_head_model[s]);
+      ring_status_write(s, 32'h0);
+    end
+  endtask
+
+  // A late-fail record carries the TCP sequence sent in bytes 44..47, and
+  // 0 in the client order ID and session, on every order port.
+  task automatic late_fail_field_test();
+    int s = $urandom_range(UT_STRATS - 1);
+    ring_setup(s, 4);
+    for (int o = 0; o < OP; o++) begin
+      logic [511:0] rec;
+      seen_t seen;
+      src_t item;
+      item = late_fail_item(s, 0, 0);
+      item.ev[EV_AUX_LSB+32+:32] = 32'd0;
+      lf_q[o].push_back(item);
+      wait_head(s, ring_head_model[s] + 1);
+      ring_head_model[s]++;
+      seen = lf_seen[$];
+      rec = ring_record(s, ring_head_model[s] - 1);
+      expect_eq("late-fail TCP sequence, bytes 44..47", rec[383:352], seen.ev[EV_LF_TCPSEQ_LSB+:32]);
+      expect_eq("late-fail client order ID, bytes 40..43", rec[351:320], 0);
+      expect_eq("late-fail session", rec[99:96], 0);
+      expect_record("late-fail record", rec, late_fail_rec(seen, ring_phase(s, ring_head_model[s] - 1)));
+    end
+    ring_tail_write(s, ring_head_model[s]);
+    ring_status_write(s, 32'h0);
+  endtask
+
+  // One feed event with the fields that the arbiter gives it. Driven at its
+  // due cycle, it has a stamp field of 0.
+  function automatic src_t feed_item(int f, logic [3:0] kind, bit line, longint due);
+    src_t item = empty_item(due);
+    item.ev[EV_TYPE_LSB+:4] = kind;
+    item.ev[EV_REASON_LSB+:4] = (kind == EV_DEAD) ? GC_BEHIND : GC_TIMEOUT;
+    item.ev[EV_COUNT_LSB+:16] = (kind == EV_STALE) ? 16'($urandom_range(1, 255)) : 16'd0;
+    item.ev[EV_SEQ_LSB+:32] = $urandom;
+    item.ev[EV_AUX_LSB+:32] = (kind == EV_GAP) ? $urandom : 32'd0;
+    item.ev[EV_FD_FEED] = f[0];
+    item.ev[EV_FD_LINE] = line;
+    item.sof_age = int'(due + 1);
+    return item;
+  endfunction
+
+  function automatic logic [511:0] feed_rec(seen_t seen, int s, bit phase);
+    return strat_rec(phase, int'(seen.ev[EV_TYPE_LSB+:4]), int'(seen.ev[EV_REASON_LSB+:4]), s,
+                     int'(seen.ev[EV_COUNT_LSB+:16]), seen.ev[EV_SEQ_LSB+:32], seen.ev[EV_AUX_LSB+:32],
+                     0, seen.port[0], seen.ev[EV_FD_LINE], 0, 0, 0, 0, 0, 0);
+  endfunction
+
+  // Gap, stale and dead records of every feed in every ring, the line bit
+  // set only in the dead record of line B, and no receive stamp
+  task automatic feed_record_test();
+    for (int s = 0; s < UT_STRATS; s++) ring_setup(s, 6);
+    for (int round = 0; round < 2; round++) begin
+      int first_seen = fev_seen.size();
+      longint base = longint'(cycle) + 4;
+      for (int f = 0; f < UT_FEEDS; f++) begin
+        if (round == 0) begin
+          fev_q[f].push_back(feed_item(f, EV_GAP, 0, base));
+          fev_q[f].push_back(feed_item(f, EV_STALE, 0, base + 1));
+        end
+        fev_q[f].push_back(feed_item(f, EV_DEAD, round[0], base + 2));
+      end
+      wait_quiet();
+      for (int s = 0; s < UT_STRATS; s++) begin
+        logic [15:0] head;
+        ring_head_read(s, head);
+        expect_eq($sformatf("s%0d feed records, round %0d", s, round), 16'(head - ring_head_model[s]),
+                  16'(fev_seen.size() - first_seen));
+        for (int index = int'(ring_head_model[s]); index != int'(head); index = (index + 1) & 16'hFFFF) begin
+          logic [511:0] rec = ring_record(s, index);
+          bit matched = 0;
+          for (int e = first_seen; e < fev_seen.size(); e++) begin
+            matched = matched || (rec === feed_rec(fev_seen[e], s, ring_phase(s, index)));
+          end
+          checks++;
+          if (!matched) $fatal(1, "tb_host: s%0d feed record %h matches no event", s, rec);
+          expect_eq($sformatf("s%0d line bit, kind %0d", s, rec[7:4]), rec[105],
+                    rec[7:4] == EV_DEAD && round == 1);
+          expect_eq($sformatf("s%0d receive stamp, kind %0d", s, rec[7:4]), rec[191:128], 64'd0);
+        end
+        ring_head_model[s] = head;
+      end
+    end
+    for (int s = 0; s < UT_STRATS; s++) begin
+      read_check(s + 1, UT_REG_S_RING_DROP);
+      ring_tail_write(s, ring_head_model[s]);
+      ring_status_write(s, 32'h0);
+    end
+  endtask
+
+  task automatic staging_test();
+    $display("tb_host: staging_test at cycle %0d", cycle);
+    order_slot_test();
+    late_fail_field_test();
+    feed_record_test();
+  endtask
+
+  // ==========================================================================
   // Session rings
   // ==========================================================================
   function automatic src_t session_item(int k, int frame_kind, int strat, longint due);
@@ -1892,6 +2317,7 @@ module tb_host;
     item.stx[STX_STRAT_LSB+:4] = 4'(strat);
     item.stx[STX_KIND_LSB+:2] = 2'(frame_kind);
     item.stx[STX_ABORT] = ($urandom_range(9) == 0);
+    item.stx[STX_STARTED] = 1'b1;
     item.stx[STX_PRICE_LSB+:32] = $urandom;
     item.stx[STX_QTY_LSB+:32] = $urandom;
     item.stx[STX_CLORD_LSB+:32] = $urandom;
@@ -1907,7 +2333,8 @@ module tb_host;
     bit order = (stx[STX_KIND_LSB+:2] == KIND_ORDER);
     return sess_rec(phase, int'(stx[STX_KIND_LSB+:2]), stx[STX_ABORT], int'(stx[STX_STRAT_LSB+:4]),
                     int'(stx[STX_LEN_LSB+:16]), stx[STX_SEQ_LSB+:32], stx[STX_CLORD_LSB+:32],
-                    int'(stx[STX_SESSION_LSB+:4]), ns_at(seen.txc), order ? ns_at(seen.sof) : 64'd0,
+                    int'(stx[STX_SESSION_LSB+:4]), stx[STX_STARTED] ? ns_at(seen.txc) : 64'd0,
+                    order ? ns_at(seen.sof) : 64'd0,
                     stx[STX_PRICE_LSB+:32], stx[STX_QTY_LSB+:32]);
   endfunction
 
@@ -3309,6 +3736,7 @@ module tb_host;
     ring_wrap_test();
     $display("tb_host: error_test at cycle %0d", cycle);
     error_test();
+    session_ring_cases();
     $display("tb_host: order_record_test at cycle %0d", cycle);
     order_record_test();
     $display("tb_host: isolation_test at cycle %0d", cycle);
@@ -3335,6 +3763,7 @@ module tb_host;
     set_stalls(30, 30, 30);
     $display("tb_host: stamp_fraction_test at cycle %0d", cycle);
     stamp_fraction_test();
+    staging_test();
     $display("tb_host: coalesce_saturation_test at cycle %0d", cycle);
     coalesce_saturation_test(1);
     coalesce_saturation_test(2);
