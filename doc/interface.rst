@@ -624,7 +624,7 @@ otherwise the way does not fire. A leg term is false in the quote build, when
 the pair is not set, when the pair differs from the slot's ``LEG`` (counted as
 a leg miss for the owner), and when the other feed is stale in the cycle of
 the leg read (section 7). A way with such a pair mismatch adds one to the
-owner's ``LEG_MISS``, however many of its terms read the leg.
+owner's ``LEG_MISS`` in either build, however many of its terms read the leg.
 
 Each way is evaluated once per message, as soon as every input it reads is
 complete. Book values count as complete when the message's last book-role

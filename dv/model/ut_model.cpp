@@ -1809,18 +1809,18 @@ void Model::message(int f, const PacketRef& packet_ref, size_t start, size_t ava
       }
       if (opd == kOpdZero) return;
 
-      // leg operands read the pair on the other feed, spread build only
+      // A set pair that differs from LEG is a leg miss in either build.
+      // Leg operands read the pair on the other feed, spread build only.
+      if (opd >= 24 && opd <= 27 && arm.pair_valid && arm.pair != int(slot.get(24, 14))) {
+        leg_miss = true;
+        valid = false;
+        return;
+      }
       if (opd >= 24 && opd <= 27 && kFeeds > 1) {
-        int leg = int(slot.get(24, 14));
         if (!arm.pair_known) {
           errors.push_back("leg term on an instrument whose pair was never written");
         }
         if (!arm.pair_valid) {
-          valid = false;
-          return;
-        }
-        if (arm.pair != leg) {
-          leg_miss = true;
           valid = false;
           return;
         }

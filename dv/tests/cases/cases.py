@@ -2885,8 +2885,9 @@ LEG_PAIR = 6
 def leg_miss_unset(s, out):
     # Strategy 0 has a leg term on instruments 0, 2 and 4. The pair of
     # instrument 0 is not valid, that of 2 is the slot's LEG and that of 4
-    # differs from it. Only 4 counts a leg miss, and only in the spread build,
-    # where 2 fires. Strategy 1 fires on every quote of instrument 0.
+    # differs from it. Only 4 counts a leg miss, in either build, and 2 fires
+    # only in the spread build. Strategy 1 fires on every quote of
+    # instrument 0.
     spread = s.build["feeds"] > 1
 
     def slot_for(st, instr):
@@ -2899,14 +2900,12 @@ def leg_miss_unset(s, out):
                          tmpl=0, psrc=field(LAYOUT_A, "quote", "bid_px"), poff=0, qty=1, leg=LEG_PAIR)
     standard(s, LAYOUT_A, instruments=8, slot_for=slot_for)
     s.table(None, UNIT_TRG, TBL_PAIR, 2, Bits().set(0, 14, LEG_PAIR).set(14, 1, 1))
-    instruments = [0, 2]
-    if spread:
-        s.table(None, UNIT_TRG, TBL_PAIR, 4, Bits().set(0, 14, LEG_PAIR + 1).set(14, 1, 1))
-        instruments.append(4)
+    s.table(None, UNIT_TRG, TBL_PAIR, 4, Bits().set(0, 14, LEG_PAIR + 1).set(14, 1, 1))
+    instruments = [0, 2, 4]
     payloads = [packet_payload(LAYOUT_A, n, [quote_at(instr, 10000 + n, 99)]) for n, instr in enumerate(instruments)]
     s.emit("feed %s lines=ab skew=100" % pcap_of(out, "leg_miss_unset", payloads))
     s.emit("drain")
-    s.read(Script.strat_window(0, 0x20C), val=int(spread))
+    s.read(Script.strat_window(0, 0x20C), val=1)
     s.read(Script.strat_window(1, 0x20C), val=0)
     counters(s, 0, orders=int(spread))
     counters(s, 1, orders=1)
