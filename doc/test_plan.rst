@@ -182,8 +182,8 @@ there.
        line B fills the hole. A held copy of 8,300 bytes fills its 8 KiB
        buffer before its end and is lost, and line B's copy passes at once,
        uncut.
-     - ``long_packet``, ``long_packet_held``, ``long_packet_lost`` (both
-       builds)
+     - ``tb_arb``, ``long_packet``, ``long_packet_held``,
+       ``long_packet_lost`` (both builds)
    * - Gap arbitration
      - B fills a gap that A later duplicates, hole timeout, a full buffer, a
        line 4,096 messages behind declared dead and its return, reordering,
@@ -204,7 +204,7 @@ there.
        the live line is a gap of cause 2. Every ring gets one dead record
        per feed, with the feed in bit 8 of bytes 12..15 and the line in bit
        9, and gap and stale records of that feed with bit 9 clear.
-     - ``dead_record_line`` (both builds)
+     - ``tb_host``, ``dead_record_line`` (both builds)
    * - Deficit round robin
      - 16 equal strategies saturating one session over 100,000 slots, each
        within 2% of its share, and weights 1 to 4 within 3% (R12). Strategy
@@ -276,7 +276,7 @@ there.
        the PCS reaches by holding the port for 4 cycles after each frame. Three
        stale causes before a ``CLEAR`` leave three stale records with
        generations 1, 2 and 3.
-     - ``ring_session_error``, ``ring_session_error_behind``,
+     - ``tb_host``, ``ring_session_error``, ``ring_session_error_behind``,
        ``ring_abort_then_sent``, ``ring_sent_then_abort``,
        ``ring_late_fail_fields``, ``ring_feed_fields``, ``ring_abort_early``,
        ``ring_stale_causes`` (both builds), ``ring_two_strats_port`` (spread)
@@ -290,9 +290,9 @@ there.
    * - Leg miss
      - A leg term on an instrument whose pair is not valid is false and
        counts no leg miss, nor does one whose pair equals the slot's
-       ``LEG``. In the spread build a valid pair that differs from ``LEG``
-       counts one, and the equal pair fires.
-     - ``leg_miss_unset`` (both builds)
+       ``LEG``. A valid pair that differs from ``LEG`` counts one in either
+       build, and in the spread build the equal pair fires.
+     - ``tb_trg``, ``leg_miss_unset`` (both builds)
    * - Reaction
      - Random A/B lag per packet with either line leading, a bad leading
        copy, loss and bad FCS on both lines, PCS gap cycles, packets of one
@@ -325,7 +325,8 @@ there.
        at random spacing with either line leading, and back-to-back packets
        at line rate. Every order on an idle port meets 16 cycles, which
        leaves no exception for a decoder stall.
-     - ``dec_stall_ready``, ``dec_stall_gaps``, ``dec_stall_random``,
+     - ``tb_dec``, ``tb_arb``, ``dec_stall_ready``, ``dec_stall_gaps``,
+       ``dec_stall_random``,
        ``dec_stall_line_rate`` (both builds)
    * - Line rate
      - Every trigger slot armed (512 instruments times 8 ways), messages over
