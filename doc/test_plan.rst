@@ -326,8 +326,7 @@ there.
        at line rate. Every order on an idle port meets 16 cycles, which
        leaves no exception for a decoder stall.
      - ``tb_dec``, ``tb_arb``, ``dec_stall_ready``, ``dec_stall_gaps``,
-       ``dec_stall_random``,
-       ``dec_stall_line_rate`` (both builds)
+       ``dec_stall_random``, ``dec_stall_line_rate`` (both builds)
    * - Line rate
      - Every trigger slot armed (512 instruments times 8 ways), messages over
        armed and unarmed instruments, packets of one message up to the
