@@ -348,45 +348,43 @@ Unit         Build    Cells     Flops    Area (um2)   Worst slack (ps)  Register
 ============ ======== ========= ======== ============ ================= ==========================
 ut_rxmac     quote    1,893     189      257          +1,781            +2,041
 ut_parse     quote    7,023     999      930          +1,330            +1,833
-ut_arb       quote    73,852    11,976   9,883        +702              +1,027
-ut_dec       quote    85,121    12,493   11,127       +383              +1,168
+ut_arb       quote    73,804    11,968   9,861        +836              +1,163
+ut_dec       quote    86,626    12,629   11,312       +332              +1,151
 ut_book      quote    27,812    3,467    3,659        +1,811            +2,172
-ut_trg       quote    313,656   24,865   37,277       +1,198            +1,382
+ut_trg       quote    316,692   24,865   37,608       +1,213            +1,428
 ut_risk      quote    155,320   18,705   21,681       +934              +1,378
 ut_sched     quote    80,685    10,202   10,625       +451              +1,076
-ut_txb       quote    49,243    8,244    6,793        +1,583            +2,064
-ut_host      quote    197,816   32,642   27,383       +1,037            +1,037
+ut_txb       quote    49,172    8,246    6,759        +1,521            +2,009
+ut_host      quote    236,478   41,058   33,467       +1,210            +1,210
 ut_time      quote    4,704     513      619          +1,605            +2,003
 ut_host_rx   quote    6,485     969      848          +1,781            +2,323
 ut_host_tx   quote    860       191      133          +2,200            +2,719
 ut_rxmac     spread   1,893     189      257          +1,781            +2,041
 ut_parse     spread   7,023     999      930          +1,330            +1,833
-ut_arb       spread   73,852    11,976   9,883        +702              +1,027
-ut_dec       spread   85,121    12,493   11,127       +383              +1,168
+ut_arb       spread   73,804    11,968   9,861        +836              +1,163
+ut_dec       spread   86,626    12,629   11,312       +332              +1,151
 ut_book      spread   28,646    3,640    3,744        +1,830            +2,207
-ut_trg       spread   330,924   26,345   39,475       +1,271            +1,455
+ut_trg       spread   333,175   26,345   39,577       +1,236            +1,509
 ut_risk      spread   373,268   46,992   52,585       +943              +1,390
 ut_sched     spread   183,196   20,452   23,786       +285              +851
-ut_txb       spread   52,944    8,244    7,148        +1,582            +2,091
-ut_host      spread   339,161   55,114   47,556       +647              +647
+ut_txb       spread   54,896    8,246    7,278        +1,519            +2,008
+ut_host      spread   513,072   86,654   71,303       +966              +966
 ut_time      spread   5,781     559      743          +1,534            +1,979
 ut_host_rx   spread   11,268    1,592    1,453        +1,679            +2,205
 ut_host_tx   spread   904       199      142          +2,154            +2,670
 ============ ======== ========= ======== ============ ================= ==========================
 
-One instance of each unit adds up to 1,004,470 cells and 125,455 flops in
-quote and 1,493,981 cells and 188,794 flops in spread, and the block repeats
+One instance of each unit adds up to 1,047,554 cells and 134,001 flops in
+quote and 1,673,552 cells and 220,464 flops in spread, and the block repeats
 the per-port units. The spread ut_sched is the unit with the least margin
 (+285 ps, from the stamp input into a queue's reject reason). The worst path
 of the spread ut_trg runs from a message field into a way's order register.
 
-The spread ut_host met its earlier run by only +6 ps, on a path from a ring
-tail register through the capture pick into the session hold flags. Its ring
-full flags are now registers and the pick only selects between two
-precomputed hold outcomes (Architecture, Session transmit rings), which gave
-+667 ps with 32 more flops. With the feed bit added to the sent record it
-meets by +647 ps, on a path from the capture pointer into a ring's
-allocation register.
+The event staging of ut_host keeps a late-fail, a sent and an aborted
+record slot for every strategy and order port (Architecture, Event staging),
+which took the unit from 197,816 to 236,478 cells in quote and from 339,161
+to 513,072 in spread. The spread ut_host meets by +966 ps, on a path from the event
+master's store pointer into a ring's allocation register.
 
 ut_dec, ut_trg, ut_risk and ut_host are mapped one sub-module at a time. The
 front end elaborates one module per instance, so the risk gates and trigger
@@ -401,48 +399,25 @@ earlier RTL) is the method.
 Host unit size
 --------------
 
-ut_host was 279,927 cells and 33,981 flops before its event staging used
-AND-OR selects and its session record queues were narrowed, and 198,868 cells
-and 33,718 flops after (``make synth-ut_host``, quote). Since then the staged
-gap, late-fail and order records are packed as they arrive, the burst entries
-drop the stamps that are now taken at capture, each pending counter count is
-sized for its largest increment between two flushes, the command snapshot is
-written in the bus layout and its held read drives the configuration request,
-and the two stamp pipelines are one. With these changes ``make
-synth-ut_host`` gives 195,093 cells and 32,576 flops (quote). The generic
-counts of the changed sub-modules before and after (quote, Yosys ``synth
--flatten -noabc`` and ``stat``, one sub-module at a time, the counter RAM
-boxed as in the flow) are listed below.
+The event staging holds most of the flops of ut_host. The staged reject
+records (80 per-strategy, per-reason slots, 11,520 flops in quote) and the
+late-fail, sent and aborted slots of every strategy and order port stay in
+flops. In one cycle a strategy can reject on each of its lanes, each with its
+own reason (the risk gate and the scheduler, and in the spread build also the
+gate's early queue-full or frame reject), so 2 or 3 of its slots can be
+written at once, and every strategy can do so in the same cycle. A bank per
+strategy (10 x 144 bits) is under 4,096 bits and would need 2 or 3 write
+ports, and one shared RAM would need 16 or 48 writes a cycle. The order
+slots of one order port are written by one transmit record at a time, but a
+strategy's slot can wait for as long as the event master serves other
+records, so each strategy keeps its own. Each reject slot is wired only to
+the lanes that can carry its reason (Architecture, Reject staging), and the
+record of the taken strategy is picked by binary mux trees, first within each
+strategy from its registered candidate and then across strategies.
 
-====================================== ============= ============ ============= ============
-Sub-module                             Cells before  Cells after  Flops before  Flops after
-====================================== ============= ============ ============= ============
-ut_host_evt_stage                      77,451        77,105       14,158        13,985
-ut_host_evt_stamp (both stamps)        8,524         8,142        890           634
-ut_host_evt with staging and stamps    109,144       106,226      18,802        18,447
-ut_host_cmd with its snapshot          31,255        30,894       7,058         7,026
-ut_host_cnt                            15,705        12,233       2,210         1,675
-====================================== ============= ============ ============= ============
-
-The staged reject records (80 per-strategy, per-reason slots, 11,520 flops in
-quote) stay in flops. In one cycle a strategy can reject on each of its lanes,
-each with its own reason (the risk gate and the scheduler, and in the spread
-build also the gate's early queue-full or frame reject), so 2 or 3 of its
-slots can be written at once, and every strategy can do so in the same cycle.
-A bank per strategy (10 x 144 bits) is under 4,096 bits and would need 2 or 3
-write ports, and one shared RAM would need 16 or 48 writes a cycle. The
-staging data and the command snapshot are under 4,096 bits in quote and map
-to flops either way.
-
-The logic around those flops is now smaller. Each reject slot is wired only
-to the lanes that can carry its reason (Architecture, Reject staging), so most
-slots select no lane at all, and the slot of the taken strategy is picked by
-two binary mux trees, the reason from each strategy's registered candidate
-and then the strategy, instead of an AND-OR over every slot. The flops are
-unchanged, and the mapped quote ut_host (196,997 cells against 195,093
-before) did not shrink, because the mapper had already reduced the old
-selects. The generic counts were taken with plain Yosys on one sub-module at
-a time, with ``<build>`` set to ``quote`` or ``spread``:
+The generic counts of the event master and its staging are listed below
+(Yosys ``synth -flatten -noabc`` and ``stat``, one sub-module at a time),
+taken with ``<build>`` set to ``quote`` or ``spread`` by the command below.
 
 ::
 
@@ -451,17 +426,16 @@ a time, with ``<build>`` set to ``quote`` or ``spread``:
      --top ut_host_evt_stage; synth -flatten -noabc -top ut_host_evt_stage; stat"
 
 For ``ut_host_evt`` the files ``rtl/ut_host_evt_stamp.v`` and
-``rtl/ut_host_evt.v`` are added and the top is ``ut_host_evt``. The counts
-are listed below.
+``rtl/ut_host_evt.v`` are added and the top is ``ut_host_evt``.
 
-=================== ======== ============= ============ ============= ============
-Sub-module          Build    Cells before  Cells after  Flops before  Flops after
-=================== ======== ============= ============ ============= ============
-ut_host_evt_stage   quote    77,105        46,597       13,985        13,985
-ut_host_evt_stage   spread   180,099       103,166      28,034        28,034
-ut_host_evt         quote    106,226       75,632       18,447        18,447
-ut_host_evt         spread   222,884       145,951      34,374        34,374
-=================== ======== ============= ============ ============= ============
+=================== ======== ======== ========
+Sub-module          Build    Cells    Flops
+=================== ======== ======== ========
+ut_host_evt_stage   quote    62,180   21,155
+ut_host_evt_stage   spread   168,044  58,310
+ut_host_evt         quote    107,056  26,881
+ut_host_evt         spread   232,593  65,950
+=================== ======== ======== ========
 
 Links between units
 -------------------
@@ -540,14 +514,10 @@ releases reset and fails if a control output listed in ``syn/netlist_x.tsv``
 is unknown in reset or in the 8 cycles after. Its check passed on all 26
 netlists of the unit synthesis table, run one netlist at a time (``make
 netlist-x-<build>-<unit>``, the same check that ``make netlist-x`` runs over
-the whole list). The netlists of ut_txb after its last change, and those of
-ut_host and ut_sched in both builds, ut_dec (quote) and ut_time in both
-builds on the present RTL, were checked again the same way. So were the
-netlists of ut_sched, ut_txb and ut_host in both builds after the sent record
-took the order's feed, and of ut_trg in both builds after its arm-entry write
-was rewritten, and of ut_time in both builds, whose transmit record input is
-one bit wider (the same cells and slack as before). ``make netlist-top
-GL_TOP_UNITS=ut_time`` passes ``main_b`` on that netlist (135 s).
+the whole list). The netlists of ut_arb, ut_dec, ut_trg, ut_txb, ut_time and
+ut_host of both builds were synthesized from the present RTL and checked
+again the same way. The RTL of the other units has not changed since their
+netlists passed.
 
 ``make netlist-top`` builds the harness with unit netlists in place of their
 RTL and runs ``main_b``. Each instance of a unit named in ``GL_TOP_UNITS``
@@ -575,21 +545,18 @@ ut_arb ut_book ut_risk ut_sched ut_txb                                 673 s    
 ut_rxmac ut_parse ut_dec ut_time ut_host_rx ut_host_tx (default)       262 s          3.2 GB       pass
 ut_sched, before the sent record's feed                                146 s          1.2 GB       pass
 ut_host, before the sent record's feed                                 467 s          5.1 GB       pass
-ut_sched ut_txb, present RTL                                           402 s          not taken    pass
-ut_host, present RTL                                                   675 s          not taken    pass
+ut_sched ut_txb, after the sent record's feed                          402 s          not taken    pass
+ut_host, before its event staging slots per strategy                   675 s          not taken    pass
+ut_arb ut_dec ut_txb ut_time, present RTL                              459 s          5.2 GB       pass
+ut_trg, present RTL                                                    502 s          5.4 GB       pass
+ut_host, present RTL                                                   485 s          5.9 GB       pass
 ====================================================================== ============== ============ =======
 
-The netlists of ut_arb, ut_book and ut_risk are of the present RTL. The
-ut_sched and ut_host netlists of the first eight runs were synthesized before
-the scheduler's ``WEIGHT`` timing change and the ut_host changes (event
-master hold path, refused reads), so both units and the default list were run
-again (rows ten and eleven). The sent record then took the order's feed,
-which changes ut_sched, ut_txb and ut_host, so those three were run once more
-on netlists of the present RTL (last two rows, peak memory not taken). The
-ut_trg netlist of its row predates the rewrite of its arm-entry write, which
-was proven equivalent at full size but was not run as a netlist. ut_trg and
-ut_host were not run together, because their builds alone take 5.4 and 5.0
-GB.
+The netlists of ut_book, ut_risk and ut_sched and of the default list's
+ut_rxmac, ut_parse, ut_host_rx and ut_host_tx are of the present RTL. The
+last three rows take the netlists of the present RTL of the other units, each
+with the worst reaction of 15 cycles. ut_trg and ut_host were not
+run together, because their builds alone take 5.4 and 5.9 GB.
 
 Layout
 ======
