@@ -623,7 +623,6 @@ Layout                  Build and sizes               Setup WS / TNS, WC    Hold
 ======================  ============================  ====================  ===================  ====================  =================
 ``ut_host_tx``          quote                         +1,614.6 / 0.0        +0.0 / 0.0           +1,746.0 / 0.0        +0.0 / 0.0
 ``ut_rxmac``            quote                         +1,666.7 / 0.0        +8.6 / 0.0           +2,243.2 / 0.0        +4.9 / 0.0
-``ut_time``             quote                         +1,626.4 / 0.0        +17.1 / 0.0          +2,084.3 / 0.0        +3.9 / 0.0
 ``ut_host_rx``          quote                         +1,367.9 / 0.0        +20.3 / 0.0          +1,587.1 / 0.0        +4.7 / 0.0
 ``ut_parse``            quote                         +1,001.5 / 0.0        +10.1 / 0.0          +1,817.7 / 0.0        +1.9 / 0.0
 ``ut_sched_arb``        spread, 16 strategies         +1,080.6 / 0.0        +19.6 / 0.0          +1,502.0 / 0.0        +6.5 / 0.0
@@ -631,18 +630,21 @@ Layout                  Build and sizes               Setup WS / TNS, WC    Hold
 ``ut_txb_patch``        quote                         +996.1 / 0.0          +36.6 / 0.0          +1,475.2 / 0.0        +18.1 / 0.0
 ``ut_txb_xgmii``        quote (second run)            +1,412.6 / 0.0        +44.9 / 0.0          +1,663.9 / 0.0        +19.3 / 0.0
 ``ut_host_regs``        quote                         +1,789.0 / 0.0        +42.9 / 0.0          +2,130.3 / 0.0        +20.0 / 0.0
-``ut_dec``              quote, 8 types of 8 fields    +156.4 / 0.0          +39.9 / 0.0          +1,423.0 / 0.0        +18.0 / 0.0
+``ut_dec``              quote, 8 types of 8 fields    +125.9 / 0.0          +43.5 / 0.0          +1,405.7 / 0.0        +16.2 / 0.0
 ``ut_host_evt_regs``    quote                         +1,070.4 / 0.0        +54.0 / 0.0          +1,490.9 / 0.0        +19.6 / 0.0
 ``ut_txb_session``      quote                         +1,116.1 / 0.0        +44.4 / 0.0          +1,487.4 / 0.0        +17.0 / 0.0
 ``ut_sched``            quote, reduced                +220.2 / 0.0          +44.1 / 0.0          +1,420.8 / 0.0        +19.1 / 0.0
 ``ut_txb``              quote, reduced                +859.8 / 0.0          +35.2 / 0.0          +1,730.7 / 0.0        +7.0 / 0.0
-``ut_arb``              quote, reduced                +377.3 / 0.0          +30.8 / 0.0          +1,519.8 / 0.0        +13.7 / 0.0
+``ut_arb``              quote, reduced                +340.7 / 0.0          +34.2 / 0.0          +1,532.3 / 0.0        +3.6 / 0.0
+``ut_time``             quote                         +1,440.0 / 0.0        +32.4 / 0.0          +1,986.8 / 0.0        +17.2 / 0.0
 ======================  ============================  ====================  ===================  ====================  =================
 
 The router violations, areas, run times and peak memory of the same layouts
 are listed below. Run times are wall times of the whole ``make pnr`` at two
-threads on a machine shared with other work, except where noted. The first
-six rows were run with a 2 um macro halo, the first eight with no hold margin,
+threads on a machine shared with other work, except where noted. ut_dec,
+ut_txb and ut_arb ran their detailed routers one at a time, and their times
+are the flow's own step times without the wait. The first five rows were run with a
+2 um macro halo, the first seven with no hold margin,
 and ut_rxmac and ut_host_tx while the port delays were still taken from the
 ideal clock edge, which is the harder case for hold at the inputs.
 
@@ -651,7 +653,6 @@ Layout                  Build     Command                                       
 ======================  ========  ==================================================  =====  =================  ==================  =================  ====================  ============
 ``ut_host_tx``          quote     ``make pnr UNIT=ut_host_tx VARIANT=quote``          0      11                 0                   33.4               not recorded          not recorded
 ``ut_rxmac``            quote     ``make pnr UNIT=ut_rxmac VARIANT=quote``            0      320                0                   47.4               not recorded          not recorded
-``ut_time``             quote     ``make pnr UNIT=ut_time VARIANT=quote``             0      685                562                 43.0               not recorded          not recorded
 ``ut_host_rx``          quote     ``make pnr UNIT=ut_host_rx VARIANT=quote``          0      1,312              4,494               41.3               not recorded          not recorded
 ``ut_parse``            quote     ``make pnr UNIT=ut_parse VARIANT=quote``            0      974                0                   41.6               72 min (3 threads)    3.0 GB
 ``ut_sched_arb``        spread    ``make pnr UNIT=ut_sched_arb VARIANT=spread``       0      81                 0                   48.2               3 min                 not recorded
@@ -659,12 +660,13 @@ Layout                  Build     Command                                       
 ``ut_txb_patch``        quote     ``make pnr UNIT=ut_txb_patch VARIANT=quote``        0      497                0                   42.8               25 min                3.5 GB
 ``ut_txb_xgmii``        quote     ``make pnr UNIT=ut_txb_xgmii VARIANT=quote``        0      229                0                   44.2               7 min                 2.5 GB
 ``ut_host_regs``        quote     ``make pnr UNIT=ut_host_regs VARIANT=quote``        0      617                0                   49.0               12 min                2.1 GB
-``ut_dec``              quote     ``make pnr UNIT=ut_dec VARIANT=quote``              0      3,512              0                   42.8               59 min                8.2 GB
+``ut_dec``              quote     ``make pnr UNIT=ut_dec VARIANT=quote``              0      3,554              0                   42.6               58 min                8.2 GB
 ``ut_host_evt_regs``    quote     ``make pnr UNIT=ut_host_evt_regs VARIANT=quote``    0      1,843              0                   48.0               31 min                4.8 GB
 ``ut_txb_session``      quote     ``make pnr UNIT=ut_txb_session VARIANT=quote``      0      861                0                   48.3               23 min                2.6 GB
 ``ut_sched``            quote     ``make pnr UNIT=ut_sched VARIANT=quote``            0      3,113              0                   42.6               60 min                7.1 GB
 ``ut_txb``              quote     ``make pnr UNIT=ut_txb VARIANT=quote``              0      4,690              5,586               41.7               93 min                12.8 GB
-``ut_arb``              quote     ``make pnr UNIT=ut_arb VARIANT=quote``              0      4,066              5,586               41.3               120 min               11.6 GB
+``ut_arb``              quote     ``make pnr UNIT=ut_arb VARIANT=quote``              0      3,989              5,586               41.0               65 min                10.4 GB
+``ut_time``             quote     ``make pnr UNIT=ut_time VARIANT=quote``             0      769                562                 27.2               10 min                3.3 GB
 ======================  ========  ==================================================  =====  =================  ==================  =================  ====================  ============
 
 ut_host_tx, ut_rxmac (with ut_crc32), ut_time (with ut_time_hist and its RAM),
@@ -673,7 +675,7 @@ and ut_fifo) are laid out whole. ut_sched_arb is the deficit round robin of
 one order port of ut_sched, ut_txb_patch (with ut_csum), ut_txb_xgmii (with
 ut_crc32) and ut_txb_session are parts of ut_txb, and ut_host_regs and
 ut_host_evt_regs are parts of ut_host. ut_dec at 8 types of 8 fields
-(25,669 cells, against 85,121 at the builds' 32 types of 12 fields) is the
+(26,232 cells, against 86,626 at the builds' 32 types of 12 fields) is the
 whole decoder, ut_dec_table and ut_dec_value included. The reduced ut_sched
 (21,970 cells) is the whole scheduler, its top with ut_sched_queue,
 ut_sched_bucket, ut_sched_snoop and ut_sched_arb. The reduced ut_txb of the
@@ -682,7 +684,7 @@ ut_txb_session, ut_txb_patch, ut_txb_vd, ut_txb_host, ut_txb_xgmii, ut_csum,
 ut_crc32 and its template RAM on two macros. Both were laid out on the RTL
 before the sent record took the order's feed, which adds one register to
 ut_txb and keeps one bit of each queued order in ut_sched. The cell counts
-are those of the flow's synthesis. The reduced ut_arb (28,186 cells) is the
+are those of the flow's synthesis. The reduced ut_arb (28,342 cells) is the
 whole A/B arbiter, its top with ut_arb_feed, both ut_arb_line instances with
 ut_arb_ebuf and their elastic buffers on one macro each, and ut_fifo.
 
