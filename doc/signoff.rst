@@ -20,7 +20,7 @@ below.
 Figure                                                     Target or test                        Measured
 ========================================================== ===================================== ====================================================================
 Reaction, worst order of the quote list                    ``make test-top``, every test         16 cycles in ``reaction_sweep``, 15 in every other test (target 16)
-Reaction, long sweeps of 1.8 M cycles                      ``reaction_sweep_full`` (make perf)   16 cycles, both builds (target 16)
+Reaction, long sweeps                                      ``reaction_sweep_full`` (make perf)   15 cycles, both builds (target 16)
 Reaction, first packet after a bad frame on its line       ``r6_fcs_on_wire``, ``r6_fcs_late``,  14 cycles, both builds (target 16)
                                                            ``r6_bad_queued``, ``ab_corrupt_seq``
 Line rate, every slot armed, one-message packets up to     ``line_rate``, both builds            no message lost (quote: 31,170 messages, 1,848 orders)
@@ -34,7 +34,7 @@ Fair share at the top level, 16 equal strategies,          ``fair_share`` (sprea
 Weights 1 to 4 at the top level, 10,000 slots              ``weighted_share`` (spread)           0.00 % (target 3 %)
 Fair share at the top level, 100,000 grants                ``fair_share_full`` (make perf)       0.00 %, spread 16 strategies and quote 8 (target 2 %)
 Weights 1 to 4 at the top level, 100,000 grants            ``weighted_share_full`` (make perf)   0.00 %, spread 16 strategies and quote 8 (target 3 %)
-Isolation, rise of a victim's worst reaction               ``isolation``                         38 cycles (quote), 37 (spread), limit 39
+Isolation, rise of a victim's worst reaction               ``isolation``                         37 cycles (quote), 37 (spread), limit 39
 Isolation, victim of weight 1, 2 or 4 on the aggressor's   ``isolation_mixed``                   35 cycles (quote), 35 (spread), limit 39
 session and another
 Victim's worst wait beyond its own frame, unit level       ``make test-sched``, both builds      37 cycles (limit 37)
@@ -53,9 +53,9 @@ Worst reaction by path
 
 Reaction is counted from the receive cycle of the deciding byte to the
 transmit cycle of the Start character, on an idle session and port. The worst
-orders below were measured by ``reaction_sweep`` (quote seed 94 over its whole
-run of 193,770 cycles and spread seed 95 over its whole run of 208,395 cycles,
-both passing) and by the other top-level tests of the CI run. The sweep draws
+orders below were measured by ``reaction_sweep`` (quote seed 94 and spread
+seed 95, each over its whole run and passing) and by the long sweeps of
+``make perf``. The sweep draws
 the A/B lag of every packet from -60 to +60 cycles, spoils the leading copy of
 3 % of the packets, loses and corrupts 2 % on each line and mixes packets of
 one to twelve messages with PCS gap cycles in both directions.
@@ -63,23 +63,24 @@ one to twelve messages with PCS gap cycles in both directions.
 The count starts at the deciding byte of the copy that the arbiter delivers,
 which the harness takes from the model. An order fails when a good copy that
 was not refused completed its header before the delivered copy (or in the same
-cycle on line A), so a wrong choice of copy cannot hide a late order. In the
-quote sweep 2 orders came from the copy whose deciding byte arrived later, the
-worst of them 32 cycles after the earlier byte.
+cycle on line A), so a wrong choice of copy cannot hide a late order. In
+``reaction_sweep`` no order came from the copy whose deciding byte arrived
+later.
 
-The long sweeps of ``make perf`` (``reaction_sweep_full``, quote 1,824,231
-cycles and spread 1,875,278 cycles) pass their whole length in both builds.
-The worst reaction of each path on an idle port is listed below.
+The long sweeps of ``make perf`` (``reaction_sweep_full``, quote seed 96 and
+spread seed 97 over 20,000,000 cycles at most) pass their whole length in
+both builds. The worst reaction of each path on an idle port, over both
+sweeps of each build, is listed below.
 
 ====================================== ====== ======
 Path                                   Quote  Spread
 ====================================== ====== ======
-Instrument field                       16     16
-Field before the slot read             15     15
+Instrument field                       15     15
+Field before the slot read             14     14
 Field after the slot read              15     15
-Leg read                               none   16
-First packet after a bad frame         15     15
-First packet after a loss on its line  15     15
+Leg read                               none   15
+First packet after a bad frame         14     15
+First packet after a loss on its line  14     15
 ====================================== ====== ======
 
 Each run prints how many of its orders the model decided firmly and how many
@@ -89,14 +90,13 @@ not. The counts of the two long sweeps are listed below.
 ======= ============ ================= ========================
 Build   Firm orders  Free orders sent  Free orders left unsent
 ======= ============ ================= ========================
-quote   3,835        14                89
-spread  7,267        14                165
+quote   3,811        7                 107
+spread  7,263        13                168
 ======= ============ ================= ========================
 
-In the spread sweep 14 orders came from the copy whose deciding byte arrived
-later, all of them copies that waited in a buffer while line A won, the worst
-145 cycles after the earlier byte. In the quote sweep there was one, 13 cycles
-after it.
+In the spread sweep 12 orders came from the copy whose deciding byte arrived
+later, the worst 145 cycles after the earlier byte. In the quote sweep there
+were 5, the worst 15 cycles after it.
 
 Pipeline stages
 ---------------
@@ -119,10 +119,8 @@ Stage  Unit       Work                                               Cycle
 15     txb        Start character in the output register             15
 ====== ========== ================================================== ======
 
-The worst order of this path took 16 cycles in both builds
-(``reaction_sweep``). In spread it is a leg read of strategy 9 on feed 0
-message 49, whose deciding byte came in cycle 26,218, and every other test
-stays within 15 cycles.
+The worst order of this path took 15 cycles in both builds
+(``reaction_sweep`` and ``reaction_sweep_full``).
 
 A field after the slot read (a late field) goes from the decoder straight to
 the condition terms, so stages 6 to 8 shrink to one term stage. The stages of
@@ -151,7 +149,7 @@ feed's byte decided is listed below.
 =================================== ======================= ===================================================
 Path                                Stages                  Worst, spread
 =================================== ======================= ===================================================
-Leg term, own feed's byte deciding  as the instrument path  16 (``reaction_sweep``, 136 orders), 15 (``sp_leg``)
+Leg term, own feed's byte deciding  as the instrument path  15 (``reaction_sweep``, 136 orders, and ``sp_leg``)
 =================================== ======================= ===================================================
 
 The first packet after a bad frame or a lost packet on its line takes the
@@ -161,8 +159,8 @@ path. Its worst reaction is listed below.
 ======================================= ============= ============== ==============================================
 Path                                    Worst, quote  Worst, spread  Test
 ======================================= ============= ============== ==============================================
-First packet after a bad frame          15            15             ``reaction_sweep``, ``r6_*``, ``ab_corrupt_seq``
-First packet after a loss on its line   15            15             ``reaction_sweep``
+First packet after a bad frame          14            15             ``reaction_sweep``, ``r6_*``, ``ab_corrupt_seq``
+First packet after a loss on its line   14            15             ``reaction_sweep``
 ======================================= ============= ============== ==============================================
 
 Waits outside the target
