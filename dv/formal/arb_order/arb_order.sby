@@ -1,5 +1,5 @@
 # ============================================================================
-# arb_order.sby : messages leave the A/B arbiter in order, at most once
+# arb_order.sby : A/B arbiter delivers in order, at most once, losing none
 # ============================================================================
 
 [tasks]

@@ -16,7 +16,8 @@ module ut_arb_fv_top (
     hole_timeout_i,
     clear_valid_i,
     clear_i,
-    ad_ready_i
+    ad_ready_i,
+    watch_i
 );
 
   `include "ut_build.vh"
@@ -43,6 +44,7 @@ module ut_arb_fv_top (
   input wire clear_valid_i;
   input wire [31:0] clear_i;
   input wire ad_ready_i;
+  input wire [SEQ_W-1:0] watch_i;
 
   // ==========================================================================
   // Reset and the first expected sequence number
@@ -156,14 +158,10 @@ module ut_arb_fv_top (
   m_first_seq :
   assume property (@(posedge clk) next_seq_i < 32'd16);
 
-  // Stamps carry no order. The hole timer is programmed to 3 cycles and the
-  // host never clears stale state or a dead line, which no run reaches.
+  // Stamps carry no order.
   m_stamps :
   assume property (@(posedge clk)
       (stamp_i == 16'd0) && (sof_stamp_i == {LINES * 4 * STAMP_W{1'b0}}));
-
-  m_host :
-  assume property (@(posedge clk) (hole_timeout_i == 32'd3) && !clear_valid_i);
 
   // Layout B header: sequence u32 big-endian at 0, count u16 big-endian at 4
   reg [DF_W-1:0] fv_layout;
@@ -184,6 +182,12 @@ module ut_arb_fv_top (
   // ==========================================================================
   wire ad_valid;
   wire [AD_W-1:0] ad;
+  wire [SEQ_W-1:0] committed;
+  wire stale;
+  wire [LINES-1:0] dead;
+  wire gap;
+  wire [SEQ_W-1:0] gap_first;
+  wire [SEQ_W-1:0] gap_last;
 
   ut_arb #(
       .FEED       (0),
@@ -208,15 +212,15 @@ module ut_arb_fv_top (
       .ad_valid_o    (ad_valid),
       .ad_ready_i    (ad_ready_i),
       .ad_o          (ad),
-      .next_seq_o    (),
+      .next_seq_o    (committed),
       .dup_o         (),
       .ovf_o         (),
-      .stale_o       (),
+      .stale_o       (stale),
       .stale_gen_o   (),
-      .dead_o        (),
-      .gap_o         (),
-      .gap_first_o   (),
-      .gap_last_o    (),
+      .dead_o        (dead),
+      .gap_o         (gap),
+      .gap_first_o   (gap_first),
+      .gap_last_o    (gap_last),
       .ev_valid_o    (),
       .ev_o          ()
   );
@@ -304,6 +308,105 @@ module ut_arb_fv_top (
   assert property (@(posedge clk) !(fv_wait_vd && fv_wait_good) || (fv_wait_first_q >= fv_end_q));
 
   // ==========================================================================
+  // No loss below committed H
+  // ==========================================================================
+  // One sequence number, free but fixed for the run, is watched. It counts
+  // as sent once a line's frame whose header fields arrived whole carries it
+  // and gets a good verdict, and as covered once a packet carrying it is
+  // delivered with a good verdict or a reported range holds it.
+  reg [SEQ_W-1:0] fv_watch_q;
+
+  always @(posedge clk) begin
+    fv_watch_q <= watch_i;
+  end
+
+  m_watch :
+  assume property (@(posedge clk) !fv_rst_n || (watch_i == fv_watch_q));
+
+  // header of each line's last frame, taken from its second beat
+  reg [LINES-1:0] fv_hdr_whole_q;
+  reg [LINES*SEQ_W-1:0] fv_hdr_first_q;
+  reg [LINES*SEQ_W-1:0] fv_hdr_end_q;
+  reg [LINES*SEQ_W-1:0] fv_hdr_seq;
+  reg [LINES-1:0] fv_sent_line;
+
+  always @(*) begin
+    for (line = 0; line < LINES; line = line + 1) begin
+      fv_hdr_seq[line*SEQ_W+:SEQ_W] = {
+        19'd0, beat_data_i[line*BT_DATA_W+4], 8'd0, beat_data_i[line*BT_DATA_W+8+:4]
+      };
+      fv_sent_line[line] = vd_valid_i[line] && vd_good_i[line] && fv_hdr_whole_q[line] &&
+          (fv_watch_q >= fv_hdr_first_q[line*SEQ_W+:SEQ_W]) &&
+          (fv_watch_q < fv_hdr_end_q[line*SEQ_W+:SEQ_W]);
+    end
+  end
+
+  always @(posedge clk or negedge fv_rst_n) begin
+    if (!fv_rst_n) begin
+      fv_hdr_whole_q <= {LINES{1'b0}};
+      fv_hdr_first_q <= {LINES * SEQ_W{1'b0}};
+      fv_hdr_end_q   <= {LINES * SEQ_W{1'b0}};
+    end else begin
+      for (line = 0; line < LINES; line = line + 1) begin
+        if (fv_beat_valid[line] && !fv_in_frame_q[line]) begin
+          fv_hdr_whole_q[line] <= 1'b0;
+        end else if (fv_beat_valid[line] && fv_second_q[line]) begin
+          fv_hdr_whole_q[line] <= !beat_last_i[line] || (beat_keep_i[line*2+:2] == 2'd3);
+          fv_hdr_first_q[line*SEQ_W+:SEQ_W] <= fv_hdr_seq[line*SEQ_W+:SEQ_W];
+          fv_hdr_end_q[line*SEQ_W+:SEQ_W] <= fv_hdr_seq[line*SEQ_W+:SEQ_W] +
+              {30'd0, beat_data_i[line*BT_DATA_W+24+:2]};
+        end
+      end
+    end
+  end
+
+  // sent, delivered and reported
+  reg [SEQ_W-1:0] fv_base_q;
+  reg fv_sent_q;
+  reg fv_delivered_q;
+  reg fv_reported_q;
+
+  wire fv_sent = fv_sent_q || (fv_sent_line != {LINES{1'b0}});
+  wire fv_delivered_now =
+      (fv_carries && fv_known && fv_good && (fv_watch_q >= fv_first) && (fv_watch_q <= fv_last)) ||
+      (fv_wait_vd && fv_wait_good && (fv_watch_q >= fv_wait_first_q) &&
+       (fv_watch_q <= fv_wait_last_q));
+  wire fv_reported_now = fv_rst_n && gap && (fv_watch_q >= gap_first) && (fv_watch_q <= gap_last);
+  wire fv_covered = fv_delivered_q || fv_reported_q || fv_delivered_now || fv_reported_now;
+
+  always @(posedge clk or negedge fv_rst_n) begin
+    if (!fv_rst_n) begin
+      fv_base_q      <= {SEQ_W{1'b0}};
+      fv_sent_q      <= 1'b0;
+      fv_delivered_q <= 1'b0;
+      fv_reported_q  <= 1'b0;
+    end else begin
+      if (fv_next_seq_wr) begin
+        fv_base_q <= next_seq_i;
+      end
+      fv_sent_q      <= fv_sent;
+      fv_delivered_q <= fv_delivered_q || fv_delivered_now;
+      fv_reported_q  <= fv_reported_q || fv_reported_now;
+    end
+  end
+
+  // A packet is decided, and committed H moved past it, before it is read
+  // from its buffer. The check therefore waits until no decided packet is
+  // queued or on its way to the decoder, or until a later good packet has
+  // been delivered.
+  wire fv_drained = (u_arb.ab_out_state_q == 2'd0) && !u_arb.ab_order_valid && !ad_valid;
+  wire fv_below = (fv_watch_q >= fv_base_q) && (fv_watch_q < committed);
+  wire fv_due_any = fv_below && (fv_drained || (fv_end_q > fv_watch_q));
+  wire fv_due = fv_sent && fv_due_any;
+
+  a_no_loss :
+  assert property (@(posedge clk) !fv_due || fv_covered);
+
+  // also a message that no line carried in a good frame
+  a_committed_covered :
+  assert property (@(posedge clk) !fv_due_any || fv_covered);
+
+  // ==========================================================================
   // Reachability
   // ==========================================================================
   c_good_packet :
@@ -343,5 +446,32 @@ module ut_arb_fv_top (
 
   c_seq_back :
   cover property (@(posedge clk) u_arb.ab_rollback && (u_arb.ab_commit_q != u_arb.ab_next_q));
+
+  // the no-loss check in force, and a sent message that only a gap covers
+  c_no_loss_due :
+  cover property (@(posedge clk) fv_due && fv_drained);
+
+  c_sent_in_gap :
+  cover property (@(posedge clk) fv_due && fv_reported_q && !fv_delivered_q);
+
+  // host writes of CLEAR that take effect
+  reg fv_stale_q;
+  reg [LINES-1:0] fv_dead_q;
+
+  always @(posedge clk or negedge fv_rst_n) begin
+    if (!fv_rst_n) begin
+      fv_stale_q <= 1'b0;
+      fv_dead_q  <= {LINES{1'b0}};
+    end else begin
+      fv_stale_q <= stale;
+      fv_dead_q  <= dead;
+    end
+  end
+
+  c_stale_cleared :
+  cover property (@(posedge clk) fv_stale_q && !stale);
+
+  c_line_revived :
+  cover property (@(posedge clk) (fv_dead_q & ~dead) != {LINES{1'b0}});
 
 endmodule
