@@ -102,7 +102,8 @@ with ``xgmii_rx_valid`` low carries nothing and is ignored. On transmit, a word
 is taken by the PCS in a cycle with ``xgmii_tx_ready`` high. When it is low the
 block presents the same word again in the next cycle, so a frame pauses but is
 never broken. A 10GBASE-R PCS at this width gives one gap cycle in 33 in each
-direction.
+direction. Any pattern of ``xgmii_tx_ready`` and ``xgmii_rx_valid`` is
+accepted. The rate targets assume the PCS pattern.
 
 Clock and reset
 ===============
@@ -117,8 +118,8 @@ ignored. Transmit lanes carry Idle.
 
 Reset clears every control register and every queue. Table memories (book,
 arm lists, slots, templates, risk slots, reaction histograms) are not cleared and must be loaded by
-the host before use. The registers return to the reset values of
-the register map.
+the host before use. Reset clears the ``FRAME``, ``TYPE`` and ``SESSION``
+tables. The registers return to the reset values of the register map.
 
 Each line port has a soft reset bit in ``PORT_RESET``. While the bit is set,
 the port's receive side ignores its input and its transmit side sends Idle.
@@ -149,11 +150,12 @@ IPv4 total length or UDP length does not fit the received bytes.
 IPv4 and UDP
 ------------
 
-The Ethernet type must be 0x0800, optionally after one 802.1Q tag (0x8100).
-An IPv4 header must have version 4, IHL 5, the MF flag clear, a fragment
-offset of 0 and a correct header checksum. A frame that fails these checks is
-dropped before its payload and counted. It goes neither to a feed nor to the
-host, and its verdict is that of its frame checks.
+A frame whose Ethernet type, after at most one 802.1Q tag (0x8100), is not
+0x0800 goes to the host path. An IPv4 header must have version 4, IHL 5, the
+MF flag clear, a fragment offset of 0 and a correct header checksum. An IPv4
+frame that fails these checks is dropped before its payload and counted only
+in ``RX_FRAMES`` (and ``RX_BAD`` when its frame is bad). It goes neither to a
+feed nor to the host, and its verdict is that of its frame checks.
 
 A frame on a feed line port is a feed frame when the port's match is enabled,
 its IPv4 destination equals the port's ``GROUP`` and its UDP destination port
@@ -223,7 +225,8 @@ A/B arbitration
 
 Each feed keeps its next expected sequence number H (register ``NEXT_SEQ``,
 reset 0, written by the host before traffic). Messages reach the decoder
-strictly in sequence order and exactly once. The rules are listed below.
+strictly in sequence order and exactly once. Sequence numbers compare in
+serial arithmetic modulo 2^32. The rules are listed below.
 
 * A packet whose range S to S+C-1 holds H is decoded from message H-S on,
   and the messages below H are skipped. H becomes S+C as soon as the packet's
@@ -259,8 +262,11 @@ an elastic buffer of 8 KiB, which holds at most 32 packets. A packet that
 holds H when it is decided passes with no added delay when the decoder input
 is idle, no decided packet waits in a buffer, and none of its message bytes
 has arrived yet. Every other packet that is delivered is read from its
-buffer. A packet that does not fit the buffer, or starts on a dead line, is
-dropped.
+buffer. A packet that starts while its buffer is full (section 5.1), or
+starts on a dead line, is dropped. The arbiter sets no limit on the length of
+a packet. A packet that passes with no added delay frees its buffer space
+as it arrives, so it is never cut. A packet that waits in its buffer is lost
+when the buffer fills before the packet has ended (section 5.1).
 
 The paths taken by a packet that holds H are listed below.
 
@@ -278,8 +284,6 @@ First packet after a bad verdict and its rollback   no added delay
 Packet held ahead of H for a hole                   buffer
 Decoder still reading an earlier packet, or a       buffer
 decoded packet waiting for its verdict
-Decoder stall while the packet passes               buffer from the stalled
-                                                    beat on
 Header fields ending less than four bytes ahead     buffer
 of the first message byte
 =================================================== ===========================
@@ -306,7 +310,36 @@ than a packet of 1,536 bytes. A gap is taken only while no decoded packet waits
 for its verdict, no other packet is being decided and the event records of
 the previous cause have been queued.
 
-Every cause of stale (a gap, or a bad verdict of a decoded packet) increments
+A copy that fills the last free word of its buffer is lost. Its line ends
+the copy in that beat and drops the rest of its frame. Nothing counts the
+loss itself, and what follows depends on the copy's state, as listed below.
+
+=================================================== ===========================
+Lost copy                                           Outcome
+=================================================== ===========================
+Not yet decided, or held past H                     dropped as a copy with a
+                                                    bad verdict, and its own
+                                                    good verdict raises the
+                                                    line position
+Decided as a duplicate or drop                      dropped, as decided
+Decoded, bad verdict                                as any bad decoded packet
+Decoded, good verdict                               H committed at S+C, and
+                                                    the range from the old H
+                                                    to S+C-1 reported as a
+                                                    gap with cause 4
+=================================================== ===========================
+
+A lost copy that is not decoded leaves its messages to the other line's copy
+or to a gap. A decoded copy delivers the message bytes written before it was
+lost, and the decoder counts it as a cut packet (``TRUNC``) when they end
+before its C messages. With a good verdict the messages it delivered stand,
+the other line's copy is a duplicate, and the reported range contains every
+message of the copy because the arbiter does not know which of them were
+whole. The range is reported when the verdict arrives, which can be before
+the decoder has read the copy.
+
+Every cause of stale (a gap, a bad verdict of a decoded packet, or a decoded
+copy lost with a good verdict) increments
 the feed's 8-bit stale generation, which ``STATUS`` shows with the stale bit.
 A write of ``CLEAR`` with bit 8 set names a generation in bits 7:0 and clears
 stale only when that generation is the current one, so a cause that arrived
@@ -345,7 +378,16 @@ delivered with its type, sequence number, the port and tag of the frame its
 bytes came from, whether it is settled (section 11.3), and each of its
 fields. A field is complete in the cycle its last byte reaches the decoder,
 also when a PCS gap cycle falls inside it, and its record leaves the decoder
-two cycles later.
+two cycles later. The decoder takes a beat in every cycle and never holds a
+packet back.
+
+The instrument field also launches the book and trigger reads, one message a
+cycle. Its strobe leaves one cycle after the field is complete, a cycle ahead
+of the field record, when the message's type byte reached the decoder in an
+earlier cycle and no other strobe leaves in that cycle. Otherwise it leaves
+with the field record. Because messages are at least four bytes long, this
+rule never leaves a strobe later than its field record, also when one beat
+completes the instruments of two messages.
 
 Up to 32 message types can be programmed per feed. Each type has a code and
 up to 12 fields, each with an offset, a width of 1 to 8 bytes, a byte order, a
@@ -376,8 +418,8 @@ which the decoder relies on.
   layout that breaks this rule is still decoded correctly, but every packet
   is read from its elastic buffer.
 * A field that ends before the type byte is never delivered.
-* Only the lowest enabled field with the instrument role launches the book
-  and trigger reads.
+* Only the enabled instrument field of lowest index launches the book and
+  trigger reads.
 
 Unusual messages are handled as listed below.
 
@@ -445,8 +487,8 @@ R before V - 1      the entry before the update
 The same rule holds when either packet was read from an elastic buffer, with
 each field counted from the cycle its last byte reaches the decoder, less the
 fixed delay from the pins to the decoder of a packet that passes with no
-added delay. An instrument that the decoder delivers a cycle late (the second
-of two instruments completed in one beat) counts one cycle later. There is no
+added delay. An instrument whose strobe leaves the decoder a cycle early
+(section 6) counts one cycle earlier. There is no
 forwarding into leg reads, so an update that has not reached V leaves the
 entry as the previous update wrote it, together with that update's frame.
 
@@ -565,7 +607,9 @@ Operand Value
 Book values are 32-bit and sign-extended. The comparisons are 0 always true,
 1 equal, 2 not equal, 3 less, 4 less or equal, 5 greater, 6 greater or equal
 and 7 never, all signed on 64 bits against the sign-extended threshold. A term
-with any other operand code is false.
+with comparison 0 is true and one with 7 false whatever its operand, and it
+reads no field and counts no leg miss. A term with another comparison and any
+other operand code is false.
 
 Evaluation
 ----------
@@ -573,13 +617,14 @@ Evaluation
 A way hits when the arm-list way is valid and the slot copy of the owner's
 bank is armed and names the message's type entry and instrument. The bank is
 the one the owner had active on this feed when the message's packet started.
-A way fires when all four terms are true. A field that the way reads must
-have arrived before the message ended, otherwise the way does not fire. A
-leg term is false in the quote build, when the pair is not set, when the pair
-differs from the slot's ``LEG`` (counted as a leg miss for the owner), and
-when the other feed is stale in the cycle of the leg read (section 7). A way
-with such a pair mismatch adds one to the owner's ``LEG_MISS``, however many
-of its terms read the leg.
+A way fires when all four terms are true. A way reads its instrument field,
+the operands of its terms with comparisons 1 to 6 and its price source. A
+field that the way reads must have arrived before the message ended,
+otherwise the way does not fire. A leg term is false in the quote build, when
+the pair is not set, when the pair differs from the slot's ``LEG`` (counted as
+a leg miss for the owner), and when the other feed is stale in the cycle of
+the leg read (section 7). A way with such a pair mismatch adds one to the
+owner's ``LEG_MISS``, however many of its terms read the leg.
 
 Each way is evaluated once per message, as soon as every input it reads is
 complete. Book values count as complete when the message's last book-role
@@ -652,11 +697,12 @@ A strategy writes slot copies into its shadow bank, which is the bank it has
 not requested, and then requests a switch through ``SWITCH``. Each feed
 switches the strategy at its next packet start, or at once when the feed has
 no packet in progress. ``STATUS.PENDING`` is set from the request until every
-feed has switched. Slot writes of that strategy are refused while the switch
-is pending and for four cycles after it completes, so that messages of the
-previous packet finish reading their slot rows. A new switch request is
-ignored while one is pending or while the window's own ``SLOT`` write is in
-flight, because that write was checked against the current bank.
+feed has switched. Slot writes that name the strategy as owner, the admin's
+included, are refused while the switch is pending and for four cycles after it
+completes, so that messages of the previous packet finish reading their slot
+rows. A new switch request is ignored while one is pending or while the
+window's own ``SLOT`` write is in flight, because that write was checked
+against the current bank.
 
 Risk
 ====
@@ -707,7 +753,8 @@ the scheduler holds it until then.
 
 The order token bucket of a strategy holds a level in 1/65536 orders. Each
 cycle it adds ``BUCKET_RATE`` up to ``BUCKET_DEPTH`` orders. A passing order
-takes one order. The level resets to 0.
+takes one order. The level resets to 0. A ``BUCKET_DEPTH`` written below the
+level clips the level at once.
 
 Scheduling
 ==========
@@ -759,17 +806,23 @@ the depth. A frame needs one frame in its session's bucket and, for an order,
 one in its strategy's share bucket, and takes one from each when granted. A
 host frame on a session, a retransmission included, also takes a frame from
 the session's throttle, because the exchange counts every message. A depth of
-0 turns the bucket off. A strategy waiting on its share bucket never holds the
-port for another. A strategy's credit never exceeds one maximum frame.
+0 turns the bucket off. While its depth is 0 a bucket's level is 0, so it
+starts empty. A strategy waiting on its share bucket never holds the port for
+another. A strategy's credit never exceeds one maximum frame.
 
-The age of an order is the cycle stamp minus the order's stamp (the cycle of
-its deciding byte), modulo 65,536. An order whose age is above its strategy's
-``TTL`` (0 turns the check off) is never granted. It is dropped with reason 9
-and its exposure released, also when it arrives at an empty queue. An order
-queued while its strategy's kill switch is set, or arriving while it is set,
-is dropped with reason 7 and its exposure released, even if the switch clears
-before the order reaches the head. When several causes meet an order in one
-cycle, reason 10 comes before 7 and 7 before 9.
+The age of an order is the cycle stamp minus the order's stamp, modulo
+65,536. The order's stamp is the cycle in which its deciding byte enters the
+arbiter, which is 2 cycles after that byte is received at the pins, also when
+its packet is read from an elastic buffer. An order whose age is above its
+strategy's ``TTL`` (0 turns the check off) is never granted, so it is granted
+no later than ``TTL`` + 2 cycles after its deciding byte at the pins. It is
+dropped with reason 9 and its exposure released, also when it arrives at an
+empty queue. An order waiting in its queue is checked against ``TTL`` as it
+stands in each cycle. An order queued while its strategy's kill switch is
+set, or arriving while it is set, is dropped with reason 7 and its exposure
+released, even if the switch clears before the order reaches the head. When
+several causes meet an order in one cycle, reason 10 comes before 7 and 7
+before 9.
 
 A grant is held until the transmit unit takes it in a cycle with its ready
 high, and a grant is decided only for a port that is ready and holds no
@@ -897,8 +950,8 @@ message reaches the trigger unit (at the slot read for a deciding frame, and
 when the leg feed reports the frame for a leg frame), and from the verdict
 bus after that. Such a message left the arbiter before its frame's verdict,
 and it reaches the trigger unit a bounded time later, because the decoder
-defers at most one cycle per beat and the instrument field ends within the
-first 135 bytes of the message. A port cannot start 256 frames in that time,
+never stalls and the instrument field ends within the first 135 bytes of the
+message. A port cannot start 256 frames in that time,
 so the tag has not been reused and the verdict is the frame's own.
 
 An order frame is cut at a word boundary. The word after the last word
@@ -950,21 +1003,24 @@ record. Other frames pass unpatched.
 
 A host frame shorter than 60 bytes is padded with zeros to 60 bytes. The TCP
 fields are patched only when the IPv4 header length is 5 words and the frame
-holds at least 54 bytes. The payload length is the IPv4 total length minus 20
-minus four times the TCP data offset. An IPv4 frame on a session that is not
-TCP gets its identification patched and writes a record with payload length 0
-and the current ``SND_NXT``. A retransmission's record carries its own
-sequence number. A granted host frame that is aborted, before its Start
-character or on the wire, is consumed and its record is marked aborted. An
-abort on the wire returns ``IPID`` to the value the frame reserved, also for
-a retransmission. A frame is accepted while its port is in soft reset and
-waits until the bit is cleared.
+holds at least 54 bytes. A TCP frame that fails either condition keeps its TCP
+fields and is recorded as a non-TCP frame. The payload length is the IPv4
+total length minus 20 minus four times the TCP data offset. An IPv4 frame on a
+session that is not TCP gets its identification patched and writes a record
+with payload length 0 and the current ``SND_NXT``. A retransmission's record
+carries its own sequence number. A granted host frame that is aborted, before
+its Start character or on the wire, is consumed and its record is marked
+aborted. An abort on the wire returns ``IPID`` to the value the frame
+reserved, also for a retransmission. A frame is accepted while its port is in
+soft reset and waits until the bit is cleared.
 
 All host-path traffic of every line port goes to ``m_axis``. A frame carries
 the received bytes from the destination MAC address to the end of the FCS, 8
 bytes a beat with byte 0 in bits 7:0, and ``tkeep`` marks the bytes of the
 last beat. A frame without bytes is sent as one beat with ``tkeep`` 0. Each
-port stores up to two frames of at most 2,048 bytes. A frame is forwarded
+port stores up to two frames of at most 2,048 bytes. A buffer is free again
+from the cycle in which its frame's last beat enters the output queue of four
+beats ahead of ``m_axis``. A frame is forwarded
 whole once it has ended and its verdict is known, with the port and the
 verdict in ``tuser``. The frames of one port leave in the order they arrived,
 and ports are served round robin, one frame at a time. A frame that finds
@@ -1003,7 +1059,8 @@ Kind   Name       Written when
 3      aborted    a granted order was not sent, or was ended with an Error
                   character
 4      gap        a gap or a bad range was reported (first and last sequence)
-5      stale      the feed became stale (generation in the count field)
+5      stale      a cause made the feed stale or kept it stale (generation in
+                  the count field)
 6      late-fail  a sent order's deciding frame turned out bad
 8      dead       a line became dead
 ====== ========== ==========================================================
@@ -1016,7 +1073,7 @@ Bytes   Bits      Field
 0..3    0         phase
 0..3    7:4       kind
 0..3    11:8      reason (reject reason, or gap cause)
-0..3    15:12     strategy
+0..3    15:12     strategy (the ring's own in every kind)
 0..3    31:16     count (rejects, or stale generation)
 4..7              message sequence, or first sequence of a range
 8..11             last message sequence of coalesced rejects, or of a range
@@ -1035,9 +1092,11 @@ Bytes   Bits      Field
 ======= ========= ==============================================================
 
 The gap causes are 1 the other line passed the hole, 2 the other line is
-dead, 3 hole timeout, 4 buffer full and 5 a bad verdict after decode. Every
-stale cause writes a gap record and, in the next cycle, a stale record with
-the same cause and the generation after it. A dead record carries cause 6,
+dead, 3 hole timeout, 4 buffer full (also a decoded copy lost at a full
+buffer) and 5 a bad verdict after decode. Every stale cause writes a gap
+record and, in the next cycle, a stale record with the same cause and the
+generation after it, also when the feed is already stale. A gap record
+carries no generation, so its count field is 0. A dead record carries cause 6,
 the line and committed H at the moment the line turned dead.
 
 Rejects of one strategy with one reason are coalesced. While a record of
@@ -1053,7 +1112,9 @@ An error response clears bit 0 of ``RING_STATUS``, sets bit 1 and counts the
 record as dropped. Bit 2 reads 1 while the ring is full. A ``RING_SIZE`` of 0
 counts as 1 and one above 16 as 16, and a ring of 65,536 records holds at
 most 65,535. Sent, aborted and late-fail records carry the sequence number
-of the order's deciding message. A
+of the order's deciding message. An aborted record carries the price,
+quantity, client order ID and TCP sequence number that its frame carried or
+would have carried. A
 strategy's full, slow or disabled ring never delays another strategy's
 records, a session record or any order.
 
@@ -1075,7 +1136,8 @@ Bytes   Bits      Field
 4..7              TCP sequence number
 8..11             client order ID
 12..15  3:0       session
-16..23            transmit stamp, nanoseconds
+16..23            transmit stamp, nanoseconds (0 for a frame aborted before its
+                  Start)
 24..31            receive stamp of the deciding frame, nanoseconds
 32..35            order price
 36..39            order quantity
@@ -1090,10 +1152,18 @@ releases the session from the cycle in which its write response is given,
 and other sessions are never held by it. The records of one order port wait
 in a queue of four for the event master, and the port's sessions are held
 while the queue and the port's granted frames without a record would fill
-it. A write error sets ``RING_STATUS`` bit 1 and
+it, so a port sends at most eight frames on sessions with an enabled ring
+while host memory accepts no event write. A write error sets ``RING_STATUS`` bit 1 and
 holds the session until the host clears it, and the ring stays enabled.
-Records of a session whose ring is disabled are discarded, and the session is
-not held. The event master uses ``awid`` 0, serves session records first,
+``RING_HEAD`` of a session ring advances only past records written with OKAY.
+A record whose write gets an error response, and every record of the session
+issued behind it, is written again to its own slot with the same contents
+once the host has cleared the error. At most four session records are in
+flight or waiting to be written again. While a session has records waiting,
+its later records stay at the head of the port's queue, so the other
+sessions of the port can be held until the host clears the error.
+Records of a session whose ring is disabled are discarded, those waiting to
+be written again included, and the session is not held. The event master uses ``awid`` 0, serves session records first,
 then strategy records round robin, with at most four bursts outstanding.
 Records of one ring are written in order.
 
@@ -1367,9 +1437,9 @@ Offset       Name                     Type  Reset        Fields
 0x0400+32p   port p MAX_LEN           RW    1522         15:0 maximum frame length
 0x0404+32p   port p GROUP             RW    0            IPv4 multicast group of the feed line
 0x0408+32p   port p UDP               RW    0            15:0 UDP port, 16 match enable
-0x040C+32p   port p RX_FRAMES         RO    0            frames received
+0x040C+32p   port p RX_FRAMES         RO    0            frames received, good or bad
 0x0410+32p   port p RX_BAD            RO    0            frames with a bad verdict
-0x0414+32p   port p TX_FRAMES         RO    0            frames sent
+0x0414+32p   port p TX_FRAMES         RO    0            frames sent whole
 0x0418+32p   port p RX_DROP           RO    0            host-path frames dropped
 0x041C+32p   port p TX_REFUSED        RO    0            host frames over 128 bytes
 0x0800+64f   feed f STATUS            RO    0            0 stale, 15:8 stale generation, 16 line A
@@ -1377,7 +1447,7 @@ Offset       Name                     Type  Reset        Fields
 0x0804+64f   feed f CLEAR             WO    0            7:0 generation, 8 clear stale, 16 line A
                                                          back in service, 17 line B
 0x0808+64f   feed f NEXT_SEQ          RW    0            next expected sequence number H
-0x080C+64f   feed f HOLE_TIMEOUT      RW    0            cycles, 0 stops the timer
+0x080C+64f   feed f HOLE_TIMEOUT      RW    0            31:0 cycles, 0 stops the timer
 0x0810+64f   feed f AGE_LIMIT         RW    0            15:0 cycles, 0 disables
 0x0814+64f   feed f OOR_COUNT         RO    0            instruments out of range
 0x0818+64f   feed f MSG_COUNT         RO    0            messages delivered, also from a packet
@@ -1399,14 +1469,14 @@ Offset       Name                     Type  Reset        Fields
 0x101C+64s   strat s BAND             RW    0            price band around the mid
 0x1020+64s   strat s MAX_EXPOSURE     RW    0            maximum exposure per risk slot
 0x1024+64s   strat s MAX_POSITION     RW    0            maximum absolute position per slot
-0x1028+64s   strat s BUCKET_RATE      RW    0            1/65536 orders per cycle
+0x1028+64s   strat s BUCKET_RATE      RW    0            31:0 1/65536 orders per cycle
 0x102C+64s   strat s BUCKET_DEPTH     RW    0            15:0 orders
 0x1030+64s   strat s KILL             RW    0            0 kill switch (also set by a late fail
                                                          when bit 1 is set), 1 kill on late fail
 0x1034+64s   strat s TTL              RW    0            15:0 time-to-live in cycles, 0 off
-0x1038+64s   strat s SHARE_RATE       RW    0            1/65536 frames per cycle
+0x1038+64s   strat s SHARE_RATE       RW    0            31:0 1/65536 frames per cycle
 0x103C+64s   strat s SHARE_DEPTH      RW    0            15:0 frames, 0 turns the bucket off
-0x2000+32k   sess k RATE              RW    0            1/65536 frames per cycle
+0x2000+32k   sess k RATE              RW    0            31:0 1/65536 frames per cycle
 0x2004+32k   sess k DEPTH             RW    0            15:0 frames, 0 turns the throttle off
 0x2008+32k   sess k RING_LO           RW    0            ring base, bits 31:0 (bits 5:0 read 0)
 0x200C+32k   sess k RING_HI           RW    0            ring base, bits 63:32
@@ -1488,8 +1558,9 @@ A strategy window may use only ``SLOT`` and ``ARM`` of each feed,
 ``RISK_SLOT`` and ``HIST``. The ``HIST`` index is the bin (0 to 31) for a
 strategy and 32s plus the bin for the admin, and the count is in ``DATA0``. Every other table, a unit that does not exist in the build, an
 index out of range or a table the unit does not have ends the command with
-``ERROR``. A strategy's ``SLOT`` write also ends with ``ERROR`` while its bank
-switch is pending.
+``ERROR``. A ``SLOT`` write that names a strategy as owner, the admin's
+included, also ends with ``ERROR`` while that strategy's bank switch is
+pending (section 8.3).
 
 Decoder tables
 --------------
@@ -1512,6 +1583,9 @@ Bits    Field
 43      message length field big-endian
 51:44   message type field offset (one byte)
 ======= ==================================================
+
+A sequence field narrower than 4 bytes is zero-extended and must not wrap. A
+wider one keeps its low 32 bits.
 
 The ``TYPE`` table (index 0 to 31) holds one message type. Bits 7:0 are the
 type code and bit 8 enables the entry. Field k (0 to 11) is described by
@@ -1542,10 +1616,11 @@ Trigger tables
 --------------
 
 The ``SLOT`` table index holds the row in bits 8:0, the way in bits 11:9 and,
-for a read, the bank in bit 12. A write stores bits 285:0 (section 8.1) into the
-shadow bank of the row's owner. A strategy may write and read only rows in
-its own range, and the owner field of its writes is forced to its own ID. The
-admin may write any row and gives the owner in the data.
+for a read, the bank in bit 12. Bits 15:13 are ignored. A write stores bits
+285:0 (section 8.1) into the shadow bank of the row's owner. A strategy may
+write and read only rows in its own range, and the owner field of its writes
+is forced to its own ID. The admin may write any row and gives the owner in
+the data.
 
 The ``ARM`` table index is the instrument. A write sets one way: bit 0 valid,
 bits 3:1 way, bits 12:4 row. A strategy may write a way that is free or names
@@ -1583,8 +1658,10 @@ is the session number. It holds ``SND_NXT`` in bits 31:0, ``ACK`` in 63:32,
 bits 132:128 select which of the five fields are written, in that order. A
 write of ``SND_NXT``, ``CLORD`` or ``IPID`` while a frame of the port is
 granted or on the wire waits until the frame has ended or been aborted, so a
-rollback never overwrites it. Both tables are admin only and must be
-addressed to the order port that carries the session.
+rollback never overwrites it. A write accepted in the few cycles before a
+frame's Start takes effect before or after that frame, in a free order, and
+the frame carries wholly the old or wholly the new values. Both tables are
+admin only and must be addressed to the order port that carries the session.
 
 Requests that meet
 ==================
@@ -1623,7 +1700,10 @@ Both lines present a packet in one cycle               a packet that holds H fir
 Two feeds fire one strategy in one cycle (spread)      feed 0's order first, feed 1's a cycle later.
                                                        A third order finding the wait register full
                                                        is rejected as queue full, or with reason 10
-                                                       when its frame is known bad
+                                                       when its frame is known bad. The wait register
+                                                       is full when both feeds fired the strategy in
+                                                       the previous cycle, or when it was full then
+                                                       and either feed fired
 Two strategies write one arm-list way                  the first command served wins, the second finds
                                                        the way taken and is refused
 Commands of two windows                                one at a time, round robin, in a free order
@@ -1675,9 +1755,8 @@ verdict is pending                          after that verdict, which comes at m
 Packet held while the decoder reads an      the cycle the decoder reads the deciding byte,
 earlier packet from a buffer                after it has read the earlier packet
 Packet read from its buffer for another     the cycle the decoder reads the deciding byte
-reason of section 5 (a decoder stall,
-header fields close to the first message
-byte)
+reason of section 5 (header fields close
+to the first message byte)
 Port sent a frame that ended less than 4    the deciding byte, with the frames ahead counted
 cycles before the deciding byte, or is      as above
 sending one
@@ -1686,6 +1765,12 @@ Session held by its full transmit ring      the response of the ``RING_TAIL`` wr
 Session throttle or strategy share bucket   the cycle in which both hold one frame, at their
                                             programmed rates after the frames they last gave
 Port soft reset                             the second cycle after ``PORT_RESET`` clears
+Order queued behind its own strategy's      the cycle it reaches the head of its queue
+earlier orders
+Port held by its full session record queue  the cycle the event master takes a record of the
+(section 12.2)                              port
+Port's list of 32 pending orders full       the verdicts of the oldest pending order's frames
+(section 11.3)
 Order of feed 1 whose strategy fired on     the cycle after the deciding byte (spread, the
 feed 0 in the same cycle                    wait register of section 16)
 =========================================== ==================================================

@@ -1594,20 +1594,199 @@ module tb_host;
     item = session_item(k, KIND_HOST, s, 0);
     send_frame(k, item);
     wait_quiet();
-    ring_head_model[r]++;
     ring_error_model[r] = 1;
     read_check(0, sess_reg(k, UT_SE_RING_STATUS));
     read_check(0, sess_reg(k, UT_SE_RING_HEAD));
     expect_eq("session held after write error", sess_hold_o[k], 1'b1);
     err_lo = '1;
     err_hi = '0;
-    ring_tail_write(r, ring_head_model[r]);
     ring_status_write(r, 32'h3);
+    wait_head(r, ring_head_model[r] + 1);
+    ring_head_model[r]++;
+    expect_record("session record written again", ring_record(r, ring_head_model[r] - 1),
+                  session_rec(stx_seen[$], ring_phase(r, ring_head_model[r] - 1)));
+    ring_tail_write(r, ring_head_model[r]);
     repeat (3) @(posedge clk);
     expect_eq("session released after clear", sess_hold_o[k], 1'b0);
     ring_status_write(r, 32'h0);
     ring_status_write(s, 32'h0);
     ring_status_write(t, 32'h0);
+  endtask
+
+  // ==========================================================================
+  // Session ring write errors and absent stamps
+  // ==========================================================================
+  function automatic logic [511:0] last_session_rec(int back, int r, int index);
+    return session_rec(stx_seen[stx_seen.size()-back], ring_phase(r, index));
+  endfunction
+
+  // slots of one ring's bursts in address order
+  int aw_log_ring = -1;
+  int aw_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && aw_log_ring >= 0 && m_axi_awvalid && m_axi_awready) begin
+      logic [63:0] offset;
+      offset = m_axi_awaddr - ring_base[aw_log_ring];
+      if (offset < 64 * 16) aw_log.push_back(int'(offset >> 6));
+    end
+  end
+
+  function automatic void expect_slots(string what, int start, int count);
+    expect_eq($sformatf("%s: bursts", what), aw_log.size(), count);
+    foreach (aw_log[i]) expect_eq($sformatf("%s: slot of burst %0d", what, i), aw_log[i], (start + i) % 16);
+    aw_log.delete();
+  endfunction
+
+  // frames of session k with every write response held back until all of
+  // their bursts have been written
+  task automatic session_burst(int k, int count);
+    int target = b_pend.size() + count;
+    int stall = b_stall;
+    b_stall = 100;
+    for (int i = 0; i < count; i++) begin
+      send_frame(k, session_item(k, KIND_HOST, 0, longint'(cycle) + 4 * i));
+    end
+    while (b_pend.size() < target) @(posedge clk);
+    b_stall = stall;
+    wait_quiet();
+  endtask
+
+  // Slot start+1 of session k's ring fails, with the next two records
+  // written behind it. The head stops before the failed slot and the session
+  // is held. A clear while the slot still fails parks them again, and a clear
+  // after it is mended writes all three to their own slots.
+  task automatic session_error_test();
+    int k = $urandom_range(UT_SESSIONS - 1);
+    int r = UT_STRATS + k;
+    int start;
+    ring_setup(r, 4);
+    start = ring_head_model[r];
+    err_lo = ring_base[r] + 64 * ((start + 1) % 16);
+    err_hi = err_lo + 64;
+    session_burst(k, 4);
+    ring_head_model[r] = 16'(start + 1);
+    ring_error_model[r] = 1;
+    read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+    read_check(0, sess_reg(k, UT_SE_RING_STATUS));
+    expect_eq("session held after write error", sess_hold_o[k], 1'b1);
+    expect_record("record before the failed slot", ring_record(r, start),
+                  last_session_rec(4, r, start));
+    expect_record("record written behind the failed slot", ring_record(r, start + 2),
+                  last_session_rec(2, r, start + 2));
+
+    // cleared while the slot still fails
+    ring_status_write(r, 32'h3);
+    wait_quiet();
+    ring_error_model[r] = 1;
+    read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+    read_check(0, sess_reg(k, UT_SE_RING_STATUS));
+    expect_eq("session held after a failed rewrite", sess_hold_o[k], 1'b1);
+
+    // cleared after the slot is mended
+    err_lo = '1;
+    err_hi = '0;
+    aw_log_ring = r;
+    aw_log.delete();
+    ring_status_write(r, 32'h3);
+    wait_head(r, start + 4);
+    wait_quiet();
+    expect_slots("rewrite in slot order", start + 1, 3);
+    ring_head_model[r] = 16'(start + 4);
+    for (int i = 1; i < 4; i++) begin
+      expect_record($sformatf("rewritten record %0d", i), ring_record(r, start + i),
+                    last_session_rec(4 - i, r, start + i));
+    end
+    read_check(0, sess_reg(k, UT_SE_RING_STATUS));
+    repeat (3) @(posedge clk);
+    expect_eq("session released after the rewrite", sess_hold_o[k], 1'b0);
+
+    // cleared while the three records behind the failed one are in flight
+    start = ring_head_model[r];
+    err_lo = ring_base[r] + 64 * (start % 16);
+    err_hi = err_lo + 64;
+    b_stall = 100;
+    for (int i = 0; i < 4; i++) begin
+      send_frame(k, session_item(k, KIND_HOST, 0, longint'(cycle) + 4 * i));
+    end
+    while (b_pend.size() < 4) @(posedge clk);
+    @(negedge clk);
+    foreach (b_pend[i]) b_pend[i].due = longint'(cycle) + 100000;
+    b_pend[0].due = longint'(cycle);
+    b_stall = 0;
+    begin
+      logic [31:0] status;
+      do read_value(0, sess_reg(k, UT_SE_RING_STATUS), status); while (!(status & UT_RG_ERROR));
+    end
+    err_lo = '1;
+    err_hi = '0;
+    aw_log.delete();
+    ring_status_write(r, 32'h3);
+    read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+    @(negedge clk);
+    foreach (b_pend[i]) b_pend[i].due = longint'(cycle);
+    b_stall = 30;
+    wait_head(r, start + 4);
+    wait_quiet();
+    expect_slots("rewrite after a clear with records in flight", start, 4);
+    ring_head_model[r] = 16'(start + 4);
+    for (int i = 0; i < 4; i++) begin
+      expect_record($sformatf("record %0d in flight at the clear", i), ring_record(r, start + i),
+                    last_session_rec(4 - i, r, start + i));
+    end
+    aw_log_ring = -1;
+
+    // parked records of a ring turned off are discarded and give back their slots
+    err_lo = ring_base[r] + 64 * ((start + 4) % 16);
+    err_hi = err_lo + 64;
+    session_burst(k, 2);
+    ring_error_model[r] = 1;
+    read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+    ring_status_write(r, 32'h0);
+    repeat (8) @(posedge clk);
+    err_lo = '1;
+    err_hi = '0;
+    ring_status_write(r, 32'h3);
+    session_burst(k, 3);
+    ring_head_model[r] = 16'(start + 7);
+    read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+    read_check(0, sess_reg(k, UT_SE_RING_STATUS));
+    for (int i = 0; i < 3; i++) begin
+      expect_record($sformatf("record %0d after the ring was turned off", i),
+                    ring_record(r, start + 4 + i), last_session_rec(3 - i, r, start + 4 + i));
+    end
+    ring_tail_write(r, ring_head_model[r]);
+    ring_status_write(r, 32'h0);
+  endtask
+
+  // An aborted frame without a Start has a transmit stamp of 0, while one
+  // that started in a cycle stamped 0 keeps its stamp.
+  task automatic absent_stamp_test();
+    int k = $urandom_range(UT_SESSIONS - 1);
+    int r = UT_STRATS + k;
+    ring_setup(r, 4);
+    for (int i = 0; i < 4; i++) begin
+      longint due = longint'(cycle) + 50;
+      src_t item = session_item(k, (i < 2) ? KIND_HOST : KIND_RETX, 0, due);
+      item.stx[STX_ABORT] = 1'b1;
+      item.stx[STX_STARTED] = i[0];
+      item.txc_age = int'((due + 1) & 16'hFFFF);
+      send_frame(k, item);
+      wait_head(r, ring_head_model[r] + 1);
+      ring_head_model[r]++;
+      expect_eq("transmit stamp field 0", stx_seen[$].stx[STX_TXC_LSB+:16], 16'd0);
+      expect_record($sformatf("aborted frame %0d, started %0d", i, i[0]),
+                    ring_record(r, ring_head_model[r] - 1), last_session_rec(1, r, ring_head_model[r] - 1));
+    end
+    ring_tail_write(r, ring_head_model[r]);
+    ring_status_write(r, 32'h0);
+  endtask
+
+  task automatic session_ring_cases();
+    $display("tb_host: session_error_test at cycle %0d", cycle);
+    session_error_test();
+    $display("tb_host: absent_stamp_test at cycle %0d", cycle);
+    absent_stamp_test();
   endtask
 
   // rejects from both sources of every strategy in every cycle
@@ -1892,6 +2071,7 @@ module tb_host;
     item.stx[STX_STRAT_LSB+:4] = 4'(strat);
     item.stx[STX_KIND_LSB+:2] = 2'(frame_kind);
     item.stx[STX_ABORT] = ($urandom_range(9) == 0);
+    item.stx[STX_STARTED] = 1'b1;
     item.stx[STX_PRICE_LSB+:32] = $urandom;
     item.stx[STX_QTY_LSB+:32] = $urandom;
     item.stx[STX_CLORD_LSB+:32] = $urandom;
@@ -1907,7 +2087,8 @@ module tb_host;
     bit order = (stx[STX_KIND_LSB+:2] == KIND_ORDER);
     return sess_rec(phase, int'(stx[STX_KIND_LSB+:2]), stx[STX_ABORT], int'(stx[STX_STRAT_LSB+:4]),
                     int'(stx[STX_LEN_LSB+:16]), stx[STX_SEQ_LSB+:32], stx[STX_CLORD_LSB+:32],
-                    int'(stx[STX_SESSION_LSB+:4]), ns_at(seen.txc), order ? ns_at(seen.sof) : 64'd0,
+                    int'(stx[STX_SESSION_LSB+:4]), stx[STX_STARTED] ? ns_at(seen.txc) : 64'd0,
+                    order ? ns_at(seen.sof) : 64'd0,
                     stx[STX_PRICE_LSB+:32], stx[STX_QTY_LSB+:32]);
   endfunction
 
@@ -3309,6 +3490,7 @@ module tb_host;
     ring_wrap_test();
     $display("tb_host: error_test at cycle %0d", cycle);
     error_test();
+    session_ring_cases();
     $display("tb_host: order_record_test at cycle %0d", cycle);
     order_record_test();
     $display("tb_host: isolation_test at cycle %0d", cycle);
