@@ -55,11 +55,11 @@ the Sign-off Results.
 
 | Target                                  | Required                             | Measured                                       | Make target |
 |-----------------------------------------|--------------------------------------|------------------------------------------------|-------------|
-| Reaction, idle session                  | at most 16 cycles                    | 16 cycles, both builds (15 in every test but `reaction_sweep`) | `make test`, `make perf` |
+| Reaction, idle session                  | at most 16 cycles                    | 15 cycles, both builds                         | `make test`, `make perf` |
 | Line rate, 16-byte messages, every slot armed | no message lost                | none lost, both builds                         | `make test` (`line_rate`) |
 | Fair share, 16 equal strategies, 100,000 slots | within 2 %                    | 0.00 %                                         | `make test-sched`, `make perf` |
 | Weights 1 to 4, 100,000 slots           | within 3 %                           | 0.04 % (spread unit bench), 0.00 % top level   | `make test-sched`, `make perf` |
-| Isolation, rise of a victim's worst reaction | one maximum order frame and the gap (test limit 39 cycles) | 38 cycles          | `make test` (`isolation`) |
+| Isolation, rise of a victim's worst reaction | one maximum order frame and the gap (test limit 39 cycles) | 37 cycles          | `make test` (`isolation`) |
 | Proofs at small sizes                   | sequence rollback, bounded wait, no A/B loss or duplication | 3 unbounded proofs pass, `arb_order` and `host_firewall` bounded (depths 13 and 21) | `make formal` |
 | Murphi models                           | pass                                 | 2 of 2                                         | `make model` |
 | Coverage                                | 90 % of lines and branches per unit, every cover bin | lowest 96.8 % lines, 96.7 % branches, 58 of 58 bins | `make test` |
@@ -76,9 +76,9 @@ worst reaction measured on that path.
 
 | Path                              | Stages (cycle)                                                       | Planned | Worst |
 |-----------------------------------|----------------------------------------------------------------------|---------|-------|
-| Instrument field                  | rxmac 1, parse 2, arb 3, dec 5, book and trg 8, trg 10, risk 13, sched 14, txb 15 | 15 | 16 |
+| Instrument field                  | rxmac 1, parse 2, arb 3, dec 5, book and trg 8, trg 10, risk 13, sched 14, txb 15 | 15 | 15 |
 | Field after the slot read         | rxmac to dec 5, trg 7, risk 10, sched 11, txb 12                     | 12      | 15    |
-| Leg read (spread)                 | as the instrument field, leg mirror read in stage 7                  | 15      | 16    |
+| Leg read (spread)                 | as the instrument field, leg mirror read in stage 7                  | 15      | 15    |
 | First packet after a bad frame or a loss | as the instrument field                                       | 15      | 15    |
 
 ## Build and test
@@ -176,5 +176,25 @@ weakness found and not yet mended.
 - `arb_order` is bounded (BMC depth 13 at 16-word, 4-packet buffers), because
   PDR and k-induction did not converge, and `host_firewall` is bounded at
   depth 21.
+- A session ring write error holds, until the host clears it, the session
+  records queued behind the failed session's, so the port's other sessions can
+  be held too (Interface Specification, Session transmit rings).
+- Each strategy keeps one late-fail, one sent and one aborted record slot per
+  order port. A record that waits longer than the strategy's next frame of its
+  kind on that port is replaced and counted in `RING_DROP`, although the ring
+  has room. These slots take the spread ut_host from 339,161 to 513,072
+  cells (Sign-off Results, Synthesis).
+- A decoded copy lost at a full buffer with a good verdict reports its whole
+  range as a gap, messages already delivered included (Interface
+  Specification, A/B arbitration).
+- The model admits a held packet only when its buffer has room for the whole
+  packet at its start, while the block admits it unless the buffer is full and
+  loses it if the buffer fills. Every test agrees, but the model could expect
+  a gap of cause 4 that the block does not give.
+- The plain `rings` check of the older tests takes a sent record missing from
+  a ring as a drop. Only the `exact` and `stale` checks of the ring record
+  tests fail on one. No top-level test sends a strategy ring write error (the
+  host bench does) or a leg read of a message whose instrument strobe left the
+  decoder a cycle early.
 - In `make -j8` the harness builds and the top-level tests start after most of
   the mutants, so on a free machine the top-level tests come last in a CI run.
