@@ -274,14 +274,14 @@ Unit     Quote                Spread
 arb      100 %, 100 %         100 %, 100 %
 book     100 %, 100 %         100 %, 100 %
 dec      100 %, 100 %         100 %, 100 %
-host     96.8 %, 99.5 %       96.8 %, 99.5 %
+host     97.1 %, 99.6 %       97.1 %, 99.6 %
 parse    100 %, 100 %         100 %, 100 %
 risk     100 %, 100 %         100 %, 100 %
 rxmac    100 %, 100 %         100 %, 100 %
 sched    100 %, 100 %         100 %, 100 %
 shared   100 %, 100 %         100 %, 96.7 %
 time     100 %, 100 %         100 %, 100 %
-trg      99.3 %, 98.5 %       100 %, 100 %
+trg      99.3 %, 98.0 %       100 %, 99.5 %
 txb      100 %, 100 %         100 %, 100 %
 ======== ==================== ====================
 
@@ -679,9 +679,15 @@ whole decoder, ut_dec_table and ut_dec_value included. The reduced ut_sched
 ut_sched_bucket, ut_sched_snoop and ut_sched_arb. The reduced ut_txb of the
 first order port (31,345 cells) is the whole transmit unit, its top with
 ut_txb_session, ut_txb_patch, ut_txb_vd, ut_txb_host, ut_txb_xgmii, ut_csum,
-ut_crc32 and its template RAM on two macros. Both were laid out on the RTL
-before the sent record took the order's feed, which adds one register to
-ut_txb and keeps one bit of each queued order in ut_sched. The cell counts
+ut_crc32 and its template RAM on two macros. The reduced ut_sched was laid
+out on the RTL before the sent record took the order's feed, which keeps one
+bit of each queued order in it. The reduced ut_txb of its row was laid out
+before that and before the transmit record flagged a frame that had a Start,
+two registers of ut_txb. Its layout on the present RTL
+(``make pnr UNIT=ut_txb VARIANT=quote``, 31,119 cells) routed globally with
+no overflow and a WC setup slack of +739.4 ps, and was still in the second
+optimization pass of detailed routing, at 12.4 GB, when these figures were
+taken, so it has no result. The cell counts
 are those of the flow's synthesis. The reduced ut_arb (28,342 cells) is the
 whole A/B arbiter, its top with ut_arb_feed, both ut_arb_line instances with
 ut_arb_ebuf and their elastic buffers on one macro each, and ut_fifo.
@@ -777,21 +783,16 @@ long runs when it needs them.
 Figures
 -------
 
-``.ci/run`` on a clean checkout passed in 774 s on a free machine of 8
-cores. Its CPU sum was not recorded.
-
-Before that, the make commands of ``.ci/run`` were run on a clean clone with an empty
-object cache (``make -j4 -k lint test elab mutants`` beside ``make -j2 -k
-formal-ci``, with 4 jobs where ``.ci/run`` takes one per core), while three
-layouts and the unit syntheses shared the machine's 8 cores. The run passed.
-Its wall time is that of a loaded machine and says nothing of the 30-minute
-aim, while the CPU sum does not grow with the load. On 2 cores the CPU sum
-gives about 46 minutes. The figures are listed below.
+``.ci/run`` on a clean checkout passed in 1,399 s on a machine of 8 cores
+that a layout (two threads) and top-level runs shared. Its wall time says
+little of the 30-minute aim on a free machine, while the CPU sum does not
+grow with the load. On 2 cores the CPU sum gives about 69 minutes. The
+figures are listed below.
 
 ================== ================ =============== ===== ===================================== =====================
 Wall time          Summed wall (s)  Summed CPU (s)  Jobs  Slowest CI proof                      Result
 ================== ================ =============== ===== ===================================== =====================
-33 min (1,954 s)   7,648            5,470           265   ``sched_remap``, 112 s wall, 84 s CPU 235 passed, 0 failed
+23 min (1,399 s)   10,240           8,221           307   ``sched_remap``, 240 s wall, 143 s CPU 279 passed, 0 failed
 ================== ================ =============== ===== ===================================== =====================
 
 The shares by kind of job are listed below.
@@ -799,17 +800,17 @@ The shares by kind of job are listed below.
 ==================================================== ===== ======
 Jobs (kind in ``build/times.log``)                   Jobs  CPU s
 ==================================================== ===== ======
-mutants and the planted fault (``mutant``)           65    2,014
-top-level tests with coverage (``top``)              135   1,574
-unit bench and harness builds (``build``)            28    1,255
-unit bench runs with coverage (``run``)              26    314
-CI proofs (``formal-ci``)                            2     130
-elaboration, verilation, lint, cases, coverage check 9     181
+mutants and the planted fault (``mutant``)           65    3,341
+top-level tests with coverage (``top``)              177   2,115
+unit bench and harness builds (``build``)            28    1,852
+unit bench runs with coverage (``run``)              26    468
+CI proofs (``formal-ci``)                            2     194
+elaboration, verilation, lint, cases, coverage check 9     253
 ==================================================== ===== ======
 
-The ten mutant proofs take 892 of the mutants' CPU seconds, the largest being
-M10 (264), M21 (202), M65 (129) and M08 (92). The largest other jobs are the
-spread harness build (276 CPU s), the spread ``line_rate`` test (198) and the
-quote harness build (148). A mutant bench rebuilds only the changed module's
-output groups from the object cache, so most mutants take 15 to 50 CPU
-seconds.
+The ten mutant proofs take 1,242 of the mutants' CPU seconds, the largest being
+M10 (354), M21 (292), M65 (202) and M08 (115). The largest other jobs are the
+spread harness build (431 CPU s), the quote harness build (236) and the
+spread ``line_rate`` test (219). A mutant bench rebuilds only the changed
+module's output groups from the object cache, so most mutants take 10 to 90
+CPU seconds.

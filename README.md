@@ -62,9 +62,9 @@ the Sign-off Results.
 | Isolation, rise of a victim's worst reaction | one maximum order frame and the gap (test limit 39 cycles) | 37 cycles          | `make test` (`isolation`) |
 | Proofs at small sizes                   | sequence rollback, bounded wait, no A/B loss or duplication | 3 unbounded proofs pass, `arb_order` and `host_firewall` bounded (depths 13 and 21) | `make formal` |
 | Murphi models                           | pass                                 | 2 of 2                                         | `make model` |
-| Coverage                                | 90 % of lines and branches per unit, every cover bin | lowest 96.8 % lines, 96.7 % branches, 58 of 58 bins | `make test` |
+| Coverage                                | 90 % of lines and branches per unit, every cover bin | lowest 97.1 % lines, 96.7 % branches, 58 of 58 bins | `make test` |
 | Mutants                                 | 30 drawn, at most 2 waived           | 64 rows: 54 killed, 10 proved equivalent, none waived | `make mutants` |
-| CI wall time                            | aim of 30 minutes                    | 12.9 minutes (774 s), `.ci/run` on a clean checkout, 8 cores | `.ci/run` |
+| CI wall time                            | aim of 30 minutes                    | 23.3 minutes (1,399 s), `.ci/run` on a clean checkout, 8 cores shared with a layout | `.ci/run` |
 | Synthesis at 3,103 ps, full size        | no negative slack                    | every unit meets, least +285 ps (spread ut_sched) | `make synth` |
 | Netlist from X, top-level test          | control outputs known, test passes   | 26 of 26 netlists known, `main_b` passes with every quote unit | `make netlist-x`, `make netlist-top` |
 | Layout, WC and BC corners               | every net routed, no violation, no negative slack | missed for the block: 16 layouts of 15 units or parts pass, ut_arb, ut_sched and ut_txb among them whole at reduced counts, 6 miss (best: ut_risk_gate hold -2.5 ps) | `make pnr` |
@@ -136,7 +136,10 @@ weakness found and not yet mended.
   detailed routers of ut_book, ut_trg_way_slot, ut_host_cmd and the reduced
   ut_risk were killed for lack of memory (7 to 13 GB each on a 23 GB
   machine). Their best figures are listed there. The reduced ut_sched and
-  ut_txb were laid out before the sent record took the order's feed.
+  ut_txb were laid out before the sent record took the order's feed, and
+  ut_txb also before its transmit record flagged a frame that had a Start. A
+  layout of the present ut_txb was still in detailed routing when the figures
+  were taken.
 - The model is still lenient in places. Where queues may overflow, a frame
   that fits several identical orders of one strategy goes to the first whose
   own bound it meets, so an earlier identical order sent late cannot be told
