@@ -216,10 +216,10 @@ Proof           Method           Reductions                                   Ru
 txb_session     PDR (unbounded)  quote counts, first order port               8 min     pass
 sched_wait      PDR (unbounded)  2 strategies, 2 sessions, 1 order port       3 min     pass
 sched_remap     PDR (unbounded)  as ``sched_wait``, session map free          8 min     pass
-host_firewall   BMC, depth 21    2 strategies, 2 sessions                     20 min    pass to depth 21
-arb_order       BMC, depth 13    buffers of 16 words and 4 packets,           37 min    pass to depth 13
-                                 sequence 0 to 15 and 4,096 to 4,111,
-                                 counts 0 to 3
+host_firewall   BMC, depth 21    2 strategies, 2 sessions                     3 min     pass to depth 21
+arb_order       BMC, depth 14    buffers of 4 words and 4 packets, packets    9 min     pass to depth 14
+                                 of one word, sequence 0 to 15 and 4,096 to
+                                 4,111, counts 0 to 3, decoder always ready
 =============== ================ ============================================ ========= ==================
 
 ``make formal-ci`` runs ``sched_remap`` as above and ``txb_session`` as its
@@ -228,10 +228,12 @@ formal`` keeps the full quote counts. ``host_firewall`` reaches a read of the
 victim's window after a record of the other strategy's ring retires (steps 17
 and 18). It also holds every port's soft reset at its reset value against
 writes without the admin bit, including the early ``PORT_RESET`` write
-decoded from the AXI channels. The covers of ``arb_order`` reach a rollback of
-H at step 5, the hole timeout at step 8, a dead line at step 10 and a full
-buffer with the gap it causes at step 12. Two unbounded attempts did not
-converge. PDR at 8-word buffers, 2 packets and 4 order entries was still at
+decoded from the AXI channels. ``arb_order`` proves order, at most one good
+delivery of each message and no loss below committed H (``a_no_loss``,
+``a_committed_covered``), with ``HOLE_TIMEOUT`` and ``CLEAR`` free in every
+cycle. Its covers are all reached within the depth, the last a copy lost at
+its full buffer at step 13. Two unbounded attempts on the order properties
+did not converge. PDR at 8-word buffers, 2 packets and 4 order entries was still at
 frame 7 after 31 minutes, and k-induction at depth 14 failed its induction
 step after 23 minutes without helper invariants. The run times were taken on
 a loaded machine.

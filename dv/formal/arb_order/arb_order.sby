@@ -8,12 +8,12 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 13
+prove: depth 14
 cover: mode cover
-cover: depth 13
+cover: depth 14
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

@@ -23,9 +23,10 @@ module ut_arb_fv_top (
   `include "ut_build.vh"
   `include "ut_defs.vh"
 
-  // A buffer of 16 words takes 4 packets, so a line fills it in four frames.
+  // A buffer of 4 words keeps room for a packet of one word, so that a copy
+  // read late is lost within the depth of the proof.
   localparam LINES     = 2;
-  localparam PKT_WORDS = 8;
+  localparam PKT_WORDS = 1;
   localparam PKT_DEPTH = 4;
   localparam TABLE_W   = 6;
   localparam TABLE     = 1 << TABLE_W;
@@ -157,6 +158,11 @@ module ut_arb_fv_top (
 
   m_first_seq :
   assume property (@(posedge clk) next_seq_i < 32'd16);
+
+  // The decoder takes a beat in every cycle from the second cycle after
+  // reset, as its ready flop does.
+  m_decoder :
+  assume property (@(posedge clk) ad_ready_i == fv_first_q);
 
   // Stamps carry no order.
   m_stamps :
@@ -473,5 +479,10 @@ module ut_arb_fv_top (
 
   c_line_revived :
   cover property (@(posedge clk) (fv_dead_q & ~dead) != {LINES{1'b0}});
+
+  // a copy that fills its buffer before it has ended
+  c_copy_lost :
+  cover property (@(posedge clk)
+      u_arb.g_line[0].u_line.ln_lost_q || u_arb.g_line[1].u_line.ln_lost_q);
 
 endmodule

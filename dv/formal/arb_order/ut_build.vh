@@ -15,4 +15,4 @@ localparam UT_SLOT_ROWS      = 512;
 localparam UT_RISK_SLOTS     = 1024;
 localparam UT_TEMPLATES      = 128;
 localparam UT_TEMPLATE_BYTES = 128;
-localparam UT_EBUF_BYTES     = 128;
+localparam UT_EBUF_BYTES     = 32;
