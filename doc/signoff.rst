@@ -634,7 +634,7 @@ Layout                  Build and sizes               Setup WS / TNS, WC    Hold
 ``ut_host_evt_regs``    quote                         +1,070.4 / 0.0        +54.0 / 0.0          +1,490.9 / 0.0        +19.6 / 0.0
 ``ut_txb_session``      quote                         +1,116.1 / 0.0        +44.4 / 0.0          +1,487.4 / 0.0        +17.0 / 0.0
 ``ut_sched``            quote, reduced                +220.2 / 0.0          +44.1 / 0.0          +1,420.8 / 0.0        +19.1 / 0.0
-``ut_txb``              quote, reduced                +859.8 / 0.0          +35.2 / 0.0          +1,730.7 / 0.0        +7.0 / 0.0
+``ut_txb``              quote, reduced                +820.8 / 0.0          +60.8 / 0.0          +1,691.4 / 0.0        +6.9 / 0.0
 ``ut_arb``              quote, reduced                +340.7 / 0.0          +34.2 / 0.0          +1,532.3 / 0.0        +3.6 / 0.0
 ``ut_time``             quote                         +1,440.0 / 0.0        +32.4 / 0.0          +1,986.8 / 0.0        +17.2 / 0.0
 ======================  ============================  ====================  ===================  ====================  =================
@@ -664,7 +664,7 @@ Layout                  Build     Command                                       
 ``ut_host_evt_regs``    quote     ``make pnr UNIT=ut_host_evt_regs VARIANT=quote``    0      1,843              0                   48.0               31 min                4.8 GB
 ``ut_txb_session``      quote     ``make pnr UNIT=ut_txb_session VARIANT=quote``      0      861                0                   48.3               23 min                2.6 GB
 ``ut_sched``            quote     ``make pnr UNIT=ut_sched VARIANT=quote``            0      3,113              0                   42.6               60 min                7.1 GB
-``ut_txb``              quote     ``make pnr UNIT=ut_txb VARIANT=quote``              0      4,690              5,586               41.7               93 min                12.8 GB
+``ut_txb``              quote     ``make pnr UNIT=ut_txb VARIANT=quote``              0      4,680              5,586               41.7               90 min                12.5 GB
 ``ut_arb``              quote     ``make pnr UNIT=ut_arb VARIANT=quote``              0      3,989              5,586               41.0               65 min                10.4 GB
 ``ut_time``             quote     ``make pnr UNIT=ut_time VARIANT=quote``             0      769                562                 27.2               10 min                3.3 GB
 ======================  ========  ==================================================  =====  =================  ==================  =================  ====================  ============
@@ -679,17 +679,11 @@ ut_host_evt_regs are parts of ut_host. ut_dec at 8 types of 8 fields
 whole decoder, ut_dec_table and ut_dec_value included. The reduced ut_sched
 (21,970 cells) is the whole scheduler, its top with ut_sched_queue,
 ut_sched_bucket, ut_sched_snoop and ut_sched_arb. The reduced ut_txb of the
-first order port (31,345 cells) is the whole transmit unit, its top with
+first order port (31,119 cells) is the whole transmit unit, its top with
 ut_txb_session, ut_txb_patch, ut_txb_vd, ut_txb_host, ut_txb_xgmii, ut_csum,
 ut_crc32 and its template RAM on two macros. The reduced ut_sched was laid
 out on the RTL before the sent record took the order's feed, which keeps one
-bit of each queued order in it. The reduced ut_txb of its row was laid out
-before that and before the transmit record flagged a frame that had a Start,
-two registers of ut_txb. Its layout on the present RTL
-(``make pnr UNIT=ut_txb VARIANT=quote``, 31,119 cells) routed globally with
-no overflow and a WC setup slack of +739.4 ps, and was still in the second
-optimization pass of detailed routing, at 12.4 GB, when these figures were
-taken, so it has no result. The cell counts
+bit of each queued order in it. The cell counts
 are those of the flow's synthesis. The reduced ut_arb (28,342 cells) is the
 whole A/B arbiter, its top with ut_arb_feed, both ut_arb_line instances with
 ut_arb_ebuf and their elastic buffers on one macro each, and ut_fifo.

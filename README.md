@@ -60,7 +60,7 @@ the Sign-off Results.
 | Fair share, 16 equal strategies, 100,000 slots | within 2 %                    | 0.00 %                                         | `make test-sched`, `make perf` |
 | Weights 1 to 4, 100,000 slots           | within 3 %                           | 0.04 % (spread unit bench), 0.00 % top level   | `make test-sched`, `make perf` |
 | Isolation, rise of a victim's worst reaction | one maximum order frame and the gap (test limit 39 cycles) | 37 cycles          | `make test` (`isolation`) |
-| Proofs at small sizes                   | sequence rollback, bounded wait, no A/B loss or duplication | 3 unbounded proofs pass, `arb_order` and `host_firewall` bounded (depths 13 and 21) | `make formal` |
+| Proofs at small sizes                   | sequence rollback, bounded wait, no A/B loss or duplication | 3 unbounded proofs pass, `arb_order` (order, no duplication, no loss) and `host_firewall` bounded (depths 14 and 21) | `make formal` |
 | Murphi models                           | pass                                 | 2 of 2                                         | `make model` |
 | Coverage                                | 90 % of lines and branches per unit, every cover bin | lowest 97.1 % lines, 96.7 % branches, 58 of 58 bins | `make test` |
 | Mutants                                 | 30 drawn, at most 2 waived           | 64 rows: 54 killed, 10 proved equivalent, none waived | `make mutants` |
@@ -135,11 +135,8 @@ weakness found and not yet mended.
   arbiter. ut_risk_gate and ut_host_limits miss hold by under 3 ps, and the
   detailed routers of ut_book, ut_trg_way_slot, ut_host_cmd and the reduced
   ut_risk were killed for lack of memory (7 to 13 GB each on a 23 GB
-  machine). Their best figures are listed there. The reduced ut_sched and
-  ut_txb were laid out before the sent record took the order's feed, and
-  ut_txb also before its transmit record flagged a frame that had a Start. A
-  layout of the present ut_txb was still in detailed routing when the figures
-  were taken.
+  machine). Their best figures are listed there. The reduced ut_sched was
+  laid out before the sent record took the order's feed.
 - The model is still lenient in places. Where queues may overflow, a frame
   that fits several identical orders of one strategy goes to the first whose
   own bound it meets, so an earlier identical order sent late cannot be told
@@ -176,9 +173,9 @@ weakness found and not yet mended.
   (`ab_cut_header`, `ab_cut_first_beat` and `ab_empty_packet` read it). A
   packet that ends inside a two-byte length field (Layout B) stops the model
   with an error, and no test sends one.
-- `arb_order` is bounded (BMC depth 13 at 16-word, 4-packet buffers), because
-  PDR and k-induction did not converge, and `host_firewall` is bounded at
-  depth 21.
+- `arb_order` is bounded (BMC depth 14 at 4-word, 4-packet buffers with the
+  decoder always ready), because PDR and k-induction did not converge on its
+  order properties, and `host_firewall` is bounded at depth 21.
 - A session ring write error holds, until the host clears it, the session
   records queued behind the failed session's, so the port's other sessions can
   be held too (Interface Specification, Session transmit rings).
