@@ -391,11 +391,14 @@ which the unit benches and the harness compile. The proofs are listed below.
      - Every delivered packet whose frame verdict is good starts at or after
        the end of the last good packet, so good messages leave in order and
        at most once. No packet is delivered while another waits for its
-       verdict.
-     - BMC, depth 13
-     - buffers of 16 words and 4 packets, 8-word packet room, sequence
-       numbers 0 to 15 and 4,096 to 4,111, counts 0 to 3
-     - PASS, 37 min
+       verdict. Every message below committed H that a line carried in a
+       good frame was delivered with a good verdict or lies in a reported
+       gap or bad range (``a_no_loss``, ``a_committed_covered``).
+     - BMC, depth 14
+     - buffers of 4 words and 4 packets, 1-word packet room, sequence
+       numbers 0 to 15 and 4,096 to 4,111, counts 0 to 3, decoder always
+       ready
+     - PASS, 9 min
 
 In ``host_firewall`` no record, reject, late fail or feed event names V,
 because those reach V's counters and ring by design, and reads of any user
@@ -409,9 +412,10 @@ to it reaches that early decode at step 2. The soft reset property was seen
 to fail when the early decode was given no firewall check.
 In ``arb_order`` both lines send frames with a Layout B header and
 one verdict per frame before the line's next frame, ``NEXT_SEQ`` is written
-once, ``HOLE_TIMEOUT`` is 3 and the host sends no ``CLEAR``. Its covers
-reach the cases below by step 12, and depth 13 checks the order in every
-step up to the last of them.
+once, the decoder takes a beat in every cycle from the second cycle after
+reset, as its ready flop does, and ``HOLE_TIMEOUT`` and ``CLEAR`` are free in
+every cycle. Its covers reach the cases below by step 13, and depth 14 checks
+every property in every step up to the last of them.
 
 .. list-table:: Cases reached by ``arb_order``
    :header-rows: 1
@@ -421,16 +425,18 @@ step up to the last of them.
      - Step
    * - Rollback that takes H back, packet that starts with a skip
      - 5
-   * - Good packet after its verdict
+   * - Good packet after its verdict, rollback, gap on the hole timer
      - 6
-   * - Gap on the hole timer
-     - 8
-   * - Second good packet
-     - 9
+   * - Full buffer and a gap that it causes, stale cleared by ``CLEAR``,
+       a message due under the no-loss property
+     - 7
    * - Dead line (a gap to 4,096 or more past its position)
-     - 10
-   * - Full buffer, and a gap that it causes
-     - 12
+     - 8
+   * - Second good packet, a message of a good frame covered only by a gap,
+       dead line returned by ``CLEAR``
+     - 9
+   * - Copy lost when it fills its buffer before its end
+     - 13
 
 The buffer sizes are set through the arbiter's ``PKT_WORDS``, ``PKT_DEPTH``
 and ``ORDER_DEPTH`` parameters and the proof's own ``UT_EBUF_BYTES``. At the
