@@ -232,8 +232,13 @@ decoded from the AXI channels. ``arb_order`` proves order, at most one good
 delivery of each message and no loss below committed H (``a_no_loss``,
 ``a_committed_covered``), with ``HOLE_TIMEOUT`` and ``CLEAR`` free in every
 cycle. Its covers are all reached within the depth, the last a copy lost at
-its full buffer at step 13. Two unbounded attempts on the order properties
-did not converge. PDR at 8-word buffers, 2 packets and 4 order entries was still at
+its full buffer at step 13. A decoded copy lost in a full buffer with a
+good verdict first appears at step 15, so it is checked only by ``tb_arb``
+with the bound checker. Against two planted faults in scratch copies (H moved
+past a packet by an extra count, and a gap reported from the old H plus one)
+the no-loss properties fail at steps 6 and 7, where the order properties
+alone still pass. Two unbounded attempts on the order properties did not
+converge. PDR at 8-word buffers, 2 packets and 4 order entries was still at
 frame 7 after 31 minutes, and k-induction at depth 14 failed its induction
 step after 23 minutes without helper invariants. The run times were taken on
 a loaded machine.

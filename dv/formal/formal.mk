@@ -8,7 +8,7 @@ FORMAL_RTL   ?= rtl
 FORMAL_BUILD ?= $(BUILD_ROOT)/formal
 FORMAL_TIME  ?= 1800
 
-# the two BMC proofs take 20 and 37 minutes on a shared machine
+# the two BMC proofs take 3 and 10 minutes, and the limit leaves room for load
 FORMAL_TIME_host_firewall ?= 3600
 FORMAL_TIME_arb_order     ?= 3600
 

@@ -175,7 +175,12 @@ weakness found and not yet mended.
   with an error, and no test sends one.
 - `arb_order` is bounded (BMC depth 14 at 4-word, 4-packet buffers with the
   decoder always ready), because PDR and k-induction did not converge on its
-  order properties, and `host_firewall` is bounded at depth 21.
+  order properties, and `host_firewall` is bounded at depth 21. No unbounded
+  proof of no loss was attempted, and a decoded copy lost in a full buffer
+  with a good verdict first appears at depth 16 (63 CPU minutes), so its
+  reported range is checked only in simulation (`tb_arb`). A message once
+  reported in a bad range counts as covered, so a later loss of its good copy
+  is not flagged.
 - A session ring write error holds, until the host clears it, the session
   records queued behind the failed session's, so the port's other sessions can
   be held too (Interface Specification, Session transmit rings).
