@@ -2936,6 +2936,16 @@ def every_ring(s, log2_size=8):
     session_ring(s, 0, log2_size)
 
 
+def session_records_whole(s, count):
+    """Session 0's ring holds the records of strategy 0's first orders, in order, with no hole."""
+    s.emit("rings fields stale")
+    for n in range(count):
+        s.emit("record session 0 nth=%d aborted=0 strat=0 tcp=0x%x clord=%d" % (n, SND_NXT_0 + 24 * n, n))
+    s.read(SESSION_REG + RING_HEAD, val=count)
+    s.read(SESSION_REG + RING_STATUS, val=1)
+    counters(s, 0, orders=count)
+
+
 @case
 def ring_session_error(s, out):
     # The host memory answers SLVERR to the second record of session 0's
@@ -2957,12 +2967,7 @@ def ring_session_error(s, out):
     s.emit("wait 300")
     s.emit("feed %s lines=a" % cycle_pcap(out, "ring_session_error_1", frames[4:], 200))
     s.emit("drain")
-    s.emit("rings fields stale")
-    for n in range(7):
-        s.emit("record session 0 nth=%d aborted=0 strat=0 tcp=0x%x clord=%d" % (n, SND_NXT_0 + 24 * n, n))
-    s.read(SESSION_REG + RING_HEAD, val=7)
-    s.read(SESSION_REG + RING_STATUS, val=1)
-    counters(s, 0, orders=7)
+    session_records_whole(s, 7)
 
 
 @case
@@ -2985,12 +2990,7 @@ def ring_session_error_behind(s, out):
     s.emit("feed %s lines=a" % pcap_of(out, "ring_session_error_behind_1",
                                        [packet_payload(LAYOUT_A, 4, [quote_at(0, 10004, 99)])]))
     s.emit("drain")
-    s.emit("rings fields stale")
-    for n in range(5):
-        s.emit("record session 0 nth=%d aborted=0 strat=0 tcp=0x%x clord=%d" % (n, SND_NXT_0 + 24 * n, n))
-    s.read(SESSION_REG + RING_HEAD, val=5)
-    s.read(SESSION_REG + RING_STATUS, val=1)
-    counters(s, 0, orders=5)
+    session_records_whole(s, 5)
 
 
 @case
