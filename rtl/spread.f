@@ -13,6 +13,7 @@ rtl/ut_host_axil.v
 rtl/ut_host_cmd.v
 rtl/ut_host_cnt.v
 rtl/ut_host_evt.v
+rtl/ut_host_evt_park.v
 rtl/ut_host_evt_regs.v
 rtl/ut_host_evt_stage.v
 rtl/ut_host_evt_stamp.v

@@ -84,12 +84,10 @@ module ut_host_evt (
   localparam ENT_IDX_W = $clog2(BURST_COUNT);
   localparam PTR_W = ENT_IDX_W + 1;
 
-  // Session records are kept from capture until written with OKAY. Only
-  // records in flight can fail, so one keep slot per burst is enough.
-  localparam KEEP = OUTSTANDING;
+  // session fields of a parked record
   localparam KS_W = 2 + 1 + 4 + 16 + 4 * 32;
 
-  // Session records wait in one queue per order port.
+  // Session records wait in one queue per session.
   localparam SESS_QUEUE = 4;
   localparam LEVEL_W = 3;
   localparam OUT_W = 4;
@@ -187,14 +185,21 @@ module ut_host_evt (
     end
   endfunction
 
-  // session fields of a record, for the keep slots
+  // session fields of a record, for the park stores
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic [KS_W-1:0] keep_of;
     input [RC_W-1:0] rec;
     begin
-      keep_of = {rec[RC_KIND_LSB+:2], rec[RC_REASON_LSB], rec[RC_STRAT_LSB+:4],
-                 rec[RC_COUNT_LSB+:16], rec[RC_TCPSEQ_LSB+:32], rec[RC_CLORD_LSB+:32],
-                 rec[RC_PRICE_LSB+:32], rec[RC_QTY_LSB+:32]};
+      keep_of = {
+        rec[RC_KIND_LSB+:2],
+        rec[RC_REASON_LSB],
+        rec[RC_STRAT_LSB+:4],
+        rec[RC_COUNT_LSB+:16],
+        rec[RC_TCPSEQ_LSB+:32],
+        rec[RC_CLORD_LSB+:32],
+        rec[RC_PRICE_LSB+:32],
+        rec[RC_QTY_LSB+:32]
+      };
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -251,8 +256,7 @@ module ut_host_evt (
       assign evt_size[g*17+:17] = 17'd1 << log2;
       assign evt_used[g*16+:16] = alloc - tail_next;
       assign evt_used_step[g*16+:16] = (alloc + 16'd1) - tail_next;
-      assign evt_full_stay[g] = ({1'b0, evt_used[g*16+:16]} >= size_next) ||
-          (&evt_used[g*16+:16]);
+      assign evt_full_stay[g] = ({1'b0, evt_used[g*16+:16]} >= size_next) || (&evt_used[g*16+:16]);
       assign evt_full_step[g] = ({1'b0, evt_used_step[g*16+:16]} >= size_next) ||
           (&evt_used_step[g*16+:16]);
 
@@ -320,138 +324,177 @@ module ut_host_evt (
   );
 
   // ==========================================================================
-  // Session record queues, one per order port
+  // Session record queues, one per session
   // ==========================================================================
   // A session record uses every transmit field but the decoder stamp, the
   // message sequence and the feed, so the queues hold the rest.
   localparam SQ_LOW_W = STX_DEC_LSB;
   localparam SQ_W = SQ_LOW_W + 17;
 
-  wire [     OP-1:0] evt_sq_valid;
-  wire [OP*SQ_W-1:0] evt_sq_data;
+  wire [        K-1:0] evt_sq_arrive;
+  wire [        K-1:0] evt_sq_valid;
+  wire [   K*SQ_W-1:0] evt_sq_data;
   // The hold keeps every queue from filling, which the bound checker asserts.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [     OP-1:0] evt_sq_ready;
+  wire [        K-1:0] evt_sq_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [   OP*3-1:0] evt_sq_level;
-  reg  [     OP-1:0] evt_sq_pop;
+  wire [K*LEVEL_W-1:0] evt_sq_level;
+  reg  [        K-1:0] evt_sq_pop;
 
   generate
-    for (g = 0; g < OP; g = g + 1) begin : g_sq
+    for (g = 0; g < K; g = g + 1) begin : g_sq
+      localparam integer PORT = FP + g / SESS_PER_PORT;
+      localparam [3:0] SESSION = g;
+      wire [STX_W-1:0] stx = stx_i[PORT*STX_W+:STX_W];
+
+      assign evt_sq_arrive[g] = stx_valid_i[PORT] && (stx[STX_SESSION_LSB+:4] == SESSION);
+
       ut_fifo #(
           .WIDTH(SQ_W),
           .DEPTH(SESS_QUEUE)
       ) u_queue (
           .clk       (clk),
           .rst_n     (rst_n),
-          .wr_valid_i(stx_valid_i[FP+g]),
+          .wr_valid_i(evt_sq_arrive[g]),
           .wr_ready_o(evt_sq_ready[g]),
-          .wr_data_i ({stx_i[(FP+g)*STX_W+STX_STARTED], stx_i[(FP+g)*STX_W+STX_TXC_LSB+:16],
-                       stx_i[(FP+g)*STX_W+:SQ_LOW_W]}),
+          .wr_data_i ({stx[STX_STARTED], stx[STX_TXC_LSB+:16], stx[0+:SQ_LOW_W]}),
           .rd_valid_o(evt_sq_valid[g]),
           .rd_ready_i(evt_sq_pop[g]),
           .rd_data_o (evt_sq_data[g*SQ_W+:SQ_W]),
-          .level_o   (evt_sq_level[g*3+:3])
+          .level_o   (evt_sq_level[g*LEVEL_W+:LEVEL_W])
       );
     end
   endgenerate
 
   // ==========================================================================
-  // Kept session records
+  // Parked session records
   // ==========================================================================
-  // A session record holds a keep slot from capture until its write returns
-  // OKAY. An error response parks it, and every later response of the same
-  // session is parked too, so that RING_HEAD stops at the failed slot. Once
-  // the host has cleared the error and nothing of the session is in flight,
-  // the parked records are written again, oldest first, to their own slots.
-  // A ring turned off discards them and takes their slots back.
-  reg  [            PTR_W-1:0] evt_cap_ptr_q;
-  reg  [            PTR_W-1:0] evt_b_ptr_q;
-  wire [            PTR_W-1:0] evt_inflight = evt_cap_ptr_q - evt_b_ptr_q;
-  wire                         evt_can_capture = (evt_inflight < OUTSTANDING);
+  // A session record whose write gets an error response is parked in its
+  // session's store, and so is every later response of the session until the
+  // host has cleared the error and nothing of the session is in flight. Only
+  // records in flight are parked, and a session with parked records captures
+  // no new one, so a store of one record per burst never overflows. The
+  // parked records are then written again, oldest first, to their own slots,
+  // and each leaves its store when written with OKAY. A ring turned off
+  // discards its waiting records from the tail and takes their slots back.
+  reg  [     PTR_W-1:0] evt_cap_ptr_q;
+  reg  [     PTR_W-1:0] evt_b_ptr_q;
+  wire [     PTR_W-1:0] evt_inflight = evt_cap_ptr_q - evt_b_ptr_q;
+  wire                  evt_can_capture = (evt_inflight < OUTSTANDING);
 
-  reg  [             KEEP-1:0] keep_valid_q;
-  reg  [             KEEP-1:0] keep_issued_q;
-  reg  [        KEEP*KEEP-1:0] keep_older_q;
-  reg  [  KEEP*SESS_IDX_W-1:0] keep_session_q;
-  reg  [             KEEP-1:0] keep_phase_q;
-  reg  [          KEEP*16-1:0] keep_slot_q;
-  reg  [        KEEP*KS_W-1:0] keep_rec_q;
-  reg  [          KEEP*64-1:0] keep_rx_ns_q;
-  reg  [          KEEP*64-1:0] keep_tx_ns_q;
-  reg  [                K-1:0] evt_keep_q;
-  wire [             KEEP-1:0] keep_parked = keep_valid_q & ~keep_issued_q;
-  reg  [             KEEP-1:0] keep_ready;
-  reg  [             KEEP-1:0] keep_stale;
-  reg  [                K-1:0] evt_sess_flying;
-  reg                          keep_any;
-  reg  [        ENT_IDX_W-1:0] keep_pick;
-  reg                          keep_free_any;
-  reg  [        ENT_IDX_W-1:0] keep_free_pick;
-  reg                          keep_drop_any;
-  reg  [        ENT_IDX_W-1:0] keep_drop_pick;
-  wire                         evt_rewrite = keep_any && evt_can_capture;
-  wire [       SESS_IDX_W-1:0] keep_pick_session = keep_session_q[keep_pick*SESS_IDX_W+:SESS_IDX_W];
-  wire [       SESS_IDX_W-1:0] keep_drop_session = keep_session_q[keep_drop_pick*SESS_IDX_W+:SESS_IDX_W];
+  reg  [         K-1:0] evt_keep_q;
+  reg  [         K-1:0] evt_sess_flying;
+  wire [         K-1:0] evt_park_empty;
+  // A full store takes no record, which the bound checker asserts.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         K-1:0] evt_park_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [         K-1:0] evt_park_waiting;
+  reg  [         K-1:0] evt_park_write;
+  reg  [         K-1:0] evt_park_append;
+  reg  [         K-1:0] evt_park_issue;
+  reg  [         K-1:0] evt_park_pop;
+  reg  [         K-1:0] evt_park_drop;
+  reg  [         K-1:0] evt_park_ready;
+  wire [    K*KS_W-1:0] evt_park_rec;
+  wire [      K*16-1:0] evt_park_slot;
+  wire [         K-1:0] evt_park_phase;
+  wire [      K*64-1:0] evt_park_rx_ns;
+  wire [      K*64-1:0] evt_park_tx_ns;
+  reg                   park_any;
+  reg  [SESS_IDX_W-1:0] park_pick;
+  wire                  evt_rewrite = park_any && evt_can_capture;
 
-  // The keep flag is set before RING_STATUS bit 1 and cleared after it, so
-  // it alone gates the session's records.
-  always @* begin : p_keep_state
-    reg [SESS_IDX_W-1:0] session;
-    evt_sess_flying = {K{1'b0}};
-    for (i = 0; i < KEEP; i = i + 1) begin
-      session = keep_session_q[i*SESS_IDX_W+:SESS_IDX_W];
-      keep_ready[i] = keep_parked[i] && ring_enable_i[S+session] && !evt_keep_q[session];
-      keep_stale[i] = keep_parked[i] && !ring_enable_i[S+session];
-      if (keep_valid_q[i] && keep_issued_q[i]) begin
-        evt_sess_flying[session] = 1'b1;
+  // response of the oldest burst, for the stores
+  wire [      KS_W-1:0] evt_b_park_rec;
+  wire [          15:0] evt_b_slot;
+  wire                  evt_b_phase;
+  wire [          63:0] evt_b_rx_ns;
+  wire [          63:0] evt_b_tx_ns;
+  wire [ ENT_IDX_W-1:0] evt_b_idx;
+  wire                  evt_b_fire;
+  wire                  evt_b_session;
+  wire                  evt_b_fresh;
+  wire                  evt_b_rewrite;
+  wire                  evt_b_kept;
+  wire [SESS_IDX_W-1:0] evt_b_sess;
+
+  generate
+    for (g = 0; g < K; g = g + 1) begin : g_park
+      ut_host_evt_park #(
+          .DEPTH(BURST_COUNT),
+          .REC_W(KS_W)
+      ) u_park (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .write_i  (evt_park_write[g]),
+          .append_i (evt_park_append[g]),
+          .record_i (evt_b_park_rec),
+          .slot_i   (evt_b_slot),
+          .phase_i  (evt_b_phase),
+          .rx_ns_i  (evt_b_rx_ns),
+          .tx_ns_i  (evt_b_tx_ns),
+          .issue_i  (evt_park_issue[g]),
+          .pop_i    (evt_park_pop[g]),
+          .drop_i   (evt_park_drop[g]),
+          .keep_i   (evt_keep_q[g]),
+          .empty_o  (evt_park_empty[g]),
+          .full_o   (evt_park_full[g]),
+          .waiting_o(evt_park_waiting[g]),
+          .record_o (evt_park_rec[g*KS_W+:KS_W]),
+          .slot_o   (evt_park_slot[g*16+:16]),
+          .phase_o  (evt_park_phase[g]),
+          .rx_ns_o  (evt_park_rx_ns[g*64+:64]),
+          .tx_ns_o  (evt_park_tx_ns[g*64+:64])
+      );
+    end
+  endgenerate
+
+  // The tail slot is written at every response of a new session record,
+  // kept or not, which keeps the response code out of the store enables.
+  // Only the tail pointer waits for it.
+  always @* begin : p_park_control
+    for (i = 0; i < K; i = i + 1) begin
+      evt_park_write[i] = evt_b_fresh && (evt_b_sess == i[SESS_IDX_W-1:0]);
+      evt_park_append[i] = evt_park_write[i] && evt_b_kept;
+      evt_park_pop[i] = evt_b_fire && evt_b_session && evt_b_rewrite && !evt_b_kept &&
+          (evt_b_sess == i[SESS_IDX_W-1:0]);
+      evt_park_issue[i] = evt_rewrite && (park_pick == i[SESS_IDX_W-1:0]);
+      evt_park_drop[i] = !ring_enable_i[S+i] && evt_park_waiting[i] && !evt_park_append[i];
+      evt_park_ready[i] = evt_park_waiting[i] && ring_enable_i[S+i] && !evt_keep_q[i];
+    end
+  end
+
+  // lowest session with a record to write again
+  always @* begin : p_park_pick
+    park_any  = 1'b0;
+    park_pick = {SESS_IDX_W{1'b0}};
+    for (i = K - 1; i >= 0; i = i - 1) begin
+      if (evt_park_ready[i]) begin
+        park_any  = 1'b1;
+        park_pick = i[SESS_IDX_W-1:0];
       end
     end
   end
 
-  // oldest ready record, first free slot, first stale record
-  always @* begin : p_keep_pick
-    integer j;
-    reg older;
-    keep_any       = 1'b0;
-    keep_pick      = {ENT_IDX_W{1'b0}};
-    keep_free_any  = 1'b0;
-    keep_free_pick = {ENT_IDX_W{1'b0}};
-    keep_drop_any  = 1'b0;
-    keep_drop_pick = {ENT_IDX_W{1'b0}};
-    for (i = KEEP - 1; i >= 0; i = i - 1) begin
-      older = 1'b0;
-      for (j = 0; j < KEEP; j = j + 1) begin
-        if (keep_ready[j] && keep_older_q[j*KEEP+i]) begin
-          older = 1'b1;
-        end
-      end
-      if (keep_ready[i] && !older) begin
-        keep_any  = 1'b1;
-        keep_pick = i[ENT_IDX_W-1:0];
-      end
-      if (!keep_valid_q[i]) begin
-        keep_free_any  = 1'b1;
-        keep_free_pick = i[ENT_IDX_W-1:0];
-      end
-      if (keep_stale[i]) begin
-        keep_drop_any  = 1'b1;
-        keep_drop_pick = i[ENT_IDX_W-1:0];
-      end
-    end
-  end
+  wire [       KS_W-1:0] park_pick_rec = evt_park_rec[park_pick*KS_W+:KS_W];
+  wire [           15:0] park_pick_slot = evt_park_slot[park_pick*16+:16];
+  wire                   park_pick_phase = evt_park_phase[park_pick];
+  wire [           63:0] park_pick_rx_ns = evt_park_rx_ns[park_pick*64+:64];
+  wire [           63:0] park_pick_tx_ns = evt_park_tx_ns[park_pick*64+:64];
 
   // ==========================================================================
-  // Capture: kept records, then new session records, then strategies
+  // Capture: parked records, then new session records, then strategies
   // ==========================================================================
-  reg  [ PORT_IDX_W-1:0] evt_sq_ptr_q;
+  reg  [ SESS_IDX_W-1:0] evt_sq_ptr_q;
   reg  [STRAT_IDX_W-1:0] evt_st_ptr_q;
-  reg  [         OP-1:0] evt_sq_ready_to_go;
-  reg                    evt_sq_any;
-  reg  [ PORT_IDX_W-1:0] evt_sq_pick;
+  reg  [          K-1:0] evt_sq_ready_to_go;
+  wire                   evt_sq_found;
+  wire [ SESS_IDX_W-1:0] evt_sq_pick;
+  wire                   evt_sq_any = evt_sq_found && !evt_rewrite;
+  wire [ SESS_IDX_W-1:0] evt_sq_session = evt_sq_pick;
+  wire                   evt_sq_write = evt_sq_any && ring_enable_i[S+evt_sq_session];
   reg  [      STX_W-1:0] evt_sq_head;
-  reg  [ SESS_IDX_W-1:0] evt_sq_session;
-  reg                    evt_sq_write;
   reg                    evt_st_any;
   reg                    evt_capture;
   reg  [ RING_IDX_W-1:0] evt_cap_ring;
@@ -459,40 +502,35 @@ module ut_host_evt (
   reg                    evt_cap_session;
 
   // A session head goes when its ring has room, or is discarded when its
-  // ring is off. It waits while its session keeps responses, and parked
-  // records go ahead of every queue, so the ring is written in order.
+  // ring is off. It waits while its session keeps responses or has parked
+  // records, and parked records go ahead of every queue.
   always @* begin : p_sq_ready
-    reg [SESS_IDX_W-1:0] session;
-    for (i = 0; i < OP; i = i + 1) begin
-      session = evt_sq_data[i*SQ_W+STX_SESSION_LSB+:SESS_IDX_W];
-      evt_sq_ready_to_go[i] = evt_sq_valid[i] && !evt_rewrite && (!ring_enable_i[S+session] ||
-          (!evt_full_q[S+session] && evt_can_capture && keep_free_any && !evt_keep_q[session]));
+    for (i = 0; i < K; i = i + 1) begin
+      evt_sq_ready_to_go[i] = evt_sq_valid[i] && (!ring_enable_i[S+i] ||
+          (!evt_full_q[S+i] && evt_can_capture && evt_park_empty[i] && !evt_keep_q[i]));
     end
   end
 
-  always @* begin : p_sq_pick
-    reg [PORT_IDX_W-1:0] port;
-    evt_sq_any  = 1'b0;
-    evt_sq_pick = {PORT_IDX_W{1'b0}};
-    for (i = OP - 1; i >= 0; i = i - 1) begin
-      port = i[PORT_IDX_W-1:0] + evt_sq_ptr_q;
-      if (evt_sq_ready_to_go[port]) begin
-        evt_sq_any  = 1'b1;
-        evt_sq_pick = port;
-      end
-    end
+  ut_rr_pick #(
+      .N(K),
+      .W(SESS_IDX_W)
+  ) u_sq_pick (
+      .req_i  (evt_sq_ready_to_go),
+      .ptr_i  (evt_sq_ptr_q),
+      .pick_o (evt_sq_pick),
+      .found_o(evt_sq_found)
+  );
+
+  always @* begin : p_sq_head
     evt_sq_head = {STX_W{1'b0}};
-    for (i = 0; i < OP; i = i + 1) begin
-      if (evt_sq_pick == i[PORT_IDX_W-1:0]) begin
+    for (i = 0; i < K; i = i + 1) begin
+      if (evt_sq_pick == i[SESS_IDX_W-1:0]) begin
         evt_sq_head[0+:SQ_LOW_W]     = evt_sq_data[i*SQ_W+:SQ_LOW_W];
         evt_sq_head[STX_TXC_LSB+:16] = evt_sq_data[i*SQ_W+SQ_LOW_W+:16];
         evt_sq_head[STX_STARTED]     = evt_sq_data[i*SQ_W+SQ_LOW_W+16];
       end
+      evt_sq_pop[i] = evt_sq_any && (evt_sq_pick == i[SESS_IDX_W-1:0]);
     end
-    evt_sq_session          = evt_sq_head[STX_SESSION_LSB+:SESS_IDX_W];
-    evt_sq_write            = evt_sq_any && ring_enable_i[S+evt_sq_session];
-    evt_sq_pop              = {OP{1'b0}};
-    evt_sq_pop[evt_sq_pick] = evt_sq_any;
   end
 
   always @* begin : p_st_pick
@@ -529,8 +567,8 @@ module ut_host_evt (
     evt_capture = evt_rewrite || evt_sq_write || evt_take_ok;
     evt_cap_session = evt_rewrite || evt_sq_write;
     if (evt_rewrite) begin
-      evt_cap_ring = S[RING_IDX_W-1:0] + {{(RING_IDX_W - SESS_IDX_W) {1'b0}}, keep_pick_session};
-      evt_cap_rec  = kept_record(keep_rec_q[keep_pick*KS_W+:KS_W], keep_pick_session);
+      evt_cap_ring = S[RING_IDX_W-1:0] + {{(RING_IDX_W - SESS_IDX_W) {1'b0}}, park_pick};
+      evt_cap_rec  = kept_record(park_pick_rec, park_pick);
     end else if (evt_sq_write) begin
       evt_cap_ring = S[RING_IDX_W-1:0] + {{(RING_IDX_W - SESS_IDX_W) {1'b0}}, evt_sq_session};
     end else begin
@@ -541,7 +579,7 @@ module ut_host_evt (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      evt_sq_ptr_q <= {PORT_IDX_W{1'b0}};
+      evt_sq_ptr_q <= {SESS_IDX_W{1'b0}};
       evt_st_ptr_q <= {STRAT_IDX_W{1'b0}};
     end else begin
       if (evt_sq_any) begin
@@ -562,17 +600,15 @@ module ut_host_evt (
   // which it could grant the session again, and a tail write releases it in
   // the following cycle.
   //
-  // The capture pick settles late, so the count is compared for both of its
+  // The capture pick settles late, so each count is compared for both of its
   // outcomes and the pick only selects. A record that leaves the queue of an
   // enabled ring is always written, so its allocation and its owed count move
   // together, and a disabled ring is never held.
-  reg  [ K*OUT_W-1:0] evt_owed_q;
-  reg  [OP*OUT_W-1:0] evt_port_owed_q;
-  reg  [       K-1:0] evt_hold_d;
-
-  wire [       K-1:0] evt_leave;
-  wire [      OP-1:0] evt_port_grant;
-  wire [      OP-1:0] evt_port_arrive;
+  reg  [K*OUT_W-1:0] evt_owed_q;
+  reg  [K*OUT_W-1:0] evt_arrive_owed_q;
+  reg  [      K-1:0] evt_hold_d;
+  reg  [      K-1:0] evt_queue_hold_d;
+  wire [      K-1:0] evt_leave = evt_sq_pop;
 
   generate
     for (g = 0; g < K; g = g + 1) begin : g_hold
@@ -592,52 +628,34 @@ module ut_host_evt (
       wire [17:0] total_leave = {2'd0, used_leave} + {{(18 - OUT_W) {1'b0}}, owed_leave};
 
       // a ring of 65,536 records holds 65,535
-      wire [           17:0] room = (ring_log2_i[RING*5+:5] == 5'd16) ? 18'd65535 :
+      wire [17:0] room = (ring_log2_i[RING*5+:5] == 5'd16) ? 18'd65535 :
           {1'b0, evt_size[RING*17+:17]};
       wire over_stay = (total_stay >= room);
       wire over_leave = (total_leave >= room);
 
-      assign evt_leave[g] = evt_sq_any && (evt_sq_session == g);
+      // Records wait in the queue while the master is busy, so the session
+      // is also held when its queue could not take every frame granted on it.
+      wire [OUT_W-1:0] arrive_owed = evt_arrive_owed_q[g*OUT_W+:OUT_W];
+      wire [OUT_W-1:0] arrive_owed_next = owed_step(arrive_owed, sess_grant_i[g], evt_sq_arrive[g]);
+      wire [OUT_W-1:0] level_in = {{(OUT_W - LEVEL_W) {1'b0}}, evt_sq_level[g*LEVEL_W+:LEVEL_W]} +
+          {{(OUT_W - 1) {1'b0}}, evt_sq_arrive[g]};
+      wire [OUT_W:0] queue_total = {1'b0, level_in} + {1'b0, arrive_owed_next};
+      wire queue_over_stay = (queue_total >= SESS_QUEUE);
+      wire queue_over_leave = (queue_total > SESS_QUEUE);
 
       always @* begin
         evt_hold_d[g] = ring_enable_i[RING] &&
             (ring_error_i[RING] || (evt_leave[g] ? over_leave : over_stay));
+        evt_queue_hold_d[g] = evt_leave[g] ? queue_over_leave : queue_over_stay;
       end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           evt_owed_q[g*OUT_W+:OUT_W] <= {OUT_W{1'b0}};
+          evt_arrive_owed_q[g*OUT_W+:OUT_W] <= {OUT_W{1'b0}};
         end else begin
           evt_owed_q[g*OUT_W+:OUT_W] <= owed_next;
-        end
-      end
-    end
-  endgenerate
-
-  // Records of a port wait in its queue while the master is busy, so a port
-  // is held when the queue could not take every frame granted on it.
-  reg [OP-1:0] evt_queue_hold_d;
-
-  generate
-    for (g = 0; g < OP; g = g + 1) begin : g_port_hold
-      wire [OUT_W-1:0] owed = evt_port_owed_q[g*OUT_W+:OUT_W];
-      wire [OUT_W-1:0] owed_next = owed_step(owed, evt_port_grant[g], evt_port_arrive[g]);
-      wire [LEVEL_W-1:0] level = evt_sq_level[g*LEVEL_W+:LEVEL_W];
-      wire [LEVEL_W-1:0] level_next = level + {{(LEVEL_W - 1) {1'b0}}, evt_port_arrive[g]} -
-          {{(LEVEL_W - 1) {1'b0}}, evt_sq_pop[g]};
-
-      assign evt_port_grant[g]  = |sess_grant_i[g*SESS_PER_PORT+:SESS_PER_PORT];
-      assign evt_port_arrive[g] = stx_valid_i[FP+g];
-
-      always @* begin
-        evt_queue_hold_d[g] = ({{(OUT_W - LEVEL_W) {1'b0}}, level_next} + owed_next) >= SESS_QUEUE;
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          evt_port_owed_q[g*OUT_W+:OUT_W] <= {OUT_W{1'b0}};
-        end else begin
-          evt_port_owed_q[g*OUT_W+:OUT_W] <= owed_next;
+          evt_arrive_owed_q[g*OUT_W+:OUT_W] <= arrive_owed_next;
         end
       end
     end
@@ -647,9 +665,7 @@ module ut_host_evt (
     if (!rst_n) begin
       sess_hold_o <= {K{1'b0}};
     end else begin
-      for (i = 0; i < K; i = i + 1) begin
-        sess_hold_o[i] <= evt_hold_d[i] || evt_queue_hold_d[i/SESS_PER_PORT];
-      end
+      sess_hold_o <= evt_hold_d | evt_queue_hold_d;
     end
   end
 
@@ -659,8 +675,9 @@ module ut_host_evt (
   reg [OUTSTANDING*ENT_W-1:0] ent_rec_q;
   reg [OUTSTANDING*RING_IDX_W-1:0] ent_ring_q;
   reg [OUTSTANDING-1:0] ent_session_q;
+  reg [OUTSTANDING*SESS_IDX_W-1:0] ent_sess_q;
   reg [OUTSTANDING-1:0] ent_rewrite_q;
-  reg [OUTSTANDING*ENT_IDX_W-1:0] ent_keep_q;
+  reg [OUTSTANDING-1:0] ent_busy_q;
   reg [OUTSTANDING-1:0] ent_phase_q;
   reg [OUTSTANDING*16-1:0] ent_slot_q;
   reg [OUTSTANDING*64-1:0] ent_addr_q;
@@ -682,14 +699,15 @@ module ut_host_evt (
   end
 
   // Every ring increments its own pointer, which keeps the late capture pick
-  // out of the adders. A kept record already owns its slot.
-  wire [RING_IDX_W-1:0] keep_drop_ring = S[RING_IDX_W-1:0] +
-      {{(RING_IDX_W - SESS_IDX_W) {1'b0}}, keep_drop_session};
-
+  // out of the adders. A parked record already owns its slot.
   generate
     for (g = 0; g < RINGS; g = g + 1) begin : g_alloc
       assign evt_alloc_step[g] = evt_capture && !evt_rewrite && (evt_cap_ring == g);
-      assign evt_alloc_back[g] = (g >= S) && keep_drop_any && (keep_drop_ring == g);
+      if (g >= S) begin : g_back
+        assign evt_alloc_back[g] = evt_park_drop[g-S];
+      end else begin : g_no_back
+        assign evt_alloc_back[g] = 1'b0;
+      end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -703,18 +721,15 @@ module ut_host_evt (
     end
   endgenerate
 
-  wire keep_pick_phase = keep_phase_q[keep_pick];
-  wire [15:0] keep_pick_slot = keep_slot_q[keep_pick*16+:16];
-
   always @(posedge clk) begin
     if (evt_capture) begin
       ent_ring_q[ent_cap_idx*RING_IDX_W+:RING_IDX_W] <= evt_cap_ring;
       ent_session_q[ent_cap_idx] <= evt_cap_session;
+      ent_sess_q[ent_cap_idx*SESS_IDX_W+:SESS_IDX_W] <= evt_rewrite ? park_pick : evt_sq_session;
       ent_rewrite_q[ent_cap_idx] <= evt_rewrite;
-      ent_keep_q[ent_cap_idx*ENT_IDX_W+:ENT_IDX_W] <= evt_rewrite ? keep_pick : keep_free_pick;
       if (evt_rewrite) begin
-        ent_phase_q[ent_cap_idx] <= keep_pick_phase;
-        ent_slot_q[ent_cap_idx*16+:16] <= keep_pick_slot;
+        ent_phase_q[ent_cap_idx] <= park_pick_phase;
+        ent_slot_q[ent_cap_idx*16+:16] <= park_pick_slot;
       end else begin
         ent_phase_q[ent_cap_idx] <= !evt_cap_alloc[evt_cap_log2];
         ent_slot_q[ent_cap_idx*16+:16] <= evt_cap_alloc[15:0] & evt_cap_mask;
@@ -793,35 +808,20 @@ module ut_host_evt (
   wire pipe_done = pipe_valid_q[DONE_LAT-1];
 
   // The address waits in the entry's own register until the stamps arrive.
-  // A kept record brings its stamps from its keep slot.
+  // A parked record brings its stamps from its store.
   wire pipe_done_new = pipe_done && !ent_rewrite_q[pipe_done_idx];
-  wire [ENT_IDX_W-1:0] pipe_done_keep = ent_keep_q[pipe_done_idx*ENT_IDX_W+:ENT_IDX_W];
 
   always @(posedge clk) begin
     if (pipe_valid_q[2]) begin
       ent_addr_q[pipe_idx_q[2*ENT_IDX_W+:ENT_IDX_W]*64+:64] <= {pipe_addr_hi_s3, pipe_addr_lo_s3};
     end
     if (evt_rewrite) begin
-      ent_rx_ns_q[ent_cap_idx*64+:64] <= keep_rx_ns_q[keep_pick*64+:64];
-      ent_tx_ns_q[ent_cap_idx*64+:64] <= keep_tx_ns_q[keep_pick*64+:64];
+      ent_rx_ns_q[ent_cap_idx*64+:64] <= park_pick_rx_ns;
+      ent_tx_ns_q[ent_cap_idx*64+:64] <= park_pick_tx_ns;
     end
     if (pipe_done_new) begin
       ent_rx_ns_q[pipe_done_idx*64+:64] <= pipe_rx_ns;
       ent_tx_ns_q[pipe_done_idx*64+:64] <= pipe_tx_ns;
-    end
-  end
-
-  // keep slot contents
-  always @(posedge clk) begin
-    if (evt_sq_write) begin
-      keep_session_q[keep_free_pick*SESS_IDX_W+:SESS_IDX_W] <= evt_sq_session;
-      keep_phase_q[keep_free_pick] <= !evt_cap_alloc[evt_cap_log2];
-      keep_slot_q[keep_free_pick*16+:16] <= evt_cap_alloc[15:0] & evt_cap_mask;
-      keep_rec_q[keep_free_pick*KS_W+:KS_W] <= keep_of(evt_cap_rec);
-    end
-    if (pipe_done_new && ent_session_q[pipe_done_idx]) begin
-      keep_rx_ns_q[pipe_done_keep*64+:64] <= pipe_rx_ns;
-      keep_tx_ns_q[pipe_done_keep*64+:64] <= pipe_tx_ns;
     end
   end
 
@@ -833,10 +833,11 @@ module ut_host_evt (
   reg  [          1:0] evt_beat_q;
   wire [ENT_IDX_W-1:0] evt_aw_idx = evt_aw_ptr_q[ENT_IDX_W-1:0];
   wire [ENT_IDX_W-1:0] evt_w_idx = evt_w_ptr_q[ENT_IDX_W-1:0];
-  wire [ENT_IDX_W-1:0] evt_b_idx = evt_b_ptr_q[ENT_IDX_W-1:0];
   wire                 evt_aw_fire = m_axi_awvalid && m_axi_awready;
   wire                 evt_w_fire = m_axi_wvalid && m_axi_wready;
-  wire                 evt_b_fire = m_axi_bvalid && m_axi_bready;
+
+  assign evt_b_idx  = evt_b_ptr_q[ENT_IDX_W-1:0];
+  assign evt_b_fire = m_axi_bvalid && m_axi_bready;
 
   assign m_axi_awvalid = (evt_aw_ptr_q != evt_cap_ptr_q) && ent_ready_q[evt_aw_idx];
   assign m_axi_awid    = AXI_ID;
@@ -855,6 +856,7 @@ module ut_host_evt (
       evt_b_ptr_q  <= {PTR_W{1'b0}};
       evt_beat_q   <= 2'd0;
       ent_ready_q  <= {OUTSTANDING{1'b0}};
+      ent_busy_q   <= {OUTSTANDING{1'b0}};
       m_axi_bready <= 1'b0;
     end else begin
       m_axi_bready <= 1'b1;
@@ -870,9 +872,13 @@ module ut_host_evt (
       if (evt_b_fire) begin
         evt_b_ptr_q <= evt_b_ptr_q + 1'b1;
         ent_ready_q[evt_b_idx] <= 1'b0;
+        ent_busy_q[evt_b_idx] <= 1'b0;
       end
       if (pipe_done) begin
         ent_ready_q[pipe_done_idx] <= 1'b1;
+      end
+      if (evt_capture) begin
+        ent_busy_q[ent_cap_idx] <= 1'b1;
       end
     end
   end
@@ -881,50 +887,33 @@ module ut_host_evt (
   // retires only when written with OKAY and nothing before it is parked.
   wire [RING_IDX_W-1:0] evt_b_ring = ent_ring_q[evt_b_idx*RING_IDX_W+:RING_IDX_W];
   wire evt_b_error = (m_axi_bresp != RESP_OKAY);
-  wire evt_b_session = ent_session_q[evt_b_idx];
-  wire [ENT_IDX_W-1:0] evt_b_keep = ent_keep_q[evt_b_idx*ENT_IDX_W+:ENT_IDX_W];
-  wire [SESS_IDX_W-1:0] evt_b_sess = keep_session_q[evt_b_keep*SESS_IDX_W+:SESS_IDX_W];
-  wire evt_b_kept = evt_b_session && (evt_b_error || evt_keep_q[evt_b_sess]);
+  wire [ENT_W-1:0] evt_b_entry = ent_rec_q[evt_b_idx*ENT_W+:ENT_W];
 
-  // Bit i*KEEP+j of the age matrix is set when slot i is older than slot j.
-  always @(posedge clk or negedge rst_n) begin : p_keep_flags
-    integer j;
-    if (!rst_n) begin
-      keep_valid_q  <= {KEEP{1'b0}};
-      keep_issued_q <= {KEEP{1'b0}};
-      keep_older_q  <= {(KEEP * KEEP) {1'b0}};
-    end else begin
-      if (evt_sq_write) begin
-        keep_valid_q[keep_free_pick]  <= 1'b1;
-        keep_issued_q[keep_free_pick] <= 1'b1;
-        for (i = 0; i < KEEP; i = i + 1) begin
-          for (j = 0; j < KEEP; j = j + 1) begin
-            if (j[ENT_IDX_W-1:0] == keep_free_pick) begin
-              keep_older_q[i*KEEP+j] <= keep_valid_q[i];
-            end else if (i[ENT_IDX_W-1:0] == keep_free_pick) begin
-              keep_older_q[i*KEEP+j] <= 1'b0;
-            end
-          end
-        end
-      end
-      if (evt_rewrite) begin
-        keep_issued_q[keep_pick] <= 1'b1;
-      end
-      if (evt_b_fire && evt_b_session) begin
-        if (evt_b_kept) begin
-          keep_issued_q[evt_b_keep] <= 1'b0;
-        end else begin
-          keep_valid_q[evt_b_keep] <= 1'b0;
-        end
-      end
-      if (keep_drop_any) begin
-        keep_valid_q[keep_drop_pick] <= 1'b0;
+  assign evt_b_session  = ent_session_q[evt_b_idx];
+  assign evt_b_sess     = ent_sess_q[evt_b_idx*SESS_IDX_W+:SESS_IDX_W];
+  assign evt_b_rewrite  = ent_rewrite_q[evt_b_idx];
+  assign evt_b_kept     = evt_b_session && (evt_b_error || evt_keep_q[evt_b_sess]);
+  assign evt_b_fresh    = evt_b_fire && evt_b_session && !evt_b_rewrite;
+  assign evt_b_park_rec = keep_of(record_of(evt_b_entry));
+  assign evt_b_slot     = ent_slot_q[evt_b_idx*16+:16];
+  assign evt_b_phase    = ent_phase_q[evt_b_idx];
+  assign evt_b_rx_ns    = ent_rx_ns_q[evt_b_idx*64+:64];
+  assign evt_b_tx_ns    = ent_tx_ns_q[evt_b_idx*64+:64];
+
+  // sessions with a burst in flight
+  always @* begin : p_flying
+    evt_sess_flying = {K{1'b0}};
+    for (i = 0; i < OUTSTANDING; i = i + 1) begin
+      if (ent_busy_q[i] && ent_session_q[i]) begin
+        evt_sess_flying[ent_sess_q[i*SESS_IDX_W+:SESS_IDX_W]] = 1'b1;
       end
     end
   end
 
   // A session keeps its responses from its first error until the host has
-  // cleared the error and none of its records is in flight.
+  // cleared the error and none of its records is in flight. The keep flag is
+  // set before RING_STATUS bit 1 and cleared after it, so it alone gates the
+  // session's records.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt_keep_q <= {K{1'b0}};

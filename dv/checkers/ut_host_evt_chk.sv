@@ -22,6 +22,8 @@ module ut_host_evt_chk (
     m_axi_bid,
     stx_valid_i,
     lf_valid_i,
+    stx_i,
+    evt_sq_arrive,
     evt_sq_ready,
     evt_capture,
     evt_take,
@@ -40,10 +42,11 @@ module ut_host_evt_chk (
     ring_error_o,
     evt_sq_write,
     evt_rewrite,
-    keep_free_any,
-    keep_valid_q,
-    keep_issued_q,
-    keep_session_q,
+    evt_park_write,
+    evt_park_append,
+    evt_park_issue,
+    evt_park_full,
+    evt_park_empty,
     evt_keep_q,
     evt_sq_session,
     sess_hold_o
@@ -55,7 +58,6 @@ module ut_host_evt_chk (
   localparam int RINGS = UT_STRATS + UT_SESSIONS;
   localparam int SESS_PER_PORT = UT_SESSIONS / UT_ORDER_PORTS;
   localparam int OUTSTANDING = 4;
-  localparam int SESS_IDX_W = $clog2(UT_SESSIONS);
 
   input logic clk;
   input logic rst_n;
@@ -76,7 +78,9 @@ module ut_host_evt_chk (
   input logic [3:0] m_axi_bid;
   input logic [UT_PORTS-1:0] stx_valid_i;
   input logic [UT_PORTS-1:0] lf_valid_i;
-  input logic [UT_ORDER_PORTS-1:0] evt_sq_ready;
+  input logic [UT_PORTS*STX_W-1:0] stx_i;
+  input logic [UT_SESSIONS-1:0] evt_sq_arrive;
+  input logic [UT_SESSIONS-1:0] evt_sq_ready;
   input logic evt_capture;
   input logic evt_take;
   input logic evt_take_ok;
@@ -84,7 +88,7 @@ module ut_host_evt_chk (
   input logic [UT_SESSIONS-1:0] evt_leave;
   input logic [UT_SESSIONS*4-1:0] evt_owed_q;
   input logic [RINGS*17-1:0] evt_alloc_q;
-  input logic [UT_ORDER_PORTS-1:0] evt_queue_hold_d;
+  input logic [UT_SESSIONS-1:0] evt_queue_hold_d;
   input logic [RINGS*5-1:0] ring_log2_i;
   input logic [RINGS*16-1:0] ring_tail_next_i;
   input logic [RINGS-1:0] ring_enable_i;
@@ -94,10 +98,11 @@ module ut_host_evt_chk (
   input logic [RINGS-1:0] ring_error_o;
   input logic evt_sq_write;
   input logic evt_rewrite;
-  input logic keep_free_any;
-  input logic [OUTSTANDING-1:0] keep_valid_q;
-  input logic [OUTSTANDING-1:0] keep_issued_q;
-  input logic [OUTSTANDING*$clog2(UT_SESSIONS)-1:0] keep_session_q;
+  input logic [UT_SESSIONS-1:0] evt_park_write;
+  input logic [UT_SESSIONS-1:0] evt_park_append;
+  input logic [UT_SESSIONS-1:0] evt_park_issue;
+  input logic [UT_SESSIONS-1:0] evt_park_full;
+  input logic [UT_SESSIONS-1:0] evt_park_empty;
   input logic [UT_SESSIONS-1:0] evt_keep_q;
   input logic [$clog2(UT_SESSIONS)-1:0] evt_sq_session;
   input logic [UT_SESSIONS-1:0] sess_hold_o;
@@ -189,13 +194,23 @@ module ut_host_evt_chk (
       (stx_valid_i[UT_FEED_PORTS-1:0] == '0) && (lf_valid_i[UT_FEED_PORTS-1:0] == '0))
   else $error("ut_host_evt: session or late-fail record from a feed port");
 
+  // The sessions of an order port are its own, so each record of the port
+  // lands in the queue of the session that it names.
+  for (genvar p = 0; p < UT_ORDER_PORTS; p++) begin : g_port_sessions
+    a_port_session :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stx_valid_i[UT_FEED_PORTS+p] |->
+        int'(stx_i[(UT_FEED_PORTS+p)*STX_W+STX_SESSION_LSB+:4]) / SESS_PER_PORT == p &&
+        int'(stx_i[(UT_FEED_PORTS+p)*STX_W+STX_SESSION_LSB+:4]) < UT_SESSIONS)
+    else $error("ut_host_evt: order port %0d record names a session of another port", p);
+  end
+
   a_session_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (stx_valid_i[UT_PORTS-1:UT_FEED_PORTS] & ~evt_sq_ready) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (evt_sq_arrive & ~evt_sq_ready) == '0)
   else $error("ut_host_evt: session record arrived at a full queue");
 
   // Every session record follows a grant of its session, and no session owes
-  // more records than its port queue and two frames in flight can hold.
+  // more records than its queue and two frames in flight can hold.
   for (genvar k = 0; k < UT_SESSIONS; k++) begin : g_owed
     a_record_granted :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -216,7 +231,7 @@ module ut_host_evt_chk (
   logic [RINGS*5-1:0] ref_log2_q;
   logic [RINGS-1:0] ref_enable_q;
   logic [RINGS-1:0] ref_error_q;
-  logic [UT_ORDER_PORTS-1:0] ref_queue_hold_q;
+  logic [UT_SESSIONS-1:0] ref_queue_hold_q;
   logic ref_live_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -265,7 +280,7 @@ module ut_host_evt_chk (
 
     a_hold_reference :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ref_live_q |-> (sess_hold_o[k] == (ring_hold || ref_queue_hold_q[k/SESS_PER_PORT])))
+        ref_live_q |-> (sess_hold_o[k] == (ring_hold || ref_queue_hold_q[k])))
     else $error("ut_host_evt: session %0d hold differs from its ring and queue counts", k);
   end
 
@@ -277,23 +292,24 @@ module ut_host_evt_chk (
       (ring_retire_o[RINGS-1:UT_STRATS] & ring_error_o[RINGS-1:UT_STRATS]) == '0)
   else $error("ut_host_evt: session ring head advanced past a failed write");
 
-  a_keep_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_sq_write |-> keep_free_any && !evt_rewrite)
-  else $error("ut_host_evt: session record captured without a keep slot");
-
-  logic [UT_SESSIONS-1:0] sess_parked;
-
-  always_comb begin
-    sess_parked = '0;
-    for (int j = 0; j < OUTSTANDING; j++) begin
-      if (keep_valid_q[j] && !keep_issued_q[j]) sess_parked[keep_session_q[j*SESS_IDX_W+:SESS_IDX_W]] = 1'b1;
-    end
-  end
+  // Only records in flight are parked, and a session with parked records
+  // captures no new one, so a store never takes a record when full.
+  a_park_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (evt_park_write & evt_park_full) == '0)
+  else $error("ut_host_evt: session record parked in a full store");
 
   a_parked_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      evt_sq_write |-> !sess_parked[evt_sq_session])
-  else $error("ut_host_evt: session record written ahead of its parked records");
+      evt_sq_write |-> evt_park_empty[evt_sq_session] && !evt_keep_q[evt_sq_session] && !evt_rewrite)
+  else $error("ut_host_evt: session record captured while its session has parked records");
+
+  a_rewrite_released :
+  assert property (@(posedge clk) disable iff (!rst_n) (evt_park_issue & evt_keep_q) == '0)
+  else $error("ut_host_evt: parked record written again while its session keeps responses");
+
+  a_park_append_written :
+  assert property (@(posedge clk) disable iff (!rst_n) (evt_park_append & ~evt_park_write) == '0)
+  else $error("ut_host_evt: park tail advanced without its record");
 
   for (genvar k = 0; k < UT_SESSIONS; k++) begin : g_keep
     a_error_keeps :

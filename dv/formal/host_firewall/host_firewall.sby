@@ -17,7 +17,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL ut_ram_1p.v ut_ram_1r1w.v ut_fifo.v ut_host_axil.v ut_host_cmd.v ut_host_cnt.v ut_host_evt.v ut_host_evt_regs.v ut_host_evt_stage.v ut_host_evt_stamp.v ut_host_limits.v ut_host_regs.v ut_host.v ut_rr_pick.v ut_host_fv_top.sv --top ut_host_fv_top
+read_slang -D FORMAL ut_ram_1p.v ut_ram_1r1w.v ut_fifo.v ut_host_axil.v ut_host_cmd.v ut_host_cnt.v ut_host_evt.v ut_host_evt_park.v ut_host_evt_regs.v ut_host_evt_stage.v ut_host_evt_stamp.v ut_host_limits.v ut_host_regs.v ut_host.v ut_rr_pick.v ut_host_fv_top.sv --top ut_host_fv_top
 prep -top ut_host_fv_top
 
 [files]
@@ -31,6 +31,7 @@ rtl/ut_host_axil.v
 rtl/ut_host_cmd.v
 rtl/ut_host_cnt.v
 rtl/ut_host_evt.v
+rtl/ut_host_evt_park.v
 rtl/ut_host_evt_regs.v
 rtl/ut_host_evt_stage.v
 rtl/ut_host_evt_stamp.v
