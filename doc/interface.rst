@@ -1153,23 +1153,29 @@ grant until the record is written, and it gets no grant while the records it
 owes plus those the host has not freed (head minus tail) reach the ring's
 size, so the ring fills exactly. A write of ``RING_TAIL`` that frees space
 releases the session from the cycle in which its write response is given,
-and other sessions are never held by it. The records of one order port wait
-in a queue of four for the event master, and the port's sessions are held
-while the queue and the port's granted frames without a record would fill
-it, so a port sends at most eight frames on sessions with an enabled ring
-while host memory accepts no event write. A write error sets ``RING_STATUS`` bit 1 and
-holds the session until the host clears it, and the ring stays enabled.
+and other sessions are never held by it. The records of each session wait in
+a queue of four for the event master, which takes from the session queues
+round robin. A session is held while its queue and its granted frames
+without a record would fill the queue, so a session with an enabled ring
+sends at most eight frames while host memory accepts no event write (four
+queued and four in flight).
+
+A write error sets ``RING_STATUS`` bit 1 and holds the session until the
+host clears it, and the ring stays enabled. Only the session of the failed
+record is held, and the records of every other session are still written.
 ``RING_HEAD`` of a session ring advances only past records written with OKAY.
 A record whose write gets an error response, and every record of the session
 issued behind it, is written again to its own slot with the same contents
-once the host has cleared the error. At most four session records are in
-flight or waiting to be written again. While a session has records waiting,
-its later records stay at the head of the port's queue, so the other
-sessions of the port can be held until the host clears the error.
-Records of a session whose ring is disabled are discarded, those waiting to
-be written again included, and the session is not held. The event master uses ``awid`` 0, serves session records first,
-then strategy records round robin, with at most four bursts outstanding.
-Records of one ring are written in order.
+after the host has cleared the error. These records are written again oldest
+first and ahead of every new session record, and the session's new records
+wait until all of them have been written. A record written again that gets
+an error response is treated in the same way. At most four session records
+are in flight in all, and a session has at most four records waiting to be
+written again. Records of a session whose ring is disabled are discarded,
+those waiting to be written again included, and the session is not held. The
+event master uses ``awid`` 0, serves session records first, then strategy
+records round robin, with at most four bursts outstanding. Records of one
+ring are written in order.
 
 Stamps and histograms
 ---------------------
@@ -1309,7 +1315,7 @@ Bad verdict while the order is queued           order dropped, no record
 Bad verdict after the frame has ended           late-fail event, no change to the session
 Retransmission and new frame both waiting       either goes first, and the good frames carry
                                                 the same sequence numbers in both orders
-Session record queue full                       grants of the session held, no record dropped
+Record queue of the session full                grants of the session held, no record dropped
 Host write of ``SND_NXT`` while a frame of the  waits until the frame has ended or been
 port is granted or on the wire                  aborted, so a rollback never overwrites it
 =============================================== ==============================================
@@ -1774,8 +1780,8 @@ Session throttle or strategy share bucket   the cycle in which both hold one fra
 Port soft reset                             the second cycle after ``PORT_RESET`` clears
 Order queued behind its own strategy's      the cycle it reaches the head of its queue
 earlier orders
-Port held by its full session record queue  the cycle the event master takes a record of the
-(section 12.2)                              port
+Session held by its full record queue       the cycle the event master takes a record of the
+(section 12.2)                              session
 Port's list of 32 pending orders full       the verdicts of the oldest pending order's frames
 (section 11.3)
 Order of feed 1 whose strategy fired on     the cycle after the deciding byte (spread, the
