@@ -406,8 +406,13 @@ event master captures the record. The hold is registered from the next
 value of every count (grants, captures and the host's tail), so the scheduler
 sees it in the first cycle in which it could grant the session again, and a
 tail write releases it in the cycle of its write response. A record at the
-head of a port's queue therefore always finds room in its ring, and a full
-ring never delays the other sessions of the port.
+head of its session's queue therefore always finds room in its ring, and a
+full ring never delays another session.
+
+The records of each session wait in a queue of four of their own, which the
+capture takes round robin with the other session queues. A session is also
+held while its queue and its granted frames without a record would fill the
+queue, so a session whose records cannot leave holds only its own grants.
 
 The ring full flags are registers as well, loaded from the next tail, size
 and allocation values. The capture pick then only selects between two
@@ -415,22 +420,29 @@ precomputed hold outcomes, one for a record that stays queued and one for a
 record that leaves and is written, which keeps the pick, the subtract and the
 compare out of one cycle.
 
-A session record also takes one of four keep slots at capture, one for each
-burst the event master can have outstanding, and frees it when its write
-returns OKAY. A keep slot holds the session fields of the record, its slot
-and phase, and both stamps as converted, about 300 flip-flops. An error
-response parks the record and sets a keep flag for the session, which
-parks every later response of that session whatever its response, so the
-head stops at the failed slot and no record of the session retires out of
-order. The flag clears once the host has cleared ``RING_STATUS`` bit 1 and
-none of the session's records is in flight. The parked records then return
-to the capture pick ahead of every other source, oldest first by a 4-by-4
-age matrix, and pass through the address stages again, so a base that the
-host corrected in the meantime is used. New records of the session stay in
-its port queue while the flag is set, so the ring is written in order.
-Parked records of a ring that is turned off are discarded one per cycle, and
-each one steps the ring's allocation pointer back, because the discarded
-records are always the newest of their ring.
+A record in flight lives in its burst entry, one of the four bursts the event
+master can have outstanding. Each session has a park store as deep as the
+bursts in flight, which holds for each record the session fields, the ring
+slot and phase, and both stamps as converted, about 1,200 flip-flops per
+session. An error response moves the record from its burst entry into its
+session's park store and sets a keep flag for the session. While the flag is
+set, every later response of the session is parked too, whatever its
+response, so the head stops at the failed slot and no record of the session
+retires out of order. The burst entry is freed at the response as for OKAY,
+so a failed session never holds a burst entry or the capture of another
+session. Only records in flight are parked, so a park store cannot overflow.
+
+The keep flag clears once the host has cleared ``RING_STATUS`` bit 1 and none
+of the session's records is in flight. The parked records are then written
+again, oldest first, ahead of new records of every session, and pass through
+the address stages again, so a base that the host corrected in the meantime
+is used. A parked record leaves its store only when its rewrite returns OKAY.
+A rewrite that fails sets the keep flag again, and after the next clear the
+session restarts from its oldest unwritten record. The session captures no
+new record while its park store holds one, so its ring is written in order.
+When a ring is turned off, its parked records that are not in flight are
+discarded one per cycle, and each one steps the ring's allocation pointer
+back, because the discarded records are always the newest of their ring.
 
 Reaction stages
 ===============
