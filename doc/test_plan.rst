@@ -259,10 +259,16 @@ there.
        the failed record, and after the host clears the error the record is
        written again to its own slot with the same bytes. When the error
        response comes 80 cycles late, the records issued behind the failed one
-       are written again after it. An aborted order followed on its port by a
-       sent order, and a sent order followed by an aborted one, each while the
-       gap and stale records of a bad frame wait, and two strategies of one
-       order port sending while feed 1's records wait (spread). Every sent,
+       are written again after it. While session 0's error is set, another
+       session of its order port sends within the reaction target and its
+       records are written, and so does a session of another order port
+       while session 0's four records in flight are parked. Random write
+       errors on two or three sessions at once leave every session without an
+       error within the reaction target and every ring whole. An aborted
+       order followed on its port by a sent order, and a sent order followed
+       by an aborted one, each while the gap and stale records of a bad
+       frame wait, and two strategies of one order port sending while feed
+       1's records wait (spread). Every sent,
        aborted and late-fail record the block owes a ring with room is there,
        and ``RING_DROP`` counts only gap and stale records that a newer one of
        the feed may have replaced. Every field of every record is compared: the
@@ -277,9 +283,11 @@ there.
        stale causes before a ``CLEAR`` leave three stale records with
        generations 1, 2 and 3.
      - ``tb_host``, ``ring_session_error``, ``ring_session_error_behind``,
-       ``ring_abort_then_sent``, ``ring_sent_then_abort``,
-       ``ring_late_fail_fields``, ``ring_feed_fields``, ``ring_abort_early``,
-       ``ring_stale_causes`` (both builds), ``ring_two_strats_port`` (spread)
+       ``ring_error_other_session``, ``ring_error_other_port``,
+       ``ring_error_random``, ``ring_abort_then_sent``,
+       ``ring_sent_then_abort``, ``ring_late_fail_fields``,
+       ``ring_feed_fields``, ``ring_abort_early``, ``ring_stale_causes``
+       (both builds), ``ring_two_strats_port`` (spread)
    * - Way counters
      - Three ways of one strategy fire on one message in one cycle, and two
        ways of another strategy have a pair mismatch in one cycle, so the
