@@ -432,6 +432,8 @@ class Harness {
   void check_stamps(const std::string& what, uint64_t rx, uint64_t rx_cycle, uint64_t tx, uint64_t tx_cycle);
   uint64_t rx_start(int frame_id) const;
   std::vector<MemoryError> memory_errors_;
+  uint64_t memory_delay_ = 0;         // cycles to the response of each of the next delayed writes
+  uint64_t memory_delayed_ = 0;       // writes still to be answered that late
   std::vector<uint64_t> ring_errors_[kSessions];     // error responses taken
   std::vector<uint64_t> ring_clears_[kSessions];     // RING_STATUS writes clearing bit 1, accepted
   std::vector<uint64_t> clear_responses_[kSessions]; // and their responses
@@ -1607,6 +1609,10 @@ void Harness::axi_sample() {
     aw_waiting_.pop_front();
     w_done_.pop_front();
     Response response{cycle_ + 2 + rng_() % 19, burst.id, kOkay};
+    if (memory_delayed_) {
+      memory_delayed_--;
+      response.ready = cycle_ + memory_delay_;
+    }
     for (int k = 0; k < kSessions; k++) {
       RingConfig& ring = model_.session_ring(k);
       if (!ring.enabled() || burst.addr < ring.base() || burst.addr >= ring.base() + 64 * ring.records()) continue;
@@ -2623,6 +2629,16 @@ bool Harness::parse_line(const std::string& line) {
     error.write = uint64_t(key("write", 1));
     error.delay = uint64_t(key("delay", 0));
     memory_errors_.push_back(error);
+  } else if (op == "memory-delay" && words.size() == 2) {
+    // From here on the host memory answers the next `writes` event writes,
+    // of any ring, the given number of cycles after their data.
+    uint64_t cycles = number(words[1]);
+    uint64_t writes = uint64_t(key("writes", 1));
+    steps_.push_back([=]() {
+      memory_delay_ = cycles;
+      memory_delayed_ = writes;
+      return true;
+    });
   } else if (op == "lossless" && words.size() == 1) {
     // every generated message delivered, unless a packet was lost on both lines
     steps_.push_back([=]() {

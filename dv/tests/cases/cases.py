@@ -2993,6 +2993,69 @@ def ring_session_error_behind(s, out):
     session_records_whole(s, 5)
 
 
+def error_setup(s, other, strategy_rings):
+    """Strategy 0 on session 0, whose first record fails, and another strategy on its own session."""
+    firing_setup(s, (0, other), slot=lambda st, instr: firing_slot(st, instr, size=99 if st == 0 else 98))
+    if strategy_rings:
+        for st in range(s.build["strats"]):
+            strat_ring(s, st, 12)
+    for session in range(s.build["sessions"]):
+        session_ring(s, session, 12)
+    s.emit("memory-error session 0 write=1")
+
+
+def error_other_orders(s, out, name, other, seq):
+    """Eight orders of the other strategy, all sent and recorded before session 0's error is cleared."""
+    quotes = [packet_payload(LAYOUT_A, seq + n, [quote_at(0, 20000 + n, 98)]) for n in range(8)]
+    s.emit("feed %s lines=a delay=600" % cycle_pcap(out, name, quotes, 227))
+    s.emit("wait %d" % (7 * 227 + 300))
+
+    # session 0 still held
+    s.read(SESSION_REG + RING_STATUS, val=3)
+    s.read(SESSION_REG + RING_HEAD, val=0)
+
+    # the other session's records in order
+    counters(s, other, orders=8)
+    s.read(SESSION_REG + 32 * other + RING_HEAD, val=8)
+    for n in range(8):
+        s.emit("record session %d nth=%d aborted=0 strat=%d tcp=0x%x clord=%d"
+               % (other, n, other, SND_NXT_0 * (1 + other) + 24 * n, 1000 * other + n))
+
+    s.write(SESSION_REG + RING_STATUS, 3)
+    s.emit("wait 300")
+    s.emit("drain")
+
+
+@case
+def ring_error_other_session(s, out):
+    # The memory answers SLVERR to the first record of session 0's ring, so
+    # session 0 is held with strategy 0's third order. Strategy 1 fires
+    # eight times on session 1 of the same order port before the host
+    # clears the error. Every one of its orders must meet the target on the
+    # idle port and have its record written while session 0 is held.
+    error_setup(s, 1, True)
+    quotes = [quote_at(0, 10000 + n, 99) for n in range(3)]
+    s.emit("feed %s lines=a" % pcap_of(out, "ring_error_other_session_0", [packet_payload(LAYOUT_A, 0, quotes)]))
+    error_other_orders(s, out, "ring_error_other_session_1", 1, 3)
+    session_records_whole(s, 3)
+
+
+@case
+def ring_error_other_port(s, out):
+    # Strategy 0 sends five orders back to back, and the memory answers the
+    # first four records 300 cycles late, SLVERR to the first. The four
+    # records are then in flight behind the error, and the fifth waits.
+    # Strategy 4 fires eight times on session 4 of order port 1 before the
+    # host clears the error, and each of its orders must meet the target
+    # and have its record written.
+    error_setup(s, 4, False)
+    s.emit("memory-delay 300 writes=4")
+    quotes = [quote_at(0, 10000 + n, 99) for n in range(5)]
+    s.emit("feed %s lines=a" % pcap_of(out, "ring_error_other_port_0", [packet_payload(LAYOUT_A, 0, quotes)]))
+    error_other_orders(s, out, "ring_error_other_port_1", 4, 5)
+    session_records_whole(s, 5)
+
+
 @case
 def ring_abort_then_sent(s, out):
     # Sixteen rounds. Line A's copy of a packet fails its FCS while the
