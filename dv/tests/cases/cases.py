@@ -3189,6 +3189,183 @@ def ring_stale_causes(s, out):
     s.read(Script.strat_window(0, RING_DROP), val=0)
 
 
+# bid size that fires strategy 0, one more for each later strategy
+ERROR_SIZE = 40
+
+
+def timed_pcap(out, name, timed):
+    """Feed frames at the given cycles from the first, in a nanosecond pcap."""
+    frames = []
+    for cycle, payload in timed:
+        frame = feed_frame(payload)
+        frame.time = cycle * CYCLE_NS / 1e9
+        frames.append(frame)
+    wrpcap(os.path.join(out, name + ".pcap"), frames, nano=True)
+    return name + ".pcap"
+
+
+class ErrorTraffic:
+    """Quotes that fire chosen strategies, with their orders counted."""
+
+    def __init__(self, s, out, rng):
+        self.s = s
+        self.out = out
+        self.rng = rng
+        self.seq = 0
+        self.segments = 0
+        self.fired = {}
+
+    def segment(self, length, others, special, quiet=()):
+        """Random packets firing the other strategies, and the special ones at their cycles.
+
+        Every special packet keeps random packets 80 cycles away, and a
+        quiet cycle 250 cycles.
+        """
+        events = list(special)
+        busy = [(at, 80) for at, _ in special] + [(at, 250) for at in quiet]
+        at = self.rng.randint(0, 150)
+        while at < length:
+            if all(abs(at - centre) >= reach for centre, reach in busy):
+                events.append((at, self.rng.sample(others, self.rng.randint(1, min(3, len(others))))))
+            at += self.rng.randint(100, 350)
+        events.sort(key=lambda event: event[0])
+
+        timed = []
+        for at, strats in events:
+            # The standard arming gives strategy st its ways on instrument
+            # st / 8, and a bid size of 5 fires nothing.
+            msgs = []
+            for st in strats:
+                msgs.append(quote_at(st // WAYS, 10000 + self.seq + len(msgs), ERROR_SIZE + st))
+                self.fired[st] = self.fired.get(st, 0) + 1
+            for _ in range(self.rng.randint(0, 2)):
+                msgs.insert(self.rng.randint(0, len(msgs)), quote_at(0, 9000 + self.seq + len(msgs), 5))
+            timed.append((at, packet_payload(LAYOUT_A, self.seq, msgs)))
+            self.seq += len(msgs)
+        name = "ring_error_random_%d" % self.segments
+        self.segments += 1
+        self.s.emit("feed %s lines=a" % timed_pcap(self.out, name, timed))
+        self.s.emit("wait %d" % (timed[-1][0] + 700))
+
+    def count(self, st):
+        return self.fired.get(st, 0)
+
+
+def ring_error_reads(s, traffic, strats, orders=None, failed=None):
+    """RING_STATUS and RING_HEAD of every session ring, and ORDERS of every strategy.
+
+    A session in failed holds its error, and its head stays on the failed
+    record. orders gives the ORDERS count where it is not the number fired.
+    """
+    failed = failed or {}
+    orders = orders or {}
+    for st in strats:
+        reg = SESSION_REG + 32 * st
+        if st in failed:
+            s.read(reg + RING_STATUS, val=3)
+            s.read(reg + RING_HEAD, val=failed[st])
+        else:
+            s.read(reg + RING_STATUS, val=1)
+            s.read(reg + RING_HEAD, val=traffic.count(st))
+        counters(s, st, orders=orders.get(st, traffic.count(st)))
+
+
+@case
+def ring_error_random(s, out):
+    # Every strategy fires on its own session at random times, on every
+    # order port. The memory answers SLVERR to one record each of sessions
+    # a1 and a2, which share an order port, and of session b on another
+    # port. a1's record is the first of three back-to-back orders and its
+    # response is late, so the other two are issued behind it. b's record
+    # fails again when it is written again after the host's first clear,
+    # with b's two queued orders issued behind it. The host clears the
+    # errors in the order a2, b, a1, b. While an error is set, RING_STATUS
+    # reads 3 and RING_HEAD stays on the failed record, and every other
+    # session keeps sending on time with all of its records written, which
+    # the reads after each spell of traffic check. At the end every ring
+    # holds one record for each order, in order.
+    build = s.build
+    rng = random.Random(5003)
+    strats = list(range(build["strats"]))
+    per_port = build["sessions"] // build["order_ports"]
+    port_a, port_b = rng.sample(range(build["order_ports"]), 2)
+    a1, a2 = rng.sample(range(port_a * per_port, (port_a + 1) * per_port), 2)
+    b = rng.randrange(port_b * per_port, (port_b + 1) * per_port)
+    others = [st for st in strats if st not in (a1, a2, b)]
+    s.comment("failing sessions %d and %d on port %d, %d on port %d" % (a1, a2, port_a, b, port_b))
+
+    firing_setup(s, strats, slot=lambda st, instr: firing_slot(st, instr, size=ERROR_SIZE + st))
+    for st in strats:
+        session_ring(s, st, 12)
+    traffic = ErrorTraffic(s, out, rng)
+
+    # orders ahead of the failing ones
+    early = {a1: rng.randint(1, 3), a2: rng.randint(0, 2), b: rng.randint(1, 2)}
+    slots = rng.sample(range(1, 12), sum(early.values()))
+    special = []
+    for st, count in early.items():
+        for _ in range(count):
+            special.append((100 * slots.pop(), [st]))
+    failing = {st: early[st] + 1 for st in early}
+    head = {st: failing[st] - 1 for st in early}
+
+    # A late error response holds every later response, so the long ones
+    # fall where little else is written. The burst's last two frames are
+    # granted before a1's response arrives, and b's two queued frames
+    # start before its second one.
+    burst = 1600
+    delays = {a1: rng.randint(70, 140), a2: rng.choice([0, rng.randint(10, 60)]),
+              b: rng.choice([0, rng.randint(10, 40)])}
+    for st in (a1, a2, b):
+        s.emit("memory-error session %d write=%d delay=%d" % (st, failing[st], delays[st]))
+    s.emit("memory-error session %d write=%d delay=%d" % (b, failing[b] + 1, rng.randint(120, 160)))
+    special.append((burst, [a1, a1, a1]))
+    special.append((2000, [a2]))
+    special.append((2300, [b]))
+
+    # orders that wait in their queues while held
+    waiting = rng.sample(range(2600, 3800, 100), 4)
+    for st in (a1, a2, b, b):
+        special.append((waiting.pop(), [st]))
+    traffic.segment(4000, others, special, quiet=(burst,))
+
+    s.comment("every error set")
+    sent = {a1: failing[a1] + 2, a2: failing[a2], b: failing[b]}
+    ring_error_reads(s, traffic, strats, orders=sent, failed=head)
+
+    s.comment("a2 cleared")
+    s.write(SESSION_REG + 32 * a2 + RING_STATUS, 3)
+    traffic.segment(2500, others + [a2], [(rng.randrange(300, 2000, 100), [a1])])
+    del sent[a2], head[a2]
+    ring_error_reads(s, traffic, strats, orders=sent, failed=head)
+
+    s.comment("b cleared, its record fails again")
+    s.write(SESSION_REG + 32 * b + RING_STATUS, 3)
+    s.emit("wait 400")
+    sent[b] += 2
+    ring_error_reads(s, traffic, [b], orders=sent, failed=head)
+    traffic.segment(2500, others + [a2], [(rng.randrange(300, 2000, 100), [b])])
+    ring_error_reads(s, traffic, strats, orders=sent, failed=head)
+
+    s.comment("a1 cleared")
+    s.write(SESSION_REG + 32 * a1 + RING_STATUS, 3)
+    traffic.segment(2000, others + [a1, a2], [])
+    del sent[a1], head[a1]
+    ring_error_reads(s, traffic, strats, orders=sent, failed=head)
+
+    s.comment("b cleared again")
+    s.write(SESSION_REG + 32 * b + RING_STATUS, 3)
+    traffic.segment(2000, strats, [])
+    s.emit("drain")
+    s.emit("rings fields stale")
+    for st in strats:
+        first = (SND_NXT_0 * (st + 1)) & 0xFFFFFFFF
+        for n in range(traffic.count(st)):
+            s.emit("record session %d nth=%d aborted=0 strat=%d tcp=0x%x clord=%d" %
+                   (st, n, st, (first + 24 * n) & 0xFFFFFFFF, 1000 * st + n))
+    ring_error_reads(s, traffic, strats)
+
+
 # ----------------------------------------------------------------------------
 # Driver
 # ----------------------------------------------------------------------------
