@@ -108,6 +108,11 @@ ifeq ($(UNIT)$(UT_RAM_MACROS),ut_host1)
 export VERILOG_TOP_PARAMS   = STRAT_COUNT 2 SESSION_COUNT 4 REASON_COUNT 2 BURST_COUNT 2
 endif
 
+# The event master is laid out alone at the reduced host's counts.
+ifeq ($(UNIT)$(UT_RAM_MACROS),ut_host_evt1)
+export VERILOG_TOP_PARAMS   = STRAT_COUNT 2 SESSION_COUNT 4 REASON_COUNT 2 BURST_COUNT 2
+endif
+
 # The trigger unit is laid out at 2 of each count but 256 rows, 2,048 instruments and 16 tags, 29,526 Yosys cells in quote and 30,815 in spread.
 ifeq ($(UNIT)$(UT_RAM_MACROS),ut_trg1)
 export VERILOG_TOP_PARAMS   = WAY_COUNT 2 STRAT_COUNT 2 ROW_COUNT 256 INSTR_COUNT 2048 FIELD_COUNT 2 TERM_COUNT 2 ID_COUNT 2 TAG_COUNT 16
