@@ -75,7 +75,6 @@ module ut_host_evt (
   localparam RING_IDX_W = $clog2(RINGS);
   localparam STRAT_IDX_W = $clog2(S);
   localparam SESS_IDX_W = $clog2(K);
-  localparam PORT_IDX_W = (OP > 1) ? $clog2(OP) : 1;
   localparam SESS_PER_PORT = K / OP;
   localparam DROP_W = 5;
 

@@ -1256,6 +1256,7 @@ module tb_host;
   endfunction
   logic [63:0] err_lo = '1;
   logic [63:0] err_hi = '0;
+  bit err_addr[logic [63:0]];
   int bursts_ok = 0;
   int bursts_failed = 0;
 
@@ -1284,7 +1285,7 @@ module tb_host;
           bresp_t r;
           b = aw_pend.pop_front();
           r.due = longint'(cycle) + $urandom_range(5);
-          r.resp = (b.addr >= err_lo && b.addr < err_hi) ? SLVERR : OKAY;
+          r.resp = ((b.addr >= err_lo && b.addr < err_hi) || err_addr.exists(b.addr)) ? SLVERR : OKAY;
           if (r.resp == OKAY) begin
             for (int i = 0; i < 4; i++) mem[longint'(b.addr >> 4) + i] = b.data[i*128+:128];
             bursts_ok++;
@@ -1783,11 +1784,294 @@ module tb_host;
     ring_status_write(r, 32'h0);
   endtask
 
+  // ==========================================================================
+  // Write errors beside other sessions
+  // ==========================================================================
+  int held_count[UT_SESSIONS];
+
+  initial for (int k = 0; k < UT_SESSIONS; k++) held_count[k] = 0;
+
+  always @(posedge clk) begin
+    for (int k = 0; k < UT_SESSIONS; k++) begin
+      if (rst_n && sess_hold_o[k]) held_count[k]++;
+    end
+  end
+
+  function automatic logic [63:0] slot_addr(int r, int index);
+    return ring_base[r] + 64 * (longint'(index) & ((longint'(1) << ring_log2(r)) - 1));
+  endfunction
+
+  // A scheduler of session k alone: one frame every gap cycles while the
+  // session is not held, until count frames or the stop cycle.
+  task automatic paced_frames(int k, int count, int gap, longint stop, output int sent);
+    sent = 0;
+    while (sent < count && longint'(cycle) < stop) begin
+      @(posedge clk);
+      if (!sess_hold_o[k]) begin
+        send_frame(k, session_item(k, KIND_HOST, 0, longint'(cycle) + 3));
+        sent++;
+        repeat (gap - 1) @(posedge clk);
+      end
+    end
+  endtask
+
+  // ring of session k from slot start against the session's frames driven
+  // from stx_seen index first on
+  function automatic void check_session_ring(string what, int k, int first, int start, int count);
+    int r = UT_STRATS + k;
+    int n = first;
+    for (int i = 0; i < count; i++) begin
+      while (n < stx_seen.size() && int'(stx_seen[n].stx[STX_SESSION_LSB+:4]) != k) n++;
+      if (n >= stx_seen.size()) $fatal(1, "tb_host: %s: session %0d frame %0d was never sent", what, k, i);
+      expect_record($sformatf("%s: session %0d record %0d", what, k, i), ring_record(r, start + i),
+                    session_rec(stx_seen[n], ring_phase(r, start + i)));
+      n++;
+    end
+  endfunction
+
+  task automatic wait_ring_error(int r);
+    logic [31:0] status;
+    int tries = 0;
+    do begin
+      read_value(ring_window(r), ring_offset(r, 5), status);
+      tries++;
+      if (tries > 200) $fatal(1, "tb_host: ring %0d write error never reported", r);
+    end while (!(status & UT_RG_ERROR));
+  endtask
+
+  task automatic ring_close(int r);
+    ring_tail_write(r, ring_head_model[r]);
+    ring_status_write(r, 32'h0);
+  endtask
+
+  // The first record of session a fails while its second frame's record is
+  // still to come. Another session of the same order port then sends eight
+  // frames, which are never held and all reach its ring, while session a
+  // waits for the host.
+  task automatic mate_error_test();
+    int a = $urandom_range(UT_SESSIONS - 1);
+    int m = (a / SESS_PER_PORT) * SESS_PER_PORT + (a % SESS_PER_PORT + 1) % SESS_PER_PORT;
+    int ra = UT_STRATS + a;
+    int rm = UT_STRATS + m;
+    int start_a;
+    int start_m;
+    int first;
+    int sent;
+    longint second_due;
+    set_stalls(0, 0, 0);
+    ring_setup(ra, 4);
+    ring_setup(rm, 4);
+    start_a = ring_head_model[ra];
+    start_m = ring_head_model[rm];
+    err_addr[slot_addr(ra, start_a)] = 1;
+    first = stx_seen.size();
+    second_due = longint'(cycle) + 120;
+    send_frame(a, session_item(a, KIND_HOST, 0, longint'(cycle) + 3));
+    send_frame(a, session_item(a, KIND_HOST, 0, second_due));
+    wait_ring_error(ra);
+    expect_eq("error reported before the second record", longint'(cycle) < second_due, 1'b1);
+    while (longint'(cycle) < second_due + 4) @(posedge clk);
+
+    held_count[m] = 0;
+    paced_frames(m, 8, 20, longint'(cycle) + 8 * 20 + 400, sent);
+    wait_quiet();
+    expect_eq("frames granted beside the failed session", sent, 8);
+    expect_eq("session beside the failed one never held", held_count[m], 0);
+    ring_head_model[rm] = 16'(start_m + 8);
+    read_check(0, sess_reg(m, UT_SE_RING_HEAD));
+    read_check(0, sess_reg(m, UT_SE_RING_STATUS));
+    check_session_ring("beside a failed session of its port", m, first, start_m, 8);
+    ring_error_model[ra] = 1;
+    read_check(0, sess_reg(a, UT_SE_RING_HEAD));
+    read_check(0, sess_reg(a, UT_SE_RING_STATUS));
+    expect_eq("failed session held", sess_hold_o[a], 1'b1);
+
+    err_addr.delete();
+    ring_status_write(ra, 32'h3);
+    wait_head(ra, start_a + 2);
+    wait_quiet();
+    ring_head_model[ra] = 16'(start_a + 2);
+    read_check(0, sess_reg(a, UT_SE_RING_STATUS));
+    check_session_ring("failed session after the clear", a, first, start_a, 2);
+    ring_close(ra);
+    ring_close(rm);
+    set_stalls(30, 30, 30);
+  endtask
+
+  // Four records of session a are in flight when the first fails, so all
+  // four are parked. A session of another order port then sends eight frames,
+  // which are never held and all reach its ring.
+  task automatic far_error_test();
+    int a = $urandom_range(UT_SESSIONS - 1);
+    int b = (a + SESS_PER_PORT) % UT_SESSIONS;
+    int ra = UT_STRATS + a;
+    int rb = UT_STRATS + b;
+    int start_a;
+    int start_b;
+    int first;
+    int sent;
+    ring_setup(ra, 4);
+    ring_setup(rb, 4);
+    start_a = ring_head_model[ra];
+    start_b = ring_head_model[rb];
+    err_addr[slot_addr(ra, start_a)] = 1;
+    first = stx_seen.size();
+    session_burst(a, 4);
+    ring_error_model[ra] = 1;
+    read_check(0, sess_reg(a, UT_SE_RING_HEAD));
+    read_check(0, sess_reg(a, UT_SE_RING_STATUS));
+
+    held_count[b] = 0;
+    paced_frames(b, 8, 20, longint'(cycle) + 8 * 20 + 400, sent);
+    wait_quiet();
+    expect_eq("frames granted on another port", sent, 8);
+    expect_eq("session of another port never held", held_count[b], 0);
+    ring_head_model[rb] = 16'(start_b + 8);
+    read_check(0, sess_reg(b, UT_SE_RING_HEAD));
+    check_session_ring("beside four parked records", b, first, start_b, 8);
+    read_check(0, sess_reg(a, UT_SE_RING_HEAD));
+    expect_eq("session with parked records held", sess_hold_o[a], 1'b1);
+
+    err_addr.delete();
+    aw_log_ring = ra;
+    aw_log.delete();
+    ring_status_write(ra, 32'h3);
+    wait_head(ra, start_a + 4);
+    wait_quiet();
+    expect_slots("four parked records written again", start_a, 4);
+    aw_log_ring = -1;
+    ring_head_model[ra] = 16'(start_a + 4);
+    read_check(0, sess_reg(a, UT_SE_RING_STATUS));
+    check_session_ring("parked records after the clear", a, first, start_a, 4);
+    ring_close(ra);
+    ring_close(rb);
+  endtask
+
+  // Sessions x and y both fail, x on its second record and y on its third,
+  // while each sends eight frames. The host clears x first, and y stays held
+  // until its own clear.
+  task automatic two_errors_test();
+    int x = $urandom_range(UT_SESSIONS - 1);
+    int y = (x + $urandom_range(1, UT_SESSIONS - 1)) % UT_SESSIONS;
+    int rx = UT_STRATS + x;
+    int ry = UT_STRATS + y;
+    int start_x;
+    int start_y;
+    int first;
+    int sent_x;
+    int sent_y;
+    longint stop;
+    ring_setup(rx, 4);
+    ring_setup(ry, 4);
+    start_x = ring_head_model[rx];
+    start_y = ring_head_model[ry];
+    err_addr[slot_addr(rx, start_x + 1)] = 1;
+    err_addr[slot_addr(ry, start_y + 2)] = 1;
+    first = stx_seen.size();
+    stop = longint'(cycle) + 6000;
+    fork
+      paced_frames(x, 8, 12, stop, sent_x);
+      paced_frames(y, 8, 12, stop, sent_y);
+      begin
+        logic [15:0] head;
+        wait_ring_error(rx);
+        wait_ring_error(ry);
+        repeat (200) @(posedge clk);
+        ring_error_model[rx] = 1;
+        ring_error_model[ry] = 1;
+        ring_head_model[rx] = 16'(start_x + 1);
+        ring_head_model[ry] = 16'(start_y + 2);
+        read_check(0, sess_reg(x, UT_SE_RING_HEAD));
+        read_check(0, sess_reg(y, UT_SE_RING_HEAD));
+        read_check(0, sess_reg(x, UT_SE_RING_STATUS));
+        read_check(0, sess_reg(y, UT_SE_RING_STATUS));
+        expect_eq("first failed session held", sess_hold_o[x], 1'b1);
+        expect_eq("second failed session held", sess_hold_o[y], 1'b1);
+
+        err_addr.delete(slot_addr(rx, start_x + 1));
+        ring_status_write(rx, 32'h3);
+        repeat (600) @(posedge clk);
+        read_check(0, sess_reg(x, UT_SE_RING_STATUS));
+        read_check(0, sess_reg(y, UT_SE_RING_STATUS));
+        read_check(0, sess_reg(y, UT_SE_RING_HEAD));
+        ring_head_read(rx, head);
+        expect_eq("first session written on after its clear", 16'(head - start_x) > 16'd1, 1'b1);
+        expect_eq("second session still held", sess_hold_o[y], 1'b1);
+
+        err_addr.delete(slot_addr(ry, start_y + 2));
+        ring_status_write(ry, 32'h3);
+      end
+    join
+    wait_quiet();
+    expect_eq("first session frames", sent_x, 8);
+    expect_eq("second session frames", sent_y, 8);
+    ring_head_model[rx] = 16'(start_x + 8);
+    ring_head_model[ry] = 16'(start_y + 8);
+    read_check(0, sess_reg(x, UT_SE_RING_HEAD));
+    read_check(0, sess_reg(y, UT_SE_RING_HEAD));
+    read_check(0, sess_reg(x, UT_SE_RING_STATUS));
+    read_check(0, sess_reg(y, UT_SE_RING_STATUS));
+    check_session_ring("first of two failed sessions", x, first, start_x, 8);
+    check_session_ring("second of two failed sessions", y, first, start_y, 8);
+    ring_close(rx);
+    ring_close(ry);
+  endtask
+
+  // Four records are parked after the first fails. The host clears the error
+  // while the second slot fails, so the first is written and the rest wait
+  // again. A clear after the slot is mended writes the other three in order.
+  task automatic rewrite_error_test();
+    int k = $urandom_range(UT_SESSIONS - 1);
+    int r = UT_STRATS + k;
+    int start;
+    int first;
+    ring_setup(r, 4);
+    start = ring_head_model[r];
+    err_addr[slot_addr(r, start)] = 1;
+    first = stx_seen.size();
+    session_burst(k, 4);
+    ring_error_model[r] = 1;
+    read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+
+    err_addr.delete();
+    err_addr[slot_addr(r, start + 1)] = 1;
+    ring_status_write(r, 32'h3);
+    wait_head(r, start + 1);
+    wait_quiet();
+    ring_head_model[r] = 16'(start + 1);
+    ring_error_model[r] = 1;
+    read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+    read_check(0, sess_reg(k, UT_SE_RING_STATUS));
+    expect_eq("session held after its rewrite failed", sess_hold_o[k], 1'b1);
+    check_session_ring("record before the slot that failed again", k, first, start, 1);
+
+    err_addr.delete();
+    aw_log_ring = r;
+    aw_log.delete();
+    ring_status_write(r, 32'h3);
+    wait_head(r, start + 4);
+    wait_quiet();
+    expect_slots("records behind a failed rewrite", start + 1, 3);
+    aw_log_ring = -1;
+    ring_head_model[r] = 16'(start + 4);
+    read_check(0, sess_reg(k, UT_SE_RING_STATUS));
+    check_session_ring("records after a failed rewrite", k, first, start, 4);
+    ring_close(r);
+  endtask
+
   task automatic session_ring_cases();
     $display("tb_host: session_error_test at cycle %0d", cycle);
     session_error_test();
     $display("tb_host: absent_stamp_test at cycle %0d", cycle);
     absent_stamp_test();
+    $display("tb_host: mate_error_test at cycle %0d", cycle);
+    mate_error_test();
+    $display("tb_host: far_error_test at cycle %0d", cycle);
+    far_error_test();
+    $display("tb_host: two_errors_test at cycle %0d", cycle);
+    two_errors_test();
+    $display("tb_host: rewrite_error_test at cycle %0d", cycle);
+    rewrite_error_test();
   endtask
 
   // rejects from both sources of every strategy in every cycle
