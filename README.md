@@ -181,9 +181,6 @@ weakness found and not yet mended.
   reported range is checked only in simulation (`tb_arb`). A message once
   reported in a bad range counts as covered, so a later loss of its good copy
   is not flagged.
-- A session ring write error holds, until the host clears it, the session
-  records queued behind the failed session's, so the port's other sessions can
-  be held too (Interface Specification, Session transmit rings).
 - Each strategy keeps one late-fail, one sent and one aborted record slot per
   order port. A record that waits longer than the strategy's next frame of its
   kind on that port is replaced and counted in `RING_DROP`, although the ring
