@@ -375,7 +375,9 @@ module ut_host_evt (
   // no new one, so a store of one record per burst never overflows. The
   // parked records are then written again, oldest first, to their own slots,
   // and each leaves its store when written with OKAY. A ring turned off
-  // discards its waiting records from the tail and takes their slots back.
+  // discards its waiting records from the tail and takes their slots back,
+  // but only once none of the session's records is in flight, because until
+  // then the newest slots of the ring belong to records still being written.
   reg  [     PTR_W-1:0] evt_cap_ptr_q;
   reg  [     PTR_W-1:0] evt_b_ptr_q;
   wire [     PTR_W-1:0] evt_inflight = evt_cap_ptr_q - evt_b_ptr_q;
@@ -459,7 +461,7 @@ module ut_host_evt (
       evt_park_pop[i] = evt_b_fire && evt_b_session && evt_b_rewrite && !evt_b_kept &&
           (evt_b_sess == i[SESS_IDX_W-1:0]);
       evt_park_issue[i] = evt_rewrite && (park_pick == i[SESS_IDX_W-1:0]);
-      evt_park_drop[i] = !ring_enable_i[S+i] && evt_park_waiting[i] && !evt_park_append[i];
+      evt_park_drop[i] = !ring_enable_i[S+i] && evt_park_waiting[i] && !evt_sess_flying[i];
       evt_park_ready[i] = evt_park_waiting[i] && ring_enable_i[S+i] && !evt_keep_q[i];
     end
   end
