@@ -84,7 +84,7 @@ module ut_host_evt (
   localparam PTR_W = ENT_IDX_W + 1;
 
   // session fields of a parked record
-  localparam KS_W = 2 + 1 + 4 + 16 + 4 * 32;
+  localparam PARK_W = 2 + 1 + 4 + 16 + 4 * 32;
 
   // Session records wait in one queue per session.
   localparam SESS_QUEUE = 4;
@@ -186,10 +186,10 @@ module ut_host_evt (
 
   // session fields of a record, for the park stores
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic [KS_W-1:0] keep_of;
+  function automatic [PARK_W-1:0] park_of;
     input [RC_W-1:0] rec;
     begin
-      keep_of = {
+      park_of = {
         rec[RC_KIND_LSB+:2],
         rec[RC_REASON_LSB],
         rec[RC_STRAT_LSB+:4],
@@ -203,16 +203,16 @@ module ut_host_evt (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic [RC_W-1:0] kept_record;
-    input [KS_W-1:0] keep;
+  function automatic [RC_W-1:0] parked_record;
+    input [PARK_W-1:0] keep;
     input [SESS_IDX_W-1:0] session;
     begin
-      kept_record = {RC_W{1'b0}};
-      {kept_record[RC_KIND_LSB+:2], kept_record[RC_REASON_LSB], kept_record[RC_STRAT_LSB+:4],
-       kept_record[RC_COUNT_LSB+:16], kept_record[RC_TCPSEQ_LSB+:32],
-       kept_record[RC_CLORD_LSB+:32], kept_record[RC_PRICE_LSB+:32],
-       kept_record[RC_QTY_LSB+:32]} = keep;
-      kept_record[RC_SESSION_LSB+:SESS_IDX_W] = session;
+      parked_record = {RC_W{1'b0}};
+      {parked_record[RC_KIND_LSB+:2], parked_record[RC_REASON_LSB], parked_record[RC_STRAT_LSB+:4],
+       parked_record[RC_COUNT_LSB+:16], parked_record[RC_TCPSEQ_LSB+:32],
+       parked_record[RC_CLORD_LSB+:32], parked_record[RC_PRICE_LSB+:32],
+       parked_record[RC_QTY_LSB+:32]} = keep;
+      parked_record[RC_SESSION_LSB+:SESS_IDX_W] = session;
     end
   endfunction
 
@@ -397,17 +397,17 @@ module ut_host_evt (
   reg  [         K-1:0] evt_park_pop;
   reg  [         K-1:0] evt_park_drop;
   reg  [         K-1:0] evt_park_ready;
-  wire [    K*KS_W-1:0] evt_park_rec;
+  wire [  K*PARK_W-1:0] evt_park_rec;
   wire [      K*16-1:0] evt_park_slot;
   wire [         K-1:0] evt_park_phase;
   wire [      K*64-1:0] evt_park_rx_ns;
   wire [      K*64-1:0] evt_park_tx_ns;
-  reg                   park_any;
-  reg  [SESS_IDX_W-1:0] park_pick;
-  wire                  evt_rewrite = park_any && evt_can_capture;
+  reg                   evt_park_any;
+  reg  [SESS_IDX_W-1:0] evt_park_pick;
+  wire                  evt_rewrite = evt_park_any && evt_can_capture;
 
   // response of the oldest burst, for the stores
-  wire [      KS_W-1:0] evt_b_park_rec;
+  wire [    PARK_W-1:0] evt_b_park_rec;
   wire [          15:0] evt_b_slot;
   wire                  evt_b_phase;
   wire [          63:0] evt_b_rx_ns;
@@ -418,13 +418,13 @@ module ut_host_evt (
   wire                  evt_b_fresh;
   wire                  evt_b_rewrite;
   wire                  evt_b_kept;
-  wire [SESS_IDX_W-1:0] evt_b_sess;
+  wire [SESS_IDX_W-1:0] evt_b_sess_idx;
 
   generate
     for (g = 0; g < K; g = g + 1) begin : g_park
       ut_host_evt_park #(
           .DEPTH(BURST_COUNT),
-          .REC_W(KS_W)
+          .REC_W(PARK_W)
       ) u_park (
           .clk      (clk),
           .rst_n    (rst_n),
@@ -442,7 +442,7 @@ module ut_host_evt (
           .empty_o  (evt_park_empty[g]),
           .full_o   (evt_park_full[g]),
           .waiting_o(evt_park_waiting[g]),
-          .record_o (evt_park_rec[g*KS_W+:KS_W]),
+          .record_o (evt_park_rec[g*PARK_W+:PARK_W]),
           .slot_o   (evt_park_slot[g*16+:16]),
           .phase_o  (evt_park_phase[g]),
           .rx_ns_o  (evt_park_rx_ns[g*64+:64]),
@@ -456,11 +456,11 @@ module ut_host_evt (
   // Only the tail pointer waits for it.
   always @* begin : p_park_control
     for (i = 0; i < K; i = i + 1) begin
-      evt_park_write[i] = evt_b_fresh && (evt_b_sess == i[SESS_IDX_W-1:0]);
+      evt_park_write[i] = evt_b_fresh && (evt_b_sess_idx == i[SESS_IDX_W-1:0]);
       evt_park_append[i] = evt_park_write[i] && evt_b_kept;
       evt_park_pop[i] = evt_b_fire && evt_b_session && evt_b_rewrite && !evt_b_kept &&
-          (evt_b_sess == i[SESS_IDX_W-1:0]);
-      evt_park_issue[i] = evt_rewrite && (park_pick == i[SESS_IDX_W-1:0]);
+          (evt_b_sess_idx == i[SESS_IDX_W-1:0]);
+      evt_park_issue[i] = evt_rewrite && (evt_park_pick == i[SESS_IDX_W-1:0]);
       evt_park_drop[i] = !ring_enable_i[S+i] && evt_park_waiting[i] && !evt_sess_flying[i];
       evt_park_ready[i] = evt_park_waiting[i] && ring_enable_i[S+i] && !evt_keep_q[i];
     end
@@ -468,21 +468,21 @@ module ut_host_evt (
 
   // lowest session with a record to write again
   always @* begin : p_park_pick
-    park_any  = 1'b0;
-    park_pick = {SESS_IDX_W{1'b0}};
+    evt_park_any  = 1'b0;
+    evt_park_pick = {SESS_IDX_W{1'b0}};
     for (i = K - 1; i >= 0; i = i - 1) begin
       if (evt_park_ready[i]) begin
-        park_any  = 1'b1;
-        park_pick = i[SESS_IDX_W-1:0];
+        evt_park_any  = 1'b1;
+        evt_park_pick = i[SESS_IDX_W-1:0];
       end
     end
   end
 
-  wire [       KS_W-1:0] park_pick_rec = evt_park_rec[park_pick*KS_W+:KS_W];
-  wire [           15:0] park_pick_slot = evt_park_slot[park_pick*16+:16];
-  wire                   park_pick_phase = evt_park_phase[park_pick];
-  wire [           63:0] park_pick_rx_ns = evt_park_rx_ns[park_pick*64+:64];
-  wire [           63:0] park_pick_tx_ns = evt_park_tx_ns[park_pick*64+:64];
+  wire [     PARK_W-1:0] evt_park_pick_rec = evt_park_rec[evt_park_pick*PARK_W+:PARK_W];
+  wire [           15:0] evt_park_pick_slot = evt_park_slot[evt_park_pick*16+:16];
+  wire                   evt_park_pick_phase = evt_park_phase[evt_park_pick];
+  wire [           63:0] evt_park_pick_rx_ns = evt_park_rx_ns[evt_park_pick*64+:64];
+  wire [           63:0] evt_park_pick_tx_ns = evt_park_tx_ns[evt_park_pick*64+:64];
 
   // ==========================================================================
   // Capture: parked records, then new session records, then strategies
@@ -568,8 +568,8 @@ module ut_host_evt (
     evt_capture = evt_rewrite || evt_sq_write || evt_take_ok;
     evt_cap_session = evt_rewrite || evt_sq_write;
     if (evt_rewrite) begin
-      evt_cap_ring = S[RING_IDX_W-1:0] + {{(RING_IDX_W - SESS_IDX_W) {1'b0}}, park_pick};
-      evt_cap_rec  = kept_record(park_pick_rec, park_pick);
+      evt_cap_ring = S[RING_IDX_W-1:0] + {{(RING_IDX_W - SESS_IDX_W) {1'b0}}, evt_park_pick};
+      evt_cap_rec  = parked_record(evt_park_pick_rec, evt_park_pick);
     end else if (evt_sq_write) begin
       evt_cap_ring = S[RING_IDX_W-1:0] + {{(RING_IDX_W - SESS_IDX_W) {1'b0}}, evt_sq_session};
     end else begin
@@ -676,7 +676,7 @@ module ut_host_evt (
   reg [OUTSTANDING*ENT_W-1:0] ent_rec_q;
   reg [OUTSTANDING*RING_IDX_W-1:0] ent_ring_q;
   reg [OUTSTANDING-1:0] ent_session_q;
-  reg [OUTSTANDING*SESS_IDX_W-1:0] ent_sess_q;
+  reg [OUTSTANDING*SESS_IDX_W-1:0] ent_sess_idx_q;
   reg [OUTSTANDING-1:0] ent_rewrite_q;
   reg [OUTSTANDING-1:0] ent_busy_q;
   reg [OUTSTANDING-1:0] ent_phase_q;
@@ -726,11 +726,11 @@ module ut_host_evt (
     if (evt_capture) begin
       ent_ring_q[ent_cap_idx*RING_IDX_W+:RING_IDX_W] <= evt_cap_ring;
       ent_session_q[ent_cap_idx] <= evt_cap_session;
-      ent_sess_q[ent_cap_idx*SESS_IDX_W+:SESS_IDX_W] <= evt_rewrite ? park_pick : evt_sq_session;
+      ent_sess_idx_q[ent_cap_idx*SESS_IDX_W+:SESS_IDX_W] <= evt_rewrite ? evt_park_pick : evt_sq_session;
       ent_rewrite_q[ent_cap_idx] <= evt_rewrite;
       if (evt_rewrite) begin
-        ent_phase_q[ent_cap_idx] <= park_pick_phase;
-        ent_slot_q[ent_cap_idx*16+:16] <= park_pick_slot;
+        ent_phase_q[ent_cap_idx] <= evt_park_pick_phase;
+        ent_slot_q[ent_cap_idx*16+:16] <= evt_park_pick_slot;
       end else begin
         ent_phase_q[ent_cap_idx] <= !evt_cap_alloc[evt_cap_log2];
         ent_slot_q[ent_cap_idx*16+:16] <= evt_cap_alloc[15:0] & evt_cap_mask;
@@ -817,8 +817,8 @@ module ut_host_evt (
       ent_addr_q[pipe_idx_q[2*ENT_IDX_W+:ENT_IDX_W]*64+:64] <= {pipe_addr_hi_s3, pipe_addr_lo_s3};
     end
     if (evt_rewrite) begin
-      ent_rx_ns_q[ent_cap_idx*64+:64] <= park_pick_rx_ns;
-      ent_tx_ns_q[ent_cap_idx*64+:64] <= park_pick_tx_ns;
+      ent_rx_ns_q[ent_cap_idx*64+:64] <= evt_park_pick_rx_ns;
+      ent_tx_ns_q[ent_cap_idx*64+:64] <= evt_park_pick_tx_ns;
     end
     if (pipe_done_new) begin
       ent_rx_ns_q[pipe_done_idx*64+:64] <= pipe_rx_ns;
@@ -891,11 +891,11 @@ module ut_host_evt (
   wire [ENT_W-1:0] evt_b_entry = ent_rec_q[evt_b_idx*ENT_W+:ENT_W];
 
   assign evt_b_session  = ent_session_q[evt_b_idx];
-  assign evt_b_sess     = ent_sess_q[evt_b_idx*SESS_IDX_W+:SESS_IDX_W];
+  assign evt_b_sess_idx = ent_sess_idx_q[evt_b_idx*SESS_IDX_W+:SESS_IDX_W];
   assign evt_b_rewrite  = ent_rewrite_q[evt_b_idx];
-  assign evt_b_kept     = evt_b_session && (evt_b_error || evt_keep_q[evt_b_sess]);
+  assign evt_b_kept     = evt_b_session && (evt_b_error || evt_keep_q[evt_b_sess_idx]);
   assign evt_b_fresh    = evt_b_fire && evt_b_session && !evt_b_rewrite;
-  assign evt_b_park_rec = keep_of(record_of(evt_b_entry));
+  assign evt_b_park_rec = park_of(record_of(evt_b_entry));
   assign evt_b_slot     = ent_slot_q[evt_b_idx*16+:16];
   assign evt_b_phase    = ent_phase_q[evt_b_idx];
   assign evt_b_rx_ns    = ent_rx_ns_q[evt_b_idx*64+:64];
@@ -906,7 +906,7 @@ module ut_host_evt (
     evt_sess_flying = {K{1'b0}};
     for (i = 0; i < OUTSTANDING; i = i + 1) begin
       if (ent_busy_q[i] && ent_session_q[i]) begin
-        evt_sess_flying[ent_sess_q[i*SESS_IDX_W+:SESS_IDX_W]] = 1'b1;
+        evt_sess_flying[ent_sess_idx_q[i*SESS_IDX_W+:SESS_IDX_W]] = 1'b1;
       end
     end
   end
@@ -920,7 +920,7 @@ module ut_host_evt (
       evt_keep_q <= {K{1'b0}};
     end else begin
       for (i = 0; i < K; i = i + 1) begin
-        if (evt_b_fire && evt_b_session && evt_b_error && evt_b_sess == i[SESS_IDX_W-1:0]) begin
+        if (evt_b_fire && evt_b_session && evt_b_error && evt_b_sess_idx == i[SESS_IDX_W-1:0]) begin
           evt_keep_q[i] <= 1'b1;
         end else if (!ring_error_i[S+i] && !ring_error_o[S+i] && !evt_sess_flying[i]) begin
           evt_keep_q[i] <= 1'b0;

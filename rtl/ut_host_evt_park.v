@@ -99,11 +99,11 @@ module ut_host_evt_park (
   // ==========================================================================
   // Store
   // ==========================================================================
-  reg [REC_W-1:0] park_rec_q[0:DEPTH-1];
-  reg [15:0] park_slot_q[0:DEPTH-1];
-  reg park_phase_q[0:DEPTH-1];
-  reg [63:0] park_rx_ns_q[0:DEPTH-1];
-  reg [63:0] park_tx_ns_q[0:DEPTH-1];
+  reg  [REC_W-1:0] park_rec_q                               [0:DEPTH-1];
+  reg  [     15:0] park_slot_q                              [0:DEPTH-1];
+  reg              park_phase_q                             [0:DEPTH-1];
+  reg  [     63:0] park_rx_ns_q                             [0:DEPTH-1];
+  reg  [     63:0] park_tx_ns_q                             [0:DEPTH-1];
 
   wire [IDX_W-1:0] park_tail_idx = park_tail_q[IDX_W-1:0];
   wire [IDX_W-1:0] park_issue_idx = park_issue_q[IDX_W-1:0];
