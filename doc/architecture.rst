@@ -440,9 +440,12 @@ is used. A parked record leaves its store only when its rewrite returns OKAY.
 A rewrite that fails sets the keep flag again, and after the next clear the
 session restarts from its oldest unwritten record. The session captures no
 new record while its park store holds one, so its ring is written in order.
-When a ring is turned off, its parked records that are not in flight are
-discarded one per cycle, and each one steps the ring's allocation pointer
-back, because the discarded records are always the newest of their ring.
+When a ring is turned off, its parked records are discarded one per cycle
+once none of the session's records is in flight, and each one steps the
+ring's allocation pointer back. Records captured before an error can still
+be in flight behind a parked one, and until they return they hold the
+newest slots of the ring, so an earlier discard would hand their slots out
+again.
 
 Reaction stages
 ===============
