@@ -2572,9 +2572,10 @@ bool Harness::parse_line(const std::string& line) {
     for (const auto& entry : keys) {
       if (entry.first == "kind" || entry.first == "nth") continue;
       const Field* found = nullptr;
-      for (const Field& f : session ? std::vector<Field>(std::begin(session_fields), std::end(session_fields))
-                                    : std::vector<Field>(std::begin(strategy_fields), std::end(strategy_fields)))
-        if (entry.first == f.name) found = &f;
+      const Field* fields = session ? session_fields : strategy_fields;
+      size_t count = session ? std::size(session_fields) : std::size(strategy_fields);
+      for (size_t i = 0; i < count; i++)
+        if (entry.first == fields[i].name) found = &fields[i];
       if (!found) return false;
       want.push_back({*found, number(entry.second)});
     }
