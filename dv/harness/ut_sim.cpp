@@ -84,6 +84,10 @@ constexpr const char* kExcludedThrottle = "throttle-share";
 constexpr const char* kExcludedSoftReset = "soft-reset";
 constexpr const char* kExcludedFeedPair = "feed-pair-wait";
 constexpr const char* kExcludedRingError = "ring-error";
+constexpr const char* kExcludedRecordQueue = "record-queue";
+
+// Records of each session wait for the event master in a queue of this many.
+constexpr uint64_t kRecordQueue = 4;
 
 // The harness knows the block's clock from its reset to within a few
 // cycles. Two stamps of one record are compared more closely, leaving only
@@ -408,6 +412,7 @@ class Harness {
     uint32_t seq = 0, clord = 0, length = 0, price = 0, qty = 0;
     bool aborted = false;
     uint64_t start = 0;               // Start character on the pins
+    uint64_t end = 0;                 // last cycle on the pins
     int order = -1;                   // model order, -1 for a host frame
   };
   // the host memory answers SLVERR to one write into a session ring
@@ -420,6 +425,7 @@ class Harness {
     bool fields = false;              // every field of every record
     bool exact = false;               // one record per order event, nothing dropped
     bool stale = false;               // and one gap and one stale record per stale cause
+    bool replaced = false;            // sent records may be replaced by newer ones of their strategy and port
     int early = 0;                    // least session records of frames aborted before their Start
   };
   void axi_drive();
@@ -437,6 +443,31 @@ class Harness {
   std::vector<uint64_t> ring_errors_[kSessions];     // error responses taken
   std::vector<uint64_t> ring_clears_[kSessions];     // RING_STATUS writes clearing bit 1, accepted
   std::vector<uint64_t> clear_responses_[kSessions]; // and their responses
+  std::vector<uint64_t> off_responses_[kSessions];   // responses of RING_STATUS writes clearing the enable
+  // A session ring turned off discards the records not yet written, so its
+  // head stays where it was and the records go on from there once the ring
+  // is on again.
+  struct RingOff {
+    uint64_t off = 0, on = kNever;    // accepted cycles of the writes clearing and setting the enable
+    uint64_t kept = 0;                // records written and kept
+  };
+  std::vector<RingOff> ring_off_[kSessions];
+  void session_ring_switched(int session, bool on, uint64_t at);
+  std::vector<SessionFrame> recorded_frames(int session) const;
+  // First address cycle of every new record of a session ring, for the
+  // record queue hold, counted from each enable of the ring.
+  struct RingOn {
+    uint64_t on = 0;                  // accepted cycle of the enabling write
+    size_t shown = 0;                 // records shown before it
+  };
+  std::vector<RingOn> ring_on_[kSessions];
+  std::vector<uint64_t> shown_[kSessions];
+  uint64_t shown_next_[kSessions] = {};
+  bool aw_shown_ = false;
+  void record_shown(uint64_t addr);
+  uint64_t record_taken_by(int session, uint64_t decide, uint64_t start);
+  // host memory takes no address or data beat from stall_from_ to stall_until_
+  uint64_t stall_from_ = 0, stall_until_ = 0;
   std::vector<char> may_abort_;       // dropped for a bad verdict, or aborted after the grant
   std::vector<char> early_;           // aborted before its Start, seen in its session ring
   std::vector<std::vector<int>> strat_late_;  // per strategy, late-failed orders
@@ -740,6 +771,10 @@ void Harness::sample_outputs() {
     if (a.write && resp == kOkay && offset >= UT_REG_SESS_BASE && offset < UT_REG_SESS(kSessions, 0) &&
         offset % UT_SESS_STRIDE == UT_SE_RING_STATUS && (a.data & UT_RG_ERROR))
       clear_responses_[(offset - UT_REG_SESS_BASE) / UT_SESS_STRIDE].push_back(at);
+    // or by the response of the write that turns its ring off
+    if (a.write && resp == kOkay && offset >= UT_REG_SESS_BASE && offset < UT_REG_SESS(kSessions, 0) &&
+        offset % UT_SESS_STRIDE == UT_SE_RING_STATUS && !(a.data & UT_RG_ENABLE))
+      off_responses_[(offset - UT_REG_SESS_BASE) / UT_SESS_STRIDE].push_back(at);
     if (opt_.verbose && a.write && (a.addr & (UT_WINDOW_SIZE - 1)) < UT_REG_STRAT_BASE)
       std::printf("write %s %s response at cycle %llu\n", hex32(a.addr).c_str(), hex32(a.data).c_str(),
                   (unsigned long long)at);
@@ -747,8 +782,14 @@ void Harness::sample_outputs() {
   auto on_accept = [this](const AxilAccess& a, uint64_t at) {
     if (a.write) {
       uint32_t rewrites[kSessions];
-      for (int k = 0; k < kSessions; k++) rewrites[k] = model_.session_rewrites(k);
+      bool ring_on[kSessions];
+      for (int k = 0; k < kSessions; k++) {
+        rewrites[k] = model_.session_rewrites(k);
+        ring_on[k] = model_.session_ring(k).enabled();
+      }
       expect_resp_ = model_.axil_write(a.addr, a.data, a.strb, a.user, at);
+      for (int k = 0; k < kSessions; k++)
+        if (model_.session_ring(k).enabled() != ring_on[k]) session_ring_switched(k, !ring_on[k], at);
       for (int k = 0; k < kSessions; k++)
         if (model_.session_rewrites(k) != rewrites[k])
           wire_rewrites_[k].assign(1, model_.session_snd_nxt(k));
@@ -1329,6 +1370,7 @@ bool Harness::take_host_frame(const SeenFrame& seen) {
     record.length = payload;
     record.aborted = frame.aborted;
     record.start = frame.start_cycle;
+    record.end = frame.end_cycle;
     session_frames_[host.session].push_back(record);
     if (tcp && !frame.aborted && pcap_out_.is_open()) {
       pcap_out_.write(uint64_t(double(frame.start_cycle) * kClockPeriodNs), frame.bytes);
@@ -1540,6 +1582,10 @@ void Harness::axi_drive() {
   std::uniform_real_distribution<double> chance(0.0, 1.0);
   top_->m_axi_awready = chance(rng_) < opt_.axi_ready;
   top_->m_axi_wready = chance(rng_) < opt_.axi_ready;
+  if (cycle_ >= stall_from_ && cycle_ < stall_until_) {
+    top_->m_axi_awready = 0;
+    top_->m_axi_wready = 0;
+  }
   bool respond = !b_queue_.empty() && b_queue_.front().ready <= cycle_;
   top_->m_axi_bvalid = respond;
   top_->m_axi_bid = respond ? b_queue_.front().id : 0;
@@ -1568,7 +1614,12 @@ void Harness::axi_sample() {
     bursts_open_--;
   }
 
+  if (top_->m_axi_awvalid && !aw_shown_) {
+    aw_shown_ = true;
+    record_shown(top_->m_axi_awaddr);
+  }
   if (top_->m_axi_awvalid && top_->m_axi_awready) {
+    aw_shown_ = false;
     Burst burst;
     burst.id = top_->m_axi_awid;
     burst.addr = top_->m_axi_awaddr;
@@ -1630,6 +1681,27 @@ void Harness::axi_sample() {
   }
 }
 
+// The event master shows a record's address only once it has taken the
+// record from its session's queue. A record shown at the slot of one that
+// waits to be written again is not new.
+void Harness::record_shown(uint64_t addr) {
+  for (int k = 0; k < kSessions; k++) {
+    const RingConfig& ring = model_.session_ring(k);
+    uint64_t records = ring.records();
+    if (!ring.enabled() || records == 0 || addr < ring.base() || addr >= ring.base() + 64 * records) continue;
+    uint64_t slot = (addr - ring.base()) / 64;
+    const RingSeen& seen = session_seen_[k];
+    if (seen.restart != kNever && (slot - seen.restart) % records < seen.head - seen.restart) return;
+    if (slot != shown_next_[k] % records) return;
+    if (opt_.verbose)
+      std::printf("session %d record %llu shown at cycle %llu\n", k, (unsigned long long)shown_next_[k],
+                  (unsigned long long)cycle_);
+    shown_[k].push_back(cycle_);
+    shown_next_[k]++;
+    return;
+  }
+}
+
 // A record must land at the ring's next slot with the phase of its pass.
 // After a failed write the session ring goes on from the failed slot, and
 // every record written there again must hold the bytes of its first write.
@@ -1677,6 +1749,41 @@ void Harness::ring_record(const Burst& burst, const Record& record, bool error) 
   fail("event record at " + hex32(uint32_t(addr >> 32)) + hex32(uint32_t(addr)).substr(2) + " outside every ring");
 }
 
+// Turning a session ring off discards every record not yet written, those
+// waiting to be written again included, so the head stays on the first of
+// them. The ring goes on from there when it is turned on again.
+void Harness::session_ring_switched(int session, bool on, uint64_t at) {
+  RingSeen& seen = session_seen_[session];
+  if (!on) {
+    uint64_t kept = seen.readable();
+    seen.head = kept;
+    if (seen.records.size() > kept) seen.records.resize(kept);
+    seen.failed.clear();
+    seen.restart = kNever;
+    ring_off_[session].push_back({at, kNever, kept});
+    return;
+  }
+  if (!ring_off_[session].empty() && ring_off_[session].back().on == kNever) ring_off_[session].back().on = at;
+  shown_next_[session] = seen.head;
+  ring_on_[session].push_back({at, shown_[session].size()});
+}
+
+// Frames of a session whose records its ring keeps: not those that ended
+// while the ring was off, nor those whose records were not yet written when
+// it was turned off.
+std::vector<Harness::SessionFrame> Harness::recorded_frames(int session) const {
+  if (ring_off_[session].empty()) return session_frames_[session];
+  std::vector<SessionFrame> kept;
+  for (const SessionFrame& frame : session_frames_[session]) {
+    bool discarded = false;
+    for (const RingOff& off : ring_off_[session])
+      discarded = discarded || (frame.end >= off.off && frame.end < off.on) ||
+                  (frame.end < off.off && kept.size() >= off.kept);
+    if (!discarded) kept.push_back(frame);
+  }
+  return kept;
+}
+
 // Session rings hold one record per frame sent, in order, and one for each
 // granted frame aborted before its Start. Strategy rings hold one sent record
 // per order frame, in order, and reject records whose counts add up to the
@@ -1701,13 +1808,18 @@ void Harness::check_rings(const RingChecks& checks) {
       fail(name + " record " + std::to_string(index) + " failed and was never written again");
 
     // A write error holds the session's grants and records until the host
-    // clears it. A grant decided before the error response may still start.
+    // clears it or turns the ring off. A grant decided before the error
+    // response may still start.
     int port = kFeedPorts + k / kSessionsPerPort;
+    auto first_after = [](const std::vector<uint64_t>& cycles, uint64_t from) {
+      auto at = std::upper_bound(cycles.begin(), cycles.end(), from);
+      return at == cycles.end() ? kNever : *at;
+    };
     for (uint64_t error : ring_errors_[k]) {
-      auto clear = std::upper_bound(ring_clears_[k].begin(), ring_clears_[k].end(), error);
-      auto release = std::upper_bound(clear_responses_[k].begin(), clear_responses_[k].end(), error);
-      uint64_t cleared = clear == ring_clears_[k].end() ? kNever : *clear;
-      uint64_t released = release == clear_responses_[k].end() ? kNever : *release;
+      uint64_t cleared = first_after(ring_clears_[k], error);
+      for (const RingOff& off : ring_off_[k])
+        if (off.off > error) cleared = std::min(cleared, off.off);
+      uint64_t released = std::min(first_after(clear_responses_[k], error), first_after(off_responses_[k], error));
       for (uint64_t write : seen.writes)
         if (write > error && write <= cleared)
           fail(name + " record written at cycle " + std::to_string(write) + ", after the write error at cycle " +
@@ -1718,7 +1830,7 @@ void Harness::check_rings(const RingChecks& checks) {
                std::to_string(error) + " and before the host cleared it");
     }
 
-    const std::vector<SessionFrame>& frames = session_frames_[k];
+    const std::vector<SessionFrame> frames = recorded_frames(k);
     auto same = [&](const Record& r, const SessionFrame& want) {
       uint32_t w0 = r.word(0);
       bool match = int((w0 >> 4) & 3) == want.kind && bool((w0 >> 8) & 1) == want.aborted &&
@@ -1875,12 +1987,39 @@ void Harness::check_rings(const RingChecks& checks) {
 
     // records the block owes this strategy, when it rejected nothing
     const std::vector<int>& orders = st < int(strat_sent_.size()) ? strat_sent_[st] : std::vector<int>();
-    size_t compare = std::min(sent.size(), orders.size());
+    auto same_order = [&](const Record& r, const ModelOrder& order) {
+      return r.word(1) == order.msg_seq && r.word(8) == order.price && r.word(9) == order.qty &&
+             (r.word(3) & 0xF) == uint32_t(order.session) && ((r.word(3) >> 8) & 1) == uint32_t(order.feed);
+    };
+    // A sent record still unwritten when a newer one of the strategy and
+    // order port comes is replaced, so the records are the orders less
+    // some that such a newer order follows.
+    std::vector<int> owed_orders = orders;
+    if (checks.replaced) {
+      owed_orders.clear();
+      size_t next = 0;
+      for (size_t i = 0; i < orders.size(); i++) {
+        const ModelOrder& order = model_.orders[size_t(orders[i])];
+        if (next < sent.size() && same_order(*sent[next], order)) {
+          owed_orders.push_back(orders[i]);
+          next++;
+          continue;
+        }
+        int port = order.session / kSessionsPerPort;
+        bool newer = false;
+        for (size_t j = i + 1; j < orders.size(); j++)
+          newer = newer || model_.orders[size_t(orders[j])].session / kSessionsPerPort == port;
+        if (!newer) owed_orders.push_back(orders[i]);
+      }
+      if (next < sent.size())
+        fail(name + " sent record " + std::to_string(next) + " is out of order or names no order of the strategy");
+      std::printf("%s ring: %zu sent records for %zu orders\n", name.c_str(), sent.size(), orders.size());
+    }
+    size_t compare = std::min(sent.size(), owed_orders.size());
     for (size_t i = 0; i < compare; i++) {
       const Record& r = *sent[i];
-      const ModelOrder& order = model_.orders[size_t(orders[i])];
-      bool same = r.word(1) == order.msg_seq && r.word(8) == order.price && r.word(9) == order.qty &&
-                  (r.word(3) & 0xF) == uint32_t(order.session) && ((r.word(3) >> 8) & 1) == uint32_t(order.feed);
+      const ModelOrder& order = model_.orders[size_t(owed_orders[i])];
+      bool same = same_order(r, order);
       if (!same)
         fail(name + " sent record " + std::to_string(i) + ": message " + std::to_string(r.word(1)) + " price " +
              std::to_string(int32_t(r.word(8))) + " qty " + std::to_string(r.word(9)) + " session and feed word " +
@@ -1889,7 +2028,7 @@ void Harness::check_rings(const RingChecks& checks) {
              std::to_string(order.session) + " feed " + std::to_string(order.feed));
       if (checks.fields) {
         std::string what = name + " sent record " + std::to_string(i);
-        check_stamps(what, stamp(r, 16), rx_start(order.frame_id), stamp(r, 24), sent_[size_t(orders[i])].start);
+        check_stamps(what, stamp(r, 16), rx_start(order.frame_id), stamp(r, 24), sent_[size_t(owed_orders[i])].start);
       }
     }
 
@@ -1932,6 +2071,7 @@ void Harness::check_rings(const RingChecks& checks) {
       fail(name + " reject records count " + std::to_string(reject_records) + " rejects, the strategy rejected " +
            std::to_string(rejects) + (unsure_[st].orders ? " less up to " + std::to_string(unsure_[st].orders) : ""));
     }
+    if (checks.replaced) ring.drops = uint32_t(orders.size() - std::min(orders.size(), sent.size()));
     if (checks.exact && !seen.was_full) {
       if (sent.size() != orders.size() || aborted.size() != cut.size() + early.size() || late.size() != failed.size())
         fail(name + " ring holds " + std::to_string(sent.size()) + " sent, " + std::to_string(aborted.size()) +
@@ -2540,6 +2680,7 @@ bool Harness::parse_line(const std::string& line) {
       if (words[i] == "fields") checks.fields = true;
       else if (words[i] == "exact") checks.exact = true;
       else if (words[i] == "stale") checks.stale = checks.exact = true;
+      else if (words[i] == "replaced") checks.replaced = true;
       else return false;
     }
     checks.early = int(key("early", 0));
@@ -2638,6 +2779,32 @@ bool Harness::parse_line(const std::string& line) {
     steps_.push_back([=]() {
       memory_delay_ = cycles;
       memory_delayed_ = writes;
+      return true;
+    });
+  } else if (op == "memory-stall" && words.size() == 2) {
+    // From now on the host memory takes no event address or data beat for
+    // the given number of cycles. Write responses still come.
+    uint64_t cycles = number(words[1]);
+    steps_.push_back([=]() {
+      stall_from_ = cycle_;
+      stall_until_ = cycle_ + cycles;
+      return true;
+    });
+  } else if (op == "stall-sent" && words.size() == 2) {
+    // frames of a session that started during the last memory stall, after
+    // a drain
+    int session = int(number(words[1]));
+    int64_t least = key("least", 0), most = key("most", INT64_MAX);
+    steps_.push_back([=]() {
+      int64_t count = 0;
+      for (const SessionFrame& frame : session_frames_[session])
+        count += frame.start >= stall_from_ && frame.start < stall_until_;
+      std::printf("session %d: %lld frames started during the memory stall from cycle %llu to %llu\n", session,
+                  (long long)count, (unsigned long long)stall_from_, (unsigned long long)stall_until_);
+      if (count < least || count > most)
+        fail("session " + std::to_string(session) + " started " + std::to_string(count) +
+             " frames during the memory stall, expected " + std::to_string(least) + " to " +
+             (most == INT64_MAX ? std::string("any") : std::to_string(most)));
       return true;
     });
   } else if (op == "lossless" && words.size() == 1) {
@@ -3548,6 +3715,7 @@ void Harness::match_orders(bool final) {
       record.qty = order.qty;
       record.aborted = frame.aborted;
       record.start = frame.start_cycle;
+      record.end = frame.end_cycle;
       record.order = found;
       session_frames_[order.session].push_back(record);
       sent.tcp_seq = record.seq;
@@ -3825,13 +3993,21 @@ Harness::WaitBound Harness::order_waits(const ModelOrder& order, size_t index, i
     auto after = std::upper_bound(tails.begin(), tails.end(), start);
     if (after != tails.begin() && *(after - 1) >= decide) waits.push_back({kExcludedRingTail, *(after - 1)});
   }
-  // and one held by a write error waits for the host to clear it
+  // and one held by a write error waits for the host to clear it or to
+  // turn the ring off
   for (uint64_t error : ring_errors_[order.session]) {
     if (error > start) break;
-    const std::vector<uint64_t>& clears = clear_responses_[order.session];
-    auto clear = std::upper_bound(clears.begin(), clears.end(), error);
-    if (clear != clears.end() && *clear >= decide && *clear <= start) waits.push_back({kExcludedRingError, *clear});
+    uint64_t release = kNever;
+    for (const std::vector<uint64_t>* responses : {&clear_responses_[order.session], &off_responses_[order.session]}) {
+      auto after = std::upper_bound(responses->begin(), responses->end(), error);
+      if (after != responses->end()) release = std::min(release, *after);
+    }
+    if (release >= decide && release <= start) waits.push_back({kExcludedRingError, release});
   }
+  // and one held by its full record queue waits for the event master to
+  // take a record of the session
+  uint64_t taken = record_taken_by(order.session, decide, start);
+  if (taken != kNever) waits.push_back({kExcludedRecordQueue, taken});
   for (const auto& span : reset_spans_[port])
     if (span.first <= start && span.second >= decide) {
       waits.push_back({kExcludedSoftReset, span.second == ~0ull ? start : span.second + 2});
@@ -3858,20 +4034,61 @@ Harness::WaitBound Harness::order_waits(const ModelOrder& order, size_t index, i
   uint64_t release = decide;
   for (const OrderWait& wait : waits) release = std::max(release, wait.release);
 
-  // frames on the wire at the release or started after it, ahead of this one
-  uint64_t& ahead = result.ahead;
-  {
-    const std::vector<PortFrame>& frames = port_frames_[port];
+  // frames on the wire at a release or started after it, ahead of this one
+  const std::vector<PortFrame>& frames = port_frames_[port];
+  auto frames_ahead = [&](uint64_t at) {
+    uint64_t count = 0;
     for (size_t i = frames.size(); i-- > 0;) {
-      if (frames[i].end + kPortBusyMargin <= release) break;
-      if (frames[i].start < start) ahead++;
+      if (frames[i].end + kPortBusyMargin <= at) break;
+      if (frames[i].start < start) count++;
     }
+    return count;
+  };
+  auto latest_start = [&](uint64_t at) {
+    uint64_t count = frames_ahead(at);
+    return at + (count ? kPortBusyMargin + kLongestFrameCycles * count : 0);
+  };
+
+  // The record queue's release is known only as a latest cycle, and the
+  // order may have been released from the other waits' release on. Of those
+  // cycles the bound takes the one that allows the latest Start, which is
+  // the last cycle before a frame ahead stops counting, or either end.
+  if (taken != kNever) {
+    uint64_t earliest = decide;
+    for (const OrderWait& wait : waits)
+      if (wait.name != kExcludedRecordQueue) earliest = std::max(earliest, wait.release);
+    uint64_t best = release;
+    if (latest_start(earliest) > latest_start(best)) best = earliest;
+    for (size_t i = frames.size(); i-- > 0;) {
+      uint64_t at = frames[i].end + kPortBusyMargin - 1;
+      if (at < earliest) break;
+      if (at < release && latest_start(at) > latest_start(best)) best = at;
+    }
+    release = best;
   }
+  uint64_t& ahead = result.ahead;
+  ahead = frames_ahead(release);
   uint64_t port_wait = result.port_wait = ahead ? kPortBusyMargin + kLongestFrameCycles * ahead : 0;
   result.stalls = stalls_between(port, decide, start);
   if (ahead) waits.push_back({kExcludedPortBusy, decide + port_wait});
   result.release = release;
   return result;
+}
+
+// Frame m of a session since its ring was last turned on is granted once
+// the event master has taken the session's record m - 4, which it has done
+// by the first cycle that record's address is shown, and by the frame's
+// Start at the latest. kNever when no record hold can apply.
+uint64_t Harness::record_taken_by(int session, uint64_t decide, uint64_t start) {
+  if (!model_.session_ring(session).enabled() || ring_on_[session].empty()) return kNever;
+  const RingOn& on = ring_on_[session].back();
+  if (on.on > decide) return kNever;
+  uint64_t frames = 0;
+  for (const SessionFrame& frame : session_frames_[session]) frames += frame.start >= on.on && frame.start < start;
+  if (frames < kRecordQueue) return kNever;
+  size_t index = on.shown + size_t(frames - kRecordQueue);
+  uint64_t taken = index < shown_[session].size() ? std::min(shown_[session][index], start) : start;
+  return taken >= decide ? taken : kNever;
 }
 
 bool Harness::within_bound(const ModelOrder& order, size_t index, int port, uint64_t start) {
@@ -4317,7 +4534,7 @@ int Harness::run() {
               excluded_flagged_, later_identical_);
   for (const char* name : {kExcludedPending, kExcludedHole, kExcludedDecoder, kExcludedHeldOther, kExcludedPortBusy,
                            kExcludedRingTail, kExcludedThrottle, kExcludedSoftReset, kExcludedFeedPair,
-                           kExcludedRingError}) {
+                           kExcludedRingError, kExcludedRecordQueue}) {
     auto worst = excluded_worst_.find(name);
     if (worst == excluded_worst_.end())
       std::printf("reaction excluded %s max - cycles, 0 late orders\n", name);
