@@ -3056,6 +3056,131 @@ def ring_error_other_port(s, out):
     session_records_whole(s, 5)
 
 
+def sequenced_pcap(out, name, events, seq):
+    """One quote a packet at the given cycles, numbered on from seq, each firing the strategy of its bid size."""
+    timed = []
+    for n, (at, size) in enumerate(sorted(events)):
+        timed.append((at, packet_payload(LAYOUT_A, seq + n, [quote_at(0, 10000 + seq + n, size)])))
+    return timed_pcap(out, name, timed)
+
+
+QUEUE_STALL = 2500
+QUEUE_SPACING = 150
+
+
+@case
+def ring_queue_bound(s, out):
+    # Host memory takes no event write for 2,500 cycles while strategy 0
+    # fires twelve orders on session 0, 150 cycles apart. Session 0 sends at
+    # least four and at most eight of them during the stall, and the rest
+    # follow once the event master takes its records again. On the same
+    # order port, strategy 1 fires four orders on session 1 and strategy 2
+    # eight on session 2, whose ring is off. Neither session is held, so
+    # their orders meet the target during the stall. Session 1 is not fired
+    # more than four times, because the four bursts the event master may
+    # keep are shared by every ring, and a fifth frame may wait for its own
+    # queue.
+    firing_setup(s, (0, 1, 2), slot=lambda st, instr: firing_slot(st, instr, size=99 - st))
+    s.emit("allow queue_full")
+    for st in range(s.build["strats"]):
+        strat_ring(s, st, 12)
+    for session in range(s.build["sessions"]):
+        if session != 2:
+            session_ring(s, session, 12)
+
+    events = [(QUEUE_SPACING * n, 99) for n in range(12)]
+    events += [(QUEUE_SPACING * n + 50, 97) for n in range(8)]
+    events += [(QUEUE_SPACING * n + 100, 98) for n in range(4)]
+    s.emit("memory-stall %d" % QUEUE_STALL)
+    s.emit("feed %s lines=a" % sequenced_pcap(out, "ring_queue_bound", events, 0))
+    s.emit("wait %d" % (QUEUE_STALL + 1000))
+    s.emit("drain")
+
+    s.emit("stall-sent 0 least=4 most=8")
+    s.emit("stall-sent 1 least=4 most=4")
+    s.emit("stall-sent 2 least=8 most=8")
+    s.emit("rings fields replaced")
+    for n in range(4):
+        s.emit("record session 1 nth=%d aborted=0 strat=1 tcp=0x%x clord=%d" % (n, 2 * SND_NXT_0 + 24 * n, 1000 + n))
+    s.read(SESSION_REG + 32 + RING_HEAD, val=4)
+    s.read(SESSION_REG + 64 + RING_HEAD, val=0)
+    s.read(SESSION_REG + 64 + RING_STATUS, val=0)
+    for st in range(3):
+        s.read(Script.strat_window(st, RING_DROP))
+    counters(s, 1, orders=4)
+    counters(s, 2, orders=8)
+
+
+@case
+def ring_error_disabled(s, out):
+    # Session 0's first record gets SLVERR 100 cycles late, so records of
+    # strategy 0's next orders are issued behind it, and a fifth order
+    # waits for the session. The host turns session 0's ring off before it
+    # clears the error. The waiting records are discarded, the session is
+    # no longer held, and the fifth order and three more leave with no
+    # record. The host then clears the error and sets the ring up again,
+    # and the records of the next three orders go from RING_HEAD, the
+    # failed record's slot. Strategy 1 fires on session 1 of the same order
+    # port all along, and its ring holds every record. Strategy 0 has no
+    # event ring, so that its session records have the bursts to
+    # themselves.
+    firing_setup(s, (0, 1), slot=lambda st, instr: firing_slot(st, instr, size=99 - st))
+    for st in range(1, s.build["strats"]):
+        strat_ring(s, st, 12)
+    for session in range(s.build["sessions"]):
+        session_ring(s, session, 12)
+    s.emit("memory-error session 0 write=1 delay=100")
+
+    # error with records behind it
+    later = sorted([(590, 99)] + [(at, 98) for at in (250, 477, 704, 931)])
+    timed = [(0, packet_payload(LAYOUT_A, 0, [quote_at(0, 10000 + n, 99) for n in range(4)]))]
+    for n, (at, size) in enumerate(later):
+        timed.append((at, packet_payload(LAYOUT_A, 4 + n, [quote_at(0, 10004 + n, size)])))
+    s.emit("feed %s lines=a" % timed_pcap(out, "ring_error_disabled_0", timed))
+    s.emit("wait 1200")
+    s.read(SESSION_REG + RING_STATUS, val=3)
+    s.read(SESSION_REG + RING_HEAD, val=0)
+    counters(s, 0, orders=4)
+
+    # the case needs a record written behind the failed one
+    s.emit("record session 0 nth=1 aborted=0 strat=0 tcp=0x%x clord=1" % (SND_NXT_0 + 24))
+
+    # ring off with the error set
+    s.write(SESSION_REG + RING_STATUS, 0)
+    s.emit("wait 300")
+    s.read(SESSION_REG + RING_STATUS, val=2)
+    counters(s, 0, orders=5)
+    seq = 4 + len(later)
+    events = [(227 * n, 99) for n in range(3)] + [(227 * n + 110, 98) for n in range(3)]
+    s.emit("feed %s lines=a" % sequenced_pcap(out, "ring_error_disabled_1", events, seq))
+    s.emit("wait 900")
+    s.read(SESSION_REG + RING_STATUS, val=2)
+    s.read(SESSION_REG + RING_HEAD, val=0)
+    counters(s, 0, orders=8)
+
+    # error cleared and ring set up again
+    s.write(SESSION_REG + RING_STATUS, 2)
+    s.read(SESSION_REG + RING_STATUS, val=0)
+    session_ring(s, 0, 12)
+    s.emit("wait 100")
+    s.emit("feed %s lines=a" % sequenced_pcap(out, "ring_error_disabled_2", events, seq + len(events)))
+    s.emit("wait 900")
+    s.emit("drain")
+
+    s.emit("rings fields")
+    for n in range(3):
+        s.emit("record session 0 nth=%d phase=1 aborted=0 strat=0 tcp=0x%x clord=%d"
+               % (n, SND_NXT_0 + 24 * (8 + n), 8 + n))
+    s.read(SESSION_REG + RING_HEAD, val=3)
+    s.read(SESSION_REG + RING_STATUS, val=1)
+    counters(s, 0, orders=11)
+    for n in range(10):
+        s.emit("record session 1 nth=%d aborted=0 strat=1 tcp=0x%x clord=%d" % (n, 2 * SND_NXT_0 + 24 * n, 1000 + n))
+    s.read(SESSION_REG + 32 + RING_HEAD, val=10)
+    s.read(Script.strat_window(1, RING_DROP))
+    counters(s, 1, orders=10)
+
+
 @case
 def ring_abort_then_sent(s, out):
     # Sixteen rounds. Line A's copy of a packet fails its FCS while the
