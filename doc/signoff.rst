@@ -360,7 +360,7 @@ ut_trg       quote    316,692   24,865   37,608       +1,213            +1,428
 ut_risk      quote    155,320   18,705   21,681       +934              +1,378
 ut_sched     quote    80,685    10,202   10,625       +451              +1,076
 ut_txb       quote    49,172    8,246    6,759        +1,521            +2,009
-ut_host      quote    236,478   41,058   33,467       +1,210            +1,210
+ut_host      quote    311,570   53,964   43,647       +1,264            +1,264
 ut_time      quote    4,704     513      619          +1,605            +2,003
 ut_host_rx   quote    6,485     969      848          +1,781            +2,323
 ut_host_tx   quote    860       191      133          +2,200            +2,719
@@ -373,14 +373,14 @@ ut_trg       spread   333,175   26,345   39,577       +1,236            +1,509
 ut_risk      spread   373,268   46,992   52,585       +943              +1,390
 ut_sched     spread   183,196   20,452   23,786       +285              +851
 ut_txb       spread   54,896    8,246    7,278        +1,519            +2,008
-ut_host      spread   513,072   86,654   71,303       +966              +966
+ut_host      spread   660,855   113,676  92,140       +1,024            +1,024
 ut_time      spread   5,781     559      743          +1,534            +1,979
 ut_host_rx   spread   11,268    1,592    1,453        +1,679            +2,205
 ut_host_tx   spread   904       199      142          +2,154            +2,670
 ============ ======== ========= ======== ============ ================= ==========================
 
-One instance of each unit adds up to 1,047,554 cells and 134,001 flops in
-quote and 1,673,552 cells and 220,464 flops in spread, and the block repeats
+One instance of each unit adds up to 1,122,646 cells and 146,907 flops in
+quote and 1,821,335 cells and 247,486 flops in spread, and the block repeats
 the per-port units. The spread ut_sched is the unit with the least margin
 (+285 ps, from the stamp input into a queue's reject reason). The worst path
 of the spread ut_trg runs from a message field into a way's order register.
@@ -388,8 +388,11 @@ of the spread ut_trg runs from a message field into a way's order register.
 The event staging of ut_host keeps a late-fail, a sent and an aborted
 record slot for every strategy and order port (Architecture, Event staging),
 which took the unit from 197,816 to 236,478 cells in quote and from 339,161
-to 513,072 in spread. The spread ut_host meets by +966 ps, on a path from the event
-master's store pointer into a ring's allocation register.
+to 513,072 in spread. The event master's record queue and park store of
+every session (Architecture, Session transmit rings) then took it to 311,570
+cells and 53,964 flops in quote and to 660,855 cells and 113,676 flops in
+spread. In both builds the worst path of ut_host runs from a host address
+register into a session's hold.
 
 ut_dec, ut_trg, ut_risk and ut_host are mapped one sub-module at a time. The
 front end elaborates one module per instance, so the risk gates and trigger
@@ -430,7 +433,8 @@ taken with ``<build>`` set to ``quote`` or ``spread`` by the command below.
      rtl/ut_ram_1r1w.v rtl/ut_ram_1p.v rtl/ut_fifo.v rtl/ut_host_evt_stage.v \
      --top ut_host_evt_stage; synth -flatten -noabc -top ut_host_evt_stage; stat"
 
-For ``ut_host_evt`` the files ``rtl/ut_host_evt_stamp.v`` and
+For ``ut_host_evt`` the files ``rtl/ut_rr_pick.v``,
+``rtl/ut_host_evt_stamp.v``, ``rtl/ut_host_evt_park.v`` and
 ``rtl/ut_host_evt.v`` are added and the top is ``ut_host_evt``.
 
 =================== ======== ======== ========

@@ -264,7 +264,11 @@ there.
        records are written, and so does a session of another order port
        while session 0's four records in flight are parked. Random write
        errors on two or three sessions at once leave every session without an
-       error within the reaction target and every ring whole. An aborted
+       error within the reaction target and every ring whole. While host
+       memory takes no event write, a session sends at most eight frames and
+       the other sessions of its port are not held by it, and a ring turned
+       off while its session's records are parked discards them, releases the
+       session and starts again from its head once set up again. An aborted
        order followed on its port by a sent order, and a sent order followed
        by an aborted one, each while the gap and stale records of a bad
        frame wait, and two strategies of one order port sending while feed
@@ -284,7 +288,8 @@ there.
        generations 1, 2 and 3.
      - ``tb_host``, ``ring_session_error``, ``ring_session_error_behind``,
        ``ring_error_other_session``, ``ring_error_other_port``,
-       ``ring_error_random``, ``ring_abort_then_sent``,
+       ``ring_error_random``, ``ring_queue_bound``, ``ring_error_disabled``,
+       ``ring_abort_then_sent``,
        ``ring_sent_then_abort``, ``ring_late_fail_fields``,
        ``ring_feed_fields``, ``ring_abort_early``, ``ring_stale_causes``
        (both builds), ``ring_two_strats_port`` (spread)
