@@ -407,7 +407,7 @@ earlier RTL) is the method.
 Host unit size
 --------------
 
-The event staging holds most of the flops of ut_host. The staged reject
+The event master and its staging hold most of the flops of ut_host. The staged reject
 records (80 per-strategy, per-reason slots, 11,520 flops in quote) and the
 late-fail, sent and aborted slots of every strategy and order port stay in
 flops. In one cycle a strategy can reject on each of its lanes, each with its
@@ -442,9 +442,14 @@ Sub-module          Build    Cells    Flops
 =================== ======== ======== ========
 ut_host_evt_stage   quote    62,180   21,155
 ut_host_evt_stage   spread   168,044  58,310
-ut_host_evt         quote    107,056  26,881
-ut_host_evt         spread   232,593  65,950
+ut_host_evt         quote    131,351  39,787
+ut_host_evt         spread   285,772  92,972
 =================== ======== ======== ========
+
+The park stores of the sessions hold 9,544 of the event master's flops in
+quote and 19,088 in spread (296 bits a record and four records a session,
+with their pointers), and the record queues of the sessions about 6,000 and
+12,000.
 
 Links between units
 -------------------

@@ -181,6 +181,13 @@ weakness found and not yet mended.
   reported range is checked only in simulation (`tb_arb`). A message once
   reported in a bad range counts as covered, so a later loss of its good copy
   is not flagged.
+- The harness releases a session held by its full record queue when the
+  address of the session's record four frames back appears on `m_axi_aw`,
+  because it cannot see the capture. It does not count frames aborted before
+  their Start, nor tell a record written again from a new one on a ring of
+  four records or fewer, and no test reaches either case. In
+  `ring_queue_bound` the first frame released after the memory stall starts
+  before that address, so its bound cannot fail.
 - Each strategy keeps one late-fail, one sent and one aborted record slot per
   order port. A record that waits longer than the strategy's next frame of its
   kind on that port is replaced and counted in `RING_DROP`, although the ring
