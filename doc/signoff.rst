@@ -561,16 +561,17 @@ ut_sched, before the sent record's feed                                146 s    
 ut_host, before the sent record's feed                                 467 s          5.1 GB       pass
 ut_sched ut_txb, after the sent record's feed                          402 s          not taken    pass
 ut_host, before its event staging slots per strategy                   675 s          not taken    pass
+ut_host, before its record queue and park store per session           485 s          5.9 GB       pass
 ut_arb ut_dec ut_txb ut_time, present RTL                              459 s          5.2 GB       pass
 ut_trg, present RTL                                                    502 s          5.4 GB       pass
-ut_host, present RTL                                                   485 s          5.9 GB       pass
+ut_host, present RTL                                                   669 s          7.2 GB       pass
 ====================================================================== ============== ============ =======
 
 The netlists of ut_book, ut_risk and ut_sched and of the default list's
 ut_rxmac, ut_parse, ut_host_rx and ut_host_tx are of the present RTL. The
 last three rows take the netlists of the present RTL of the other units, each
 with the worst reaction of 15 cycles. ut_trg and ut_host were not
-run together, because their builds alone take 5.4 and 5.9 GB.
+run together, because their builds alone take 5.4 and 7.2 GB.
 
 Layout
 ======
