@@ -1082,26 +1082,37 @@ module tb_host;
     return 0;
   endfunction
 
-  // Every session record follows a grant of its session, one pulse a cycle
-  // per session, as the scheduler gives them.
+  // Every session record follows a grant of its session. Grants come as the
+  // scheduler gives them, at most one in two cycles per session and none
+  // while the session is held, and a record waits for its grant.
   int grant_pending[UT_SESSIONS];
+  int grant_open[UT_SESSIONS];
 
-  initial for (int k = 0; k < UT_SESSIONS; k++) grant_pending[k] = 0;
+  initial begin
+    for (int k = 0; k < UT_SESSIONS; k++) begin
+      grant_pending[k] = 0;
+      grant_open[k] = 0;
+    end
+  end
 
   always @(posedge clk) begin
     for (int k = 0; k < UT_SESSIONS; k++) begin
-      if (rst_n && grant_pending[k] > 0) begin
+      if (rst_n && grant_pending[k] > 0 && !sess_hold_o[k] && !sess_grant_i[k]) begin
         sess_grant_i[k] <= 1'b1;
         grant_pending[k]--;
+        grant_open[k]++;
       end else begin
         sess_grant_i[k] <= 1'b0;
-        if (!rst_n) grant_pending[k] = 0;
+        if (!rst_n) begin
+          grant_pending[k] = 0;
+          grant_open[k] = 0;
+        end
       end
     end
   end
 
   function automatic void send_frame(int k, src_t item);
-    longint earliest = longint'(cycle) + 3 + grant_pending[k];
+    longint earliest = longint'(cycle) + 3 + 2 * grant_pending[k];
     if (item.due < earliest) item.due = earliest;
     grant_pending[k]++;
     stx_q[k/SESS_PER_PORT].push_back(item);
@@ -1138,12 +1149,14 @@ module tb_host;
       end else begin
         lf_valid_i[FP+o] <= 1'b0;
       end
-      if (rst_n && stx_q[o].size() && stx_q[o][0].due <= longint'(cycle)) begin
+      if (rst_n && stx_q[o].size() && stx_q[o][0].due <= longint'(cycle) &&
+          grant_open[int'(stx_q[o][0].stx[STX_SESSION_LSB+:4])] > 0) begin
         src_t item;
         seen_t seen;
         int s;
         item = stx_q[o].pop_front();
         s = int'(item.stx[STX_STRAT_LSB+:STRAT_W]);
+        grant_open[int'(item.stx[STX_SESSION_LSB+:4])]--;
         item.stx[STX_SOF_LSB+:16] = 16'(now - item.sof_age);
         item.stx[STX_TXC_LSB+:16] = 16'(now - item.txc_age);
         stx_valid_i[FP+o] <= 1'b1;
@@ -2059,6 +2072,119 @@ module tb_host;
     ring_close(r);
   endtask
 
+  // ==========================================================================
+  // Ring turned off and on again behind a failed record
+  // ==========================================================================
+  // slots of ring r forgotten, so that slot_written shows what a case wrote
+  function automatic void ring_forget(int r);
+    for (int i = 0; i < (1 << ring_log2(r)); i++) begin
+      for (int j = 0; j < 4; j++) mem.delete(longint'(slot_addr(r, i) >> 4) + j);
+    end
+  endfunction
+
+  function automatic bit slot_written(int r, int index);
+    longint line = longint'(slot_addr(r, index) >> 4);
+    for (int j = 0; j < 4; j++) if (!mem.exists(line + j)) return 0;
+    return 1;
+  endfunction
+
+  // The oldest count write responses are given now and the rest held back.
+  task automatic give_responses(int count);
+    int left = b_pend.size() - count;
+    @(negedge clk);
+    foreach (b_pend[i]) b_pend[i].due = longint'(cycle) + ((i < count) ? 0 : 100000);
+    while (b_pend.size() > left) @(posedge clk);
+  endtask
+
+  // Three records of session k are written, the first to a failing slot,
+  // and their responses are held back. The ring is turned off and on again
+  // before the last response, either after the error response (late) or
+  // before it, with the second response given while the ring is off. The
+  // ring is enabled when the host clears the error, so all three are written
+  // again to their own slots, and two new records follow them. Every burst
+  // of the ring is logged, so a record written over a retired one is seen
+  // even if a later write hides it.
+  task automatic ring_reenable_test(bit late);
+    int k = $urandom_range(UT_SESSIONS - 1);
+    int r = UT_STRATS + k;
+    string what = late ? "ring turned off after the error" : "ring turned off before the error";
+    int start;
+    int first;
+    logic [15:0] head;
+    set_stalls(0, 0, 0);
+    ring_setup(r, 4);
+    start = ring_head_model[r];
+    ring_forget(r);
+    err_addr[slot_addr(r, start)] = 1;
+    aw_log_ring = r;
+    aw_log.delete();
+    first = stx_seen.size();
+
+    // three bursts out, no response
+    b_stall = 100;
+    for (int i = 0; i < 3; i++) send_frame(k, session_item(k, KIND_HOST, 0, longint'(cycle) + 4 * i));
+    while (b_pend.size() < 3) @(posedge clk);
+    give_responses(0);
+    b_stall = 0;
+    expect_slots($sformatf("%s: first writes", what), start, 3);
+
+    // off and on again with responses still held back
+    if (late) begin
+      give_responses(1);
+      wait_ring_error(r);
+      ring_error_model[r] = 1;
+      err_addr.delete();
+      ring_status_write(r, 32'h0);
+      repeat (8) @(posedge clk);
+      ring_status_write(r, 32'h1);
+      read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+      read_check(0, sess_reg(k, UT_SE_RING_STATUS));
+      expect_eq($sformatf("%s: session held", what), sess_hold_o[k], 1'b1);
+      ring_status_write(r, 32'h3);
+      give_responses(2);
+    end else begin
+      ring_status_write(r, 32'h0);
+      give_responses(2);
+      wait_ring_error(r);
+      ring_error_model[r] = 1;
+      err_addr.delete();
+      repeat (8) @(posedge clk);
+      ring_status_write(r, 32'h1);
+      read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+      read_check(0, sess_reg(k, UT_SE_RING_STATUS));
+      give_responses(1);
+      read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+      expect_eq($sformatf("%s: session held", what), sess_hold_o[k], 1'b1);
+      ring_status_write(r, 32'h3);
+    end
+    wait_quiet();
+    set_stalls(30, 30, 30);
+
+    // The head has passed only slots that hold their own records, and it
+    // has passed all three.
+    ring_head_read(r, head);
+    for (int i = 0; i < int'(16'(head - start)); i++) begin
+      expect_eq($sformatf("%s: slot %0d behind RING_HEAD written", what, start + i),
+                slot_written(r, start + i), 1'b1);
+    end
+    check_session_ring($sformatf("%s: slots behind RING_HEAD", what), k, first, start, int'(16'(head - start)));
+    expect_eq($sformatf("%s: RING_HEAD after the clear", what), head, 16'(start + 3));
+    expect_slots($sformatf("%s: records written again", what), start, 3);
+    ring_head_model[r] = 16'(start + 3);
+    read_check(0, sess_reg(k, UT_SE_RING_STATUS));
+    expect_eq($sformatf("%s: session released", what), sess_hold_o[k], 1'b0);
+
+    // new records after the three, none over a retired one
+    for (int i = 0; i < 2; i++) send_frame(k, session_item(k, KIND_HOST, 0, longint'(cycle) + 4 * i));
+    wait_quiet();
+    expect_slots($sformatf("%s: new records", what), start + 3, 2);
+    ring_head_model[r] = 16'(start + 5);
+    read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+    check_session_ring($sformatf("%s: ring after new records", what), k, first, start, 5);
+    aw_log_ring = -1;
+    ring_close(r);
+  endtask
+
   task automatic session_ring_cases();
     $display("tb_host: session_error_test at cycle %0d", cycle);
     session_error_test();
@@ -2072,6 +2198,9 @@ module tb_host;
     two_errors_test();
     $display("tb_host: rewrite_error_test at cycle %0d", cycle);
     rewrite_error_test();
+    $display("tb_host: ring_reenable_test at cycle %0d", cycle);
+    ring_reenable_test(1'b1);
+    ring_reenable_test(1'b0);
   endtask
 
   // rejects from both sources of every strategy in every cycle
