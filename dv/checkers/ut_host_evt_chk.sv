@@ -26,7 +26,9 @@ module ut_host_evt_chk (
     evt_sq_arrive,
     evt_sq_ready,
     evt_capture,
-    evt_take,
+    evt_cap_ring,
+    evt_b_ring,
+    evt_b_slot,
     evt_take_ok,
     sess_grant_i,
     evt_leave,
@@ -43,7 +45,6 @@ module ut_host_evt_chk (
     evt_sq_write,
     evt_rewrite,
     evt_park_write,
-    evt_park_append,
     evt_park_issue,
     evt_park_full,
     evt_park_empty,
@@ -55,9 +56,13 @@ module ut_host_evt_chk (
 `include "ut_build.vh"
 `include "ut_defs.vh"
 
+  parameter int BURST_COUNT = 4;
+  parameter int SESS_QUEUE = 4;
+
   localparam int RINGS = UT_STRATS + UT_SESSIONS;
+  localparam int RING_IDX_W = $clog2(RINGS);
   localparam int SESS_PER_PORT = UT_SESSIONS / UT_ORDER_PORTS;
-  localparam int OUTSTANDING = 4;
+  localparam int OUTSTANDING = BURST_COUNT;
 
   input logic clk;
   input logic rst_n;
@@ -82,7 +87,9 @@ module ut_host_evt_chk (
   input logic [UT_SESSIONS-1:0] evt_sq_arrive;
   input logic [UT_SESSIONS-1:0] evt_sq_ready;
   input logic evt_capture;
-  input logic evt_take;
+  input logic [RING_IDX_W-1:0] evt_cap_ring;
+  input logic [RING_IDX_W-1:0] evt_b_ring;
+  input logic [15:0] evt_b_slot;
   input logic evt_take_ok;
   input logic [UT_SESSIONS-1:0] sess_grant_i;
   input logic [UT_SESSIONS-1:0] evt_leave;
@@ -99,7 +106,6 @@ module ut_host_evt_chk (
   input logic evt_sq_write;
   input logic evt_rewrite;
   input logic [UT_SESSIONS-1:0] evt_park_write;
-  input logic [UT_SESSIONS-1:0] evt_park_append;
   input logic [UT_SESSIONS-1:0] evt_park_issue;
   input logic [UT_SESSIONS-1:0] evt_park_full;
   input logic [UT_SESSIONS-1:0] evt_park_empty;
@@ -172,7 +178,7 @@ module ut_host_evt_chk (
 
   a_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) aw_count - b_count <= OUTSTANDING)
-  else $error("ut_host_evt: more than four bursts outstanding");
+  else $error("ut_host_evt: more than %0d bursts outstanding", OUTSTANDING);
 
   // ==========================================================================
   // Responses
@@ -209,8 +215,9 @@ module ut_host_evt_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (evt_sq_arrive & ~evt_sq_ready) == '0)
   else $error("ut_host_evt: session record arrived at a full queue");
 
-  // Every session record follows a grant of its session, and no session owes
-  // more records than its queue and two frames in flight can hold.
+  // Every session record follows a grant of its session. The queue hold
+  // rises when the records owed reach the queue depth, and a held session
+  // gets no grant, so no session owes more records than its queue holds.
   for (genvar k = 0; k < UT_SESSIONS; k++) begin : g_owed
     a_record_granted :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -218,7 +225,7 @@ module ut_host_evt_chk (
     else $error("ut_host_evt: session %0d record without a grant", k);
 
     a_owed_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) evt_owed_q[k*4+:4] <= 4'd6)
+    assert property (@(posedge clk) disable iff (!rst_n) int'(evt_owed_q[k*4+:4]) <= SESS_QUEUE)
     else $error("ut_host_evt: session %0d owes more records than its queue holds", k);
   end
 
@@ -285,6 +292,69 @@ module ut_host_evt_chk (
   end
 
   // ==========================================================================
+  // Retired slots against RING_HEAD
+  // ==========================================================================
+  // RING_HEAD counts the records retired on a ring, so every record that
+  // retires must have been written to the slot at that count. A record keeps
+  // the slot of the size that it was allocated with, so a ring whose size
+  // changes is left out until nothing of it is in flight or parked.
+  logic b_fire_q;
+  logic [RING_IDX_W-1:0] b_ring_q;
+  logic [15:0] b_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_fire_q <= 1'b0;
+    end else begin
+      b_fire_q <= m_axi_bvalid && m_axi_bready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    b_ring_q <= evt_b_ring;
+    b_slot_q <= evt_b_slot;
+  end
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_slot
+    int unsigned inflight;
+    logic [15:0] retired;
+    logic [4:0] log2_seen;
+    logic resized_q;
+    logic resized;
+    logic idle;
+    logic [15:0] mask;
+
+    if (r >= UT_STRATS) begin : g_session
+      assign idle = (inflight == 0) && evt_park_empty[r-UT_STRATS];
+    end else begin : g_strategy
+      assign idle = (inflight == 0);
+    end
+    assign resized = resized_q || (ring_log2_i[r*5+:5] != log2_seen);
+    assign mask = 16'((17'd1 << ring_log2_i[r*5+:5]) - 17'd1);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        inflight  <= 0;
+        retired   <= '0;
+        log2_seen <= '0;
+        resized_q <= 1'b1;
+      end else begin
+        inflight <= inflight + ((evt_capture && evt_cap_ring == r) ? 1 : 0) -
+            ((m_axi_bvalid && m_axi_bready && evt_b_ring == r) ? 1 : 0);
+        retired <= retired + {15'd0, ring_retire_o[r]};
+        log2_seen <= ring_log2_i[r*5+:5];
+        resized_q <= resized && !idle;
+      end
+    end
+
+    a_retire_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ring_retire_o[r] && !resized |->
+        b_fire_q && b_ring_q == r && b_slot_q == (retired & mask))
+    else $error("ut_host_evt: ring %0d retired slot %0d, RING_HEAD at %0d", r, b_slot_q, retired);
+  end
+
+  // ==========================================================================
   // Kept session records
   // ==========================================================================
   a_session_no_retire_on_error :
@@ -307,20 +377,20 @@ module ut_host_evt_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (evt_park_issue & evt_keep_q) == '0)
   else $error("ut_host_evt: parked record written again while its session keeps responses");
 
-  a_park_append_written :
-  assert property (@(posedge clk) disable iff (!rst_n) (evt_park_append & ~evt_park_write) == '0)
-  else $error("ut_host_evt: park tail advanced without its record");
-
   for (genvar k = 0; k < UT_SESSIONS; k++) begin : g_keep
     a_error_keeps :
     assert property (@(posedge clk) disable iff (!rst_n) ring_error_i[UT_STRATS+k] |-> evt_keep_q[k])
     else $error("ut_host_evt: session %0d error set without its keep flag", k);
   end
 
-  a_take_captures :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_take_ok |-> evt_take && evt_capture)
-  else $error("ut_host_evt: strategy record taken without capture");
+  // A strategy record taken beside a session capture would be lost.
+  a_take_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_take_ok |-> !evt_rewrite && !evt_sq_write)
+  else $error("ut_host_evt: strategy record taken in a cycle that captures a session record");
 
 endmodule
 
-bind ut_host_evt ut_host_evt_chk ut_host_evt_chk_i (.*);
+bind ut_host_evt ut_host_evt_chk #(
+    .BURST_COUNT(BURST_COUNT),
+    .SESS_QUEUE (SESS_QUEUE)
+) ut_host_evt_chk_i (.*);
