@@ -310,11 +310,14 @@ M36, M62, M65, M66 and M68 are proved equivalent to the RTL
 (``dv/mutants/equivalent.txt``), with eqy or, for M65 and M66, with a
 SymbiYosys miter, and every proof is rerun in CI. No row is waived. The
 proofs, their boundaries and their run times are listed in the Test Plan
-(Mutant equivalence proofs). ``dv/mutants/planted.tsv`` holds one
-hand-written deliberate test bug, P01, a host read channel that starts the
-next read two cycles after the previous one. ``make mutants`` runs it like a
-row of the table, and it is killed by the host checker's read spacing
-assertion in ``make test-host``.
+(Mutant equivalence proofs). ``dv/mutants/planted.tsv`` holds two
+hand-written deliberate test bugs. P01 is a host read channel that starts the
+next read two cycles after the previous one, and P02 an event master that
+discards the parked records of a turned-off session ring while later records
+of the session are in flight. ``make mutants`` runs them like rows of the
+table, and both are killed in ``make test-host``, P01 by the host checker's
+read spacing assertion and P02 by the event master checker's retired-slot
+assertion and the bench's ring checks.
 
 Four rows came back to the table after their lines had changed. M18 and M23
 had left when their lines were rewritten (the leg check lost its stale term,

@@ -624,6 +624,13 @@ a line of their own. A planted fault must be killed, and none is waived.
      - ``test-host``. Its overlapping read cases present each read address
        while the previous response is pending and take some responses in
        their first cycle, and ``a_read_spacing`` of the host checker fails.
+   * - P02
+     - The event master discards the parked records of a session ring
+       turned off while later records of the session are still in flight,
+       and steps the ring's allocation pointer back over them.
+     - ``test-host``. Its cases that turn a session ring off and on again
+       behind a failed record find a slot passed by ``RING_HEAD`` unwritten,
+       and ``a_retire_slot`` of the event master checker fails.
 
 The overlapping read cases of ``tb_host`` read plain registers of every
 window, counters that count in every cycle, and the staging registers of one
