@@ -1172,8 +1172,10 @@ wait until all of them have been written. A record written again that gets
 an error response is treated in the same way. At most four session records
 are in flight in all, and a session has at most four records waiting to be
 written again. Records of a session whose ring is disabled are discarded,
-those waiting to be written again included, and the session is not held. The
-event master uses ``awid`` 0, serves session records first, then strategy
+and the session is not held. Records waiting to be written again are
+discarded once none of the session's records is in flight, and if the ring
+is enabled again before then, they are written again to their own slots
+after the host has cleared the error. The event master uses ``awid`` 0, serves session records first, then strategy
 records round robin, with at most four bursts outstanding. Records of one
 ring are written in order.
 
