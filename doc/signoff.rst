@@ -598,7 +598,9 @@ parts configured for the large units are one trigger way with its slot RAM
 its slot RAMs (``ut_risk_gate``), one arbiter line (``ut_arb_line``), the
 session tables of the first order port (``ut_txb_session``) and the host's
 sub-modules ``ut_host_cmd``, ``ut_host_cnt``, ``ut_host_limits``,
-``ut_host_regs`` and ``ut_host_evt_regs``, each at full size.
+``ut_host_regs`` and ``ut_host_evt_regs``, each at full size. The host's
+event master (``ut_host_evt`` with its staging, stamps and park stores) is
+laid out as a part at the reduced host's counts below.
 
 A part does not hold the logic of the unit top that instantiates it, so the
 large units are also laid out whole at reduced counts. Each count is a
@@ -626,7 +628,10 @@ The reduced units keep every kind of logic of their build (the spread leg
 logic, the four order ports of the spread scheduler, the spread risk gate's
 early rejects and the spread event staging among them), and their memories
 map to the same macro kinds. A reduced unit is not simulated and exists only
-to be laid out.
+to be laid out. The ut_host count predates the record queue and park store
+of every session, and at its reduced counts the present ut_host takes 91,304
+cells in the flow's own synthesis, 39,819 of them in the event master, which
+laid out alone as a part takes 60,787.
 
 Layouts that pass
 -----------------
@@ -729,6 +734,7 @@ Layout                                 Runs    Stage reached                    
 ``ut_trg_way_slot``, quote             2       detailed routing, first pass     router killed at 13.3 GB at 10 % of its first pass, WC setup +844.8 ps after global routing
 ``ut_host_cmd``, quote                 1       detailed routing, first pass     router killed at 10.9 GB with 6,037 violations at 60 % of its first pass
 ``ut_risk``, quote, reduced            1       detailed routing, first pass     router killed at 9.4 GB, WC setup +645.0 ps after global routing (36,769 cells)
+``ut_host_evt``, quote, reduced        1       detailed routing, first pass     router killed at 17.7 GB at 70 % of its first pass with 5,404 violations, WC setup +846.9 ps after global routing (60,787 cells)
 =====================================  ======  ===============================  ===============================================================================================================
 
 The last risk gate run took its clock tree and global routing from a run

@@ -103,7 +103,7 @@ ifeq ($(UNIT)$(UT_RAM_MACROS),ut_txb1)
 export VERILOG_TOP_PARAMS   = PORT $(if $(UT_SPREAD_BUILD),4,2) SESSION_COUNT $(if $(UT_SPREAD_BUILD),8,4) FAIL_ENTRIES 8
 endif
 
-# The host unit is laid out at 2 strategies, 4 sessions, 2 reasons and 2 bursts, 54,162 (quote) and 62,845 (spread) Yosys cells outside the macros against 152,491 and 288,754 at full size.
+# The host unit is laid out at 2 strategies, 4 sessions, 2 reasons and 2 bursts, 91,304 cells after the flow's synthesis in quote.
 ifeq ($(UNIT)$(UT_RAM_MACROS),ut_host1)
 export VERILOG_TOP_PARAMS   = STRAT_COUNT 2 SESSION_COUNT 4 REASON_COUNT 2 BURST_COUNT 2
 endif

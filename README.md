@@ -132,10 +132,13 @@ weakness found and not yet mended.
   (Layout), so every net routed with no violation and no negative slack is
   not met for the block. ut_book, ut_trg, ut_risk and most of ut_host are in
   no passing layout, nor is any spread-only logic but the scheduler's
-  arbiter. ut_risk_gate and ut_host_limits miss hold by under 3 ps, and the
-  detailed routers of ut_book, ut_trg_way_slot, ut_host_cmd and the reduced
-  ut_risk were killed for lack of memory (7 to 13 GB each on a 23 GB
-  machine). Their best figures are listed there. The reduced ut_sched was
+  arbiter. The host's event master, with the record queues and park stores
+  of its sessions, is in no passing layout either. ut_risk_gate and
+  ut_host_limits miss hold by under 3 ps, and the detailed routers of
+  ut_book, ut_trg_way_slot, ut_host_cmd, the reduced ut_risk and the event
+  master's part (ut_host_evt at the reduced host's counts) were killed for
+  lack of memory (7 to 18 GB each on a 23 GB machine). Their best figures are
+  listed there. The reduced ut_sched was
   laid out before the sent record took the order's feed.
 - The model is still lenient in places. Where queues may overflow, a frame
   that fits several identical orders of one strategy goes to the first whose
