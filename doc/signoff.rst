@@ -281,7 +281,7 @@ Unit     Quote                Spread
 arb      100 %, 100 %         100 %, 100 %
 book     100 %, 100 %         100 %, 100 %
 dec      100 %, 100 %         100 %, 100 %
-host     97.1 %, 99.6 %       97.1 %, 99.6 %
+host     97.0 %, 99.6 %       97.0 %, 99.6 %
 parse    100 %, 100 %         100 %, 100 %
 risk     100 %, 100 %         100 %, 100 %
 rxmac    100 %, 100 %         100 %, 100 %
@@ -735,6 +735,7 @@ Layout                                 Runs    Stage reached                    
 ``ut_host_cmd``, quote                 1       detailed routing, first pass     router killed at 10.9 GB with 6,037 violations at 60 % of its first pass
 ``ut_risk``, quote, reduced            1       detailed routing, first pass     router killed at 9.4 GB, WC setup +645.0 ps after global routing (36,769 cells)
 ``ut_host_evt``, quote, reduced        1       detailed routing, first pass     router killed at 17.7 GB at 70 % of its first pass with 5,404 violations, WC setup +846.9 ps after global routing (60,787 cells)
+``ut_host``, quote, reduced            2       detailed routing, first pass     router at 21.8 GB of the machine's 23 GB at 30 % of its first pass with 4,888 violations when these figures were taken, WC setup +16.4 ps after global routing (91,304 cells)
 =====================================  ======  ===============================  ===============================================================================================================
 
 The last risk gate run took its clock tree and global routing from a run
@@ -755,9 +756,14 @@ routers one at a time, which is how the reduced ut_sched and ut_txb passed.
 The trigger way's second run placed its six macros in minutes on a free
 machine, where its first had stalled for 40 minutes under a load of 28.
 ut_txb_xgmii missed hold by 1.4 ps on its first run and passed on its second,
-with the hold margin. The reduced ut_trg and ut_host (63,326 cells) were
-placed, but their routers were still waiting when these figures were
-taken.
+with the hold margin. The reduced ut_trg was placed, but its router was still waiting
+when these figures were taken. The reduced ut_host was placed once before
+(63,326 cells) without reaching its router. Its second run, and the first
+of the event master's part, were made on the present RTL with the record
+queue and park store of every session. The part's router was killed by the
+kernel's out-of-memory killer at 17.7 GB, and the reduced ut_host's router
+had reached 21.8 GB in its first pass, beside the ``.ci/run`` figures
+below, when these figures were taken.
 
 Continuous integration
 ======================
@@ -803,16 +809,16 @@ long runs when it needs them.
 Figures
 -------
 
-``.ci/run`` on a clean checkout passed in 1,399 s on a machine of 8 cores
-that a layout (two threads) and top-level runs shared. Its wall time says
+``.ci/run`` on a clean checkout passed in 1,319 s on a machine of 8 cores
+that a layout's detailed router (two threads) shared. Its wall time says
 little of the 30-minute aim on a free machine, while the CPU sum does not
-grow with the load. On 2 cores the CPU sum gives about 69 minutes. The
+grow with the load. On 2 cores the CPU sum gives about 65 minutes. The
 figures are listed below.
 
 ================== ================ =============== ===== ===================================== =====================
 Wall time          Summed wall (s)  Summed CPU (s)  Jobs  Slowest CI proof                      Result
 ================== ================ =============== ===== ===================================== =====================
-23 min (1,399 s)   10,240           8,221           307   ``sched_remap``, 240 s wall, 143 s CPU 279 passed, 0 failed
+22 min (1,319 s)   9,413            7,774           318   ``sched_remap``, 175 s wall, 109 s CPU 290 passed, 0 failed
 ================== ================ =============== ===== ===================================== =====================
 
 The shares by kind of job are listed below.
@@ -820,17 +826,17 @@ The shares by kind of job are listed below.
 ==================================================== ===== ======
 Jobs (kind in ``build/times.log``)                   Jobs  CPU s
 ==================================================== ===== ======
-mutants and the planted fault (``mutant``)           65    3,341
-top-level tests with coverage (``top``)              177   2,115
-unit bench and harness builds (``build``)            28    1,852
-unit bench runs with coverage (``run``)              26    468
-CI proofs (``formal-ci``)                            2     194
-elaboration, verilation, lint, cases, coverage check 9     253
+mutants and the planted faults (``mutant``)          66    3,093
+top-level tests with coverage (``top``)              187   2,135
+unit bench and harness builds (``build``)            28    1,649
+unit bench runs with coverage (``run``)              26    469
+CI proofs (``formal-ci``)                            2     159
+elaboration, verilation, lint, cases, coverage check 9     268
 ==================================================== ===== ======
 
-The ten mutant proofs take 1,242 of the mutants' CPU seconds, the largest being
-M10 (354), M21 (292), M65 (202) and M08 (115). The largest other jobs are the
-spread harness build (431 CPU s), the quote harness build (236) and the
-spread ``line_rate`` test (219). A mutant bench rebuilds only the changed
+The ten mutant proofs take 1,067 of the mutants' CPU seconds, the largest being
+M10 (320), M21 (229), M65 (161) and M08 (105). The largest other jobs are the
+spread harness build (347 CPU s), the spread ``line_rate`` test (224) and the
+quote harness build (189). A mutant bench rebuilds only the changed
 module's output groups from the object cache, so most mutants take 10 to 90
 CPU seconds.

@@ -62,12 +62,12 @@ the Sign-off Results.
 | Isolation, rise of a victim's worst reaction | one maximum order frame and the gap (test limit 39 cycles) | 37 cycles          | `make test` (`isolation`) |
 | Proofs at small sizes                   | sequence rollback, bounded wait, no A/B loss or duplication | 3 unbounded proofs pass, `arb_order` (order, no duplication, no loss) and `host_firewall` bounded (depths 14 and 21) | `make formal` |
 | Murphi models                           | pass                                 | 2 of 2                                         | `make model` |
-| Coverage                                | 90 % of lines and branches per unit, every cover bin | lowest 97.1 % lines, 96.7 % branches, 58 of 58 bins | `make test` |
+| Coverage                                | 90 % of lines and branches per unit, every cover bin | lowest 97.0 % lines, 96.7 % branches, 58 of 58 bins | `make test` |
 | Mutants                                 | 30 drawn, at most 2 waived           | 64 rows: 54 killed, 10 proved equivalent, none waived | `make mutants` |
-| CI wall time                            | aim of 30 minutes                    | 23.3 minutes (1,399 s), `.ci/run` on a clean checkout, 8 cores shared with a layout | `.ci/run` |
+| CI wall time                            | aim of 30 minutes                    | 22.0 minutes (1,319 s), `.ci/run` on a clean checkout, 8 cores shared with a layout | `.ci/run` |
 | Synthesis at 3,103 ps, full size        | no negative slack                    | every unit meets, least +285 ps (spread ut_sched) | `make synth` |
 | Netlist from X, top-level test          | control outputs known, test passes   | 26 of 26 netlists known, `main_b` passes with every quote unit | `make netlist-x`, `make netlist-top` |
-| Layout, WC and BC corners               | every net routed, no violation, no negative slack | missed for the block: 16 layouts of 15 units or parts pass, ut_arb, ut_sched and ut_txb among them whole at reduced counts, 6 miss (best: ut_risk_gate hold -2.5 ps) | `make pnr` |
+| Layout, WC and BC corners               | every net routed, no violation, no negative slack | missed for the block: 16 layouts of 15 units or parts pass, ut_arb, ut_sched and ut_txb among them whole at reduced counts, 8 miss (best: ut_risk_gate hold -2.5 ps) | `make pnr` |
 
 Layout runs unit by unit, and the units over 40,000 cells as parts or at
 reduced sizes (Sign-off Results, Layout). The pipeline stages of each path
@@ -137,8 +137,9 @@ weakness found and not yet mended.
   ut_host_limits miss hold by under 3 ps, and the detailed routers of
   ut_book, ut_trg_way_slot, ut_host_cmd, the reduced ut_risk and the event
   master's part (ut_host_evt at the reduced host's counts) were killed for
-  lack of memory (7 to 18 GB each on a 23 GB machine). Their best figures are
-  listed there. The reduced ut_sched was
+  lack of memory (7 to 18 GB each on a 23 GB machine), and the reduced
+  ut_host's router had reached 21.8 GB in its first pass. Their best figures
+  are listed there. The reduced ut_sched was
   laid out before the sent record took the order's feed.
 - The model is still lenient in places. Where queues may overflow, a frame
   that fits several identical orders of one strategy goes to the first whose
