@@ -564,7 +564,7 @@ ut_sched, before the sent record's feed                                146 s    
 ut_host, before the sent record's feed                                 467 s          5.1 GB       pass
 ut_sched ut_txb, after the sent record's feed                          402 s          not taken    pass
 ut_host, before its event staging slots per strategy                   675 s          not taken    pass
-ut_host, before its record queue and park store per session           485 s          5.9 GB       pass
+ut_host, before its record queue and park store per session            485 s          5.9 GB       pass
 ut_arb ut_dec ut_txb ut_time, present RTL                              459 s          5.2 GB       pass
 ut_trg, present RTL                                                    502 s          5.4 GB       pass
 ut_host, present RTL                                                   669 s          7.2 GB       pass
