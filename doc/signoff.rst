@@ -815,11 +815,11 @@ little of the 30-minute aim on a free machine, while the CPU sum does not
 grow with the load. On 2 cores the CPU sum gives about 65 minutes. The
 figures are listed below.
 
-================== ================ =============== ===== ===================================== =====================
-Wall time          Summed wall (s)  Summed CPU (s)  Jobs  Slowest CI proof                      Result
-================== ================ =============== ===== ===================================== =====================
-22 min (1,319 s)   9,413            7,774           318   ``sched_remap``, 175 s wall, 109 s CPU 290 passed, 0 failed
-================== ================ =============== ===== ===================================== =====================
+================== ================ =============== ===== ====================================== =====================
+Wall time          Summed wall (s)  Summed CPU (s)  Jobs  Slowest CI proof                       Result
+================== ================ =============== ===== ====================================== =====================
+22 min (1,319 s)   9,413            7,774           318   ``sched_remap``, 175 s wall, 109 s CPU  290 passed, 0 failed
+================== ================ =============== ===== ====================================== =====================
 
 The shares by kind of job are listed below.
 
