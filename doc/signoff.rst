@@ -216,7 +216,7 @@ Proof           Method           Reductions                                   Ru
 txb_session     PDR (unbounded)  quote counts, first order port               8 min     pass
 sched_wait      PDR (unbounded)  2 strategies, 2 sessions, 1 order port       3 min     pass
 sched_remap     PDR (unbounded)  as ``sched_wait``, session map free          8 min     pass
-host_firewall   BMC, depth 21    2 strategies, 2 sessions                     3 min     pass to depth 21
+host_firewall   BMC, depth 21    2 strategies, 2 sessions                     4 min     pass to depth 21
 arb_order       BMC, depth 14    buffers of 4 words and 4 packets, packets    9 min     pass to depth 14
                                  of one word, sequence 0 to 15 and 4,096 to
                                  4,111, counts 0 to 3, decoder always ready
