@@ -1857,6 +1857,21 @@ module tb_host;
     ring_status_write(r, 32'h0);
   endtask
 
+  // Session k sends eight frames, is never held, and its ring holds all
+  // eight records from slot start.
+  task automatic unheld_frames(int k, int first, int start, string what);
+    int sent;
+    held_count[k] = 0;
+    paced_frames(k, 8, 20, longint'(cycle) + 8 * 20 + 400, sent);
+    wait_quiet();
+    expect_eq($sformatf("%s: frames granted", what), sent, 8);
+    expect_eq($sformatf("%s: session never held", what), held_count[k], 0);
+    ring_head_model[UT_STRATS+k] = 16'(start + 8);
+    read_check(0, sess_reg(k, UT_SE_RING_HEAD));
+    read_check(0, sess_reg(k, UT_SE_RING_STATUS));
+    check_session_ring(what, k, first, start, 8);
+  endtask
+
   // The first record of session a fails while its second frame's record is
   // still to come. Another session of the same order port then sends eight
   // frames, which are never held and all reach its ring, while session a
@@ -1869,7 +1884,6 @@ module tb_host;
     int start_a;
     int start_m;
     int first;
-    int sent;
     longint second_due;
     set_stalls(0, 0, 0);
     ring_setup(ra, 4);
@@ -1885,15 +1899,7 @@ module tb_host;
     expect_eq("error reported before the second record", longint'(cycle) < second_due, 1'b1);
     while (longint'(cycle) < second_due + 4) @(posedge clk);
 
-    held_count[m] = 0;
-    paced_frames(m, 8, 20, longint'(cycle) + 8 * 20 + 400, sent);
-    wait_quiet();
-    expect_eq("frames granted beside the failed session", sent, 8);
-    expect_eq("session beside the failed one never held", held_count[m], 0);
-    ring_head_model[rm] = 16'(start_m + 8);
-    read_check(0, sess_reg(m, UT_SE_RING_HEAD));
-    read_check(0, sess_reg(m, UT_SE_RING_STATUS));
-    check_session_ring("beside a failed session of its port", m, first, start_m, 8);
+    unheld_frames(m, first, start_m, "beside a failed session of its port");
     ring_error_model[ra] = 1;
     read_check(0, sess_reg(a, UT_SE_RING_HEAD));
     read_check(0, sess_reg(a, UT_SE_RING_STATUS));
@@ -1922,7 +1928,6 @@ module tb_host;
     int start_a;
     int start_b;
     int first;
-    int sent;
     ring_setup(ra, 4);
     ring_setup(rb, 4);
     start_a = ring_head_model[ra];
@@ -1934,14 +1939,7 @@ module tb_host;
     read_check(0, sess_reg(a, UT_SE_RING_HEAD));
     read_check(0, sess_reg(a, UT_SE_RING_STATUS));
 
-    held_count[b] = 0;
-    paced_frames(b, 8, 20, longint'(cycle) + 8 * 20 + 400, sent);
-    wait_quiet();
-    expect_eq("frames granted on another port", sent, 8);
-    expect_eq("session of another port never held", held_count[b], 0);
-    ring_head_model[rb] = 16'(start_b + 8);
-    read_check(0, sess_reg(b, UT_SE_RING_HEAD));
-    check_session_ring("beside four parked records", b, first, start_b, 8);
+    unheld_frames(b, first, start_b, "beside four parked records");
     read_check(0, sess_reg(a, UT_SE_RING_HEAD));
     expect_eq("session with parked records held", sess_hold_o[a], 1'b1);
 
