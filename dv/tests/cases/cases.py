@@ -2920,13 +2920,20 @@ SND_NXT_0 = 0x10000000
 CYCLE_NS = 3.103
 
 
-def cycle_pcap(out, name, payloads, cycles, feed=0):
-    """Feed frames a given number of cycles apart, in a nanosecond pcap."""
-    frames = [feed_frame(p, feed=feed) for p in payloads]
-    for n, frame in enumerate(frames):
-        frame.time = n * cycles * CYCLE_NS / 1e9
+def timed_pcap(out, name, timed, feed=0):
+    """Feed frames at the given cycles from the first, in a nanosecond pcap."""
+    frames = []
+    for cycle, payload in timed:
+        frame = feed_frame(payload, feed=feed)
+        frame.time = cycle * CYCLE_NS / 1e9
+        frames.append(frame)
     wrpcap(os.path.join(out, name + ".pcap"), frames, nano=True)
     return name + ".pcap"
+
+
+def cycle_pcap(out, name, payloads, cycles, feed=0):
+    """Feed frames a given number of cycles apart, in a nanosecond pcap."""
+    return timed_pcap(out, name, [(n * cycles, p) for n, p in enumerate(payloads)], feed)
 
 
 def every_ring(s, log2_size=8):
@@ -3379,17 +3386,6 @@ def ring_stale_causes(s, out):
 
 # bid size that fires strategy 0, one more for each later strategy
 ERROR_SIZE = 40
-
-
-def timed_pcap(out, name, timed):
-    """Feed frames at the given cycles from the first, in a nanosecond pcap."""
-    frames = []
-    for cycle, payload in timed:
-        frame = feed_frame(payload)
-        frame.time = cycle * CYCLE_NS / 1e9
-        frames.append(frame)
-    wrpcap(os.path.join(out, name + ".pcap"), frames, nano=True)
-    return name + ".pcap"
 
 
 class ErrorTraffic:
