@@ -1666,7 +1666,7 @@ void Harness::axi_sample() {
     }
     for (int k = 0; k < kSessions; k++) {
       RingConfig& ring = model_.session_ring(k);
-      if (!ring.enabled() || burst.addr < ring.base() || burst.addr >= ring.base() + 64 * ring.records()) continue;
+      if (!ring.holds(burst.addr)) continue;
       uint64_t write = session_seen_[k].writes.size() + 1;
       for (const MemoryError& error : memory_errors_) {
         if (error.session != k || error.write != write) continue;
@@ -1688,7 +1688,7 @@ void Harness::record_shown(uint64_t addr) {
   for (int k = 0; k < kSessions; k++) {
     const RingConfig& ring = model_.session_ring(k);
     uint64_t records = ring.records();
-    if (!ring.enabled() || records == 0 || addr < ring.base() || addr >= ring.base() + 64 * records) continue;
+    if (!ring.holds(addr)) continue;
     uint64_t slot = (addr - ring.base()) / 64;
     const RingSeen& seen = session_seen_[k];
     if (seen.restart != kNever && (slot - seen.restart) % records < seen.head - seen.restart) return;
@@ -1709,7 +1709,7 @@ void Harness::ring_record(const Burst& burst, const Record& record, bool error) 
   uint64_t addr = burst.addr;
   auto place = [&](RingConfig& ring, RingSeen& seen, const std::string& name) {
     uint64_t records = ring.records();
-    if (!ring.enabled() || records == 0 || addr < ring.base() || addr >= ring.base() + 64 * records) return false;
+    if (!ring.holds(addr)) return false;
     uint64_t slot = (addr - ring.base()) / 64;
     if (seen.restart != kNever && slot == seen.restart % records) {
       seen.head = seen.restart;

@@ -209,6 +209,7 @@ struct RingConfig {
   bool enabled() const { return status & 1; }
   uint64_t base() const { return uint64_t(hi) << 32 | (lo & ~0x3Fu); }
   uint64_t records() const { return size >= 1 && size <= 16 ? 1ull << size : 0; }
+  bool holds(uint64_t addr) const { return enabled() && addr >= base() && addr < base() + 64 * records(); }
 };
 
 // one reported gap or bad range
